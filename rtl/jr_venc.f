@@ -1,5 +1,7 @@
 rtl/pkg/jr_pkg.sv
 rtl/common/jr_clk_gate.sv
+rtl/common/jr_ram_sp.sv
+rtl/common/jr_ram_1r1w.sv
 rtl/common/jr_axi_wr_arb.sv
 rtl/regs/jr_regs.sv
 rtl/fetch/jr_fetch.sv

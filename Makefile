@@ -1,0 +1,45 @@
+# Jarosite-VENC build and checks
+SHELL := /bin/bash
+BUILD ?= build
+TOP := jr_venc
+VERILATOR ?= verilator
+SLANG ?= slang
+JOBS ?= $(shell nproc)
+
+# Shipped builds: name, BIT_DEPTH, MAX_PIC_WIDTH, RDO_CAND
+BUILDS := b10w4096c3 b8w1920c2 b10w1920c4 b8w4096c3
+b10w4096c3_PARAMS := 10 4096 3
+b8w1920c2_PARAMS  := 8 1920 2
+b10w1920c4_PARAMS := 10 1920 4
+b8w4096c3_PARAMS  := 8 4096 3
+build_gparams = -GBIT_DEPTH=$(word 1,$($(1)_PARAMS)) -GMAX_PIC_WIDTH=$(word 2,$($(1)_PARAMS)) -GRDO_CAND=$(word 3,$($(1)_PARAMS))
+
+VLT_WARN := -Wall -Wno-DECLFILENAME
+VLT_SIM := --binary --timing --assert -j $(JOBS) -O2 -CFLAGS "-O2 -std=c++17" -Wno-fatal -Wno-lint -Wno-style
+
+UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
+
+.PHONY: all lint test elab unit top clean $(addprefix lint-,$(BUILDS)) $(addprefix test-unit-,$(UNIT_TESTS))
+
+all: lint test elab
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) --lint-only $(VLT_WARN) rtl/lint.vlt -f rtl/jr_venc.f --top-module $(TOP) $(call build_gparams,$*)
+	$(SLANG) -q -f rtl/jr_venc.f --top $(TOP) $(subst -G,-G ,$(call build_gparams,$*))
+
+test: unit top
+
+unit: $(addprefix test-unit-,$(UNIT_TESTS))
+
+# A unit test lives in dv/unit/NAME: files.f lists its sources, tb_NAME is its top
+test-unit-%:
+	@mkdir -p $(BUILD)/unit/$*
+	$(VERILATOR) $(VLT_SIM) -f dv/unit/$*/files.f --top-module tb_$* -Mdir $(BUILD)/unit/$* -o sim >$(BUILD)/unit/$*/build.log 2>&1 || (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
+	cd $(BUILD)/unit/$* && ./sim +seed=1
+
+include tools/tools.mk
+
+clean:
+	rm -rf $(BUILD)
