@@ -1,0 +1,240 @@
+Encoding algorithm
+==================
+
+This document fixes every choice that the RTL and the reference model must make the same way. Where H.265 defines a process it is cited by clause and not repeated. Where the block makes a choice of its own, the rule is given here once, with its fixed-point format. Both the RTL and the model follow this text. When the two disagree, this text decides which one is fixed, and a gap found here is closed here first.
+
+Notation: ``BD`` is the coding bit depth of the job (8 for NV12, 10 for P010), ``W`` and ``H`` the picture size from the job, ``W8`` and ``H8`` the size rounded up to a multiple of 8. ``>>`` is an arithmetic shift, ``Clip3`` as in H.265.
+
+Stream structure
+----------------
+
+Every frame is one IDR picture (``nal_unit_type`` 20, IDR_N_LP) preceded by a VPS, an SPS and a PPS. Every NAL unit starts with the four-byte start code ``00 00 00 01``. The NAL header has ``nuh_layer_id`` 0 and ``nuh_temporal_id_plus1`` 1. Emulation prevention follows H.265 clause 7.4.2. No SEI, AUD or end-of-sequence NAL units are written.
+
+Parameter sets
+~~~~~~~~~~~~~~
+
+Fields not listed are zero or absent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - Field
+     - Value
+   * - VPS
+     - vps_base_layer_internal_flag, vps_base_layer_available_flag, vps_temporal_id_nesting_flag
+     - 1
+   * - VPS
+     - vps_reserved_0xffff_16bits
+     - 0xFFFF
+   * - VPS
+     - vps_sub_layer_ordering_info_present_flag
+     - 1, with max_dec_pic_buffering_minus1, max_num_reorder_pics and max_latency_increase_plus1 all 0
+   * - VPS, SPS
+     - profile_tier_level
+     - general_profile_idc 1 (Main, NV12 jobs) or 2 (Main 10, P010 jobs). Compatibility flags 1 and 2 set for Main, flag 2 for Main 10. progressive_source_flag 1, frame_only_constraint_flag 1, the 43 reserved bits and general_inbld_flag 0. general_level_idc 153 (level 5.1) for every picture size. general_tier_flag 0.
+   * - SPS
+     - sps_temporal_id_nesting_flag
+     - 1
+   * - SPS
+     - chroma_format_idc
+     - 1
+   * - SPS
+     - pic_width_in_luma_samples, pic_height_in_luma_samples
+     - W8, H8
+   * - SPS
+     - conformance_window_flag
+     - 1 when W8 differs from W or H8 from H, with conf_win_right_offset (W8 - W) / 2 and conf_win_bottom_offset (H8 - H) / 2
+   * - SPS
+     - bit_depth_luma_minus8, bit_depth_chroma_minus8
+     - BD - 8
+   * - SPS
+     - log2_max_pic_order_cnt_lsb_minus4
+     - 0
+   * - SPS
+     - sps_sub_layer_ordering_info_present_flag
+     - 1, with the three values 0
+   * - SPS
+     - log2_min_luma_coding_block_size_minus3, log2_diff_max_min_luma_coding_block_size
+     - 0, 3
+   * - SPS
+     - log2_min_luma_transform_block_size_minus2, log2_diff_max_min_luma_transform_block_size
+     - 0, 3
+   * - SPS
+     - max_transform_hierarchy_depth_inter, max_transform_hierarchy_depth_intra
+     - 0, 0
+   * - SPS
+     - sample_adaptive_offset_enabled_flag
+     - 1
+   * - SPS
+     - strong_intra_smoothing_enabled_flag
+     - 1
+   * - PPS
+     - dependent_slice_segments_enabled_flag
+     - 1 when the job sets a slice byte limit
+   * - PPS
+     - sign_data_hiding_enabled_flag, transform_skip_enabled_flag
+     - from the job
+   * - PPS
+     - init_qp_minus26
+     - job QP - 26
+   * - PPS
+     - cu_qp_delta_enabled_flag, diff_cu_qp_delta_depth
+     - 1, job QG depth
+   * - PPS
+     - pps_cb_qp_offset, pps_cr_qp_offset
+     - from the job
+   * - PPS
+     - pps_loop_filter_across_slices_enabled_flag
+     - 1
+   * - PPS
+     - deblocking_filter_control_present_flag
+     - 1, with deblocking_filter_override_enabled_flag 0
+   * - PPS
+     - pps_deblocking_filter_disabled_flag, pps_beta_offset_div2, pps_tc_offset_div2
+     - from the job (the offsets are written only when deblocking is enabled)
+
+Slice segment header
+~~~~~~~~~~~~~~~~~~~~
+
+``first_slice_segment_in_pic_flag`` is 1 for the segment at CTU 0, ``no_output_of_prior_pics_flag`` 0, ``slice_pic_parameter_set_id`` 0. Other segments carry ``dependent_slice_segment_flag`` (when enabled in the PPS) and ``slice_segment_address`` in Ceil(Log2(PicSizeInCtbsY)) bits. An independent segment then has ``slice_type`` 2, ``slice_sao_luma_flag`` and ``slice_sao_chroma_flag`` from the job, ``slice_qp_delta`` 0 and, when either SAO flag is set or deblocking is enabled, ``slice_loop_filter_across_slices_enabled_flag`` 1. The header ends with ``byte_alignment()``. Slice data ends with ``end_of_slice_segment_flag`` 1 and ``rbsp_slice_segment_trailing_bits()`` without cabac_zero_words.
+
+A new independent slice starts every ``slice_ctus`` CTUs of the job (0 means one slice per picture). Dependent segments under a byte limit are decided by the coder (see Slices).
+
+Coding tree
+~~~~~~~~~~~
+
+The CTB is 64x64, the minimum CB 8x8, TBs 4x4 to 32x32. A quadtree node that does not lie wholly inside the W8 x H8 picture is split without a flag (H.265 clause 7.3.8.4). A 64x64 CU has one prediction mode and four 32x32 TUs (split inferred because the TB limit is 32). A 2Nx2N CU of 8 to 32 has one TU of its own size. An 8x8 NxN CU has four 4x4 luma TUs, each with its own mode, and one 4x4 chroma TU per component, coded after the fourth luma TU. Chroma TBs are half the luma size, except the NxN case, and the 64x64 CU's chroma is four 16x16 TUs. There is no PCM, no transquant bypass, and transform skip applies only to 4x4 TBs.
+
+Quantization parameters
+-----------------------
+
+The slice QP is the job QP. Rate control gives each quantization group (QG, of size 64 >> QG depth, at least 16x16) an intended QP. The QP of a CU that covers several QGs is the intended QP of its first QG. The CU QpY that is stored for deblocking and used for the residual is derived exactly as H.265 clause 8.6.1 derives it. ``cu_qp_delta`` is coded in the first TU of the QG that has a nonzero cbf (luma or chroma), with the value that makes QpY equal to the intended QP. A CU without any cbf before that point takes ``qPY_PRED`` as its QpY. Chroma QPs follow H.265 clause 8.6.1 with the 4:2:0 table.
+
+Transform and quantization
+--------------------------
+
+Forward transform
+~~~~~~~~~~~~~~~~~
+
+The residual is source minus prediction. The forward transform uses the integer matrices of H.265 clause 8.6.4.2 (DCT for every TB except 4x4 luma, which uses the DST), transposed. Rows are transformed first, then columns. The first stage output is ``(x + (1 << (s1 - 1))) >> s1`` with ``s1 = log2(N) - 1 + BD - 8``, and the second stage ``(x + (1 << (s2 - 1))) >> s2`` with ``s2 = log2(N) + 6``. Intermediate values are kept at full width and not clipped.
+
+Transform skip (4x4 only, when the job enables it) replaces the transform by ``r << (13 - BD)`` for every residual sample ``r``.
+
+Quantization
+~~~~~~~~~~~~
+
+For coefficient ``c`` at QP ``qp`` (the component's QP including QpBdOffset removed, as H.265 uses it for scaling), with ``tshift = 15 - BD - log2(N)``, ``qbits = 14 + qp / 6 + tshift``, ``Q[] = {26214, 23302, 20560, 18396, 16384, 14564}``:
+
+- ``t = |c| * Q[qp % 6]``
+- ``level = (t + (quant_offset << (qbits - 9))) >> qbits``, where ``quant_offset`` is the job's rounding offset in units of 1/512 (reset value 171)
+- ``delta = (t - (level << qbits)) >> (qbits - 8)``, kept for sign hiding
+- the signed level takes the sign of ``c`` and is clipped to -32768..32767.
+
+Sign data hiding
+~~~~~~~~~~~~~~~~
+
+When the job enables it, every 4x4 coefficient group (CG) of a TB is examined after quantization, in scan order within the CG (positions 0 to 15 of the TB's scan, H.265 clause 6.5.3 to 6.5.5). Let ``first`` and ``last`` be the lowest and highest scan positions in the CG with a nonzero level. If ``last - first >= 4`` and the parity of the sum of absolute levels in the CG differs from the sign bit of the level at ``first`` (0 positive, 1 negative), one level is changed by one:
+
+1. For each scan position ``n`` of the CG from 15 down to 0 (in the CG that holds the TB's last significant coefficient, from that coefficient's position down to 0), a cost and a change are found:
+
+   - a nonzero level with ``delta > 0``: cost ``-delta``, change +1;
+   - a nonzero level with ``delta <= 0``: change -1 and cost ``delta``, except that the level at ``first`` with magnitude 1 gets cost infinity;
+   - a zero level at ``n < first``: cost infinity if the sign of the unquantized coefficient differs from the sign bit at ``first`` (a zero coefficient counts as positive), otherwise cost ``-delta`` and change +1;
+   - a zero level at ``n > first``: cost ``-delta``, change +1.
+
+2. The position with the lowest cost wins, the first one found on a tie.
+3. If the winner's level is 32767 or -32768, the change becomes -1.
+4. The change is applied to the magnitude, in the direction of the unquantized coefficient's sign (a zero coefficient counts as positive).
+
+This is the rule with which the level at QP 0 and QP 51 must be able to flip.
+
+Inverse path
+~~~~~~~~~~~~
+
+Scaling, the inverse transform, transform skip and reconstruction follow H.265 clauses 8.6.2 to 8.6.4 (flat scaling, m = 16), with the clipping that clause 8.6.4.2 specifies. Reconstruction clips to 0..(1 << BD) - 1.
+
+Intra prediction
+----------------
+
+Prediction follows H.265 clause 8.4.4.2, including reference substitution, the [1 2 1] and strong filters (strong intra smoothing enabled, luma only, 32x32), and the DC, horizontal and vertical edge filters (luma, TBs below 32x32). Chroma references are never filtered.
+
+Availability uses the z-scan rule of H.265 clause 6.4.1, which depends only on positions. The two passes of stage 2 differ only in the sample values:
+
+- In the reconstruction pass every reference sample is a reconstructed sample.
+- In the decision pass, a reference sample inside the current CTU is the source sample at that position, and one outside it is the final reconstructed sample (left CTU column, top line).
+
+Chroma prediction modes are DM (``intra_chroma_pred_mode`` 4) and planar, vertical, horizontal and DC (0 to 3), each replaced by mode 34 when it equals the luma mode (H.265 table 8-2). For an NxN CU the chroma DM is the mode of the first 4x4 luma PU.
+
+Rough decision
+--------------
+
+The rough decision runs on source samples of luma only, at the slice QP. Its availability is the z-scan rule with the picture edges, and no slice boundary makes a neighbour unavailable. Outside the CTU, references come from the source row above the CTU (the bottom row of the CTU row above, for x from x0 - 1 to x0 + 127) and the source column left of it. Samples that H.265 would substitute are substituted, and the reference filters and edge filters apply exactly as in Intra prediction.
+
+For every PU of every size from 4x4 to 32x32 (PU index 0 to 255 for the 4x4 PUs in z-order, 256 to 319 for 8x8, 320 to 335 for 16x16, 336 to 339 for 32x32, 340 for the 64x64 PU), all 35 modes are predicted and scored:
+
+- ``SATD``: for a 4x4 PU, the sum of absolute values of the unnormalized 4x4 Hadamard transform of the residual, then ``(sum + 1) >> 1``. For larger PUs, the sum over the PU's 8x8 blocks of ``(sum8 + 2) >> 2``, where ``sum8`` is that block's unnormalized 8x8 Hadamard sum.
+- ``bits``: 2 when the mode is the first MPM, 3 when it is the second or third, 6 otherwise. The MPM list is H.265 clause 8.4.2 built from the rough best modes of the left and above PUs of the same size. A neighbour above the CTU counts as DC (as in clause 8.4.2). A neighbour in the left CTU uses that CTU's rough best mode at the same PU size. An unavailable neighbour counts as DC.
+- ``cost = SATD + ((sqrt_lambda * bits + 128) >> 8)`` with ``sqrt_lambda`` from the table below (Q8).
+
+The 64x64 PU's SATD for mode m is the sum of the four 32x32 PUs' SATDs for mode m. Its MPM list uses the left CTU's 64x64 rough best mode and DC above.
+
+Each PU keeps its RDO_CAND lowest-cost modes in increasing cost order, ties going to the lower mode number. The rough best mode is the first one.
+
+For rate control the rough decision reports ``satd_ctu``, the sum over the 64 8x8 PUs of the SATD of each PU's best mode, and ``satd_qg[i]``, the same sum over the 8x8 PUs inside 16x16 block i (z-order).
+
+Lambda tables
+~~~~~~~~~~~~~
+
+``lambda(qp) = 0.57 * 2^((qp - 12) / 3) * 4^(BD - 8)`` for the SSE cost of stage 2, and ``sqrt_lambda(qp) = sqrt(0.57 * 2^((qp - 12) / 3)) * 2^(BD - 8)`` for the rough cost. Both are stored in Q8, rounded to nearest, for qp from -12 to 51, in a generated constant table. The BD scaling is applied as a left shift after the table look-up, so the table holds the BD 8 values.
+
+Fine decision
+-------------
+
+Costs
+~~~~~
+
+A candidate's cost is ``J = (SSE << 4) + ((lambda_q8 * R) >> 19)`` where SSE is the sum of squared differences between source and reconstruction, and ``R`` is the rate estimate in Q15 bits. ``lambda_q8`` is the table value for the CU's QP (luma) with the BD shift applied. Chroma costs use the same lambda.
+
+Rate estimate
+~~~~~~~~~~~~~
+
+A rate estimate codes the syntax with the context states of the lag-3 snapshot, without updating them. A regular bin with value ``b`` in state ``(pStateIdx, valMps)`` costs ``bits_q15[pStateIdx][b != valMps]``, where ``bits_q15[s][0] = round(-log2(1 - p(s)) * 32768)``, ``bits_q15[s][1] = round(-log2(p(s)) * 32768)`` and ``p(s) = 0.5 * ((0.01875 / 0.5)^(1 / 63))^s``. A bypass bin costs 32768. Context selection and Rice parameter evolution are exactly those of the coder.
+
+The estimate of a luma candidate includes its TU's residual syntax (cbf_luma, transform_skip_flag, last position, coded_sub_block_flag, significance, greater-1, greater-2, signs and remainders, with sign hiding's missing sign bins), its mode syntax (prev_intra_luma_pred_flag and mpm_idx or rem_intra_luma_pred_mode, with the MPM list of the decision pass), part_mode for 8x8 CUs and split_cu_flag where it is coded. cu_qp_delta is not counted.
+
+In the decision pass the MPM list of a PU is built from the best candidates already chosen for the left and above PUs of the same size inside the CTU and from the final modes outside the CTU. The split_cu_flag context uses the final depths outside the CTU and counts a neighbour inside the CTU as not deeper than the current node.
+
+Decision order
+~~~~~~~~~~~~~~
+
+The CTU is decided quadrant by quadrant (32x32, z-order). Inside a quadrant the work goes bottom-up in z-order: every 4x4 PU of each 8x8 CU, then the 8x8 CUs as 2Nx2N, then the 16x16 CUs, then the 32x32 CU. Each PU evaluates its RDO_CAND rough candidates in candidate order. The best candidate of a PU is the one with the lowest J, the earlier one on a tie.
+
+- An 8x8 CU is NxN when the sum of its four 4x4 PUs' best costs plus the NxN part_mode rate is below its best 2Nx2N cost plus the 2Nx2N part_mode rate.
+- A 16x16 or 32x32 CU is split when the sum of its four children's costs plus the split flag's rate (value 1) is below its own best cost plus the split flag's rate (value 0). Ties go to the unsplit CU.
+- The 32x32 evaluation of quadrant q runs the union of the 32x32 PU's candidates and the 64x64 PU's candidates, in that order with duplicates removed. When the quadrant's QG QP differs from QG 0's, the 64x64 candidates are run as separate evaluations at QG 0's QP. The 64x64 cost of mode m is the sum of its four quadrant costs plus its mode rate once, and the 64x64 CU is chosen when its best cost plus the split flag's rate (value 0) is below the sum of the four quadrant costs plus the split flag's rate (value 1).
+- A quadrant or node that crosses the picture edge is split without comparison, and its parts outside the picture are not evaluated.
+
+Chroma is decided per CU on the decided partition. The five chroma modes are tried in the order DM, planar, vertical, horizontal, DC, and the cost is the Cb and Cr SSE plus the rate of both TUs and of intra_chroma_pred_mode. The lowest cost wins, the earlier mode on a tie.
+
+Not yet built: the stop rules (early termination), the transform-skip trial, the work limit and the hard bit allowance. Their rules are fixed in the sections below so that the scheduler and the record format leave room for them.
+
+Early termination
+~~~~~~~~~~~~~~~~~
+
+A candidate's evaluation stops once its partial cost exceeds the best cost of its PU so far, and a parent's evaluation stops once its partial cost exceeds the sum of its children. A 64x64 candidate is exempt from both stops inside a quadrant, because its 32x32 costs are summed later. A 64x64 candidate is dropped between quadrants, for the rest of the CTU, when its running 64x64 sum already exceeds the best alternative (the sum of the quadrant best costs so far plus a lower bound of zero for the rest). Dropped work is counted per CTU.
+
+Work limit
+~~~~~~~~~~
+
+Before each candidate evaluation the scheduler checks that the datapath blocks issued so far in the CTU, plus the worst-case remaining blocks at the reduced candidate count, plus the tail, stay within the job's work budget. When they would not, candidates of rank 3 and above are skipped for the rest of the CTU. The 64x64 candidates follow the same rule for the whole CTU, never for one quadrant alone.
+
+Hard bit allowance
+~~~~~~~~~~~~~~~~~~
+
+In the reconstruction pass the contexts are adapted in coding order, exactly as the coder will adapt them, and every regular bin is charged the largest fractional cost that its adapted state allows (``bits_q15[pStateIdx][1]`` rounded up to whole bits), bypass bins one bit. Before any residual of a CTU is admitted, its worst-case non-residual syntax (split flags, part modes, luma and chroma modes, cbf flags, cu_qp_delta) and its worst-case SAO syntax are charged. A CTU whose allowance is below that charge is coded minimally, as the picture edge's implicit partition with the largest CUs, the best rough modes, no residual and SAO off. Every bound is scaled by 3/2 for emulation prevention.
+
+Slices
+------
+
+A byte-limited dependent segment is ended before a CTU when the segment's size after emulation prevention plus that CTU's bound would pass the limit. A segment always holds at least one CTU.
