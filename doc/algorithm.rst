@@ -217,6 +217,11 @@ The CTU is decided quadrant by quadrant (32x32, z-order). Inside a quadrant the 
 
 Chroma is decided per CU on the decided partition. The five chroma modes are tried in the order DM, planar, vertical, horizontal, DC, and the cost is the Cb and Cr SSE plus the rate of both TUs and of intra_chroma_pred_mode. The lowest cost wins, the earlier mode on a tie.
 
+Rough-only decision
+~~~~~~~~~~~~~~~~~~~
+
+A job can ask for the rough decision alone (``JOB_CODING.ROUGH_ONLY``), which skips the decision pass to save power. Every CU is then the largest that the picture edge allows (64x64 inside the picture), its luma mode is the rough best mode of its PU (PU 340 for a 64x64 CU), it is 2Nx2N, and chroma uses DM. Only the reconstruction pass runs.
+
 Not yet built: the stop rules (early termination), the transform-skip trial, the work limit and the hard bit allowance. Their rules are fixed in the sections below so that the scheduler and the record format leave room for them.
 
 Early termination

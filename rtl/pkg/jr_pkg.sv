@@ -145,6 +145,7 @@ package jr_pkg;
     logic signed [4:0]      cr_qp_offset;
     logic                   sdh_en;
     logic                   ts_en;
+    logic                   rough_only;
     logic [8:0]             quant_offset;
     logic [12:0]            work_budget;
     logic [NUM_UNITS-1:0]   unit_en;

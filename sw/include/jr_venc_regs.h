@@ -131,6 +131,7 @@
 /* JOB_CODING fields */
 #define JR_CODING_SDH               0x00000001u
 #define JR_CODING_TS                0x00000002u
+#define JR_CODING_ROUGH_ONLY        0x00000004u
 #define JR_CODING_CB_OFFSET_SHIFT   8
 #define JR_CODING_CB_OFFSET_MASK    0x00001F00u
 #define JR_CODING_CR_OFFSET_SHIFT   16
