@@ -64,8 +64,10 @@ package jr_pkg;
   // Coefficient ring
   localparam int RING_DEPTH = 1024;
   localparam int RING_AW = 10;
-  localparam int RING_W = 288;
+  localparam int RING_W = 296;
   localparam int RING_PAYLOAD_W = 256;
+  localparam int RING_KIND_LSB = 294;
+  localparam int RING_TU_LSB = 256;
   localparam int COEF_W = 16;
 
   // CABAC context states
@@ -198,7 +200,13 @@ package jr_pkg;
     logic [3:0]        tag;
   } jr_blk_cmd_t;
 
-  // Coefficient ring words
+  // Coefficient ring words. A word is {kind, TU header, payload}. A CTU is
+  // one REC_CTU word, then per CU in decoding order a REC_CU word followed by
+  // its coded TBs in coding order: luma TB t, then Cb and Cr TB t (for NxN
+  // the chroma TBs follow luma TB 3). A TB with cbf 0 has no words. A coded
+  // TB is (N/4)^2 words, one per CG in raster CG order. The first carries
+  // kind REC_TU and the TU header, the rest REC_CG. Payload element r*4+c of
+  // a CG word is the level at row r, column c of the CG.
   typedef enum logic [1:0] {
     REC_CG  = 2'd0,
     REC_CTU = 2'd1,
