@@ -19,9 +19,12 @@ VLT_SIM := --binary --timing --assert -j $(JOBS) -O2 -CFLAGS "-O2 -std=c++17" -W
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all lint test elab unit top clean $(addprefix lint-,$(BUILDS)) $(addprefix test-unit-,$(UNIT_TESTS))
+.PHONY: all ci lint test elab clean $(addprefix lint-,$(BUILDS)) $(addprefix test-unit-,$(UNIT_TESTS))
 
 all: lint test elab
+
+# The continuous-integration command
+ci: lint elab test
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -29,9 +32,10 @@ lint-%:
 	$(VERILATOR) --lint-only $(VLT_WARN) rtl/lint.vlt -f rtl/jr_venc.f --top-module $(TOP) $(call build_gparams,$*)
 	$(SLANG) -q -f rtl/jr_venc.f --top $(TOP) $(subst -G,-G ,$(call build_gparams,$*))
 
-test: unit top
+TEST_TARGETS = $(addprefix test-unit-,$(UNIT_TESTS)) $(TOP_TESTS)
 
-unit: $(addprefix test-unit-,$(UNIT_TESTS))
+test:
+	BUILD=$(BUILD) dv/run_tests.sh $(TEST_TARGETS)
 
 # A unit test lives in dv/unit/NAME: files.f lists its sources, tb_NAME is its top
 test-unit-%:
