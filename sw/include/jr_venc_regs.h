@@ -79,6 +79,7 @@
 #define JR_REFUSE_FORMAT            0x00000008u
 #define JR_REFUSE_QP                0x00000010u
 #define JR_REFUSE_UNIT_EN           0x00000020u
+#define JR_REFUSE_RANGE             0x00000040u
 
 /* RESULT_FLAGS fields */
 #define JR_RESULT_VALID             0x00000001u
