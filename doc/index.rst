@@ -1,0 +1,13 @@
+Jarosite-VENC
+=============
+
+.. toctree::
+   :maxdepth: 1
+
+   design
+   interface
+   interface_registers
+   algorithm
+   verification
+   design_review
+   known_issues

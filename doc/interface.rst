@@ -1,0 +1,162 @@
+Interface
+=========
+
+Jarosite-VENC has one clock, one synchronous active-low reset, an APB4 slave for its registers, one AXI4 master with a 128-bit data bus for every memory access, and one level interrupt. This page gives what is seen at those ports. The registers are in :doc:`interface_registers`, and the bitstream the block writes is fixed in :doc:`algorithm`.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Values
+     - Default
+     - Meaning
+   * - ``BIT_DEPTH``
+     - 8, 10
+     - 10
+     - Widest sample the build handles. A build of 8 refuses P010 jobs.
+   * - ``MAX_PIC_WIDTH``
+     - 1920, 4096
+     - 4096
+     - Widest picture, which sizes every line buffer.
+   * - ``RDO_CAND``
+     - 2, 3, 4
+     - 3
+     - Rough candidates kept per PU for the fine decision.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock of the whole block, APB and AXI included (400 MHz target)
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``i_paddr``
+     - in
+     - 12
+     - APB4 byte address (bits 1:0 ignored)
+   * - ``i_pwdata``, ``o_prdata``
+     - in, out
+     - 32
+     - APB4 data
+   * - ``i_pstrb``
+     - in
+     - 4
+     - APB4 write strobes
+   * - ``i_pprot``
+     - in
+     - 3
+     - Ignored
+   * - ``o_pready``, ``o_pslverr``
+     - out
+     - 1
+     - APB4 response (no wait states)
+   * - ``o_aw*``, ``o_w*``, ``i_b*``
+     - 
+     - 
+     - AXI4 write channels: ID 4 bits, address 32 bits, ``awlen`` 8 bits, ``awsize`` always 4 (16 bytes), ``awburst`` always INCR, ``awcache`` 0011, ``awprot`` 000, data 128 bits with 16 strobes
+   * - ``o_ar*``, ``i_r*``
+     - 
+     - 
+     - AXI4 read channels, with the same fixed attributes
+   * - ``o_irq``
+     - out
+     - 1
+     - Level interrupt, high while any enabled status bit is set
+
+AXI4 master
+-----------
+
+Every access is an INCR burst of 16-byte beats with at most 16 beats, aligned to 16 bytes, and never crosses a 4 KB boundary. There are three kinds of traffic, each with its own ID:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Traffic
+     - Outstanding
+     - Ordering the block relies on
+   * - 0
+     - Source reads (luma and chroma planes of the current job)
+     - up to 8 bursts
+     - Read data of ID 0 returns in request order, as AXI4 requires within one ID
+   * - 1
+     - Reconstruction writes
+     - any number
+     - None between bursts; the block waits for every response before the frame ends
+   * - 2
+     - Stream writes into the ring
+     - any number
+     - None; the write pointer only covers bytes whose response has arrived
+
+Writes of IDs 1 and 2 are interleaved at burst granularity, and the W beats of a burst follow its address in AW order with no interleaving. Reads and writes are independent, so the interconnect may reorder traffic of different IDs freely. The block never reads what it has written in the same frame, so no read-after-write order is needed.
+
+The first write data beat may be presented before its address is accepted. Byte strobes are partial only at the unaligned ends of a reconstruction row or at a stream ring position that is not a multiple of 16.
+
+A response other than OKAY on a read sets the frame's read-error flag. The frame completes with the returned data and stays decodable. A response other than OKAY on a write sets the frame's write-error flag and the frame completes.
+
+Frame sequencing
+----------------
+
+Software stages a job in the JOB registers and pushes it into the four-deep queue. When the block is idle and a job is queued, the head job is copied into the block's shadow set and the frame starts. A frame ends only when every unit is idle and every write response has arrived. Its result entry then goes into the result FIFO, FRAME_DONE is raised, and the next queued job can start one cycle later. Frames never overlap, so the reconstruction writes of one job can never use the next job's addresses.
+
+A frame is coded as one IDR picture with VPS, SPS and PPS in front of it, and its bytes follow the previous frame's last byte in the stream ring, with no padding.
+
+Stream ring
+-----------
+
+The ring is RING_SIZE bytes at RING_BASE. The block writes at RING_WPTR and software reads at RING_RPTR, both byte offsets from RING_BASE that wrap at RING_SIZE. The ring is empty when the two are equal. The block keeps at least 16 bytes free, so a full ring never looks empty, and stalls the coder while there is no room. RING_WPTR moves only when a write response has arrived and never moves backward. Software may write RING_RPTR at any time. A value written in the same cycle as a hardware update of RING_WPTR is seen by the block in the next cycle, which only delays the point at which it sees the new space.
+
+Abort
+-----
+
+Writing CTRL.ABORT stops the running job and discards the queued ones. The block stops issuing bursts, lets every outstanding transaction complete and accepts its response (a write burst already started is sent to its end), drops the CTUs in its pipeline, and raises ABORT_DONE. The result entry of the aborted frame has ABORTED set, and RESULT_OFFSET gives the ring offset of that frame's first byte. Software must drop every byte from that offset up to RING_WPTR, because that part of the ring holds an incomplete picture (for example two complete slices of a four-slice frame). The next job writes its bytes after RING_WPTR. The block is then idle and accepts new jobs.
+
+Reset
+-----
+
+``i_rst_n`` resets the whole block at once, since there is one clock domain. During reset every unit clock runs, so the synchronous reset reaches every flop. After reset no AXI request is valid, every control register holds its reset value, and the APB slave answers correctly from the first cycle after ``i_rst_n`` rises.
+
+The AXI4 master must be reset together with the interconnect and the slaves it talks to, as AXI4 requires of the two ends of an interface. A reset of the block alone while transactions are outstanding is not supported: read data of a request made before the reset would be taken as data of the next job, and a half-sent write burst would be left open. Software that must reset the block alone first writes CTRL.ABORT and waits for ABORT_DONE, after which nothing is outstanding.
+
+Observation points
+------------------
+
+The testbench measures stage cycles and reads the syntax records through these signals of the top level. They are part of the verification interface and keep their names.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``fetch_desc_valid``, ``fetch_desc_ready``, ``fetch_desc``
+     - CTU handoff from fetch to the rough decision
+   * - ``rmd_desc_valid``, ``rmd_desc_ready``, ``rmd_desc``
+     - CTU handoff from the rough decision to rate control
+   * - ``rc_desc_valid``, ``rc_desc_ready``, ``rc_desc``, ``rc_qp_set``
+     - CTU handoff into stage 2
+   * - ``s2_desc_valid``, ``s2_desc_ready``, ``s2_desc``
+     - CTU handoff from stage 2 to the loop filter
+   * - ``ring_wr_en``, ``ring_wr_addr``, ``ring_wr_data``, ``ring_commit``, ``ring_commit_ptr``
+     - Syntax records written into the coefficient ring, published per CTU at commit (format in ``jr_pkg``)
+   * - ``fb_valid``, ``fb``
+     - Coder feedback per CTU, with its bit, bin and cycle counts
+   * - ``sao_valid``, ``sao_ready``, ``sao``
+     - SAO parameters per CTU

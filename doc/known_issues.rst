@@ -1,0 +1,32 @@
+Known issues
+============
+
+Each line is a feature not built yet, a target not met, or a test that fails, with its reason. Tests listed in ``dv/known_failures.txt`` run in CI but do not fail it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Kind
+     - Reason
+   * - Rate control beyond fixed QP (frame targets, buffer model, hard cap, bit allowance, two-pass small frames)
+     - not built
+     - The interfaces are final but only fixed-QP mode is implemented.
+   * - Early termination, the transform-skip trial and the work limit in stage 2
+     - not built
+     - Their rules are fixed in the algorithm document. The scheduler leaves room for them.
+   * - SAO statistics, decision and application
+     - not built
+     - Every CTU codes SAO as off.
+   * - Byte-limited dependent slice segments
+     - not built
+     - Only CTU-count slices are coded.
+   * - Four-deep job queue beyond one running job, abort and per-unit clock enables under traffic
+     - not tested at the top level
+     - The register logic exists, the top-level tests for it do not yet.
+   * - Coverage, formal proofs and mutants
+     - not built
+     - The CI targets for them are not in place yet.
+   * - Layout and timing sign-off
+     - not run
+     - Synthesis and the router have not been run on the design.
