@@ -24,6 +24,7 @@ module jr_ctx_init
   localparam int QP_MAX = 51;
 
   typedef logic signed [12:0] product_t;
+  typedef logic signed [7:0] offset_t;
 
   logic [QP_W-1:0] qp_r;
   logic [GROUP_W-1:0] group_r;
@@ -32,7 +33,7 @@ module jr_ctx_init
   logic stage_valid_r;
   logic [GROUP_W-1:0] stage_group_r;
   product_t [LANES-1:0] stage_product_r;
-  logic signed [LANES-1:0][7:0] stage_offset_r;
+  offset_t [LANES-1:0] stage_offset_r;
 
   jr_ctx_set_t ctx_r;
 
@@ -56,7 +57,7 @@ module jr_ctx_init
 
   // Slope products
   product_t [LANES-1:0] product;
-  logic signed [LANES-1:0][7:0] offset;
+  offset_t  [LANES-1:0] offset;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
