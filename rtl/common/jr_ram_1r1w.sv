@@ -1,18 +1,23 @@
 // One-read one-write RAM wrapper, one cycle read latency
+//
+// Simulation uses the behavioural array. With JR_MACROS defined, the array is
+// tiled onto the ASAP7 fakeregfile macros (write mask tied to all ones), with
+// only the macro row that holds each address enabled.
 module jr_ram_1r1w #(
-  parameter int DEPTH = 256,
-  parameter int WIDTH = 64,
-  localparam int ADDR_W = $clog2(DEPTH)
+    parameter  int DEPTH  = 256,
+    parameter  int WIDTH  = 64,
+    localparam int ADDR_W = $clog2(DEPTH)
 ) (
-  input  logic              i_clk,
-  input  logic              i_wr_en,
-  input  logic [ADDR_W-1:0] i_wr_addr,
-  input  logic [WIDTH-1:0]  i_wr_data,
-  input  logic              i_rd_en,
-  input  logic [ADDR_W-1:0] i_rd_addr,
-  output logic [WIDTH-1:0]  o_rd_data
+    input  logic              i_clk,
+    input  logic              i_wr_en,
+    input  logic [ADDR_W-1:0] i_wr_addr,
+    input  logic [ WIDTH-1:0] i_wr_data,
+    input  logic              i_rd_en,
+    input  logic [ADDR_W-1:0] i_rd_addr,
+    output logic [ WIDTH-1:0] o_rd_data
 );
-  logic [WIDTH-1:0] mem [DEPTH];
+`ifndef JR_MACROS
+  logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge i_clk) begin
     if (i_wr_en) begin
@@ -26,4 +31,107 @@ module jr_ram_1r1w #(
       o_rd_data <= mem[i_rd_addr];
     end
   end
+`else
+  // Macro shapes, depth x width
+  localparam int NUM_SHAPES = 3;
+  localparam int SHAPE_DEPTH[NUM_SHAPES] = '{128, 64, 32};
+  localparam int SHAPE_WIDTH[NUM_SHAPES] = '{64, 64, 46};
+
+  function automatic int pick_shape();
+    longint best_bits;
+    int best;
+    best = 0;
+    best_bits = -1;
+    for (int s = 0; s < NUM_SHAPES; s++) begin
+      int macros;
+      longint bits;
+      macros = ((DEPTH + SHAPE_DEPTH[s] - 1) / SHAPE_DEPTH[s]) *
+               ((WIDTH + SHAPE_WIDTH[s] - 1) / SHAPE_WIDTH[s]);
+      bits = longint'(macros) * longint'(SHAPE_DEPTH[s] * SHAPE_WIDTH[s]);
+      if (best_bits < 0 || bits < best_bits) begin
+        best_bits = bits;
+        best = s;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam int SHAPE = pick_shape();
+  localparam int M_DEPTH = SHAPE_DEPTH[SHAPE];
+  localparam int M_WIDTH = SHAPE_WIDTH[SHAPE];
+  localparam int M_ADDR_W = $clog2(M_DEPTH);
+  localparam int ROWS = (DEPTH + M_DEPTH - 1) / M_DEPTH;
+  localparam int COLS = (WIDTH + M_WIDTH - 1) / M_WIDTH;
+  localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int PAD_ADDR_W = (ADDR_W > M_ADDR_W) ? ADDR_W : M_ADDR_W;
+
+  logic [PAD_ADDR_W-1:0] wr_addr;
+  logic [PAD_ADDR_W-1:0] rd_addr;
+  logic [ROW_W-1:0] wr_row;
+  logic [ROW_W-1:0] rd_row;
+  logic [ROW_W-1:0] rd_row_r;
+  logic [COLS*M_WIDTH-1:0] wdata;
+  logic [COLS*M_WIDTH-1:0] rdata[ROWS];
+
+  assign wr_addr = PAD_ADDR_W'(i_wr_addr);
+  assign rd_addr = PAD_ADDR_W'(i_rd_addr);
+  assign wr_row  = (ROWS > 1) ? ROW_W'(wr_addr >> M_ADDR_W) : '0;
+  assign rd_row  = (ROWS > 1) ? ROW_W'(rd_addr >> M_ADDR_W) : '0;
+  assign wdata   = (COLS * M_WIDTH)'(i_wr_data);
+
+  for (genvar r = 0; r < ROWS; r++) begin : g_row
+    logic row_wen;
+    logic row_ren;
+    assign row_wen = i_wr_en && (wr_row == ROW_W'(r));
+    assign row_ren = i_rd_en && (rd_row == ROW_W'(r));
+
+    for (genvar c = 0; c < COLS; c++) begin : g_col
+      if (SHAPE == 0) begin : g_m
+        fakeregfile_128x64 u_macro (
+            .rclk     (i_clk),
+            .wclk     (i_clk),
+            .wen_in   (row_wen),
+            .ren_in   (row_ren),
+            .waddr_in (wr_addr[M_ADDR_W-1:0]),
+            .raddr_in (rd_addr[M_ADDR_W-1:0]),
+            .wdata_in (wdata[c*M_WIDTH+:M_WIDTH]),
+            .wmask_in ({M_WIDTH{1'b1}}),
+            .rdata_out(rdata[r][c*M_WIDTH+:M_WIDTH])
+        );
+      end else if (SHAPE == 1) begin : g_m
+        fakeregfile_64x64 u_macro (
+            .rclk     (i_clk),
+            .wclk     (i_clk),
+            .wen_in   (row_wen),
+            .ren_in   (row_ren),
+            .waddr_in (wr_addr[M_ADDR_W-1:0]),
+            .raddr_in (rd_addr[M_ADDR_W-1:0]),
+            .wdata_in (wdata[c*M_WIDTH+:M_WIDTH]),
+            .wmask_in ({M_WIDTH{1'b1}}),
+            .rdata_out(rdata[r][c*M_WIDTH+:M_WIDTH])
+        );
+      end else begin : g_m
+        fakeregfile_32x46 u_macro (
+            .rclk     (i_clk),
+            .wclk     (i_clk),
+            .wen_in   (row_wen),
+            .ren_in   (row_ren),
+            .waddr_in (wr_addr[M_ADDR_W-1:0]),
+            .raddr_in (rd_addr[M_ADDR_W-1:0]),
+            .wdata_in (wdata[c*M_WIDTH+:M_WIDTH]),
+            .wmask_in ({M_WIDTH{1'b1}}),
+            .rdata_out(rdata[r][c*M_WIDTH+:M_WIDTH])
+        );
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_en) begin
+      rd_row_r <= rd_row;
+    end
+  end
+
+  assign o_rd_data = rdata[rd_row_r][WIDTH-1:0];
+`endif
 endmodule
