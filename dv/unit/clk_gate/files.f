@@ -1,0 +1,2 @@
+rtl/common/jr_clk_gate.sv
+dv/unit/clk_gate/tb_clk_gate.sv
