@@ -1,0 +1,674 @@
+/* Picture loop, reconstruction pass, NAL packing and the library entry */
+#include <stdlib.h>
+#include <string.h>
+#include "model.h"
+
+/* Reconstruction pass */
+static int16_t *take_levels(ctu_syntax *syntax, int log2_size)
+{
+    int16_t *levels = syntax->levels + syntax->levels_used;
+    syntax->levels_used += 1 << (2 * log2_size);
+    return levels;
+}
+
+static void reconstruct_block(encoder *enc, transform_block *block, int mode, int qp,
+                              int x_current, int y_current)
+{
+    plane *target = &enc->recon[block->component];
+
+    block->levels = take_levels(&enc->syntax, block->log2_size);
+    block->scan_index = scan_index_for(block->log2_size, block->component, mode);
+    block->transform_skip = 0;
+    block_result result = code_block(enc, block->component, block->x, block->y,
+                                     block->log2_size, mode, component_qp(enc, qp, block->component),
+                                     REFS_RECON, x_current, y_current, block->scan_index,
+                                     block->levels,
+                                     target->samples + block->y * target->stride + block->x,
+                                     target->stride);
+    block->nonzero = result.nonzero;
+    block->cbf = result.nonzero > 0;
+}
+
+static void set_block(transform_block *block, int component, int x, int y, int log2_size)
+{
+    memset(block, 0, sizeof(*block));
+    block->component = component;
+    block->x = x;
+    block->y = y;
+    block->log2_size = log2_size;
+}
+
+/* Quantization group state of the reconstruction pass, H.265 clause 8.6.1 */
+typedef struct group_state {
+    int predicted;
+    int delta_coded;
+    int delta;
+} group_state;
+
+static int qg_log2(const encoder *enc)
+{
+    return CTB_LOG2 - enc->job.qg_depth;
+}
+
+static void start_group(encoder *enc, group_state *group, int x, int y)
+{
+    int previous = enc->last_qpy;
+    int left = previous, above = previous;
+    int ctb = ((y >> CTB_LOG2) * enc->ctb_columns) + (x >> CTB_LOG2);
+
+    if (block_available(enc, x, y, x - 1, y, 1) &&
+        ((y >> CTB_LOG2) * enc->ctb_columns + ((x - 1) >> CTB_LOG2)) == ctb)
+        left = enc->qpy_map[map_index(enc, x - 1, y)];
+    if (block_available(enc, x, y, x, y - 1, 1) &&
+        (((y - 1) >> CTB_LOG2) * enc->ctb_columns + (x >> CTB_LOG2)) == ctb)
+        above = enc->qpy_map[map_index(enc, x, y - 1)];
+    group->predicted = (left + above + 1) >> 1;
+    group->delta_coded = 0;
+    group->delta = 0;
+}
+
+/* QG QPs are held per 16x16 block in z-order */
+static int intended_qp(const encoder *enc, int x, int y)
+{
+    return enc->qg_qp[z_index((x & 63) >> 4, (y & 63) >> 4)];
+}
+
+static void mark_delta(coding_unit *cu, group_state *group, int tu, int has_residual)
+{
+    if (!has_residual || group->delta_coded)
+        return;
+    group->delta = cu->qp - group->predicted;
+    group->delta_coded = 1;
+    cu->qp_delta_coded = 1;
+    cu->qp_delta = group->delta;
+    cu->qp_delta_tu = tu;
+}
+
+static void reconstruct_cu(encoder *enc, const cu_decision *decision, group_state *group)
+{
+    coding_unit *cu = &enc->syntax.cu[enc->syntax.cu_count++];
+    int x = decision->x, y = decision->y, log2_size = decision->log2_size;
+    int size = 1 << log2_size;
+
+    memset(cu, 0, sizeof(*cu));
+    cu->x = x;
+    cu->y = y;
+    cu->log2_size = log2_size;
+    cu->nxn = decision->nxn;
+    cu->qp_delta_tu = -1;
+    cu->chroma_index = decision->chroma_index;
+    for (int p = 0; p < 4; p++)
+        cu->luma_mode[p] = decision->nxn ? decision->luma_mode[p] : decision->luma_mode[0];
+    cu->chroma_mode = chroma_mode_from(cu->chroma_index, cu->luma_mode[0]);
+    cu->qp = intended_qp(enc, x, y);
+
+    if (log2_size == 6) {
+        cu->luma_count = 4;
+        cu->chroma_count = 4;
+        for (int t = 0; t < 4; t++) {
+            int tx = x + (t & 1) * 32, ty = y + (t >> 1) * 32;
+            set_block(&cu->luma[t], 0, tx, ty, 5);
+            set_block(&cu->cb[t], 1, tx / 2, ty / 2, 4);
+            set_block(&cu->cr[t], 2, tx / 2, ty / 2, 4);
+            reconstruct_block(enc, &cu->luma[t], cu->luma_mode[0], cu->qp, tx, ty);
+            reconstruct_block(enc, &cu->cb[t], cu->chroma_mode, cu->qp, tx, ty);
+            reconstruct_block(enc, &cu->cr[t], cu->chroma_mode, cu->qp, tx, ty);
+            mark_delta(cu, group, t, cu->luma[t].cbf || cu->cb[t].cbf || cu->cr[t].cbf);
+        }
+    } else if (cu->nxn) {
+        cu->luma_count = 4;
+        cu->chroma_count = 1;
+        for (int t = 0; t < 4; t++) {
+            int tx = x + (t & 1) * 4, ty = y + (t >> 1) * 4;
+            set_block(&cu->luma[t], 0, tx, ty, 2);
+            reconstruct_block(enc, &cu->luma[t], cu->luma_mode[t], cu->qp, tx, ty);
+        }
+        set_block(&cu->cb[0], 1, x / 2, y / 2, 2);
+        set_block(&cu->cr[0], 2, x / 2, y / 2, 2);
+        reconstruct_block(enc, &cu->cb[0], cu->chroma_mode, cu->qp, x, y);
+        reconstruct_block(enc, &cu->cr[0], cu->chroma_mode, cu->qp, x, y);
+        int chroma = cu->cb[0].cbf || cu->cr[0].cbf;
+        for (int t = 0; t < 4; t++)
+            mark_delta(cu, group, t, cu->luma[t].cbf || chroma);
+    } else {
+        cu->luma_count = 1;
+        cu->chroma_count = 1;
+        set_block(&cu->luma[0], 0, x, y, log2_size);
+        set_block(&cu->cb[0], 1, x / 2, y / 2, log2_size - 1);
+        set_block(&cu->cr[0], 2, x / 2, y / 2, log2_size - 1);
+        reconstruct_block(enc, &cu->luma[0], cu->luma_mode[0], cu->qp, x, y);
+        reconstruct_block(enc, &cu->cb[0], cu->chroma_mode, cu->qp, x, y);
+        reconstruct_block(enc, &cu->cr[0], cu->chroma_mode, cu->qp, x, y);
+        mark_delta(cu, group, 0, cu->luma[0].cbf || cu->cb[0].cbf || cu->cr[0].cbf);
+    }
+
+    cu->qpy = group->predicted + group->delta;
+    enc->last_qpy = cu->qpy;
+
+    /* Maps for prediction, syntax and the loop filter */
+    for (int j = 0; j < size; j += 4)
+        for (int i = 0; i < size; i += 4) {
+            int index = map_index(enc, x + i, y + j);
+            int part = cu->nxn ? (j >= 4) * 2 + (i >= 4) : 0;
+            int tu_x = log2_size == 6 ? x + (i & 32) : cu->nxn ? x + (i & 4) : x;
+            int tu_y = log2_size == 6 ? y + (j & 32) : cu->nxn ? y + (j & 4) : y;
+            enc->mode_map[index] = (uint8_t)cu->luma_mode[part];
+            enc->depth_map[index] = (uint8_t)(CTB_LOG2 - log2_size);
+            enc->qpy_map[index] = (int8_t)cu->qpy;
+            enc->tu_map[index] = map_index(enc, tu_x, tu_y);
+        }
+}
+
+void reconstruct_ctu(encoder *enc)
+{
+    group_state group = {0, 0, 0};
+    int group_size_log2 = qg_log2(enc);
+    int group_mask = (1 << group_size_log2) - 1;
+
+    enc->syntax.cu_count = 0;
+    enc->syntax.levels_used = 0;
+    for (int i = 0; i < enc->decision.cu_count; i++) {
+        const cu_decision *decision = &enc->decision.cu[i];
+        if (!(decision->x & group_mask) && !(decision->y & group_mask))
+            start_group(enc, &group, decision->x, decision->y);
+        reconstruct_cu(enc, decision, &group);
+    }
+}
+
+/* NAL units */
+static void write_nal(byte_buffer *stream, int type, const byte_buffer *rbsp)
+{
+    int zeros = 0;
+
+    buffer_put(stream, 0);
+    buffer_put(stream, 0);
+    buffer_put(stream, 0);
+    buffer_put(stream, 1);
+    buffer_put(stream, (uint8_t)(type << 1));
+    buffer_put(stream, 1);
+    for (size_t i = 0; i < rbsp->size; i++) {
+        uint8_t byte = rbsp->data[i];
+        if (zeros >= 2 && byte <= 3) {
+            buffer_put(stream, 3);
+            zeros = 0;
+        }
+        buffer_put(stream, byte);
+        zeros = byte == 0 ? zeros + 1 : 0;
+    }
+}
+
+static void write_profile(bit_writer *bits, const encoder *enc)
+{
+    int profile = enc->job.p010 ? 2 : 1;
+
+    bits_put(bits, 0, 2);
+    bits_put(bits, 0, 1);
+    bits_put(bits, (uint32_t)profile, 5);
+    for (int j = 0; j < 32; j++)
+        bits_put(bits, (j == 2) || (j == 1 && profile == 1), 1);
+    bits_put(bits, 1, 1);
+    bits_put(bits, 0, 1);
+    bits_put(bits, 0, 1);
+    bits_put(bits, 1, 1);
+    bits_put(bits, 0, 32);
+    bits_put(bits, 0, 11);
+    bits_put(bits, 0, 1);
+    bits_put(bits, 153, 8);
+}
+
+static void write_vps(encoder *enc)
+{
+    bit_writer bits = {0};
+
+    bits_put(&bits, 0, 4);
+    bits_put(&bits, 1, 1);
+    bits_put(&bits, 1, 1);
+    bits_put(&bits, 0, 6);
+    bits_put(&bits, 0, 3);
+    bits_put(&bits, 1, 1);
+    bits_put(&bits, 0xffff, 16);
+    write_profile(&bits, enc);
+    bits_put(&bits, 1, 1);
+    bits_ue(&bits, 0);
+    bits_ue(&bits, 0);
+    bits_ue(&bits, 0);
+    bits_put(&bits, 0, 6);
+    bits_ue(&bits, 0);
+    bits_put(&bits, 0, 1);
+    bits_put(&bits, 0, 1);
+    bits_align_with_one(&bits);
+    write_nal(&enc->stream, 32, &bits.bytes);
+    buffer_free(&bits.bytes);
+}
+
+static void write_sps(encoder *enc)
+{
+    bit_writer bits = {0};
+    const jr_model_job *job = &enc->job;
+    int crop = enc->width8 != job->width || enc->height8 != job->height;
+
+    bits_put(&bits, 0, 4);
+    bits_put(&bits, 0, 3);
+    bits_put(&bits, 1, 1);
+    write_profile(&bits, enc);
+    bits_ue(&bits, 0);
+    bits_ue(&bits, 1);
+    bits_ue(&bits, (uint32_t)enc->width8);
+    bits_ue(&bits, (uint32_t)enc->height8);
+    bits_put(&bits, (uint32_t)crop, 1);
+    if (crop) {
+        bits_ue(&bits, 0);
+        bits_ue(&bits, (uint32_t)(enc->width8 - job->width) / 2);
+        bits_ue(&bits, 0);
+        bits_ue(&bits, (uint32_t)(enc->height8 - job->height) / 2);
+    }
+    bits_ue(&bits, (uint32_t)(enc->bit_depth - 8));
+    bits_ue(&bits, (uint32_t)(enc->bit_depth - 8));
+    bits_ue(&bits, 0);
+    bits_put(&bits, 1, 1);
+    bits_ue(&bits, 0);
+    bits_ue(&bits, 0);
+    bits_ue(&bits, 0);
+    bits_ue(&bits, 0);
+    bits_ue(&bits, 3);
+    bits_ue(&bits, 0);
+    bits_ue(&bits, 3);
+    bits_ue(&bits, 0);
+    bits_ue(&bits, 0);
+    bits_put(&bits, 0, 1);
+    bits_put(&bits, 0, 1);
+    bits_put(&bits, 1, 1);
+    bits_put(&bits, 0, 1);
+    bits_ue(&bits, 0);
+    bits_put(&bits, 0, 1);
+    bits_put(&bits, 0, 1);
+    bits_put(&bits, 1, 1);
+    bits_put(&bits, 0, 1);
+    bits_put(&bits, 0, 1);
+    bits_align_with_one(&bits);
+    write_nal(&enc->stream, 33, &bits.bytes);
+    buffer_free(&bits.bytes);
+}
+
+static void write_pps(encoder *enc)
+{
+    bit_writer bits = {0};
+    const jr_model_job *job = &enc->job;
+
+    bits_ue(&bits, 0);
+    bits_ue(&bits, 0);
+    bits_put(&bits, 0, 1);
+    bits_put(&bits, 0, 1);
+    bits_put(&bits, 0, 3);
+    bits_put(&bits, (uint32_t)job->sign_hiding, 1);
+    bits_put(&bits, 0, 1);
+    bits_ue(&bits, 0);
+    bits_ue(&bits, 0);
+    bits_se(&bits, job->qp - 26);
+    bits_put(&bits, 0, 1);
+    bits_put(&bits, (uint32_t)job->transform_skip, 1);
+    bits_put(&bits, 1, 1);
+    bits_ue(&bits, (uint32_t)job->qg_depth);
+    bits_se(&bits, job->cb_qp_offset);
+    bits_se(&bits, job->cr_qp_offset);
+    bits_put(&bits, 0, 1);
+    bits_put(&bits, 0, 1);
+    bits_put(&bits, 0, 1);
+    bits_put(&bits, 0, 1);
+    bits_put(&bits, 0, 1);
+    bits_put(&bits, 0, 1);
+    bits_put(&bits, 1, 1);
+    bits_put(&bits, 1, 1);
+    bits_put(&bits, 0, 1);
+    bits_put(&bits, (uint32_t)job->deblock_disable, 1);
+    if (!job->deblock_disable) {
+        bits_se(&bits, job->beta_offset_div2);
+        bits_se(&bits, job->tc_offset_div2);
+    }
+    bits_put(&bits, 0, 1);
+    bits_put(&bits, 0, 1);
+    bits_ue(&bits, 0);
+    bits_put(&bits, 0, 1);
+    bits_put(&bits, 0, 1);
+    bits_align_with_one(&bits);
+    write_nal(&enc->stream, 34, &bits.bytes);
+    buffer_free(&bits.bytes);
+}
+
+static void write_slice_header(encoder *enc, bit_writer *bits, int address)
+{
+    const jr_model_job *job = &enc->job;
+    int address_bits = 0;
+
+    while ((1 << address_bits) < enc->ctb_count)
+        address_bits++;
+    bits_put(bits, address == 0, 1);
+    bits_put(bits, 0, 1);
+    bits_ue(bits, 0);
+    if (address != 0)
+        bits_put(bits, (uint32_t)address, address_bits);
+    bits_ue(bits, 2);
+    bits_put(bits, (uint32_t)job->sao_luma, 1);
+    bits_put(bits, (uint32_t)job->sao_chroma, 1);
+    bits_se(bits, 0);
+    if (job->sao_luma || job->sao_chroma || !job->deblock_disable)
+        bits_put(bits, 1, 1);
+    bits_align_with_one(bits);
+}
+
+/* Records */
+static uint32_t levels_hash(const int16_t *levels, int count)
+{
+    uint32_t hash = 2166136261u;
+
+    for (int i = 0; i < count; i++) {
+        uint16_t value = (uint16_t)levels[i];
+        hash = (hash ^ (value & 0xff)) * 16777619u;
+        hash = (hash ^ (value >> 8)) * 16777619u;
+    }
+    return hash;
+}
+
+static void record_block(encoder *enc, const char *name, int index, const transform_block *block)
+{
+    if (!block->cbf)
+        return;
+    buffer_printf(&enc->records, " %s%d=%08x/%d", name, index,
+                  levels_hash(block->levels, 1 << (2 * block->log2_size)), block->nonzero);
+}
+
+static void record_ctu(encoder *enc)
+{
+    const ctu_syntax *syntax = &enc->syntax;
+
+    buffer_printf(&enc->records, "ctu %d x %d y %d qp %d cus %d", enc->ctu_address, enc->ctu_x,
+                  enc->ctu_y, enc->job.qp, syntax->cu_count);
+    for (int i = 0; i < syntax->cu_count; i++) {
+        const coding_unit *cu = &syntax->cu[i];
+        buffer_printf(&enc->records, " | cu %d %d %d %s", cu->x & 63, cu->y & 63,
+                      1 << cu->log2_size, cu->nxn ? "nxn" : "2nx2n");
+        if (cu->nxn)
+            buffer_printf(&enc->records, " luma %d,%d,%d,%d", cu->luma_mode[0], cu->luma_mode[1],
+                          cu->luma_mode[2], cu->luma_mode[3]);
+        else
+            buffer_printf(&enc->records, " luma %d", cu->luma_mode[0]);
+        buffer_printf(&enc->records, " chroma %d/%d cbf ", cu->chroma_index, cu->chroma_mode);
+        for (int t = 0; t < cu->luma_count; t++)
+            buffer_printf(&enc->records, "%d", cu->luma[t].cbf);
+        buffer_printf(&enc->records, ",");
+        for (int t = 0; t < cu->chroma_count; t++)
+            buffer_printf(&enc->records, "%d", cu->cb[t].cbf);
+        buffer_printf(&enc->records, ",");
+        for (int t = 0; t < cu->chroma_count; t++)
+            buffer_printf(&enc->records, "%d", cu->cr[t].cbf);
+        buffer_printf(&enc->records, " qpy %d", cu->qpy);
+        if (cu->qp_delta_coded)
+            buffer_printf(&enc->records, " dqp %d@%d", cu->qp_delta, cu->qp_delta_tu);
+        else
+            buffer_printf(&enc->records, " dqp -");
+        for (int t = 0; t < cu->luma_count; t++)
+            record_block(enc, "y", t, &cu->luma[t]);
+        for (int t = 0; t < cu->chroma_count; t++) {
+            record_block(enc, "cb", t, &cu->cb[t]);
+            record_block(enc, "cr", t, &cu->cr[t]);
+        }
+    }
+    buffer_printf(&enc->records, "\n");
+}
+
+static void record_candidates(encoder *enc)
+{
+    const rough_result *rough = &enc->rough;
+
+    buffer_printf(&enc->candidates, "ctu %d satd %u qg", enc->ctu_address, rough->satd_ctu);
+    for (int i = 0; i < 16; i++)
+        buffer_printf(&enc->candidates, " %u", rough->satd_qg[i]);
+    buffer_printf(&enc->candidates, "\n");
+    for (int pu = 0; pu < PU_COUNT; pu++) {
+        buffer_printf(&enc->candidates, "pu %d", pu);
+        for (int k = 0; k < rough->count[pu]; k++)
+            buffer_printf(&enc->candidates, " %d:%u", rough->mode[pu][k], rough->cost[pu][k]);
+        buffer_printf(&enc->candidates, "\n");
+    }
+}
+
+/* Set-up and the picture loop */
+static void load_plane(plane *target, const uint8_t *data, size_t stride, int width, int height,
+                       int interleave, int offset, int p010)
+{
+    for (int y = 0; y < target->height; y++) {
+        int sy = y < height ? y : height - 1;
+        for (int x = 0; x < target->width; x++) {
+            int sx = x < width ? x : width - 1;
+            size_t column = (size_t)sx * (size_t)interleave + (size_t)offset;
+            uint16_t value;
+            if (p010) {
+                const uint8_t *p = data + (size_t)sy * stride + 2 * column;
+                value = (uint16_t)((p[0] | (p[1] << 8)) >> 6);
+            } else {
+                value = data[(size_t)sy * stride + column];
+            }
+            target->samples[y * target->stride + x] = value;
+        }
+    }
+}
+
+static void plane_alloc(plane *target, int width, int height)
+{
+    target->width = width;
+    target->height = height;
+    target->stride = width;
+    target->samples = calloc((size_t)width * (size_t)height, sizeof(uint16_t));
+}
+
+static void encoder_init(encoder *enc, const jr_model_job *job, const jr_model_source *source)
+{
+    memset(enc, 0, sizeof(*enc));
+    enc->job = *job;
+    enc->bit_depth = job->p010 ? 10 : 8;
+    enc->width8 = (job->width + 7) & ~7;
+    enc->height8 = (job->height + 7) & ~7;
+    enc->ctb_columns = (job->width + 63) >> 6;
+    enc->ctb_rows = (job->height + 63) >> 6;
+    enc->ctb_count = enc->ctb_columns * enc->ctb_rows;
+
+    int padded_width = enc->ctb_columns * CTB_SIZE, padded_height = enc->ctb_rows * CTB_SIZE;
+    for (int c = 0; c < 3; c++) {
+        int shift = c ? 1 : 0;
+        plane_alloc(&enc->source[c], padded_width >> shift, padded_height >> shift);
+        plane_alloc(&enc->recon[c], padded_width >> shift, padded_height >> shift);
+    }
+    load_plane(&enc->source[0], source->luma, source->luma_stride, job->width, job->height, 1, 0,
+               job->p010);
+    load_plane(&enc->source[1], source->chroma, source->chroma_stride, job->width / 2,
+               job->height / 2, 2, 0, job->p010);
+    load_plane(&enc->source[2], source->chroma, source->chroma_stride, job->width / 2,
+               job->height / 2, 2, 1, job->p010);
+
+    enc->blocks_per_row = padded_width / 4;
+    size_t blocks = (size_t)(padded_width / 4) * (size_t)(padded_height / 4);
+    enc->mode_map = calloc(blocks, 1);
+    enc->depth_map = calloc(blocks, 1);
+    enc->qpy_map = calloc(blocks, 1);
+    enc->tu_map = calloc(blocks, sizeof(int32_t));
+    enc->slice_start = calloc((size_t)enc->ctb_count, sizeof(int));
+    enc->snapshots = calloc((size_t)enc->ctb_count, NUM_CTX);
+    for (int i = 0; i < enc->ctb_count; i++)
+        enc->slice_start[i] = job->slice_ctus ? (i / job->slice_ctus) * job->slice_ctus : 0;
+}
+
+static void encoder_free(encoder *enc)
+{
+    for (int c = 0; c < 3; c++) {
+        free(enc->source[c].samples);
+        free(enc->recon[c].samples);
+    }
+    free(enc->mode_map);
+    free(enc->depth_map);
+    free(enc->qpy_map);
+    free(enc->tu_map);
+    free(enc->slice_start);
+    free(enc->snapshots);
+    buffer_free(&enc->coder.out);
+}
+
+static void write_recon(const encoder *enc, jr_model_result *result)
+{
+    int width = enc->job.width, height = enc->job.height;
+    int bytes = enc->job.p010 ? 2 : 1;
+    size_t luma_size = (size_t)width * (size_t)height * (size_t)bytes;
+    size_t size = luma_size + luma_size / 2;
+    uint8_t *out = malloc(size);
+
+    for (int y = 0; y < height; y++)
+        for (int x = 0; x < width; x++) {
+            size_t at = ((size_t)y * (size_t)width + (size_t)x) * (size_t)bytes;
+            uint16_t value = enc->recon[0].samples[y * enc->recon[0].stride + x];
+            if (bytes == 2) {
+                out[at] = (uint8_t)(value << 6);
+                out[at + 1] = (uint8_t)((value << 6) >> 8);
+            } else {
+                out[at] = (uint8_t)value;
+            }
+        }
+    for (int y = 0; y < height / 2; y++)
+        for (int x = 0; x < width; x++) {
+            int c = 1 + (x & 1);
+            size_t at = luma_size + ((size_t)y * (size_t)width + (size_t)x) * (size_t)bytes;
+            uint16_t value = enc->recon[c].samples[y * enc->recon[c].stride + x / 2];
+            if (bytes == 2) {
+                out[at] = (uint8_t)(value << 6);
+                out[at + 1] = (uint8_t)((value << 6) >> 8);
+            } else {
+                out[at] = (uint8_t)value;
+            }
+        }
+    result->recon = out;
+    result->recon_size = size;
+}
+
+static void encode_picture(encoder *enc)
+{
+    bit_writer slice = {0};
+    bin_sink sink = {0};
+
+    write_vps(enc);
+    write_sps(enc);
+    write_pps(enc);
+
+    sink.coder = &enc->coder;
+    sink.contexts = enc->contexts;
+    for (int address = 0; address < enc->ctb_count; address++) {
+        int first = enc->slice_start[address];
+
+        enc->ctu_address = address;
+        enc->ctu_x = address % enc->ctb_columns;
+        enc->ctu_y = address / enc->ctb_columns;
+        if (address == first) {
+            contexts_init(enc->contexts, enc->job.qp);
+            cabac_start(&enc->coder);
+            slice.bytes.size = 0;
+            slice.count = 0;
+            write_slice_header(enc, &slice, address);
+            enc->last_qpy = enc->job.qp;
+        }
+        if (enc->ctu_x == 0)
+            enc->rough_left.valid = 0;
+        for (int i = 0; i < 16; i++)
+            enc->qg_qp[i] = enc->job.qp;
+
+        /* Decision with the context states three CTUs back in the slice */
+        if (address - 3 >= first)
+            memcpy(enc->estimate_contexts, enc->snapshots[address - 3], NUM_CTX);
+        else
+            contexts_init(enc->estimate_contexts, enc->job.qp);
+        rough_decide(enc);
+        if (enc->job.rough_only)
+            rough_only_decide(enc);
+        else
+            fine_decide(enc);
+        reconstruct_ctu(enc);
+
+        code_ctu(enc, &sink);
+        memcpy(enc->snapshots[address], enc->contexts, NUM_CTX);
+        record_ctu(enc);
+        record_candidates(enc);
+
+        int last = address + 1 == enc->ctb_count || enc->slice_start[address + 1] == address + 1;
+        cabac_terminate(&enc->coder, last);
+        if (last) {
+            cabac_flush(&enc->coder, &slice);
+            write_nal(&enc->stream, 20, &slice.bytes);
+        }
+        enc->rough_left = enc->rough;
+    }
+    buffer_free(&slice.bytes);
+
+    if (!enc->job.deblock_disable)
+        deblock_picture(enc);
+}
+
+void jr_model_defaults(jr_model_job *job)
+{
+    memset(job, 0, sizeof(*job));
+    job->width = 416;
+    job->height = 240;
+    job->qp = 32;
+    job->sao_luma = 1;
+    job->sao_chroma = 1;
+    job->quant_offset = 171;
+    job->rdo_candidates = 3;
+}
+
+int jr_model_check(const jr_model_job *job)
+{
+    if (job->width < 8 || job->height < 8 || job->width > 4096 || job->height > 4096 ||
+        (job->width & 1) || (job->height & 1))
+        return -1;
+    if (job->qp < 0 || job->qp > 51 || job->qg_depth < 0 || job->qg_depth > 2)
+        return -2;
+    if (job->beta_offset_div2 < -6 || job->beta_offset_div2 > 6 || job->tc_offset_div2 < -6 ||
+        job->tc_offset_div2 > 6)
+        return -3;
+    if (job->cb_qp_offset < -12 || job->cb_qp_offset > 12 || job->cr_qp_offset < -12 ||
+        job->cr_qp_offset > 12)
+        return -4;
+    if (job->quant_offset < 0 || job->quant_offset > 511 || job->rdo_candidates < 1 ||
+        job->rdo_candidates > MAX_CANDIDATES || job->slice_ctus < 0)
+        return -5;
+    return 0;
+}
+
+int jr_model_encode(const jr_model_job *job, const jr_model_source *source,
+                    jr_model_result *result)
+{
+    int status = jr_model_check(job);
+
+    memset(result, 0, sizeof(*result));
+    if (status)
+        return status;
+
+    encoder *enc = malloc(sizeof(encoder));
+    encoder_init(enc, job, source);
+    encode_picture(enc);
+
+    write_recon(enc, result);
+    result->stream = enc->stream.data;
+    result->stream_size = enc->stream.size;
+    result->records = (char *)enc->records.data;
+    result->records_size = enc->records.size;
+    result->candidates = (char *)enc->candidates.data;
+    result->candidates_size = enc->candidates.size;
+    encoder_free(enc);
+    free(enc);
+    return 0;
+}
+
+void jr_model_release(jr_model_result *result)
+{
+    free(result->stream);
+    free(result->recon);
+    free(result->records);
+    free(result->candidates);
+    memset(result, 0, sizeof(*result));
+}

@@ -1,0 +1,70 @@
+/* Jarosite-VENC transaction-level reference model, C interface */
+#ifndef JR_MODEL_H
+#define JR_MODEL_H
+
+#include <stddef.h>
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Job parameters, one field per job register field */
+typedef struct jr_model_job {
+    int width;
+    int height;
+    int p010;
+    int qp;
+    int qg_depth;
+    int slice_ctus;
+    int deblock_disable;
+    int beta_offset_div2;
+    int tc_offset_div2;
+    int sao_luma;
+    int sao_chroma;
+    int sign_hiding;
+    int transform_skip;
+    int cb_qp_offset;
+    int cr_qp_offset;
+    int quant_offset;
+    int rough_only;
+    int rdo_candidates;
+} jr_model_job;
+
+/* Source planes in the layout the block reads (NV12 or P010) */
+typedef struct jr_model_source {
+    const uint8_t *luma;
+    const uint8_t *chroma;
+    size_t luma_stride;
+    size_t chroma_stride;
+} jr_model_source;
+
+/* Outputs, allocated by the model and released with jr_model_release.
+   The reconstruction is written like the source, with a stride of
+   width samples, luma plane first. */
+typedef struct jr_model_result {
+    uint8_t *stream;
+    size_t stream_size;
+    uint8_t *recon;
+    size_t recon_size;
+    char *records;
+    size_t records_size;
+    char *candidates;
+    size_t candidates_size;
+} jr_model_result;
+
+void jr_model_defaults(jr_model_job *job);
+
+/* Returns 0 on success, or a negative value for a job the block refuses */
+int jr_model_check(const jr_model_job *job);
+
+int jr_model_encode(const jr_model_job *job, const jr_model_source *source,
+                    jr_model_result *result);
+
+void jr_model_release(jr_model_result *result);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,149 @@
+/* Command-line front end of the reference model */
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include "jr_model.h"
+
+typedef struct option_entry {
+    const char *name;
+    size_t offset;
+} option_entry;
+
+static const option_entry job_options[] = {
+    {"--width", offsetof(jr_model_job, width)},
+    {"--height", offsetof(jr_model_job, height)},
+    {"--qp", offsetof(jr_model_job, qp)},
+    {"--qg-depth", offsetof(jr_model_job, qg_depth)},
+    {"--slice-ctus", offsetof(jr_model_job, slice_ctus)},
+    {"--deblock-disable", offsetof(jr_model_job, deblock_disable)},
+    {"--beta-offset-div2", offsetof(jr_model_job, beta_offset_div2)},
+    {"--tc-offset-div2", offsetof(jr_model_job, tc_offset_div2)},
+    {"--sao-luma", offsetof(jr_model_job, sao_luma)},
+    {"--sao-chroma", offsetof(jr_model_job, sao_chroma)},
+    {"--sign-hiding", offsetof(jr_model_job, sign_hiding)},
+    {"--transform-skip", offsetof(jr_model_job, transform_skip)},
+    {"--cb-qp-offset", offsetof(jr_model_job, cb_qp_offset)},
+    {"--cr-qp-offset", offsetof(jr_model_job, cr_qp_offset)},
+    {"--quant-offset", offsetof(jr_model_job, quant_offset)},
+    {"--rough-only", offsetof(jr_model_job, rough_only)},
+    {"--rdo-candidates", offsetof(jr_model_job, rdo_candidates)},
+};
+
+static void usage(void)
+{
+    fprintf(stderr,
+            "usage: jr_model -i source.yuv -o stream.hevc [--recon file] [--records file]\n"
+            "                [--candidates file] [--format nv12|p010] [job options]\n"
+            "job options take an integer value:");
+    for (size_t i = 0; i < sizeof(job_options) / sizeof(job_options[0]); i++)
+        fprintf(stderr, "%s %s", i % 4 ? "" : "\n   ", job_options[i].name);
+    fprintf(stderr, "\n");
+}
+
+int main(int argc, char **argv)
+{
+    jr_model_job job;
+    const char *input = NULL, *output = NULL, *recon = NULL, *records = NULL, *candidates = NULL;
+
+    jr_model_defaults(&job);
+    for (int i = 1; i < argc; i++) {
+        const char *name = argv[i];
+        const char *value = i + 1 < argc ? argv[i + 1] : NULL;
+        int matched = 0;
+
+        if (!value) {
+            usage();
+            return 2;
+        }
+        if (!strcmp(name, "-i")) {
+            input = value;
+        } else if (!strcmp(name, "-o")) {
+            output = value;
+        } else if (!strcmp(name, "--recon")) {
+            recon = value;
+        } else if (!strcmp(name, "--records")) {
+            records = value;
+        } else if (!strcmp(name, "--candidates")) {
+            candidates = value;
+        } else if (!strcmp(name, "--format")) {
+            if (strcmp(value, "nv12") && strcmp(value, "p010")) {
+                usage();
+                return 2;
+            }
+            job.p010 = !strcmp(value, "p010");
+        } else {
+            for (size_t k = 0; k < sizeof(job_options) / sizeof(job_options[0]); k++)
+                if (!strcmp(name, job_options[k].name)) {
+                    *(int *)((char *)&job + job_options[k].offset) = atoi(value);
+                    matched = 1;
+                }
+            if (!matched) {
+                usage();
+                return 2;
+            }
+        }
+        i++;
+    }
+    if (!input || !output) {
+        usage();
+        return 2;
+    }
+    if (jr_model_check(&job)) {
+        fprintf(stderr, "jr_model: job refused\n");
+        return 2;
+    }
+
+    /* Source frames: luma plane then the interleaved chroma plane, no padding */
+    size_t sample_bytes = job.p010 ? 2 : 1;
+    size_t stride = (size_t)job.width * sample_bytes;
+    size_t frame_size = stride * (size_t)job.height * 3 / 2;
+    uint8_t *picture = malloc(frame_size);
+    FILE *file = fopen(input, "rb");
+    FILE *outputs[4] = {NULL, NULL, NULL, NULL};
+    const char *paths[4] = {output, recon, records, candidates};
+    int status = 0, frames = 0;
+
+    if (!file) {
+        fprintf(stderr, "jr_model: cannot open %s\n", input);
+        return 1;
+    }
+    for (int k = 0; k < 4; k++)
+        if (paths[k] && !(outputs[k] = fopen(paths[k], "wb"))) {
+            fprintf(stderr, "jr_model: cannot write %s\n", paths[k]);
+            return 1;
+        }
+
+    while (fread(picture, 1, frame_size, file) == frame_size) {
+        jr_model_source source = {picture, picture + stride * (size_t)job.height, stride, stride};
+        jr_model_result result;
+
+        if (jr_model_encode(&job, &source, &result)) {
+            fprintf(stderr, "jr_model: encode failed\n");
+            return 1;
+        }
+        const void *data[4] = {result.stream, result.recon, result.records, result.candidates};
+        size_t sizes[4] = {result.stream_size, result.recon_size, result.records_size,
+                           result.candidates_size};
+        if (outputs[2])
+            fprintf(outputs[2], "frame %d\n", frames);
+        if (outputs[3])
+            fprintf(outputs[3], "frame %d\n", frames);
+        for (int k = 0; k < 4; k++)
+            if (outputs[k] && fwrite(data[k], 1, sizes[k], outputs[k]) != sizes[k])
+                status = 1;
+        jr_model_release(&result);
+        frames++;
+    }
+    fclose(file);
+    for (int k = 0; k < 4; k++)
+        if (outputs[k] && fclose(outputs[k]))
+            status = 1;
+    free(picture);
+    if (!frames) {
+        fprintf(stderr, "jr_model: %s holds no whole frame of %zu bytes\n", input, frame_size);
+        return 1;
+    }
+    if (status)
+        fprintf(stderr, "jr_model: write failed\n");
+    return status ? 1 : 0;
+}

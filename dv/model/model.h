@@ -1,0 +1,306 @@
+/* Jarosite-VENC reference model, internal definitions */
+#ifndef MODEL_H
+#define MODEL_H
+
+#include <stdint.h>
+#include <stddef.h>
+#include "jr_model.h"
+
+enum {
+    CTB_LOG2 = 6,
+    CTB_SIZE = 64,
+    PU_COUNT = 341,
+    PU_64 = 340,
+    MAX_CANDIDATES = 4,
+    NUM_MODES = 35,
+    NUM_CTX = 130,
+    CTU_LEVELS = 6144
+};
+
+/* Context index map, the same as the hardware package */
+enum {
+    CTX_SAO_MERGE = 0,
+    CTX_SAO_TYPE = 1,
+    CTX_SPLIT_CU = 2,
+    CTX_PART_MODE = 5,
+    CTX_PREV_INTRA = 6,
+    CTX_CHROMA_MODE = 7,
+    CTX_CBF_LUMA = 8,
+    CTX_CBF_CHROMA = 10,
+    CTX_QP_DELTA = 14,
+    CTX_TS_FLAG = 16,
+    CTX_LAST_X = 18,
+    CTX_LAST_Y = 36,
+    CTX_CSBF = 54,
+    CTX_SIG = 58,
+    CTX_GT1 = 100,
+    CTX_GT2 = 124
+};
+
+/* Sample sources for intra references */
+enum reference_source {
+    REFS_SOURCE,
+    REFS_DECISION,
+    REFS_RECON
+};
+
+/* Tables */
+extern const uint8_t context_init_values[NUM_CTX];
+extern const uint8_t range_lps[64][4];
+extern const uint8_t next_state_lps[64];
+extern const int intra_angle[NUM_MODES];
+extern const int intra_inverse_angle[NUM_MODES];
+extern const int quant_scale[6];
+extern const int dequant_scale[6];
+extern const int beta_table[52];
+extern const int tc_table[54];
+extern const int dst4[4][4];
+extern int dct_coefficient(int size, int row, int column);
+extern int chroma_qp_mapping(int qpi);
+extern int lambda_q8(int qp, int bit_depth);
+extern int sqrt_lambda_q8(int qp, int bit_depth);
+extern uint32_t bits_q15(int state, int lps);
+
+/* Scans of blocks up to 8x8, positions packed as y * size + x */
+const uint8_t *scan_order(int log2_size, int scan_index);
+void scan_tables_init(void);
+int z_index(int x4, int y4);
+
+/* Growable byte buffer */
+typedef struct byte_buffer {
+    uint8_t *data;
+    size_t size;
+    size_t capacity;
+} byte_buffer;
+
+void buffer_put(byte_buffer *buffer, uint8_t byte);
+void buffer_append(byte_buffer *buffer, const void *data, size_t size);
+void buffer_printf(byte_buffer *buffer, const char *format, ...)
+    __attribute__((format(printf, 2, 3)));
+void buffer_free(byte_buffer *buffer);
+
+/* RBSP bit writer */
+typedef struct bit_writer {
+    byte_buffer bytes;
+    uint32_t accumulator;
+    int count;
+} bit_writer;
+
+void bits_put(bit_writer *writer, uint32_t value, int count);
+void bits_ue(bit_writer *writer, uint32_t value);
+void bits_se(bit_writer *writer, int value);
+void bits_align_with_one(bit_writer *writer);
+int bits_aligned(const bit_writer *writer);
+
+/* Arithmetic coder */
+typedef struct cabac_coder {
+    uint32_t low;
+    uint32_t range;
+    int bits_left;
+    int buffered_byte;
+    int buffered_count;
+    byte_buffer out;
+    uint64_t regular_bins;
+    uint64_t bypass_bins;
+} cabac_coder;
+
+void cabac_start(cabac_coder *coder);
+void cabac_encode(cabac_coder *coder, uint8_t *state, int bin);
+void cabac_bypass(cabac_coder *coder, int bin);
+void cabac_terminate(cabac_coder *coder, int bin);
+void cabac_finish(cabac_coder *coder);
+void cabac_flush(cabac_coder *coder, bit_writer *writer);
+void contexts_init(uint8_t *contexts, int qp);
+
+/* A bin sink either codes bins or adds up their estimated cost
+   from a frozen set of context states. */
+typedef struct bin_sink {
+    cabac_coder *coder;
+    uint8_t *contexts;
+    int estimate;
+    uint64_t bits_q15;
+} bin_sink;
+
+void sink_bin(bin_sink *sink, int context, int bin);
+void sink_bypass(bin_sink *sink, uint32_t value, int count);
+
+/* Coded syntax of one CTU */
+typedef struct transform_block {
+    int component;
+    int log2_size;
+    int x;
+    int y;
+    int cbf;
+    int transform_skip;
+    int scan_index;
+    int nonzero;
+    int16_t *levels;
+} transform_block;
+
+typedef struct coding_unit {
+    int x;
+    int y;
+    int log2_size;
+    int nxn;
+    int luma_mode[4];
+    int chroma_index;
+    int chroma_mode;
+    int qp;
+    int qpy;
+    int qp_delta_coded;
+    int qp_delta;
+    int qp_delta_tu;
+    int luma_count;
+    int chroma_count;
+    transform_block luma[4];
+    transform_block cb[4];
+    transform_block cr[4];
+} coding_unit;
+
+typedef struct ctu_syntax {
+    int cu_count;
+    coding_unit cu[64];
+    int levels_used;
+    int16_t levels[CTU_LEVELS];
+} ctu_syntax;
+
+/* Decided partition and modes of one CTU */
+typedef struct cu_decision {
+    int x;
+    int y;
+    int log2_size;
+    int nxn;
+    int luma_mode[4];
+    int chroma_index;
+} cu_decision;
+
+typedef struct ctu_decision {
+    int cu_count;
+    cu_decision cu[64];
+} ctu_decision;
+
+/* Rough decision of one CTU */
+typedef struct rough_result {
+    int valid;
+    int count[PU_COUNT];
+    int mode[PU_COUNT][MAX_CANDIDATES];
+    uint32_t cost[PU_COUNT][MAX_CANDIDATES];
+    int best[PU_COUNT];
+    uint32_t satd_ctu;
+    uint32_t satd_qg[16];
+} rough_result;
+
+typedef struct plane {
+    uint16_t *samples;
+    int stride;
+    int width;
+    int height;
+} plane;
+
+/* Whole encoder state for one job */
+typedef struct encoder {
+    jr_model_job job;
+    int bit_depth;
+    int width8;
+    int height8;
+    int ctb_columns;
+    int ctb_rows;
+    int ctb_count;
+    int blocks_per_row;
+    plane source[3];
+    plane recon[3];
+
+    uint8_t *mode_map;
+    uint8_t *depth_map;
+    int8_t *qpy_map;
+    int32_t *tu_map;
+    int *slice_start;
+    uint8_t (*snapshots)[NUM_CTX];
+
+    rough_result rough;
+    rough_result rough_left;
+    uint32_t rough_satd8[64][NUM_MODES];
+    ctu_decision decision;
+    ctu_syntax syntax;
+    int qg_qp[16];
+
+    cabac_coder coder;
+    uint8_t contexts[NUM_CTX];
+    uint8_t estimate_contexts[NUM_CTX];
+    int last_qpy;
+
+    int ctu_address;
+    int ctu_x;
+    int ctu_y;
+
+    byte_buffer stream;
+    byte_buffer records;
+    byte_buffer candidates;
+} encoder;
+
+/* Geometry helpers */
+int block_available(const encoder *enc, int x_current, int y_current,
+                    int x_neighbour, int y_neighbour, int use_slices);
+int map_index(const encoder *enc, int x, int y);
+
+/* Prediction */
+void predict_block(const encoder *enc, int component, int x, int y,
+                   int log2_size, int mode, enum reference_source source,
+                   int x_current, int y_current, int32_t *prediction);
+void build_references(const encoder *enc, int component, int x, int y,
+                      int log2_size, enum reference_source source,
+                      int x_current, int y_current, int32_t *references);
+void predict_from_references(const int32_t *references, int component,
+                             int log2_size, int mode, int bit_depth,
+                             int32_t *prediction);
+void filter_references(const int32_t *references, int log2_size,
+                       int bit_depth, int32_t *filtered, int *strong);
+int mode_uses_filter(int mode, int log2_size);
+
+/* Transform and quantization */
+void forward_transform(const int32_t *residual, int log2_size, int use_dst,
+                       int bit_depth, int64_t *coefficients);
+void inverse_transform(const int32_t *coefficients, int log2_size, int use_dst,
+                       int bit_depth, int32_t *residual);
+int quantize(const int64_t *coefficients, int log2_size, int qp, int bit_depth,
+             int quant_offset, int sign_hiding, int scan_index, int16_t *levels);
+void dequantize(const int16_t *levels, int log2_size, int qp, int bit_depth,
+                int32_t *coefficients);
+int component_qp(const encoder *enc, int qpy, int component);
+
+/* Residual path of one block: returns the number of nonzero levels */
+typedef struct block_result {
+    int nonzero;
+    uint64_t sse;
+} block_result;
+
+block_result code_block(const encoder *enc, int component, int x, int y,
+                        int log2_size, int mode, int qp,
+                        enum reference_source source, int x_current,
+                        int y_current, int scan_index, int16_t *levels,
+                        uint16_t *recon_out, int recon_stride);
+
+int scan_index_for(int log2_size, int component, int mode);
+int chroma_mode_from(int chroma_index, int luma_mode);
+
+/* Syntax */
+void code_residual(bin_sink *sink, const int16_t *levels, int log2_size,
+                   int component, int scan_index, int sign_hiding,
+                   int transform_skip_enabled, int transform_skip);
+void mpm_list(int left, int above, int *list);
+void code_luma_mode(bin_sink *sink, int mode, const int *list);
+void code_chroma_index(bin_sink *sink, int chroma_index);
+void code_ctu(encoder *enc, bin_sink *sink);
+int neighbour_mode(const encoder *enc, int x, int y, int x_neighbour,
+                   int y_neighbour);
+
+/* Decisions */
+void rough_decide(encoder *enc);
+void rough_only_decide(encoder *enc);
+void fine_decide(encoder *enc);
+void reconstruct_ctu(encoder *enc);
+
+/* Loop filter */
+void deblock_picture(encoder *enc);
+
+#endif

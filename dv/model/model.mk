@@ -1,0 +1,28 @@
+# Reference model: build, source pictures and the decode check
+MODEL_DIR := dv/model
+MODEL_BUILD := build/model
+MODEL_CC ?= gcc
+MODEL_CFLAGS := -std=c11 -O2 -Wall -Wextra -D_POSIX_C_SOURCE=200809L
+MODEL_SOURCES := $(filter-out $(MODEL_DIR)/main.c,$(wildcard $(MODEL_DIR)/*.c))
+MODEL_OBJECTS := $(patsubst $(MODEL_DIR)/%.c,$(MODEL_BUILD)/%.o,$(MODEL_SOURCES))
+CASES_DIR := build/cases
+
+.PHONY: model sources test-model
+
+model: $(MODEL_BUILD)/jr_model $(MODEL_BUILD)/libjr_model.a
+
+$(MODEL_BUILD)/%.o: $(MODEL_DIR)/%.c $(MODEL_DIR)/model.h $(MODEL_DIR)/jr_model.h
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CC) $(MODEL_CFLAGS) -fPIC -c $< -o $@
+
+$(MODEL_BUILD)/libjr_model.a: $(MODEL_OBJECTS)
+	ar rcs $@ $^
+
+$(MODEL_BUILD)/jr_model: $(MODEL_BUILD)/main.o $(MODEL_BUILD)/libjr_model.a
+	$(MODEL_CC) -o $@ $^ -lm -lpthread
+
+sources:
+	$(MODEL_DIR)/make_sources.sh $(CASES_DIR)
+
+test-model: model sources
+	$(MODEL_DIR)/test_model.sh $(MODEL_BUILD)/jr_model $(CASES_DIR) $(MODEL_BUILD)/test

@@ -1,0 +1,93 @@
+#!/bin/bash
+# Encodes every source picture with the model under a set of jobs and
+# checks that ffmpeg's decoded picture equals the model's reconstruction.
+set -u
+
+if [ "${1:-}" = --one ]; then
+    model=$2 work=$3 name=$4 picture=$5 format=$6 width=$7 height=$8
+    shift 8
+    pixel=nv12
+    [ "$format" = p010 ] && pixel=p010le
+    base="$work/$name"
+    if ! "$model" -i "$picture" -o "$base.hevc" --recon "$base.recon.yuv" \
+        --records "$base.records.txt" --format "$format" --width "$width" --height "$height" \
+        "$@" 2>"$base.log"; then
+        echo "FAIL $name (model)"
+        exit 0
+    fi
+    if ! ffmpeg -loglevel error -y -i "$base.hevc" -f rawvideo -pix_fmt $pixel \
+        "$base.decoded.yuv" 2>>"$base.log"; then
+        echo "FAIL $name (decoder)"
+        exit 0
+    fi
+    if [ -s "$base.log" ]; then
+        echo "FAIL $name (decoder messages)"
+        exit 0
+    fi
+    if ! cmp -s "$base.decoded.yuv" "$base.recon.yuv"; then
+        echo "FAIL $name (decoded picture differs from the reconstruction)"
+        exit 0
+    fi
+    rm -f "$base.decoded.yuv" "$base.recon.yuv"
+    echo "PASS $name"
+    exit 0
+fi
+
+model=${1:-build/model/jr_model}
+cases=${2:-build/cases}
+work=${3:-build/model/test}
+jobs=$(nproc)
+
+if ! command -v ffmpeg >/dev/null; then
+    echo "test-model: ffmpeg not found"
+    echo "0 passed, 1 failed"
+    exit 1
+fi
+pictures=$(ls "$cases"/*.yuv 2>/dev/null)
+if [ ! -x "$model" ] || [ -z "$pictures" ]; then
+    echo "test-model: model or source pictures missing"
+    echo "0 passed, 1 failed"
+    exit 1
+fi
+rm -rf "$work"
+mkdir -p "$work"
+
+# Jobs: name and options
+configs=(
+    "full-q32|--qp 32"
+    "rough-q27|--rough-only 1 --qp 27"
+    "full-q0-sdh|--qp 0 --sign-hiding 1"
+    "full-q51-sdh|--qp 51 --sign-hiding 1"
+    "full-q22-slices-nolf|--qp 22 --slice-ctus 3 --deblock-disable 1 --sao-luma 0 --sao-chroma 0"
+    "full-q37-qg2-offsets|--qp 37 --qg-depth 2 --cb-qp-offset 4 --cr-qp-offset -3 --beta-offset-div2 3 --tc-offset-div2 -2 --transform-skip 1"
+    "rough-q51-slices|--rough-only 1 --qp 51 --slice-ctus 1 --sign-hiding 1"
+    "full-q27-cand2|--qp 27 --rdo-candidates 2 --quant-offset 85 --qg-depth 1"
+    "full-q17-cand4|--qp 17 --rdo-candidates 4 --sao-chroma 0 --sign-hiding 1"
+)
+
+list="$work/cases.txt"
+: >"$list"
+for picture in $pictures; do
+    stem=$(basename "$picture" .yuv)
+    size=$(echo "$stem" | cut -d_ -f2)
+    format=$(echo "$stem" | cut -d_ -f3)
+    width=${size%x*}
+    height=${size#*x}
+    for config in "${configs[@]}"; do
+        name="${stem}_${config%%|*}"
+        echo "$name $picture $format $width $height ${config#*|}" >>"$list"
+    done
+done
+
+results="$work/results.txt"
+xargs -P "$jobs" -L 1 "$0" --one "$model" "$work" <"$list" >"$results"
+
+grep '^FAIL' "$results" | sort
+passed=$(grep -c '^PASS' "$results")
+failed=$(grep -c '^FAIL' "$results")
+expected=$(wc -l <"$list")
+if [ $((passed + failed)) -ne "$expected" ]; then
+    failed=$((expected - passed))
+fi
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
