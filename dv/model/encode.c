@@ -68,7 +68,7 @@ static void start_group(encoder *enc, group_state *group, int x, int y)
 }
 
 /* QG QPs are held per 16x16 block in z-order */
-static int intended_qp(const encoder *enc, int x, int y)
+int intended_qp(const encoder *enc, int x, int y)
 {
     return enc->qg_qp[z_index((x & 63) >> 4, (y & 63) >> 4)];
 }

@@ -295,6 +295,7 @@ int neighbour_mode(const encoder *enc, int x, int y, int x_neighbour,
                    int y_neighbour);
 
 /* Decisions */
+int intended_qp(const encoder *enc, int x, int y);
 void rough_decide(encoder *enc);
 void rough_only_decide(encoder *enc);
 void fine_decide(encoder *enc);

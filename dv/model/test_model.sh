@@ -74,6 +74,11 @@ for picture in $pictures; do
     width=${size%x*}
     height=${size#*x}
     for config in "${configs[@]}"; do
+        # The wide picture takes four times as long, so it runs a subset
+        case "$width:${config%%|*}" in
+            4096:full-q32 | 4096:full-q0-sdh | 4096:rough-q51-slices | 4096:full-q17-cand4) ;;
+            4096:*) continue ;;
+        esac
         name="${stem}_${config%%|*}"
         echo "$name $picture $format $width $height ${config#*|}" >>"$list"
     done
