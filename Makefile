@@ -19,7 +19,7 @@ VLT_SIM := --binary --timing --assert -j $(JOBS) -O2 -CFLAGS "-O2 -std=c++17" -W
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all ci lint test elab clean $(addprefix lint-,$(BUILDS)) $(addprefix test-unit-,$(UNIT_TESTS))
+.PHONY: all ci lint test elab clean
 
 all: lint test elab
 
