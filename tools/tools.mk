@@ -1,7 +1,6 @@
 # Synthesis-tool targets. Every command line of the synthesis tool lives here.
 GATESYN ?= gatesyn
 
-.PHONY: $(addprefix elab-,$(BUILDS))
 
 elab: $(addprefix elab-,$(BUILDS))
 
