@@ -19,7 +19,7 @@ VLT_SIM := --binary --timing --assert -j $(JOBS) -O2 -CFLAGS "-O2 -std=c++17" -W
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all ci lint test elab clean
+.PHONY: all ci lint test elab clean mutants
 
 all: lint test elab
 
@@ -32,7 +32,7 @@ lint-%:
 	$(VERILATOR) --lint-only $(VLT_WARN) rtl/lint.vlt -f rtl/jr_venc.f --top-module $(TOP) $(call build_gparams,$*)
 	$(SLANG) -q -f rtl/jr_venc.f --top $(TOP) $(subst -G,-G ,$(call build_gparams,$*))
 
-TEST_TARGETS = $(addprefix test-unit-,$(UNIT_TESTS)) $(TOP_TESTS)
+TEST_TARGETS = $(addprefix test-unit-,$(UNIT_TESTS)) test-model $(TOP_TESTS)
 
 test:
 	BUILD=$(BUILD) dv/run_tests.sh $(TEST_TARGETS)
@@ -44,6 +44,13 @@ test-unit-%:
 	cd $(BUILD)/unit/$* && ./sim +seed=1
 
 include tools/tools.mk
+-include dv/model/model.mk
+-include dv/tb/tb.mk
+
+# One-line RTL faults: the table is drawn once, then each unit's share runs against its test
+MUTANT_UNITS ?=
+mutants:
+	python3 scripts/mutants.py run $(MUTANT_UNITS)
 
 clean:
 	rm -rf $(BUILD)

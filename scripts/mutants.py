@@ -1,0 +1,159 @@
+#!/usr/bin/env python3
+"""Draws one-line RTL faults into dv/mutants/table.csv and runs them against their tests."""
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants/table.csv"
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+
+# Unit folder -> unit test that must catch its faults
+UNIT_TESTS = {
+    "regs": "regs", "fetch": "fetch", "rmd": "rmd", "rc": "rc", "pred": "pred",
+    "xfm": "xfm", "recon": "recon", "rdo": "rdo", "lf": "lf", "cabac": "cabac",
+    "nal": "nal",
+}
+
+# Fixed operator list, tried in this order on the drawn line
+OPERATORS = [
+    (r"==", "!="), (r"!=", "=="), (r"&&", "||"), (r"\|\|", "&&"),
+    (r"<=(?=\s*[^=])", "<"), (r"(?<![<>=!])<(?![<=])", "<="), (r">=", ">"),
+    (r"(?<![-=>])>(?![>=])", ">="), (r"\+(?!\+)", "-"), (r"(?<![-<>])-(?![->])", "+"),
+    (r"1'b1", "1'b0"), (r"1'b0", "1'b1"), (r"(?<![&|])&(?![&])", "|"),
+    (r"(?<![&|])\|(?![|])", "&"), (r"~", ""), (r"!(?!=)", ""),
+]
+
+CONTROL_WORDS = re.compile(r"state|valid|ready|_en\b|enable|start|done|busy|idle|count|ptr|last|first|full|empty|commit|release")
+SKIP = re.compile(r"^\s*(//|`|import|localparam|parameter|typedef|module|endmodule|input|output|logic\s*\[|logic\s+\w+;|assert|cover|assume|\$)")
+
+
+def candidate_lines(path):
+    """Lines of logic outside assertions that carry an operator from the list."""
+    lines = open(path).read().split("\n")
+    in_assert = False
+    out = []
+    for number, text in enumerate(lines, 1):
+        if "`ifndef SYNTHESIS" in text:
+            in_assert = True
+        if in_assert:
+            if "`endif" in text:
+                in_assert = False
+            continue
+        code = text.split("//")[0]
+        if not code.strip() or SKIP.match(code):
+            continue
+        if any(re.search(pattern, code) for pattern, _ in OPERATORS):
+            kind = "control" if CONTROL_WORDS.search(code) else "data"
+            out.append((number, text, kind))
+    return out
+
+
+def mutate(text):
+    code, sep, comment = text.partition("//")
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            new_code = code[: match.start()] + replacement + code[match.end():]
+            return new_code + sep + comment
+    return None
+
+
+def shuffled(items, seed):
+    """Order items with shuf, fed a fixed random source so that a redraw repeats."""
+    source = os.path.join("build", "mutants", "random-source")
+    os.makedirs(os.path.dirname(source), exist_ok=True)
+    with open(source, "wb") as handle:
+        handle.write((seed * 4096).encode())
+    result = subprocess.run(["shuf", "--random-source=" + source], input="\n".join(items) + "\n",
+                            capture_output=True, text=True, check=True)
+    return [line for line in result.stdout.split("\n") if line]
+
+
+def draw(count):
+    rows = []
+    if os.path.exists(TABLE):
+        rows = list(csv.DictReader(open(TABLE)))
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = {"control": [], "data": []}
+    for unit in sorted(UNIT_TESTS):
+        folder = os.path.join("rtl", unit)
+        for name in sorted(os.listdir(folder)):
+            if not name.endswith(".sv") or name.endswith("_pkg.sv"):
+                continue
+            path = os.path.join(folder, name)
+            for number, text, kind in candidate_lines(path):
+                if (path, str(number)) not in taken:
+                    pool[kind].append(f"{unit}\t{path}\t{number}\t{kind}")
+    wanted = {"control": count // 2, "data": count - count // 2}
+    next_id = len(rows) + 1
+    for kind in ("control", "data"):
+        picked = 0
+        for entry in shuffled(pool[kind], "jr_venc-" + kind):
+            if picked == wanted[kind]:
+                break
+            unit, path, number, _ = entry.split("\t")
+            text = open(path).read().split("\n")[int(number) - 1]
+            new = mutate(text)
+            if new is None:
+                continue
+            rows.append({"id": next_id, "unit": unit, "file": path, "line": number, "kind": kind,
+                         "old": text.strip(), "new": new.strip(), "test": "test-unit-" + UNIT_TESTS[unit]})
+            next_id += 1
+            picked += 1
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def run(units):
+    """Applies each fault to a copy of the tree and runs its test there. A kill is a failing test."""
+    rows = [row for row in csv.DictReader(open(TABLE)) if row["unit"] in units]
+    survivors = []
+    for row in rows:
+        work = os.path.join("build", "mutants", row["id"])
+        shutil.rmtree(work, ignore_errors=True)
+        os.makedirs(work)
+        for folder in ("rtl", "dv", "scripts", "sw"):
+            shutil.copytree(folder, os.path.join(work, folder))
+        shutil.copy("Makefile", work)
+        shutil.copytree("tools", os.path.join(work, "tools"))
+        target = os.path.join(work, row["file"])
+        lines = open(target).read().split("\n")
+        line = lines[int(row["line"]) - 1]
+        if line.strip() != row["old"]:
+            print(f"mutant {row['id']}: line changed, row no longer applies")
+            survivors.append(row["id"])
+            continue
+        lines[int(row["line"]) - 1] = line.replace(row["old"], row["new"])
+        open(target, "w").write("\n".join(lines))
+        build = subprocess.run(["make", "-C", work, "--no-print-directory", row["test"], "BUILD=build"],
+                               capture_output=True, text=True, timeout=1200)
+        log = build.stdout + build.stderr
+        built = "sim" in os.listdir(os.path.join(work, "build", "unit", row["test"].replace("test-unit-", ""))) \
+            if os.path.isdir(os.path.join(work, "build", "unit", row["test"].replace("test-unit-", ""))) else False
+        if not built:
+            print(f"mutant {row['id']}: does not build")
+            survivors.append(row["id"])
+        elif build.returncode != 0:
+            print(f"mutant {row['id']}: killed by {row['test']}")
+        else:
+            print(f"mutant {row['id']}: SURVIVED {row['test']}")
+            survivors.append(row["id"])
+        shutil.rmtree(work, ignore_errors=True)
+    print(f"{len(rows) - len(survivors)} passed, {len(survivors)} failed")
+    return 0 if not survivors else 1
+
+
+if __name__ == "__main__":
+    if len(sys.argv) >= 3 and sys.argv[1] == "draw":
+        draw(int(sys.argv[2]))
+    elif len(sys.argv) >= 2 and sys.argv[1] == "run":
+        sys.exit(run(set(sys.argv[2:]) or set(UNIT_TESTS)))
+    else:
+        print("usage: mutants.py draw COUNT | run [UNIT...]")
+        sys.exit(2)
