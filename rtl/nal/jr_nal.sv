@@ -1,42 +1,675 @@
 // Parameter sets, slice headers, emulation prevention and the stream ring
+//
+// A sequencer walks the header field tables into a bit writer at each frame
+// start (VPS, SPS, PPS) and at each segment start token (slice segment
+// header), then passes the coder's slice-data bytes through. Every byte goes
+// through emulation prevention into a beat assembler that places it at its
+// ring offset, and full beats are written with INCR bursts of up to 16 beats,
+// split at the ring end and at 4 KB. The write pointer follows the write
+// responses, and the coder is held off while the ring has no room.
 module jr_nal
   import jr_pkg::*;
+  import jr_nal_pkg::*;
 #(
-  parameter int BIT_DEPTH = 10
+    parameter int BIT_DEPTH = 10
 ) (
-  input  logic                          i_clk,
-  input  logic                          i_rst_n,
-  input  jr_cfg_t                       i_cfg,
-  input  logic                          i_frame_start,
-  input  logic                          i_abort,
+    input logic    i_clk,
+    input logic    i_rst_n,
+    input jr_cfg_t i_cfg,
+    input logic    i_frame_start,
+    input logic    i_abort,
 
-  input  logic                          i_tok_valid,
-  output logic                          o_tok_ready,
-  input  jr_tok_t                       i_tok,
-  output logic [31:0]                   o_seg_bytes,
+    input  logic           i_tok_valid,
+    output logic           o_tok_ready,
+    input  jr_tok_t        i_tok,
+    output logic    [31:0] o_seg_bytes,
 
-  // Stream writes
-  output logic                          o_aw_valid,
-  input  logic                          i_aw_ready,
-  output jr_aw_t                        o_aw,
-  output logic                          o_w_valid,
-  input  logic                          i_w_ready,
-  output jr_w_t                         o_w,
-  input  logic                          i_b_valid,
-  output logic                          o_b_ready,
-  input  logic [1:0]                    i_b_resp,
+    // Stream writes
+    output logic         o_aw_valid,
+    input  logic         i_aw_ready,
+    output jr_aw_t       o_aw,
+    output logic         o_w_valid,
+    input  logic         i_w_ready,
+    output jr_w_t        o_w,
+    input  logic         i_b_valid,
+    output logic         o_b_ready,
+    input  logic   [1:0] i_b_resp,
 
-  // Stream ring
-  input  logic [AXI_ADDR_W-1:0]         i_ring_base,
-  input  logic [AXI_ADDR_W-1:0]         i_ring_size,
-  input  logic [AXI_ADDR_W-1:0]         i_ring_rptr,
-  output logic [AXI_ADDR_W-1:0]         o_ring_wptr,
+    // Stream ring
+    input  logic [AXI_ADDR_W-1:0] i_ring_base,
+    input  logic [AXI_ADDR_W-1:0] i_ring_size,
+    input  logic [AXI_ADDR_W-1:0] i_ring_rptr,
+    output logic [AXI_ADDR_W-1:0] o_ring_wptr,
 
-  // Frame result
-  output logic [31:0]                   o_frame_bytes,
-  output logic [31:0]                   o_frame_offset,
-  output logic                          o_oversize_seg,
-  output logic                          o_err_write,
-  output logic                          o_idle
+    // Frame result
+    output logic [31:0] o_frame_bytes,
+    output logic [31:0] o_frame_offset,
+    output logic        o_oversize_seg,
+    output logic        o_err_write,
+    output logic        o_idle
 );
+
+  localparam int ACC_W = 64;
+  localparam int ACC_CNT_W = 7;
+  localparam int BEAT_BYTES = AXI_STRB_W;
+  localparam int BEAT_FIFO_DEPTH = 16;
+  localparam int BURST_FIFO_DEPTH = 4;
+  localparam int BURST_MAX = 16;
+  localparam int OFF_W = AXI_ADDR_W;
+
+  typedef enum logic [3:0] {
+    SQ_IDLE,
+    SQ_START_CODE,
+    SQ_FIELD,
+    SQ_TRAIL,
+    SQ_DRAIN,
+    SQ_WAIT_TOK,
+    SQ_DATA,
+    SQ_FLUSH,
+    SQ_FINISH
+  } seq_e;
+
+  typedef enum logic [1:0] {
+    AX_IDLE,
+    AX_AW,
+    AX_W
+  } axi_e;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic [OFF_W-1:0]      offset;
+    logic [OFF_W-1:0]      end_offset;
+  } beat_t;
+
+  seq_e seq_r;
+  jr_nal_kind_e kind_r;
+  logic [FIELD_STEP_W-1:0] step_r;
+  logic [1:0] start_byte_r;
+  logic dependent_r;
+  logic [CTU_ADDR_W-1:0] seg_addr_r;
+  logic [4:0] addr_bits_r;
+
+  // ------------------------------------------------------------------
+  // Slice address width, Ceil(Log2(PicSizeInCtbsY))
+  // ------------------------------------------------------------------
+  logic [CTU_ADDR_W:0] ctbs;
+  logic [4:0] addr_bits;
+
+  always_comb begin
+    logic [CTU_COORD_W:0] w_ctb;
+    logic [CTU_COORD_W:0] h_ctb;
+    w_ctb = (CTU_COORD_W + 1)'((i_cfg.pic_w + PIC_DIM_W'(CTB_SIZE - 1)) >> CTB_LOG2);
+    h_ctb = (CTU_COORD_W + 1)'((i_cfg.pic_h + PIC_DIM_W'(CTB_SIZE - 1)) >> CTB_LOG2);
+    ctbs = (CTU_ADDR_W + 1)'(w_ctb * h_ctb);
+    addr_bits = '0;
+    for (int b = 0; b <= CTU_ADDR_W; b++) begin
+      if ((CTU_ADDR_W + 1)'(1) << b < ctbs) begin
+        addr_bits = 5'(b + 1);
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Header fields and bit writer
+  // ------------------------------------------------------------------
+  jr_field_t   field;
+  jr_nal_cfg_t header_cfg;
+
+  assign header_cfg = '{
+          fmt_p010: i_cfg.fmt_p010,
+          pic_w: i_cfg.pic_w,
+          pic_h: i_cfg.pic_h,
+          qp: i_cfg.qp,
+          qg_depth: i_cfg.qg_depth,
+          slice_bytes_set: i_cfg.slice_bytes != '0,
+          deblock_dis: i_cfg.deblock_dis,
+          beta_offset_div2: i_cfg.beta_offset_div2,
+          tc_offset_div2: i_cfg.tc_offset_div2,
+          sao_luma: i_cfg.sao_luma,
+          sao_chroma: i_cfg.sao_chroma,
+          cb_qp_offset: i_cfg.cb_qp_offset,
+          cr_qp_offset: i_cfg.cr_qp_offset,
+          sdh_en: i_cfg.sdh_en,
+          ts_en: i_cfg.ts_en
+      };
+
+  jr_nal_fields #(
+      .BIT_DEPTH(BIT_DEPTH)
+  ) u_fields (
+      .i_cfg      (header_cfg),
+      .i_addr_bits(addr_bits_r),
+      .i_kind     (kind_r),
+      .i_step     (step_r),
+      .i_dependent(dependent_r),
+      .i_addr     (seg_addr_r),
+      .o_field    (field)
+  );
+
+  logic [ACC_W-1:0] acc_r;
+  logic [ACC_CNT_W-1:0] acc_cnt_r;
+  logic acc_pop;
+  logic [ACC_CNT_W-1:0] acc_cnt_after;
+  logic [ACC_W-1:0] acc_after;
+  logic [5:0] put_len;
+  logic [31:0] put_bits;
+  logic put_fits;
+  logic put;
+
+  // Exp-Golomb codes are a value of len bits with len / 2 leading zeros
+  always_comb begin
+    logic [31:0] code_num;
+    logic [32:0] x;
+    int msb;
+    code_num = field.value;
+    if (field.code == CODE_SE) begin
+      if (signed'(field.value) > 0) begin
+        code_num = (field.value << 1) - 32'd1;
+      end else begin
+        code_num = (-field.value) << 1;
+      end
+    end
+    x   = 33'(code_num) + 33'd1;
+    msb = 0;
+    for (int b = 0; b < 33; b++) begin
+      if (x[b]) msb = b;
+    end
+    if (field.code == CODE_U) begin
+      put_len  = field.len;
+      put_bits = field.value;
+    end else begin
+      put_len  = 6'(2 * msb + 1);
+      put_bits = x[31:0];
+    end
+
+    if (seq_r == SQ_TRAIL) begin
+      put_len  = 6'(4'd8 - {1'b0, acc_cnt_after[2:0]});
+      put_bits = 32'd1 << (put_len - 6'd1);
+    end
+  end
+
+  assign acc_cnt_after = acc_pop ? acc_cnt_r - ACC_CNT_W'(8) : acc_cnt_r;
+  assign acc_after = acc_pop ? acc_r << 8 : acc_r;
+  assign put_fits = ACC_CNT_W'(acc_cnt_after) + ACC_CNT_W'(put_len) <= ACC_CNT_W'(ACC_W);
+  assign put = put_fits && ((seq_r == SQ_FIELD && field.code != CODE_END) || seq_r == SQ_TRAIL);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_r <= '0;
+      acc_cnt_r <= '0;
+    end else if (i_abort) begin
+      acc_r <= '0;
+      acc_cnt_r <= '0;
+    end else if (put) begin
+      acc_r <= acc_after | ACC_W'((96'(put_bits) << (ACC_W - 32)) <<
+                                 (7'(32) - 7'(put_len)) >> acc_cnt_after);
+      acc_cnt_r <= acc_cnt_after + ACC_CNT_W'(put_len);
+    end else if (acc_pop) begin
+      acc_r <= acc_after;
+      acc_cnt_r <= acc_cnt_after;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Byte source and emulation prevention
+  // ------------------------------------------------------------------
+  logic ep_ready;
+  logic src_valid;
+  logic [7:0] src_byte;
+  logic src_raw;
+  logic tok_take;
+
+  always_comb begin
+    src_valid = 1'b0;
+    src_byte  = '0;
+    src_raw   = 1'b0;
+    acc_pop   = 1'b0;
+    tok_take  = 1'b0;
+    if (seq_r == SQ_START_CODE) begin
+      src_valid = 1'b1;
+      src_byte  = (start_byte_r == 2'd3) ? 8'h01 : 8'h00;
+      src_raw   = 1'b1;
+    end else if (acc_cnt_r >= ACC_CNT_W'(8)) begin
+      src_valid = 1'b1;
+      src_byte  = acc_r[ACC_W-1-:8];
+      acc_pop   = ep_ready;
+    end else if (seq_r == SQ_DATA && i_tok_valid && i_tok.kind == TOK_BYTE) begin
+      src_valid = 1'b1;
+      src_byte  = i_tok.data;
+      tok_take  = ep_ready;
+    end
+  end
+
+  // A payload byte of 0 to 3 after two zero bytes gets a 0x03 ahead of it
+  logic ep_valid_r;
+  logic [7:0] ep_byte_r;
+  logic ep_raw_r;
+  logic [1:0] zeros_r;
+  logic ep_insert;
+  logic out_valid;
+  logic [7:0] out_byte;
+  logic out_ready;
+
+  assign ep_insert = ep_valid_r && !ep_raw_r && zeros_r == 2'd2 && ep_byte_r <= 8'd3;
+  assign out_valid = ep_valid_r;
+  assign out_byte  = ep_insert ? 8'h03 : ep_byte_r;
+  assign ep_ready  = !ep_valid_r || (out_ready && !ep_insert);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ep_valid_r <= 1'b0;
+      zeros_r <= '0;
+    end else if (i_abort) begin
+      ep_valid_r <= 1'b0;
+      zeros_r <= '0;
+    end else begin
+      if (ep_ready) begin
+        ep_valid_r <= src_valid;
+      end
+      if (out_valid && out_ready) begin
+        if (ep_insert || ep_raw_r || ep_byte_r != 8'd0) begin
+          zeros_r <= '0;
+        end else if (zeros_r != 2'd2) begin
+          zeros_r <= zeros_r + 2'd1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ep_ready && src_valid) begin
+      ep_byte_r <= src_byte;
+      ep_raw_r  <= src_raw;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Sequencer
+  // ------------------------------------------------------------------
+  logic byte_path_empty;
+  logic partial_flushed;
+  logic axi_drained;
+
+  assign byte_path_empty = acc_cnt_r == '0 && !ep_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seq_r <= SQ_IDLE;
+      kind_r <= NAL_NONE;
+      step_r <= '0;
+      start_byte_r <= '0;
+    end else if (i_abort) begin
+      seq_r  <= SQ_IDLE;
+      kind_r <= NAL_NONE;
+    end else begin
+      case (seq_r)
+        SQ_IDLE: begin
+          if (i_frame_start) begin
+            seq_r <= SQ_START_CODE;
+            kind_r <= NAL_VPS;
+            start_byte_r <= '0;
+          end
+        end
+        SQ_START_CODE: begin
+          if (ep_ready) begin
+            start_byte_r <= start_byte_r + 2'd1;
+            if (start_byte_r == 2'd3) begin
+              seq_r  <= SQ_FIELD;
+              step_r <= '0;
+            end
+          end
+        end
+        SQ_FIELD: begin
+          if (field.code == CODE_END) begin
+            seq_r <= SQ_TRAIL;
+          end else if (put) begin
+            step_r <= step_r + 1'b1;
+          end
+        end
+        SQ_TRAIL: begin
+          if (put) begin
+            seq_r <= SQ_DRAIN;
+          end
+        end
+        SQ_DRAIN: begin
+          if (acc_cnt_r == '0) begin
+            case (kind_r)
+              NAL_VPS: begin
+                kind_r <= NAL_SPS;
+                seq_r  <= SQ_START_CODE;
+              end
+              NAL_SPS: begin
+                kind_r <= NAL_PPS;
+                seq_r  <= SQ_START_CODE;
+              end
+              NAL_PPS: seq_r <= SQ_WAIT_TOK;
+              default: seq_r <= SQ_DATA;
+            endcase
+            start_byte_r <= '0;
+          end
+        end
+        SQ_WAIT_TOK: begin
+          if (i_tok_valid && i_tok.kind == TOK_SEG_START) begin
+            kind_r <= NAL_SLICE;
+            seq_r <= SQ_START_CODE;
+            start_byte_r <= '0;
+          end else if (i_tok_valid && i_tok.kind == TOK_FRAME_END) begin
+            seq_r <= SQ_FLUSH;
+          end
+        end
+        SQ_DATA: begin
+          if (i_tok_valid && i_tok.kind == TOK_SEG_END) begin
+            seq_r <= SQ_WAIT_TOK;
+          end
+        end
+        SQ_FLUSH: begin
+          if (byte_path_empty && partial_flushed) begin
+            seq_r <= SQ_FINISH;
+          end
+        end
+        SQ_FINISH: begin
+          if (axi_drained) begin
+            seq_r  <= SQ_IDLE;
+            kind_r <= NAL_NONE;
+          end
+        end
+        default: seq_r <= SQ_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (seq_r == SQ_WAIT_TOK && i_tok_valid && i_tok.kind == TOK_SEG_START) begin
+      dependent_r <= i_tok.dependent;
+      seg_addr_r  <= i_tok.addr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      addr_bits_r <= '0;
+    end else if (i_frame_start) begin
+      addr_bits_r <= addr_bits;
+    end
+  end
+
+  assign o_tok_ready = (seq_r == SQ_WAIT_TOK) ||
+                       (seq_r == SQ_DATA && (i_tok.kind != TOK_BYTE || tok_take));
+
+  // ------------------------------------------------------------------
+  // Beat assembly at the ring offset
+  // ------------------------------------------------------------------
+  logic [OFF_W-1:0] pos_r;
+  logic [OFF_W-1:0] pos_next;
+  logic [AXI_DATA_W-1:0] beat_data_r;
+  logic [AXI_STRB_W-1:0] beat_strb_r;
+  logic beat_push;
+  beat_t beat_in;
+  logic beat_full;
+  logic beat_empty;
+  logic beat_pop;
+  beat_t beat_head;
+  logic [$clog2(BEAT_FIFO_DEPTH+1)-1:0] beat_count;
+  logic byte_in;
+  logic flush_partial;
+  logic [OFF_W-1:0] issue_r;
+
+  assign out_ready = !beat_full;
+  assign byte_in = out_valid && out_ready;
+  assign pos_next = (pos_r + OFF_W'(1) == i_ring_size) ? '0 : pos_r + OFF_W'(1);
+  assign flush_partial = seq_r == SQ_FLUSH && byte_path_empty && beat_strb_r != '0 && !beat_full;
+  assign partial_flushed = beat_strb_r == '0;
+
+  always_comb begin
+    beat_push = 1'b0;
+    beat_in.data = beat_data_r;
+    beat_in.strb = beat_strb_r;
+    beat_in.offset = {pos_r[OFF_W-1:4], 4'd0};
+    beat_in.end_offset = pos_r;
+    if (byte_in && pos_r[3:0] == 4'hf) begin
+      beat_push = 1'b1;
+      beat_in.data[8*15+:8] = out_byte;
+      beat_in.strb[15] = 1'b1;
+      beat_in.end_offset = pos_next;
+    end else if (flush_partial) begin
+      beat_push = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pos_r <= '0;
+      beat_strb_r <= '0;
+    end else if (i_abort) begin
+      pos_r <= issue_r;
+      beat_strb_r <= '0;
+    end else if (byte_in) begin
+      pos_r <= pos_next;
+      if (pos_r[3:0] == 4'hf) begin
+        beat_strb_r <= '0;
+      end else begin
+        beat_strb_r[pos_r[3:0]] <= 1'b1;
+      end
+    end else if (flush_partial) begin
+      beat_strb_r <= '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (byte_in) begin
+      beat_data_r[8*pos_r[3:0]+:8] <= out_byte;
+    end
+  end
+
+  jr_fifo #(
+      .DEPTH(BEAT_FIFO_DEPTH),
+      .WIDTH($bits(beat_t))
+  ) u_beat_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (beat_push),
+      .i_data (beat_in),
+      .o_full (beat_full),
+      .i_pop  (beat_pop),
+      .o_data (beat_head),
+      .o_empty(beat_empty),
+      .o_count(beat_count)
+  );
+
+  // ------------------------------------------------------------------
+  // Bursts: at most 16 beats, never across 4 KB or the ring end
+  // ------------------------------------------------------------------
+  axi_e axi_r;
+  logic [4:0] burst_len_r;
+  logic [4:0] w_left_r;
+  logic [AXI_ADDR_W-1:0] burst_addr;
+  logic [8:0] to_4k;
+  logic [OFF_W-1:0] to_end;
+  logic [4:0] burst_max;
+  logic [4:0] burst_len;
+  logic [OFF_W:0] used;
+  logic room;
+  logic burst_go;
+  logic b_full;
+  logic b_empty;
+  logic [OFF_W-1:0] b_end;
+  logic w_last;
+  logic [$clog2(BURST_FIFO_DEPTH+1)-1:0] b_count;
+
+  always_comb begin
+    burst_addr = i_ring_base + beat_head.offset;
+    to_4k = 9'((13'd4096 - {1'b0, burst_addr[11:0]}) >> 4);
+    to_end = (i_ring_size - beat_head.offset) >> 4;
+    burst_max = 5'(BURST_MAX);
+    if (to_4k < 9'(burst_max)) burst_max = 5'(to_4k);
+    if (to_end < OFF_W'(burst_max)) burst_max = 5'(to_end);
+    burst_len = (5'(beat_count) < burst_max) ? 5'(beat_count) : burst_max;
+
+    // Bytes in the ring that the host has not read, after this burst
+    if (issue_r >= i_ring_rptr) begin
+      used = {1'b0, issue_r - i_ring_rptr};
+    end else begin
+      used = {1'b0, issue_r} + {1'b0, i_ring_size} - {1'b0, i_ring_rptr};
+    end
+    room = used + (OFF_W + 1)'({burst_len, 4'd0}) + (OFF_W + 1)'(BEAT_BYTES) <= {1'b0, i_ring_size};
+
+    burst_go = axi_r == AX_IDLE && !beat_empty && !b_full && room && !i_abort &&
+               (5'(beat_count) >= burst_max || seq_r == SQ_FINISH);
+  end
+
+  assign w_last = w_left_r == 5'd1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      axi_r <= AX_IDLE;
+      w_left_r <= '0;
+    end else begin
+      case (axi_r)
+        AX_IDLE: begin
+          if (burst_go) begin
+            axi_r <= AX_AW;
+            w_left_r <= burst_len;
+          end
+        end
+        AX_AW: begin
+          if (i_aw_ready) axi_r <= AX_W;
+        end
+        AX_W: begin
+          if (i_w_ready && w_last) axi_r <= AX_IDLE;
+          if (i_w_ready) w_left_r <= w_left_r - 5'd1;
+        end
+        default: axi_r <= AX_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (burst_go) begin
+      burst_len_r <= burst_len;
+      o_aw.addr   <= burst_addr;
+    end
+  end
+
+  assign o_aw_valid = axi_r == AX_AW;
+  assign o_aw.len   = AXI_LEN_W'(burst_len_r - 5'd1);
+  assign o_w_valid  = axi_r == AX_W;
+  assign o_w.data   = beat_head.data;
+  assign o_w.strb   = beat_head.strb;
+  assign o_w.last   = w_last;
+
+  // Beats left behind by an abort are dropped, never written
+  assign beat_pop   = (axi_r == AX_W && i_w_ready) || (i_abort && axi_r == AX_IDLE && !beat_empty);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_r <= '0;
+    end else if (axi_r == AX_W && i_w_ready) begin
+      issue_r <= beat_head.end_offset;
+    end
+  end
+
+  // Write responses
+  jr_fifo #(
+      .DEPTH(BURST_FIFO_DEPTH),
+      .WIDTH(OFF_W)
+  ) u_burst_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (axi_r == AX_W && i_w_ready && w_last),
+      .i_data (beat_head.end_offset),
+      .o_full (b_full),
+      .i_pop  (i_b_valid),
+      .o_data (b_end),
+      .o_empty(b_empty),
+      .o_count(b_count)
+  );
+
+  assign o_b_ready = 1'b1;
+
+  logic [OFF_W-1:0] wptr_r;
+  logic err_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wptr_r <= '0;
+      err_r  <= 1'b0;
+    end else begin
+      if (i_b_valid && !b_empty) begin
+        wptr_r <= b_end;
+        if (i_b_resp != AXI_RESP_OKAY) err_r <= 1'b1;
+      end else if (i_frame_start) begin
+        err_r <= 1'b0;
+      end
+    end
+  end
+
+  assign axi_drained = beat_empty && b_empty && axi_r == AX_IDLE;
+  assign o_ring_wptr = wptr_r;
+  assign o_err_write = err_r;
+
+  // ------------------------------------------------------------------
+  // Sizes
+  // ------------------------------------------------------------------
+  logic [31:0] frame_bytes_r;
+  logic [31:0] seg_bytes_r;
+  logic [31:0] frame_offset_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_bytes_r <= '0;
+      seg_bytes_r <= '0;
+      frame_offset_r <= '0;
+    end else begin
+      if (i_frame_start && seq_r == SQ_IDLE) begin
+        frame_bytes_r  <= '0;
+        frame_offset_r <= pos_r;
+      end else if (byte_in) begin
+        frame_bytes_r <= frame_bytes_r + 32'd1;
+      end
+      if (seq_r == SQ_WAIT_TOK && i_tok_valid && i_tok.kind == TOK_SEG_START) begin
+        seg_bytes_r <= '0;
+      end else if (byte_in) begin
+        seg_bytes_r <= seg_bytes_r + 32'd1;
+      end
+    end
+  end
+
+  assign o_frame_bytes = frame_bytes_r;
+  assign o_frame_offset = frame_offset_r;
+  assign o_seg_bytes = seg_bytes_r;
+  assign o_oversize_seg = 1'b0;
+  assign o_idle = seq_r == SQ_IDLE && axi_drained && byte_path_empty;
+
+`ifndef SYNTHESIS
+  a_aw_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_aw_valid && !i_aw_ready |=> o_aw_valid && $stable(
+      o_aw
+  ));
+
+  a_w_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_w_valid && !i_w_ready |=> o_w_valid && $stable(
+      o_w
+  ));
+
+  a_w_has_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_w_valid |-> !beat_empty);
+
+  a_no_4k_cross :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_aw_valid |-> (17'(o_aw.addr[11:0]) + 17'({o_aw.len, 4'd0}) < 17'd4096));
+
+  a_burst_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_count <= $bits(
+      b_count
+  )'(BURST_FIFO_DEPTH));
+
+  a_response_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> !b_empty);
+
+  a_beat_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_push |-> !beat_full);
+`endif
+
 endmodule

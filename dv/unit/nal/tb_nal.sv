@@ -1,0 +1,408 @@
+// NAL packer tests: headers decoded by ffmpeg, emulation prevention, ring wrap,
+// ring-full backpressure and 4 KB splits
+module tb_nal;
+  import jr_pkg::*;
+
+  import "DPI-C" function int nal_min_slice(
+    input int qp,
+    input int ctus,
+    input int sao_luma,
+    input int sao_chroma
+  );
+  import "DPI-C" function int ref_byte(input int i);
+
+  localparam int WATCHDOG = 3_000_000;
+  localparam int MEM_BYTES = 65536;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  int passed = 0;
+  int failed = 0;
+  int seed = 1;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 20) $display("FAIL: %s", what);
+    end
+  endtask
+
+  jr_cfg_t cfg;
+  logic frame_start = 1'b0;
+  logic abort = 1'b0;
+  logic tok_valid = 1'b0;
+  logic tok_ready;
+  jr_tok_t tok;
+  logic [31:0] seg_bytes;
+  logic aw_valid;
+  logic aw_ready = 1'b0;
+  jr_aw_t aw;
+  logic w_valid;
+  logic w_ready = 1'b0;
+  jr_w_t w;
+  logic b_valid = 1'b0;
+  logic b_ready;
+  logic [1:0] b_resp = 2'b00;
+  logic [AXI_ADDR_W-1:0] ring_base;
+  logic [AXI_ADDR_W-1:0] ring_size;
+  logic [AXI_ADDR_W-1:0] ring_rptr = '0;
+  logic [AXI_ADDR_W-1:0] ring_wptr;
+  logic [31:0] frame_bytes;
+  logic [31:0] frame_offset;
+  logic oversize_seg;
+  logic err_write;
+  logic nal_idle;
+
+  jr_nal #(
+      .BIT_DEPTH(10)
+  ) u_nal (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_cfg         (cfg),
+      .i_frame_start (frame_start),
+      .i_abort       (abort),
+      .i_tok_valid   (tok_valid),
+      .o_tok_ready   (tok_ready),
+      .i_tok         (tok),
+      .o_seg_bytes   (seg_bytes),
+      .o_aw_valid    (aw_valid),
+      .i_aw_ready    (aw_ready),
+      .o_aw          (aw),
+      .o_w_valid     (w_valid),
+      .i_w_ready     (w_ready),
+      .o_w           (w),
+      .i_b_valid     (b_valid),
+      .o_b_ready     (b_ready),
+      .i_b_resp      (b_resp),
+      .i_ring_base   (ring_base),
+      .i_ring_size   (ring_size),
+      .i_ring_rptr   (ring_rptr),
+      .o_ring_wptr   (ring_wptr),
+      .o_frame_bytes (frame_bytes),
+      .o_frame_offset(frame_offset),
+      .o_oversize_seg(oversize_seg),
+      .o_err_write   (err_write),
+      .o_idle        (nal_idle)
+  );
+
+  // Memory model: one burst at a time, random ready, responses after a delay
+  byte unsigned mem[MEM_BYTES];
+  int aw_q_addr[$];
+  int aw_q_len[$];
+  int b_pending[$];
+  int w_addr;
+  int w_beats;
+  int bursts = 0;
+  int split_4k_seen = 0;
+  int wrap_seen = 0;
+  int ready_percent = 70;
+  int host_period = 1;
+  int err_inject = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      aw_ready <= ($urandom_range(99) < ready_percent);
+      w_ready  <= ($urandom_range(99) < ready_percent);
+      if (aw_valid && aw_ready) begin
+        int a;
+        a = int'(aw.addr);
+        aw_q_addr.push_back(a);
+        aw_q_len.push_back(int'(aw.len) + 1);
+        bursts++;
+        check(((a & 4095) + (int'(aw.len) + 1) * 16) <= 4096, "burst within 4 KB");
+        check(a >= int'(ring_base) && a + (int'(aw.len) + 1) * 16 <= int'(ring_base + ring_size),
+              "burst inside the ring");
+        if (((a + (int'(aw.len) + 1) * 16) & 4095) == 0) split_4k_seen++;
+        if (a + (int'(aw.len) + 1) * 16 == int'(ring_base + ring_size)) wrap_seen++;
+      end
+      if (w_valid && w_ready) begin
+        if (w_beats == 0) begin
+          check(aw_q_addr.size() > 0, "write data after its address");
+          w_addr  = aw_q_addr.pop_front();
+          w_beats = aw_q_len.pop_front();
+        end
+        for (int i = 0; i < 16; i++) begin
+          if (w.strb[i]) mem[w_addr+i] = w.data[8*i+:8];
+        end
+        w_addr += 16;
+        w_beats--;
+        check(w.last == (w_beats == 0), "last beat flag");
+        if (w_beats == 0) b_pending.push_back($urandom_range(12, 2));
+      end
+      b_valid <= 1'b0;
+      if (b_pending.size() > 0) begin
+        if (b_pending[0] == 0 && !b_valid) begin
+          void'(b_pending.pop_front());
+          b_valid <= 1'b1;
+          b_resp  <= (err_inject != 0) ? 2'b10 : 2'b00;
+        end else if (b_pending[0] > 0) begin
+          b_pending[0]--;
+        end
+      end
+    end
+  end
+
+  // Host: reads the ring up to the write pointer, a few bytes at a time
+  byte unsigned stream[$];
+  int host_count = 0;
+  logic [31:0] last_wptr = '0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ring_wptr != last_wptr) begin
+        int adv;
+        adv = (int'(ring_wptr) - int'(last_wptr) + int'(ring_size)) % int'(ring_size);
+        check(adv > 0, "write pointer moves forward");
+        last_wptr <= ring_wptr;
+      end
+      host_count++;
+      if (host_count >= host_period) begin
+        host_count = 0;
+        for (int i = 0; i < 4 && ring_rptr != ring_wptr; i++) begin
+          stream.push_back(mem[int'(ring_base)+int'(ring_rptr)]);
+          ring_rptr = (ring_rptr + 1 == ring_size) ? '0 : ring_rptr + 1;
+        end
+      end
+    end
+  end
+
+  // Token source
+  jr_tok_t tok_q[$];
+
+  task automatic send(input logic [1:0] kind, input int data, input int dep, input int addr);
+    jr_tok_t t;
+    t.kind = kind;
+    t.data = 8'(data);
+    t.dependent = 1'(dep);
+    t.addr = CTU_ADDR_W'(addr);
+    tok_q.push_back(t);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && (!tok_valid || tok_ready)) begin
+      tok_valid <= 1'b0;
+      if (tok_q.size() > 0) begin
+        tok <= tok_q.pop_front();
+        tok_valid <= 1'b1;
+      end
+    end
+  end
+
+  task automatic start_frame();
+    @(posedge clk);
+    frame_start <= 1'b1;
+    @(posedge clk);
+    frame_start <= 1'b0;
+  endtask
+
+  task automatic wait_idle();
+    @(posedge clk);
+    while (tok_q.size() > 0 || tok_valid) @(posedge clk);
+    while (!nal_idle) @(posedge clk);
+    while (ring_rptr != ring_wptr) @(posedge clk);
+    repeat (4) @(posedge clk);
+  endtask
+
+  // A frame of the minimal slice, as one segment or one per CTU
+  task automatic decodable_frame(input int ctus, input bit per_ctu);
+    int n;
+    start_frame();
+    if (per_ctu) begin
+      for (int c = 0; c < ctus; c++) begin
+        n = nal_min_slice(int'(cfg.qp), 1, int'(cfg.sao_luma), int'(cfg.sao_chroma));
+        send(TOK_SEG_START, 0, 0, c);
+        for (int i = 0; i < n; i++) send(TOK_BYTE, ref_byte(i), 0, 0);
+        send(TOK_SEG_END, 0, 0, 0);
+      end
+    end else begin
+      n = nal_min_slice(int'(cfg.qp), ctus, int'(cfg.sao_luma), int'(cfg.sao_chroma));
+      send(TOK_SEG_START, 0, 0, 0);
+      for (int i = 0; i < n; i++) send(TOK_BYTE, ref_byte(i), 0, 0);
+      send(TOK_SEG_END, 0, 0, 0);
+    end
+    send(TOK_FRAME_END, 0, 0, 0);
+  endtask
+
+  // Emulation prevention check: no 00 00 0x (x <= 3) inside a NAL unit
+  function automatic int forbidden_patterns(input int from);
+    int count;
+    count = 0;
+    for (int i = from; i + 3 < stream.size(); i++) begin
+      if (stream[i] == 0 && stream[i+1] == 0 && stream[i+2] <= 2) begin
+        // a start code is 00 00 00 01 or 00 00 01
+        if (!(stream[i+2] == 1) && !(stream[i+2] == 0 && stream[i+3] == 1)) count++;
+      end
+    end
+    return count;
+  endfunction
+
+  task automatic run_ffmpeg(input string name, input int from);
+    int fd;
+    int rc;
+    fd = $fopen(name, "wb");
+    for (int i = from; i < stream.size(); i++) $fwrite(fd, "%c", stream[i]);
+    $fclose(fd);
+    rc = $system(
+        $sformatf(
+            "ffmpeg -v error -i %s -f null - > %s.log 2>&1 && test ! -s %s.log", name, name, name
+        )
+    );
+    check(rc == 0, $sformatf("ffmpeg decodes %s", name));
+  endtask
+
+  initial begin
+    int cycles;
+    cycles = 0;
+    forever begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > WATCHDOG) begin
+        $display(
+            "watchdog expired: seq %0d axi %0d stream %0d rptr %0h wptr %0h idle %0d acc %0d beats %0d",
+            u_nal.seq_r, u_nal.axi_r, stream.size(), ring_rptr, ring_wptr, nal_idle,
+            u_nal.acc_cnt_r, u_nal.beat_count);
+        $display("tok v %0d r %0d kind %0d ep %0d %0d full %0d", tok_valid, tok_ready, tok.kind,
+                 u_nal.ep_valid_r, u_nal.ep_ready, u_nal.beat_full);
+        $display("%0d passed, %0d failed", passed, failed + 1);
+        $fatal(1, "watchdog");
+      end
+    end
+  end
+
+  initial begin
+    int from;
+    if ($value$plusargs("seed=%d", seed)) begin
+    end
+    void'($urandom(seed));
+    cfg = '0;
+    cfg.pic_w = 13'd128;
+    cfg.pic_h = 13'd64;
+    cfg.qp = 6'd30;
+    cfg.qg_depth = 2'd1;
+    cfg.fmt_p010 = 1'b1;
+    cfg.sao_luma = 1'b1;
+    cfg.sao_chroma = 1'b1;
+    cfg.beta_offset_div2 = -4'sd2;
+    cfg.tc_offset_div2 = 4'sd3;
+    cfg.cb_qp_offset = -5'sd3;
+    cfg.cr_qp_offset = 5'sd2;
+    cfg.sdh_en = 1'b1;
+    ring_base = 32'h0000_1fc0;
+    ring_size = 32'h0000_0100;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // Two Main 10 frames with a fast host
+    from = stream.size();
+    decodable_frame(2, 0);
+    wait_idle();
+    decodable_frame(2, 0);
+    wait_idle();
+    check(forbidden_patterns(from) == 0, "no start-code emulation");
+    run_ffmpeg("main10.hevc", from);
+    check(frame_bytes > 0 && !err_write, "frame size and no write error");
+
+    // Main, odd size with a conformance window, a slice per CTU, slow host
+    cfg.fmt_p010 = 1'b0;
+    cfg.pic_w = 13'd190;
+    cfg.pic_h = 13'd60;
+    cfg.sao_chroma = 1'b0;
+    cfg.deblock_dis = 1'b1;
+    cfg.slice_ctus = 12'd1;
+    host_period = 6;
+    ready_percent = 50;
+    from = stream.size();
+    decodable_frame(3, 1);
+    wait_idle();
+    check(forbidden_patterns(from) == 0, "no start-code emulation, slices");
+    run_ffmpeg("main8.hevc", from);
+
+    // Payload that needs emulation prevention, never decoded
+    begin
+      byte unsigned payload[$];
+      byte unsigned nal[$];
+      int start;
+      int ok;
+      payload = {
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h01,
+        8'h00,
+        8'h00,
+        8'h02,
+        8'h00,
+        8'h00,
+        8'h03,
+        8'h00,
+        8'h00,
+        8'h04,
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h03,
+        8'h80
+      };
+      from = stream.size();
+      start_frame();
+      send(TOK_SEG_START, 0, 0, 0);
+      foreach (payload[i]) send(TOK_BYTE, payload[i], 0, 0);
+      send(TOK_SEG_END, 0, 0, 0);
+      send(TOK_FRAME_END, 0, 0, 0);
+      wait_idle();
+      check(forbidden_patterns(from) == 0, "no start-code emulation, zero runs");
+      // Remove emulation prevention from the stream's end and compare
+      start = stream.size();
+      for (int i = from; i + 3 < stream.size(); i++) begin
+        if (stream[i] == 0 && stream[i+1] == 0 && stream[i+2] == 0 && stream[i+3] == 1)
+          start = i + 4;
+      end
+      begin
+        int zeros;
+        zeros = 0;
+        for (int i = start; i < stream.size(); i++) begin
+          if (zeros == 2 && stream[i] == 3) begin
+            zeros = 0;
+            continue;
+          end
+          nal.push_back(stream[i]);
+          zeros = (stream[i] == 0) ? zeros + 1 : 0;
+        end
+      end
+      ok = nal.size() >= payload.size();
+      for (int i = 0; ok && i < payload.size(); i++) begin
+        if (nal[nal.size()-payload.size()+i] != payload[i]) ok = 0;
+      end
+      check(ok, "slice data after emulation prevention removal");
+      check(seg_bytes == u_nal.seg_bytes_r, "");
+    end
+
+    // A write error is flagged until the next frame
+    err_inject = 1;
+    cfg.slice_ctus = 12'd0;
+    decodable_frame(6, 0);
+    wait_idle();
+    check(err_write, "write error flagged");
+    err_inject = 0;
+    start_frame();
+    repeat (2) @(posedge clk);
+    check(!err_write, "write error cleared at frame start");
+    send(TOK_FRAME_END, 0, 0, 0);
+    wait_idle();
+
+    check(split_4k_seen > 0, "a burst ended at a 4 KB boundary");
+    check(wrap_seen > 0, "a burst ended at the ring end");
+    $display("bursts %0d, 4 KB ends %0d, ring ends %0d, stream %0d bytes", bursts, split_4k_seen,
+             wrap_seen, stream.size());
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "mismatches");
+    $finish;
+  end
+
+endmodule
