@@ -242,6 +242,17 @@ module tb_cabac;
     end
   end
 
+  // Coder throughput: bin ops accepted against cycles they were offered
+  int bin_ops = 0;
+  int bin_offered = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && op_valid && op.op == OP_BINS) begin
+      bin_offered++;
+      if (op_ready) bin_ops++;
+    end
+  end
+
   // Token and feedback checks
   int tokens_seen = 0;
   int marks_seen = 0;
@@ -339,6 +350,8 @@ module tb_cabac;
     repeat (20) @(posedge clk);
     check(coder_empty, "coder empty at the end");
     check(exp_bits.size() == 0, "all CTU ends seen");
+    $display("bin ops accepted in %0d of %0d offered cycles", bin_ops, bin_offered);
+    check(bin_ops * 100 >= bin_offered * 90, "coder takes a bin op in at least 90% of cycles");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "mismatches");
