@@ -547,6 +547,23 @@ static void write_recon(const encoder *enc, jr_model_result *result)
     result->recon_size = size;
 }
 
+/* Fixed QP, or the spread pattern of the test hook */
+static void set_group_qps(encoder *enc)
+{
+    int spread = enc->job.qp_spread;
+    int shift = 2 * (2 - enc->job.qg_depth);
+
+    for (int i = 0; i < 16; i++) {
+        int qp = enc->job.qp;
+        if (spread) {
+            int group = i >> shift;
+            qp += (enc->ctu_address * 7 + group * 5) % (2 * spread + 1) - spread;
+            qp = qp < 0 ? 0 : qp > 51 ? 51 : qp;
+        }
+        enc->qg_qp[i] = qp;
+    }
+}
+
 static void encode_picture(encoder *enc)
 {
     bit_writer slice = {0};
@@ -574,8 +591,7 @@ static void encode_picture(encoder *enc)
         }
         if (enc->ctu_x == 0)
             enc->rough_left.valid = 0;
-        for (int i = 0; i < 16; i++)
-            enc->qg_qp[i] = enc->job.qp;
+        set_group_qps(enc);
 
         /* Decision with the context states three CTUs back in the slice */
         if (address - 3 >= first)
@@ -634,7 +650,8 @@ int jr_model_check(const jr_model_job *job)
         job->cr_qp_offset > 12)
         return -4;
     if (job->quant_offset < 0 || job->quant_offset > 511 || job->rdo_candidates < 1 ||
-        job->rdo_candidates > MAX_CANDIDATES || job->slice_ctus < 0)
+        job->rdo_candidates > MAX_CANDIDATES || job->slice_ctus < 0 || job->qp_spread < 0 ||
+        job->qp_spread > 12)
         return -5;
     return 0;
 }

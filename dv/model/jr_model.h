@@ -29,6 +29,9 @@ typedef struct jr_model_job {
     int quant_offset;
     int rough_only;
     int rdo_candidates;
+    /* Test hook standing in for rate control: QG QPs spread by up to
+       this many steps around the frame QP in a fixed pattern */
+    int qp_spread;
 } jr_model_job;
 
 /* Source planes in the layout the block reads (NV12 or P010) */

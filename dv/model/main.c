@@ -27,6 +27,7 @@ static const option_entry job_options[] = {
     {"--quant-offset", offsetof(jr_model_job, quant_offset)},
     {"--rough-only", offsetof(jr_model_job, rough_only)},
     {"--rdo-candidates", offsetof(jr_model_job, rdo_candidates)},
+    {"--qp-spread", offsetof(jr_model_job, qp_spread)},
 };
 
 static void usage(void)

@@ -55,13 +55,13 @@ mkdir -p "$work"
 # Jobs: name and options
 configs=(
     "full-q32|--qp 32"
-    "rough-q27|--rough-only 1 --qp 27"
+    "rough-q27-spread|--rough-only 1 --qp 27 --qg-depth 1 --qp-spread 4"
     "full-q0-sdh|--qp 0 --sign-hiding 1"
     "full-q51-sdh|--qp 51 --sign-hiding 1"
     "full-q22-slices-nolf|--qp 22 --slice-ctus 3 --deblock-disable 1 --sao-luma 0 --sao-chroma 0"
-    "full-q37-qg2-offsets|--qp 37 --qg-depth 2 --cb-qp-offset 4 --cr-qp-offset -3 --beta-offset-div2 3 --tc-offset-div2 -2 --transform-skip 1"
+    "full-q37-qg2-offsets|--qp 37 --qg-depth 2 --cb-qp-offset 4 --cr-qp-offset -3 --beta-offset-div2 3 --tc-offset-div2 -2 --transform-skip 1 --qp-spread 5"
     "rough-q51-slices|--rough-only 1 --qp 51 --slice-ctus 1 --sign-hiding 1"
-    "full-q27-cand2|--qp 27 --rdo-candidates 2 --quant-offset 85 --qg-depth 1"
+    "full-q27-cand2-spread|--qp 27 --rdo-candidates 2 --quant-offset 85 --qg-depth 1 --qp-spread 3"
     "full-q17-cand4|--qp 17 --rdo-candidates 4 --sao-chroma 0 --sign-hiding 1"
 )
 

@@ -1,0 +1,163 @@
+Reference model
+===============
+
+The reference model is a transaction-level C model of the whole encoder. It takes one source picture and one job, and it produces the byte stream, the reconstruction that the block writes back, and per-CTU records of the coded syntax. It is written from H.265 and from the encoding algorithm document, and it makes every decision the way the block does: the rough decision on source samples, the fine decision with the lag-3 context snapshot, the reconstruction pass with the QpY derivation of H.265 clause 8.6.1, CABAC, deblocking and NAL packing. Where the RTL and the model disagree, the algorithm document decides which one is fixed.
+
+The model works on one picture at a time and keeps no state between pictures, so a testbench can run several encodes in one process. It is plain C11 and builds with ``make model`` into ``build/model/``.
+
+Structure
+---------
+
+The model follows the block's stages, one CTU at a time in raster order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``rough.c``
+     - Rough decision over the 341 PUs, SATD, MPM bits, candidate lists, the 64x64 sums, and the rough-only partition
+   * - ``decide.c``
+     - Decision pass (source references inside the CTU), split and NxN decisions, the 64x64 union, chroma decision
+   * - ``encode.c``
+     - Picture loop, reconstruction pass and QpY, parameter sets, slice headers, records, the library entry
+   * - ``predict.c``
+     - Availability (H.265 clause 6.4.1), reference substitution and filtering, intra prediction
+   * - ``transform.c``
+     - Forward and inverse transforms, quantization with the rounding offset, sign data hiding, dequantization
+   * - ``syntax.c``
+     - Binarization and context selection of the CTU syntax, shared by the coder and the rate estimator
+   * - ``cabac.c``
+     - Arithmetic coder, context initialization, bit writers
+   * - ``deblock.c``
+     - Deblocking of the whole picture after the last CTU
+   * - ``tables.c``
+     - Tables of H.265 and the lambda and bit-cost tables of the algorithm document
+
+The rate estimator and the coder call the same binarization code through a bin sink. A sink either codes a bin with the arithmetic coder and adapts its context, or adds the bin's fractional cost from a frozen set of context states. Context selection and Rice parameter updates are therefore the same in both by construction.
+
+Each CTU is coded right after its reconstruction, and the context states after it are kept. The decision for CTU k reads the states kept after CTU k-3 when that CTU is in the same slice, and the initial states at the slice QP otherwise. Deblocking runs on the whole picture after the last CTU, because nothing in the stream depends on it while SAO is coded as off.
+
+Command line
+------------
+
+``build/model/jr_model -i source.yuv -o stream.hevc [options]`` encodes every whole frame of the source file. Each frame becomes one IDR picture with its own parameter sets, and the streams, reconstructions and records of the frames are concatenated. The source holds the luma plane followed by the interleaved chroma plane, without padding, in NV12 (8 bits) or P010 (10 bits in bits 15:6, little-endian). The reconstruction is written in the same layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Job field
+     - Default
+   * - ``--width``, ``--height``
+     - picture size, even values from 8 to 4096
+     - 416, 240
+   * - ``--format nv12|p010``
+     - source format and bit depth
+     - nv12
+   * - ``--qp``
+     - frame QP, 0 to 51
+     - 32
+   * - ``--qg-depth``
+     - quantization group depth, 0 to 2
+     - 0
+   * - ``--slice-ctus``
+     - CTUs per slice, 0 for one slice
+     - 0
+   * - ``--deblock-disable``, ``--beta-offset-div2``, ``--tc-offset-div2``
+     - deblocking control
+     - 0, 0, 0
+   * - ``--sao-luma``, ``--sao-chroma``
+     - slice SAO flags
+     - 1, 1
+   * - ``--sign-hiding``, ``--transform-skip``
+     - PPS flags
+     - 0, 0
+   * - ``--cb-qp-offset``, ``--cr-qp-offset``
+     - PPS chroma QP offsets, -12 to 12
+     - 0, 0
+   * - ``--quant-offset``
+     - rounding offset in units of 1/512
+     - 171
+   * - ``--rough-only``
+     - rough decision only
+     - 0
+   * - ``--rdo-candidates``
+     - RDO_CAND of the build, 1 to 4
+     - 3
+   * - ``--recon``, ``--records``, ``--candidates``
+     - output files
+     - none
+
+Library
+-------
+
+``dv/model/jr_model.h`` declares the library that ``make model`` builds as ``build/model/libjr_model.a``. A testbench fills a ``jr_model_job`` (``jr_model_defaults`` gives the values above), points a ``jr_model_source`` at the two planes with their strides in bytes, and calls ``jr_model_encode``. The result holds the stream, the reconstruction and the two text files of one picture, allocated by the model and freed by ``jr_model_release``. ``jr_model_check`` returns nonzero for a job the model refuses. A DPI-C wrapper only needs to copy these buffers into open arrays.
+
+Records
+-------
+
+The records file has one line per CTU, in coding order. The command line puts a line ``frame N`` in front of each frame. A CTU line is
+
+.. code-block:: text
+
+   ctu ADDR x CX y CY qp QP cus N | CU | CU ...
+
+where ``ADDR`` is the CTU address in raster order, ``CX`` and ``CY`` the CTU column and row, ``QP`` the CTU QP of rate control, and ``N`` the number of CUs. Each ``CU`` field is
+
+.. code-block:: text
+
+   cu X Y SIZE PART luma MODES chroma INDEX/MODE cbf Y,CB,CR qpy QPY dqp DELTA TB...
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``X Y``
+     - CU position in luma samples inside the CTU
+   * - ``SIZE``
+     - CU size, 8 to 64
+   * - ``PART``
+     - ``2nx2n`` or ``nxn``
+   * - ``MODES``
+     - luma mode, or four modes separated by commas for NxN
+   * - ``INDEX/MODE``
+     - ``intra_chroma_pred_mode`` (4 is DM) and the derived chroma mode
+   * - ``Y,CB,CR``
+     - cbf flags of the luma, Cb and Cr TBs in coding order, one digit per TB (four luma digits for NxN and 64x64, four chroma digits for 64x64)
+   * - ``QPY``
+     - the CU's QpY as the decoder derives it
+   * - ``DELTA``
+     - ``-`` when the CU codes no ``cu_qp_delta``, else the value and the luma TB index of the TU that carries it (``0@2``)
+   * - ``TB``
+     - one field per coded TB (cbf 1) in the order luma TBs, then Cb and Cr TB by TB, written ``NAMEk=HASH/COUNT``
+
+A TB field names the component and the TB index in the CU (``y0`` to ``y3``, ``cb0`` to ``cb3``, ``cr0`` to ``cr3``). ``COUNT`` is the number of nonzero levels after sign hiding. ``HASH`` is the 32-bit FNV-1a hash, printed as eight hexadecimal digits, of the TB's levels in raster order (row by row, each row left to right), each level taken as a 16-bit two's complement value and fed low byte first. The hash starts from 2166136261 and each byte is XORed in and multiplied by 16777619. For example, a 4x4 TB whose only nonzero level is 1 at the top-left hashes the bytes ``01 00`` followed by 30 zero bytes. The testbench rebuilds the raster order of a TB from its coefficient ring words, which hold one CG each in raster CG order.
+
+Rough candidates
+----------------
+
+The candidates file has, per CTU, a line ``ctu ADDR satd SATD qg S0 ... S15`` with the SATD sums for rate control (``satd_ctu`` and ``satd_qg`` in z-order of the 16x16 blocks), followed by 341 lines ``pu INDEX MODE:COST ...``, one per PU in the order of the algorithm document (4x4 PUs 0 to 255, then 8x8, 16x16, 32x32 and the 64x64 PU 340). Each line lists the PU's RDO_CAND candidates in cost order.
+
+Model choices
+-------------
+
+The algorithm document leaves some details to the implementation. The model settles them as follows, and the RTL must do the same.
+
+* The rough decision scores all 341 PUs of every CTU, including PUs outside the picture, on the source with its edge samples replicated. Their costs enter ``satd_ctu`` and the 64x64 sums but never a coded CU.
+* A candidate's rate covers its residual syntax, its cbf_luma and its mode syntax. The part_mode and split_cu_flag rates are added once, in the comparisons of the decision order, and each rate term is turned into cost separately as ``(lambda_q8 * R) >> 19``. A node's cost is the cost of the side it chose, so a parent adds its children's split and part_mode rates with them.
+* A 32x32 candidate uses the cbf_luma context of a CU at transform depth 0, and a 64x64 candidate in a quadrant that of transform depth 1, without a mode rate. When a mode is in both lists it is evaluated once and costed twice.
+* Ties in the 64x64 decision go to the unsplit CU, as in the 16x16 and 32x32 decisions.
+* In the decision pass, availability follows H.265 clause 6.4.1 with slices, like the reconstruction pass. The split_cu_flag and MPM contexts of the rate estimate use the same availability.
+* The quantizer's ``qp`` is the component's QP with QpBdOffset added (``Qp'Y`` or ``Qp'C``), as in the scaling of H.265 clause 8.6.3.
+* SAO is coded as off with ``sao_merge_left_flag`` and ``sao_merge_up_flag`` 0 where they are present, then ``sao_type_idx_luma`` and ``sao_type_idx_chroma`` 0 as the slice flags ask.
+
+Tests
+-----
+
+``make sources`` writes the test pictures into ``build/cases/`` with ffmpeg's lavfi sources (testsrc2, mandelbrot and a 10-bit noise picture, in NV12 and P010). The sizes are 64x64, 72x40, 100x58, 200x120, 64x200 (one CTU wide), 416x56 (one CTU high), 416x240 (two frames of testsrc2) and 4096x128. Nothing generated is committed.
+
+``make test-model`` encodes every picture under nine jobs: full and rough-only decision, QP 0, 17, 22, 27, 32, 37 and 51, sign hiding, transform skip, one to three CTUs per slice, deblocking on and off with offsets, SAO flags on and off, chroma QP offsets, QG depths 0 to 2, rounding offset 85 and RDO_CAND 2 to 4. The 4096x128 pictures run four of the nine. Each stream is decoded with ``ffmpeg -i stream.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``), and the test fails when the decoder prints anything or its picture differs from the model's reconstruction in any byte. The last line is ``N passed, M failed``.
+
+The decode check covers the stream syntax and every sample the model writes. It cannot show that a decision follows the algorithm document; that is shown only by the RTL matching the records.
