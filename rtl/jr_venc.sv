@@ -67,8 +67,6 @@ module jr_venc
   output logic                    o_irq
 );
 
-  localparam int SRC_DATA_W = SRC_TILE_SAMPLES * BIT_DEPTH;
-
   // Frame control
   jr_cfg_t                              cfg;
   logic                                 frame_start;
@@ -220,8 +218,12 @@ module jr_venc
   assign unit_idle[UNIT_REGS] = 1'b1;
   assign frame_idle = &unit_idle & arb_idle;
 
-  // Reset, abort and frame start open every gate, so reset reaches every flop
-  for (genvar u = 0; u < NUM_UNITS; u++) begin : g_cg
+  // Reset, abort and frame start open every gate, so reset reaches every flop.
+  // The register block answers APB at any time and runs on the free clock.
+  assign unit_clk_en[UNIT_REGS] = 1'b1;
+  assign unit_clk[UNIT_REGS] = i_clk;
+
+  for (genvar u = 1; u < NUM_UNITS; u++) begin : g_cg
     assign unit_clk_en[u] = ~i_rst_n | abort | frame_start | (unit_en[u] & ~unit_idle[u]);
 
     jr_clk_gate u_cg (
@@ -645,5 +647,15 @@ module jr_venc
     .o_bready    (o_bready),
     .o_idle      (arb_idle)
   );
+
+`ifndef SYNTHESIS
+  // Frames never overlap
+  a_frame_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_start |-> $past(!frame_active));
+
+  // Every read carries the fetch ID, so read data returns in request order
+  a_read_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rvalid |-> i_rid == AXI_ID_FETCH);
+`endif
 
 endmodule
