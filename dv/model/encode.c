@@ -406,11 +406,13 @@ static void record_ctu(encoder *enc)
             buffer_printf(&enc->records, " dqp %d@%d", cu->qp_delta, cu->qp_delta_tu);
         else
             buffer_printf(&enc->records, " dqp -");
-        for (int t = 0; t < cu->luma_count; t++)
+        for (int t = 0; t < cu->luma_count; t++) {
             record_block(enc, "y", t, &cu->luma[t]);
-        for (int t = 0; t < cu->chroma_count; t++) {
-            record_block(enc, "cb", t, &cu->cb[t]);
-            record_block(enc, "cr", t, &cu->cr[t]);
+            if (cu->log2_size == 6 || (!cu->nxn) || t == 3) {
+                int c = cu->log2_size == 6 ? t : 0;
+                record_block(enc, "cb", c, &cu->cb[c]);
+                record_block(enc, "cr", c, &cu->cr[c]);
+            }
         }
     }
     buffer_printf(&enc->records, "\n");

@@ -3,13 +3,13 @@ MODEL_DIR := dv/model
 MODEL_BUILD := build/model
 MODEL_CC ?= gcc
 MODEL_CFLAGS := -std=c11 -O2 -Wall -Wextra -D_POSIX_C_SOURCE=200809L
-MODEL_SOURCES := $(filter-out $(MODEL_DIR)/main.c,$(wildcard $(MODEL_DIR)/*.c))
+MODEL_SOURCES := $(filter-out $(MODEL_DIR)/main.c $(MODEL_DIR)/test_library.c,$(wildcard $(MODEL_DIR)/*.c))
 MODEL_OBJECTS := $(patsubst $(MODEL_DIR)/%.c,$(MODEL_BUILD)/%.o,$(MODEL_SOURCES))
 CASES_DIR := build/cases
 
 .PHONY: model sources test-model
 
-model: $(MODEL_BUILD)/jr_model $(MODEL_BUILD)/libjr_model.a
+model: $(MODEL_BUILD)/jr_model $(MODEL_BUILD)/libjr_model.a $(MODEL_BUILD)/test_library
 
 $(MODEL_BUILD)/%.o: $(MODEL_DIR)/%.c $(MODEL_DIR)/model.h $(MODEL_DIR)/jr_model.h
 	@mkdir -p $(MODEL_BUILD)
@@ -19,6 +19,9 @@ $(MODEL_BUILD)/libjr_model.a: $(MODEL_OBJECTS)
 	ar rcs $@ $^
 
 $(MODEL_BUILD)/jr_model: $(MODEL_BUILD)/main.o $(MODEL_BUILD)/libjr_model.a
+	$(MODEL_CC) -o $@ $^ -lm -lpthread
+
+$(MODEL_BUILD)/test_library: $(MODEL_BUILD)/test_library.o $(MODEL_BUILD)/libjr_model.a
 	$(MODEL_CC) -o $@ $^ -lm -lpthread
 
 sources:

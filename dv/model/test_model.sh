@@ -87,10 +87,17 @@ done
 results="$work/results.txt"
 xargs -P "$jobs" -L 1 "$0" --one "$model" "$work" <"$list" >"$results"
 
+# Library entry: repeated and concurrent encodes in one process
+library="$(dirname "$model")/test_library"
+expected_library=5
+if [ -x "$library" ]; then
+    "$library" | grep -E '^(PASS|FAIL) ' >>"$results"
+fi
+
 grep '^FAIL' "$results" | sort
 passed=$(grep -c '^PASS' "$results")
 failed=$(grep -c '^FAIL' "$results")
-expected=$(wc -l <"$list")
+expected=$(($(wc -l <"$list") + expected_library))
 if [ $((passed + failed)) -ne "$expected" ]; then
     failed=$((expected - passed))
 fi
