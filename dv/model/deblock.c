@@ -91,7 +91,10 @@ static void filter_chroma_line(uint16_t *origin, int across, int tc, int bit_dep
 static int chroma_tc(const encoder *enc, int component, int qp_average)
 {
     int offset = component == 1 ? enc->job.cb_qp_offset : enc->job.cr_qp_offset;
-    int qpc = chroma_qp_mapping(qp_average + offset);
+
+    /* The index is limited to 57 as for the chroma QP of the residual, as decoders
+       do; without the limit QP 51 with a large offset would map above 51. */
+    int qpc = chroma_qp_mapping(clip3(0, 57, qp_average + offset));
     int q = clip3(0, 53, qpc + 2 + (enc->job.tc_offset_div2 << 1));
 
     return tc_table[q] << (enc->bit_depth - 8);
