@@ -1,0 +1,120 @@
+// Boundary rows and columns of the 4x4 blocks of one CTU, for intra references.
+// Each 4x4 block leaves its bottom row in the row store and its right column in
+// the column store, one bank per block column (rows) or block row (columns), so a
+// TU's whole top row or left column is one read of every bank. Cb uses banks 0
+// to 7 and Cr banks 8 to 15. The last line of the CTU is not kept here.
+module jr_pred_edge_store
+  import jr_pkg::*;
+  import jr_pred_pkg::*;
+#(
+    parameter int BIT_DEPTH = 10
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic                       i_wr_en,
+    input logic [ 1:0]                i_wr_comp,
+    input logic [ 3:0]                i_wr_bx,
+    input logic [ 3:0]                i_wr_by,
+    input logic [15:0][BIT_DEPTH-1:0] i_wr_blk,
+
+    input  logic                               i_rd_en,
+    input  logic [         1:0]                i_rd_comp,
+    input  logic [         3:0]                i_rd_bx,
+    input  logic [         3:0]                i_rd_by,
+    output logic [  REF_SIDE:0][BIT_DEPTH-1:0] o_top,
+    output logic [REF_SIDE-1:0][BIT_DEPTH-1:0] o_left
+);
+
+  localparam int WORD_W = 4 * BIT_DEPTH;
+
+  logic [3:0] wr_last;
+  logic [3:0] wr_row_bank;
+  logic [3:0] wr_col_bank;
+  logic wr_row_en;
+  logic wr_col_en;
+  logic [WORD_W-1:0] wr_row_data;
+  logic [WORD_W-1:0] wr_col_data;
+  logic [NB_ADDR_W-1:0] rd_row_addr;
+  logic [NB_ADDR_W-1:0] rd_col_addr;
+  logic [NB_BANKS-1:0][3:0][BIT_DEPTH-1:0] row_q;
+  logic [NB_BANKS-1:0][3:0][BIT_DEPTH-1:0] col_q;
+  logic [1:0] rd_comp_r;
+  logic [3:0] rd_bx_r;
+  logic [3:0] rd_by_r;
+
+  // Write side
+  always_comb begin
+    wr_last = (i_wr_comp == COMP_Y) ? 4'd15 : 4'd7;
+    wr_row_en = i_wr_en && (i_wr_by != wr_last);
+    wr_col_en = i_wr_en && (i_wr_bx != wr_last);
+    wr_row_bank = (i_wr_comp == COMP_CR) ? {1'b1, i_wr_bx[2:0]} : i_wr_bx;
+    wr_col_bank = (i_wr_comp == COMP_CR) ? {1'b1, i_wr_by[2:0]} : i_wr_by;
+    wr_row_data = {i_wr_blk[15], i_wr_blk[14], i_wr_blk[13], i_wr_blk[12]};
+    wr_col_data = {i_wr_blk[15], i_wr_blk[11], i_wr_blk[7], i_wr_blk[3]};
+    rd_row_addr = nb_word(i_rd_comp, (i_rd_by == '0) ? '0 : i_rd_by - 4'd1);
+    rd_col_addr = nb_word(i_rd_comp, (i_rd_bx == '0) ? '0 : i_rd_bx - 4'd1);
+  end
+
+  for (genvar bank = 0; bank < NB_BANKS; bank++) begin : g_bank
+    jr_ram_1r1w #(
+        .DEPTH(NB_WORDS),
+        .WIDTH(WORD_W)
+    ) u_row (
+        .i_clk    (i_clk),
+        .i_wr_en  (wr_row_en && (wr_row_bank == 4'(bank))),
+        .i_wr_addr(nb_word(i_wr_comp, i_wr_by)),
+        .i_wr_data(wr_row_data),
+        .i_rd_en  (i_rd_en),
+        .i_rd_addr(rd_row_addr),
+        .o_rd_data(row_q[bank])
+    );
+
+    jr_ram_1r1w #(
+        .DEPTH(NB_WORDS),
+        .WIDTH(WORD_W)
+    ) u_col (
+        .i_clk    (i_clk),
+        .i_wr_en  (wr_col_en && (wr_col_bank == 4'(bank))),
+        .i_wr_addr(nb_word(i_wr_comp, i_wr_bx)),
+        .i_wr_data(wr_col_data),
+        .i_rd_en  (i_rd_en),
+        .i_rd_addr(rd_col_addr),
+        .o_rd_data(col_q[bank])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_comp_r <= '0;
+      rd_bx_r   <= '0;
+      rd_by_r   <= '0;
+    end else if (i_rd_en) begin
+      rd_comp_r <= i_rd_comp;
+      rd_bx_r   <= i_rd_bx;
+      rd_by_r   <= i_rd_by;
+    end
+  end
+
+  // Only the last row and column of a block are kept
+  logic unused_inner;
+  assign unused_inner = ^{i_wr_blk[11:8], i_wr_blk[6:4], i_wr_blk[2:0]};
+
+  // Rotate the banks to the TU origin
+  always_comb begin
+    logic [3:0] bank;
+    logic [3:0] base;
+    logic [3:0] mask;
+    base = (rd_comp_r == COMP_CR) ? 4'd8 : 4'd0;
+    mask = (rd_comp_r == COMP_Y) ? 4'd15 : 4'd7;
+    bank = base | ((rd_bx_r - 4'd1) & mask);
+    o_top[0] = row_q[bank][3];
+    for (int i = 0; i < REF_SIDE; i++) begin
+      bank = base | ((rd_bx_r + 4'(i / 4)) & mask);
+      o_top[i+1] = row_q[bank][i%4];
+      bank = base | ((rd_by_r + 4'(i / 4)) & mask);
+      o_left[i] = col_q[bank][i%4];
+    end
+  end
+
+endmodule
