@@ -95,7 +95,20 @@ Command line
 Library
 -------
 
-``dv/model/jr_model.h`` declares the library that ``make model`` builds as ``build/model/libjr_model.a``. A testbench fills a ``jr_model_job`` (``jr_model_defaults`` gives the values above), points a ``jr_model_source`` at the two planes with their strides in bytes, and calls ``jr_model_encode``. The result holds the stream, the reconstruction and the two text files of one picture, allocated by the model and freed by ``jr_model_release``. ``jr_model_check`` returns nonzero for a job the model refuses. A DPI-C wrapper only needs to copy these buffers into open arrays.
+``dv/model/jr_model.h`` declares the library that ``make model`` builds as ``build/model/libjr_model.a``. A testbench fills a ``jr_model_job`` (``jr_model_defaults`` gives the values above), points a ``jr_model_source`` at the two planes with their strides in bytes, and calls ``jr_model_encode``. The result holds the stream, the reconstruction and the two text files of one picture, allocated by the model and freed by ``jr_model_release``. ``jr_model_check`` returns nonzero for a job the model refuses. For DPI-C there is also ``jr_model_encode_flat``, which takes the job as an array of ints in the field order of ``jr_model_job``, the source as one packed frame, and caller buffers with their capacities, so the testbench can import it with fixed-size arrays and no handles:
+
+.. code-block:: systemverilog
+
+   import "DPI-C" function int jr_model_encode_flat(
+     input int job_fields[19], input int field_count,
+     input byte unsigned source[SOURCE_BYTES],
+     output byte unsigned stream[STREAM_BYTES], input int stream_capacity, output int stream_size,
+     output byte unsigned recon[SOURCE_BYTES], input int recon_capacity, output int recon_size,
+     output byte records[RECORD_BYTES], input int records_capacity, output int records_size);
+
+Arrays of fixed size reach C as plain pointers. Open arrays (``[]``) would arrive as handles and need the simulator's accessor functions.
+
+It returns 0 on success, a negative value from -1 to -9 for a refused job, and -10 when an output does not fit its buffer.
 
 Records
 -------
@@ -162,6 +175,6 @@ Tests
 
 ``make sources`` writes the test pictures into ``build/cases/`` with ffmpeg's lavfi sources (testsrc2, mandelbrot and a 10-bit noise picture, in NV12 and P010). The sizes are 64x64, 72x40, 100x58, 200x120, 64x200 (one CTU wide), 416x56 (one CTU high), 416x240 (two frames of testsrc2) and 4096x128. Nothing generated is committed.
 
-``make test-model`` encodes every picture under nine jobs: full and rough-only decision, QP 0, 17, 22, 27, 32, 37 and 51, sign hiding, transform skip, one to three CTUs per slice, deblocking on and off with offsets, SAO flags on and off, chroma QP offsets, QG depths 0 to 2 with spread QG QPs (so ``cu_qp_delta`` takes nonzero values and the 64x64 candidates run at QG 0's QP), rounding offset 85 and RDO_CAND 2 to 4. The 4096x128 pictures run four of the nine. Each stream is decoded with ``ffmpeg -i stream.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``), and the test fails when the decoder prints anything or its picture differs from the model's reconstruction in any byte. It also runs ``build/model/test_library``, which encodes four pictures in sequence and again in four concurrent threads and requires identical outputs, and checks that a job with QP 52 is refused. The last line is ``N passed, M failed``.
+``make test-model`` encodes every picture under nine jobs: full and rough-only decision, QP 0, 17, 22, 27, 32, 37 and 51, sign hiding, transform skip, one to three CTUs per slice, deblocking on and off with offsets, SAO flags on and off, chroma QP offsets, QG depths 0 to 2 with spread QG QPs (so ``cu_qp_delta`` takes nonzero values and the 64x64 candidates run at QG 0's QP), rounding offset 85 and RDO_CAND 2 to 4. The 4096x128 pictures run four of the nine. Each stream is decoded with ``ffmpeg -i stream.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``), and the test fails when the decoder prints anything or its picture differs from the model's reconstruction in any byte. It also runs ``build/model/test_library``, which encodes four pictures in sequence and again in four concurrent threads and requires identical outputs, compares the flat entry with the structured one, and checks that a short buffer and a job with QP 52 are refused. The last line is ``N passed, M failed``.
 
 The decode check covers the stream syntax and every sample the model writes. It cannot show that a decision follows the algorithm document; that is shown only by the RTL matching the records.

@@ -691,3 +691,38 @@ void jr_model_release(jr_model_result *result)
     free(result->candidates);
     memset(result, 0, sizeof(*result));
 }
+
+int jr_model_encode_flat(const int *job_fields, int field_count, const uint8_t *source,
+                         uint8_t *stream, int stream_capacity, int *stream_size,
+                         uint8_t *recon, int recon_capacity, int *recon_size,
+                         char *records, int records_capacity, int *records_size)
+{
+    jr_model_job job;
+    int *fields = (int *)&job;
+    int total = (int)(sizeof(job) / sizeof(int));
+
+    jr_model_defaults(&job);
+    for (int i = 0; i < field_count && i < total; i++)
+        fields[i] = job_fields[i];
+
+    size_t stride = (size_t)job.width * (job.p010 ? 2 : 1);
+    jr_model_source planes = {source, source + stride * (size_t)job.height, stride, stride};
+    jr_model_result result;
+    int status = jr_model_encode(&job, &planes, &result);
+    if (status)
+        return status;
+
+    *stream_size = (int)result.stream_size;
+    *recon_size = (int)result.recon_size;
+    *records_size = (int)result.records_size;
+    if (result.stream_size > (size_t)stream_capacity || result.recon_size > (size_t)recon_capacity ||
+        result.records_size > (size_t)records_capacity) {
+        status = -10;
+    } else {
+        memcpy(stream, result.stream, result.stream_size);
+        memcpy(recon, result.recon, result.recon_size);
+        memcpy(records, result.records, result.records_size);
+    }
+    jr_model_release(&result);
+    return status;
+}

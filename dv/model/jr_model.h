@@ -66,6 +66,16 @@ int jr_model_encode(const jr_model_job *job, const jr_model_source *source,
 
 void jr_model_release(jr_model_result *result);
 
+/* Flat form for DPI-C. job_fields holds the int fields of jr_model_job in
+   declaration order (field_count of them, the rest take their defaults).
+   The source is one packed frame, luma plane then chroma plane, with a
+   stride of width samples. Returns 0, -1 to -9 for a refused job, or -10
+   when a buffer is too small; the sizes are set in every case but refusal. */
+int jr_model_encode_flat(const int *job_fields, int field_count, const uint8_t *source,
+                         uint8_t *stream, int stream_capacity, int *stream_size,
+                         uint8_t *recon, int recon_capacity, int *recon_size,
+                         char *records, int records_capacity, int *records_size);
+
 #ifdef __cplusplus
 }
 #endif

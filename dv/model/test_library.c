@@ -92,6 +92,41 @@ int main(void)
         free(pictures[t]);
     }
 
+    /* Flat entry gives the same stream as the structured one */
+    {
+        jr_model_job job;
+        jr_model_defaults(&job);
+        job.width = 72;
+        job.height = 40;
+        job.qp = 30;
+        uint8_t *picture = malloc(72 * 40 * 3 / 2);
+        fill_picture(picture, 72, 40, 0, 7u);
+        jr_model_source source = {picture, picture + 72 * 40, 72, 72};
+        jr_model_result result;
+        static uint8_t stream[1 << 16], recon[72 * 40 * 3 / 2];
+        static char records[1 << 16];
+        int stream_size = 0, recon_size = 0, records_size = 0;
+        int status = jr_model_encode_flat((const int *)&job, (int)(sizeof(job) / sizeof(int)),
+                                          picture, stream, sizeof(stream), &stream_size, recon,
+                                          sizeof(recon), &recon_size, records, sizeof(records),
+                                          &records_size);
+        int ok = !status && !jr_model_encode(&job, &source, &result) &&
+                 (size_t)stream_size == result.stream_size &&
+                 !memcmp(stream, result.stream, result.stream_size) &&
+                 (size_t)recon_size == result.recon_size &&
+                 !memcmp(recon, result.recon, result.recon_size) &&
+                 (size_t)records_size == result.records_size;
+        int small = jr_model_encode_flat((const int *)&job, 3, picture, stream, 16, &stream_size,
+                                         recon, sizeof(recon), &recon_size, records,
+                                         sizeof(records), &records_size) == -10;
+        printf("%s library-flat\n", ok ? "PASS" : "FAIL");
+        ok ? passed++ : failed++;
+        printf("%s library-flat-capacity\n", small ? "PASS" : "FAIL");
+        small ? passed++ : failed++;
+        jr_model_release(&result);
+        free(picture);
+    }
+
     /* A job the block refuses */
     jr_model_job refused;
     jr_model_defaults(&refused);

@@ -89,7 +89,7 @@ xargs -P "$jobs" -L 1 "$0" --one "$model" "$work" <"$list" >"$results"
 
 # Library entry: repeated and concurrent encodes in one process
 library="$(dirname "$model")/test_library"
-expected_library=5
+expected_library=7
 if [ -x "$library" ]; then
     "$library" | grep -E '^(PASS|FAIL) ' >>"$results"
 fi
