@@ -147,7 +147,7 @@ where ``ADDR`` is the CTU address in raster order, ``CX`` and ``CY`` the CTU col
    * - ``DELTA``
      - ``-`` when the CU codes no ``cu_qp_delta``, else the value and the luma TB index of the TU that carries it (``0@2``)
    * - ``TB``
-     - one field per coded TB (cbf 1) in coding order, written ``NAMEk=HASH/COUNT``
+     - one field per coded TB (cbf 1) in coding order, written ``NAMEk=HASH/COUNT``, with ``/ts`` appended when the TB uses transform skip
 
 A TB field names the component and the TB index in the CU (``y0`` to ``y3``, ``cb0`` to ``cb3``, ``cr0`` to ``cr3``). Coding order is luma, Cb, Cr per TU, except that the chroma TBs of an NxN CU follow its fourth luma TB, which is also the order of the coefficient ring. ``COUNT`` is the number of nonzero levels after sign hiding. ``HASH`` is the 32-bit FNV-1a hash, printed as eight hexadecimal digits, of the TB's levels in raster order (row by row, each row left to right), each level taken as a 16-bit two's complement value and fed low byte first. The hash starts from 2166136261 and each byte is XORed in and multiplied by 16777619. For example, a 4x4 TB whose only nonzero level is 1 at the top-left hashes the bytes ``01 00`` followed by 30 zero bytes. The testbench rebuilds the raster order of a TB from its coefficient ring words, which hold one CG each in raster CG order.
 

@@ -109,14 +109,12 @@ static void deblock_direction(encoder *enc, int direction)
     plane *luma = &enc->recon[0];
     for (int y = 0; y < enc->height8; y += 4)
         for (int x = 0; x < enc->width8; x += 4) {
-            int edge_x = direction == 0 ? x : x;
-            int edge_y = direction == 0 ? y : y;
             if (direction == 0 && (x == 0 || (x & 7) || (y & 3)))
                 continue;
             if (direction == 1 && (y == 0 || (y & 7) || (x & 3)))
                 continue;
             int xp = direction == 0 ? x - 1 : x, yp = direction == 0 ? y : y - 1;
-            if (!tu_edge(enc, xp, yp, edge_x, edge_y))
+            if (!tu_edge(enc, xp, yp, x, y))
                 continue;
             int qp = (enc->qpy_map[map_index(enc, xp, yp)] + enc->qpy_map[map_index(enc, x, y)] + 1) >> 1;
             uint16_t *origin = luma->samples + y * luma->stride + x;

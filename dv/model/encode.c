@@ -373,8 +373,9 @@ static void record_block(encoder *enc, const char *name, int index, const transf
 {
     if (!block->cbf)
         return;
-    buffer_printf(&enc->records, " %s%d=%08x/%d", name, index,
-                  levels_hash(block->levels, 1 << (2 * block->log2_size)), block->nonzero);
+    buffer_printf(&enc->records, " %s%d=%08x/%d%s", name, index,
+                  levels_hash(block->levels, 1 << (2 * block->log2_size)), block->nonzero,
+                  block->transform_skip ? "/ts" : "");
 }
 
 static void record_ctu(encoder *enc)

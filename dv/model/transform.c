@@ -34,7 +34,7 @@ void forward_transform(const int32_t *residual, int log2_size, int use_dst,
     int size = 1 << log2_size;
     int shift1 = log2_size - 1 + bit_depth - 8;
     int shift2 = log2_size + 6;
-    int64_t *rows = malloc(sizeof(int64_t) * (size_t)(size * size));
+    int64_t rows[1024];
 
     pthread_once(&dct_once, dct_init);
 
@@ -55,7 +55,6 @@ void forward_transform(const int32_t *residual, int log2_size, int use_dst,
                 sum += rows[y * size + x] * matrix_value(log2_size, use_dst, k, y);
             coefficients[k * size + x] = round_shift(sum, shift2);
         }
-    free(rows);
 }
 
 static int32_t clip16(int64_t value)
@@ -67,15 +66,19 @@ void inverse_transform(const int32_t *coefficients, int log2_size, int use_dst,
                        int bit_depth, int32_t *residual)
 {
     int size = 1 << log2_size;
-    int32_t *columns = malloc(sizeof(int32_t) * (size_t)(size * size));
+    int32_t columns[1024];
+    int last_row = -1;
 
     pthread_once(&dct_once, dct_init);
+    for (int i = 0; i < size * size; i++)
+        if (coefficients[i])
+            last_row = i / size;
 
-    /* Columns first, clipped to 16 bits */
+    /* Columns first, clipped to 16 bits; rows below the last nonzero one add nothing */
     for (int x = 0; x < size; x++)
         for (int y = 0; y < size; y++) {
             int64_t sum = 0;
-            for (int k = 0; k < size; k++)
+            for (int k = 0; k <= last_row; k++)
                 sum += (int64_t)coefficients[k * size + x] * matrix_value(log2_size, use_dst, k, y);
             columns[y * size + x] = clip16((sum + 64) >> 7);
         }
@@ -88,7 +91,6 @@ void inverse_transform(const int32_t *coefficients, int log2_size, int use_dst,
                 sum += (int64_t)columns[y * size + k] * matrix_value(log2_size, use_dst, k, x);
             residual[y * size + x] = (int32_t)round_shift(sum, 20 - bit_depth);
         }
-    free(columns);
 }
 
 /* Sign data hiding on one coefficient group */
