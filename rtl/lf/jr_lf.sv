@@ -1,53 +1,1076 @@
 // Deblocking, SAO and recon write-back
+//
+// Each CTU is copied from the recon buffer into a work buffer window that
+// also holds the deferred samples of the left CTU (four columns) and of the
+// CTU above (four lines, from the line buffer). We filter every vertical edge
+// segment of the window, then every horizontal one, write the finished part
+// of the window back to memory, keep the bottom block row in the line buffer
+// and move the right block column to the left for the next CTU. The window
+// trails the CTU by four samples up and to the left, except at picture edges.
 module jr_lf
   import jr_pkg::*;
+  import jr_lf_pkg::*;
 #(
-  parameter int BIT_DEPTH = 10,
-  parameter int MAX_PIC_WIDTH = 4096
+    parameter int BIT_DEPTH = 10,
+    parameter int MAX_PIC_WIDTH = 4096
 ) (
-  input  logic                                        i_clk,
-  input  logic                                        i_rst_n,
-  input  jr_cfg_t                                     i_cfg,
-  input  logic                                        i_frame_start,
-  input  logic                                        i_abort,
+    input logic    i_clk,
+    input logic    i_rst_n,
+    input jr_cfg_t i_cfg,
+    input logic    i_frame_start,
+    input logic    i_abort,
 
-  input  logic                                        i_desc_valid,
-  output logic                                        o_desc_ready,
-  input  jr_ctu_desc_t                                i_desc,
+    input  logic         i_desc_valid,
+    output logic         o_desc_ready,
+    input  jr_ctu_desc_t i_desc,
 
-  // Recon CTU buffer
-  output logic                                        o_rec_rd_en,
-  output logic                                        o_rec_rd_slot,
-  output logic [REC_ADDR_W-1:0]                       o_rec_rd_addr,
-  input  logic [15:0][BIT_DEPTH-1:0]                  i_rec_rd_data,
-  input  logic [63:0][QP_W-1:0]                       i_qpy_map,
-  input  logic [255:0][1:0]                           i_edge_map,
-  output logic                                        o_recon_release,
+    // Recon CTU buffer
+    output logic                                 o_rec_rd_en,
+    output logic                                 o_rec_rd_slot,
+    output logic [REC_ADDR_W-1:0]                o_rec_rd_addr,
+    input  logic [          15:0][BIT_DEPTH-1:0] i_rec_rd_data,
+    input  logic [          63:0][     QP_W-1:0] i_qpy_map,
+    input  logic [         255:0][          1:0] i_edge_map,
+    output logic                                 o_recon_release,
 
-  // Source store, for SAO statistics
-  output logic                                        o_src_rd_en,
-  output logic [SRC_SLOT_W-1:0]                       o_src_rd_slot,
-  output logic [SRC_ADDR_W-1:0]                       o_src_rd_addr,
-  input  logic [SRC_TILE_SAMPLES-1:0][BIT_DEPTH-1:0]  i_src_rd_data,
-  output logic                                        o_slot_release,
+    // Source store, for SAO statistics
+    output logic                                       o_src_rd_en,
+    output logic [      SRC_SLOT_W-1:0]                o_src_rd_slot,
+    output logic [      SRC_ADDR_W-1:0]                o_src_rd_addr,
+    input  logic [SRC_TILE_SAMPLES-1:0][BIT_DEPTH-1:0] i_src_rd_data,
+    output logic                                       o_slot_release,
 
-  // SAO parameters to the coder
-  output logic                                        o_sao_valid,
-  input  logic                                        i_sao_ready,
-  output jr_sao_t                                     o_sao,
+    // SAO parameters to the coder
+    output logic    o_sao_valid,
+    input  logic    i_sao_ready,
+    output jr_sao_t o_sao,
 
-  // Recon writes
-  output logic                                        o_aw_valid,
-  input  logic                                        i_aw_ready,
-  output jr_aw_t                                      o_aw,
-  output logic                                        o_w_valid,
-  input  logic                                        i_w_ready,
-  output jr_w_t                                       o_w,
-  input  logic                                        i_b_valid,
-  output logic                                        o_b_ready,
-  input  logic [1:0]                                  i_b_resp,
+    // Recon writes
+    output logic         o_aw_valid,
+    input  logic         i_aw_ready,
+    output jr_aw_t       o_aw,
+    output logic         o_w_valid,
+    input  logic         i_w_ready,
+    output jr_w_t        o_w,
+    input  logic         i_b_valid,
+    output logic         o_b_ready,
+    input  logic   [1:0] i_b_resp,
 
-  output logic                                        o_err_write,
-  output logic                                        o_idle
+    output logic o_err_write,
+    output logic o_idle
 );
+
+  localparam int BLK_W = 16 * BIT_DEPTH;
+  localparam int LINE_DEPTH = MAX_PIC_WIDTH / 2;
+  localparam int LINE_AW = $clog2(LINE_DEPTH);
+  localparam logic [LINE_AW-1:0] LINE_BASE_CB = LINE_AW'(MAX_PIC_WIDTH / 4);
+  localparam logic [LINE_AW-1:0] LINE_BASE_CR = LINE_AW'(MAX_PIC_WIDTH / 4 + MAX_PIC_WIDTH / 8);
+  localparam int QLINE_GROUPS = MAX_PIC_WIDTH / CTB_SIZE;
+  localparam int QLINE_IDX_W = $clog2(QLINE_GROUPS);
+  localparam int LOAD_RECON = REC_WORDS;
+  localparam int LOAD_STEPS = REC_WORDS + WIN_LUMA + 2 * WIN_CHROMA;
+  localparam int STORE_STEPS = WIN_LUMA + 2 * WIN_CHROMA;
+  localparam int COPY_STEPS = 32;
+  localparam int DRAIN_CYCLES = 12;
+  localparam int EDGE_TAG_W = 2 + 2 * WORK_AW;
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_LOAD,
+    ST_FILTER,
+    ST_DRAIN,
+    ST_WRITE,
+    ST_STORE,
+    ST_COPY,
+    ST_FINISH,
+    ST_ABORT
+  } state_e;
+
+  typedef enum logic [1:0] {
+    WB_FILL,
+    WB_WAIT,
+    WB_ROWS,
+    WB_EMIT
+  } wb_state_e;
+
+  typedef logic [15:0][BIT_DEPTH-1:0] blk_t;
+
+  // Frame settings
+  logic frame_active_r;
+  logic frame_done_r;
+  logic abort_r;
+  logic p010_r;
+  logic rec_en_r;
+  logic deblock_dis_r;
+  logic signed [3:0] beta_offset_r;
+  logic signed [3:0] tc_offset_r;
+  logic signed [4:0] cb_qp_offset_r;
+  logic signed [4:0] cr_qp_offset_r;
+  logic [PIC_DIM_W-1:0] pic_w_r;
+  logic [PIC_DIM_W-1:0] pic_h_r;
+  logic [PIC_DIM_W-1:0] pic_w8_r;
+  logic [PIC_DIM_W-1:0] pic_h8_r;
+  logic [AXI_ADDR_W-1:0] luma_base_r;
+  logic [AXI_ADDR_W-1:0] chroma_base_r;
+  logic [15:0] stride_r;
+
+  // CTU
+  state_e state_r;
+  state_e state_nxt;
+  jr_ctu_desc_t desc_r;
+  logic accept;
+  logic [PIC_DIM_W-1:0] x0_r;
+  logic [PIC_DIM_W-1:0] y0_r;
+  logic first_col_r;
+  logic first_row_r;
+  logic last_col_r;
+  logic last_row_r;
+  logic [PIC_DIM_W-1:0] rem_w_r;
+  logic [PIC_DIM_W-1:0] rem_h_r;
+  logic [8:0] step_r;
+  logic step_clear;
+  logic sao_valid_r;
+
+  // Side data of the neighbours
+  logic [QLINE_GROUPS-1:0][7:0][QP_W-1:0] qline_r;
+  logic [7:0][QP_W-1:0] above_qp_r;
+  logic [QP_W-1:0] above_left_qp_r;
+  logic [7:0][QP_W-1:0] left_qp_r;
+  logic [15:0] left_top_luma_r;
+  logic [15:0] left_top_chroma_r;
+
+  // Work buffer banks
+  logic [1:0] work_rd_en;
+  logic [1:0][WORK_AW-1:0] work_rd_addr;
+  logic [1:0][BLK_W-1:0] work_rd_data;
+  logic [1:0] work_wr_en;
+  logic [1:0][WORK_AW-1:0] work_wr_addr;
+  logic [1:0][BLK_W-1:0] work_wr_data;
+
+  // Line buffer
+  logic line_en;
+  logic line_we;
+  logic [LINE_AW-1:0] line_addr;
+  logic [BLK_W-1:0] line_rdata;
+
+  // Single-block read pipeline (load, write-back, store, copy)
+  logic rd_valid_r;
+  logic rd_from_line_r;
+  logic rd_bank_r;
+  logic [1:0] rd_comp_r;
+  logic [BLK_IDX_W-1:0] rd_bx_r;
+  logic [BLK_IDX_W-1:0] rd_by_r;
+  logic [LINE_AW-1:0] rd_line_addr_r;
+  logic load_wr_valid_r;
+  logic load_wr_bank_r;
+  logic [WORK_AW-1:0] load_wr_addr_r;
+  blk_t load_wr_data_r;
+
+  logic work_single_rd;
+  logic [1:0] single_comp;
+  logic [BLK_IDX_W-1:0] single_bx;
+  logic [BLK_IDX_W-1:0] single_by;
+  logic [WORK_AW:0] single_loc;
+  logic [LINE_AW-1:0] single_line_addr;
+  logic rd_load_r;
+  logic [WORK_AW:0] copy_dest;
+
+  // Filter sequencing
+  jr_lf_pass_e pass_r;
+  logic [BLK_IDX_W-1:0] seg_outer_last;
+  logic [2:0] seg_inner_last;
+  logic chroma_comp_r;
+  logic [BLK_IDX_W-1:0] outer_r;
+  logic [2:0] inner_r;
+  logic seg_last;
+  logic seg_enable;
+  logic seg_vertical;
+  logic seg_chroma;
+  logic [BLK_IDX_W-1:0] p_bx;
+  logic [BLK_IDX_W-1:0] p_by;
+  logic [BLK_IDX_W-1:0] q_bx;
+  logic [BLK_IDX_W-1:0] q_by;
+  logic p_bank;
+  logic q_bank;
+  logic [WORK_AW-1:0] p_addr;
+  logic [WORK_AW-1:0] q_addr;
+  logic [QP_W-1:0] seg_qp_p;
+  logic [QP_W-1:0] seg_qp_q;
+  logic seg_edge;
+  logic s1_valid_r;
+  logic s1_vertical_r;
+  logic s1_chroma_r;
+  logic s1_comp_r;
+  logic s1_p_bank_r;
+  logic [WORK_AW-1:0] s1_p_addr_r;
+  logic [WORK_AW-1:0] s1_q_addr_r;
+  logic [QP_W-1:0] s1_qp_p_r;
+  logic [QP_W-1:0] s1_qp_q_r;
+  blk_t s1_p_blk;
+  blk_t s1_q_blk;
+  logic [3:0][7:0][BIT_DEPTH-1:0] edge_in;
+  logic edge_out_valid;
+  logic [3:0][7:0][BIT_DEPTH-1:0] edge_out;
+  logic [EDGE_TAG_W-1:0] edge_out_tag;
+  blk_t edge_p_blk;
+  blk_t edge_q_blk;
+
+  // Write-back sequencing
+  wb_state_e wb_state_r;
+  logic wb_chroma_r;
+  logic [BLK_IDX_W-1:0] wb_by_r;
+  logic [BLK_IDX_W-1:0] wb_bx_r;
+  logic wb_cr_r;
+  logic [1:0] wb_wait_r;
+  logic [AXI_ADDR_W-1:0] wb_addr_r;
+  logic [PIC_DIM_W-1:0] wb_row_r;
+  logic [PIC_DIM_W-1:0] luma_y_start;
+  logic [PIC_DIM_W-1:0] chroma_y_start;
+  logic [PIC_DIM_W-1:0] luma_y_end_r;
+  logic [PIC_DIM_W-1:0] chroma_y_end_r;
+  logic [BLK_IDX_W-1:0] luma_bx_end_r;
+  logic [BLK_IDX_W-1:0] chroma_bx_end_r;
+  logic [BLK_IDX_W-1:0] luma_by_end_r;
+  logic [BLK_IDX_W-1:0] chroma_by_end_r;
+  logic [7:0] luma_bytes_r;
+  logic [7:0] chroma_bytes_r;
+  logic [PIC_DIM_W+15:0] luma_offset_r;
+  logic [PIC_DIM_W+15:0] chroma_offset_r;
+  logic [PIC_DIM_W+15:0] product_r;
+  logic wb_blk_valid;
+  logic [BLK_IDX_W-1:0] wb_blk_pos_r;
+  logic [1:0] wb_blk_comp_r;
+  logic wb_rows_valid;
+  logic wb_rows_ready;
+  logic [3:0] wb_rows_en;
+  logic wb_idle;
+  logic [BLK_IDX_W-1:0] wb_bx_start;
+  logic [BLK_IDX_W-1:0] wb_by_start;
+  logic wb_fill_last;
+  logic wb_plane_last;
+
+  // Work buffer location of a window block
+  function automatic logic [WORK_AW:0] work_loc(
+      input logic [1:0] comp, input logic [BLK_IDX_W-1:0] bx, input logic [BLK_IDX_W-1:0] by);
+    logic [8:0] index;
+    logic [WORK_AW-1:0] base;
+    if (comp == COMP_Y) begin
+      index = 9'(by) * 9'd17 + 9'(bx);
+      base  = '0;
+    end else begin
+      index = 9'(by) * 9'd9 + 9'(bx);
+      base  = (comp == COMP_CB) ? WORK_BASE_CB : WORK_BASE_CR;
+    end
+    return {index[0], base + WORK_AW'(index[8:1])};
+  endfunction
+
+  // Frame settings, latched at frame start
+  always_ff @(posedge i_clk) begin
+    if (i_frame_start) begin
+      p010_r <= (BIT_DEPTH > 8) && i_cfg.fmt_p010;
+      rec_en_r <= i_cfg.rec_en;
+      deblock_dis_r <= i_cfg.deblock_dis;
+      beta_offset_r <= i_cfg.beta_offset_div2;
+      tc_offset_r <= i_cfg.tc_offset_div2;
+      cb_qp_offset_r <= i_cfg.cb_qp_offset;
+      cr_qp_offset_r <= i_cfg.cr_qp_offset;
+      pic_w_r <= i_cfg.pic_w;
+      pic_h_r <= i_cfg.pic_h;
+      pic_w8_r <= (i_cfg.pic_w + PIC_DIM_W'(7)) & ~PIC_DIM_W'(7);
+      pic_h8_r <= (i_cfg.pic_h + PIC_DIM_W'(7)) & ~PIC_DIM_W'(7);
+      luma_base_r <= i_cfg.rec_luma_base;
+      chroma_base_r <= i_cfg.rec_chroma_base;
+      stride_r <= i_cfg.rec_stride;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_active_r <= 1'b0;
+      frame_done_r <= 1'b0;
+      abort_r <= 1'b0;
+    end else begin
+      if (i_frame_start) begin
+        frame_active_r <= 1'b1;
+        frame_done_r   <= 1'b0;
+      end else if ((frame_done_r || abort_r) && state_r == ST_IDLE && wb_idle && !sao_valid_r) begin
+        frame_active_r <= 1'b0;
+        frame_done_r   <= 1'b0;
+      end else if (state_r == ST_FINISH && desc_r.last_in_frame) begin
+        frame_done_r <= 1'b1;
+      end
+      if (i_abort) begin
+        abort_r <= 1'b1;
+      end else if (state_r == ST_IDLE && wb_idle) begin
+        abort_r <= 1'b0;
+      end
+    end
+  end
+
+  // CTU handshake
+  assign o_desc_ready = frame_active_r && !frame_done_r && !abort_r && !i_abort &&
+      state_r == ST_IDLE && !sao_valid_r;
+  assign accept = i_desc_valid && o_desc_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      desc_r <= i_desc;
+      x0_r <= PIC_DIM_W'(i_desc.x) << CTB_LOG2;
+      y0_r <= PIC_DIM_W'(i_desc.y) << CTB_LOG2;
+      first_col_r <= i_desc.x == '0;
+      first_row_r <= i_desc.y == '0;
+      last_col_r <= (PIC_DIM_W'(i_desc.x) << CTB_LOG2) + PIC_DIM_W'(CTB_SIZE) >= pic_w8_r;
+      last_row_r <= (PIC_DIM_W'(i_desc.y) << CTB_LOG2) + PIC_DIM_W'(CTB_SIZE) >= pic_h8_r;
+      rem_w_r <= pic_w8_r - (PIC_DIM_W'(i_desc.x) << CTB_LOG2);
+      rem_h_r <= pic_h8_r - (PIC_DIM_W'(i_desc.y) << CTB_LOG2);
+    end
+  end
+
+  // SAO parameters: all off for now, one per CTU in order
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sao_valid_r <= 1'b0;
+    end else if (i_abort) begin
+      sao_valid_r <= 1'b0;
+    end else if (accept) begin
+      sao_valid_r <= 1'b1;
+    end else if (i_sao_ready) begin
+      sao_valid_r <= 1'b0;
+    end
+  end
+
+  assign o_sao_valid = sao_valid_r;
+  assign o_sao = '0;
+
+  // Source store, read once SAO statistics exist
+  assign o_src_rd_en = 1'b0;
+  assign o_src_rd_slot = desc_r.src_slot;
+  assign o_src_rd_addr = '0;
+
+  // Main sequence
+  always_comb begin
+    state_nxt  = state_r;
+    step_clear = 1'b0;
+    case (state_r)
+      ST_IDLE: begin
+        if (accept) begin
+          state_nxt  = ST_LOAD;
+          step_clear = 1'b1;
+        end
+      end
+      ST_LOAD: begin
+        if (step_r == 9'(LOAD_STEPS - 1)) begin
+          state_nxt  = deblock_dis_r ? ST_DRAIN : ST_FILTER;
+          step_clear = 1'b1;
+        end
+      end
+      ST_FILTER: begin
+        if (seg_last) begin
+          state_nxt  = ST_DRAIN;
+          step_clear = 1'b1;
+        end
+      end
+      ST_DRAIN: begin
+        if (step_r == 9'(DRAIN_CYCLES - 1)) begin
+          state_nxt  = rec_en_r ? ST_WRITE : (last_row_r ? ST_COPY : ST_STORE);
+          step_clear = 1'b1;
+        end
+      end
+      ST_WRITE: begin
+        if (wb_state_r == WB_EMIT && wb_rows_ready && wb_plane_last && wb_chroma_r) begin
+          state_nxt  = last_row_r ? ST_COPY : ST_STORE;
+          step_clear = 1'b1;
+        end
+      end
+      ST_STORE: begin
+        if (step_r == 9'(STORE_STEPS)) begin
+          state_nxt  = ST_COPY;
+          step_clear = 1'b1;
+        end
+      end
+      ST_COPY: begin
+        if (last_col_r || step_r == 9'(COPY_STEPS)) begin
+          state_nxt  = ST_FINISH;
+          step_clear = 1'b1;
+        end
+      end
+      ST_FINISH: begin
+        state_nxt = ST_IDLE;
+      end
+      ST_ABORT: begin
+        if (wb_rows_ready) begin
+          state_nxt = ST_IDLE;
+        end
+      end
+      default: state_nxt = ST_IDLE;
+    endcase
+    if (abort_r && state_r != ST_IDLE && state_r != ST_ABORT) begin
+      state_nxt = ST_ABORT;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+    end else begin
+      state_r <= state_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_r <= '0;
+    end else if (step_clear) begin
+      step_r <= '0;
+    end else if (state_r == ST_LOAD || state_r == ST_DRAIN || state_r == ST_STORE ||
+                 state_r == ST_COPY) begin
+      step_r <= step_r + 9'd1;
+    end
+  end
+
+  // Neighbour QpY and TU edges. The QpY line entry of a CTU is replaced only
+  // after the CTU to its right has taken its above-left value.
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      above_left_qp_r <= above_qp_r[7];
+      above_qp_r <= qline_r[QLINE_IDX_W'(i_desc.x)];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      qline_r <= '0;
+    end else if (state_r == ST_DRAIN && step_r == '0) begin
+      for (int i = 0; i < 8; i++) begin
+        qline_r[QLINE_IDX_W'(desc_r.x)][i] <= i_qpy_map[56+i];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_DRAIN && step_r == '0) begin
+      for (int i = 0; i < 8; i++) begin
+        left_qp_r[i] <= i_qpy_map[i*8+7];
+      end
+      for (int i = 0; i < 16; i++) begin
+        left_top_luma_r[i]   <= i_edge_map[i*16+15][1];
+        left_top_chroma_r[i] <= i_edge_map[i*16+14][1];
+      end
+    end
+  end
+
+  assign o_recon_release = (state_r == ST_DRAIN) && (step_r == '0);
+  assign o_slot_release = (state_r == ST_DRAIN) && (step_r == '0);
+  assign o_rec_rd_slot = desc_r.recon_slot;
+
+  // Load: recon words, then the line buffer blocks above the CTU
+  assign o_rec_rd_en = (state_r == ST_LOAD) && (step_r < 9'(LOAD_RECON));
+  assign o_rec_rd_addr = REC_ADDR_W'(step_r);
+
+  always_comb begin
+    logic [8:0] index;
+    index = step_r - 9'(LOAD_RECON);
+    line_en = 1'b0;
+    line_we = 1'b0;
+    line_addr = '0;
+    if (state_r == ST_LOAD && step_r >= 9'(LOAD_RECON)) begin
+      line_en = !first_row_r;
+      if (index < 9'(WIN_LUMA)) begin
+        line_addr = LINE_AW'(x0_r >> 2) + LINE_AW'(index) - LINE_AW'(1);
+        line_en   = !first_row_r && !(first_col_r && index == '0);
+      end else if (index < 9'(WIN_LUMA + WIN_CHROMA)) begin
+        line_addr = LINE_BASE_CB + LINE_AW'(x0_r >> 3) + LINE_AW'(index - 9'(WIN_LUMA)) -
+            LINE_AW'(1);
+        line_en = !first_row_r && !(first_col_r && index == 9'(WIN_LUMA));
+      end else begin
+        line_addr = LINE_BASE_CR + LINE_AW'(x0_r >> 3) +
+            LINE_AW'(index - 9'(WIN_LUMA + WIN_CHROMA)) - LINE_AW'(1);
+        line_en = !first_row_r && !(first_col_r && index == 9'(WIN_LUMA + WIN_CHROMA));
+      end
+    end else if (state_r == ST_STORE && rd_valid_r) begin
+      line_en   = 1'b1;
+      line_we   = 1'b1;
+      line_addr = rd_line_addr_r;
+    end
+  end
+
+  jr_ram_sp #(
+      .DEPTH(LINE_DEPTH),
+      .WIDTH(BLK_W)
+  ) u_line (
+      .i_clk  (i_clk),
+      .i_en   (line_en),
+      .i_we   (line_we),
+      .i_addr (line_addr),
+      .i_wdata(work_rd_data[rd_bank_r]),
+      .o_rdata(line_rdata)
+  );
+
+  // Single-block reads: which block, and where it goes one cycle later
+  always_ff @(posedge i_clk) begin
+    logic [8:0] index;
+    if (!i_rst_n) begin
+      rd_valid_r <= 1'b0;
+      rd_load_r  <= 1'b0;
+    end else begin
+      rd_valid_r <= 1'b0;
+      rd_load_r  <= 1'b0;
+      index = step_r - 9'(LOAD_RECON);
+      if (state_r == ST_LOAD && step_r < 9'(LOAD_RECON)) begin
+        rd_valid_r <= 1'b1;
+        rd_load_r <= 1'b1;
+        rd_from_line_r <= 1'b0;
+        if (step_r < 9'd256) begin
+          rd_comp_r <= COMP_Y;
+          rd_bx_r   <= BLK_IDX_W'(step_r[3:0]) + 1'b1;
+          rd_by_r   <= BLK_IDX_W'(step_r[7:4]) + 1'b1;
+        end else begin
+          rd_comp_r <= (step_r < 9'(REC_BASE_CR)) ? COMP_CB : COMP_CR;
+          rd_bx_r   <= BLK_IDX_W'(step_r[2:0]) + 1'b1;
+          rd_by_r   <= BLK_IDX_W'(step_r[5:3]) + 1'b1;
+        end
+      end else if (state_r == ST_LOAD && line_en) begin
+        rd_valid_r <= 1'b1;
+        rd_load_r <= 1'b1;
+        rd_from_line_r <= 1'b1;
+        rd_by_r <= '0;
+        if (index < 9'(WIN_LUMA)) begin
+          rd_comp_r <= COMP_Y;
+          rd_bx_r   <= BLK_IDX_W'(index);
+        end else if (index < 9'(WIN_LUMA + WIN_CHROMA)) begin
+          rd_comp_r <= COMP_CB;
+          rd_bx_r   <= BLK_IDX_W'(index - 9'(WIN_LUMA));
+        end else begin
+          rd_comp_r <= COMP_CR;
+          rd_bx_r   <= BLK_IDX_W'(index - 9'(WIN_LUMA + WIN_CHROMA));
+        end
+      end else if (work_single_rd) begin
+        rd_valid_r <= 1'b1;
+        rd_bank_r <= single_loc[WORK_AW];
+        rd_comp_r <= single_comp;
+        rd_bx_r <= single_bx;
+        rd_by_r <= single_by;
+        rd_line_addr_r <= single_line_addr;
+      end
+    end
+  end
+
+  // Load data into the work buffer, one cycle after it arrives
+  always_ff @(posedge i_clk) begin
+    logic [WORK_AW:0] loc;
+    if (!i_rst_n) begin
+      load_wr_valid_r <= 1'b0;
+    end else begin
+      load_wr_valid_r <= rd_load_r;
+      if (rd_load_r) begin
+        loc = work_loc(rd_comp_r, rd_bx_r, rd_by_r);
+        load_wr_bank_r <= loc[WORK_AW];
+        load_wr_addr_r <= loc[WORK_AW-1:0];
+        load_wr_data_r <= rd_from_line_r ? blk_t'(line_rdata) : i_rec_rd_data;
+      end
+    end
+  end
+
+  // Single-block reads of the later phases
+
+  always_comb begin
+    logic [8:0] index;
+    work_single_rd = 1'b0;
+    single_comp = COMP_Y;
+    single_bx = '0;
+    single_by = '0;
+    single_line_addr = '0;
+    index = step_r;
+    case (state_r)
+      ST_WRITE: begin
+        work_single_rd = (wb_state_r == WB_FILL);
+        single_comp = !wb_chroma_r ? COMP_Y : (wb_cr_r ? COMP_CR : COMP_CB);
+        single_bx = wb_bx_r;
+        single_by = wb_by_r;
+      end
+      ST_STORE: begin
+        if (index < 9'(WIN_LUMA)) begin
+          single_bx = BLK_IDX_W'(index);
+          single_by = BLK_IDX_W'(WIN_LUMA - 1);
+          work_single_rd = !(first_col_r && index == '0) && (last_col_r || index != 9'd16);
+          single_line_addr = LINE_AW'(x0_r >> 2) + LINE_AW'(index) - LINE_AW'(1);
+        end else if (index < 9'(STORE_STEPS)) begin
+          single_comp = (index < 9'(WIN_LUMA + WIN_CHROMA)) ? COMP_CB : COMP_CR;
+          single_bx = (index < 9'(WIN_LUMA + WIN_CHROMA)) ? BLK_IDX_W'(index - 9'(WIN_LUMA)) :
+              BLK_IDX_W'(index - 9'(WIN_LUMA + WIN_CHROMA));
+          single_by = BLK_IDX_W'(WIN_CHROMA - 1);
+          work_single_rd = !(first_col_r && single_bx == '0) &&
+              (last_col_r || single_bx != BLK_IDX_W'(8));
+          single_line_addr = ((single_comp == COMP_CB) ? LINE_BASE_CB : LINE_BASE_CR) +
+              LINE_AW'(x0_r >> 3) + LINE_AW'(single_bx) - LINE_AW'(1);
+        end
+      end
+      ST_COPY: begin
+        if (!last_col_r && index < 9'(COPY_STEPS)) begin
+          work_single_rd = 1'b1;
+          if (index < 9'd16) begin
+            single_bx = BLK_IDX_W'(WIN_LUMA - 1);
+            single_by = BLK_IDX_W'(index) + 1'b1;
+          end else begin
+            single_comp = (index < 9'd24) ? COMP_CB : COMP_CR;
+            single_bx   = BLK_IDX_W'(WIN_CHROMA - 1);
+            single_by   = BLK_IDX_W'(index[2:0]) + 1'b1;
+          end
+        end
+      end
+      default: ;
+    endcase
+    single_loc = work_loc(single_comp, single_bx, single_by);
+  end
+
+  // Filter sequence: luma vertical, chroma vertical, luma horizontal, chroma
+  // horizontal. Every pass walks all its segments at one per cycle, so a
+  // block is read in the next pass long after its last write.
+  assign seg_outer_last = (pass_r == PASS_LUMA_V || pass_r == PASS_LUMA_H) ? BLK_IDX_W'(16) :
+      BLK_IDX_W'(8);
+  assign seg_inner_last = (pass_r == PASS_LUMA_V || pass_r == PASS_LUMA_H) ? 3'd7 : 3'd3;
+  assign seg_last = (state_r == ST_FILTER) && pass_r == PASS_CHROMA_H && chroma_comp_r &&
+      outer_r == seg_outer_last && inner_r == seg_inner_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pass_r <= PASS_LUMA_V;
+      chroma_comp_r <= 1'b0;
+      outer_r <= BLK_IDX_W'(1);
+      inner_r <= '0;
+    end else if (state_r == ST_LOAD) begin
+      pass_r <= PASS_LUMA_V;
+      chroma_comp_r <= 1'b0;
+      outer_r <= BLK_IDX_W'(1);
+      inner_r <= '0;
+    end else if (state_r == ST_FILTER) begin
+      inner_r <= inner_r + 3'd1;
+      if (inner_r == seg_inner_last) begin
+        inner_r <= '0;
+        outer_r <= outer_r + 1'b1;
+        if (outer_r == seg_outer_last) begin
+          case (pass_r)
+            PASS_LUMA_V: begin
+              pass_r  <= PASS_CHROMA_V;
+              outer_r <= BLK_IDX_W'(1);
+            end
+            PASS_CHROMA_V: begin
+              chroma_comp_r <= !chroma_comp_r;
+              outer_r <= chroma_comp_r ? '0 : BLK_IDX_W'(1);
+              if (chroma_comp_r) begin
+                pass_r <= PASS_LUMA_H;
+              end
+            end
+            PASS_LUMA_H: begin
+              pass_r  <= PASS_CHROMA_H;
+              outer_r <= '0;
+            end
+            default: begin
+              chroma_comp_r <= !chroma_comp_r;
+              outer_r <= '0;
+            end
+          endcase
+        end
+      end
+    end
+  end
+
+  // Segment blocks, QpY and TU edge
+  always_comb begin
+    logic [WORK_AW:0] p_loc;
+    logic [WORK_AW:0] q_loc;
+    logic [2:0] k;
+    logic [BLK_IDX_W-1:0] o;
+    logic [1:0] comp;
+    logic in_picture;
+    logic open;
+    k = inner_r;
+    o = outer_r;
+    seg_vertical = (pass_r == PASS_LUMA_V) || (pass_r == PASS_CHROMA_V);
+    seg_chroma = (pass_r == PASS_CHROMA_V) || (pass_r == PASS_CHROMA_H);
+    comp = !seg_chroma ? COMP_Y : (chroma_comp_r ? COMP_CR : COMP_CB);
+    if (seg_vertical) begin
+      p_bx = BLK_IDX_W'({k, 1'b0});
+      q_bx = BLK_IDX_W'({k, 1'b1});
+      p_by = o;
+      q_by = o;
+    end else begin
+      p_bx = o;
+      q_bx = o;
+      p_by = BLK_IDX_W'({k, 1'b0});
+      q_by = BLK_IDX_W'({k, 1'b1});
+    end
+    p_loc = work_loc(comp, p_bx, p_by);
+    q_loc = work_loc(comp, q_bx, q_by);
+    p_bank = p_loc[WORK_AW];
+    q_bank = q_loc[WORK_AW];
+    p_addr = p_loc[WORK_AW-1:0];
+    q_addr = q_loc[WORK_AW-1:0];
+
+    seg_qp_p = '0;
+    seg_qp_q = '0;
+    seg_edge = 1'b0;
+    in_picture = 1'b0;
+    open = 1'b0;
+    case (pass_r)
+      PASS_LUMA_V: begin
+        open = k != '0 || !first_col_r;
+        in_picture = PIC_DIM_W'({k, 3'b000}) < rem_w_r && PIC_DIM_W'({o - 1'b1, 2'b00}) < rem_h_r;
+        seg_edge = (k == '0) || i_edge_map[{o[3:0]-4'd1, k, 1'b0}][0];
+        seg_qp_p = (k == '0) ? left_qp_r[3'((o-1'b1)>>1)] : i_qpy_map[{3'((o-1'b1)>>1), k-3'd1}];
+        seg_qp_q = i_qpy_map[{3'((o-1'b1)>>1), k}];
+      end
+      PASS_CHROMA_V: begin
+        open = k != '0 || !first_col_r;
+        in_picture = PIC_DIM_W'({k, 4'b0000}) < rem_w_r && PIC_DIM_W'({o - 1'b1, 3'b000}) < rem_h_r;
+        seg_edge = (k == '0) || i_edge_map[{3'(o-1'b1), 1'b0, k[1:0], 2'b00}][0];
+        seg_qp_p = (k == '0) ? left_qp_r[3'(o-1'b1)] : i_qpy_map[{3'(o-1'b1), k[1:0], 1'b0}-6'd1];
+        seg_qp_q = i_qpy_map[{3'(o-1'b1), k[1:0], 1'b0}];
+      end
+      PASS_LUMA_H: begin
+        open = (k != '0 || !first_row_r) && (o != '0 || !first_col_r) &&
+            (o != BLK_IDX_W'(16) || last_col_r);
+        in_picture = PIC_DIM_W'({k, 3'b000}) < rem_h_r && (o == '0 || PIC_DIM_W'({o - 1'b1, 2'b00}) < rem_w_r);
+        if (k == '0) begin
+          seg_edge = 1'b1;
+          seg_qp_p = (o == '0) ? above_left_qp_r : above_qp_r[3'((o-1'b1)>>1)];
+        end else begin
+          seg_edge = (o == '0) ? left_top_luma_r[{k, 1'b0}] : i_edge_map[{k, 1'b0, 4'(o-1'b1)}][1];
+          seg_qp_p = (o == '0) ? left_qp_r[k-3'd1] : i_qpy_map[{k-3'd1, 3'((o-1'b1)>>1)}];
+        end
+        seg_qp_q = (o == '0) ? left_qp_r[k] : i_qpy_map[{k, 3'((o-1'b1)>>1)}];
+      end
+      default: begin
+        open = (k != '0 || !first_row_r) && (o != '0 || !first_col_r) &&
+            (o != BLK_IDX_W'(8) || last_col_r);
+        in_picture = PIC_DIM_W'({k, 4'b0000}) < rem_h_r && (o == '0 || PIC_DIM_W'({o - 1'b1, 3'b000}) < rem_w_r);
+        if (k == '0) begin
+          seg_edge = 1'b1;
+          seg_qp_p = (o == '0) ? above_left_qp_r : above_qp_r[3'(o-1'b1)];
+        end else begin
+          seg_edge = (o == '0) ? left_top_chroma_r[{k[1:0], 2'b00}] :
+              i_edge_map[{k[1:0], 2'b00, 3'(o - 1'b1), 1'b0}][1];
+          seg_qp_p = (o == '0) ? left_qp_r[{k[1:0], 1'b0} - 3'd1] :
+              i_qpy_map[{{k[1:0], 1'b0} - 3'd1, 3'(o - 1'b1)}];
+        end
+        seg_qp_q = (o == '0) ? left_qp_r[{k[1:0], 1'b0}] : i_qpy_map[{k[1:0], 1'b0, 3'(o-1'b1)}];
+      end
+    endcase
+    seg_enable = (state_r == ST_FILTER) && open && in_picture && seg_edge;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= seg_enable;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (seg_enable) begin
+      s1_vertical_r <= seg_vertical;
+      s1_chroma_r <= seg_chroma;
+      s1_comp_r <= chroma_comp_r;
+      s1_p_bank_r <= p_bank;
+      s1_p_addr_r <= p_addr;
+      s1_q_addr_r <= q_addr;
+      s1_qp_p_r <= seg_qp_p;
+      s1_qp_q_r <= seg_qp_q;
+    end
+  end
+
+  // Edge lines across the segment, p3 to q3
+  assign s1_p_blk = blk_t'(work_rd_data[s1_p_bank_r]);
+  assign s1_q_blk = blk_t'(work_rd_data[!s1_p_bank_r]);
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      for (int i = 0; i < 4; i++) begin
+        if (s1_vertical_r) begin
+          edge_in[k][i]   = s1_p_blk[k*4+i];
+          edge_in[k][4+i] = s1_q_blk[k*4+i];
+        end else begin
+          edge_in[k][i]   = s1_p_blk[i*4+k];
+          edge_in[k][4+i] = s1_q_blk[i*4+k];
+        end
+      end
+    end
+  end
+
+  jr_lf_edge #(
+      .BIT_DEPTH(BIT_DEPTH),
+      .TAG_W    (EDGE_TAG_W)
+  ) u_edge (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (s1_valid_r),
+      .i_enable     (1'b1),
+      .i_chroma     (s1_chroma_r),
+      .i_qp_p       (s1_qp_p_r),
+      .i_qp_q       (s1_qp_q_r),
+      .i_qp_offset  (s1_comp_r ? cr_qp_offset_r : cb_qp_offset_r),
+      .i_beta_offset(beta_offset_r),
+      .i_tc_offset  (tc_offset_r),
+      .i_ten_bit    (p010_r),
+      .i_line       (edge_in),
+      .i_tag        ({s1_vertical_r, s1_p_bank_r, s1_p_addr_r, s1_q_addr_r}),
+      .o_valid      (edge_out_valid),
+      .o_line       (edge_out),
+      .o_tag        (edge_out_tag)
+  );
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      for (int i = 0; i < 4; i++) begin
+        if (edge_out_tag[EDGE_TAG_W-1]) begin
+          edge_p_blk[k*4+i] = edge_out[k][i];
+          edge_q_blk[k*4+i] = edge_out[k][4+i];
+        end else begin
+          edge_p_blk[i*4+k] = edge_out[k][i];
+          edge_q_blk[i*4+k] = edge_out[k][4+i];
+        end
+      end
+    end
+  end
+
+  // Work buffer ports
+  always_comb begin
+    logic out_p_bank;
+    work_rd_en   = '0;
+    work_rd_addr = '0;
+    work_wr_en   = '0;
+    work_wr_addr = '0;
+    work_wr_data = '0;
+    out_p_bank   = edge_out_tag[EDGE_TAG_W-2];
+    if (seg_enable) begin
+      work_rd_en = 2'b11;
+      work_rd_addr[p_bank] = p_addr;
+      work_rd_addr[!p_bank] = q_addr;
+    end else if (work_single_rd) begin
+      work_rd_en[single_loc[WORK_AW]]   = 1'b1;
+      work_rd_addr[single_loc[WORK_AW]] = single_loc[WORK_AW-1:0];
+    end
+    if (edge_out_valid) begin
+      work_wr_en = 2'b11;
+      work_wr_addr[out_p_bank] = edge_out_tag[2*WORK_AW-1:WORK_AW];
+      work_wr_addr[!out_p_bank] = edge_out_tag[WORK_AW-1:0];
+      work_wr_data[out_p_bank] = edge_p_blk;
+      work_wr_data[!out_p_bank] = edge_q_blk;
+    end else if (load_wr_valid_r) begin
+      work_wr_en[load_wr_bank_r]   = 1'b1;
+      work_wr_addr[load_wr_bank_r] = load_wr_addr_r;
+      work_wr_data[load_wr_bank_r] = load_wr_data_r;
+    end else if (state_r == ST_COPY && rd_valid_r) begin
+      work_wr_en[rd_bank_r]   = 1'b1;
+      work_wr_addr[rd_bank_r] = copy_dest[WORK_AW-1:0];
+      work_wr_data[rd_bank_r] = work_rd_data[rd_bank_r];
+    end
+  end
+
+  assign copy_dest = work_loc(rd_comp_r, '0, rd_by_r);
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_work
+    jr_ram_1r1w #(
+        .DEPTH(WORK_DEPTH),
+        .WIDTH(BLK_W)
+    ) u_work (
+        .i_clk    (i_clk),
+        .i_wr_en  (work_wr_en[bank]),
+        .i_wr_addr(work_wr_addr[bank]),
+        .i_wr_data(work_wr_data[bank]),
+        .i_rd_en  (work_rd_en[bank]),
+        .i_rd_addr(work_rd_addr[bank]),
+        .o_rd_data(work_rd_data[bank])
+    );
+  end
+
+  // Write-back window of the CTU
+  assign luma_y_start   = first_row_r ? '0 : y0_r - PIC_DIM_W'(4);
+  assign chroma_y_start = first_row_r ? '0 : (y0_r >> 1) - PIC_DIM_W'(4);
+
+  always_ff @(posedge i_clk) begin
+    logic [PIC_DIM_W-1:0] x_start;
+    logic [PIC_DIM_W-1:0] x_end;
+    logic [PIC_DIM_W-1:0] xc_start;
+    logic [PIC_DIM_W-1:0] xc_end;
+    if (state_r == ST_LOAD && step_r == '0) begin
+      x_start = first_col_r ? '0 : x0_r - PIC_DIM_W'(4);
+      x_end = last_col_r ? pic_w_r - PIC_DIM_W'(1) : x0_r + PIC_DIM_W'(59);
+      xc_start = first_col_r ? '0 : (x0_r >> 1) - PIC_DIM_W'(4);
+      xc_end = last_col_r ? (pic_w_r >> 1) - PIC_DIM_W'(1) : (x0_r >> 1) + PIC_DIM_W'(27);
+      luma_bx_end_r <= BLK_IDX_W'((x_end + PIC_DIM_W'(4) - x0_r) >> 2);
+      chroma_bx_end_r <= BLK_IDX_W'((xc_end + PIC_DIM_W'(4) - (x0_r >> 1)) >> 2);
+      luma_bytes_r <= 8'(x_end - x_start + PIC_DIM_W'(1)) << p010_r;
+      chroma_bytes_r <= 8'(xc_end - xc_start + PIC_DIM_W'(1)) << (2'(p010_r) + 2'd1);
+      luma_y_end_r <= last_row_r ? pic_h_r - PIC_DIM_W'(1) : y0_r + PIC_DIM_W'(59);
+      chroma_y_end_r <= last_row_r ? (pic_h_r >> 1) - PIC_DIM_W'(1) : (y0_r >> 1) + PIC_DIM_W'(27);
+      luma_offset_r <= (PIC_DIM_W + 16)'(x_start) << p010_r;
+      chroma_offset_r <= (PIC_DIM_W + 16)'(xc_start) << (2'(p010_r) + 2'd1);
+    end else if (state_r == ST_LOAD && step_r == 9'd1) begin
+      luma_by_end_r   <= BLK_IDX_W'((luma_y_end_r + PIC_DIM_W'(4) - y0_r) >> 2);
+      chroma_by_end_r <= BLK_IDX_W'((chroma_y_end_r + PIC_DIM_W'(4) - (y0_r >> 1)) >> 2);
+      luma_offset_r   <= luma_offset_r + product_r;
+    end else if (state_r == ST_LOAD && step_r == 9'd2) begin
+      chroma_offset_r <= chroma_offset_r + product_r;
+    end
+  end
+
+  // Row offsets of the window, one multiply per plane and CTU
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_LOAD && step_r == '0) begin
+      product_r <= luma_y_start * stride_r;
+    end else if (state_r == ST_LOAD && step_r == 9'd1) begin
+      product_r <= chroma_y_start * stride_r;
+    end
+  end
+
+  assign wb_bx_start = first_col_r ? BLK_IDX_W'(1) : '0;
+  assign wb_by_start = first_row_r ? BLK_IDX_W'(1) : '0;
+  assign wb_fill_last = (wb_bx_r == (wb_chroma_r ? chroma_bx_end_r : luma_bx_end_r)) &&
+      (!wb_chroma_r || wb_cr_r);
+  assign wb_plane_last = wb_by_r == (wb_chroma_r ? chroma_by_end_r : luma_by_end_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_state_r <= WB_FILL;
+      wb_chroma_r <= 1'b0;
+      wb_cr_r <= 1'b0;
+      wb_bx_r <= '0;
+      wb_by_r <= '0;
+      wb_wait_r <= '0;
+    end else if (state_r != ST_WRITE) begin
+      wb_state_r <= WB_FILL;
+      wb_chroma_r <= 1'b0;
+      wb_cr_r <= 1'b0;
+      wb_bx_r <= wb_bx_start;
+      wb_by_r <= wb_by_start;
+    end else begin
+      case (wb_state_r)
+        WB_FILL: begin
+          wb_cr_r <= wb_chroma_r && !wb_cr_r;
+          if (!wb_chroma_r || wb_cr_r) begin
+            wb_bx_r <= wb_bx_r + 1'b1;
+          end
+          if (wb_fill_last) begin
+            wb_state_r <= WB_WAIT;
+            wb_wait_r  <= '0;
+          end
+        end
+        WB_WAIT: begin
+          wb_wait_r <= wb_wait_r + 2'd1;
+          if (wb_wait_r == 2'd1) begin
+            wb_state_r <= WB_ROWS;
+          end
+        end
+        WB_ROWS: begin
+          if (wb_rows_ready) begin
+            wb_state_r <= WB_EMIT;
+          end
+        end
+        default: begin
+          if (wb_rows_ready) begin
+            wb_state_r <= WB_FILL;
+            wb_bx_r <= wb_bx_start;
+            wb_by_r <= wb_by_r + 1'b1;
+            if (wb_plane_last) begin
+              wb_chroma_r <= 1'b1;
+              wb_by_r <= wb_by_start;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // Row address of the block row being written
+  always_ff @(posedge i_clk) begin
+    if (state_r != ST_WRITE) begin
+      wb_addr_r <= luma_base_r + AXI_ADDR_W'(luma_offset_r);
+      wb_row_r  <= luma_y_start;
+    end else if (wb_state_r == WB_EMIT && wb_rows_ready) begin
+      if (wb_plane_last && !wb_chroma_r) begin
+        wb_addr_r <= chroma_base_r + AXI_ADDR_W'(chroma_offset_r);
+        wb_row_r  <= chroma_y_start;
+      end else begin
+        wb_addr_r <= wb_addr_r + (AXI_ADDR_W'(stride_r) << 2);
+        wb_row_r  <= wb_row_r + PIC_DIM_W'(4);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < 4; r++) begin
+      wb_rows_en[r] = (wb_row_r + PIC_DIM_W'(r)) <= (wb_chroma_r ? chroma_y_end_r : luma_y_end_r);
+    end
+  end
+
+  assign wb_blk_valid  = rd_valid_r && state_r == ST_WRITE;
+  assign wb_rows_valid = (state_r == ST_WRITE) && (wb_state_r == WB_ROWS);
+
+  always_ff @(posedge i_clk) begin
+    if (work_single_rd && state_r == ST_WRITE) begin
+      wb_blk_pos_r  <= wb_bx_r - wb_bx_start;
+      wb_blk_comp_r <= single_comp;
+    end
+  end
+
+  jr_lf_wb #(
+      .BIT_DEPTH(BIT_DEPTH)
+  ) u_wb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_frame_start(i_frame_start),
+      .i_p010       (p010_r),
+      .i_blk_valid  (wb_blk_valid),
+      .i_blk_pos    (wb_blk_pos_r),
+      .i_blk_comp   (wb_blk_comp_r),
+      .i_blk        (blk_t'(work_rd_data[rd_bank_r])),
+      .i_rows_valid (wb_rows_valid),
+      .o_rows_ready (wb_rows_ready),
+      .i_rows_en    (wb_rows_en),
+      .i_rows_addr  (wb_addr_r),
+      .i_rows_stride(stride_r),
+      .i_rows_bytes (wb_chroma_r ? chroma_bytes_r : luma_bytes_r),
+      .o_aw_valid   (o_aw_valid),
+      .i_aw_ready   (i_aw_ready),
+      .o_aw         (o_aw),
+      .o_w_valid    (o_w_valid),
+      .i_w_ready    (i_w_ready),
+      .o_w          (o_w),
+      .i_b_valid    (i_b_valid),
+      .o_b_ready    (o_b_ready),
+      .i_b_resp     (i_b_resp),
+      .o_err_write  (o_err_write),
+      .o_idle       (wb_idle)
+  );
+
+  assign o_idle = !frame_active_r && state_r == ST_IDLE && wb_idle;
+
+  // Inputs kept for SAO statistics and later per-frame fields
+  logic unused_inputs;
+  assign unused_inputs = ^{i_src_rd_data, i_cfg, i_desc, desc_r};
+
+`ifndef SYNTHESIS
+  a_sao_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   o_sao_valid && !i_sao_ready |=> o_sao_valid);
+  a_desc_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> frame_active_r);
+  a_work_write_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   edge_out_valid |-> !load_wr_valid_r && state_r != ST_COPY);
+  a_work_read_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(seg_enable && work_single_rd));
+  a_line_read_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) line_we |-> state_r == ST_STORE);
+  a_pair_across_banks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_enable |-> p_bank != q_bank);
+  a_copy_same_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == ST_COPY && rd_valid_r |-> copy_dest[WORK_AW] == rd_bank_r);
+  a_slot_follows_desc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rec_rd_en |-> o_rec_rd_slot == desc_r.recon_slot);
+`endif
 endmodule

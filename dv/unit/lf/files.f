@@ -1,0 +1,10 @@
+rtl/pkg/jr_pkg.sv
+rtl/common/jr_fifo.sv
+rtl/common/jr_ram_sp.sv
+rtl/common/jr_ram_1r1w.sv
+rtl/lf/jr_lf_pkg.sv
+rtl/lf/jr_lf_edge.sv
+rtl/lf/jr_lf_wb.sv
+rtl/lf/jr_lf.sv
+dv/unit/lf/tb_lf.sv
+dv/unit/lf/lf_ref.c

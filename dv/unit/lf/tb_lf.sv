@@ -1,0 +1,550 @@
+// Unit testbench for jr_lf: recon buffer model, AXI write memory, C reference
+module tb_lf;
+  import jr_pkg::*;
+
+  import "DPI-C" function void lfr_init(
+    input int width,
+    input int height,
+    input int depth,
+    input int seed,
+    input int qp_min,
+    input int qp_max
+  );
+  import "DPI-C" function void lfr_deblock(
+    input int disable_flag,
+    input int beta_offset,
+    input int tc_offset,
+    input int cb_offset,
+    input int cr_offset
+  );
+  import "DPI-C" function int lfr_rec(
+    input int comp,
+    input int y,
+    input int x
+  );
+  import "DPI-C" function int lfr_qp(
+    input int cx,
+    input int cy,
+    input int index
+  );
+  import "DPI-C" function int lfr_edge(
+    input int cx,
+    input int cy,
+    input int index
+  );
+  import "DPI-C" function int lfr_out(
+    input int comp,
+    input int y,
+    input int x
+  );
+  import "DPI-C" function int lfr_changed(input int comp);
+
+  parameter int BIT_DEPTH = 10;
+  parameter int MAX_PIC_WIDTH = 4096;
+  localparam int WATCHDOG_CYCLES = 3000000;
+  localparam int CTU_BUDGET = 3500;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  jr_cfg_t cfg;
+  logic frame_start = 1'b0;
+  logic abort = 1'b0;
+  logic desc_valid;
+  logic desc_ready;
+  jr_ctu_desc_t desc;
+  logic rec_rd_en;
+  logic rec_rd_slot;
+  logic [REC_ADDR_W-1:0] rec_rd_addr;
+  logic [15:0][BIT_DEPTH-1:0] rec_rd_data;
+  logic [63:0][QP_W-1:0] qpy_map;
+  logic [255:0][1:0] edge_map;
+  logic recon_release;
+  logic src_rd_en;
+  logic [SRC_SLOT_W-1:0] src_rd_slot;
+  logic [SRC_ADDR_W-1:0] src_rd_addr;
+  logic [SRC_TILE_SAMPLES-1:0][BIT_DEPTH-1:0] src_rd_data = '0;
+  logic slot_release;
+  logic sao_valid;
+  logic sao_ready = 1'b0;
+  jr_sao_t sao;
+  logic aw_valid;
+  logic aw_ready = 1'b0;
+  jr_aw_t aw;
+  logic w_valid;
+  logic w_ready;
+  logic w_ready_random = 1'b0;
+  jr_w_t w;
+  logic b_valid = 1'b0;
+  logic b_ready;
+  logic [1:0] b_resp = '0;
+  logic err_write;
+  logic idle;
+
+  jr_lf #(
+      .BIT_DEPTH    (BIT_DEPTH),
+      .MAX_PIC_WIDTH(MAX_PIC_WIDTH)
+  ) dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cfg          (cfg),
+      .i_frame_start  (frame_start),
+      .i_abort        (abort),
+      .i_desc_valid   (desc_valid),
+      .o_desc_ready   (desc_ready),
+      .i_desc         (desc),
+      .o_rec_rd_en    (rec_rd_en),
+      .o_rec_rd_slot  (rec_rd_slot),
+      .o_rec_rd_addr  (rec_rd_addr),
+      .i_rec_rd_data  (rec_rd_data),
+      .i_qpy_map      (qpy_map),
+      .i_edge_map     (edge_map),
+      .o_recon_release(recon_release),
+      .o_src_rd_en    (src_rd_en),
+      .o_src_rd_slot  (src_rd_slot),
+      .o_src_rd_addr  (src_rd_addr),
+      .i_src_rd_data  (src_rd_data),
+      .o_slot_release (slot_release),
+      .o_sao_valid    (sao_valid),
+      .i_sao_ready    (sao_ready),
+      .o_sao          (sao),
+      .o_aw_valid     (aw_valid),
+      .i_aw_ready     (aw_ready),
+      .o_aw           (aw),
+      .o_w_valid      (w_valid),
+      .i_w_ready      (w_ready),
+      .o_w            (w),
+      .i_b_valid      (b_valid),
+      .o_b_ready      (b_ready),
+      .i_b_resp       (b_resp),
+      .o_err_write    (err_write),
+      .o_idle         (idle)
+  );
+
+  // Optional trace of the unit's phases and bursts (+verbose)
+  bit verbose = 0;
+  always @(posedge clk) begin
+    if (verbose && rst_n) begin
+      if (dut.state_r != dut.state_nxt) begin
+        $display("%0d state %s -> %s", cycle, dut.state_r.name(), dut.state_nxt.name());
+      end
+      if (aw_valid && aw_ready) $display("%0d aw %h len %0d", cycle, aw.addr, aw.len);
+      if (desc_valid && desc_ready)
+        $display("%0d accept CTU %0d slot %0d", cycle, desc.addr, desc.recon_slot);
+      if (w_valid && w_ready) $display("%0d w %h strb %h last %0d", cycle, w.data, w.strb, w.last);
+    end
+  end
+
+  // Test control
+  int passed = 0;
+  int failed = 0;
+  int errors = 0;
+  longint cycle = 0;
+  int unsigned seed = 1;
+
+  // Traffic settings of the running test
+  int backpressure = 0;
+  int error_rate = 0;
+  int sao_stall = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("watchdog at cycle %0d: state %s desc %b/%b sao %b/%b slots %0d %0d idle %b", cycle,
+               dut.state_r.name(), desc_valid, desc_ready, sao_valid, sao_ready, slot_full[0],
+               slot_full[1], idle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors < 20) $display("ERROR @%0d: %s", cycle, msg);
+  endtask
+
+  // Recon buffer model: two slots with their QpY and edge maps
+  logic [15:0][BIT_DEPTH-1:0] slot_data[2][REC_WORDS];
+  logic [63:0][QP_W-1:0] slot_qp[2];
+  logic [255:0][1:0] slot_edge[2];
+  bit slot_full[2];
+
+  always_ff @(posedge clk) begin
+    if (rec_rd_en) begin
+      rec_rd_data <= slot_data[rec_rd_slot][rec_rd_addr];
+      if (!slot_full[rec_rd_slot]) fail("recon read of a released slot");
+    end
+  end
+
+  assign qpy_map  = slot_qp[rec_rd_slot];
+  assign edge_map = slot_edge[rec_rd_slot];
+
+  task automatic fill_slot(input int s, input int cx, input int cy);
+    for (int a = 0; a < REC_WORDS; a++) begin
+      for (int e = 0; e < 16; e++) begin
+        int r = e / 4;
+        int c = e % 4;
+        if (a < 256) begin
+          slot_data[s][a][e] =
+              BIT_DEPTH'(lfr_rec(0, cy * 64 + (a / 16) * 4 + r, cx * 64 + (a % 16) * 4 + c));
+        end else begin
+          int comp = (a < 320) ? 1 : 2;
+          int b = (a - 256) % 64;
+          slot_data[s][a][e] =
+              BIT_DEPTH'(lfr_rec(comp, cy * 32 + (b / 8) * 4 + r, cx * 32 + (b % 8) * 4 + c));
+        end
+      end
+    end
+    for (int i = 0; i < 64; i++) slot_qp[s][i] = QP_W'(lfr_qp(cx, cy, i));
+    for (int i = 0; i < 256; i++) slot_edge[s][i] = 2'(lfr_edge(cx, cy, i));
+  endtask
+
+  // Wipe a released slot so that late reads show up
+  task automatic scrub_slot(input int s);
+    for (int a = 0; a < REC_WORDS; a++) slot_data[s][a] = {16{BIT_DEPTH'($urandom)}};
+    for (int i = 0; i < 64; i++) slot_qp[s][i] = QP_W'($urandom_range(0, 51));
+    for (int i = 0; i < 256; i++) slot_edge[s][i] = 2'($urandom);
+  endtask
+
+  // AXI write memory
+  byte unsigned mem[longint];
+  int unsigned mem_writes[longint];
+  jr_aw_t aw_queue[$];
+  int b_pending[$];
+  int burst_beats = -1;
+  jr_aw_t cur_aw;
+  int bursts_total = 0;
+  int bursts_err = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_queue.delete();
+      b_pending.delete();
+      burst_beats = -1;
+    end else begin
+      if (aw_valid && aw_ready) begin
+        if (aw.len > 8'd15) fail("burst longer than 16 beats");
+        if ((aw.addr & 32'hf) != 0) fail("burst address not 16-byte aligned");
+        if (((aw.addr & 32'hfff) + (32'(aw.len) + 1) * 16) > 4096) fail("burst crosses 4 KB");
+        aw_queue.push_back(aw);
+      end
+      if (w_valid && w_ready) begin
+        if (burst_beats < 0) begin
+          if (aw_queue.size() == 0) begin
+            fail("write data before its address");
+          end else begin
+            cur_aw = aw_queue.pop_front();
+            burst_beats = 0;
+          end
+        end
+        for (int l = 0; l < 16; l++) begin
+          if (w.strb[l]) begin
+            longint a;
+            a = longint'(cur_aw.addr) + burst_beats * 16 + l;
+            mem[a] = w.data[8*l+:8];
+            mem_writes[a] = mem_writes.exists(a) ? mem_writes[a] + 1 : 1;
+          end
+        end
+        if (w.last != (burst_beats == int'(cur_aw.len))) fail("WLAST misplaced");
+        if (w.last) begin
+          b_pending.push_back($urandom_range(1, backpressure ? 40 : 1));
+          burst_beats = -1;
+        end else begin
+          burst_beats++;
+        end
+      end
+    end
+  end
+
+  // Write data is taken only behind its address, as the write arbiter does
+  assign w_ready = w_ready_random && (burst_beats >= 0 || aw_queue.size() > 0);
+
+  // Ready and response generation
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_ready <= 1'b0;
+      w_ready_random <= 1'b0;
+      b_valid <= 1'b0;
+    end else begin
+      aw_ready <= backpressure ? ($urandom_range(0, 3) != 0) : 1'b1;
+      w_ready_random <= backpressure ? ($urandom_range(0, 3) != 0) : 1'b1;
+      if (b_valid && b_ready) b_valid <= 1'b0;
+      if (!b_valid || b_ready) begin
+        for (int i = 0; i < b_pending.size(); i++) if (b_pending[i] > 0) b_pending[i]--;
+        if (b_pending.size() > 0 && b_pending[0] == 0) begin
+          void'(b_pending.pop_front());
+          b_valid <= 1'b1;
+          bursts_total++;
+          if (error_rate > 0 && $urandom_range(0, 99) < error_rate) begin
+            b_resp <= 2'b10;
+            bursts_err++;
+          end else begin
+            b_resp <= AXI_RESP_OKAY;
+          end
+        end
+      end
+    end
+  end
+
+  // SAO consumer: every CTU gets one all-off parameter set
+  int sao_count = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sao_ready <= 1'b0;
+    end else begin
+      sao_ready <= sao_stall ? ($urandom_range(0, 7) == 0) : 1'b1;
+      if (sao_valid && sao_ready) begin
+        sao_count++;
+        if (sao != '0) fail("SAO parameters not all off");
+      end
+    end
+  end
+
+  // Release bookkeeping
+  int recon_releases = 0;
+  int src_releases = 0;
+  int released_slot = -1;
+  always @(posedge clk) begin
+    if (rst_n && recon_release) begin
+      recon_releases++;
+      released_slot = int'(rec_rd_slot);
+      if (verbose) $display("%0d release slot %0d", cycle, released_slot);
+    end
+    if (rst_n && slot_release) src_releases++;
+  end
+
+  // The slot is wiped away from the clock edge, so the release cycle itself
+  // still sees the maps
+  always @(negedge clk) begin
+    if (released_slot >= 0) begin
+      scrub_slot(released_slot);
+      slot_full[released_slot] = 0;
+      released_slot = -1;
+    end
+  end
+
+  // CTU cycle measurement: from acceptance until the unit is ready again
+  longint ctu_start = 0;
+  bit ctu_running = 0;
+  int ctu_max = 0;
+  int ctu_over = 0;
+  always @(posedge clk) begin
+    if (desc_valid && desc_ready) begin
+      ctu_start   = cycle;
+      ctu_running = 1;
+    end else if (ctu_running && dut.state_r == dut.ST_IDLE) begin
+      ctu_running = 0;
+      if (int'(cycle - ctu_start) > ctu_max) ctu_max = int'(cycle - ctu_start);
+      if (int'(cycle - ctu_start) > CTU_BUDGET) ctu_over++;
+    end
+  end
+
+  // Descriptor driver
+  jr_ctu_desc_t desc_queue[$];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_valid <= 1'b0;
+    end else if (!desc_valid || desc_ready) begin
+      if (desc_queue.size() != 0) begin
+        desc <= desc_queue.pop_front();
+        desc_valid <= 1'b1;
+      end else begin
+        desc_valid <= 1'b0;
+      end
+    end
+  end
+
+  // One frame through the unit, compared with the reference picture
+  task automatic run_frame(
+      input string name, input int width, input int height, input bit p010, input bit deblock_dis,
+      input int beta_offset, input int tc_offset, input int cb_offset, input int cr_offset,
+      input int qp_min, input int qp_max, input int luma_base, input int chroma_base,
+      input int stride, input bit rec_en, input int bp, input int err, input bit check_budget);
+    int depth = p010 ? 10 : 8;
+    int bps = p010 ? 2 : 1;
+    int w8 = (width + 7) / 8 * 8;
+    int h8 = (height + 7) / 8 * 8;
+    int cols = (w8 + 63) / 64;
+    int rows = (h8 + 63) / 64;
+    int errors_before = errors;
+    int expected_bytes = 0;
+    int sao_before;
+    int recon_before;
+    int src_before;
+    int bursts_err_before;
+    longint frame_cycles;
+    jr_ctu_desc_t next_desc;
+    bit ok;
+
+    backpressure = bp;
+    error_rate = err;
+    sao_stall = bp;
+    ctu_max = 0;
+    ctu_over = 0;
+    mem.delete();
+    mem_writes.delete();
+    lfr_init(width, height, depth, int'($urandom), qp_min, qp_max);
+    lfr_deblock(int'(deblock_dis), beta_offset, tc_offset, cb_offset, cr_offset);
+
+    cfg = '0;
+    cfg.fmt_p010 = p010;
+    cfg.pic_w = PIC_DIM_W'(width);
+    cfg.pic_h = PIC_DIM_W'(height);
+    cfg.rec_luma_base = luma_base;
+    cfg.rec_chroma_base = chroma_base;
+    cfg.rec_stride = 16'(stride);
+    cfg.rec_en = rec_en;
+    cfg.deblock_dis = deblock_dis;
+    cfg.beta_offset_div2 = 4'(beta_offset);
+    cfg.tc_offset_div2 = 4'(tc_offset);
+    cfg.cb_qp_offset = 5'(cb_offset);
+    cfg.cr_qp_offset = 5'(cr_offset);
+    cfg.qp = 6'd32;
+
+    sao_before = sao_count;
+    recon_before = recon_releases;
+    src_before = src_releases;
+    bursts_err_before = bursts_err;
+
+    @(posedge clk);
+    frame_start <= 1'b1;
+    @(posedge clk);
+    frame_start <= 1'b0;
+    frame_cycles = cycle;
+    @(posedge clk);
+    if (idle) fail("idle high after frame start");
+    if (err_write) fail("write error flag not cleared at frame start");
+
+    for (int cy = 0; cy < rows; cy++) begin
+      for (int cx = 0; cx < cols; cx++) begin
+        int k = cy * cols + cx;
+        int s = k % 2;
+        while (slot_full[s]) @(posedge clk);
+        repeat ($urandom_range(0, bp ? 200 : 0)) @(posedge clk);
+        fill_slot(s, cx, cy);
+        slot_full[s] = 1;
+        if (verbose) $display("%0d CTU %0d in slot %0d", cycle, k, s);
+        next_desc = '0;
+        next_desc.addr = CTU_ADDR_W'(k);
+        next_desc.x = CTU_COORD_W'(cx);
+        next_desc.y = CTU_COORD_W'(cy);
+        next_desc.first_in_slice = (k == 0);
+        next_desc.last_in_slice = (k == rows * cols - 1);
+        next_desc.last_in_frame = (k == rows * cols - 1);
+        next_desc.src_slot = SRC_SLOT_W'(k % 4);
+        next_desc.recon_slot = s[0];
+        desc_queue.push_back(next_desc);
+        while (desc_queue.size() != 0) @(posedge clk);
+      end
+    end
+    while (!idle) @(posedge clk);
+    frame_cycles = cycle - frame_cycles;
+
+    // Releases and SAO, one per CTU
+    if (sao_count - sao_before != rows * cols) fail("SAO count differs from CTU count");
+    if (recon_releases - recon_before != rows * cols) fail("recon release count");
+    if (src_releases - src_before != rows * cols) fail("source slot release count");
+    if (err_write != (bursts_err != bursts_err_before)) fail("write error flag");
+
+    // Written picture
+    if (rec_en) begin
+      for (int c = 0; c < 3; c++) begin
+        int pw = c ? width / 2 : width;
+        int ph = c ? height / 2 : height;
+        for (int y = 0; y < ph; y++) begin
+          for (int x = 0; x < pw; x++) begin
+            int expected = lfr_out(c, y, x);
+            longint a;
+            int got;
+            if (c == 0) a = longint'(luma_base) + y * stride + x * bps;
+            else a = longint'(chroma_base) + y * stride + (2 * x + c - 1) * bps;
+            if (!mem.exists(a) || (p010 && !mem.exists(a + 1))) begin
+              fail($sformatf("%s: comp %0d (%0d,%0d) not written", name, c, x, y));
+              continue;
+            end
+            got = p010 ? ((int'(mem[a+1]) << 8 | int'(mem[a])) >> 6) : int'(mem[a]);
+            if (p010 && mem[a][5:0] != 0) fail("P010 low bits not zero");
+            if (got != expected) begin
+              fail($sformatf(
+                   "%s: comp %0d (%0d,%0d) got %0d expected %0d (recon %0d)",
+                   name,
+                   c,
+                   x,
+                   y,
+                   got,
+                   expected,
+                   lfr_rec(
+                       c, y, x
+                   )
+                   ));
+            end
+            expected_bytes += bps;
+          end
+        end
+      end
+      if (mem.num() != expected_bytes) begin
+        fail($sformatf("%s: %0d bytes written, %0d expected", name, mem.num(), expected_bytes));
+      end
+      foreach (mem_writes[a]) begin
+        if (mem_writes[a] != 1) begin
+          fail($sformatf("%s: byte %0h written %0d times", name, a, mem_writes[a]));
+          break;
+        end
+      end
+    end else if (mem.num() != 0) begin
+      fail("write with recon writes disabled");
+    end
+
+    if (check_budget) begin
+      $display("%s: longest CTU %0d cycles (budget %0d)", name, ctu_max, CTU_BUDGET);
+      if (ctu_over != 0) fail($sformatf("%s: %0d CTUs over budget", name, ctu_over));
+    end
+    ok = (errors == errors_before);
+    $display("%-10s %0dx%0d %s dbk %0d b%0d t%0d: %0d/%0d/%0d samples filtered, %0d cycles, %s",
+             name, width, height, p010 ? "P010" : "NV12", !deblock_dis, beta_offset, tc_offset,
+             lfr_changed(0), lfr_changed(1), lfr_changed(2), frame_cycles, ok ? "pass" : "FAIL");
+    if (ok) passed++;
+    else failed++;
+  endtask
+
+  initial begin
+    bit ten = (BIT_DEPTH > 8);
+    if ($value$plusargs("seed=%d", seed)) begin
+    end
+    verbose = $test$plusargs("verbose");
+    void'($urandom(seed));
+    cfg = '0;
+    desc = '0;
+    slot_full[0] = 0;
+    slot_full[1] = 0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (!idle) fail("not idle after reset");
+
+    run_frame("small", 64, 64, 0, 0, 0, 0, 0, 0, 24, 51, 32'h1000, 32'h8000, 64, 1, 0, 0, 0);
+    run_frame("partial", 200, 120, ten, 0, 2, 3, 2, -3, 20, 51, 32'h10000, 32'h40000, 512, 1, 1, 0,
+              0);
+    run_frame("cif", 416, 240, 0, 0, -1, 1, 0, 0, 15, 51, 32'h100000, 32'h200000, 416, 1, 1, 0, 0);
+    run_frame("nodbk", 416, 240, ten, 1, 0, 0, 0, 0, 15, 51, 32'h300000, 32'h380000, 1024, 1, 1, 0,
+              0);
+    run_frame("offsets", 200, 120, 0, 0, -6, 6, -12, 12, 0, 51, 32'h500000, 32'h520000, 208, 1, 1,
+              0, 0);
+    run_frame("budget", 416, 240, ten, 0, 0, 0, 0, 0, 20, 51, 32'h600000, 32'h680000, 1024, 1, 0, 0,
+              1);
+    run_frame("odd", 130, 66, ten, 0, 1, -1, 5, -5, 25, 51, 32'h700004, 32'h710008, 280, 1, 1, 0,
+              0);
+    run_frame("errors", 200, 120, 0, 0, 0, 0, 0, 0, 20, 51, 32'h800000, 32'h820000, 256, 1, 1, 20,
+              0);
+    run_frame("after_err", 64, 64, ten, 0, 6, 6, 0, 0, 30, 51, 32'h900000, 32'h910000, 256, 1, 1, 0,
+              0);
+    run_frame("norec", 200, 120, 0, 0, 0, 0, 0, 0, 20, 51, 32'ha00000, 32'ha20000, 256, 0, 1, 0, 0);
+    run_frame("wide", 1920, 72, ten, 0, 0, 0, 0, 0, 30, 51, 32'h1000000, 32'h1100000, 4096, 1, 0, 0,
+              1);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_lf failed");
+    $finish;
+  end
+endmodule
