@@ -1,24 +1,159 @@
-// Dequantization and inverse transform
+// Dequantization and inverse transform, one 4x4 block per cycle. Levels are
+// scaled with flat scaling, then a column pass and a row pass of the inverse
+// transform (or the transform skip shift) produce the residual in raster
+// order of 4x4 blocks. The column pass waits for the whole TU.
 module jr_itx
   import jr_pkg::*;
   import jr_xfm_pkg::*;
 (
-  input  logic                      i_clk,
-  input  logic                      i_rst_n,
-  input  jr_cfg_t                   i_cfg,
+    input logic    i_clk,
+    input logic    i_rst_n,
+    input jr_cfg_t i_cfg,
 
-  input  logic                      i_valid,
-  input  jr_blk_cmd_t               i_cmd,
-  input  logic [15:0][COEF_W-1:0]   i_lvl,
+    input logic                           i_valid,
+    input jr_blk_cmd_t                    i_cmd,
+    input logic        [15:0][COEF_W-1:0] i_lvl,
 
-  output logic                      o_valid,
-  output jr_blk_cmd_t               o_cmd,
-  output logic signed [15:0][15:0]  o_resid,
+    output logic                     o_valid,
+    output jr_blk_cmd_t              o_cmd,
+    output logic signed [15:0][15:0] o_resid,
 
-  output logic                      o_idle
+    output logic o_idle
 );
-  assign o_valid = 1'b0;
-  assign o_cmd = '0;
-  assign o_resid = '0;
-  assign o_idle = 1'b1;
+  localparam int SCALED_W = COEF_W + 11;
+
+  logic        [ 3:0]               bd;
+  logic        [ 5:0]               qp;
+  logic        [ 3:0]               per;
+  logic        [ 2:0]               rem;
+  logic        [ 6:0]               level_scale;
+  logic        [ 4:0]               bd_shift;
+
+  logic                             scale_valid_r;
+  jr_blk_cmd_t                      scale_cmd_r;
+  logic signed [15:0][SCALED_W-1:0] scaled_r;
+  logic        [ 3:0]               scale_per_r;
+  logic        [ 4:0]               scale_shift_r;
+  logic signed [15:0][        15:0] deq_nxt;
+
+  logic                             deq_valid_r;
+  jr_blk_cmd_t                      deq_cmd_r;
+  logic signed [15:0][        15:0] deq_r;
+
+  logic                             col_valid;
+  jr_blk_cmd_t                      col_cmd;
+  logic signed [15:0][        15:0] col_data;
+  logic                             col_idle;
+  logic                             row_idle;
+
+  // Step size of the block, H.265 clause 8.6.2 and 8.6.3 with m = 16
+  always_comb begin
+    logic [11:0] qp_x43;
+    bd     = bit_depth(i_cfg.fmt_p010, 10);
+    qp     = qp_prime(i_cmd.qp, i_cmd.comp, i_cfg.cb_qp_offset, i_cfg.cr_qp_offset, bd);
+    qp_x43 = 12'({6'd0, qp} * 12'd43);
+    per    = 4'(qp_x43 >> 8);
+    rem    = 3'(qp - 6'(per * 4'd6));
+    case (rem)
+      3'd0: level_scale = 7'd40;
+      3'd1: level_scale = 7'd45;
+      3'd2: level_scale = 7'd51;
+      3'd3: level_scale = 7'd57;
+      3'd4: level_scale = 7'd64;
+      default: level_scale = 7'd72;
+    endcase
+    bd_shift = 5'(bd) + 5'(i_cmd.log2_size) - 5'd5;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scale_valid_r <= 1'b0;
+    end else begin
+      scale_valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      scale_cmd_r   <= i_cmd;
+      scale_per_r   <= per;
+      scale_shift_r <= bd_shift;
+      for (int e = 0; e < 16; e++) begin
+        scaled_r[e] <= SCALED_W'($signed(i_lvl[e])) * SCALED_W'({level_scale, 4'd0});
+      end
+    end
+  end
+
+  always_comb begin
+    logic signed [SCALED_W+10:0] value;
+    logic signed [SCALED_W+10:0] round;
+    round = 1;
+    round = round <<< (scale_shift_r - 5'd1);
+    for (int e = 0; e < 16; e++) begin
+      value = (SCALED_W + 11)'($signed(scaled_r[e]));
+      value = ((value <<< scale_per_r) + round) >>> scale_shift_r;
+      if (value > 32767) begin
+        value = 32767;
+      end else if (value < -32768) begin
+        value = -32768;
+      end
+      deq_nxt[e] = 16'(value);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deq_valid_r <= 1'b0;
+    end else begin
+      deq_valid_r <= scale_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (scale_valid_r) begin
+      deq_cmd_r <= scale_cmd_r;
+      deq_r     <= deq_nxt;
+    end
+  end
+
+  jr_xfm_pass #(
+      .PASS     (PASS_INV_COL),
+      .BIT_DEPTH(10),
+      .IN_W     (16),
+      .OUT_W    (16),
+      .DEPTH    (128)
+  ) u_col (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cfg  (i_cfg),
+      .i_valid(deq_valid_r),
+      .i_cmd  (deq_cmd_r),
+      .i_data (deq_r),
+      .o_valid(col_valid),
+      .o_cmd  (col_cmd),
+      .o_data (col_data),
+      .o_idle (col_idle)
+  );
+
+  jr_xfm_pass #(
+      .PASS     (PASS_INV_ROW),
+      .BIT_DEPTH(10),
+      .IN_W     (16),
+      .OUT_W    (16),
+      .DEPTH    (32)
+  ) u_row (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cfg  (i_cfg),
+      .i_valid(col_valid),
+      .i_cmd  (col_cmd),
+      .i_data (col_data),
+      .o_valid(o_valid),
+      .o_cmd  (o_cmd),
+      .o_data (o_resid),
+      .o_idle (row_idle)
+  );
+
+  assign o_idle = !scale_valid_r && !deq_valid_r && col_idle && row_idle;
+
 endmodule

@@ -1,22 +1,151 @@
-// Residual, forward transform and quantization
+// Residual, forward transform, quantization and sign data hiding. A row pass
+// and a column pass of the 2D transform are followed by the quantizer and
+// the sign hiding stage, which holds each TU until all its groups are
+// quantized. Every stage runs at one 4x4 block per cycle and keeps TU order.
 module jr_xfm
   import jr_pkg::*;
+  import jr_xfm_pkg::*;
 #(
-  parameter int BIT_DEPTH = 10
+    parameter int BIT_DEPTH = 10
 ) (
-  input  logic                              i_clk,
-  input  logic                              i_rst_n,
-  input  jr_cfg_t                           i_cfg,
+    input logic    i_clk,
+    input logic    i_rst_n,
+    input jr_cfg_t i_cfg,
 
-  input  logic                              i_blk_valid,
-  input  jr_blk_cmd_t                       i_blk_cmd,
-  input  logic [15:0][BIT_DEPTH-1:0]        i_blk_pred,
-  input  logic [15:0][BIT_DEPTH-1:0]        i_blk_src,
+    input logic                              i_blk_valid,
+    input jr_blk_cmd_t                       i_blk_cmd,
+    input logic        [15:0][BIT_DEPTH-1:0] i_blk_pred,
+    input logic        [15:0][BIT_DEPTH-1:0] i_blk_src,
 
-  output logic                              o_cg_valid,
-  output jr_blk_cmd_t                       o_cg_cmd,
-  output logic [15:0][COEF_W-1:0]           o_cg_lvl,
+    output logic                           o_cg_valid,
+    output jr_blk_cmd_t                    o_cg_cmd,
+    output logic        [15:0][COEF_W-1:0] o_cg_lvl,
 
-  output logic                              o_idle
+    output logic o_idle
 );
+  localparam int RES_W = BIT_DEPTH + 1;
+
+  logic                                res_valid_r;
+  jr_blk_cmd_t                         res_cmd_r;
+  logic signed [15:0][      RES_W-1:0] res_r;
+
+  logic                                row_valid;
+  jr_blk_cmd_t                         row_cmd;
+  logic signed [15:0][  XFM_MID_W-1:0] row_data;
+  logic                                row_idle;
+
+  logic                                col_valid;
+  jr_blk_cmd_t                         col_cmd;
+  logic signed [15:0][ XFM_FULL_W-1:0] col_data;
+  logic                                col_idle;
+
+  logic                                quant_valid;
+  jr_blk_cmd_t                         quant_cmd;
+  logic        [15:0]                  quant_sign;
+  logic        [15:0][  XFM_MAG_W-1:0] quant_mag;
+  logic signed [15:0][XFM_DELTA_W-1:0] quant_delta;
+  logic                                quant_idle;
+  logic                                sdh_idle;
+
+  // Residual
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_valid_r <= 1'b0;
+    end else begin
+      res_valid_r <= i_blk_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_blk_valid) begin
+      res_cmd_r <= i_blk_cmd;
+      for (int e = 0; e < 16; e++) begin
+        res_r[e] <= RES_W'({1'b0, i_blk_src[e]}) - RES_W'({1'b0, i_blk_pred[e]});
+      end
+    end
+  end
+
+  jr_xfm_pass #(
+      .PASS     (PASS_FWD_ROW),
+      .BIT_DEPTH(BIT_DEPTH),
+      .IN_W     (RES_W),
+      .OUT_W    (XFM_MID_W),
+      .DEPTH    (32)
+  ) u_row (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cfg  (i_cfg),
+      .i_valid(res_valid_r),
+      .i_cmd  (res_cmd_r),
+      .i_data (res_r),
+      .o_valid(row_valid),
+      .o_cmd  (row_cmd),
+      .o_data (row_data),
+      .o_idle (row_idle)
+  );
+
+  jr_xfm_pass #(
+      .PASS     (PASS_FWD_COL),
+      .BIT_DEPTH(BIT_DEPTH),
+      .IN_W     (XFM_MID_W),
+      .OUT_W    (XFM_FULL_W),
+      .DEPTH    (128)
+  ) u_col (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cfg  (i_cfg),
+      .i_valid(row_valid),
+      .i_cmd  (row_cmd),
+      .i_data (row_data),
+      .o_valid(col_valid),
+      .o_cmd  (col_cmd),
+      .o_data (col_data),
+      .o_idle (col_idle)
+  );
+
+  jr_xfm_quant #(
+      .BIT_DEPTH(BIT_DEPTH)
+  ) u_quant (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cfg  (i_cfg),
+      .i_valid(col_valid),
+      .i_cmd  (col_cmd),
+      .i_coef (col_data),
+      .o_valid(quant_valid),
+      .o_cmd  (quant_cmd),
+      .o_sign (quant_sign),
+      .o_mag  (quant_mag),
+      .o_delta(quant_delta),
+      .o_idle (quant_idle)
+  );
+
+  jr_xfm_sdh #(
+      .DEPTH(128)
+  ) u_sdh (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cfg  (i_cfg),
+      .i_valid(quant_valid),
+      .i_cmd  (quant_cmd),
+      .i_sign (quant_sign),
+      .i_mag  (quant_mag),
+      .i_delta(quant_delta),
+      .o_valid(o_cg_valid),
+      .o_cmd  (o_cg_cmd),
+      .o_lvl  (o_cg_lvl),
+      .o_idle (sdh_idle)
+  );
+
+  assign o_idle = !res_valid_r && row_idle && col_idle && quant_idle && sdh_idle;
+
+`ifndef SYNTHESIS
+  a_blk_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_blk_valid && i_blk_cmd.blk != '0 |-> res_valid_r && res_cmd_r.blk == i_blk_cmd.blk - 6'd1);
+  a_ts_4x4 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_blk_valid && i_blk_cmd.ts |-> i_blk_cmd.log2_size == 3'd2);
+`endif
+
 endmodule

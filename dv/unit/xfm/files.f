@@ -1,0 +1,11 @@
+rtl/pkg/jr_pkg.sv
+rtl/common/jr_ram_1r1w.sv
+rtl/xfm/jr_xfm_pkg.sv
+rtl/xfm/jr_xfm_mat.sv
+rtl/xfm/jr_xfm_pass.sv
+rtl/xfm/jr_xfm_quant.sv
+rtl/xfm/jr_xfm_sdh.sv
+rtl/xfm/jr_xfm.sv
+rtl/xfm/jr_itx.sv
+dv/unit/xfm/tb_xfm.sv
+dv/unit/xfm/xfm_ref.c
