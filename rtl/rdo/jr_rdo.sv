@@ -1,75 +1,457 @@
-// Stage-2 control: fine decision, reconstruction schedule and syntax records
+// Stage-2 control: fine decision, reconstruction schedule and syntax records.
+// A CTU is accepted when the ring has room for its worst-case records and a recon
+// slot is free, waits for its lag-3 context snapshot, and is then reconstructed CU by
+// CU by the walker while the record writer fills the ring. When every block is back
+// we write the CTU word, publish the ring pointer, commit the recon and hand the CTU
+// to the loop filter. The CU partition and modes currently come from the rough-only
+// decision.
 module jr_rdo
   import jr_pkg::*;
+  import jr_rdo_pkg::*;
 #(
-  parameter int BIT_DEPTH = 10,
-  parameter int MAX_PIC_WIDTH = 4096,
-  parameter int RDO_CAND = 3
+    parameter int BIT_DEPTH = 10,
+    parameter int MAX_PIC_WIDTH = 4096,
+    parameter int RDO_CAND = 3
 ) (
-  input  logic                              i_clk,
-  input  logic                              i_rst_n,
-  input  jr_cfg_t                           i_cfg,
-  input  logic                              i_frame_start,
-  input  logic                              i_abort,
+    input logic    i_clk,
+    input logic    i_rst_n,
+    input jr_cfg_t i_cfg,
+    input logic    i_frame_start,
+    input logic    i_abort,
 
-  // CTU in from rate control
-  input  logic                              i_desc_valid,
-  output logic                              o_desc_ready,
-  input  jr_ctu_desc_t                      i_desc,
-  input  jr_qp_set_t                        i_qp_set,
+    // CTU in from rate control
+    input  logic         i_desc_valid,
+    output logic         o_desc_ready,
+    input  jr_ctu_desc_t i_desc,
+    input  jr_qp_set_t   i_qp_set,
 
-  // Rough candidates
-  output logic                              o_cand_rd_en,
-  output logic                              o_cand_rd_slot,
-  output logic [PU_IDX_W-1:0]               o_cand_rd_pu,
-  input  logic [RDO_CAND-1:0][MODE_W-1:0]   i_cand_rd_modes,
-  output logic                              o_cand_release,
+    // Rough candidates
+    output logic                            o_cand_rd_en,
+    output logic                            o_cand_rd_slot,
+    output logic [PU_IDX_W-1:0]             o_cand_rd_pu,
+    input  logic [RDO_CAND-1:0][MODE_W-1:0] i_cand_rd_modes,
+    output logic                            o_cand_release,
 
-  // Coder feedback, lag 3
-  input  logic                              i_fb_valid,
-  input  jr_fb_t                            i_fb,
-  input  jr_ctx_set_t                       i_fb_ctx,
+    // Coder feedback, lag 3
+    input logic        i_fb_valid,
+    input jr_fb_t      i_fb,
+    input jr_ctx_set_t i_fb_ctx,
 
-  // CTU context and block commands to the datapath
-  output logic                              o_ctu_start,
-  output jr_ctu_desc_t                      o_ctu,
-  output logic                              o_cmd_valid,
-  output jr_blk_cmd_t                       o_cmd,
+    // CTU context and block commands to the datapath
+    output logic         o_ctu_start,
+    output jr_ctu_desc_t o_ctu,
+    output logic         o_cmd_valid,
+    output jr_blk_cmd_t  o_cmd,
 
-  // Quantized levels from jr_xfm
-  input  logic                              i_cg_valid,
-  input  jr_blk_cmd_t                       i_cg_cmd,
-  input  logic [15:0][COEF_W-1:0]           i_cg_lvl,
+    // Quantized levels from jr_xfm
+    input logic                           i_cg_valid,
+    input jr_blk_cmd_t                    i_cg_cmd,
+    input logic        [15:0][COEF_W-1:0] i_cg_lvl,
 
-  // Results from jr_recon
-  input  logic                              i_tu_done_valid,
-  input  jr_blk_cmd_t                       i_tu_done_cmd,
-  input  logic [31:0]                       i_tu_sse,
-  input  logic                              i_blk_done_valid,
-  input  jr_blk_cmd_t                       i_blk_done_cmd,
+    // Results from jr_recon
+    input logic               i_tu_done_valid,
+    input jr_blk_cmd_t        i_tu_done_cmd,
+    input logic        [31:0] i_tu_sse,
+    input logic               i_blk_done_valid,
+    input jr_blk_cmd_t        i_blk_done_cmd,
 
-  // Reconstruction control to jr_recon
-  output logic                              o_keep_valid,
-  output logic                              o_keep,
-  output logic                              o_cu_valid,
-  output jr_rec_cu_t                        o_cu,
-  output logic                              o_commit,
-  output logic                              o_rollback,
+    // Reconstruction control to jr_recon
+    output logic       o_keep_valid,
+    output logic       o_keep,
+    output logic       o_cu_valid,
+    output jr_rec_cu_t o_cu,
+    output logic       o_commit,
+    output logic       o_rollback,
 
-  // Coefficient ring writes
-  output logic                              o_ring_wr_en,
-  output logic [RING_AW-1:0]                o_ring_wr_addr,
-  output logic [RING_W-1:0]                 o_ring_wr_data,
-  output logic                              o_ring_commit,
-  output logic [RING_AW:0]                  o_ring_commit_ptr,
-  input  logic [RING_AW:0]                  i_ring_rd_ptr,
+    // Coefficient ring writes
+    output logic               o_ring_wr_en,
+    output logic [RING_AW-1:0] o_ring_wr_addr,
+    output logic [ RING_W-1:0] o_ring_wr_data,
+    output logic               o_ring_commit,
+    output logic [  RING_AW:0] o_ring_commit_ptr,
+    input  logic [  RING_AW:0] i_ring_rd_ptr,
 
-  // CTU out to the loop filter
-  output logic                              o_desc_valid,
-  input  logic                              i_desc_ready,
-  output jr_ctu_desc_t                      o_desc,
-  input  logic                              i_recon_release,
+    // CTU out to the loop filter
+    output logic         o_desc_valid,
+    input  logic         i_desc_ready,
+    output jr_ctu_desc_t o_desc,
+    input  logic         i_recon_release,
 
-  output logic                              o_idle
+    output logic o_idle
 );
+
+  localparam int PTR_W = RING_AW + 1;
+  localparam int CYCLE_W = 16;
+  localparam logic [CYCLE_W-1:0] CYCLE_MAX = '1;
+
+  typedef enum logic [2:0] {
+    C_IDLE,
+    C_CTX,
+    C_START,
+    C_RUN,
+    C_CLOSE,
+    C_COMMIT
+  } ctu_state_e;
+
+  // Frame parameters
+  logic                 frame_active_r;
+  logic [PIC_DIM_W-1:0] pic_w8_r;
+  logic [PIC_DIM_W-1:0] pic_h8_r;
+  logic [     QP_W-1:0] slice_qp_r;
+  logic [          1:0] qg_depth_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_frame_start) begin
+      pic_w8_r   <= (i_cfg.pic_w + PIC_DIM_W'(7)) & ~PIC_DIM_W'(7);
+      pic_h8_r   <= (i_cfg.pic_h + PIC_DIM_W'(7)) & ~PIC_DIM_W'(7);
+      slice_qp_r <= i_cfg.qp;
+      qg_depth_r <= i_cfg.qg_depth;
+    end
+  end
+
+  // CTU control
+  ctu_state_e               state_r;
+  jr_ctu_desc_t             desc_r;
+  jr_qp_set_t               qp_set_r;
+  logic         [PTR_W-1:0] commit_ptr_r;
+  logic         [PTR_W-1:0] ring_used;
+  logic                     ring_room;
+  logic         [      1:0] slots_used_r;
+  logic                     recon_slot_r;
+  logic                     accept;
+  logic                     out_valid_r;
+  logic                     ctx_ready;
+  jr_ctx_set_t              ctx_snapshot;
+  logic                     walk_done;
+  logic                     walk_busy;
+  logic         [      8:0] walk_tu_count;
+  logic         [      8:0] tu_done_count_r;
+  logic                     rec_idle;
+  logic                     rec_closed;
+  logic         [PTR_W-1:0] rec_end_ptr;
+  logic                     cu_info_empty;
+  logic                     run_done;
+  logic                     commit;
+
+  assign ring_used = commit_ptr_r - i_ring_rd_ptr;
+  assign ring_room = (PTR_W'(RING_DEPTH) - ring_used) >= PTR_W'(CTU_MAX_WORDS);
+
+  always_comb begin
+    accept = (state_r == C_IDLE) && frame_active_r && i_desc_valid && ring_room &&
+        (slots_used_r != 2'd2) && !i_abort;
+    run_done = (state_r == C_RUN) && walk_done && !walk_busy && rec_idle && cu_info_empty &&
+        (tu_done_count_r == walk_tu_count);
+    commit = (state_r == C_COMMIT) && !out_valid_r;
+  end
+
+  assign o_desc_ready = accept;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= C_IDLE;
+    end else if (i_abort) begin
+      state_r <= C_IDLE;
+    end else begin
+      case (state_r)
+        C_IDLE:   if (accept) state_r <= C_CTX;
+        C_CTX:    if (ctx_ready) state_r <= C_START;
+        C_START:  state_r <= C_RUN;
+        C_RUN:    if (run_done) state_r <= C_CLOSE;
+        C_CLOSE:  if (rec_closed) state_r <= C_COMMIT;
+        C_COMMIT: if (commit) state_r <= C_IDLE;
+        default:  state_r <= C_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      desc_r            <= i_desc;
+      desc_r.recon_slot <= recon_slot_r;
+      qp_set_r          <= i_qp_set;
+    end
+  end
+
+  // Recon slots: two, taken in turn, freed by the loop filter
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slots_used_r <= '0;
+      recon_slot_r <= 1'b0;
+    end else if (i_abort) begin
+      slots_used_r <= '0;
+      recon_slot_r <= 1'b0;
+    end else begin
+      if (accept != i_recon_release) begin
+        slots_used_r <= accept ? slots_used_r + 1'b1 : slots_used_r - 1'b1;
+      end
+      if (i_frame_start) begin
+        recon_slot_r <= 1'b0;
+      end else if (accept) begin
+        recon_slot_r <= !recon_slot_r;
+      end
+    end
+  end
+
+  // Frame activity
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_active_r <= 1'b0;
+    end else if (i_abort) begin
+      frame_active_r <= 1'b0;
+    end else if (i_frame_start) begin
+      frame_active_r <= 1'b1;
+    end else if (o_desc_valid && i_desc_ready && o_desc.last_in_frame) begin
+      frame_active_r <= 1'b0;
+    end
+  end
+
+  assign o_idle = !frame_active_r;
+
+  // Lag-3 context snapshot
+  jr_rdo_ctx u_ctx (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_frame_start(i_frame_start),
+      .i_slice_qp   (i_cfg.qp),
+      .i_fb_valid   (i_fb_valid),
+      .i_fb         (i_fb),
+      .i_fb_ctx     (i_fb_ctx),
+      .i_req        (accept),
+      .i_addr       (i_desc.addr),
+      .i_slice_addr (i_desc.slice_addr),
+      .o_ready      (ctx_ready),
+      .o_ctx        (ctx_snapshot)
+  );
+
+  // CTU geometry: 8x8 blocks inside the picture and the implicit splits
+  logic [PIC_DIM_W-1:0] rem_x;
+  logic [PIC_DIM_W-1:0] rem_y;
+  logic [          3:0] lim8_x_r;
+  logic [          3:0] lim8_y_r;
+  logic [         20:0] split;
+  logic                 left_avail_r;
+
+  always_comb begin
+    rem_x = pic_w8_r - {desc_r.x, 6'd0};
+    rem_y = pic_h8_r - {desc_r.y, 6'd0};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == C_CTX) begin
+      lim8_x_r     <= (rem_x >= PIC_DIM_W'(CTB_SIZE)) ? 4'd8 : 4'(rem_x >> 3);
+      lim8_y_r     <= (rem_y >= PIC_DIM_W'(CTB_SIZE)) ? 4'd8 : 4'(rem_y >> 3);
+      left_avail_r <= (desc_r.x != '0) && (desc_r.addr != desc_r.slice_addr);
+    end
+  end
+
+  always_comb begin
+    split[0] = !(lim8_x_r == 4'd8 && lim8_y_r == 4'd8);
+    for (int q = 0; q < 4; q++) begin
+      split[1+q] = !((4 * (q % 2) + 4 <= int'(lim8_x_r)) && (4 * (q / 2) + 4 <= int'(lim8_y_r)));
+    end
+    for (int i = 0; i < 16; i++) begin
+      split[5+i] = !((4 * ((i >> 2) & 1) + 2 * (i & 1) + 2 <= int'(lim8_x_r)) &&
+          (4 * ((i >> 3) & 1) + 2 * ((i >> 1) & 1) + 2 <= int'(lim8_y_r)));
+    end
+  end
+
+  // Walker and record writer
+  logic            start_pulse;
+  logic            cu_push;
+  jr_rdo_cu_info_t cu_push_info;
+  logic            cu_pop;
+  jr_rdo_cu_info_t cu_head;
+  logic            cu_full;
+  jr_rec_ctu_t     ctu_rec;
+
+  assign start_pulse = (state_r == C_START);
+
+  jr_rdo_walk #(
+      .RDO_CAND(RDO_CAND)
+  ) u_walk (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (start_pulse),
+      .i_cand_slot     (desc_r.cand_slot),
+      .i_split         (split),
+      .i_lim8_x        (lim8_x_r),
+      .i_lim8_y        (lim8_y_r),
+      .i_qg_depth      (qg_depth_r),
+      .i_qg_qp         (qp_set_r.qg_qp),
+      .i_left_avail    (left_avail_r),
+      .i_commit        (commit),
+      .i_rollback      (1'b0),
+      .o_cand_rd_en    (o_cand_rd_en),
+      .o_cand_rd_slot  (o_cand_rd_slot),
+      .o_cand_rd_pu    (o_cand_rd_pu),
+      .i_cand_rd_modes (i_cand_rd_modes),
+      .o_cu_push       (cu_push),
+      .o_cu_info       (cu_push_info),
+      .i_cu_full       (cu_full),
+      .o_cmd_valid     (o_cmd_valid),
+      .o_cmd           (o_cmd),
+      .o_keep_valid    (o_keep_valid),
+      .o_keep          (o_keep),
+      .i_blk_done_valid(i_blk_done_valid),
+      .i_blk_done_cmd  (i_blk_done_cmd),
+      .o_done          (walk_done),
+      .o_busy          (walk_busy),
+      .o_tu_count      (walk_tu_count)
+  );
+
+  jr_fifo #(
+      .DEPTH(8),
+      .WIDTH($bits(jr_rdo_cu_info_t))
+  ) u_cu_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (cu_push),
+      .i_data (cu_push_info),
+      .o_full (cu_full),
+      .i_pop  (cu_pop),
+      .o_data (cu_head),
+      .o_empty(cu_info_empty),
+      .o_count()
+  );
+
+  always_comb begin
+    ctu_rec                = '0;
+    ctu_rec.tag            = desc_r.tag;
+    ctu_rec.addr           = desc_r.addr;
+    ctu_rec.x              = desc_r.x;
+    ctu_rec.y              = desc_r.y;
+    ctu_rec.slice_addr     = desc_r.slice_addr;
+    ctu_rec.first_in_slice = desc_r.first_in_slice;
+    ctu_rec.last_in_slice  = desc_r.last_in_slice;
+    ctu_rec.last_in_frame  = desc_r.last_in_frame;
+    ctu_rec.pass1          = desc_r.pass1;
+    ctu_rec.split          = split;
+    ctu_rec.ctu_qp         = qp_set_r.ctu_qp;
+  end
+
+  jr_rdo_rec #(
+      .BIT_DEPTH(BIT_DEPTH)
+  ) u_rec (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ctu_open      (start_pulse),
+      .i_base_ptr      (commit_ptr_r),
+      .i_first_in_slice(desc_r.first_in_slice),
+      .i_slice_qp      (slice_qp_r),
+      .i_rollback      (1'b0),
+      .i_ctu_close     (run_done),
+      .i_ctu_rec       (ctu_rec),
+      .o_closed        (rec_closed),
+      .o_end_ptr       (rec_end_ptr),
+      .o_idle          (rec_idle),
+      .i_cu_info_valid (!cu_info_empty),
+      .i_cu_info       (cu_head),
+      .o_cu_info_pop   (cu_pop),
+      .i_cg_valid      (i_cg_valid),
+      .i_cg_cmd        (i_cg_cmd),
+      .i_cg_lvl        (i_cg_lvl),
+      .o_cu_valid      (o_cu_valid),
+      .o_cu            (o_cu),
+      .o_ring_wr_en    (o_ring_wr_en),
+      .o_ring_wr_addr  (o_ring_wr_addr),
+      .o_ring_wr_data  (o_ring_wr_data)
+  );
+
+  // TU results from jr_recon
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tu_done_count_r <= '0;
+    end else if (start_pulse) begin
+      tu_done_count_r <= '0;
+    end else if (i_tu_done_valid && i_tu_done_cmd.recon) begin
+      tu_done_count_r <= tu_done_count_r + 1'b1;
+    end
+  end
+
+  // Commit and hand-off
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_ptr_r   <= '0;
+      o_ring_commit  <= 1'b0;
+      o_commit       <= 1'b0;
+      o_cand_release <= 1'b0;
+      o_ctu_start    <= 1'b0;
+    end else begin
+      o_ring_commit  <= commit;
+      o_commit       <= commit;
+      o_cand_release <= commit;
+      o_ctu_start    <= start_pulse;
+      if (commit) begin
+        commit_ptr_r <= rec_end_ptr;
+      end
+    end
+  end
+
+  assign o_ring_commit_ptr = commit_ptr_r;
+  assign o_rollback = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    if (start_pulse) begin
+      o_ctu <= desc_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (i_abort) begin
+      out_valid_r <= 1'b0;
+    end else if (commit) begin
+      out_valid_r <= 1'b1;
+    end else if (i_desc_ready) begin
+      out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (commit) begin
+      o_desc <= desc_r;
+    end
+  end
+
+  assign o_desc_valid = out_valid_r;
+
+  // Stage-2 cycles of the last CTU, from acceptance to commit
+  logic [CYCLE_W-1:0] ctu_cycles_r;
+  logic [CYCLE_W-1:0] last_ctu_cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctu_cycles_r      <= '0;
+      last_ctu_cycles_r <= '0;
+    end else begin
+      if (accept) begin
+        ctu_cycles_r <= CYCLE_W'(1);
+      end else if (state_r != C_IDLE && ctu_cycles_r != CYCLE_MAX) begin
+        ctu_cycles_r <= ctu_cycles_r + 1'b1;
+      end
+      if (commit) begin
+        last_ctu_cycles_r <= ctu_cycles_r;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_desc_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_desc_valid && !i_desc_ready) |=> (o_desc_valid && $stable(
+      o_desc
+  )))
+  else $error("jr_rdo: descriptor to the loop filter changed before it was taken");
+  a_release_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_recon_release |-> (slots_used_r != 2'd0))
+  else $error("jr_rdo: recon slot released that was never taken");
+  a_ring_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ring_commit |-> (ring_used <= PTR_W'(RING_DEPTH)))
+  else $error("jr_rdo: ring overfilled");
+  a_tu_results :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_tu_done_valid && i_tu_done_cmd.recon) |-> (tu_done_count_r < walk_tu_count))
+  else $error("jr_rdo: TU result without an issued TU");
+`endif
 endmodule

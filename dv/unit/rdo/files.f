@@ -1,0 +1,12 @@
+rtl/pkg/jr_pkg.sv
+rtl/common/jr_fifo.sv
+rtl/cabac/jr_ctx_init_pkg.sv
+rtl/cabac/jr_ctx_init.sv
+rtl/rdo/jr_rdo_pkg.sv
+rtl/rdo/jr_sb.sv
+rtl/rdo/jr_rdo_ctx.sv
+rtl/rdo/jr_rdo_walk.sv
+rtl/rdo/jr_rdo_rec.sv
+rtl/rdo/jr_rdo.sv
+dv/unit/rdo/tb_rdo.sv
+dv/unit/rdo/rdo_ref.c

@@ -1,0 +1,619 @@
+// Unit testbench for jr_rdo: rate-control, candidate, datapath, ring, coder and
+// loop-filter models around the stage-2 control, checked against the C reference
+module tb_rdo;
+  import jr_pkg::*;
+
+  parameter int BIT_DEPTH = 10;
+  parameter int MAX_PIC_WIDTH = 4096;
+  parameter int RDO_CAND = 3;
+  localparam int WATCHDOG_CYCLES = 3000000;
+  localparam int WORD_U32 = 10;
+
+  import "DPI-C" function void ref_config(
+    input int pic_w,
+    input int pic_h,
+    input int slice_qp,
+    input int qg_depth,
+    input int bit_depth,
+    input int seed
+  );
+  import "DPI-C" function int ref_cand_mode(
+    input int addr,
+    input int pu,
+    input int k
+  );
+  import "DPI-C" function int ref_qg_qp(
+    input int addr,
+    input int idx16
+  );
+  import "DPI-C" function void ref_levels(
+    input int addr,
+    input int comp,
+    input int log2,
+    input int x4,
+    input int y4,
+    input int cg,
+    input int mode,
+    input int qp,
+    output bit [255:0] lvl
+  );
+  import "DPI-C" function int ref_sse(
+    input int addr,
+    input int comp,
+    input int x4,
+    input int y4
+  );
+  import "DPI-C" function int ref_ctu(
+    input int tag,
+    input int addr,
+    input int x,
+    input int y,
+    input int slice_addr,
+    input int first_in_slice,
+    input int last_in_slice,
+    input int last_in_frame,
+    input int pass1,
+    input int ctu_qp,
+    input int qps[16]
+  );
+  import "DPI-C" function void ref_word(
+    input int i,
+    output bit [319:0] w
+  );
+  import "DPI-C" function int ref_num_cus();
+  import "DPI-C" function void ref_cu(
+    input int i,
+    output bit [127:0] w
+  );
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  int seed = 1;
+  int passed = 0;
+  int failed = 0;
+  longint cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string msg);
+    failed++;
+    $display("FAIL @%0d: %s", cycle, msg);
+  endtask
+
+  // DUT
+  jr_cfg_t cfg;
+  logic frame_start = 1'b0;
+  logic desc_valid = 1'b0;
+  logic desc_ready;
+  jr_ctu_desc_t desc_in;
+  jr_qp_set_t qp_set;
+  logic cand_rd_en;
+  logic cand_rd_slot;
+  logic [PU_IDX_W-1:0] cand_rd_pu;
+  logic [RDO_CAND-1:0][MODE_W-1:0] cand_rd_modes;
+  logic cand_release;
+  logic fb_valid = 1'b0;
+  jr_fb_t fb;
+  jr_ctx_set_t fb_ctx;
+  logic ctu_start;
+  jr_ctu_desc_t ctu;
+  logic cmd_valid;
+  jr_blk_cmd_t cmd;
+  logic cg_valid = 1'b0;
+  jr_blk_cmd_t cg_cmd;
+  logic [15:0][COEF_W-1:0] cg_lvl;
+  logic tu_done_valid = 1'b0;
+  jr_blk_cmd_t tu_done_cmd;
+  logic [31:0] tu_sse;
+  logic blk_done_valid = 1'b0;
+  jr_blk_cmd_t blk_done_cmd;
+  logic keep_valid;
+  logic keep;
+  logic cu_valid;
+  jr_rec_cu_t cu;
+  logic commit;
+  logic rollback;
+  logic ring_wr_en;
+  logic [RING_AW-1:0] ring_wr_addr;
+  logic [RING_W-1:0] ring_wr_data;
+  logic ring_commit;
+  logic [RING_AW:0] ring_commit_ptr;
+  logic [RING_AW:0] ring_rd_ptr = '0;
+  logic out_valid;
+  logic out_ready = 1'b0;
+  jr_ctu_desc_t out_desc;
+  logic recon_release = 1'b0;
+  logic idle;
+
+  jr_rdo #(
+      .BIT_DEPTH    (BIT_DEPTH),
+      .MAX_PIC_WIDTH(MAX_PIC_WIDTH),
+      .RDO_CAND     (RDO_CAND)
+  ) dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_cfg            (cfg),
+      .i_frame_start    (frame_start),
+      .i_abort          (1'b0),
+      .i_desc_valid     (desc_valid),
+      .o_desc_ready     (desc_ready),
+      .i_desc           (desc_in),
+      .i_qp_set         (qp_set),
+      .o_cand_rd_en     (cand_rd_en),
+      .o_cand_rd_slot   (cand_rd_slot),
+      .o_cand_rd_pu     (cand_rd_pu),
+      .i_cand_rd_modes  (cand_rd_modes),
+      .o_cand_release   (cand_release),
+      .i_fb_valid       (fb_valid),
+      .i_fb             (fb),
+      .i_fb_ctx         (fb_ctx),
+      .o_ctu_start      (ctu_start),
+      .o_ctu            (ctu),
+      .o_cmd_valid      (cmd_valid),
+      .o_cmd            (cmd),
+      .i_cg_valid       (cg_valid),
+      .i_cg_cmd         (cg_cmd),
+      .i_cg_lvl         (cg_lvl),
+      .i_tu_done_valid  (tu_done_valid),
+      .i_tu_done_cmd    (tu_done_cmd),
+      .i_tu_sse         (tu_sse),
+      .i_blk_done_valid (blk_done_valid),
+      .i_blk_done_cmd   (blk_done_cmd),
+      .o_keep_valid     (keep_valid),
+      .o_keep           (keep),
+      .o_cu_valid       (cu_valid),
+      .o_cu             (cu),
+      .o_commit         (commit),
+      .o_rollback       (rollback),
+      .o_ring_wr_en     (ring_wr_en),
+      .o_ring_wr_addr   (ring_wr_addr),
+      .o_ring_wr_data   (ring_wr_data),
+      .o_ring_commit    (ring_commit),
+      .o_ring_commit_ptr(ring_commit_ptr),
+      .i_ring_rd_ptr    (ring_rd_ptr),
+      .o_desc_valid     (out_valid),
+      .i_desc_ready     (out_ready),
+      .o_desc           (out_desc),
+      .i_recon_release  (recon_release),
+      .o_idle           (idle)
+  );
+
+  // Frame under test
+  int pic_w;
+  int pic_h;
+  int ctus_x;
+  int ctus_y;
+  int num_ctus;
+  int slice_ctus;
+  int coder_delay;
+
+  // Candidate store: the slot holds the address of the CTU it was written for
+  int slot_addr[2];
+
+  always_ff @(posedge clk) begin
+    if (cand_rd_en) begin
+      for (int k = 0; k < RDO_CAND; k++) begin
+        cand_rd_modes[k] <= MODE_W'(ref_cand_mode(slot_addr[cand_rd_slot], int'(cand_rd_pu), k));
+      end
+    end else begin
+      cand_rd_modes <= 'x;
+    end
+  end
+
+  // Datapath: in-order pipeline with a per-size latency
+  typedef struct {
+    longint due;
+    jr_blk_cmd_t cmd;
+  } blk_t;
+
+  blk_t cg_q[$];
+  blk_t done_q[$];
+  longint last_out = 0;
+  int cur_addr;
+  int lat_extra;
+
+  function automatic int tu_latency(input logic [2:0] log2_size);
+    case (log2_size)
+      3'd2: return 14 + lat_extra;
+      3'd3: return 26 + lat_extra;
+      3'd4: return 66 + lat_extra;
+      default: return 226 + lat_extra;
+    endcase
+  endfunction
+
+  // Neighbour check written from the z-scan availability rule: every reference
+  // sample inside the CTU that precedes the TU in z-scan order must be reconstructed
+  bit done_map[3][16][16];
+  int tus_issued;
+  int keeps;
+
+  function automatic int zs(input int x, input int y);
+    int z = 0;
+    for (int b = 0; b < 4; b++) begin
+      z |= ((x >> b) & 1) << (2 * b);
+      z |= ((y >> b) & 1) << (2 * b + 1);
+    end
+    return z;
+  endfunction
+
+  task automatic check_neighbours(input jr_blk_cmd_t c);
+    int dim;
+    int n;
+    int x;
+    int y;
+    int lim_x;
+    int lim_y;
+    int sx;
+    int sy;
+    int step;
+    dim = (c.comp == COMP_Y) ? 16 : 8;
+    n = 1 << (c.log2_size - 2);
+    x = c.x4;
+    y = c.y4;
+    step = (c.comp == COMP_Y) ? 4 : 8;
+    lim_x = (pic_w + 7) / 8 * 8 - ctu.x * 64;
+    lim_y = (pic_h + 7) / 8 * 8 - ctu.y * 64;
+    lim_x = (lim_x >= 64) ? dim : lim_x / step;
+    lim_y = (lim_y >= 64) ? dim : lim_y / step;
+    // Left column from above-left down to below-left, then the top row to above-right
+    for (int k = -1; k < 2 * n; k++) begin
+      sx = x - 1;
+      sy = y + k;
+      if (sx >= 0 && sy >= 0 && sy < dim && sx < lim_x && sy < lim_y && zs(sx, sy) < zs(x, y)) begin
+        if (!done_map[c.comp][sy][sx])
+          fail($sformatf("TU comp %0d at (%0d,%0d) issued before (%0d,%0d)", c.comp, x, y, sx, sy));
+      end
+    end
+    for (int k = 0; k < 2 * n; k++) begin
+      sx = x + k;
+      sy = y - 1;
+      if (sy >= 0 && sx < dim && sx < lim_x && sy < lim_y && zs(sx, sy) < zs(x, y)) begin
+        if (!done_map[c.comp][sy][sx])
+          fail($sformatf("TU comp %0d at (%0d,%0d) issued before (%0d,%0d)", c.comp, x, y, sx, sy));
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (ctu_start) begin
+      done_map = '{default: '0};
+      tus_issued = 0;
+      keeps = 0;
+      cur_addr = int'(ctu.addr);
+    end
+    if (cmd_valid) begin
+      blk_t b;
+      if (!cmd.recon) fail("decision-pass command in the rough-only test");
+      if (cmd.blk == 0) begin
+        check_neighbours(cmd);
+        tus_issued++;
+      end
+      b.cmd = cmd;
+      b.due = cycle + tu_latency(cmd.log2_size);
+      if (b.due <= last_out) b.due = last_out + 1;
+      last_out = b.due;
+      cg_q.push_back(b);
+    end
+    if (keep_valid) begin
+      keeps++;
+      if (!keep) fail("keep dropped");
+    end
+  end
+
+  // Levels, block completions and TU results
+  always @(posedge clk) begin
+    bit [255:0] lvl;
+    cg_valid <= 1'b0;
+    blk_done_valid <= 1'b0;
+    tu_done_valid <= 1'b0;
+    if (cg_q.size() > 0 && cg_q[0].due <= cycle) begin
+      blk_t b;
+      b = cg_q.pop_front();
+      ref_levels(cur_addr, int'(b.cmd.comp), int'(b.cmd.log2_size), int'(b.cmd.x4), int'(b.cmd.y4),
+                 int'(b.cmd.blk), int'(b.cmd.mode), int'(b.cmd.qp), lvl);
+      cg_valid <= 1'b1;
+      cg_cmd   <= b.cmd;
+      cg_lvl   <= lvl;
+      b.due = cycle + 3 + lat_extra % 3;
+      done_q.push_back(b);
+    end
+    if (done_q.size() > 0 && done_q[0].due <= cycle) begin
+      blk_t b;
+      int   n;
+      int   bx;
+      int   by;
+      b  = done_q.pop_front();
+      n  = 1 << (b.cmd.log2_size - 2);
+      bx = int'(b.cmd.x4) + int'(b.cmd.blk) % n;
+      by = int'(b.cmd.y4) + int'(b.cmd.blk) / n;
+      blk_done_valid <= 1'b1;
+      blk_done_cmd   <= b.cmd;
+      done_map[b.cmd.comp][by][bx] = 1'b1;
+      if (int'(b.cmd.blk) == n * n - 1) begin
+        tu_done_valid <= 1'b1;
+        tu_done_cmd <= b.cmd;
+        tu_sse <= 32'(ref_sse(cur_addr, int'(b.cmd.comp), int'(b.cmd.x4), int'(b.cmd.y4)));
+      end
+    end
+  end
+
+  // Expected CU records, computed when the CTU starts
+  int exp_words;
+  int exp_cus;
+  int cu_seen;
+
+  always @(posedge clk) begin
+    if (ctu_start) begin
+      int qps[16];
+      for (int i = 0; i < 16; i++) qps[i] = int'(qp_of[ctu.addr][i]);
+      exp_words = ref_ctu(
+        int'(ctu.tag),
+        int'(ctu.addr),
+        int'(ctu.x),
+        int'(ctu.y),
+        int'(ctu.slice_addr),
+        int'(ctu.first_in_slice),
+        int'(ctu.last_in_slice),
+        int'(ctu.last_in_frame),
+        int'(ctu.pass1),
+        int'(ctu_qp_of[ctu.addr]),
+        qps
+      );
+      exp_cus = ref_num_cus();
+      cu_seen = 0;
+      if (int'(ctu.addr) - 3 >= int'(ctu.slice_addr) && fb_sent <= int'(ctu.addr) - 3) begin
+        fail($sformatf(
+             "CTU %0d started before the feedback of CTU %0d", ctu.addr, int'(ctu.addr) - 3));
+      end
+    end
+    if (cu_valid) begin
+      bit [127:0] w;
+      if (cu_seen >= exp_cus) begin
+        fail("extra CU");
+      end else begin
+        ref_cu(cu_seen, w);
+        if (w[99:0] != 100'(cu)) begin
+          fail($sformatf("CTU %0d CU %0d: got %h expected %h", cur_addr, cu_seen, 100'(cu), w[99:0]
+               ));
+        end
+      end
+      cu_seen++;
+    end
+  end
+
+  // Ring and coder models
+  logic [RING_W-1:0] ring[RING_DEPTH];
+  logic [RING_AW:0] seen_ptr = '0;
+  int ctus_committed;
+  int fb_sent;
+  longint fb_due[$];
+  int fb_addr_q[$];
+  int words_q[$];
+
+  always @(posedge clk) begin
+    if (ring_wr_en) ring[ring_wr_addr] <= ring_wr_data;
+  end
+
+  always @(posedge clk) begin
+    if (ring_commit) begin
+      int n;
+      bit [319:0] w;
+      bit ok;
+      n  = int'(ring_commit_ptr - seen_ptr) & ((1 << (RING_AW + 1)) - 1);
+      ok = 1'b1;
+      if (n != exp_words) begin
+        fail($sformatf("CTU %0d: %0d words, expected %0d", cur_addr, n, exp_words));
+        ok = 1'b0;
+      end
+      for (int i = 0; i < n && i < exp_words; i++) begin
+        ref_word(i, w);
+        if (ring[(int'(seen_ptr)+i)%RING_DEPTH] != w[RING_W-1:0]) begin
+          if (ok)
+            fail($sformatf(
+                 "CTU %0d word %0d: got %h expected %h",
+                 cur_addr,
+                 i,
+                 ring[(int'(seen_ptr)+i)%RING_DEPTH],
+                 w[RING_W-1:0]
+                 ));
+          ok = 1'b0;
+        end
+      end
+      if (cu_seen != exp_cus) begin
+        fail($sformatf("CTU %0d: %0d CUs sent, expected %0d", cur_addr, cu_seen, exp_cus));
+        ok = 1'b0;
+      end
+      if (keeps != tus_issued) begin
+        fail($sformatf("CTU %0d: %0d keeps for %0d TUs", cur_addr, keeps, tus_issued));
+        ok = 1'b0;
+      end
+      if (ok) passed++;
+      seen_ptr = ring_commit_ptr;
+      ctus_committed++;
+      fb_due.push_back(cycle + coder_delay + ($urandom % 200));
+      fb_addr_q.push_back(cur_addr);
+      words_q.push_back(n);
+    end
+  end
+
+  // The coder frees the words and reports its contexts some time later, in order
+  always @(posedge clk) begin
+    fb_valid <= 1'b0;
+    if (fb_due.size() > 0 && fb_due[0] <= cycle) begin
+      void'(fb_due.pop_front());
+      fb_valid <= 1'b1;
+      fb.tag <= cfg.tag;
+      fb.addr <= CTU_ADDR_W'(fb_addr_q.pop_front());
+      fb.bits <= '0;
+      fb.bin_count <= '0;
+      fb.cycles <= '0;
+      fb_ctx <= '0;
+      ring_rd_ptr <= ring_rd_ptr + (RING_AW + 1)'(words_q.pop_front());
+      fb_sent++;
+    end
+  end
+
+  // Loop-filter model: takes descriptors in order and frees recon slots later
+  int next_out;
+  longint release_due[$];
+
+  always @(posedge clk) begin
+    recon_release <= 1'b0;
+    out_ready <= ($urandom % 4) != 0;
+    if (out_valid && out_ready) begin
+      if (int'(out_desc.addr) != next_out)
+        fail($sformatf("CTU %0d handed to the loop filter, expected %0d", out_desc.addr, next_out));
+      next_out++;
+      release_due.push_back(cycle + 50 + ($urandom % 400));
+    end
+    if (release_due.size() > 0 && release_due[0] <= cycle) begin
+      void'(release_due.pop_front());
+      recon_release <= 1'b1;
+    end
+  end
+
+  // Rate-control model
+  logic [QG_PER_CTU-1:0][QP_W-1:0] qp_of[4096];
+  logic [QP_W-1:0] ctu_qp_of[4096];
+
+  task automatic run_frame(input int w, input int h, input int qp, input int qg_depth,
+                           input int slices, input int delay, input int tag);
+    int slice_addr;
+    int max_cycles;
+    pic_w = w;
+    pic_h = h;
+    ctus_x = (w + 63) / 64;
+    ctus_y = (h + 63) / 64;
+    num_ctus = ctus_x * ctus_y;
+    slice_ctus = slices;
+    coder_delay = delay;
+    next_out = 0;
+    fb_sent = 0;
+    ctus_committed = 0;
+    ref_config(w, h, qp, qg_depth, BIT_DEPTH, seed * 131 + tag);
+    cfg = '0;
+    cfg.tag = FRAME_TAG_W'(tag);
+    cfg.pic_w = PIC_DIM_W'(w);
+    cfg.pic_h = PIC_DIM_W'(h);
+    cfg.qp = QP_W'(qp);
+    cfg.qg_depth = 2'(qg_depth);
+    cfg.rough_only = 1'b1;
+    @(posedge clk);
+    frame_start <= 1'b1;
+    @(posedge clk);
+    frame_start <= 1'b0;
+    @(posedge clk);
+    if (idle) fail("idle during a frame");
+    slice_addr = 0;
+    for (int a = 0; a < num_ctus; a++) begin
+      if (slices != 0 && a % slices == 0) slice_addr = a;
+      for (int i = 0; i < 16; i++) qp_of[a][i] = QP_W'(ref_qg_qp(a, i));
+      ctu_qp_of[a] = QP_W'(ref_qg_qp(a, 0));
+      if (verbose) $display("%0d: present CTU %0d", cycle, a);
+      repeat ($urandom % 20) @(posedge clk);
+      desc_in <= '0;
+      desc_in.tag <= FRAME_TAG_W'(tag);
+      desc_in.addr <= CTU_ADDR_W'(a);
+      desc_in.x <= CTU_COORD_W'(a % ctus_x);
+      desc_in.y <= CTU_COORD_W'(a / ctus_x);
+      desc_in.slice_addr <= CTU_ADDR_W'(slice_addr);
+      desc_in.first_in_slice <= (a == slice_addr);
+      desc_in.last_in_slice <= (a == num_ctus - 1) || (slices != 0 && (a + 1) % slices == 0);
+      desc_in.last_in_frame <= (a == num_ctus - 1);
+      desc_in.cand_slot <= a[0];
+      qp_set.ctu_qp <= ctu_qp_of[a];
+      qp_set.qg_qp <= qp_of[a];
+      qp_set.allowance <= '1;
+      qp_set.minimal <= 1'b0;
+      desc_valid <= 1'b1;
+      // jr_rmd fills the candidate slot before handing the CTU on
+      slot_addr[a%2] = a;
+      // Sample the handshake mid-cycle to stay clear of the clock edge
+      @(negedge clk);
+      while (!desc_ready) @(negedge clk);
+      @(posedge clk);
+      #1 desc_valid = 1'b0;
+      // The slot is rewritten only after stage 2 released it
+      while (ctus_committed < a) @(posedge clk);
+    end
+    max_cycles = 0;
+    while (!idle) @(posedge clk);
+    while (fb_due.size() > 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    if (next_out != num_ctus)
+      fail($sformatf("%0d of %0d CTUs reached the loop filter", next_out, num_ctus));
+    $display("frame %0dx%0d qp %0d qg depth %0d slices %0d: %0d CTUs, last CTU %0d cycles", w, h,
+             qp, qg_depth, slices, num_ctus, dut.last_ctu_cycles_r);
+  endtask
+
+  // Progress trace
+  bit verbose;
+
+  always @(posedge clk) begin
+    if (verbose && ctu_start) $display("%0d: start CTU %0d", cycle, ctu.addr);
+    if (verbose && commit) $display("%0d: commit", cycle);
+    if (verbose && (cycle % 20000) == 0)
+      $display(
+          "%0d: state %0d walk %0d room %0d slots %0d desc %0d active %0d rd %0d commit %0d",
+          cycle,
+          dut.state_r,
+          dut.u_walk.state_r,
+          dut.ring_room,
+          dut.slots_used_r,
+          desc_valid,
+          dut.frame_active_r,
+          ring_rd_ptr,
+          ring_commit_ptr
+      );
+    if (verbose && cmd_valid && cmd.blk == 0)
+      $display(
+          "%0d: TU comp %0d log2 %0d at %0d,%0d mode %0d",
+          cycle,
+          cmd.comp,
+          cmd.log2_size,
+          cmd.x4,
+          cmd.y4,
+          cmd.mode
+      );
+  end
+
+  // CTU cycle measurement
+  int max_ctu_cycles = 0;
+
+  always @(posedge clk) begin
+    if (commit) begin
+      // The register updates on this edge
+      #1
+      if (int'(dut.last_ctu_cycles_r) > max_ctu_cycles)
+        max_ctu_cycles = int'(dut.last_ctu_cycles_r);
+    end
+  end
+
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
+    void'($urandom(seed));
+    verbose   = $test$plusargs("verbose");
+    lat_extra = seed % 5;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    if (!idle) fail("not idle after reset");
+    run_frame(64, 64, 32, 0, 0, 100, 0);
+    run_frame(200, 120, 27, 1, 0, 300, 1);
+    run_frame(416, 240, 22, 2, 5, 2000, 2);
+    run_frame(136, 200, 37, 1, 3, 50, 3);
+    run_frame(256, 72, 51, 2, 1, 4000, 0);
+    $display("max stage-2 CTU cycles %0d", max_ctu_cycles);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_rdo failed");
+    $finish;
+  end
+
+  initial begin
+    #(WATCHDOG_CYCLES * 10);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "tb_rdo: watchdog");
+  end
+endmodule
