@@ -84,7 +84,8 @@ module jr_rmd
   assign sqrt_lambda = SQRT_W'(jr_lambda_pkg::sqrt_lambda_q8({1'b0, i_cfg.qp})) << (bd10 ? 2 : 0);
 
   // Bit cost of MPM 0, MPM 1 and 2, and other modes: 2, 3 and 6 bits
-  function automatic logic [COST_ADD_W-1:0] bit_cost(input logic [SQRT_W-1:0] sql, input int bits);
+  function automatic logic [COST_ADD_W-1:0] bit_cost(input logic [SQRT_W-1:0] sql,
+                                                     input logic [2:0] bits);
     logic [SQRT_W+3:0] product;
     product = (SQRT_W + 4)'(sql) * (SQRT_W + 4)'(bits) + (SQRT_W + 4)'(128);
     return COST_ADD_W'(product >> 8);
@@ -92,9 +93,9 @@ module jr_rmd
 
   always_ff @(posedge i_clk) begin
     if (i_frame_start) begin
-      cost_mpm0_r  <= bit_cost(sqrt_lambda, 2);
-      cost_mpm12_r <= bit_cost(sqrt_lambda, 3);
-      cost_other_r <= bit_cost(sqrt_lambda, 6);
+      cost_mpm0_r  <= bit_cost(sqrt_lambda, 3'd2);
+      cost_mpm12_r <= bit_cost(sqrt_lambda, 3'd3);
+      cost_other_r <= bit_cost(sqrt_lambda, 3'd6);
     end
   end
 
@@ -300,7 +301,7 @@ module jr_rmd
     logic [4:0] bottom_tiles;
     logic [POS_W:0] size4;
     commit_rd     = 1'b0;
-    commit_kind   = 2'd0;
+    commit_kind   = COMMIT_BLOCK;
     commit_half   = run_info.bx[0];
     commit_corner = 1'b0;
     commit_tx     = run_info.bx[3:1];
@@ -316,12 +317,12 @@ module jr_rmd
     end else if (run_r && !offset[0] && offset >= 10'd2 && offset[9:1] <= 9'(reads)) begin
       commit_rd = 1'b1;
       if (read < bottom_tiles) begin
-        commit_kind   = 2'd1;
+        commit_kind   = COMMIT_BOTTOM;
         commit_tx     = 3'(run_info.pu_x[3:1] + 3'(read));
         commit_ty     = run_info.pu_y + 4'(size4) - 4'd1;
         commit_corner = (read == bottom_tiles - 5'd1);
       end else begin
-        commit_kind = 2'd2;
+        commit_kind = COMMIT_RIGHT;
         commit_tx   = 3'((5'(run_info.pu_x) + 5'(size4) - 5'd1) >> 1);
         commit_ty   = run_info.pu_y + 4'(read - bottom_tiles);
       end
@@ -404,7 +405,7 @@ module jr_rmd
   logic [     LINE_W-1:0] line_wdata;
   logic [     LINE_W-1:0] line_rdata;
 
-  assign line_wr = commit_r && commit_kind_r == 2'd0 && commit_ty_r == 4'd15 && commit_half_r;
+  assign line_wr = commit_r && commit_kind_r == COMMIT_BLOCK && commit_ty_r == 4'd15 && commit_half_r;
   assign line_wdata = i_src_rd_data[3*SRC_TILE_W+:SRC_TILE_W];
 
   always_comb begin
@@ -638,7 +639,7 @@ module jr_rmd
   assign o_idle       = !frame_active_r && (held_r == '0) && (out_count_r == '0);
 
   logic unused;
-  assign unused = ^{i_cfg, satd_valid, tok_slot_r[STAGES-1][SLOT_W-1:0]};
+  assign unused = ^{i_cfg, satd_valid, run_info, select_info, orig_info, satd_info};
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(lane_rd && commit_rd));

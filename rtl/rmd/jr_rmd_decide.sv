@@ -203,8 +203,8 @@ module jr_rmd_decide
     y_abs = (PIC_DIM_W + 3)'(i_ctu_y0[rank_in_tok.ctx]) + (PIC_DIM_W + 3)'({rank_in_tok.pu_y, 2'b00});
     pic_w = (PIC_DIM_W + 3)'(i_pic_w8);
     pic_h = (PIC_DIM_W + 3)'(i_pic_h8);
-    cand_a = MODE_DC;
-    cand_b = MODE_DC;
+    cand_a = mode_t'(MODE_DC);
+    cand_b = mode_t'(MODE_DC);
     if (rank_in_tok.whole) begin
       if (x_abs >= 1) begin
         cand_a = mode_whole_r;
@@ -221,9 +221,9 @@ module jr_rmd_decide
     // H.265 8.4.2
     if (cand_a == cand_b) begin
       if (cand_a < 2) begin
-        mpm[0] = MODE_PLANAR;
-        mpm[1] = MODE_DC;
-        mpm[2] = MODE_VER;
+        mpm[0] = mode_t'(MODE_PLANAR);
+        mpm[1] = mode_t'(MODE_DC);
+        mpm[2] = mode_t'(MODE_VER);
       end else begin
         mpm[0] = cand_a;
         mpm[1] = MODE_W'(2 + ((int'(cand_a) + 29) % 32));
@@ -232,12 +232,12 @@ module jr_rmd_decide
     end else begin
       mpm[0] = cand_a;
       mpm[1] = cand_b;
-      if (cand_a != MODE_PLANAR && cand_b != MODE_PLANAR) begin
-        mpm[2] = MODE_PLANAR;
-      end else if (cand_a != MODE_DC && cand_b != MODE_DC) begin
-        mpm[2] = MODE_DC;
+      if (cand_a != mode_t'(MODE_PLANAR) && cand_b != mode_t'(MODE_PLANAR)) begin
+        mpm[2] = mode_t'(MODE_PLANAR);
+      end else if (cand_a != mode_t'(MODE_DC) && cand_b != mode_t'(MODE_DC)) begin
+        mpm[2] = mode_t'(MODE_DC);
       end else begin
-        mpm[2] = MODE_VER;
+        mpm[2] = mode_t'(MODE_VER);
       end
     end
   end
@@ -303,7 +303,7 @@ module jr_rmd_decide
         list_mpm_r[i] <= mpm_r[i];
         list_mpm_satd_r[i] <= list_satd[mpm_r[i]];
         list_mpm_cost_r[i] <= cost_t'(list_satd[mpm_r[i]]) +
-          cost_t'(i == 0 ? i_cost_mpm0 : i_cost_mpm12);
+          (i == 0 ? cost_t'(i_cost_mpm0) : cost_t'(i_cost_mpm12));
       end
     end
   end
@@ -312,7 +312,6 @@ module jr_rmd_decide
   logic              best_valid_r;
   pu_tok_t           best_tok_r;
   logic    [TOP-1:0] best_other_r;
-  mode_t             best_mode_r;
   satd_t             best_satd_r;
   mode_t             best_list_mode_r[TOP];
   satd_t             best_list_satd_r[TOP];
@@ -368,7 +367,6 @@ module jr_rmd_decide
     if (list_valid_r) begin
       best_tok_r       <= list_tok_r;
       best_other_r     <= other;
-      best_mode_r      <= best_mode;
       best_satd_r      <= best_satd;
       best_list_mode_r <= list_mode_r;
       best_list_satd_r <= list_satd_r;
@@ -484,13 +482,18 @@ module jr_rmd_decide
     end
   end
 
-  assign o_cand_wr      = out_valid_r;
-  assign o_cand_ctx     = out_tok_r.ctx;
-  assign o_cand_pu      = out_tok_r.pu;
-  assign o_cand_modes   = out_modes_r;
-  assign o_ctu_done     = out_valid_r && out_tok_r.whole;
+  logic unused_info;
+  assign unused_info = ^{i_info.pu_x, i_info.pu_y, i_info.sub, i_info.pu_first, i_info.bx,
+                         i_info.by, i_info.region_last, out_tok_r.level, out_tok_r.pu_x,
+                         out_tok_r.pu_y};
+
+  assign o_cand_wr = out_valid_r;
+  assign o_cand_ctx = out_tok_r.ctx;
+  assign o_cand_pu = out_tok_r.pu;
+  assign o_cand_modes = out_modes_r;
+  assign o_ctu_done = out_valid_r && out_tok_r.whole;
   assign o_ctu_done_ctx = out_tok_r.ctx;
-  assign o_satd_ctu     = satd_ctu_r;
+  assign o_satd_ctu = satd_ctu_r;
   for (genvar q = 0; q < QG_PER_CTU; q++) begin : g_qg
     assign o_satd_qg[q] = satd_qg_r[q];
   end

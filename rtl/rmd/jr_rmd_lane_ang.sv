@@ -59,8 +59,8 @@ module jr_rmd_lane_ang
     active   = i_valid && lane_active(LANE, int'(i_info.batch));
     vert     = i_info.batch[1];
     negative = (i_info.batch == 2'd1) || (i_info.batch == 2'd2);
-    xs       = {i_info.bx - i_info.pu_x, 2'b00};
-    ys       = {i_info.by - i_info.pu_y, 2'b00};
+    xs       = {3'(i_info.bx - i_info.pu_x), 2'b00};
+    ys       = {3'(i_info.by - i_info.pu_y), 2'b00};
     for (int l = 0; l < 4; l++) begin
       logic [5:0] pos;
       logic signed [11:0] product;
@@ -178,9 +178,9 @@ module jr_rmd_lane_ang
         sum = (BIT_DEPTH + 6)'(6'd32 - 6'(tap_fact_r[l])) * (BIT_DEPTH + 6)'(tap_r[l][c]) +
           (BIT_DEPTH + 6)'(tap_fact_r[l]) * (BIT_DEPTH + 6)'(tap_r[l][c+1]) + (BIT_DEPTH + 6)'(16);
         if (tap_vert_r) begin
-          pred[4*l+c] = sum[BIT_DEPTH+4:5];
+          pred[4*l+c] = sample_t'(sum >> 5);
         end else begin
-          pred[4*c+l] = sum[BIT_DEPTH+4:5];
+          pred[4*c+l] = sample_t'(sum >> 5);
         end
       end
     end
@@ -200,7 +200,11 @@ module jr_rmd_lane_ang
     end
   end
 
+  logic unused_info;
+  assign unused_info = ^{i_info.pu, i_info.pu_first, i_info.pu_last, i_info.region_first,
+                         i_info.region_last, i_info.satd_out, i_info.sub};
+
   assign o_valid = pred_valid_r;
-  assign o_pred  = pred_r;
+  assign o_pred = pred_r;
 
 endmodule

@@ -50,8 +50,8 @@ module jr_rmd_lane_dir
     if (i_valid) begin
       pos_batch_r <= i_info.batch;
       pos_level_r <= i_info.level;
-      pos_x_r     <= {i_info.bx - i_info.pu_x, 2'b00};
-      pos_y_r     <= {i_info.by - i_info.pu_y, 2'b00};
+      pos_x_r     <= {3'(i_info.bx - i_info.pu_x), 2'b00};
+      pos_y_r     <= {3'(i_info.by - i_info.pu_y), 2'b00};
     end
   end
 
@@ -152,11 +152,15 @@ module jr_rmd_lane_dir
       for (int c = 0; c < 4; c++) begin
         logic [5:0] x;
         logic [5:0] y;
+        logic [5:0] x_far;
+        logic [5:0] y_far;
         logic [PLANAR_W-1:0] planar;
         logic [EDGE_W-1:0] dc_edge;
         logic signed [EDGE_W-1:0] grad;
         x = 6'(tap_x_r) + 6'(c);
         y = 6'(tap_y_r) + 6'(r);
+        x_far = size - 6'd1 - x;
+        y_far = size - 6'd1 - y;
         case (tap_batch_r)
           BATCH_HOR: begin
             pred[4*r+c] = tap_left_r[r];
@@ -173,9 +177,9 @@ module jr_rmd_lane_dir
             end
           end
           BATCH_PLANAR: begin
-            planar = PLANAR_W'(size - 6'd1 - x) * PLANAR_W'(tap_left_r[r]) +
+            planar = PLANAR_W'(x_far) * PLANAR_W'(tap_left_r[r]) +
               PLANAR_W'(x + 6'd1) * PLANAR_W'(tap_right_r) +
-              PLANAR_W'(size - 6'd1 - y) * PLANAR_W'(tap_top_r[c]) +
+              PLANAR_W'(y_far) * PLANAR_W'(tap_top_r[c]) +
               PLANAR_W'(y + 6'd1) * PLANAR_W'(tap_bottom_r) + PLANAR_W'(size);
             pred[4*r+c] = sample_t'(planar >> (3 + tap_level_r));
           end
@@ -183,13 +187,13 @@ module jr_rmd_lane_dir
             pred[4*r+c] = i_dc;
             if (edge_filter && x == 6'd0 && y == 6'd0) begin
               dc_edge = EDGE_W'(tap_left_r[r]) + EDGE_W'({i_dc, 1'b0}) + EDGE_W'(tap_top_r[c]) + 2;
-              pred[4*r+c] = dc_edge[BIT_DEPTH+1:2];
+              pred[4*r+c] = sample_t'(dc_edge >> 2);
             end else if (edge_filter && y == 6'd0) begin
               dc_edge = EDGE_W'(tap_top_r[c]) + EDGE_W'(i_dc) * 3 + 2;
-              pred[4*r+c] = dc_edge[BIT_DEPTH+1:2];
+              pred[4*r+c] = sample_t'(dc_edge >> 2);
             end else if (edge_filter && x == 6'd0) begin
               dc_edge = EDGE_W'(tap_left_r[r]) + EDGE_W'(i_dc) * 3 + 2;
-              pred[4*r+c] = dc_edge[BIT_DEPTH+1:2];
+              pred[4*r+c] = sample_t'(dc_edge >> 2);
             end
           end
         endcase
@@ -211,7 +215,11 @@ module jr_rmd_lane_dir
     end
   end
 
+  logic unused_info;
+  assign unused_info = ^{i_info.pu, i_info.pu_first, i_info.pu_last, i_info.region_first,
+                         i_info.region_last, i_info.satd_out, i_info.sub};
+
   assign o_valid = pred_valid_r;
-  assign o_pred  = pred_r;
+  assign o_pred = pred_r;
 
 endmodule

@@ -24,11 +24,6 @@ package jr_rmd_pkg;
   localparam int COST_W = 28;
   localparam int COST_ADD_W = 12;
 
-  localparam int MODE_W = 6;
-  localparam logic [MODE_W-1:0] MODE_PLANAR = 6'd0;
-  localparam logic [MODE_W-1:0] MODE_DC = 6'd1;
-  localparam logic [MODE_W-1:0] MODE_VER = 6'd26;
-
   // Candidate list PU bases per level
   localparam int PU_BASE_8 = 256;
   localparam int PU_BASE_16 = 320;
@@ -37,8 +32,13 @@ package jr_rmd_pkg;
 
   // Pipeline offsets from the gather cycle of a slot
   localparam int STAGE_SELECT = 3;
-  localparam int STAGE_SATD = 11;
   localparam int STAGE_ACC = 12;
+
+  // Source tiles committed to the reference stores: a whole 4x4 block, or
+  // the bottom-row or right-column tile of a larger PU
+  localparam logic [1:0] COMMIT_BLOCK = 2'd0;
+  localparam logic [1:0] COMMIT_BOTTOM = 2'd1;
+  localparam logic [1:0] COMMIT_RIGHT = 2'd2;
 
   // Angle magnitude and inverse angle of angular lanes 0 to 7 (H.265 table 8-5)
   function automatic int lane_angle(input int lane);
@@ -69,7 +69,7 @@ package jr_rmd_pkg;
 
   // Mode of a lane in a batch. Lanes 0 to 7 run one angle magnitude in four
   // directions; lane 8 runs horizontal, vertical, planar and DC.
-  function automatic logic [MODE_W-1:0] lane_mode(input int lane, input int batch);
+  function automatic logic [jr_pkg::MODE_W-1:0] lane_mode(input int lane, input int batch);
     if (lane == LANE_DIR) begin
       case (batch)
         0: return 6'd10;
@@ -79,10 +79,10 @@ package jr_rmd_pkg;
       endcase
     end
     case (batch)
-      0: return MODE_W'(2 + lane);
-      1: return MODE_W'(18 - lane);
-      2: return MODE_W'(18 + lane);
-      default: return MODE_W'(34 - lane);
+      0: return 6'(2 + lane);
+      1: return 6'(18 - lane);
+      2: return 6'(18 + lane);
+      default: return 6'(34 - lane);
     endcase
   endfunction
 
@@ -158,8 +158,6 @@ package jr_rmd_pkg;
     slot_info_t info;
     logic [9:0] idx;
     logic [5:0] region;
-    logic [POS_W-1:0] region_x;
-    logic [POS_W-1:0] region_y;
     logic [POS_W-1:0] mask;
     idx = slot[9:0];
     info.level = slot[11:10];
@@ -178,10 +176,8 @@ package jr_rmd_pkg;
       region = idx[9:4];
       info.batch = idx[3:2];
       info.sub = idx[1:0];
-      region_x = zorder_x({2'b00, region});
-      region_y = zorder_y({2'b00, region});
-      info.bx = {region_x[2:0], idx[0]};
-      info.by = {region_y[2:0], idx[1]};
+      info.bx = {region[4], region[2], region[0], idx[0]};
+      info.by = {region[5], region[3], region[1], idx[1]};
       info.satd_out = (idx[1:0] == 2'd3);
       case (info.level)
         2'd1: begin

@@ -11,47 +11,44 @@ module jr_rmd_ref
   import jr_pkg::*;
   import jr_rmd_pkg::*;
 #(
-  parameter int BIT_DEPTH = 10
+    parameter int BIT_DEPTH = 10
 ) (
-  input  logic                                       i_clk,
-  input  logic                                       i_rst_n,
-  input  logic                                       i_abort,
-  input  logic                                       i_bd10,
-  input  logic [PIC_DIM_W-1:0]                       i_pic_w8,
-  input  logic [PIC_DIM_W-1:0]                       i_pic_h8,
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic                 i_abort,
+    input logic                 i_bd10,
+    input logic [PIC_DIM_W-1:0] i_pic_w8,
+    input logic [PIC_DIM_W-1:0] i_pic_h8,
 
-  // CTU setup: row above from the line buffer, left column from the last CTU
-  input  logic                                       i_setup_start,
-  input  logic                                       i_above_wr,
-  input  logic [3:0]                                 i_above_word,
-  input  logic [SRC_TILE_W-1:0][BIT_DEPTH-1:0]       i_above_data,
+    // CTU setup: row above from the line buffer, left column from the last CTU
+    input logic                                 i_setup_start,
+    input logic                                 i_above_wr,
+    input logic [           3:0]                i_above_word,
+    input logic [SRC_TILE_W-1:0][BIT_DEPTH-1:0] i_above_data,
 
-  // Gather request, one per PU, three cycles before its first slot
-  input  logic                                       i_gather,
-  input  logic [1:0]                                 i_level,
-  input  logic [POS_W-1:0]                           i_pu_x,
-  input  logic [POS_W-1:0]                           i_pu_y,
-  input  logic [PIC_DIM_W-1:0]                       i_ctu_x0,
-  input  logic [PIC_DIM_W-1:0]                       i_ctu_y0,
+    // Gather request, one per PU, three cycles before its first slot
+    input logic                 i_gather,
+    input logic [          1:0] i_level,
+    input logic [    POS_W-1:0] i_pu_x,
+    input logic [    POS_W-1:0] i_pu_y,
+    input logic [PIC_DIM_W-1:0] i_ctu_x0,
+    input logic [PIC_DIM_W-1:0] i_ctu_y0,
 
-  // Source tiles of committed PUs
-  input  logic                                       i_commit,
-  input  logic [1:0]                                 i_commit_kind,
-  input  logic [2:0]                                 i_commit_tx,
-  input  logic [3:0]                                 i_commit_ty,
-  input  logic                                       i_commit_half,
-  input  logic                                       i_commit_corner,
-  input  logic [POS_W-1:0]                           i_commit_corner_row,
-  input  logic [SRC_TILE_SAMPLES-1:0][BIT_DEPTH-1:0] i_commit_tile,
+    // Source tiles of committed PUs
+    input logic                                       i_commit,
+    input logic [                 1:0]                i_commit_kind,
+    input logic [                 2:0]                i_commit_tx,
+    input logic [                 3:0]                i_commit_ty,
+    input logic                                       i_commit_half,
+    input logic                                       i_commit_corner,
+    input logic [           POS_W-1:0]                i_commit_corner_row,
+    input logic [SRC_TILE_SAMPLES-1:0][BIT_DEPTH-1:0] i_commit_tile,
 
-  output logic [REF_N-1:0][BIT_DEPTH-1:0]            o_ref,
-  output logic [REF_N-1:0][BIT_DEPTH-1:0]            o_ref_filt,
-  output logic [BIT_DEPTH-1:0]                       o_dc
+    output logic [    REF_N-1:0][BIT_DEPTH-1:0] o_ref,
+    output logic [    REF_N-1:0][BIT_DEPTH-1:0] o_ref_filt,
+    output logic [BIT_DEPTH-1:0]                o_dc
 );
 
-  localparam logic [1:0] COMMIT_BLOCK = 2'd0;
-  localparam logic [1:0] COMMIT_BOTTOM = 2'd1;
-  localparam logic [1:0] COMMIT_RIGHT = 2'd2;
   localparam int GROUP_W = BIT_DEPTH + 4;
   localparam int DC_SUM_W = BIT_DEPTH + 7;
   localparam int COORD_W = PIC_DIM_W + 2;
@@ -144,14 +141,14 @@ module jr_rmd_ref
   logic corner_write;
   always_comb begin
     corner_write = 1'b0;
-    corner_row = i_commit_ty;
-    corner_col = {i_commit_tx, 3'd7};
+    corner_row   = i_commit_ty;
+    corner_col   = {i_commit_tx, 3'd7};
     if (i_commit && i_commit_kind == COMMIT_BLOCK) begin
       corner_write = 1'b1;
-      corner_col = {i_commit_tx, i_commit_half, 2'd3};
+      corner_col   = {i_commit_tx, i_commit_half, 2'd3};
     end else if (i_commit && i_commit_kind == COMMIT_BOTTOM && i_commit_corner) begin
       corner_write = 1'b1;
-      corner_row = i_commit_corner_row;
+      corner_row   = i_commit_corner_row;
     end
   end
 
@@ -162,26 +159,26 @@ module jr_rmd_ref
   end
 
   // Gather stage
-  logic                         gather_valid_r;
-  logic [1:0]                   gather_level_r;
-  sample_t                      gather_raw_r[REF_N];
-  logic [REF_UNITS-1:0]         gather_avail_r;
+  logic                    gather_valid_r;
+  logic    [          1:0] gather_level_r;
+  sample_t                 gather_raw_r   [REF_N];
+  logic    [REF_UNITS-1:0] gather_avail_r;
 
-  logic [REF_UNITS-1:0]         avail;
-  sample_t                      raw[REF_N];
-  logic [5:0]                   xp;
-  logic [5:0]                   yp;
-  logic [6:0]                   units;
-  coord_t                       x_abs;
-  coord_t                       y_abs;
-  coord_t                       pic_w;
-  coord_t                       pic_h;
-  logic [2*POS_W-1:0]           z_cur;
+  logic    [REF_UNITS-1:0] avail;
+  sample_t                 raw            [REF_N];
+  logic    [          5:0] xp;
+  logic    [          5:0] yp;
+  logic    [          6:0] span;
+  coord_t                  x_abs;
+  coord_t                  y_abs;
+  coord_t                  pic_w;
+  coord_t                  pic_h;
+  logic    [  2*POS_W-1:0] z_cur;
 
   always_comb begin
     xp    = {i_pu_x, 2'b00};
     yp    = {i_pu_y, 2'b00};
-    units = 7'd2 << i_level;
+    span = 7'd2 << i_level;
     x_abs = coord_t'(i_ctu_x0) + coord_t'(xp);
     y_abs = coord_t'(i_ctu_y0) + coord_t'(yp);
     pic_w = coord_t'(i_pic_w8);
@@ -189,7 +186,7 @@ module jr_rmd_ref
     z_cur = zorder(i_pu_x, i_pu_y);
     avail = '0;
 
-    // Left units, R order bottom-up: unit 15 - k holds rows 4k to 4k+3
+    // Left span, R order bottom-up: unit 15 - k holds rows 4k to 4k+3
     for (int k = 0; k < 16; k++) begin
       logic [6:0] y_rel;
       logic order;
@@ -201,7 +198,7 @@ module jr_rmd_ref
       end else begin
         order = (y_rel < 7'd64) && (zorder(left_x, y_rel[5:2]) < z_cur);
       end
-      avail[15-k] = (7'(k) < units) && order && (x_abs >= 1) && (x_abs - 1 < pic_w) &&
+      avail[15-k] = (7'(k) < span) && order && (x_abs >= 1) && (x_abs - 1 < pic_w) &&
         (y_abs + coord_t'(4 * k) < pic_h);
     end
 
@@ -218,7 +215,7 @@ module jr_rmd_ref
       end else begin
         order = (x_rel < 7'd64) && (zorder(x_rel[5:2], above_y) < z_cur);
       end
-      avail[17+k] = (7'(k) < units) && order && (y_abs >= 1) && (y_abs - 1 < pic_h) &&
+      avail[17+k] = (7'(k) < span) && order && (y_abs >= 1) && (y_abs - 1 < pic_h) &&
         (x_abs + coord_t'(4 * k) < pic_w);
     end
 
@@ -236,7 +233,7 @@ module jr_rmd_ref
     end
 
     if (i_pu_y == '0) begin
-      raw[REF_CORNER] = above_r[xp];
+      raw[REF_CORNER] = above_r[8'(xp)];
     end else if (i_pu_x == '0) begin
       raw[REF_CORNER] = left_r[yp-1'b1];
     end else begin
@@ -289,16 +286,16 @@ module jr_rmd_ref
 
   localparam int SCAN_LEVELS = 6;
 
-  logic                         subst_valid_r;
-  logic [1:0]                   subst_level_r;
-  sample_t                      subst_r[REF_N];
+  logic                    subst_valid_r;
+  logic    [          1:0] subst_level_r;
+  sample_t                 subst_r       [        REF_N];
 
-  logic [REF_UNITS-1:0]         up_found[SCAN_LEVELS+1];
-  sample_t                      up_value[SCAN_LEVELS+1][REF_UNITS];
-  logic [REF_UNITS-1:0]         down_found[SCAN_LEVELS+1];
-  sample_t                      down_value[SCAN_LEVELS+1][REF_UNITS];
-  sample_t                      subst[REF_N];
-  sample_t                      mid_value;
+  logic    [REF_UNITS-1:0] up_found      [SCAN_LEVELS+1];
+  sample_t                 up_value      [SCAN_LEVELS+1] [REF_UNITS];
+  logic    [REF_UNITS-1:0] down_found    [SCAN_LEVELS+1];
+  sample_t                 down_value    [SCAN_LEVELS+1] [REF_UNITS];
+  sample_t                 subst         [        REF_N];
+  sample_t                 mid_value;
 
   always_comb begin
     for (int u = 0; u < REF_UNITS; u++) begin
@@ -358,18 +355,18 @@ module jr_rmd_ref
   // Filter stage (H.265 8.4.4.2.3): [1 2 1] and, for 32x32, the strong filter
   localparam int STRONG_W = BIT_DEPTH + 8;
 
-  logic                         filter_valid_r;
-  logic [1:0]                   filter_level_r;
-  sample_t                      ref_r[REF_N];
-  sample_t                      filt_r[REF_N];
-  logic [3:0][GROUP_W-1:0]      group_left_r;
-  logic [3:0][GROUP_W-1:0]      group_top_r;
+  logic                       filter_valid_r;
+  logic    [1:0]              filter_level_r;
+  sample_t                    ref_r          [REF_N];
+  sample_t                    filt_r         [REF_N];
+  logic    [3:0][GROUP_W-1:0] group_left_r;
+  logic    [3:0][GROUP_W-1:0] group_top_r;
 
-  sample_t                      smooth[REF_N];
-  sample_t                      bilinear[REF_N];
-  logic                         strong_use;
-  logic [3:0][GROUP_W-1:0]      group_left;
-  logic [3:0][GROUP_W-1:0]      group_top;
+  sample_t                    smooth         [REF_N];
+  sample_t                    bilinear       [REF_N];
+  logic                       strong_use;
+  logic    [3:0][GROUP_W-1:0] group_left;
+  logic    [3:0][GROUP_W-1:0] group_top;
 
   function automatic int dc_group(input int i);
     return (i < 4) ? 0 : (i < 8) ? 1 : (i < 16) ? 2 : 3;
@@ -416,12 +413,12 @@ module jr_rmd_ref
     end
     threshold = i_bd10 ? 32 : 8;
     strong_use = (subst_level_r == 2'd3) &&
-      (flatness(subst_r[REF_CORNER], subst_r[REF_N-1], subst_r[REF_CORNER+32]) < threshold) &&
-      (flatness(subst_r[REF_CORNER], subst_r[0], subst_r[REF_CORNER-32]) < threshold);
+        (flatness(subst_r[REF_CORNER], subst_r[REF_N-1], subst_r[REF_CORNER+32]) < threshold) &&
+        (flatness(subst_r[REF_CORNER], subst_r[0], subst_r[REF_CORNER-32]) < threshold);
 
     // DC partial sums over 4, 4, 8 and 16 samples on each side
     group_left = '0;
-    group_top  = '0;
+    group_top = '0;
     for (int i = 0; i < 32; i++) begin
       group_left[dc_group(i)] = group_left[dc_group(i)] + GROUP_W'(subst_r[REF_CORNER-1-i]);
       group_top[dc_group(i)]  = group_top[dc_group(i)] + GROUP_W'(subst_r[REF_CORNER+1+i]);
@@ -448,7 +445,7 @@ module jr_rmd_ref
 
   // DC value one stage later; lane 8 uses it from the PU's fourth slot on
   logic [BIT_DEPTH-1:0] dc_r;
-  logic [DC_SUM_W-1:0] dc_sum;
+  logic [ DC_SUM_W-1:0] dc_sum;
 
   always_comb begin
     dc_sum = DC_SUM_W'(4) << filter_level_r;

@@ -28,16 +28,16 @@ module jr_rmd_satd
   localparam int COL1_W = RES_W + 1;
   localparam int COL2_W = RES_W + 2;
   localparam int ROW1_W = RES_W + 3;
-  localparam int COEF_W = RES_W + 4;
-  localparam int PAIR_W = COEF_W + 1;
-  localparam int QUAD_W = COEF_W + 2;
+  localparam int HAD_W = RES_W + 4;
+  localparam int PAIR_W = HAD_W + 1;
+  localparam int QUAD_W = HAD_W + 2;
   localparam int ABS2_W = QUAD_W + 1;
   localparam int PART_W = ABS2_W + 3;
   localparam int SUM_W = PART_W + 2;
 
   typedef logic signed [COL1_W-1:0] col1_t;
   typedef logic signed [ROW1_W-1:0] row1_t;
-  typedef logic signed [COEF_W-1:0] coef_t;
+  typedef logic signed [HAD_W-1:0] coef_t;
   typedef logic signed [PAIR_W-1:0] pair_t;
   typedef logic signed [QUAD_W-1:0] quad_t;
 
@@ -251,8 +251,10 @@ module jr_rmd_satd
   logic              s9_valid_r;
   logic [SATD_W-1:0] s9_r;
   logic [ SUM_W-1:0] total;
+  logic [ SUM_W-1:0] rounded;
 
-  assign total = SUM_W'(s8_r[0]) + SUM_W'(s8_r[1]) + SUM_W'(s8_r[2]) + SUM_W'(s8_r[3]);
+  assign total   = SUM_W'(s8_r[0]) + SUM_W'(s8_r[1]) + SUM_W'(s8_r[2]) + SUM_W'(s8_r[3]);
+  assign rounded = s8_block8_r ? (total + SUM_W'(2)) >> 2 : (total + SUM_W'(1)) >> 1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -264,7 +266,7 @@ module jr_rmd_satd
 
   always_ff @(posedge i_clk) begin
     if (s8_valid_r) begin
-      s9_r <= s8_block8_r ? SATD_W'((total + SUM_W'(2)) >> 2) : SATD_W'((total + SUM_W'(1)) >> 1);
+      s9_r <= SATD_W'(rounded);
     end
   end
 

@@ -320,6 +320,52 @@ module tb_rmd;
     check(idle, "idle after the last CTU");
   endtask
 
+  // Abort in the middle of a frame; the next frame must run clean
+  task automatic abort_frame(input int w, input int h, input int qp, input int after);
+    rmd_ref_picture(w, h, 8, seed, 0);
+    frame_qp = qp;
+    ctus_w = rmd_ref_ctus_w();
+    frame_ctus = ctus_w * rmd_ref_ctus_h();
+    ready_pct = 100;
+    gap_max = 0;
+    back_to_back = 1'b0;
+    outputs_seen = 0;
+    for (int s = 0; s < SRC_SLOTS; s++) slot_busy[s] = 1'b0;
+    $display("frame %0dx%0d aborted after %0d cycles", w, h, after);
+    @(negedge clk);
+    cfg.tag = cfg.tag + 1'b1;
+    cfg.pic_w = PIC_DIM_W'(w);
+    cfg.pic_h = PIC_DIM_W'(h);
+    cfg.fmt_p010 = 1'b0;
+    cfg.qp = QP_W'(qp);
+    frame_start = 1'b1;
+    @(negedge clk);
+    frame_start = 1'b0;
+    fork
+      begin
+        fork
+          producer();
+          consumer();
+        join
+      end
+      begin
+        repeat (after) @(negedge clk);
+      end
+    join_any
+    disable fork;
+    abort = 1'b1;
+    in_valid = 1'b0;
+    cand_rd_en = 1'b0;
+    cand_release = 1'b0;
+    @(negedge clk);
+    abort = 1'b0;
+    out_queue.delete();
+    satd_ctu_seen.delete();
+    satd_qg_seen.delete();
+    @(negedge clk);
+    check(idle && !out_valid && !in_ready, "idle after abort");
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -343,7 +389,10 @@ module tb_rmd;
     run_frame(200, 120, 8, 22, 3, 100, 0, 1'b1);
     run_frame(136, 72, 10, 37, 1, 40, 300, 1'b0);
     run_frame(64, 136, 8, 27, 2, 70, 0, 1'b0);
+    abort_frame(192, 128, 30, 6000);
     run_frame(256, 64, 10, 12, 1, 100, 0, 1'b1);
+    abort_frame(128, 64, 30, 4200);
+    run_frame(72, 80, 10, 45, 0, 100, 0, 1'b1);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
