@@ -1,8 +1,8 @@
 // Rate control unit testbench
 module tb_rc;
-  import jr_pkg::*;
-
   timeunit 1ns; timeprecision 100ps;
+
+  import jr_pkg::*;
 
   localparam int WATCHDOG = 200_000;
   localparam int MAX_CTUS = 64;

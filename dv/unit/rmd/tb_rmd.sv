@@ -1,8 +1,8 @@
 // Rough mode decision unit testbench
 module tb_rmd;
-  import jr_pkg::*;
-
   timeunit 1ns; timeprecision 100ps;
+
+  import jr_pkg::*;
 
   parameter int BIT_DEPTH = 10;
   parameter int MAX_PIC_WIDTH = 4096;
