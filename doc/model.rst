@@ -38,6 +38,13 @@ The rate estimator and the coder call the same binarization code through a bin s
 
 Each CTU is coded right after its reconstruction, and the context states after it are kept. The decision for CTU k reads the states kept after CTU k-3 when that CTU is in the same slice, and the initial states at the slice QP otherwise. Deblocking runs on the whole picture after the last CTU, because nothing in the stream depends on it while SAO is coded as off.
 
+Exhaustive decision
+-------------------
+
+For rate comparisons the model has a decision of its own that the block does not make, in the way of a software encoder. It walks the coding tree depth first in coding order, with every prediction made from reconstructed samples. Each PU tries all 35 luma modes with the full residual path, and each CU then tries the five chroma modes. A node compares its four children, already reconstructed, against the unsplit CU, and an 8x8 CU compares 2Nx2N with NxN. Costs are ``J`` of the algorithm document, with luma and chroma both counted in the split and NxN decisions, and with the rate estimated from the coder's context states at the start of the CTU rather than the lag-3 snapshot. The region of the losing variant is restored before the search goes on. The reconstruction pass and the coder then run on the result as usual, so the decode check covers this mode too.
+
+``make model-bdrate`` encodes four test pictures at QP 22, 27, 32 and 37 with the block's decision and with the exhaustive one, and prints the Bjontegaard rate difference per picture (cubic fit of log rate over PSNR, for luma PSNR and for the 6:1:1 weighted YUV PSNR) and the mean. It passes when the mean YUV value is at most 3.0%. ``dv/model/bdrate.py --options`` passes extra job options to both encodes.
+
 Command line
 ------------
 
@@ -87,6 +94,9 @@ Command line
      - 3
    * - ``--qp-spread``
      - test hook in place of rate control: QG QPs spread by up to this many steps around the frame QP, in a fixed pattern per CTU and QG
+     - 0
+   * - ``--exhaustive``
+     - model only: the exhaustive decision described below
      - 0
    * - ``--recon``, ``--records``, ``--candidates``
      - output files
@@ -175,6 +185,6 @@ Tests
 
 ``make sources`` writes the test pictures into ``build/cases/`` with ffmpeg's lavfi sources (testsrc2, mandelbrot and a 10-bit noise picture, in NV12 and P010). The sizes are 64x64, 72x40, 100x58, 200x120, 64x200 (one CTU wide), 416x56 (one CTU high), 416x240 (two frames of testsrc2) and 4096x128. Nothing generated is committed.
 
-``make test-model`` encodes every picture under nine jobs: full and rough-only decision, QP 0, 17, 22, 27, 32, 37 and 51, sign hiding, transform skip, one to three CTUs per slice, deblocking on and off with offsets, SAO flags on and off, chroma QP offsets, QG depths 0 to 2 with spread QG QPs (so ``cu_qp_delta`` takes nonzero values and the 64x64 candidates run at QG 0's QP), rounding offset 85 and RDO_CAND 2 to 4. The 4096x128 pictures run four of the nine. Each stream is decoded with ``ffmpeg -i stream.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``), and the test fails when the decoder prints anything or its picture differs from the model's reconstruction in any byte. It also runs ``build/model/test_library``, which encodes four pictures in sequence and again in four concurrent threads and requires identical outputs, compares the flat entry with the structured one, and checks that a short buffer and a job with QP 52 are refused. The last line is ``N passed, M failed``.
+``make test-model`` encodes every picture under nine jobs: full and rough-only decision, QP 0, 17, 22, 27, 32, 37 and 51, sign hiding, transform skip, one to three CTUs per slice, deblocking on and off with offsets, SAO flags on and off, chroma QP offsets, QG depths 0 to 2 with spread QG QPs (so ``cu_qp_delta`` takes nonzero values and the 64x64 candidates run at QG 0's QP), rounding offset 85 and RDO_CAND 2 to 4. The 4096x128 pictures run four of the nine. Each stream is decoded with ``ffmpeg -i stream.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``), and the test fails when the decoder prints anything or its picture differs from the model's reconstruction in any byte. The small pictures also run the exhaustive decision. It also runs ``build/model/test_library``, which encodes four pictures in sequence and again in four concurrent threads and requires identical outputs, compares the flat entry with the structured one, and checks that a short buffer and a job with QP 52 are refused. The last line is ``N passed, M failed``.
 
 The decode check covers the stream syntax and every sample the model writes. It cannot show that a decision follows the algorithm document; that is shown only by the RTL matching the records.

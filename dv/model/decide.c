@@ -23,26 +23,26 @@ typedef struct decision_state {
 
 static const int level_base[4] = {0, 256, 320, 336};
 
-static uint64_t bin_bits(const encoder *enc, int context, int bin)
+uint64_t bin_bits(const encoder *enc, int context, int bin)
 {
     uint8_t state = enc->estimate_contexts[context];
     return bits_q15(state >> 1, bin != (state & 1));
 }
 
-static int64_t rate_cost(int lambda, uint64_t bits)
+int64_t rate_cost(int lambda, uint64_t bits)
 {
     return (int64_t)(((uint64_t)lambda * bits) >> 19);
 }
 
-static int64_t trial_cost(int lambda, uint64_t sse, uint64_t bits)
+int64_t trial_cost(int lambda, uint64_t sse, uint64_t bits)
 {
     return (int64_t)(sse << 4) + rate_cost(lambda, bits);
 }
 
-static uint64_t residual_bits(encoder *enc, const int16_t *levels, int log2_size, int component,
+uint64_t residual_bits(const encoder *enc, const int16_t *levels, int log2_size, int component,
                               int scan_index)
 {
-    bin_sink sink = {NULL, enc->estimate_contexts, 1, 0};
+    bin_sink sink = {NULL, (uint8_t *)enc->estimate_contexts, 1, 0};
 
     code_residual(&sink, levels, log2_size, component, scan_index, enc->job.sign_hiding,
                   enc->job.transform_skip, 0);
@@ -64,9 +64,9 @@ static luma_trial try_luma(encoder *enc, int x, int y, int log2_size, int mode, 
     return trial;
 }
 
-static uint64_t mode_bits(encoder *enc, int mode, const int *list)
+uint64_t mode_bits(const encoder *enc, int mode, const int *list)
 {
-    bin_sink sink = {NULL, enc->estimate_contexts, 1, 0};
+    bin_sink sink = {NULL, (uint8_t *)enc->estimate_contexts, 1, 0};
 
     code_luma_mode(&sink, mode, list);
     return sink.bits_q15;

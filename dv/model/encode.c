@@ -602,10 +602,15 @@ static void encode_picture(encoder *enc)
         else
             contexts_init(enc->estimate_contexts, enc->job.qp);
         rough_decide(enc);
-        if (enc->job.rough_only)
+        if (enc->job.exhaustive) {
+            /* The software reference sees the coder's current states */
+            memcpy(enc->estimate_contexts, enc->contexts, NUM_CTX);
+            exhaustive_decide(enc);
+        } else if (enc->job.rough_only) {
             rough_only_decide(enc);
-        else
+        } else {
             fine_decide(enc);
+        }
         reconstruct_ctu(enc);
 
         code_ctu(enc, &sink);

@@ -32,6 +32,9 @@ typedef struct jr_model_job {
     /* Test hook standing in for rate control: QG QPs spread by up to
        this many steps around the frame QP in a fixed pattern */
     int qp_spread;
+    /* Model only: every luma mode with full RDO on reconstructed
+       neighbours, the reference for rate comparisons */
+    int exhaustive;
 } jr_model_job;
 
 /* Source planes in the layout the block reads (NV12 or P010) */

@@ -28,6 +28,7 @@ static const option_entry job_options[] = {
     {"--rough-only", offsetof(jr_model_job, rough_only)},
     {"--rdo-candidates", offsetof(jr_model_job, rdo_candidates)},
     {"--qp-spread", offsetof(jr_model_job, qp_spread)},
+    {"--exhaustive", offsetof(jr_model_job, exhaustive)},
 };
 
 static void usage(void)

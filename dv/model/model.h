@@ -293,12 +293,22 @@ void code_chroma_index(bin_sink *sink, int chroma_index);
 void code_ctu(encoder *enc, bin_sink *sink);
 int neighbour_mode(const encoder *enc, int x, int y, int x_neighbour,
                    int y_neighbour);
+int split_flag_context(const encoder *enc, int x, int y, int depth);
 
 /* Decisions */
 int intended_qp(const encoder *enc, int x, int y);
 void rough_decide(encoder *enc);
 void rough_only_decide(encoder *enc);
 void fine_decide(encoder *enc);
+void exhaustive_decide(encoder *enc);
+
+/* Rate estimates from the frozen context states */
+uint64_t bin_bits(const encoder *enc, int context, int bin);
+uint64_t residual_bits(const encoder *enc, const int16_t *levels, int log2_size, int component,
+                       int scan_index);
+uint64_t mode_bits(const encoder *enc, int mode, const int *list);
+int64_t rate_cost(int lambda, uint64_t bits);
+int64_t trial_cost(int lambda, uint64_t sse, uint64_t bits);
 void reconstruct_ctu(encoder *enc);
 
 /* Loop filter */

@@ -7,7 +7,7 @@ MODEL_SOURCES := $(filter-out $(MODEL_DIR)/main.c $(MODEL_DIR)/test_library.c,$(
 MODEL_OBJECTS := $(patsubst $(MODEL_DIR)/%.c,$(MODEL_BUILD)/%.o,$(MODEL_SOURCES))
 CASES_DIR := build/cases
 
-.PHONY: model sources test-model
+.PHONY: model sources test-model model-bdrate
 
 model: $(MODEL_BUILD)/jr_model $(MODEL_BUILD)/libjr_model.a $(MODEL_BUILD)/test_library
 
@@ -29,3 +29,10 @@ sources:
 
 test-model: model sources
 	$(MODEL_DIR)/test_model.sh $(MODEL_BUILD)/jr_model $(CASES_DIR) $(MODEL_BUILD)/test
+
+# Rate of the block's decision against the exhaustive decision, QP 22 to 37
+BDRATE_PICTURES := testsrc2_416x240_nv12 mandelbrot_416x240_nv12 testsrc2_200x120_p010 noise_200x120_p010
+
+model-bdrate: model sources
+	python3 $(MODEL_DIR)/bdrate.py --model $(MODEL_BUILD)/jr_model --work $(MODEL_BUILD)/bdrate \
+		$(addprefix $(CASES_DIR)/,$(addsuffix .yuv,$(BDRATE_PICTURES)))

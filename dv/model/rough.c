@@ -86,7 +86,7 @@ static uint32_t block_satd(const int32_t *difference, int log2_size)
     return sum;
 }
 
-static int mode_bits(int mode, const int *list)
+static int rough_mode_bits(int mode, const int *list)
 {
     if (mode == list[0])
         return 2;
@@ -154,7 +154,7 @@ static void rough_pu(encoder *enc, int log2_size, int column, int row,
             satd32[z_index(column, row)][mode] = satd;
         if (log2_size == 3)
             enc->rough_satd8[z_index(column, row)][mode] = satd;
-        cost[mode] = satd + (uint32_t)((sqrt_lambda * mode_bits(mode, list) + 128) >> 8);
+        cost[mode] = satd + (uint32_t)((sqrt_lambda * rough_mode_bits(mode, list) + 128) >> 8);
     }
     keep_candidates(rough, index, cost, enc->job.rdo_candidates);
 }
@@ -185,7 +185,7 @@ void rough_decide(encoder *enc)
     mpm_list(left, 1, list);
     for (int mode = 0; mode < NUM_MODES; mode++) {
         uint32_t satd = satd32[0][mode] + satd32[1][mode] + satd32[2][mode] + satd32[3][mode];
-        cost[mode] = satd + (uint32_t)((sqrt_lambda * mode_bits(mode, list) + 128) >> 8);
+        cost[mode] = satd + (uint32_t)((sqrt_lambda * rough_mode_bits(mode, list) + 128) >> 8);
     }
     keep_candidates(rough, PU_64, cost, enc->job.rdo_candidates);
 

@@ -421,7 +421,7 @@ static void code_coding_unit(const encoder *enc, bin_sink *sink, const coding_un
     code_transform_tree(enc, sink, cu);
 }
 
-static int split_context(const encoder *enc, int x, int y, int depth)
+int split_flag_context(const encoder *enc, int x, int y, int depth)
 {
     int context = 0;
 
@@ -447,7 +447,7 @@ static void code_quadtree(const encoder *enc, bin_sink *sink, int x, int y, int 
     cu = &enc->syntax.cu[*next];
     split = !(cu->x == x && cu->y == y && cu->log2_size == log2_size);
     if (inside && log2_size > 3)
-        sink_bin(sink, CTX_SPLIT_CU + split_context(enc, x, y, CTB_LOG2 - log2_size), split);
+        sink_bin(sink, CTX_SPLIT_CU + split_flag_context(enc, x, y, CTB_LOG2 - log2_size), split);
     if (split) {
         int half = size >> 1;
         code_quadtree(enc, sink, x, y, log2_size - 1, next);

@@ -63,6 +63,7 @@ configs=(
     "rough-q51-slices|--rough-only 1 --qp 51 --slice-ctus 1 --sign-hiding 1"
     "full-q27-cand2-spread|--qp 27 --rdo-candidates 2 --quant-offset 85 --qg-depth 1 --qp-spread 3"
     "full-q17-cand4|--qp 17 --rdo-candidates 4 --sao-chroma 0 --sign-hiding 1"
+    "exhaustive-q27|--exhaustive 1 --qp 27 --qg-depth 1 --qp-spread 2 --slice-ctus 2"
 )
 
 list="$work/cases.txt"
@@ -78,6 +79,11 @@ for picture in $pictures; do
         case "$width:${config%%|*}" in
             4096:full-q32 | 4096:full-q0-sdh | 4096:rough-q51-slices | 4096:full-q17-cand4) ;;
             4096:*) continue ;;
+        esac
+        # The exhaustive search is slow, so it runs on the small pictures only
+        case "$width:${config%%|*}" in
+            64:exhaustive* | 72:exhaustive* | 100:exhaustive*) ;;
+            *:exhaustive*) continue ;;
         esac
         name="${stem}_${config%%|*}"
         echo "$name $picture $format $width $height ${config#*|}" >>"$list"

@@ -1,0 +1,286 @@
+/* Exhaustive decision for rate comparisons: every luma mode with full RDO on
+   reconstructed neighbours, CU by CU in coding order, as a software encoder does */
+#include <stdlib.h>
+#include <string.h>
+#include "model.h"
+
+typedef struct region_state {
+    uint16_t luma[64 * 64];
+    uint16_t chroma[2][32 * 32];
+    uint8_t modes[16 * 16];
+    uint8_t depths[16 * 16];
+} region_state;
+
+typedef struct search_state {
+    encoder *enc;
+    int split[5][256];
+    int mode[5][256];
+    int chroma[5][256];
+    int nxn_modes[64][4];
+} search_state;
+
+static const int chroma_order[5] = {4, 0, 1, 2, 3};
+
+static int node_index(int x, int y, int log2_size)
+{
+    return z_index((x & 63) >> log2_size, (y & 63) >> log2_size);
+}
+
+static void copy_region(encoder *enc, int x, int y, int log2_size, region_state *state, int save)
+{
+    int size = 1 << log2_size;
+
+    for (int c = 0; c < 3; c++) {
+        plane *p = &enc->recon[c];
+        int shift = c ? 1 : 0;
+        int side = size >> shift;
+        uint16_t *buffer = c ? state->chroma[c - 1] : state->luma;
+        for (int j = 0; j < side; j++) {
+            uint16_t *row = p->samples + ((y >> shift) + j) * p->stride + (x >> shift);
+            if (save)
+                memcpy(buffer + j * side, row, sizeof(uint16_t) * (size_t)side);
+            else
+                memcpy(row, buffer + j * side, sizeof(uint16_t) * (size_t)side);
+        }
+    }
+    for (int j = 0; j < size / 4; j++)
+        for (int i = 0; i < size / 4; i++) {
+            int index = map_index(enc, x + 4 * i, y + 4 * j);
+            if (save) {
+                state->modes[j * 16 + i] = enc->mode_map[index];
+                state->depths[j * 16 + i] = enc->depth_map[index];
+            } else {
+                enc->mode_map[index] = state->modes[j * 16 + i];
+                enc->depth_map[index] = state->depths[j * 16 + i];
+            }
+        }
+}
+
+static void set_maps(encoder *enc, int x, int y, int size, int mode, int depth)
+{
+    for (int j = 0; j < size; j += 4)
+        for (int i = 0; i < size; i += 4) {
+            int index = map_index(enc, x + i, y + j);
+            enc->mode_map[index] = (uint8_t)mode;
+            enc->depth_map[index] = (uint8_t)depth;
+        }
+}
+
+/* One luma TB in one mode; writes the reconstruction when asked */
+static int64_t luma_trial(encoder *enc, int x, int y, int log2_size, int mode, int qp,
+                          int cbf_context, int write)
+{
+    plane *target = &enc->recon[0];
+    int16_t levels[1024];
+    int scan_index = scan_index_for(log2_size, 0, mode);
+    block_result result = code_block(enc, 0, x, y, log2_size, mode, component_qp(enc, qp, 0),
+                                     REFS_RECON, x, y, scan_index, levels,
+                                     write ? target->samples + y * target->stride + x : NULL,
+                                     target->stride);
+    uint64_t bits = bin_bits(enc, cbf_context, result.nonzero > 0);
+
+    if (result.nonzero)
+        bits += residual_bits(enc, levels, log2_size, 0, scan_index);
+    return trial_cost(lambda_q8(qp, enc->bit_depth), result.sse, bits);
+}
+
+/* All 35 modes of a PU of 4x4 to 32x32, or of the 64x64 CU as four TUs */
+static int64_t search_luma(encoder *enc, int x, int y, int log2_size, int cbf_context, int *chosen)
+{
+    int qp = intended_qp(enc, x, y);
+    int lambda = lambda_q8(qp, enc->bit_depth);
+    int list[3];
+    int64_t best = INT64_MAX;
+    int tus = log2_size == 6 ? 4 : 1;
+    int tu_log2 = log2_size == 6 ? 5 : log2_size;
+
+    mpm_list(neighbour_mode(enc, x, y, x - 1, y), neighbour_mode(enc, x, y, x, y - 1), list);
+    for (int mode = 0; mode < NUM_MODES; mode++) {
+        int64_t cost = rate_cost(lambda, mode_bits(enc, mode, list));
+        for (int t = 0; t < tus; t++)
+            cost += luma_trial(enc, x + (t & 1) * 32, y + (t >> 1) * 32, tu_log2, mode, qp,
+                               cbf_context, tus > 1);
+        if (cost < best) {
+            best = cost;
+            *chosen = mode;
+        }
+    }
+    for (int t = 0; t < tus; t++)
+        luma_trial(enc, x + (t & 1) * 32, y + (t >> 1) * 32, tu_log2, *chosen, qp, cbf_context, 1);
+    return best;
+}
+
+/* Chroma of one CU in one intra_chroma_pred_mode */
+static int64_t chroma_trial(encoder *enc, int x, int y, int log2_size, int luma_mode,
+                            int chroma_index)
+{
+    int qp = intended_qp(enc, x, y);
+    int blocks = log2_size == 6 ? 4 : 1;
+    int log2_chroma = log2_size == 6 ? 4 : log2_size - 1;
+    int chroma_mode = chroma_mode_from(chroma_index, luma_mode);
+    bin_sink sink = {NULL, enc->estimate_contexts, 1, 0};
+    uint64_t sse = 0;
+
+    code_chroma_index(&sink, chroma_index);
+    uint64_t bits = sink.bits_q15;
+    for (int component = 1; component < 3; component++) {
+        plane *target = &enc->recon[component];
+        int cbf[4] = {0, 0, 0, 0}, any = 0;
+        for (int t = 0; t < blocks; t++) {
+            int lx = x + (blocks == 4 ? (t & 1) * 32 : 0);
+            int ly = y + (blocks == 4 ? (t >> 1) * 32 : 0);
+            int16_t levels[1024];
+            int scan_index = scan_index_for(log2_chroma, component, chroma_mode);
+            block_result result = code_block(enc, component, lx / 2, ly / 2, log2_chroma,
+                                             chroma_mode, component_qp(enc, qp, component),
+                                             REFS_RECON, lx, ly, scan_index, levels,
+                                             target->samples + (ly / 2) * target->stride + lx / 2,
+                                             target->stride);
+            sse += result.sse;
+            cbf[t] = result.nonzero > 0;
+            any |= cbf[t];
+            if (cbf[t])
+                bits += residual_bits(enc, levels, log2_chroma, component, scan_index);
+        }
+        bits += bin_bits(enc, CTX_CBF_CHROMA + 0, any);
+        if (blocks == 4 && any)
+            for (int t = 0; t < 4; t++)
+                bits += bin_bits(enc, CTX_CBF_CHROMA + 1, cbf[t]);
+    }
+    return trial_cost(lambda_q8(qp, enc->bit_depth), sse, bits);
+}
+
+static int64_t search_chroma(encoder *enc, int x, int y, int log2_size, int luma_mode, int *chosen)
+{
+    int64_t best = INT64_MAX;
+
+    for (int k = 0; k < 5; k++) {
+        int64_t cost = chroma_trial(enc, x, y, log2_size, luma_mode, chroma_order[k]);
+        if (cost < best) {
+            best = cost;
+            *chosen = chroma_order[k];
+        }
+    }
+    chroma_trial(enc, x, y, log2_size, luma_mode, *chosen);
+    return best;
+}
+
+/* An 8x8 CU as 2Nx2N or NxN */
+static int64_t search_cu8(search_state *state, int x, int y)
+{
+    encoder *enc = state->enc;
+    int z = node_index(x, y, 3);
+    int lambda = lambda_q8(intended_qp(enc, x, y), enc->bit_depth);
+    region_state *saved = malloc(sizeof(region_state));
+    int mode, chroma_whole, chroma_split, modes[4];
+
+    int64_t whole = search_luma(enc, x, y, 3, CTX_CBF_LUMA + 1, &mode);
+    set_maps(enc, x, y, 8, mode, 3);
+    whole += search_chroma(enc, x, y, 3, mode, &chroma_whole);
+    whole += rate_cost(lambda, bin_bits(enc, CTX_PART_MODE, 1));
+    copy_region(enc, x, y, 3, saved, 1);
+
+    int64_t split = rate_cost(lambda, bin_bits(enc, CTX_PART_MODE, 0));
+    for (int p = 0; p < 4; p++) {
+        int px = x + (p & 1) * 4, py = y + (p >> 1) * 4;
+        split += search_luma(enc, px, py, 2, CTX_CBF_LUMA + 0, &modes[p]);
+        set_maps(enc, px, py, 4, modes[p], 3);
+    }
+    split += search_chroma(enc, x, y, 3, modes[0], &chroma_split);
+
+    state->mode[1][z] = mode;
+    state->split[1][z] = split < whole;
+    state->chroma[1][z] = split < whole ? chroma_split : chroma_whole;
+    memcpy(state->nxn_modes[z], modes, sizeof(modes));
+    if (!(split < whole))
+        copy_region(enc, x, y, 3, saved, 0);
+    free(saved);
+    return split < whole ? split : whole;
+}
+
+static int64_t search_node(search_state *state, int x, int y, int log2_size)
+{
+    encoder *enc = state->enc;
+    int size = 1 << log2_size, half = size >> 1;
+    int inside = x + size <= enc->width8 && y + size <= enc->height8;
+    int z = node_index(x, y, log2_size);
+    int level = log2_size - 2;
+    int lambda = lambda_q8(intended_qp(enc, x, y), enc->bit_depth);
+    int depth = CTB_LOG2 - log2_size;
+
+    if (log2_size == 3)
+        return search_cu8(state, x, y);
+
+    int split_context = inside ? split_flag_context(enc, x, y, depth) : 0;
+    int64_t split = 0;
+    for (int c = 0; c < 4; c++) {
+        int cx = x + (c & 1) * half, cy = y + (c >> 1) * half;
+        if (cx < enc->width8 && cy < enc->height8)
+            split += search_node(state, cx, cy, log2_size - 1);
+    }
+    state->split[level][z] = 1;
+    if (!inside)
+        return split;
+    split += rate_cost(lambda, bin_bits(enc, CTX_SPLIT_CU + split_context, 1));
+
+    region_state *saved = malloc(sizeof(region_state));
+    copy_region(enc, x, y, log2_size, saved, 1);
+    int mode, chroma;
+    int64_t whole = search_luma(enc, x, y, log2_size, CTX_CBF_LUMA + (log2_size == 6 ? 0 : 1), &mode);
+    set_maps(enc, x, y, size, mode, depth);
+    whole += search_chroma(enc, x, y, log2_size, mode, &chroma);
+    whole += rate_cost(lambda, bin_bits(enc, CTX_SPLIT_CU + split_context, 0));
+
+    if (split < whole) {
+        copy_region(enc, x, y, log2_size, saved, 0);
+    } else {
+        state->split[level][z] = 0;
+        state->mode[level][z] = mode;
+        state->chroma[level][z] = chroma;
+    }
+    free(saved);
+    return split < whole ? split : whole;
+}
+
+static void emit_node(search_state *state, int x, int y, int log2_size)
+{
+    encoder *enc = state->enc;
+    int half = 1 << (log2_size - 1);
+    int z = node_index(x, y, log2_size);
+    int level = log2_size - 2;
+
+    if (x >= enc->width8 || y >= enc->height8)
+        return;
+    if (log2_size > 3 && state->split[level][z]) {
+        emit_node(state, x, y, log2_size - 1);
+        emit_node(state, x + half, y, log2_size - 1);
+        emit_node(state, x, y + half, log2_size - 1);
+        emit_node(state, x + half, y + half, log2_size - 1);
+        return;
+    }
+
+    cu_decision *cu = &enc->decision.cu[enc->decision.cu_count++];
+    memset(cu, 0, sizeof(*cu));
+    cu->x = x;
+    cu->y = y;
+    cu->log2_size = log2_size;
+    cu->chroma_index = state->chroma[level][z];
+    if (log2_size == 3 && state->split[1][z]) {
+        cu->nxn = 1;
+        memcpy(cu->luma_mode, state->nxn_modes[z], sizeof(cu->luma_mode));
+    } else {
+        cu->luma_mode[0] = state->mode[level][z];
+    }
+}
+
+void exhaustive_decide(encoder *enc)
+{
+    search_state *state = calloc(1, sizeof(search_state));
+    int x0 = enc->ctu_x << CTB_LOG2, y0 = enc->ctu_y << CTB_LOG2;
+
+    state->enc = enc;
+    search_node(state, x0, y0, CTB_LOG2);
+    enc->decision.cu_count = 0;
+    emit_node(state, x0, y0, CTB_LOG2);
+    free(state);
+}
