@@ -65,8 +65,7 @@ module jr_lf
   localparam int LINE_AW = $clog2(LINE_DEPTH);
   localparam logic [LINE_AW-1:0] LINE_BASE_CB = LINE_AW'(MAX_PIC_WIDTH / 4);
   localparam logic [LINE_AW-1:0] LINE_BASE_CR = LINE_AW'(MAX_PIC_WIDTH / 4 + MAX_PIC_WIDTH / 8);
-  localparam int QLINE_GROUPS = MAX_PIC_WIDTH / CTB_SIZE;
-  localparam int QLINE_IDX_W = $clog2(QLINE_GROUPS);
+  localparam int QLINE_IDX_W = $clog2(MAX_PIC_WIDTH / CTB_SIZE);
   localparam int LOAD_RECON = REC_WORDS;
   localparam int LOAD_STEPS = REC_WORDS + WIN_LUMA + 2 * WIN_CHROMA;
   localparam int STORE_STEPS = WIN_LUMA + 2 * WIN_CHROMA;
@@ -131,13 +130,6 @@ module jr_lf
   logic step_clear;
   logic sao_valid_r;
 
-  // Side data of the neighbours
-  logic [QLINE_GROUPS-1:0][7:0][QP_W-1:0] qline_r;
-  logic [7:0][QP_W-1:0] above_qp_r;
-  logic [QP_W-1:0] above_left_qp_r;
-  logic [7:0][QP_W-1:0] left_qp_r;
-  logic [15:0] left_top_luma_r;
-  logic [15:0] left_top_chroma_r;
 
   // Work buffer banks
   logic [1:0] work_rd_en;
@@ -176,27 +168,16 @@ module jr_lf
   logic [WORK_AW:0] copy_dest;
 
   // Filter sequencing
-  jr_lf_pass_e pass_r;
-  logic [BLK_IDX_W-1:0] seg_outer_last;
-  logic [2:0] seg_inner_last;
-  logic chroma_comp_r;
-  logic [BLK_IDX_W-1:0] outer_r;
-  logic [2:0] inner_r;
   logic seg_last;
   logic seg_enable;
   logic seg_vertical;
   logic seg_chroma;
-  logic [BLK_IDX_W-1:0] p_bx;
-  logic [BLK_IDX_W-1:0] p_by;
-  logic [BLK_IDX_W-1:0] q_bx;
-  logic [BLK_IDX_W-1:0] q_by;
+  logic seg_cr;
   logic p_bank;
-  logic q_bank;
   logic [WORK_AW-1:0] p_addr;
   logic [WORK_AW-1:0] q_addr;
   logic [QP_W-1:0] seg_qp_p;
   logic [QP_W-1:0] seg_qp_q;
-  logic seg_edge;
   logic s1_valid_r;
   logic s1_vertical_r;
   logic s1_chroma_r;
@@ -249,20 +230,6 @@ module jr_lf
   logic wb_fill_last;
   logic wb_plane_last;
 
-  // Work buffer location of a window block
-  function automatic logic [WORK_AW:0] work_loc(
-      input logic [1:0] comp, input logic [BLK_IDX_W-1:0] bx, input logic [BLK_IDX_W-1:0] by);
-    logic [8:0] index;
-    logic [WORK_AW-1:0] base;
-    if (comp == COMP_Y) begin
-      index = 9'(by) * 9'd17 + 9'(bx);
-      base  = '0;
-    end else begin
-      index = 9'(by) * 9'd9 + 9'(bx);
-      base  = (comp == COMP_CB) ? WORK_BASE_CB : WORK_BASE_CR;
-    end
-    return {index[0], base + WORK_AW'(index[8:1])};
-  endfunction
 
   // Frame settings, latched at frame start
   always_ff @(posedge i_clk) begin
@@ -425,37 +392,6 @@ module jr_lf
     end else if (state_r == ST_LOAD || state_r == ST_DRAIN || state_r == ST_STORE ||
                  state_r == ST_COPY) begin
       step_r <= step_r + 9'd1;
-    end
-  end
-
-  // Neighbour QpY and TU edges. The QpY line entry of a CTU is replaced only
-  // after the CTU to its right has taken its above-left value.
-  always_ff @(posedge i_clk) begin
-    if (accept) begin
-      above_left_qp_r <= above_qp_r[7];
-      above_qp_r <= qline_r[QLINE_IDX_W'(i_desc.x)];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      qline_r <= '0;
-    end else if (state_r == ST_DRAIN && step_r == '0) begin
-      for (int i = 0; i < 8; i++) begin
-        qline_r[QLINE_IDX_W'(desc_r.x)][i] <= i_qpy_map[56+i];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (state_r == ST_DRAIN && step_r == '0) begin
-      for (int i = 0; i < 8; i++) begin
-        left_qp_r[i] <= i_qpy_map[i*8+7];
-      end
-      for (int i = 0; i < 16; i++) begin
-        left_top_luma_r[i]   <= i_edge_map[i*16+15][1];
-        left_top_chroma_r[i] <= i_edge_map[i*16+14][1];
-      end
     end
   end
 
@@ -623,141 +559,36 @@ module jr_lf
     single_loc = work_loc(single_comp, single_bx, single_by);
   end
 
-  // Filter sequence: luma vertical, chroma vertical, luma horizontal, chroma
-  // horizontal. Every pass walks all its segments at one per cycle, so a
-  // block is read in the next pass long after its last write.
-  assign seg_outer_last = (pass_r == PASS_LUMA_V || pass_r == PASS_LUMA_H) ? BLK_IDX_W'(16) :
-      BLK_IDX_W'(8);
-  assign seg_inner_last = (pass_r == PASS_LUMA_V || pass_r == PASS_LUMA_H) ? 3'd7 : 3'd3;
-  assign seg_last = (state_r == ST_FILTER) && pass_r == PASS_CHROMA_H && chroma_comp_r &&
-      outer_r == seg_outer_last && inner_r == seg_inner_last;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pass_r <= PASS_LUMA_V;
-      chroma_comp_r <= 1'b0;
-      outer_r <= BLK_IDX_W'(1);
-      inner_r <= '0;
-    end else if (state_r == ST_LOAD) begin
-      pass_r <= PASS_LUMA_V;
-      chroma_comp_r <= 1'b0;
-      outer_r <= BLK_IDX_W'(1);
-      inner_r <= '0;
-    end else if (state_r == ST_FILTER) begin
-      inner_r <= inner_r + 3'd1;
-      if (inner_r == seg_inner_last) begin
-        inner_r <= '0;
-        outer_r <= outer_r + 1'b1;
-        if (outer_r == seg_outer_last) begin
-          case (pass_r)
-            PASS_LUMA_V: begin
-              pass_r  <= PASS_CHROMA_V;
-              outer_r <= BLK_IDX_W'(1);
-            end
-            PASS_CHROMA_V: begin
-              chroma_comp_r <= !chroma_comp_r;
-              outer_r <= chroma_comp_r ? '0 : BLK_IDX_W'(1);
-              if (chroma_comp_r) begin
-                pass_r <= PASS_LUMA_H;
-              end
-            end
-            PASS_LUMA_H: begin
-              pass_r  <= PASS_CHROMA_H;
-              outer_r <= '0;
-            end
-            default: begin
-              chroma_comp_r <= !chroma_comp_r;
-              outer_r <= '0;
-            end
-          endcase
-        end
-      end
-    end
-  end
-
-  // Segment blocks, QpY and TU edge
-  always_comb begin
-    logic [WORK_AW:0] p_loc;
-    logic [WORK_AW:0] q_loc;
-    logic [2:0] k;
-    logic [BLK_IDX_W-1:0] o;
-    logic [1:0] comp;
-    logic in_picture;
-    logic open;
-    k = inner_r;
-    o = outer_r;
-    seg_vertical = (pass_r == PASS_LUMA_V) || (pass_r == PASS_CHROMA_V);
-    seg_chroma = (pass_r == PASS_CHROMA_V) || (pass_r == PASS_CHROMA_H);
-    comp = !seg_chroma ? COMP_Y : (chroma_comp_r ? COMP_CR : COMP_CB);
-    if (seg_vertical) begin
-      p_bx = BLK_IDX_W'({k, 1'b0});
-      q_bx = BLK_IDX_W'({k, 1'b1});
-      p_by = o;
-      q_by = o;
-    end else begin
-      p_bx = o;
-      q_bx = o;
-      p_by = BLK_IDX_W'({k, 1'b0});
-      q_by = BLK_IDX_W'({k, 1'b1});
-    end
-    p_loc = work_loc(comp, p_bx, p_by);
-    q_loc = work_loc(comp, q_bx, q_by);
-    p_bank = p_loc[WORK_AW];
-    q_bank = q_loc[WORK_AW];
-    p_addr = p_loc[WORK_AW-1:0];
-    q_addr = q_loc[WORK_AW-1:0];
-
-    seg_qp_p = '0;
-    seg_qp_q = '0;
-    seg_edge = 1'b0;
-    in_picture = 1'b0;
-    open = 1'b0;
-    case (pass_r)
-      PASS_LUMA_V: begin
-        open = k != '0 || !first_col_r;
-        in_picture = PIC_DIM_W'({k, 3'b000}) < rem_w_r && PIC_DIM_W'({o - 1'b1, 2'b00}) < rem_h_r;
-        seg_edge = (k == '0) || i_edge_map[{o[3:0]-4'd1, k, 1'b0}][0];
-        seg_qp_p = (k == '0) ? left_qp_r[3'((o-1'b1)>>1)] : i_qpy_map[{3'((o-1'b1)>>1), k-3'd1}];
-        seg_qp_q = i_qpy_map[{3'((o-1'b1)>>1), k}];
-      end
-      PASS_CHROMA_V: begin
-        open = k != '0 || !first_col_r;
-        in_picture = PIC_DIM_W'({k, 4'b0000}) < rem_w_r && PIC_DIM_W'({o - 1'b1, 3'b000}) < rem_h_r;
-        seg_edge = (k == '0) || i_edge_map[{3'(o-1'b1), 1'b0, k[1:0], 2'b00}][0];
-        seg_qp_p = (k == '0) ? left_qp_r[3'(o-1'b1)] : i_qpy_map[{3'(o-1'b1), k[1:0], 1'b0}-6'd1];
-        seg_qp_q = i_qpy_map[{3'(o-1'b1), k[1:0], 1'b0}];
-      end
-      PASS_LUMA_H: begin
-        open = (k != '0 || !first_row_r) && (o != '0 || !first_col_r) &&
-            (o != BLK_IDX_W'(16) || last_col_r);
-        in_picture = PIC_DIM_W'({k, 3'b000}) < rem_h_r && (o == '0 || PIC_DIM_W'({o - 1'b1, 2'b00}) < rem_w_r);
-        if (k == '0) begin
-          seg_edge = 1'b1;
-          seg_qp_p = (o == '0) ? above_left_qp_r : above_qp_r[3'((o-1'b1)>>1)];
-        end else begin
-          seg_edge = (o == '0) ? left_top_luma_r[{k, 1'b0}] : i_edge_map[{k, 1'b0, 4'(o-1'b1)}][1];
-          seg_qp_p = (o == '0) ? left_qp_r[k-3'd1] : i_qpy_map[{k-3'd1, 3'((o-1'b1)>>1)}];
-        end
-        seg_qp_q = (o == '0) ? left_qp_r[k] : i_qpy_map[{k, 3'((o-1'b1)>>1)}];
-      end
-      default: begin
-        open = (k != '0 || !first_row_r) && (o != '0 || !first_col_r) &&
-            (o != BLK_IDX_W'(8) || last_col_r);
-        in_picture = PIC_DIM_W'({k, 4'b0000}) < rem_h_r && (o == '0 || PIC_DIM_W'({o - 1'b1, 3'b000}) < rem_w_r);
-        if (k == '0) begin
-          seg_edge = 1'b1;
-          seg_qp_p = (o == '0) ? above_left_qp_r : above_qp_r[3'(o-1'b1)];
-        end else begin
-          seg_edge = (o == '0) ? left_top_chroma_r[{k[1:0], 2'b00}] :
-              i_edge_map[{k[1:0], 2'b00, 3'(o - 1'b1), 1'b0}][1];
-          seg_qp_p = (o == '0) ? left_qp_r[{k[1:0], 1'b0} - 3'd1] :
-              i_qpy_map[{{k[1:0], 1'b0} - 3'd1, 3'(o - 1'b1)}];
-        end
-        seg_qp_q = (o == '0) ? left_qp_r[{k[1:0], 1'b0}] : i_qpy_map[{k[1:0], 1'b0, 3'(o-1'b1)}];
-      end
-    endcase
-    seg_enable = (state_r == ST_FILTER) && open && in_picture && seg_edge;
-  end
+  // Edge segments of the window
+  jr_lf_seq #(
+      .MAX_PIC_WIDTH(MAX_PIC_WIDTH)
+  ) u_seq (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_accept   (accept),
+      .i_accept_x (QLINE_IDX_W'(i_desc.x)),
+      .i_ctu_x    (QLINE_IDX_W'(desc_r.x)),
+      .i_restart  (state_r == ST_LOAD),
+      .i_run      (state_r == ST_FILTER),
+      .i_capture  (o_recon_release),
+      .i_first_col(first_col_r),
+      .i_first_row(first_row_r),
+      .i_last_col (last_col_r),
+      .i_rem_w    (rem_w_r),
+      .i_rem_h    (rem_h_r),
+      .i_qpy_map  (i_qpy_map),
+      .i_edge_map (i_edge_map),
+      .o_enable   (seg_enable),
+      .o_last     (seg_last),
+      .o_vertical (seg_vertical),
+      .o_chroma   (seg_chroma),
+      .o_cr       (seg_cr),
+      .o_p_bank   (p_bank),
+      .o_p_addr   (p_addr),
+      .o_q_addr   (q_addr),
+      .o_qp_p     (seg_qp_p),
+      .o_qp_q     (seg_qp_q)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -771,7 +602,7 @@ module jr_lf
     if (seg_enable) begin
       s1_vertical_r <= seg_vertical;
       s1_chroma_r <= seg_chroma;
-      s1_comp_r <= chroma_comp_r;
+      s1_comp_r <= seg_cr;
       s1_p_bank_r <= p_bank;
       s1_p_addr_r <= p_addr;
       s1_q_addr_r <= q_addr;
@@ -1064,8 +895,6 @@ module jr_lf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(seg_enable && work_single_rd));
   a_line_read_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) line_we |-> state_r == ST_STORE);
-  a_pair_across_banks :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_enable |-> p_bank != q_bank);
   a_copy_same_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    state_r == ST_COPY && rd_valid_r |-> copy_dest[WORK_AW] == rd_bank_r);

@@ -25,6 +25,21 @@ package jr_lf_pkg;
     PASS_CHROMA_H = 2'd3
   } jr_lf_pass_e;
 
+  // Work buffer location of a window block
+  function automatic logic [WORK_AW:0] work_loc(
+      input logic [1:0] comp, input logic [BLK_IDX_W-1:0] bx, input logic [BLK_IDX_W-1:0] by);
+    logic [8:0] index;
+    logic [WORK_AW-1:0] base;
+    if (comp == COMP_Y) begin
+      index = 9'(by) * 9'd17 + 9'(bx);
+      base  = '0;
+    end else begin
+      index = 9'(by) * 9'd9 + 9'(bx);
+      base  = (comp == COMP_CB) ? WORK_BASE_CB : WORK_BASE_CR;
+    end
+    return {index[0], base + WORK_AW'(index[8:1])};
+  endfunction
+
   // Beta' for Q 0 to 51 and tc' for Q 0 to 53, H.265 table 8-12
   function automatic logic [6:0] beta_prime(input logic [5:0] q);
     logic [6:0] value;

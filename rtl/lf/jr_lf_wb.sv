@@ -97,6 +97,7 @@ module jr_lf_wb
   jr_w_t w_r;
 
   logic [OUTSTANDING_W-1:0] outstanding_r;
+  logic b_ready_r;
   logic err_r;
 
   // Staging fill, luma four samples per block, chroma interleaved
@@ -304,13 +305,22 @@ module jr_lf_wb
   assign o_w = w_r;
 
   // Responses
-  assign o_b_ready = 1'b1;
+  // Responses are always taken, but not during reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_ready_r <= 1'b0;
+    end else if (!b_ready_r) begin
+      b_ready_r <= 1'b1;
+    end
+  end
+
+  assign o_b_ready = b_ready_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       outstanding_r <= '0;
-    end else if ((o_aw_valid && i_aw_ready) != i_b_valid) begin
-      outstanding_r <= i_b_valid ? outstanding_r - 1'b1 : outstanding_r + 1'b1;
+    end else if ((o_aw_valid && i_aw_ready) != (i_b_valid && b_ready_r)) begin
+      outstanding_r <= (i_b_valid && b_ready_r) ? outstanding_r - 1'b1 : outstanding_r + 1'b1;
     end
   end
 
@@ -319,7 +329,7 @@ module jr_lf_wb
       err_r <= 1'b0;
     end else if (i_frame_start) begin
       err_r <= 1'b0;
-    end else if (i_b_valid && i_b_resp != AXI_RESP_OKAY) begin
+    end else if (i_b_valid && b_ready_r && i_b_resp != AXI_RESP_OKAY) begin
       err_r <= 1'b1;
     end
   end

@@ -4,6 +4,7 @@ rtl/common/jr_ram_sp.sv
 rtl/common/jr_ram_1r1w.sv
 rtl/lf/jr_lf_pkg.sv
 rtl/lf/jr_lf_edge.sv
+rtl/lf/jr_lf_seq.sv
 rtl/lf/jr_lf_wb.sv
 rtl/lf/jr_lf.sv
 dv/unit/lf/tb_lf.sv

@@ -340,10 +340,14 @@ module tb_lf;
     end
   end
 
+  bit start_immediately = 0;
+  int accepted_ctus = 0;
+  always @(posedge clk) if (desc_valid && desc_ready) accepted_ctus++;
+
   // Descriptor driver
   jr_ctu_desc_t desc_queue[$];
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || abort) begin
       desc_valid <= 1'b0;
     end else if (!desc_valid || desc_ready) begin
       if (desc_queue.size() != 0) begin
@@ -407,7 +411,8 @@ module tb_lf;
     src_before = src_releases;
     bursts_err_before = bursts_err;
 
-    @(posedge clk);
+    if (!start_immediately) @(posedge clk);
+    start_immediately = 0;
     frame_start <= 1'b1;
     @(posedge clk);
     frame_start <= 1'b0;
@@ -508,6 +513,101 @@ module tb_lf;
     else failed++;
   endtask
 
+  // A frame cut short by abort or by reset, after some CTUs and at a random
+  // cycle. Every burst already started must complete with its response, and
+  // the unit must be idle and ready for the next frame.
+  task automatic run_interrupted(input string name, input bit use_reset, input int after_ctus);
+    int width = 416;
+    int height = 240;
+    int cols = (width + 63) / 64;
+    int rows = (height + 63) / 64;
+    int errors_before = errors;
+    int start_count;
+    bit stop_feed = 0;
+    bit ok;
+    int wait_cycles;
+
+    backpressure = 1;
+    error_rate = 0;
+    sao_stall = 1;
+    mem.delete();
+    mem_writes.delete();
+    lfr_init(width, height, 8, int'($urandom), 20, 51);
+    cfg = '0;
+    cfg.pic_w = PIC_DIM_W'(width);
+    cfg.pic_h = PIC_DIM_W'(height);
+    cfg.rec_luma_base = 32'h2000000;
+    cfg.rec_chroma_base = 32'h2100000;
+    cfg.rec_stride = 16'd512;
+    cfg.rec_en = 1'b1;
+    start_count = accepted_ctus;
+
+    @(posedge clk);
+    frame_start <= 1'b1;
+    @(posedge clk);
+    frame_start <= 1'b0;
+
+    fork
+      begin
+        for (int k = 0; k < rows * cols && !stop_feed; k++) begin
+          int s = k % 2;
+          jr_ctu_desc_t next_desc;
+          while (slot_full[s] && !stop_feed) @(posedge clk);
+          if (stop_feed) break;
+          fill_slot(s, k % cols, k / cols);
+          slot_full[s] = 1;
+          next_desc = '0;
+          next_desc.addr = CTU_ADDR_W'(k);
+          next_desc.x = CTU_COORD_W'(k % cols);
+          next_desc.y = CTU_COORD_W'(k / cols);
+          next_desc.last_in_frame = (k == rows * cols - 1);
+          next_desc.recon_slot = s[0];
+          desc_queue.push_back(next_desc);
+          while (desc_queue.size() != 0 && !stop_feed) @(posedge clk);
+        end
+      end
+    join_none
+
+    while (accepted_ctus - start_count < after_ctus) @(posedge clk);
+    repeat ($urandom_range(0, 600)) @(posedge clk);
+    stop_feed = 1;
+    if (use_reset) begin
+      rst_n <= 1'b0;
+      repeat (3) @(posedge clk);
+      desc_queue.delete();
+      slot_full[0] = 0;
+      slot_full[1] = 0;
+      rst_n <= 1'b1;
+      @(posedge clk);
+      if (!idle) fail($sformatf("%s: not idle in the first cycle after reset", name));
+      // The next frame starts in the first cycle out of reset
+      start_immediately = 1;
+    end else begin
+      abort <= 1'b1;
+      @(posedge clk);
+      abort <= 1'b0;
+      desc_queue.delete();
+      wait_cycles = 0;
+      while (!idle && wait_cycles < 20000) begin
+        @(posedge clk);
+        wait_cycles++;
+      end
+      if (!idle) fail($sformatf("%s: not idle after abort", name));
+      if (burst_beats != -1 || aw_queue.size() != 0 || b_pending.size() != 0 || b_valid) begin
+        fail($sformatf("%s: write transactions left open after abort", name));
+      end
+      slot_full[0] = 0;
+      slot_full[1] = 0;
+    end
+    wait fork;
+
+    ok = (errors == errors_before);
+    $display("%-10s cut after %0d CTUs by %s: %s", name, accepted_ctus - start_count,
+             use_reset ? "reset" : "abort", ok ? "pass" : "FAIL");
+    if (ok) passed++;
+    else failed++;
+  endtask
+
   initial begin
     bit ten = (BIT_DEPTH > 8);
     if ($value$plusargs("seed=%d", seed)) begin
@@ -540,6 +640,12 @@ module tb_lf;
     run_frame("after_err", 64, 64, ten, 0, 6, 6, 0, 0, 30, 51, 32'h900000, 32'h910000, 256, 1, 1, 0,
               0);
     run_frame("norec", 200, 120, 0, 0, 0, 0, 0, 0, 20, 51, 32'ha00000, 32'ha20000, 256, 0, 1, 0, 0);
+    run_interrupted("abort", 0, 5);
+    run_frame("post_abort", 200, 120, ten, 0, 1, 1, 0, 0, 20, 51, 32'h3000000, 32'h3100000, 512,
+              1, 1, 0, 0);
+    run_interrupted("reset", 1, 9);
+    run_frame("post_reset", 416, 240, 0, 0, 0, 2, 0, 0, 20, 51, 32'h4000000, 32'h4100000, 512, 1,
+              1, 0, 0);
     run_frame("wide", 1920, 72, ten, 0, 0, 0, 0, 0, 30, 51, 32'h1000000, 32'h1100000, 4096, 1, 0, 0,
               1);
 
