@@ -26,6 +26,7 @@ $(MODEL_BUILD)/test_library: $(MODEL_BUILD)/test_library.o $(MODEL_BUILD)/libjr_
 
 sources:
 	$(MODEL_DIR)/make_sources.sh $(CASES_DIR)
+	python3 dv/tests/cases/make_cases.py $(CASES_DIR)
 
 test-model: model sources
 	$(MODEL_DIR)/test_model.sh $(MODEL_BUILD)/jr_model $(CASES_DIR) $(MODEL_BUILD)/test

@@ -1,0 +1,84 @@
+#!/usr/bin/env python3
+"""Directed source pictures for the model and top-level tests."""
+import math
+import os
+import sys
+
+
+def write_picture(path, width, height, p010, luma, chroma):
+    """luma(x, y) and chroma(x, y, component) give 10-bit values."""
+    data = bytearray()
+
+    def put(value):
+        value = max(0, min(1023, int(value)))
+        if p010:
+            word = value << 6
+            data.extend((word & 0xFF, word >> 8))
+        else:
+            data.append(value >> 2)
+
+    for y in range(height):
+        for x in range(width):
+            put(luma(x, y))
+    for y in range(height // 2):
+        for x in range(width // 2):
+            put(chroma(x, y, 1))
+            put(chroma(x, y, 2))
+    with open(path + ".part", "wb") as out:
+        out.write(data)
+    os.replace(path + ".part", path)
+
+
+def flat(x, y):
+    # Almost flat: large CUs without residual, where QG starts keep the predicted QP
+    return 512 + ((x // 16 + y // 16) % 2)
+
+
+def stripes(x, y):
+    # Diagonal edges in both directions, so modes 11 to 25 appear at CTU starts
+    return 512 + 400 * math.sin((x * 3 - y * 2) / 5.0) * (1 if (x // 64) % 2 else -1)
+
+
+def checker(x, y):
+    # 4x4 detail, so 8x8 CUs split into four 4x4 luma blocks
+    return 160 if ((x // 4) + (y // 4)) % 2 else 860
+
+
+def extreme(x, y):
+    # Full-swing samples: the largest levels at QP 0, escape codes and level clipping
+    return 1023 if (x + y) % 2 else 0
+
+
+def chroma_plain(x, y, component):
+    return 512
+
+
+def chroma_ramp(x, y, component):
+    return (x * 37 + y * 11 * component) % 1024
+
+
+def chroma_extreme(x, y, component):
+    return 1023 if (x + y + component) % 2 else 0
+
+
+CASES = [
+    ("flat", 136, 72, flat, chroma_plain),
+    ("stripes", 200, 120, stripes, chroma_ramp),
+    ("checker", 136, 72, checker, chroma_ramp),
+    ("extreme", 72, 40, extreme, chroma_extreme),
+]
+
+
+def main():
+    out = sys.argv[1] if len(sys.argv) > 1 else "build/cases"
+    os.makedirs(out, exist_ok=True)
+    for name, width, height, luma, chroma in CASES:
+        for fmt in ("nv12", "p010"):
+            path = os.path.join(out, "%s_%dx%d_%s.yuv" % (name, width, height, fmt))
+            if not os.path.exists(path):
+                write_picture(path, width, height, fmt == "p010", luma, chroma)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
