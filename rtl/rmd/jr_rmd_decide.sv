@@ -2,8 +2,9 @@
 //
 // The lanes' SATDs are summed per PU and mode. When a PU is complete its 35
 // SATDs are ranked (mode cost without the MPM bonus), and the MPM list from
-// the left and above rough best modes picks the best mode in three cycles,
-// which is the loop that has to close before the next 4x4 PU. The candidate
+// the left and above rough best modes picks the best mode four cycles after
+// the PU's MPM list is formed, which is the loop that has to close before the
+// next 4x4 PU. The candidate
 // list is merged from the ranked modes and the three MPMs afterwards. The
 // 64x64 PU is decided from the sum of the four 32x32 SATD sets.
 module jr_rmd_decide
@@ -43,7 +44,6 @@ module jr_rmd_decide
   localparam int TOP = RDO_CAND + 3;
   localparam int ITEMS = TOP + 3;
   localparam int RANK_W = 6;
-  localparam int KEY_W = SATD64_W + MODE_W;
   localparam int CTU_SATD_W = 32;
   localparam int QG_SATD_W = 24;
 
@@ -167,6 +167,22 @@ module jr_rmd_decide
     end
   end
 
+  // Compare stage: mode j beats mode m when its key is lower
+  logic                cmp_valid_r;
+  pu_tok_t             cmp_tok_r;
+  logic    [MODES-1:0] cmp_beats_r [MODES];
+  mode_t               cmp_mpm_r   [    3];
+  logic    [MODES-1:0] beats       [MODES];
+
+  always_comb begin
+    for (int m = 0; m < MODES; m++) begin
+      for (int j = 0; j < MODES; j++) begin
+        beats[m][j] = (j != m) && ({rank_in_satd[j], MODE_W'(j)} < {rank_in_satd[m], MODE_W'(m)});
+      end
+    end
+  end
+
+  // Rank stage
   logic                 rank_valid_r;
   pu_tok_t              rank_tok_r;
   logic    [RANK_W-1:0] rank_r       [MODES];
@@ -175,13 +191,9 @@ module jr_rmd_decide
 
   always_comb begin
     for (int m = 0; m < MODES; m++) begin
-      logic [KEY_W-1:0] key_m;
-      key_m   = {rank_in_satd[m], MODE_W'(m)};
       rank[m] = '0;
       for (int j = 0; j < MODES; j++) begin
-        if (j != m && {rank_in_satd[j], MODE_W'(j)} < key_m) begin
-          rank[m] = rank[m] + 1'b1;
-        end
+        rank[m] = rank[m] + RANK_W'(cmp_beats_r[m][j]);
       end
     end
   end
@@ -244,17 +256,33 @@ module jr_rmd_decide
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
-      rank_valid_r <= 1'b0;
+      cmp_valid_r <= 1'b0;
     end else begin
-      rank_valid_r <= rank_in_valid;
+      cmp_valid_r <= rank_in_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (rank_in_valid) begin
-      rank_tok_r <= rank_in_tok;
+      cmp_tok_r   <= rank_in_tok;
+      cmp_beats_r <= beats;
+      cmp_mpm_r   <= mpm;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      rank_valid_r <= 1'b0;
+    end else begin
+      rank_valid_r <= cmp_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cmp_valid_r) begin
+      rank_tok_r <= cmp_tok_r;
       rank_r     <= rank;
-      mpm_r      <= mpm;
+      mpm_r      <= cmp_mpm_r;
     end
   end
 
