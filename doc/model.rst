@@ -38,13 +38,6 @@ The rate estimator and the coder call the same binarization code through a bin s
 
 Each CTU is coded right after its reconstruction, and the context states after it are kept. The decision for CTU k reads the states kept after CTU k-3 when that CTU is in the same slice, and the initial states at the slice QP otherwise. Deblocking runs on the whole picture after the last CTU, because nothing in the stream depends on it while SAO is coded as off.
 
-Exhaustive decision
--------------------
-
-For rate comparisons the model has a decision of its own that the block does not make, in the way of a software encoder. It walks the coding tree depth first in coding order, with every prediction made from reconstructed samples. Each PU tries all 35 luma modes with the full residual path, and each CU then tries the five chroma modes. A node compares its four children, already reconstructed, against the unsplit CU, and an 8x8 CU compares 2Nx2N with NxN. Costs are ``J`` of the algorithm document, with luma and chroma both counted in the split and NxN decisions, and with the rate estimated from the coder's context states at the start of the CTU rather than the lag-3 snapshot. The region of the losing variant is restored before the search goes on. The reconstruction pass and the coder then run on the result as usual, so the decode check covers this mode too.
-
-``make model-bdrate`` encodes four test pictures at QP 22, 27, 32 and 37 with the block's decision and with the exhaustive one, and prints the Bjontegaard rate difference per picture (cubic fit of log rate over PSNR, for luma PSNR and for the 6:1:1 weighted YUV PSNR) and the mean. It passes when the mean YUV value is at most 3.0%. ``dv/model/bdrate.py --options`` passes extra job options to both encodes.
-
 Command line
 ------------
 
@@ -165,6 +158,38 @@ Rough candidates
 ----------------
 
 The candidates file has, per CTU, a line ``ctu ADDR satd SATD qg S0 ... S15`` with the SATD sums for rate control (``satd_ctu`` and ``satd_qg`` in z-order of the 16x16 blocks), followed by 341 lines ``pu INDEX MODE:COST ...``, one per PU in the order of the algorithm document (4x4 PUs 0 to 255, then 8x8, 16x16, 32x32 and the 64x64 PU 340). Each line lists the PU's RDO_CAND candidates in cost order.
+
+Exhaustive decision
+-------------------
+
+For rate comparisons the model has a decision of its own that the block does not make, in the way of a software encoder. It walks the coding tree depth first in coding order, with every prediction made from reconstructed samples. Each PU tries all 35 luma modes with the full residual path, and each CU then tries the five chroma modes. A node compares its four children, already reconstructed, against the unsplit CU, and an 8x8 CU compares 2Nx2N with NxN. Costs are ``J`` of the algorithm document, with luma and chroma both counted in the split and NxN decisions, and with the rate estimated from the coder's context states at the start of the CTU rather than the lag-3 snapshot. The region of the losing variant is restored before the search goes on. The reconstruction pass and the coder then run on the result as usual, so the decode check covers this mode too.
+
+``make model-bdrate`` encodes four test pictures at QP 22, 27, 32 and 37 with the block's decision and with the exhaustive one, and prints the Bjontegaard rate difference per picture (cubic fit of log rate over PSNR, for luma PSNR and for the 6:1:1 weighted YUV PSNR) and the mean. It passes when the mean YUV value is at most 3.0%. ``dv/model/bdrate.py --options`` passes extra job options to both encodes.
+
+The last run of ``make model-bdrate`` (RDO_CAND 3, the other job fields at their defaults) gave these values, so the block's decision misses the 3.0% target by a wide margin. On testsrc2 (P010) and mandelbrot (NV12) at 200x120, ``--options "--rdo-candidates N"`` gave a mean YUV BD-rate of 10.0% for one candidate, 8.3% for two and 8.3% for four, so the gap comes mostly from the decision pass itself (source references inside the CTU, luma-only split decisions, the lag-3 states) rather than from the number of rough candidates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Picture
+     - BD-rate, luma
+     - BD-rate, YUV 6:1:1
+   * - testsrc2 416x240 NV12
+     - 13.80%
+     - 13.20%
+   * - mandelbrot 416x240 NV12
+     - 9.98%
+     - 8.79%
+   * - testsrc2 200x120 P010
+     - 8.67%
+     - 8.32%
+   * - noise 200x120 P010
+     - 0.82%
+     - 0.56%
+   * - mean
+     - 8.32%
+     - 7.72%
+
 
 Model choices
 -------------
