@@ -1,7 +1,8 @@
 // Four lanes of four dot products of up to 32 taps each, one set per cycle.
 // Operands are registered on entry and held while no valid data enters, so
-// the multipliers only toggle for real work. The sum is built in a product
-// stage, a stage of 8-tap partial sums and a final stage.
+// the multipliers only toggle for real work. A product stage is followed by
+// a stage of 8-tap partial sums; the caller adds the four partials together
+// with its rounding offset.
 module jr_xfm_mat
   import jr_xfm_pkg::*;
 #(
@@ -16,13 +17,13 @@ module jr_xfm_mat
     input logic signed [       3:0][XFM_TAPS-1:0][XFM_COEF_W-1:0] i_coef,
     input logic        [SIDE_W-1:0]                               i_side,
 
-    output logic                                         o_valid,
-    output logic signed [       3:0][3:0][XFM_ACC_W-1:0] o_sum,
-    output logic        [SIDE_W-1:0]                     o_side,
-    output logic                                         o_busy
+    output logic                                                               o_valid,
+    output logic signed [       3:0][3:0][XFM_TAPS/8-1:0][IN_W+XFM_COEF_W+2:0] o_part,
+    output logic        [SIDE_W-1:0]                                           o_side,
+    output logic                                                               o_busy
 );
   localparam int PROD_W = IN_W + XFM_COEF_W;
-  localparam int PART_W = PROD_W + 3;
+  localparam int PART_W = IN_W + XFM_COEF_W + 3;
   localparam int PARTS = XFM_TAPS / 8;
 
   logic                                                               op_valid_r;
@@ -40,10 +41,6 @@ module jr_xfm_mat
   logic signed [       3:0][         3:0][     PARTS-1:0][PART_W-1:0] part_r;
   logic        [SIDE_W-1:0]                                           part_side_r;
 
-  logic                                                               sum_valid_r;
-  logic signed [       3:0][         3:0][ XFM_ACC_W-1:0]             sum_nxt;
-  logic signed [       3:0][         3:0][ XFM_ACC_W-1:0]             sum_r;
-  logic        [SIDE_W-1:0]                                           sum_side_r;
 
   // Operand registers
   always_ff @(posedge i_clk) begin
@@ -119,36 +116,9 @@ module jr_xfm_mat
     end
   end
 
-  // Final sums
-  always_comb begin
-    for (int lane = 0; lane < 4; lane++) begin
-      for (int out = 0; out < 4; out++) begin
-        sum_nxt[lane][out] = '0;
-        for (int part = 0; part < PARTS; part++) begin
-          sum_nxt[lane][out] = sum_nxt[lane][out] + XFM_ACC_W'($signed(part_r[lane][out][part]));
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sum_valid_r <= 1'b0;
-    end else begin
-      sum_valid_r <= part_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (part_valid_r) begin
-      sum_r      <= sum_nxt;
-      sum_side_r <= part_side_r;
-    end
-  end
-
-  assign o_valid = sum_valid_r;
-  assign o_sum   = sum_r;
-  assign o_side  = sum_side_r;
-  assign o_busy  = op_valid_r || prod_valid_r || part_valid_r || sum_valid_r;
+  assign o_valid = part_valid_r;
+  assign o_part  = part_r;
+  assign o_side  = part_side_r;
+  assign o_busy  = op_valid_r || prod_valid_r || part_valid_r;
 
 endmodule

@@ -1,9 +1,12 @@
 // One separable pass of the 2D transform, 16 samples per cycle. Blocks of a
 // TU are queued in a ring. A row pass starts once a whole strip of 4 rows is
-// in the ring and produces one 4x4 block per cycle, the 4 rows times 4 output
-// indices. A column pass waits for the whole TU and then produces its blocks
-// in raster order, each from a column group of 4 columns. The ring absorbs
-// the backlog when a smaller TU follows a larger one, so order is kept.
+// in, and produces one 4x4 block per cycle: 4 rows times 4 output indices. A
+// column pass starts once the first column group is complete and produces
+// the TU's blocks in raster order, each from a column group of 4 columns, so
+// it relies on the blocks of a TU arriving on consecutive cycles. The ring
+// absorbs the backlog when a smaller TU follows a larger one, so TU order is
+// kept. When the pass is idle, a job is issued in the cycle its last needed
+// block arrives, with that block taken straight from the input.
 module jr_xfm_pass
   import jr_pkg::*;
   import jr_xfm_pkg::*;
@@ -33,50 +36,67 @@ module jr_xfm_pass
   localparam int AW = $clog2(DEPTH);
   localparam int CMD_W = $bits(jr_blk_cmd_t);
   localparam int SIDE_W = CMD_W + 16 * IN_W;
+  localparam int PART_W = IN_W + XFM_COEF_W + 3;
+  localparam int PARTS = XFM_TAPS / 8;
+  localparam int VALUE_W = XFM_ACC_W + 9;
 
   // Ring of queued blocks
-  logic signed [ DEPTH-1:0][        15:0][      IN_W-1:0] ring_data_r;
-  jr_blk_cmd_t [ DEPTH-1:0]                               ring_cmd_r;
-  logic        [    AW-1:0]                               wr_ptr_r;
-  logic        [    AW-1:0]                               rd_ptr_r;
-  logic        [      AW:0]                               count_r;
-  logic        [      AW:0]                               count_nxt;
+  logic signed [ DEPTH-1:0][        15:0][      IN_W-1:0]             ring_data_r;
+  jr_blk_cmd_t [ DEPTH-1:0]                                           ring_cmd_r;
+  logic        [    AW-1:0]                                           wr_ptr_r;
+  logic        [    AW-1:0]                                           rd_ptr_r;
+  logic        [      AW:0]                                           count_r;
+  logic        [      AW:0]                                           count_nxt;
 
   // Job state
-  logic                                                   active_r;
-  logic        [       5:0]                               step_r;
-  logic        [       6:0]                               len_r;
-  logic        [       2:0]                               log2n_r;
-  logic                                                   job_last;
-  logic        [       6:0]                               pop;
-  logic        [    AW-1:0]                               head;
-  logic        [    AW+1:0]                               avail;
-  logic        [       2:0]                               head_log2n;
-  logic        [       6:0]                               need;
-  logic                                                   start;
+  logic                                                               active_r;
+  logic        [       5:0]                                           step_r;
+  logic        [       6:0]                                           len_r;
+  logic        [       2:0]                                           log2n_r;
+  logic                                                               job_last;
+  logic        [       6:0]                                           prev_pop;
+  logic        [       6:0]                                           pop;
+  logic        [    AW-1:0]                                           head;
+  logic        [    AW+1:0]                                           avail;
+  logic        [       2:0]                                           head_log2n;
+  logic        [       6:0]                                           head_len;
+  logic        [       6:0]                                           need;
+  logic                                                               start;
+  logic                                                               immediate;
 
-  // Read side
-  logic        [       2:0]                               step_i;
-  logic        [       2:0]                               step_j;
-  logic        [       2:0]                               group;
-  logic                                                   dst;
-  jr_blk_cmd_t                                            rd_cmd;
-  logic signed [       3:0][XFM_TAPS-1:0][      IN_W-1:0] mat_data;
-  logic signed [       3:0][XFM_TAPS-1:0][XFM_COEF_W-1:0] mat_coef;
-  logic        [SIDE_W-1:0]                               mat_side;
+  // Issue side
+  logic                                                               issue;
+  logic        [    AW-1:0]                                           cur_ptr;
+  logic        [       5:0]                                           cur_step;
+  logic        [       2:0]                                           cur_log2n;
+  logic        [       2:0]                                           step_i;
+  logic        [       2:0]                                           step_j;
+  logic        [       2:0]                                           group;
+  logic                                                               dst;
+  jr_blk_cmd_t                                                        rd_cmd;
+  logic signed [       3:0][XFM_TAPS-1:0][      IN_W-1:0]             mat_data;
+  logic signed [       3:0][XFM_TAPS-1:0][XFM_COEF_W-1:0]             mat_coef;
+  logic        [SIDE_W-1:0]                                           mat_side;
 
-  logic                                                   sum_valid;
-  logic signed [       3:0][         3:0][ XFM_ACC_W-1:0] sum;
-  logic        [SIDE_W-1:0]                               sum_side;
-  logic                                                   mat_busy;
+  logic                                                               part_valid;
+  logic signed [       3:0][         3:0][     PARTS-1:0][PART_W-1:0] part;
+  logic        [SIDE_W-1:0]                                           part_side;
+  logic                                                               mat_busy;
 
-  jr_blk_cmd_t                                            fin_cmd;
-  logic signed [      15:0][    IN_W-1:0]                 fin_raw;
-  logic        [       3:0]                               bd;
-  logic signed [      15:0][   OUT_W-1:0]                 out_nxt;
-  logic                                                   out_valid_r;
-  jr_blk_cmd_t                                            out_cmd_r;
-  logic signed [      15:0][   OUT_W-1:0]                 out_data_r;
+  jr_blk_cmd_t                                                        fin_cmd;
+  logic signed [      15:0][    IN_W-1:0]                             fin_raw;
+  logic        [       3:0]                                           bd;
+  logic signed [      15:0][   OUT_W-1:0]                             out_nxt;
+  logic                                                               out_valid_r;
+  jr_blk_cmd_t                                                        out_cmd_r;
+  logic signed [      15:0][   OUT_W-1:0]                             out_data_r;
+
+  function automatic logic signed [15:0][IN_W-1:0] entry_data(input logic [AW-1:0] index);
+    if (i_valid && index == wr_ptr_r) begin
+      return i_data;
+    end
+    return ring_data_r[index];
+  endfunction
 
   // Ring write
   always_ff @(posedge i_clk) begin
@@ -89,21 +109,25 @@ module jr_xfm_pass
   // Job start
   always_comb begin
     job_last = active_r && ({1'b0, step_r} == len_r - 7'd1);
-    pop      = job_last ? len_r : 7'd0;
-    head     = rd_ptr_r + AW'(pop);
-    avail    = {1'b0, count_r} + (AW + 2)'(i_valid) - (AW + 2)'(pop);
-    if (count_r == (AW + 1)'(pop)) begin
+    prev_pop = job_last ? len_r : 7'd0;
+    head     = rd_ptr_r + AW'(prev_pop);
+    avail    = {1'b0, count_r} + (AW + 2)'(i_valid) - (AW + 2)'(prev_pop);
+    if (count_r == (AW + 1)'(prev_pop)) begin
       head_log2n = i_cmd.log2_size;
     end else begin
       head_log2n = ring_cmd_r[head].log2_size;
     end
     if (COLUMN) begin
-      need = 7'd1 << (2 * (head_log2n - 3'd2));
+      head_len = 7'd1 << (2 * (head_log2n - 3'd2));
+      need     = head_len - (7'd1 << (head_log2n - 3'd2)) + 7'd1;
     end else begin
-      need = 7'd1 << (head_log2n - 3'd2);
+      head_len = 7'd1 << (head_log2n - 3'd2);
+      need     = head_len;
     end
     start     = (!active_r || job_last) && avail != '0 && avail >= (AW + 2)'(need);
-    count_nxt = (AW + 1)'(avail);
+    immediate = start && !active_r;
+    pop       = prev_pop + ((immediate && head_len == 7'd1) ? 7'd1 : 7'd0);
+    count_nxt = (AW + 1)'({1'b0, count_r} + (AW + 2)'(i_valid) - (AW + 2)'(pop));
   end
 
   always_ff @(posedge i_clk) begin
@@ -119,14 +143,20 @@ module jr_xfm_pass
       if (i_valid) begin
         wr_ptr_r <= wr_ptr_r + AW'(1);
       end
-      if (i_valid || job_last) begin
+      if (i_valid || pop != '0) begin
         count_r <= count_nxt;
       end
       if (start) begin
+        len_r   <= head_len;
+        log2n_r <= head_log2n;
+      end
+      if (immediate) begin
+        active_r <= head_len != 7'd1;
+        step_r   <= 6'd1;
+        rd_ptr_r <= (head_len == 7'd1) ? head + AW'(1) : head;
+      end else if (start) begin
         active_r <= 1'b1;
         step_r   <= '0;
-        len_r    <= need;
-        log2n_r  <= head_log2n;
         rd_ptr_r <= head;
       end else if (job_last) begin
         active_r <= 1'b0;
@@ -139,17 +169,32 @@ module jr_xfm_pass
 
   // Operand gather and coefficient selection
   always_comb begin
-    step_i = 3'((step_r >> (log2n_r - 3'd2)));
-    step_j = 3'(step_r & ((6'd1 << (log2n_r - 3'd2)) - 6'd1));
-    group  = COLUMN ? step_i : step_r[2:0];
-    rd_cmd = ring_cmd_r[rd_ptr_r+AW'(step_r)];
+    issue     = active_r || immediate;
+    cur_ptr   = active_r ? rd_ptr_r : head;
+    cur_step  = active_r ? step_r : 6'd0;
+    cur_log2n = active_r ? log2n_r : head_log2n;
+    step_i    = 3'((cur_step >> (cur_log2n - 3'd2)));
+    step_j    = 3'(cur_step & ((6'd1 << (cur_log2n - 3'd2)) - 6'd1));
+    group     = COLUMN ? step_i : cur_step[2:0];
+    if (i_valid && cur_ptr + AW'(cur_step) == wr_ptr_r) begin
+      rd_cmd = i_cmd;
+    end else begin
+      rd_cmd = ring_cmd_r[cur_ptr+AW'(cur_step)];
+    end
     for (int e = 0; e < 8; e++) begin
-      for (int r = 0; r < 4; r++) begin
-        for (int c = 0; c < 4; c++) begin
-          if (COLUMN) begin
-            mat_data[c][e*4+r] = ring_data_r[rd_ptr_r+AW'(e<<(log2n_r-3'd2))+AW'(step_j)][r*4+c];
-          end else begin
-            mat_data[r][e*4+c] = ring_data_r[rd_ptr_r+AW'(e)][r*4+c];
+      logic signed [15:0][IN_W-1:0] block;
+      if (COLUMN) begin
+        block = entry_data(cur_ptr + AW'(e << (cur_log2n - 3'd2)) + AW'(step_j));
+        for (int r = 0; r < 4; r++) begin
+          for (int c = 0; c < 4; c++) begin
+            mat_data[c][e*4+r] = block[r*4+c];
+          end
+        end
+      end else begin
+        block = entry_data(cur_ptr + AW'(e));
+        for (int r = 0; r < 4; r++) begin
+          for (int c = 0; c < 4; c++) begin
+            mat_data[r][e*4+c] = block[r*4+c];
           end
         end
       end
@@ -157,16 +202,16 @@ module jr_xfm_pass
     dst = use_dst(rd_cmd.comp, rd_cmd.log2_size, rd_cmd.ts);
     for (int out = 0; out < 4; out++) begin
       for (int tap = 0; tap < XFM_TAPS; tap++) begin
-        if (tap >= (1 << log2n_r)) begin
+        if (tap >= (1 << cur_log2n)) begin
           mat_coef[out][tap] = '0;
         end else if (INVERSE) begin
-          mat_coef[out][tap] = xfm_coef(log2n_r, dst, 5'(tap), {group, 2'(out)});
+          mat_coef[out][tap] = xfm_coef(cur_log2n, dst, 5'(tap), {group, 2'(out)});
         end else begin
-          mat_coef[out][tap] = xfm_coef(log2n_r, dst, {group, 2'(out)}, 5'(tap));
+          mat_coef[out][tap] = xfm_coef(cur_log2n, dst, {group, 2'(out)}, 5'(tap));
         end
       end
     end
-    mat_side = {rd_cmd, ring_data_r[rd_ptr_r]};
+    mat_side = {rd_cmd, entry_data(cur_ptr)};
   end
 
   jr_xfm_mat #(
@@ -175,26 +220,25 @@ module jr_xfm_pass
   ) u_mat (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(active_r),
+      .i_valid(issue),
       .i_data (mat_data),
       .i_coef (mat_coef),
       .i_side (mat_side),
-      .o_valid(sum_valid),
-      .o_sum  (sum),
-      .o_side (sum_side),
+      .o_valid(part_valid),
+      .o_part (part),
+      .o_side (part_side),
       .o_busy (mat_busy)
   );
 
-  // Rounding, shifts and clipping of the pass
+  // Final sum with the rounding, shifts and clipping of the pass
   always_comb begin
-    logic signed [XFM_ACC_W+8:0] value;
-    logic signed [XFM_ACC_W+8:0] round;
-    logic signed [XFM_ACC_W+8:0] raw;
-    logic signed [XFM_ACC_W-1:0] acc;
-    logic signed [IN_W-1:0] raw_in;
+    logic signed [VALUE_W-1:0] value;
+    logic signed [VALUE_W-1:0] round;
+    logic signed [VALUE_W-1:0] raw;
+    logic signed [   IN_W-1:0] raw_in;
     logic [4:0] shift;
-    fin_cmd = jr_blk_cmd_t'(sum_side[SIDE_W-1-:CMD_W]);
-    fin_raw = sum_side[16*IN_W-1:0];
+    fin_cmd = jr_blk_cmd_t'(part_side[SIDE_W-1-:CMD_W]);
+    fin_raw = part_side[16*IN_W-1:0];
     bd      = bit_depth(i_cfg.fmt_p010, BIT_DEPTH);
     case (PASS)
       PASS_FWD_ROW: shift = 5'(fin_cmd.log2_size) - 5'd1 + 5'(bd) - 5'd8;
@@ -205,23 +249,29 @@ module jr_xfm_pass
     round = 1;
     round = round <<< (shift - 5'd1);
     for (int e = 0; e < 16; e++) begin
-      if (COLUMN) begin
-        acc = sum[e%4][e/4];
-      end else begin
-        acc = sum[e/4][e%4];
+      value = round;
+      for (int p = 0; p < PARTS; p++) begin
+        if (COLUMN) begin
+          value = value + VALUE_W'($signed(part[e%4][e/4][p]));
+        end else begin
+          value = value + VALUE_W'($signed(part[e/4][e%4][p]));
+        end
       end
+      value  = value >>> shift;
       raw_in = fin_raw[e];
-      raw    = (XFM_ACC_W + 9)'(raw_in);
-      value  = (XFM_ACC_W + 9)'(acc);
+      raw    = VALUE_W'(raw_in);
       case (PASS)
         PASS_FWD_ROW: begin
-          value = fin_cmd.ts ? raw : (value + round) >>> shift;
+          if (fin_cmd.ts) begin
+            value = raw;
+          end
         end
         PASS_FWD_COL: begin
-          value = fin_cmd.ts ? raw <<< (5'd13 - 5'(bd)) : (value + round) >>> shift;
+          if (fin_cmd.ts) begin
+            value = raw <<< (5'd13 - 5'(bd));
+          end
         end
         PASS_INV_COL: begin
-          value = (value + round) >>> shift;
           if (value > 32767) begin
             value = 32767;
           end else if (value < -32768) begin
@@ -233,9 +283,8 @@ module jr_xfm_pass
         end
         default: begin
           if (fin_cmd.ts) begin
-            value = raw <<< 7;
+            value = ((raw <<< 7) + round) >>> shift;
           end
-          value = (value + round) >>> shift;
         end
       endcase
       out_nxt[e] = OUT_W'(value);
@@ -246,12 +295,12 @@ module jr_xfm_pass
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
     end else begin
-      out_valid_r <= sum_valid;
+      out_valid_r <= part_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (sum_valid) begin
+    if (part_valid) begin
       out_cmd_r  <= fin_cmd;
       out_data_r <= out_nxt;
     end
@@ -267,10 +316,24 @@ module jr_xfm_pass
   assign unused_cfg = ^i_cfg;
 
 `ifndef SYNTHESIS
+  logic [AW+1:0] present;
+  logic [6:0] last_entry;
+  always_comb begin
+    present = {1'b0, count_r} + (AW + 2)'(i_valid) - (AW + 2)'(cur_ptr - rd_ptr_r);
+    if (COLUMN) begin
+      last_entry = 7'(((7'd1 << (cur_log2n - 3'd2)) - 7'd1) << (cur_log2n - 3'd2)) + 7'(step_j);
+    end else begin
+      last_entry = (7'd1 << (cur_log2n - 3'd2)) - 7'd1;
+    end
+  end
+
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_nxt <= (AW + 1)'(DEPTH));
-  a_job_in_ring :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r |-> count_r >= (AW + 1)'(len_r));
+  // A column pass reads ahead of the TU's last blocks, which must therefore
+  // arrive on consecutive cycles
+  a_operands_present :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue |-> present > (AW + 2)'(last_entry));
 `endif
 
 endmodule

@@ -4,15 +4,15 @@ package jr_xfm_pkg;
 
   // Latency from the first block of a TU in to its first block out, in
   // cycles, when no larger TU is still in flight ahead of it
-  localparam int XFM_LAT_4 = 24;
-  localparam int XFM_LAT_8 = 31;
-  localparam int XFM_LAT_16 = 57;
-  localparam int XFM_LAT_32 = 157;
+  localparam int XFM_LAT_4 = 19;
+  localparam int XFM_LAT_8 = 25;
+  localparam int XFM_LAT_16 = 49;
+  localparam int XFM_LAT_32 = 145;
 
-  localparam int ITX_LAT_4 = 15;
-  localparam int ITX_LAT_8 = 19;
-  localparam int ITX_LAT_16 = 33;
-  localparam int ITX_LAT_32 = 85;
+  localparam int ITX_LAT_4 = 11;
+  localparam int ITX_LAT_8 = 14;
+  localparam int ITX_LAT_16 = 26;
+  localparam int ITX_LAT_32 = 74;
 
   // Datapath widths
   localparam int XFM_COEF_W = 8;

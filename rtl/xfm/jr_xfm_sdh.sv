@@ -81,6 +81,14 @@ module jr_xfm_sdh
   logic         [       3:0]                job_pos_r;
   logic                                     job_last;
   logic                                     start;
+  logic                                     immediate;
+  logic         [       6:0]                head_len;
+  logic                                     rd_last_cg;
+  logic         [       3:0]                rd_pos;
+  logic                                     rd_bypass;
+  logic                                     rd_bypass_r;
+  logic         [WORD_W-1:0]                bypass_word_r;
+  logic         [WORD_W-1:0]                rd_data;
   jr_tu_last_t                              head_info;
   logic         [    AW-1:0]                tu_head_r;
 
@@ -205,9 +213,20 @@ module jr_xfm_sdh
     job_last  = active_r && ({1'b0, step_r} == len_r - 7'd1);
     head_info = (info_count_r == '0) ? push_info : info_r[info_rd_r];
     start     = (!active_r || job_last) && (info_count_r != '0 || (i_valid && wr_tu_end));
+    immediate = start && !active_r;
+    head_len  = 7'd1 << (2 * (head_info.log2n - 3'd2));
     info_pop  = start;
-    rd_en     = active_r;
-    rd_addr   = rd_ptr_r + AW'(step_r);
+    rd_en     = active_r || immediate;
+    if (active_r) begin
+      rd_addr    = rd_ptr_r + AW'(step_r);
+      rd_last_cg = job_any_r && job_blk_r == step_r;
+      rd_pos     = job_pos_r;
+    end else begin
+      rd_addr    = head_info.head;
+      rd_last_cg = head_info.any && head_info.blk == '0;
+      rd_pos     = head_info.pos;
+    end
+    rd_bypass = i_valid && rd_addr == wr_ptr_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -232,13 +251,13 @@ module jr_xfm_sdh
     end else begin
       info_count_r <= info_count_r + (AW + 1)'(i_valid && wr_tu_end) - (AW + 1)'(info_pop);
       if (start) begin
-        active_r  <= 1'b1;
-        step_r    <= '0;
+        active_r  <= !immediate || head_len != 7'd1;
+        step_r    <= immediate ? 6'd1 : 6'd0;
         job_any_r <= head_info.any;
         job_blk_r <= head_info.blk;
         job_pos_r <= head_info.pos;
         info_rd_r <= info_rd_r + AW'(1);
-        len_r     <= 7'd1 << (2 * (head_info.log2n - 3'd2));
+        len_r     <= head_len;
         rd_ptr_r  <= head_info.head;
       end else if (job_last) begin
         active_r <= 1'b0;
@@ -252,16 +271,23 @@ module jr_xfm_sdh
     if (!i_rst_n) begin
       rd_valid_r <= 1'b0;
     end else begin
-      rd_valid_r <= active_r;
+      rd_valid_r <= rd_en;
     end
   end
 
+  // A group written in the cycle it is read is taken from the write port
   always_ff @(posedge i_clk) begin
-    if (active_r) begin
-      rd_last_cg_r  <= job_any_r && job_blk_r == step_r;
-      rd_last_pos_r <= job_pos_r;
+    if (rd_en) begin
+      rd_last_cg_r  <= rd_last_cg;
+      rd_last_pos_r <= rd_pos;
+      rd_bypass_r   <= rd_bypass;
+    end
+    if (rd_en && rd_bypass) begin
+      bypass_word_r <= wr_word;
     end
   end
+
+  assign rd_data = rd_bypass_r ? bypass_word_r : rd_word;
 
   // Costs in scan order
   always_comb begin
@@ -272,9 +298,9 @@ module jr_xfm_sdh
     logic               found;
     logic         [3:0] limit;
     jr_sdh_coef_t       coef;
-    cost_cmd = jr_blk_cmd_t'(rd_word[WORD_W-1-:CMD_W]);
+    cost_cmd = jr_blk_cmd_t'(rd_data[WORD_W-1-:CMD_W]);
     for (int e = 0; e < 16; e++) begin
-      cost_coef[e] = rd_word[e*COEF_BITS+:COEF_BITS];
+      cost_coef[e] = rd_data[e*COEF_BITS+:COEF_BITS];
     end
     cost_scan = scan_idx(cost_cmd.log2_size, cost_cmd.comp, cost_cmd.mode);
     first     = '0;

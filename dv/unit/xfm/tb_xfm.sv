@@ -41,6 +41,7 @@ module tb_xfm;
     int          resid[1024];
     longint      sent;
     longint      xfm_first;
+    int          itx_ahead;
   } tu_t;
 
   logic clk = 1'b0;
@@ -147,6 +148,7 @@ module tb_xfm;
   int xfm_bad = 0;
   int xfm_max_ahead_at_send[$];
   int xfm_history[$];
+  int itx_history[$];
   always @(posedge clk) begin
     itx_valid <= 1'b0;
     if (rst_n && cg_valid) begin
@@ -164,6 +166,7 @@ module tb_xfm;
           lat = int'(cycle - tu.sent);
           ahead = xfm_max_ahead_at_send[0];
           xfm_queue[0].xfm_first = cycle;
+          xfm_queue[0].itx_ahead = itx_queue.size();
           tu.xfm_first = cycle;
           // The latency is exact when every TU still in flight at the send
           // was no larger and on time itself
@@ -246,8 +249,17 @@ module tb_xfm;
         n4 = 1 << (tu.cmd.log2_size - 2);
         if (itx_blk == 0) begin
           int lat;
-          lat = int'(cycle - tu.xfm_first);
-          if (lat < lat_itx(tu.cmd.log2_size)) begin
+          int exact;
+          lat   = int'(cycle - tu.xfm_first);
+          exact = 1;
+          for (int i = 0; i < tu.itx_ahead; i++) begin
+            int h;
+            h = itx_history.size() - 1 - i;
+            if (h < 0 || itx_history[h] > int'(tu.cmd.log2_size) || itx_history[h] < 0) exact = 0;
+          end
+          itx_history.push_back(lat == lat_itx(tu.cmd.log2_size) ? int'(tu.cmd.log2_size) : -1);
+          if (itx_history.size() > 200) void'(itx_history.pop_front());
+          if (lat < lat_itx(tu.cmd.log2_size) || (exact && lat != lat_itx(tu.cmd.log2_size))) begin
             fail($sformatf(
                  "jr_itx latency %0d for %0dx%0d, expected %0d",
                  lat,
