@@ -18,6 +18,7 @@ static uint16_t *out[3];
 static uint8_t *qp_map;
 static uint8_t *edge_map;
 static uint32_t rng_state;
+static int strong_count, weak_count, chroma_count;
 
 static const int beta_table[52] = {
     0,  0,  0,  0,  0,  0,  0,  0,  0,  0,  0,  0,  0,  0,  0,  0,  6,  7,
@@ -57,10 +58,11 @@ static int edge_at(int x, int y, int bit) {
 static void fill_block(int x, int y, int size, int level) {
   int max = (1 << bit_depth) - 1;
   int scale = 1 << (bit_depth - 8);
+  // Mostly smooth blocks, so every filter decision is taken often
   int kind = rnd_range(0, 9);
-  int noise = kind < 6 ? 1 : (kind < 8 ? 3 : 40);
-  int gx = rnd_range(-2, 2);
-  int gy = rnd_range(-2, 2);
+  int noise = kind < 6 ? (kind < 3 ? 0 : 1) : (kind < 8 ? 3 : 40);
+  int gx = kind < 3 ? 0 : rnd_range(-2, 2);
+  int gy = kind < 3 ? 0 : rnd_range(-2, 2);
   for (int c = 0; c < 3; c++) {
     int sub = c ? 1 : 0;
     int base = c ? rnd_range(60, 190) : level;
@@ -82,7 +84,7 @@ static void mark_tu(int cx, int cy, int x, int y, int size) {
   }
 }
 
-static int qp_lo, qp_hi;
+static int qp_lo, qp_hi, picture_level;
 
 static void gen_cu(int cx, int cy, int x, int y, int log2) {
   int size = 1 << log2;
@@ -103,7 +105,7 @@ static void gen_cu(int cx, int cy, int x, int y, int log2) {
   int qp = rnd_range(qp_lo, qp_hi);
   for (int j = 0; j < size / 8; j++)
     for (int i = 0; i < size / 8; i++) *qp_cell(cx, cy, ((y / 8) + j) * 8 + (x / 8) + i) = (uint8_t)qp;
-  int level = rnd_range(20, 235);
+  int level = rnd_range(0, 1) ? picture_level + rnd_range(-6, 6) : rnd_range(20, 235);
   if (log2 == 6) {
     for (int q = 0; q < 4; q++) {
       mark_tu(cx, cy, x + (q & 1) * 32, y + (q >> 1) * 32, 32);
@@ -149,6 +151,7 @@ DPI_EXPORT void lfr_init(int width, int height, int depth, int seed, int qp_min,
   qp_map = (uint8_t *)calloc((size_t)ctb_cols * ctb_rows * 64, 1);
   edge_map = (uint8_t *)calloc((size_t)ctb_cols * ctb_rows * 256, 1);
   for (int i = 0; i < ctb_cols * ctb_rows * 64; i++) qp_map[i] = (uint8_t)rnd_range(0, 51);
+  picture_level = rnd_range(40, 215);
   for (int cy = 0; cy < ctb_rows; cy++)
     for (int cx = 0; cx < ctb_cols; cx++) gen_cu(cx, cy, 0, 0, 6);
 }
@@ -157,6 +160,9 @@ DPI_EXPORT int lfr_rec(int c, int y, int x) { return *at(rec[c], c, y, x); }
 DPI_EXPORT int lfr_qp(int cx, int cy, int i) { return *qp_cell(cx, cy, i); }
 DPI_EXPORT int lfr_edge(int cx, int cy, int i) { return *edge_cell(cx, cy, i); }
 DPI_EXPORT int lfr_out(int c, int y, int x) { return *at(out[c], c, y, x); }
+
+// Luma segments filtered strong and weak, chroma segments with tc above 0
+DPI_EXPORT int lfr_segments(int kind) { return kind == 0 ? strong_count : (kind == 1 ? weak_count : chroma_count); }
 
 // Samples of the W8 x H8 picture that the filter changed, to show coverage
 DPI_EXPORT int lfr_changed(int c) {
@@ -203,6 +209,8 @@ static void luma_segment(int x, int y, int vertical, int beta_offset, int tc_off
              abs(P(k, 0) - Q(k, 0)) < ((5 * tc + 1) >> 1);
   }
   int strong = sam[0] && sam[1];
+  if (strong) strong_count++;
+  else weak_count++;
   int dep = dp < ((beta + (beta >> 1)) >> 3);
   int deq = dq < ((beta + (beta >> 1)) >> 3);
   for (int k = 0; k < 4; k++) {
@@ -250,6 +258,7 @@ static void chroma_segment(int c, int xc, int yc, int vertical, int qp_offset, i
   int qpc = chroma_qp(((qp_q + qp_p + 1) >> 1) + qp_offset);
   int tc = tc_table[clip3(0, 53, qpc + 2 + tc_offset * 2)] * (1 << (bit_depth - 8));
   int max = (1 << bit_depth) - 1;
+  if (tc > 0) chroma_count++;
   for (int k = 0; k < 4; k++) {
     uint16_t *p0 = vertical ? at(out[c], c, yc + k, xc - 1) : at(out[c], c, yc - 1, xc + k);
     uint16_t *p1 = vertical ? at(out[c], c, yc + k, xc - 2) : at(out[c], c, yc - 2, xc + k);
@@ -269,6 +278,9 @@ DPI_EXPORT void lfr_deblock(int disable, int beta_offset, int tc_offset, int cb_
     int n = (c ? grid_w * grid_h / 4 : grid_w * grid_h);
     memcpy(out[c], rec[c], sizeof(uint16_t) * n);
   }
+  strong_count = 0;
+  weak_count = 0;
+  chroma_count = 0;
   if (disable) return;
   for (int dir = 1; dir >= 0; dir--) {
     for (int y = 0; y < pic_h8; y += 4) {

@@ -38,6 +38,7 @@ module tb_lf;
     input int x
   );
   import "DPI-C" function int lfr_changed(input int comp);
+  import "DPI-C" function int lfr_segments(input int kind);
 
   parameter int BIT_DEPTH = 10;
   parameter int MAX_PIC_WIDTH = 4096;
@@ -506,9 +507,11 @@ module tb_lf;
       if (ctu_over != 0) fail($sformatf("%s: %0d CTUs over budget", name, ctu_over));
     end
     ok = (errors == errors_before);
-    $display("%-10s %0dx%0d %s dbk %0d b%0d t%0d: %0d/%0d/%0d samples filtered, %0d cycles, %s",
-             name, width, height, p010 ? "P010" : "NV12", !deblock_dis, beta_offset, tc_offset,
-             lfr_changed(0), lfr_changed(1), lfr_changed(2), frame_cycles, ok ? "pass" : "FAIL");
+    $display(
+        "%-10s %0dx%0d %s dbk %0d b%0d t%0d: segments %0d strong %0d weak %0d chroma, samples %0d/%0d/%0d changed, %0d cycles, %s",
+        name, width, height, p010 ? "P010" : "NV12", !deblock_dis, beta_offset, tc_offset,
+        lfr_segments(0), lfr_segments(1), lfr_segments(2), lfr_changed(0), lfr_changed(1),
+        lfr_changed(2), frame_cycles, ok ? "pass" : "FAIL");
     if (ok) passed++;
     else failed++;
   endtask
@@ -641,11 +644,14 @@ module tb_lf;
               0);
     run_frame("norec", 200, 120, 0, 0, 0, 0, 0, 0, 20, 51, 32'ha00000, 32'ha20000, 256, 0, 1, 0, 0);
     run_interrupted("abort", 0, 5);
-    run_frame("post_abort", 200, 120, ten, 0, 1, 1, 0, 0, 20, 51, 32'h3000000, 32'h3100000, 512,
-              1, 1, 0, 0);
-    run_interrupted("reset", 1, 9);
-    run_frame("post_reset", 416, 240, 0, 0, 0, 2, 0, 0, 20, 51, 32'h4000000, 32'h4100000, 512, 1,
+    run_frame("post_abort", 200, 120, ten, 0, 1, 1, 0, 0, 20, 51, 32'h3000000, 32'h3100000, 512, 1,
               1, 0, 0);
+    run_interrupted("reset", 1, 9);
+    run_frame("post_reset", 416, 240, 0, 0, 0, 2, 0, 0, 20, 51, 32'h4000000, 32'h4100000, 512, 1, 1,
+              0, 0);
+    run_frame("tiny", 24, 16, ten, 0, 0, 0, 0, 0, 30, 51, 32'h5000000, 32'h5000400, 64, 1, 1, 0, 0);
+    run_frame("maxwidth", MAX_PIC_WIDTH, 72, 0, 0, 0, 0, 0, 0, 25, 51, 32'h6000000, 32'h6100000,
+              MAX_PIC_WIDTH, 1, 0, 0, 0);
     run_frame("wide", 1920, 72, ten, 0, 0, 0, 0, 0, 30, 51, 32'h1000000, 32'h1100000, 4096, 1, 0, 0,
               1);
 
