@@ -1,0 +1,296 @@
+// AXI4 slave memory model with random latency, backpressure and error injection
+module jr_tb_axi_mem (
+  input  logic         i_clk,
+  input  logic         i_rst_n,
+
+  input  logic [3:0]   i_awid,
+  input  logic [31:0]  i_awaddr,
+  input  logic [7:0]   i_awlen,
+  input  logic [2:0]   i_awsize,
+  input  logic [1:0]   i_awburst,
+  input  logic         i_awvalid,
+  output logic         o_awready,
+
+  input  logic [127:0] i_wdata,
+  input  logic [15:0]  i_wstrb,
+  input  logic         i_wlast,
+  input  logic         i_wvalid,
+  output logic         o_wready,
+
+  output logic [3:0]   o_bid,
+  output logic [1:0]   o_bresp,
+  output logic         o_bvalid,
+  input  logic         i_bready,
+
+  input  logic [3:0]   i_arid,
+  input  logic [31:0]  i_araddr,
+  input  logic [7:0]   i_arlen,
+  input  logic [2:0]   i_arsize,
+  input  logic [1:0]   i_arburst,
+  input  logic         i_arvalid,
+  output logic         o_arready,
+
+  output logic [3:0]   o_rid,
+  output logic [127:0] o_rdata,
+  output logic [1:0]   o_rresp,
+  output logic         o_rlast,
+  output logic         o_rvalid,
+  input  logic         i_rready
+);
+
+  import "DPI-C" function void jr_tb_mem_read_beat(
+    input int unsigned addr,
+    output bit [127:0] data
+  );
+  import "DPI-C" function void jr_tb_mem_write_beat(
+    input int unsigned addr,
+    input bit [127:0] data,
+    input int unsigned strobe
+  );
+
+  localparam int NUM_IDS = 16;
+
+  typedef struct {
+    logic [31:0] addr;
+    int          len;
+    int          id;
+    longint      due;
+    logic        error;
+  } burst_t;
+
+  typedef struct {
+    logic [127:0] data;
+    logic [15:0]  strb;
+    logic         last;
+  } beat_t;
+
+  // Settings, changed by the test between phases
+  int     max_latency = 100;
+  int     ready_percent = 70;
+  int     valid_percent = 70;
+  int     max_reads = 16;
+  logic [31:0] error_lo = '1;
+  logic [31:0] error_hi = '0;
+
+  // Statistics
+  int     read_bursts;
+  int     write_bursts;
+  int     read_errors;
+  int     write_errors;
+  int     max_fetch_outstanding;
+
+  longint now;
+  burst_t read_queue[NUM_IDS][$];
+  burst_t aw_queue[$];
+  beat_t  w_queue[$];
+  burst_t b_queue[NUM_IDS][$];
+  int     r_beat;
+  int     r_id;
+  logic   r_busy;
+  int     w_beat;
+
+  function automatic logic in_error(logic [31:0] addr, int len);
+    logic [31:0] last = addr + 32'(len * 16 + 15);
+    return !(last < error_lo || addr > error_hi);
+  endfunction
+
+  function automatic int latency();
+    return (max_latency > 0) ? int'($urandom_range(max_latency, 0)) : 0;
+  endfunction
+
+  function automatic int reads_outstanding();
+    int count = 0;
+    for (int id = 0; id < NUM_IDS; id++) count += read_queue[id].size();
+    return count;
+  endfunction
+
+  function automatic void set_errors(logic [31:0] lo, logic [31:0] hi);
+    error_lo = lo;
+    error_hi = hi;
+  endfunction
+
+  // Every channel ready and valid is randomised per cycle
+  always @(posedge i_clk) begin
+    logic [127:0] data;
+    logic         take_r;
+    logic         pick;
+
+    now <= now + 1;
+    if (!i_rst_n) begin
+      for (int id = 0; id < NUM_IDS; id++) begin
+        read_queue[id].delete();
+        b_queue[id].delete();
+      end
+      aw_queue.delete();
+      w_queue.delete();
+      o_awready <= 1'b0;
+      o_wready <= 1'b0;
+      o_arready <= 1'b0;
+      o_rvalid <= 1'b0;
+      o_bvalid <= 1'b0;
+      o_rlast <= 1'b0;
+      r_busy = 1'b0;
+      w_beat = 0;
+
+    end else begin
+      // read address
+      if (i_arvalid && o_arready) begin
+        burst_t burst;
+        burst.addr = i_araddr;
+        burst.len = int'(i_arlen);
+        burst.id = int'(i_arid);
+        burst.due = now + longint'(latency());
+        burst.error = in_error(i_araddr, int'(i_arlen));
+        read_queue[i_arid].push_back(burst);
+        read_bursts++;
+        if (burst.error) read_errors++;
+        if (read_queue[0].size() > max_fetch_outstanding)
+          max_fetch_outstanding = read_queue[0].size();
+      end
+      o_arready <= ($urandom_range(99) < ready_percent) && reads_outstanding() < max_reads;
+
+      // read data, one burst at a time, in order per ID
+      take_r = o_rvalid && i_rready;
+      if (take_r) begin
+        if (o_rlast) begin
+          void'(read_queue[r_id].pop_front());
+          r_busy = 1'b0;
+        end else begin
+          r_beat = r_beat + 1;
+        end
+      end
+      if (!r_busy) begin
+        pick = 1'b0;
+        for (int id = 0; id < NUM_IDS && !pick; id++) begin
+          if (read_queue[id].size() > 0 && read_queue[id][0].due <= now) begin
+            r_id = id;
+            r_beat = 0;
+            pick = 1'b1;
+          end
+        end
+        r_busy = pick;
+      end
+      if (r_busy && (!o_rvalid || take_r)) begin
+        if ($urandom_range(99) < valid_percent) begin
+          burst_t head = read_queue[r_id][0];
+          jr_tb_mem_read_beat(head.addr + 32'(r_beat * 16), data);
+          o_rvalid <= 1'b1;
+          o_rid <= 4'(r_id);
+          o_rdata <= data;
+          o_rresp <= head.error ? 2'b10 : 2'b00;
+          o_rlast <= (r_beat == head.len);
+        end else begin
+          o_rvalid <= 1'b0;
+        end
+      end else if (!r_busy) begin
+        o_rvalid <= 1'b0;
+      end
+
+      // write address and data
+      if (i_awvalid && o_awready) begin
+        burst_t burst;
+        burst.addr = i_awaddr;
+        burst.len = int'(i_awlen);
+        burst.id = int'(i_awid);
+        burst.due = 0;
+        burst.error = in_error(i_awaddr, int'(i_awlen));
+        aw_queue.push_back(burst);
+        write_bursts++;
+      end
+      if (i_wvalid && o_wready) w_queue.push_back('{i_wdata, i_wstrb, i_wlast});
+      o_awready <= ($urandom_range(99) < ready_percent);
+      o_wready <= ($urandom_range(99) < ready_percent);
+
+      // Beats are matched to addresses in AW order, so data ahead of its address waits here
+      while (aw_queue.size() > 0 && w_queue.size() > 0) begin
+        burst_t aw = aw_queue[0];
+        beat_t  beat = w_queue.pop_front();
+        jr_tb_mem_write_beat(aw.addr + 32'(w_beat * 16), beat.data, 32'(beat.strb));
+        assert (beat.last == (w_beat == aw.len))
+        else $error("axi: WLAST %0d on beat %0d of a %0d-beat burst at %h", beat.last, w_beat,
+                    aw.len + 1, aw.addr);
+        if (w_beat == aw.len || beat.last) begin
+          burst_t response = aw;
+          response.due = now + longint'(latency());
+          b_queue[aw.id].push_back(response);
+          if (aw.error) write_errors++;
+          void'(aw_queue.pop_front());
+          w_beat = 0;
+        end else begin
+          w_beat = w_beat + 1;
+        end
+      end
+
+      // write response, in order per ID
+      if (o_bvalid && i_bready) begin
+        void'(b_queue[o_bid].pop_front());
+        o_bvalid <= 1'b0;
+      end
+      if (!o_bvalid || i_bready) begin
+        pick = 1'b0;
+        for (int id = 0; id < NUM_IDS && !pick; id++) begin
+          if (b_queue[id].size() > 0 && b_queue[id][0].due <= now) begin
+            pick = 1'b1;
+            if ($urandom_range(99) < valid_percent) begin
+              o_bvalid <= 1'b1;
+              o_bid <= 4'(id);
+              o_bresp <= b_queue[id][0].error ? 2'b10 : 2'b00;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Protocol checks on the master
+  property p_stable(logic valid, logic ready, logic [255:0] payload);
+    @(posedge i_clk) disable iff (!i_rst_n) valid && !ready |=> valid && $stable(payload);
+  endproperty
+
+  a_aw_stable :
+  assert property (p_stable(i_awvalid, o_awready, {i_awid, i_awaddr, i_awlen, i_awsize, i_awburst}))
+  else $error("axi: AW changed or dropped while not accepted");
+  a_w_stable :
+  assert property (p_stable(i_wvalid, o_wready, {i_wdata, i_wstrb, i_wlast}))
+  else $error("axi: W changed or dropped while not accepted");
+  a_ar_stable :
+  assert property (p_stable(i_arvalid, o_arready, {i_arid, i_araddr, i_arlen, i_arsize, i_arburst}))
+  else $error("axi: AR changed or dropped while not accepted");
+  a_b_ready_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_bready))
+  else $error("axi: BREADY unknown");
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && i_awvalid) begin
+      assert (i_awlen <= 8'd15)
+      else $error("axi: AWLEN %0d above 15", i_awlen);
+      assert (i_awsize == 3'd4 && i_awburst == 2'b01)
+      else $error("axi: AW size %0d burst %0d", i_awsize, i_awburst);
+      assert (i_awaddr[3:0] == 4'd0)
+      else $error("axi: AWADDR %h not 16-byte aligned", i_awaddr);
+      assert ((i_awaddr & 32'hFFF) + {i_awlen, 4'hF} <= 32'hFFF)
+      else $error("axi: write burst at %h, %0d beats, crosses 4 KB", i_awaddr, i_awlen + 1);
+    end
+    if (i_rst_n && i_arvalid) begin
+      assert (i_arlen <= 8'd15)
+      else $error("axi: ARLEN %0d above 15", i_arlen);
+      assert (i_arsize == 3'd4 && i_arburst == 2'b01)
+      else $error("axi: AR size %0d burst %0d", i_arsize, i_arburst);
+      assert (i_araddr[3:0] == 4'd0)
+      else $error("axi: ARADDR %h not 16-byte aligned", i_araddr);
+      assert ((i_araddr & 32'hFFF) + {i_arlen, 4'hF} <= 32'hFFF)
+      else $error("axi: read burst at %h, %0d beats, crosses 4 KB", i_araddr, i_arlen + 1);
+      assert (i_arid == 4'd0)
+      else $error("axi: read with ID %0d", i_arid);
+    end
+    if (i_rst_n && i_awvalid) begin
+      assert (i_awid == 4'd1 || i_awid == 4'd2)
+      else $error("axi: write with ID %0d", i_awid);
+    end
+    if (i_rst_n) begin
+      assert (read_queue[0].size() <= 8)
+      else $error("axi: %0d source reads outstanding", read_queue[0].size());
+    end
+  end
+
+endmodule

@@ -1,0 +1,307 @@
+// Observation-point monitor: CTU syntax records, stage cycles and coder feedback
+module jr_tb_monitor
+  import jr_pkg::*;
+(
+  input logic                     i_clk,
+  input logic                     i_rst_n,
+
+  input logic                     i_fetch_valid,
+  input logic                     i_fetch_ready,
+  input jr_ctu_desc_t             i_fetch_desc,
+  input logic                     i_rmd_valid,
+  input logic                     i_rmd_ready,
+  input jr_ctu_desc_t             i_rmd_desc,
+  input logic                     i_rc_valid,
+  input logic                     i_rc_ready,
+  input jr_ctu_desc_t             i_rc_desc,
+  input jr_qp_set_t               i_rc_qp_set,
+  input logic                     i_s2_valid,
+  input logic                     i_s2_ready,
+  input jr_ctu_desc_t             i_s2_desc,
+
+  input logic                     i_ring_wr_en,
+  input logic [RING_AW-1:0]       i_ring_wr_addr,
+  input logic [RING_W-1:0]        i_ring_wr_data,
+  input logic                     i_ring_commit,
+  input logic [RING_AW:0]         i_ring_commit_ptr,
+
+  input logic                     i_fb_valid,
+  input jr_fb_t                   i_fb
+);
+
+  localparam int NUM_STAGES = 4;
+  localparam int STAGE_FETCH = 0;
+  localparam int STAGE_RMD = 1;
+  localparam int STAGE_RC = 2;
+  localparam int STAGE_S2 = 3;
+
+  typedef struct {
+    longint in_time;
+    longint out_time;
+    longint cycles;
+    bit     seen;
+  } stage_t;
+
+  typedef struct {
+    int bits;
+    int bin_total;
+    int cycles;
+    int qp;
+    bit seen;
+  } ctu_fb_t;
+
+  longint                now;
+  stage_t                stages[NUM_STAGES][int];
+  ctu_fb_t               feedback[int];
+  string                 records[int][$];
+  int                    record_errors;
+  longint                last_out[NUM_STAGES];
+  bit                    out_seen[NUM_STAGES];
+  longint                fetch_handshake;
+  bit                    fetch_seen;
+
+  logic [RING_W-1:0]     ring[RING_DEPTH];
+  logic [RING_AW-1:0]    read_ptr;
+
+  function automatic int key(logic [FRAME_TAG_W-1:0] tag, logic [CTU_ADDR_W-1:0] addr);
+    return int'(tag) * 8192 + int'(addr);
+  endfunction
+
+  // Clears every figure of one frame tag, before the frame runs
+  function automatic void clear_tag(int tag);
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      int keys[$];
+      foreach (stages[s][k]) if (k / 8192 == tag) keys.push_back(k);
+      foreach (keys[i]) stages[s].delete(keys[i]);
+    end
+    begin
+      int keys[$];
+      foreach (feedback[k]) if (k / 8192 == tag) keys.push_back(k);
+      foreach (keys[i]) feedback.delete(keys[i]);
+    end
+    records.delete(tag);
+  endfunction
+
+  // Stage timing. A stage starts CTU k when its input has been handed over and its
+  // previous output has appeared, and ends when the output for k first shows valid.
+  function automatic void stage_in(int stage, int k);
+    stages[stage][k].in_time = now;
+  endfunction
+
+  function automatic void stage_out(int stage, int k, bit pass1);
+    longint start;
+    if (pass1) return;
+    if (stage == STAGE_FETCH) begin
+      if (stages[stage].exists(k)) return;
+      start = (fetch_seen && k % 8192 != 0) ? fetch_handshake : now;
+    end else begin
+      if (!stages[stage].exists(k) || stages[stage][k].seen) return;
+      start = stages[stage][k].in_time;
+      if (out_seen[stage] && last_out[stage] > start) start = last_out[stage];
+    end
+    stages[stage][k].out_time = now;
+    stages[stage][k].cycles = now - start;
+    stages[stage][k].seen = 1'b1;
+    last_out[stage] = now;
+    out_seen[stage] = 1'b1;
+  endfunction
+
+  always @(posedge i_clk) begin
+    now <= now + 1;
+    if (!i_rst_n) begin
+      read_ptr <= '0;
+      for (int s = 0; s < NUM_STAGES; s++) out_seen[s] = 1'b0;
+      fetch_seen = 1'b0;
+    end else begin
+      // Fetch has no input handshake, so its time runs from its previous handover
+      if (i_fetch_valid) stage_out(STAGE_FETCH, key(i_fetch_desc.tag, i_fetch_desc.addr),
+                                   i_fetch_desc.pass1);
+      if (i_fetch_valid && i_fetch_ready) begin
+        stage_in(STAGE_RMD, key(i_fetch_desc.tag, i_fetch_desc.addr));
+        fetch_handshake = now;
+        fetch_seen = 1'b1;
+      end
+      if (i_rmd_valid) stage_out(STAGE_RMD, key(i_rmd_desc.tag, i_rmd_desc.addr),
+                                 i_rmd_desc.pass1);
+      if (i_rmd_valid && i_rmd_ready) stage_in(STAGE_RC, key(i_rmd_desc.tag, i_rmd_desc.addr));
+      if (i_rc_valid) stage_out(STAGE_RC, key(i_rc_desc.tag, i_rc_desc.addr), i_rc_desc.pass1);
+      if (i_rc_valid && i_rc_ready) begin
+        stage_in(STAGE_S2, key(i_rc_desc.tag, i_rc_desc.addr));
+        if (!i_rc_desc.pass1) feedback[key(i_rc_desc.tag, i_rc_desc.addr)].qp =
+            int'(i_rc_qp_set.ctu_qp);
+      end
+      if (i_s2_valid) stage_out(STAGE_S2, key(i_s2_desc.tag, i_s2_desc.addr), i_s2_desc.pass1);
+
+      if (i_fb_valid) begin
+        int k = key(i_fb.tag, i_fb.addr);
+        feedback[k].bits = int'(i_fb.bits);
+        feedback[k].bin_total = int'(i_fb.bin_count);
+        feedback[k].cycles = int'(i_fb.cycles);
+        feedback[k].seen = 1'b1;
+      end
+
+      if (i_ring_wr_en) ring[i_ring_wr_addr] = i_ring_wr_data;
+      if (i_ring_commit) begin
+        decode_ctu(read_ptr, i_ring_commit_ptr[RING_AW-1:0]);
+        read_ptr <= i_ring_commit_ptr[RING_AW-1:0];
+      end
+    end
+  end
+
+  // Record decoding, into the text of the reference model's records file
+
+  function automatic int unsigned fnv_levels(logic [RING_W-1:0] words[$], int log2_size,
+                                             output int count);
+    int unsigned hash = 32'd2166136261;
+    int size = 1 << log2_size;
+    int cgs = size / 4;
+    count = 0;
+    for (int y = 0; y < size; y++) begin
+      for (int x = 0; x < size; x++) begin
+        int w = (y / 4) * cgs + (x / 4);
+        int e = (y % 4) * 4 + (x % 4);
+        logic [15:0] level = (w < words.size()) ? words[w][e*COEF_W+:COEF_W] : 16'd0;
+        if (level != 0) count++;
+        hash = (hash ^ 32'(level[7:0])) * 32'd16777619;
+        hash = (hash ^ 32'(level[15:8])) * 32'd16777619;
+      end
+    end
+    return hash;
+  endfunction
+
+  function automatic void decode_ctu(logic [RING_AW-1:0] from, logic [RING_AW-1:0] to);
+    logic [RING_W-1:0] words[$];
+    jr_rec_ctu_t ctu;
+    string line;
+    string cus;
+    int cu_count;
+    int index;
+    logic [RING_AW-1:0] ptr = from;
+
+    while (ptr != to) begin
+      words.push_back(ring[ptr]);
+      ptr = ptr + 1'b1;
+    end
+    if (words.size() == 0) return;
+    if (words[0][RING_KIND_LSB+:2] != REC_CTU) begin
+      $display("monitor: committed ring words do not start with a CTU record");
+      record_errors++;
+      return;
+    end
+    ctu = words[0][$bits(jr_rec_ctu_t)-1:0];
+    if (ctu.pass1) return;
+
+    cus = "";
+    cu_count = 0;
+    index = 1;
+    while (index < words.size()) begin
+      jr_rec_cu_t cu;
+      int log2_size;
+      int luma_count;
+      int chroma_count;
+      string part;
+      string field;
+      int qp_tu;
+      int tb_comp[$];
+      int tb_index[$];
+
+      if (words[index][RING_KIND_LSB+:2] != REC_CU) begin
+        $display("monitor: CTU %0d word %0d is kind %0d where a CU record was due", ctu.addr,
+                 index, words[index][RING_KIND_LSB+:2]);
+        record_errors++;
+        return;
+      end
+      cu = words[index][$bits(jr_rec_cu_t)-1:0];
+      index++;
+      cu_count++;
+      log2_size = int'(cu.log2_size_m3) + 3;
+      luma_count = (cu.part_nxn || log2_size == 6) ? 4 : 1;
+      chroma_count = (log2_size == 6) ? 4 : 1;
+      part = cu.part_nxn ? "nxn" : "2nx2n";
+      field = $sformatf(" | cu %0d %0d %0d %s", int'(cu.x8) * 8, int'(cu.y8) * 8, 1 << log2_size,
+                        part);
+      if (cu.part_nxn)
+        field = {field, $sformatf(" luma %0d,%0d,%0d,%0d", cu.luma_mode[0], cu.luma_mode[1],
+                                  cu.luma_mode[2], cu.luma_mode[3])};
+      else field = {field, $sformatf(" luma %0d", cu.luma_mode[0])};
+      field = {field, $sformatf(" chroma %0d/%0d cbf ", cu.chroma_pred_mode, cu.chroma_mode)};
+      for (int t = 0; t < luma_count; t++) field = {field, $sformatf("%0d", cu.cbf_luma[t])};
+      field = {field, ","};
+      for (int t = 0; t < chroma_count; t++) field = {field, $sformatf("%0d", cu.cbf_cb[t])};
+      field = {field, ","};
+      for (int t = 0; t < chroma_count; t++) field = {field, $sformatf("%0d", cu.cbf_cr[t])};
+      field = {field, $sformatf(" qpy %0d", cu.qpy)};
+
+      // The delta rides in the first TU with any cbf. Chroma of an NxN CU counts for TU 0.
+      qp_tu = -1;
+      for (int t = 0; t < luma_count && qp_tu < 0; t++) begin
+        int c = (log2_size == 6) ? t : 0;
+        if (cu.cbf_luma[t] || cu.cbf_cb[c] || cu.cbf_cr[c]) qp_tu = t;
+      end
+      if (cu.qp_delta_coded) field = {field, $sformatf(" dqp %0d@%0d", cu.qp_delta, qp_tu)};
+      else field = {field, " dqp -"};
+
+      // Coded TBs in ring order
+      for (int t = 0; t < luma_count; t++) begin
+        if (cu.cbf_luma[t]) begin
+          tb_comp.push_back(0);
+          tb_index.push_back(t);
+        end
+        if (log2_size == 6 || !cu.part_nxn || t == 3) begin
+          int c = (log2_size == 6) ? t : 0;
+          if (cu.cbf_cb[c]) begin
+            tb_comp.push_back(1);
+            tb_index.push_back(c);
+          end
+          if (cu.cbf_cr[c]) begin
+            tb_comp.push_back(2);
+            tb_index.push_back(c);
+          end
+        end
+      end
+
+      foreach (tb_comp[i]) begin
+        jr_rec_tu_t tu;
+        logic [RING_W-1:0] tb_words[$];
+        int cg_count;
+        int nonzero;
+        int unsigned hash;
+        string name;
+
+        if (index >= words.size() || words[index][RING_KIND_LSB+:2] != REC_TU) begin
+          $display("monitor: CTU %0d CU at %0d,%0d lacks a TU record for TB %0d", ctu.addr,
+                   int'(cu.x8) * 8, int'(cu.y8) * 8, i);
+          record_errors++;
+          return;
+        end
+        tu = words[index][RING_TU_LSB+:$bits(jr_rec_tu_t)];
+        if (int'(tu.comp) != tb_comp[i]) begin
+          $display("monitor: CTU %0d TU component %0d, expected %0d from the cbf flags",
+                   ctu.addr, tu.comp, tb_comp[i]);
+          record_errors++;
+        end
+        cg_count = 1 << (2 * (int'(tu.log2_size) - 2));
+        for (int w = 0; w < cg_count; w++) begin
+          if (index + w >= words.size() ||
+              (w > 0 && words[index+w][RING_KIND_LSB+:2] != REC_CG)) begin
+            $display("monitor: CTU %0d TB with %0d CG words is cut short", ctu.addr, cg_count);
+            record_errors++;
+            return;
+          end
+          tb_words.push_back(words[index+w]);
+        end
+        index += cg_count;
+        hash = fnv_levels(tb_words, int'(tu.log2_size), nonzero);
+        name = (tb_comp[i] == 0) ? "y" : (tb_comp[i] == 1) ? "cb" : "cr";
+        field = {field, $sformatf(" %s%0d=%08x/%0d", name, tb_index[i], hash, nonzero)};
+      end
+      cus = {cus, field};
+    end
+
+    line = $sformatf("ctu %0d x %0d y %0d qp %0d cus %0d%s", ctu.addr, ctu.x, ctu.y, ctu.ctu_qp,
+                     cu_count, cus);
+    if (ctu.addr == 0) records.delete(int'(ctu.tag));
+    records[int'(ctu.tag)].push_back(line);
+  endfunction
+
+endmodule

@@ -1,0 +1,631 @@
+// Top-level testbench of jr_venc
+`timescale 1ns / 1ps
+
+module tb_jr_venc;
+  import jr_pkg::*;
+  import jr_tb_pkg::*;
+
+  parameter int BIT_DEPTH = 10;
+  parameter int MAX_PIC_WIDTH = 4096;
+  parameter int RDO_CAND = 3;
+
+  // C helpers
+  import "DPI-C" function int unsigned jr_tb_reg(input string name);
+  import "DPI-C" function void jr_tb_mem_fill(input int unsigned addr, input int unsigned length,
+                                              input int value);
+  import "DPI-C" function int unsigned jr_tb_mem_read32(input int unsigned addr);
+  import "DPI-C" function void jr_tb_stream_take(input int unsigned addr,
+                                                 input int unsigned length);
+  import "DPI-C" function longint unsigned jr_tb_stream_size();
+  import "DPI-C" function int jr_tb_source_load(
+    input int slot, input string path, input int frame, input int width, input int height,
+    input int p010, input int unsigned luma_addr, input int unsigned chroma_addr,
+    input int unsigned stride);
+  import "DPI-C" function int jr_tb_model_run(
+    input int slot, input int qp, input int qg_depth, input int slice_ctus,
+    input int deblock_disable, input int beta, input int tc, input int sao_luma,
+    input int sao_chroma, input int sign_hiding, input int transform_skip, input int cb_offset,
+    input int cr_offset, input int quant_offset, input int rough_only, input int rdo_candidates);
+  import "DPI-C" function int jr_tb_model_records(input int slot);
+  import "DPI-C" function string jr_tb_model_record(input int slot, input int index);
+  import "DPI-C" function int jr_tb_model_nal_offset(input int slot, input int n);
+  import "DPI-C" function int jr_tb_guard_check(input int unsigned addr, input int unsigned stride,
+                                                input int unsigned row_bytes, input int rows,
+                                                input int value);
+  import "DPI-C" function int jr_tb_decode_check(
+    input string folder, input string name, input longint unsigned stream_start,
+    input int unsigned bytes, input int width, input int height, input int p010,
+    input int unsigned rec_luma, input int unsigned rec_chroma, input int unsigned rec_stride);
+  import "DPI-C" function int jr_tb_model_recon_check(
+    input int slot, input int width, input int height, input int p010,
+    input int unsigned rec_luma, input int unsigned rec_chroma, input int unsigned rec_stride);
+  import "DPI-C" function int jr_tb_model_stream_check(input int slot,
+                                                       input longint unsigned stream_start,
+                                                       input int unsigned bytes, input int whole);
+  import "DPI-C" function void jr_tb_exit(input int code);
+  import "DPI-C" function int jr_tb_error_count();
+  import "DPI-C" function int jr_tb_mkdir(input string path);
+
+  // Clock, resets and the block
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic mem_rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #1.25 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  logic psel, penable, pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata, prdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic pready, pslverr;
+  logic [3:0] awid, bid, arid, rid;
+  logic [31:0] awaddr, araddr;
+  logic [7:0] awlen, arlen;
+  logic [2:0] awsize, arsize, awprot, arprot;
+  logic [1:0] awburst, arburst, bresp, rresp;
+  logic [3:0] awcache, arcache;
+  logic awvalid, awready, wvalid, wready, wlast, bvalid, bready;
+  logic arvalid, arready, rvalid, rready, rlast;
+  logic [127:0] wdata, rdata;
+  logic [15:0] wstrb;
+  logic irq;
+
+  jr_venc #(
+    .BIT_DEPTH    (BIT_DEPTH),
+    .MAX_PIC_WIDTH(MAX_PIC_WIDTH),
+    .RDO_CAND     (RDO_CAND)
+  ) u_dut (
+    .i_clk    (clk),
+    .i_rst_n  (rst_n),
+    .i_psel   (psel),
+    .i_penable(penable),
+    .i_pwrite (pwrite),
+    .i_paddr  (paddr),
+    .i_pwdata (pwdata),
+    .i_pstrb  (pstrb),
+    .i_pprot  (pprot),
+    .o_prdata (prdata),
+    .o_pready (pready),
+    .o_pslverr(pslverr),
+    .o_awid   (awid),
+    .o_awaddr (awaddr),
+    .o_awlen  (awlen),
+    .o_awsize (awsize),
+    .o_awburst(awburst),
+    .o_awcache(awcache),
+    .o_awprot (awprot),
+    .o_awvalid(awvalid),
+    .i_awready(awready),
+    .o_wdata  (wdata),
+    .o_wstrb  (wstrb),
+    .o_wlast  (wlast),
+    .o_wvalid (wvalid),
+    .i_wready (wready),
+    .i_bid    (bid),
+    .i_bresp  (bresp),
+    .i_bvalid (bvalid),
+    .o_bready (bready),
+    .o_arid   (arid),
+    .o_araddr (araddr),
+    .o_arlen  (arlen),
+    .o_arsize (arsize),
+    .o_arburst(arburst),
+    .o_arcache(arcache),
+    .o_arprot (arprot),
+    .o_arvalid(arvalid),
+    .i_arready(arready),
+    .i_rid    (rid),
+    .i_rdata  (rdata),
+    .i_rresp  (rresp),
+    .i_rlast  (rlast),
+    .i_rvalid (rvalid),
+    .o_rready (rready),
+    .o_irq    (irq)
+  );
+
+  jr_tb_axi_mem u_mem (
+    .i_clk    (clk),
+    .i_rst_n  (mem_rst_n),
+    .i_awid   (awid),
+    .i_awaddr (awaddr),
+    .i_awlen  (awlen),
+    .i_awsize (awsize),
+    .i_awburst(awburst),
+    .i_awvalid(awvalid),
+    .o_awready(awready),
+    .i_wdata  (wdata),
+    .i_wstrb  (wstrb),
+    .i_wlast  (wlast),
+    .i_wvalid (wvalid),
+    .o_wready (wready),
+    .o_bid    (bid),
+    .o_bresp  (bresp),
+    .o_bvalid (bvalid),
+    .i_bready (bready),
+    .i_arid   (arid),
+    .i_araddr (araddr),
+    .i_arlen  (arlen),
+    .i_arsize (arsize),
+    .i_arburst(arburst),
+    .i_arvalid(arvalid),
+    .o_arready(arready),
+    .o_rid    (rid),
+    .o_rdata  (rdata),
+    .o_rresp  (rresp),
+    .o_rlast  (rlast),
+    .o_rvalid (rvalid),
+    .i_rready (rready)
+  );
+
+  // No request may be valid from the second cycle of a reset on
+  logic in_reset_r;
+  always @(posedge clk) begin
+    in_reset_r <= !rst_n;
+    if (!rst_n && in_reset_r)
+      assert (!awvalid && !wvalid && !arvalid)
+      else $error("axi: request valid during reset");
+  end
+
+  jr_tb_apb_if u_apb (
+    .i_clk  (clk),
+    .i_rst_n(rst_n)
+  );
+
+  assign psel = u_apb.psel;
+  assign penable = u_apb.penable;
+  assign pwrite = u_apb.pwrite;
+  assign paddr = u_apb.paddr;
+  assign pwdata = u_apb.pwdata;
+  assign pstrb = u_apb.pstrb;
+  assign pprot = u_apb.pprot;
+  assign u_apb.prdata = prdata;
+  assign u_apb.pready = pready;
+  assign u_apb.pslverr = pslverr;
+
+  jr_tb_pkg::apb_host host;
+
+  jr_tb_monitor u_mon (
+    .i_clk            (clk),
+    .i_rst_n          (rst_n),
+    .i_fetch_valid    (u_dut.fetch_desc_valid),
+    .i_fetch_ready    (u_dut.fetch_desc_ready),
+    .i_fetch_desc     (u_dut.fetch_desc),
+    .i_rmd_valid      (u_dut.rmd_desc_valid),
+    .i_rmd_ready      (u_dut.rmd_desc_ready),
+    .i_rmd_desc       (u_dut.rmd_desc),
+    .i_rc_valid       (u_dut.rc_desc_valid),
+    .i_rc_ready       (u_dut.rc_desc_ready),
+    .i_rc_desc        (u_dut.rc_desc),
+    .i_rc_qp_set      (u_dut.rc_qp_set),
+    .i_s2_valid       (u_dut.s2_desc_valid),
+    .i_s2_ready       (u_dut.s2_desc_ready),
+    .i_s2_desc        (u_dut.s2_desc),
+    .i_ring_wr_en     (u_dut.ring_wr_en),
+    .i_ring_wr_addr   (u_dut.ring_wr_addr),
+    .i_ring_wr_data   (u_dut.ring_wr_data),
+    .i_ring_commit    (u_dut.ring_commit),
+    .i_ring_commit_ptr(u_dut.ring_commit_ptr),
+    .i_fb_valid       (u_dut.fb_valid),
+    .i_fb             (u_dut.fb)
+  );
+
+  // Register map from the software header
+  int unsigned REG_ID, REG_BUILD, REG_CTRL, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE;
+  int unsigned REG_JOB_PUSH, REG_JOB_REFUSE, REG_RESULT_BYTES, REG_RESULT_QP_SUM;
+  int unsigned REG_RESULT_FLAGS, REG_RESULT_OFFSET, REG_RESULT_POP;
+  int unsigned REG_RING_BASE, REG_RING_SIZE, REG_RING_WPTR, REG_RING_RPTR, REG_RING_THRESH;
+  int unsigned REG_JOB_SRC_LUMA, REG_JOB_SRC_CHROMA, REG_JOB_SRC_STRIDE, REG_JOB_PIC_SIZE;
+  int unsigned REG_JOB_FORMAT, REG_JOB_REC_LUMA, REG_JOB_REC_CHROMA, REG_JOB_REC_STRIDE;
+  int unsigned REG_JOB_QP, REG_JOB_TARGET_BITS, REG_JOB_CAP_BITS, REG_JOB_SLICE, REG_JOB_LF;
+  int unsigned REG_JOB_CODING, REG_JOB_WORK_BUDGET, REG_JOB_UNIT_EN;
+  int unsigned IRQ_FRAME_DONE, IRQ_QUEUE_SPACE, IRQ_RING_SPACE, IRQ_ERROR, IRQ_ABORT_DONE;
+  int unsigned RESULT_VALID, RESULT_ERR_READ, RESULT_ERR_WRITE, RESULT_ABORTED;
+
+  function automatic void load_register_map();
+    REG_ID = jr_tb_reg("JR_REG_ID");
+    REG_BUILD = jr_tb_reg("JR_REG_BUILD");
+    REG_CTRL = jr_tb_reg("JR_REG_CTRL");
+    REG_STATUS = jr_tb_reg("JR_REG_STATUS");
+    REG_IRQ_STATUS = jr_tb_reg("JR_REG_IRQ_STATUS");
+    REG_IRQ_ENABLE = jr_tb_reg("JR_REG_IRQ_ENABLE");
+    REG_JOB_PUSH = jr_tb_reg("JR_REG_JOB_PUSH");
+    REG_JOB_REFUSE = jr_tb_reg("JR_REG_JOB_REFUSE");
+    REG_RESULT_BYTES = jr_tb_reg("JR_REG_RESULT_BYTES");
+    REG_RESULT_QP_SUM = jr_tb_reg("JR_REG_RESULT_QP_SUM");
+    REG_RESULT_FLAGS = jr_tb_reg("JR_REG_RESULT_FLAGS");
+    REG_RESULT_OFFSET = jr_tb_reg("JR_REG_RESULT_OFFSET");
+    REG_RESULT_POP = jr_tb_reg("JR_REG_RESULT_POP");
+    REG_RING_BASE = jr_tb_reg("JR_REG_RING_BASE");
+    REG_RING_SIZE = jr_tb_reg("JR_REG_RING_SIZE");
+    REG_RING_WPTR = jr_tb_reg("JR_REG_RING_WPTR");
+    REG_RING_RPTR = jr_tb_reg("JR_REG_RING_RPTR");
+    REG_RING_THRESH = jr_tb_reg("JR_REG_RING_THRESH");
+    REG_JOB_SRC_LUMA = jr_tb_reg("JR_REG_JOB_SRC_LUMA");
+    REG_JOB_SRC_CHROMA = jr_tb_reg("JR_REG_JOB_SRC_CHROMA");
+    REG_JOB_SRC_STRIDE = jr_tb_reg("JR_REG_JOB_SRC_STRIDE");
+    REG_JOB_PIC_SIZE = jr_tb_reg("JR_REG_JOB_PIC_SIZE");
+    REG_JOB_FORMAT = jr_tb_reg("JR_REG_JOB_FORMAT");
+    REG_JOB_REC_LUMA = jr_tb_reg("JR_REG_JOB_REC_LUMA");
+    REG_JOB_REC_CHROMA = jr_tb_reg("JR_REG_JOB_REC_CHROMA");
+    REG_JOB_REC_STRIDE = jr_tb_reg("JR_REG_JOB_REC_STRIDE");
+    REG_JOB_QP = jr_tb_reg("JR_REG_JOB_QP");
+    REG_JOB_TARGET_BITS = jr_tb_reg("JR_REG_JOB_TARGET_BITS");
+    REG_JOB_CAP_BITS = jr_tb_reg("JR_REG_JOB_CAP_BITS");
+    REG_JOB_SLICE = jr_tb_reg("JR_REG_JOB_SLICE");
+    REG_JOB_LF = jr_tb_reg("JR_REG_JOB_LF");
+    REG_JOB_CODING = jr_tb_reg("JR_REG_JOB_CODING");
+    REG_JOB_WORK_BUDGET = jr_tb_reg("JR_REG_JOB_WORK_BUDGET");
+    REG_JOB_UNIT_EN = jr_tb_reg("JR_REG_JOB_UNIT_EN");
+    IRQ_FRAME_DONE = jr_tb_reg("JR_IRQ_FRAME_DONE");
+    IRQ_QUEUE_SPACE = jr_tb_reg("JR_IRQ_QUEUE_SPACE");
+    IRQ_RING_SPACE = jr_tb_reg("JR_IRQ_RING_SPACE");
+    IRQ_ERROR = jr_tb_reg("JR_IRQ_ERROR");
+    IRQ_ABORT_DONE = jr_tb_reg("JR_IRQ_ABORT_DONE");
+    RESULT_VALID = jr_tb_reg("JR_RESULT_VALID");
+    RESULT_ERR_READ = jr_tb_reg("JR_RESULT_ERR_READ");
+    RESULT_ERR_WRITE = jr_tb_reg("JR_RESULT_ERR_WRITE");
+    RESULT_ABORTED = jr_tb_reg("JR_RESULT_ABORTED");
+  endfunction
+
+  // Results
+  string test_name;
+  string out_dir;
+  string cases_dir;
+  string report_path;
+  int report;
+
+  function automatic void check(bit ok, string what);
+    host.check(ok, what);
+  endfunction
+
+  task automatic finish();
+    int assertion_errors = jr_tb_error_count() + u_mon.record_errors;
+    if (assertion_errors > 0) begin
+      $display("FAIL %0d assertion or monitor errors", assertion_errors);
+      host.failed++;
+    end
+    if (report) $fclose(report);
+    $display("%0d passed, %0d failed", host.passed, host.failed);
+    if (host.failed > 0) jr_tb_exit(1);
+    $finish;
+  endtask
+
+  // Watchdog
+  longint timeout_cycles = 2_000_000;
+  always @(posedge clk) begin
+    if (cycle > timeout_cycles) begin
+      $display("FAIL watchdog: %0d cycles passed", cycle);
+      host.failed++;
+      finish();
+    end
+  end
+
+  // Register access helpers
+  task automatic wr(int unsigned addr, logic [31:0] data, bit expect_error = 1'b0,
+                    logic [3:0] strb = 4'hF);
+    host.wr(addr, data, expect_error, strb);
+  endtask
+
+  task automatic rd(int unsigned addr, output logic [31:0] data, input bit expect_error = 1'b0);
+    host.rd(addr, data, expect_error);
+  endtask
+
+  task automatic expect_reg(int unsigned addr, logic [31:0] expected, string what);
+    host.expect_reg(addr, expected, what);
+  endtask
+
+  task automatic program_job(job_t job);
+    host.program_job(job);
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Stream ring and the host reading it
+  logic [31:0] ring_base = 32'h4000_0000;
+  int unsigned ring_size = 65536;
+  int unsigned ring_rptr;
+  bit reader_on;
+  int reader_max_delay = 50;
+  int reader_chunk = 1 << 20;
+
+  task automatic ring_setup(logic [31:0] base, int unsigned size);
+    ring_base = base;
+    ring_size = size;
+    ring_rptr = 0;
+    wr(REG_RING_BASE, base);
+    wr(REG_RING_SIZE, size);
+    wr(REG_RING_RPTR, 0);
+  endtask
+
+  // Bytes are taken only when no reset fell inside the register accesses around them
+  int reset_count;
+  always @(negedge rst_n) reset_count++;
+
+  task automatic ring_reader();
+    logic [31:0] wptr;
+    logic error;
+    int unsigned available;
+    int unsigned first;
+    int epoch;
+    forever begin
+      wait_cycles(1 + int'($urandom_range(reader_max_delay, 0)));
+      if (reader_on && rst_n) begin
+        epoch = reset_count;
+        host.read(12'(REG_RING_WPTR), wptr, error);
+        if (reader_on && rst_n && epoch == reset_count && !error && wptr != ring_rptr) begin
+          available = (wptr + ring_size - ring_rptr) % ring_size;
+          if (available > reader_chunk) available = reader_chunk;
+          first = ring_size - ring_rptr;
+          if (first > available) first = available;
+          jr_tb_stream_take(ring_base + ring_rptr, first);
+          if (available > first) jr_tb_stream_take(ring_base, available - first);
+          ring_rptr = (ring_rptr + available) % ring_size;
+          host.write(12'(REG_RING_RPTR), ring_rptr, error);
+        end
+      end
+    end
+  endtask
+
+  task automatic ring_drain();
+    logic [31:0] wptr;
+    int guard = 0;
+    do begin
+      wait_cycles(200);
+      rd(REG_RING_WPTR, wptr);
+      guard++;
+    end while (wptr != ring_rptr && guard < 5000);
+  endtask
+
+  function automatic string source_path(job_t job);
+    return $sformatf("%s/%s_%0dx%0d_%s.yuv", cases_dir, job.source, job.width, job.height,
+                     job.p010 ? "p010" : "nv12");
+  endfunction
+
+  // Loads the source, fills the recon area with a guard pattern and runs the model
+  task automatic prepare_job(job_t job, output bit model_ok);
+    int status;
+    jr_tb_mem_fill(job.rec_luma, job.rec_stride * 32'(job.height + 1), 'hA5);
+    jr_tb_mem_fill(job.rec_chroma, job.rec_stride * 32'(job.height / 2 + 1), 'hA5);
+    status = jr_tb_source_load(job.slot, source_path(job), job.frame, job.width, job.height,
+                               int'(job.p010), job.src_luma, job.src_chroma, job.src_stride);
+    check(status == 0, $sformatf("%s: source %s loaded", job.name, source_path(job)));
+    status = jr_tb_model_run(job.slot, job.qp, job.qg_depth, job.slice_ctus,
+                             int'(job.deblock_disable), job.beta, job.tc, int'(job.sao_luma),
+                             int'(job.sao_chroma), int'(job.sign_hiding),
+                             int'(job.transform_skip), job.cb_offset, job.cr_offset,
+                             job.quant_offset, int'(job.rough_only), RDO_CAND);
+    model_ok = (status == 0);
+    check(model_ok, $sformatf("%s: reference model ran", job.name));
+  endtask
+
+  task automatic push_job(job_t job, bit expect_refuse = 1'b0);
+    program_job(job);
+    wr(REG_JOB_PUSH, 1, expect_refuse);
+  endtask
+
+  typedef struct {
+    logic [31:0] bytes;
+    logic [31:0] qp_sum;
+    logic [31:0] flags;
+    logic [31:0] offset;
+  } result_t;
+
+  // Waits for a result entry, then reads and pops it
+  task automatic wait_result(output result_t result, input longint limit = 3_000_000);
+    logic [31:0] status;
+    longint start = cycle;
+    do begin
+      wait_cycles(64);
+      rd(REG_STATUS, status);
+    end while (((status & jr_tb_reg("JR_STATUS_RESULTS_MASK")) == 0) && cycle - start < limit);
+    rd(REG_RESULT_FLAGS, result.flags);
+    rd(REG_RESULT_BYTES, result.bytes);
+    rd(REG_RESULT_QP_SUM, result.qp_sum);
+    rd(REG_RESULT_OFFSET, result.offset);
+    wr(REG_RESULT_POP, 0);
+    wr(REG_IRQ_STATUS, IRQ_FRAME_DONE | IRQ_QUEUE_SPACE | IRQ_RING_SPACE);
+  endtask
+
+  // Stream position of the frame that a result entry describes
+  longint unsigned stream_search = 0;
+
+  function automatic longint unsigned frame_start(logic [31:0] offset);
+    longint unsigned start = stream_search;
+    longint unsigned mod = start % ring_size;
+    start += (longint'(offset) + ring_size - mod) % ring_size;
+    return start;
+  endfunction
+
+  // Every check on one finished frame
+  task automatic check_frame(job_t job, result_t result, bit model_ok);
+    longint unsigned start;
+    int ctus = ((job.width + 63) / 64) * ((job.height + 63) / 64);
+    int raw_ctu_bits = 6144 * (job.p010 ? 10 : 8);
+    int limit_bits = 5 * raw_ctu_bits / 3;
+    int row = job.width * (job.p010 ? 2 : 1);
+    int tag = int'((result.flags & jr_tb_reg("JR_RESULT_TAG_MASK")) >>
+                   jr_tb_reg("JR_RESULT_TAG_SHIFT"));
+    int model_lines;
+    int record_mismatch = 0;
+    int misses = 0;
+    int status;
+    longint wait_start = cycle;
+
+    check((result.flags & RESULT_VALID) != 0, $sformatf("%s: result entry valid", job.name));
+    check((result.flags & (RESULT_ERR_READ | RESULT_ERR_WRITE | RESULT_ABORTED)) == 0,
+          $sformatf("%s: result flags %h carry no error", job.name, result.flags));
+    check(int'((result.flags & jr_tb_reg("JR_RESULT_CTUS_MASK")) >>
+               jr_tb_reg("JR_RESULT_CTUS_SHIFT")) == ctus,
+          $sformatf("%s: result CTU count %0d, expected %0d", job.name,
+                    (result.flags & jr_tb_reg("JR_RESULT_CTUS_MASK")) >>
+                    jr_tb_reg("JR_RESULT_CTUS_SHIFT"), ctus));
+    check(result.qp_sum == 32'(ctus * job.qp),
+          $sformatf("%s: QP sum %0d, expected %0d", job.name, result.qp_sum, ctus * job.qp));
+
+    start = frame_start(result.offset);
+    check(start == stream_search, $sformatf(
+          "%s: frame starts at ring offset %h, right after the previous frame (%h)", job.name,
+          result.offset, stream_search % ring_size));
+    while (jr_tb_stream_size() < start + result.bytes && cycle - wait_start < 400_000)
+      wait_cycles(100);
+    stream_search = start + result.bytes;
+
+    status = jr_tb_decode_check(out_dir, job.name, start, result.bytes, job.width, job.height,
+                                int'(job.p010), job.rec_luma, job.rec_chroma, job.rec_stride);
+    check(status == 0, $sformatf("%s: ffmpeg decodes the stream to the RTL reconstruction",
+                                 job.name));
+    check(jr_tb_guard_check(job.rec_luma, job.rec_stride, row, job.height, 'hA5) == 0 &&
+          jr_tb_guard_check(job.rec_chroma, job.rec_stride, row, job.height / 2, 'hA5) == 0,
+          $sformatf("%s: no recon write outside the picture rows", job.name));
+
+    if (!model_ok) begin
+      check(1'b0, $sformatf("%s: model comparisons not run, the model did not encode",
+                            job.name));
+    end else begin
+      status = jr_tb_model_stream_check(job.slot, start, result.bytes, 1);
+      check(status == 0, $sformatf("%s: stream equals the model's byte for byte", job.name));
+      status = jr_tb_model_recon_check(job.slot, job.width, job.height, int'(job.p010),
+                                       job.rec_luma, job.rec_chroma, job.rec_stride);
+      check(status == 0, $sformatf("%s: RTL recon equals the model's", job.name));
+      model_lines = jr_tb_model_records(job.slot);
+      check(u_mon.records.exists(tag) && u_mon.records[tag].size() == model_lines,
+            $sformatf("%s: %0d CTU records seen, model has %0d", job.name,
+                      u_mon.records.exists(tag) ? u_mon.records[tag].size() : 0, model_lines));
+      for (int i = 0; i < model_lines; i++) begin
+        string seen = (u_mon.records.exists(tag) && i < u_mon.records[tag].size()) ?
+            u_mon.records[tag][i] : "(none)";
+        string expected = jr_tb_model_record(job.slot, i);
+        if (seen != expected) begin
+          if (record_mismatch < 3) begin
+            $display("  record %0d differs", i);
+            $display("    model: %s", expected);
+            $display("    RTL:   %s", seen);
+          end
+          record_mismatch++;
+        end
+      end
+      check(record_mismatch == 0, $sformatf("%s: %0d of %0d CTU records differ from the model",
+                                            job.name, record_mismatch, model_lines));
+    end
+
+    // Per-CTU size and stage cycles
+    $fdisplay(report, "%s: %0dx%0d %s QP %0d, %0d bytes", job.name, job.width, job.height,
+              job.p010 ? "P010" : "NV12", job.qp, result.bytes);
+    $fdisplay(report, "  ctu    fetch    rough       rc   stage2    coder     bits     bin_total");
+    for (int addr = 0; addr < ctus; addr++) begin
+      int k = tag * 8192 + addr;
+      longint cycles[4];
+      int bits = -1;
+      int bin_total = -1;
+      int coder = -1;
+      string miss = "";
+      for (int s = 0; s < 4; s++)
+        cycles[s] = (u_mon.stages[s].exists(k) && u_mon.stages[s][k].seen) ?
+            u_mon.stages[s][k].cycles : -1;
+      if (u_mon.feedback.exists(k) && u_mon.feedback[k].seen) begin
+        bits = u_mon.feedback[k].bits;
+        bin_total = u_mon.feedback[k].bin_total;
+        coder = u_mon.feedback[k].cycles;
+      end
+      // The rough decision is allowed the handshake registers around its 4,096 cycles
+      if (cycles[1] < 4096 || cycles[1] > 4096 + 32) miss = {miss, " rough"};
+      for (int s = 0; s < 4; s++) if (cycles[s] < 0 || cycles[s] > 6400) miss = {miss, " stage"};
+      if (coder < 0 || coder > 6400) miss = {miss, " coder"};
+      if (bits < 0 || bits > limit_bits) miss = {miss, " size"};
+      $fdisplay(report, "  %3d %8d %8d %8d %8d %8d %8d %8d%s", addr, cycles[0], cycles[1],
+                cycles[2], cycles[3], coder, bits, bin_total, miss == "" ? "" : {"  MISS", miss});
+      if (miss != "") misses++;
+      check(bits >= 0 && bits <= limit_bits,
+            $sformatf("%s: CTU %0d coded in %0d bits, limit %0d", job.name, addr, bits,
+                      limit_bits));
+    end
+    check(misses == 0, $sformatf("%s: %0d CTUs miss a cycle or size target (see %s)", job.name,
+                                 misses, "the report file"));
+  endtask
+
+  // Runs one job from start to checks
+  task automatic run_frame(job_t job);
+    bit model_ok;
+    result_t result;
+    prepare_job(job, model_ok);
+    push_job(job);
+    wait_result(result);
+    check_frame(job, result, model_ok);
+  endtask
+
+  // Reset of the block, and of the memory model with it unless told otherwise
+  task automatic do_reset(int cycles = 8, bit block_only = 1'b0);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    if (!block_only) mem_rst_n <= 1'b0;
+    wait_cycles(cycles);
+    rst_n <= 1'b1;
+    mem_rst_n <= 1'b1;
+    ring_rptr = 0;
+    stream_search = jr_tb_stream_size();
+  endtask
+
+  task automatic basic_setup();
+    wr(REG_IRQ_ENABLE, IRQ_FRAME_DONE | IRQ_ABORT_DONE | IRQ_ERROR);
+    ring_setup(32'h4000_0000, 65536);
+    reader_on = 1'b1;
+  endtask
+
+  // Tests
+
+  `include "tb_jr_venc_tests.svh"
+
+  initial begin
+    int seed = 1;
+    string name = "apb";
+    string case_name = "basic";
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("test=%s", name));
+    void'($value$plusargs("case=%s", case_name));
+    void'($value$plusargs("timeout=%d", timeout_cycles));
+    out_dir = ".";
+    cases_dir = "build/cases";
+    void'($value$plusargs("out=%s", out_dir));
+    void'($value$plusargs("cases=%s", cases_dir));
+    report_path = {out_dir, "/report.txt"};
+    void'($value$plusargs("report=%s", report_path));
+    void'($urandom(seed));
+    test_name = (name == "frame" || name == "decision" || name == "config") ?
+        {name, "-", case_name} : name;
+    void'(jr_tb_mkdir(out_dir));
+    report = $fopen(report_path, "w");
+    load_register_map();
+    host = new(u_apb);
+    $display("test %s, seed %0d, build BIT_DEPTH %0d MAX_PIC_WIDTH %0d RDO_CAND %0d", test_name,
+             seed, BIT_DEPTH, MAX_PIC_WIDTH, RDO_CAND);
+
+    rst_n = 1'b0;
+    mem_rst_n = 1'b0;
+    wait_cycles(10);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    mem_rst_n <= 1'b1;
+    wait_cycles(2);
+    fork
+      ring_reader();
+    join_none
+
+    case (name)
+      "apb": test_apb();
+      "frame": test_frame(case_name);
+      "config": test_frame(case_name);
+      "b2b": test_back_to_back();
+      "decision": test_decision(case_name);
+      "reset": test_reset();
+      "abort": test_abort();
+      default: check(1'b0, $sformatf("unknown test %s", name));
+    endcase
+    finish();
+  end
+
+endmodule
