@@ -1,60 +1,437 @@
-// Dequantization, inverse transform, reconstruction and the recon buffers
+// Reconstruction for stage 2. Prediction and source blocks from jr_pred wait
+// in an in-order queue until jr_itx returns the residual of the same block;
+// the sum is clipped, compared with the source for the TU's SSE and, in the
+// reconstruction pass, written to the recon CTU buffer and the neighbour
+// buffers. The unit also keeps the QpY and TU-edge maps that jr_lf reads.
 module jr_recon
   import jr_pkg::*;
+  import jr_pred_pkg::*;
 #(
-  parameter int BIT_DEPTH = 10,
-  parameter int MAX_PIC_WIDTH = 4096
+    parameter int BIT_DEPTH = 10,
+    parameter int MAX_PIC_WIDTH = 4096
 ) (
-  input  logic                              i_clk,
-  input  logic                              i_rst_n,
-  input  jr_cfg_t                           i_cfg,
-  input  logic                              i_frame_start,
+    input logic    i_clk,
+    input logic    i_rst_n,
+    input jr_cfg_t i_cfg,
+    input logic    i_frame_start,
 
-  input  logic                              i_ctu_start,
-  input  jr_ctu_desc_t                      i_ctu,
+    input logic         i_ctu_start,
+    input jr_ctu_desc_t i_ctu,
 
-  // Prediction and source blocks from jr_pred
-  input  logic                              i_blk_valid,
-  input  jr_blk_cmd_t                       i_blk_cmd,
-  input  logic [15:0][BIT_DEPTH-1:0]        i_blk_pred,
-  input  logic [15:0][BIT_DEPTH-1:0]        i_blk_src,
+    // Prediction and source blocks from jr_pred
+    input logic                              i_blk_valid,
+    input jr_blk_cmd_t                       i_blk_cmd,
+    input logic        [15:0][BIT_DEPTH-1:0] i_blk_pred,
+    input logic        [15:0][BIT_DEPTH-1:0] i_blk_src,
 
-  // Levels from jr_xfm
-  input  logic                              i_cg_valid,
-  input  jr_blk_cmd_t                       i_cg_cmd,
-  input  logic [15:0][COEF_W-1:0]           i_cg_lvl,
+    // Levels from jr_xfm
+    input logic                           i_cg_valid,
+    input jr_blk_cmd_t                    i_cg_cmd,
+    input logic        [15:0][COEF_W-1:0] i_cg_lvl,
 
-  // Control from jr_rdo
-  input  logic                              i_keep_valid,
-  input  logic                              i_keep,
-  input  logic                              i_cu_valid,
-  input  jr_rec_cu_t                        i_cu,
-  input  logic                              i_commit,
-  input  logic                              i_rollback,
+    // Control from jr_rdo
+    input logic       i_keep_valid,
+    input logic       i_keep,
+    input logic       i_cu_valid,
+    input jr_rec_cu_t i_cu,
+    input logic       i_commit,
+    input logic       i_rollback,
 
-  // Results to jr_rdo
-  output logic                              o_tu_done_valid,
-  output jr_blk_cmd_t                       o_tu_done_cmd,
-  output logic [31:0]                       o_tu_sse,
-  output logic                              o_blk_done_valid,
-  output jr_blk_cmd_t                       o_blk_done_cmd,
+    // Results to jr_rdo
+    output logic               o_tu_done_valid,
+    output jr_blk_cmd_t        o_tu_done_cmd,
+    output logic        [31:0] o_tu_sse,
+    output logic               o_blk_done_valid,
+    output jr_blk_cmd_t        o_blk_done_cmd,
 
-  // Neighbour samples for jr_pred
-  input  logic                              i_nb_rd_en,
-  input  logic [1:0]                        i_nb_rd_comp,
-  input  logic                              i_nb_rd_col,
-  input  logic signed [7:0]                 i_nb_rd_x,
-  input  logic signed [7:0]                 i_nb_rd_y,
-  output logic [15:0][BIT_DEPTH-1:0]        o_nb_rd_data,
+    // Neighbour references for jr_pred, NB_LAT cycles
+    input  logic                               i_nb_rd_en,
+    input  logic [         1:0]                i_nb_rd_comp,
+    input  logic [         3:0]                i_nb_rd_x4,
+    input  logic [         3:0]                i_nb_rd_y4,
+    output logic [  REF_SIDE:0][BIT_DEPTH-1:0] o_nb_rd_top,
+    output logic [REF_SIDE-1:0][BIT_DEPTH-1:0] o_nb_rd_left,
+    output logic                               o_nb_busy,
 
-  // Recon CTU buffer read by jr_lf, one cycle latency
-  input  logic                              i_lf_rd_en,
-  input  logic                              i_lf_rd_slot,
-  input  logic [REC_ADDR_W-1:0]             i_lf_rd_addr,
-  output logic [15:0][BIT_DEPTH-1:0]        o_lf_rd_data,
-  output logic [63:0][QP_W-1:0]             o_lf_qpy_map,
-  output logic [255:0][1:0]                 o_lf_edge_map,
+    // Recon CTU buffer read by jr_lf, one cycle latency
+    input  logic                                 i_lf_rd_en,
+    input  logic                                 i_lf_rd_slot,
+    input  logic [REC_ADDR_W-1:0]                i_lf_rd_addr,
+    output logic [          15:0][BIT_DEPTH-1:0] o_lf_rd_data,
+    output logic [          63:0][     QP_W-1:0] o_lf_qpy_map,
+    output logic [         255:0][          1:0] o_lf_edge_map,
 
-  output logic                              o_idle
+    output logic o_idle
 );
+
+  localparam int CMD_W = $bits(jr_blk_cmd_t);
+  localparam int QUEUE_W = CMD_W + 32 * BIT_DEPTH;
+  localparam int QUEUE_DEPTH = 256;
+  localparam int KEEP_DEPTH = 8;
+  localparam int SQ_W = 2 * BIT_DEPTH + 2;
+  localparam int BLK_SSE_W = SQ_W + 4;
+  localparam int BUFFER_ADDR_W = $clog2(2 * REC_WORDS);
+
+  typedef logic [BIT_DEPTH-1:0] sample_t;
+
+  // CTU state
+  logic recon_slot_r;
+  logic last_in_frame_r;
+  logic frame_busy_r;
+  logic bd10_r;
+
+  // Keep verdicts
+  logic keep_push;
+  logic keep_pop;
+  logic keep_head;
+  logic keep_empty;
+  logic keep_full;
+  logic [$clog2(KEEP_DEPTH+1)-1:0] keep_count;
+  logic keep_now;
+  logic keep_tu_r;
+  logic keep_cg;
+  logic tu_start_cg;
+  logic [15:0][COEF_W-1:0] itx_lvl;
+
+  // Inverse transform
+  logic itx_valid;
+  jr_blk_cmd_t itx_cmd;
+  logic signed [15:0][15:0] itx_resid;
+  logic itx_idle;
+
+  // Block queue
+  logic queue_valid;
+  logic [QUEUE_W-1:0] queue_data;
+  logic queue_empty;
+  jr_blk_cmd_t head_cmd;
+  logic [15:0][BIT_DEPTH-1:0] head_pred;
+  logic [15:0][BIT_DEPTH-1:0] head_src;
+
+  // Reconstruction pipeline
+  logic [15:0][BIT_DEPTH-1:0] rec1;
+  logic valid1_r;
+  jr_blk_cmd_t cmd1_r;
+  logic [15:0][BIT_DEPTH-1:0] rec1_r;
+  logic [15:0][BIT_DEPTH-1:0] src1_r;
+  logic [3:0] bx1;
+  logic [3:0] by1;
+  logic [REC_ADDR_W-1:0] word1;
+  logic [BUFFER_ADDR_W-1:0] buffer_wr_addr;
+  logic [BUFFER_ADDR_W-1:0] buffer_rd_addr;
+  logic valid2_r;
+  jr_blk_cmd_t cmd2_r;
+  logic [15:0][SQ_W-1:0] sq2_r;
+  logic valid3_r;
+  jr_blk_cmd_t cmd3_r;
+  logic [BLK_SSE_W-1:0] sum3_r;
+  logic [31:0] tu_acc_r;
+  logic tu_done_r;
+  jr_blk_cmd_t tu_cmd_r;
+  logic [31:0] tu_sse_r;
+
+  // Maps
+  logic [1:0][63:0][QP_W-1:0] qpy_map_r;
+  logic [1:0][255:0][1:0] edge_map_r;
+
+  logic nb_busy;
+
+  // CTU and frame state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recon_slot_r <= 1'b0;
+      last_in_frame_r <= 1'b0;
+      bd10_r <= 1'b0;
+    end else if (i_ctu_start) begin
+      recon_slot_r <= i_ctu.recon_slot;
+      last_in_frame_r <= i_ctu.last_in_frame;
+      bd10_r <= (BIT_DEPTH > 8) && i_cfg.fmt_p010;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_busy_r <= 1'b0;
+    end else if (i_frame_start) begin
+      frame_busy_r <= 1'b1;
+    end else if (i_commit && last_in_frame_r) begin
+      frame_busy_r <= 1'b0;
+    end
+  end
+
+  // Keep verdicts, taken by the first CG of each reconstruction-pass TU
+  assign tu_start_cg = i_cg_valid && i_cg_cmd.recon && (i_cg_cmd.blk == '0);
+  assign keep_pop = tu_start_cg && !keep_empty;
+  assign keep_push = i_keep_valid && !(tu_start_cg && keep_empty);
+  assign keep_now = keep_empty ? i_keep : keep_head;
+
+  jr_fifo #(
+      .DEPTH(KEEP_DEPTH),
+      .WIDTH(1)
+  ) u_keep (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (keep_push),
+      .i_data (i_keep),
+      .o_full (keep_full),
+      .i_pop  (keep_pop),
+      .o_data (keep_head),
+      .o_empty(keep_empty),
+      .o_count(keep_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      keep_tu_r <= 1'b1;
+    end else if (tu_start_cg) begin
+      keep_tu_r <= keep_now;
+    end
+  end
+
+  always_comb begin
+    if (!i_cg_cmd.recon) begin
+      keep_cg = 1'b1;
+    end else if (i_cg_cmd.blk == '0) begin
+      keep_cg = keep_now;
+    end else begin
+      keep_cg = keep_tu_r;
+    end
+    itx_lvl = keep_cg ? i_cg_lvl : '0;
+  end
+
+  jr_itx u_itx (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cfg  (i_cfg),
+      .i_valid(i_cg_valid),
+      .i_cmd  (i_cg_cmd),
+      .i_lvl  (itx_lvl),
+      .o_valid(itx_valid),
+      .o_cmd  (itx_cmd),
+      .o_resid(itx_resid),
+      .o_idle (itx_idle)
+  );
+
+  // Prediction waits here for its residual
+  jr_recon_blkq #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH(QUEUE_W)
+  ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_blk_valid),
+      .i_data ({i_blk_cmd, i_blk_pred, i_blk_src}),
+      .i_pop  (itx_valid),
+      .o_valid(queue_valid),
+      .o_data (queue_data),
+      .o_empty(queue_empty)
+  );
+
+  assign {head_cmd, head_pred, head_src} = queue_data;
+
+  // Stage 1: add and clip
+  always_comb begin
+    logic signed [17:0] sum;
+    logic signed [17:0] max_value;
+    max_value = bd10_r ? 18'sd1023 : 18'sd255;
+    for (int i = 0; i < 16; i++) begin
+      sum = $signed(18'(head_pred[i])) + 18'($signed(itx_resid[i]));
+      if (sum < 0) begin
+        sum = '0;
+      end else if (sum > max_value) begin
+        sum = max_value;
+      end
+      rec1[i] = sample_t'(sum);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid1_r  <= 1'b0;
+      valid2_r  <= 1'b0;
+      valid3_r  <= 1'b0;
+      tu_done_r <= 1'b0;
+    end else begin
+      valid1_r  <= itx_valid;
+      valid2_r  <= valid1_r;
+      valid3_r  <= valid2_r;
+      tu_done_r <= valid3_r && (cmd3_r.blk == 6'((1 << (2 * (int'(cmd3_r.log2_size) - 2))) - 1));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (itx_valid) begin
+      cmd1_r <= head_cmd;
+      rec1_r <= rec1;
+      src1_r <= head_src;
+    end
+  end
+
+  // Stage 2: block done, buffer writes and squared differences
+  always_comb begin
+    logic [2:0] width_log;
+    logic [5:0] col_mask;
+    width_log = cmd1_r.log2_size - 3'd2;
+    col_mask = 6'((1 << width_log) - 1);
+    bx1 = cmd1_r.x4 + 4'(cmd1_r.blk & col_mask);
+    by1 = cmd1_r.y4 + 4'(cmd1_r.blk >> width_log);
+    case (cmd1_r.comp)
+      COMP_CB: word1 = REC_BASE_CB + REC_ADDR_W'({by1[2:0], bx1[2:0]});
+      COMP_CR: word1 = REC_BASE_CR + REC_ADDR_W'({by1[2:0], bx1[2:0]});
+      default: word1 = REC_ADDR_W'({by1, bx1});
+    endcase
+  end
+
+  assign o_blk_done_valid = valid1_r && cmd1_r.recon;
+  assign o_blk_done_cmd = cmd1_r;
+
+  // Slot 1 starts at word REC_WORDS
+  assign buffer_wr_addr = (BUFFER_ADDR_W)'(word1) + (recon_slot_r ? BUFFER_ADDR_W'(REC_WORDS) : '0);
+  assign buffer_rd_addr = (BUFFER_ADDR_W)'(i_lf_rd_addr) +
+      (i_lf_rd_slot ? BUFFER_ADDR_W'(REC_WORDS) : '0);
+
+  jr_ram_1r1w #(
+      .DEPTH(2 * REC_WORDS),
+      .WIDTH(16 * BIT_DEPTH)
+  ) u_buffer (
+      .i_clk    (i_clk),
+      .i_wr_en  (valid1_r && cmd1_r.recon),
+      .i_wr_addr(buffer_wr_addr),
+      .i_wr_data(rec1_r),
+      .i_rd_en  (i_lf_rd_en),
+      .i_rd_addr(buffer_rd_addr),
+      .o_rd_data(o_lf_rd_data)
+  );
+
+  jr_recon_nb #(
+      .BIT_DEPTH    (BIT_DEPTH),
+      .MAX_PIC_WIDTH(MAX_PIC_WIDTH)
+  ) u_nb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_ctu_start(i_ctu_start),
+      .i_ctu_x    (i_ctu.x),
+      .i_commit   (i_commit),
+      .i_wr_en    (valid1_r && cmd1_r.recon),
+      .i_wr_comp  (cmd1_r.comp),
+      .i_wr_bx    (bx1),
+      .i_wr_by    (by1),
+      .i_wr_blk   (rec1_r),
+      .i_rd_en    (i_nb_rd_en),
+      .i_rd_comp  (i_nb_rd_comp),
+      .i_rd_x4    (i_nb_rd_x4),
+      .i_rd_y4    (i_nb_rd_y4),
+      .o_top      (o_nb_rd_top),
+      .o_left     (o_nb_rd_left),
+      .o_busy     (nb_busy)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (valid1_r) begin
+      cmd2_r <= cmd1_r;
+      for (int i = 0; i < 16; i++) begin
+        logic signed [SQ_W-1:0] diff;
+        diff = $signed(SQ_W'(src1_r[i])) - $signed(SQ_W'(rec1_r[i]));
+        sq2_r[i] <= SQ_W'(diff * diff);
+      end
+    end
+  end
+
+  // Stage 3: block sum
+  always_ff @(posedge i_clk) begin
+    if (valid2_r) begin
+      logic [BLK_SSE_W-1:0] sum;
+      sum = '0;
+      for (int i = 0; i < 16; i++) begin
+        sum = sum + BLK_SSE_W'(sq2_r[i]);
+      end
+      cmd3_r <= cmd2_r;
+      sum3_r <= sum;
+    end
+  end
+
+  // Stage 4: TU sum
+  always_ff @(posedge i_clk) begin
+    if (valid3_r) begin
+      logic [31:0] acc;
+      acc = ((cmd3_r.blk == '0) ? 32'd0 : tu_acc_r) + 32'(sum3_r);
+      tu_acc_r <= acc;
+      tu_cmd_r <= cmd3_r;
+      tu_sse_r <= acc;
+    end
+  end
+
+  assign o_tu_done_valid = tu_done_r;
+  assign o_tu_done_cmd = tu_cmd_r;
+  assign o_tu_sse = tu_sse_r;
+
+  // QpY map from the reconstruction-pass CUs
+  always_ff @(posedge i_clk) begin
+    if (i_cu_valid) begin
+      for (int y8 = 0; y8 < 8; y8++) begin
+        for (int x8 = 0; x8 < 8; x8++) begin
+          if ((y8 >> i_cu.log2_size_m3) == (int'(i_cu.y8) >> i_cu.log2_size_m3) &&
+              (x8 >> i_cu.log2_size_m3) == (int'(i_cu.x8) >> i_cu.log2_size_m3)) begin
+            qpy_map_r[recon_slot_r][y8*8+x8] <= i_cu.qpy;
+          end
+        end
+      end
+    end
+  end
+
+  // TU-edge map from the reconstruction-pass luma TUs, cleared at CTU start
+  // and on rollback
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      edge_map_r <= '0;
+    end else if (i_ctu_start) begin
+      edge_map_r[i_ctu.recon_slot] <= '0;
+    end else if (i_rollback) begin
+      edge_map_r[recon_slot_r] <= '0;
+    end else if (i_blk_valid && i_blk_cmd.recon && i_blk_cmd.comp == COMP_Y &&
+                 i_blk_cmd.blk == '0) begin
+      for (int i = 0; i < 16; i++) begin
+        if (i < (1 << (int'(i_blk_cmd.log2_size) - 2))) begin
+          edge_map_r[recon_slot_r][(int'(i_blk_cmd.y4)+i)*16+int'(i_blk_cmd.x4)][0] <= 1'b1;
+          edge_map_r[recon_slot_r][int'(i_blk_cmd.y4)*16+int'(i_blk_cmd.x4)+i][1]   <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_lf_qpy_map = qpy_map_r[i_lf_rd_slot];
+  assign o_lf_edge_map = edge_map_r[i_lf_rd_slot];
+
+  assign o_nb_busy = frame_busy_r;
+  assign o_idle = !frame_busy_r && queue_empty && itx_idle && !nb_busy &&
+      !valid1_r && !valid2_r && !valid3_r && !tu_done_r;
+
+  logic unused_fields;
+  assign unused_fields = ^{i_cfg, i_ctu, i_cu, keep_full, keep_count, itx_cmd};
+
+`ifndef SYNTHESIS
+  a_residual_matches_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    itx_valid |-> queue_valid && (head_cmd.comp == itx_cmd.comp) &&
+        (head_cmd.x4 == itx_cmd.x4) && (head_cmd.y4 == itx_cmd.y4) &&
+        (head_cmd.blk == itx_cmd.blk) && (head_cmd.recon == itx_cmd.recon));
+
+  a_keep_not_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_keep_valid |-> !keep_full);
+
+  a_keep_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tu_start_cg |-> !keep_empty || i_keep_valid);
+
+  a_rollback_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rollback |-> queue_empty && !valid1_r);
+
+  a_commit_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> queue_empty && !valid1_r);
+
+  // The published latencies must match the pipeline above
+  initial begin
+    assert (NB_LAT == 2 && RECON_LAT == 1 && RECON_SSE_LAT == 4 && TOP_LINE_LOAD_CYCLES == 4);
+  end
+`endif
+
 endmodule
