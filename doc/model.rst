@@ -89,7 +89,7 @@ Command line
      - test hook in place of rate control: QG QPs spread by up to this many steps around the frame QP, in a fixed pattern per CTU and QG
      - 0
    * - ``--exhaustive``
-     - model only: the exhaustive decision described below
+     - model only: 1 for the exhaustive decision described below, 2 for the same search over the rough candidates only
      - 0
    * - ``--recon``, ``--records``, ``--candidates``
      - output files
@@ -162,11 +162,11 @@ The candidates file has, per CTU, a line ``ctu ADDR satd SATD qg S0 ... S15`` wi
 Exhaustive decision
 -------------------
 
-For rate comparisons the model has a decision of its own that the block does not make, in the way of a software encoder. It walks the coding tree depth first in coding order, with every prediction made from reconstructed samples. Each PU tries all 35 luma modes with the full residual path, and each CU then tries the five chroma modes. A node compares its four children, already reconstructed, against the unsplit CU, and an 8x8 CU compares 2Nx2N with NxN. Costs are ``J`` of the algorithm document, with luma and chroma both counted in the split and NxN decisions, and with the rate estimated from the coder's context states at the start of the CTU rather than the lag-3 snapshot. The region of the losing variant is restored before the search goes on. The reconstruction pass and the coder then run on the result as usual, so the decode check covers this mode too.
+For rate comparisons the model has a decision of its own that the block does not make, in the way of a software encoder (``--exhaustive 1``). It walks the coding tree depth first in coding order, with every prediction made from reconstructed samples. Each PU tries all 35 luma modes with the full residual path, and each CU then tries the five chroma modes. A node compares its four children, already reconstructed, against the unsplit CU, and an 8x8 CU compares 2Nx2N with NxN. Costs are ``J`` of the algorithm document, with luma and chroma both counted in the split and NxN decisions, and with the rate estimated from the coder's context states at the start of the CTU rather than the lag-3 snapshot. The region of the losing variant is restored before the search goes on. The reconstruction pass and the coder then run on the result as usual, so the decode check covers this mode too. With ``--exhaustive 2`` the same search tries only each PU's rough candidates, which separates the loss of the rough preselection from that of the decision pass.
 
-``make model-bdrate`` encodes four test pictures at QP 22, 27, 32 and 37 with the block's decision and with the exhaustive one, and prints the Bjontegaard rate difference per picture (cubic fit of log rate over PSNR, for luma PSNR and for the 6:1:1 weighted YUV PSNR) and the mean. It passes when the mean YUV value is at most 3.0%. ``dv/model/bdrate.py --options`` passes extra job options to both encodes.
+``make model-bdrate`` encodes four test pictures at QP 22, 27, 32 and 37 with the block's decision and with the exhaustive one, and prints the Bjontegaard rate difference per picture (cubic fit of log rate over PSNR, for luma PSNR and for the 6:1:1 weighted YUV PSNR) and the mean. It passes when the mean YUV value is at most 3.0%. ``dv/model/bdrate.py --options`` passes extra job options to both encodes, and ``--test-options`` to the tested one only.
 
-The last run of ``make model-bdrate`` (RDO_CAND 3, the other job fields at their defaults) gave these values, so the block's decision misses the 3.0% target by a wide margin. On testsrc2 (P010) and mandelbrot (NV12) at 200x120, ``--options "--rdo-candidates N"`` gave a mean YUV BD-rate of 10.0% for one candidate, 8.3% for two and 8.3% for four, so the gap comes mostly from the decision pass itself (source references inside the CTU, luma-only split decisions, the lag-3 states) rather than from the number of rough candidates.
+The last run of ``make model-bdrate`` (RDO_CAND 3, the other job fields at their defaults) gave these values, so the block's decision misses the 3.0% target by a wide margin. On testsrc2 (P010) and mandelbrot (NV12) at 200x120, ``--options "--rdo-candidates N"`` gave a mean YUV BD-rate of 10.0% for one candidate, 8.3% for two and 8.3% for four. On the same two pictures ``--test-options "--exhaustive 2"`` gave 2.5% (YUV), which is the cost of keeping three rough candidates, and the block's decision measured against that limited search gave about 5.6%, which is the cost of the decision pass itself (source references inside the CTU and luma-only split decisions). Running the decision pass with the coder's current context states instead of the lag-3 snapshot, in a modified build, changed the mean by less than 0.1%.
 
 .. list-table::
    :header-rows: 1

@@ -67,6 +67,8 @@ def main():
     parser.add_argument("--work", default="build/model/bdrate")
     parser.add_argument("--options", default="",
                         help="job options for both encodes, for example '--rdo-candidates 4'")
+    parser.add_argument("--test-options", default="",
+                        help="job options for the tested encode only, for example '--exhaustive 2'")
     parser.add_argument("pictures", nargs="+")
     args = parser.parse_args()
     os.makedirs(args.work, exist_ok=True)
@@ -82,7 +84,8 @@ def main():
         block, anchor = [], []
         for qp in QPS:
             bits, luma, weighted = encode(args.model, picture, width, height, fmt, qp, False,
-                                          args.work, args.options.split())
+                                          args.work,
+                                          args.options.split() + args.test_options.split())
             block.append((bits, luma, weighted))
             bits, luma, weighted = encode(args.model, picture, width, height, fmt, qp, True,
                                           args.work, args.options.split())

@@ -659,7 +659,8 @@ int jr_model_check(const jr_model_job *job)
         return -4;
     if (job->quant_offset < 0 || job->quant_offset > 511 || job->rdo_candidates < 1 ||
         job->rdo_candidates > MAX_CANDIDATES || job->slice_ctus < 0 || job->qp_spread < 0 ||
-        job->qp_spread > 12)
+        job->qp_spread > 12 ||
+        job->exhaustive < 0 || job->exhaustive > 2)
         return -5;
     return 0;
 }

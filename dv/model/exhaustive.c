@@ -84,9 +84,14 @@ static int64_t luma_trial(encoder *enc, int x, int y, int log2_size, int mode, i
     return trial_cost(lambda_q8(qp, enc->bit_depth), result.sse, bits);
 }
 
-/* All 35 modes of a PU of 4x4 to 32x32, or of the 64x64 CU as four TUs */
+/* Modes of a PU of 4x4 to 32x32, or of the 64x64 CU as four TUs: all 35, or
+   the PU's rough candidates when the job asks for the limited search */
 static int64_t search_luma(encoder *enc, int x, int y, int log2_size, int cbf_context, int *chosen)
 {
+    static const int level_base[5] = {0, 256, 320, 336, 340};
+    int pu = level_base[log2_size - 2] + (log2_size == 6 ? 0 : node_index(x, y, log2_size));
+    int limited = enc->job.exhaustive == 2;
+    int count = limited ? enc->rough.count[pu] : NUM_MODES;
     int qp = intended_qp(enc, x, y);
     int lambda = lambda_q8(qp, enc->bit_depth);
     int list[3];
@@ -95,7 +100,8 @@ static int64_t search_luma(encoder *enc, int x, int y, int log2_size, int cbf_co
     int tu_log2 = log2_size == 6 ? 5 : log2_size;
 
     mpm_list(neighbour_mode(enc, x, y, x - 1, y), neighbour_mode(enc, x, y, x, y - 1), list);
-    for (int mode = 0; mode < NUM_MODES; mode++) {
+    for (int k = 0; k < count; k++) {
+        int mode = limited ? enc->rough.mode[pu][k] : k;
         int64_t cost = rate_cost(lambda, mode_bits(enc, mode, list));
         for (int t = 0; t < tus; t++)
             cost += luma_trial(enc, x + (t & 1) * 32, y + (t >> 1) * 32, tu_log2, mode, qp,

@@ -32,8 +32,9 @@ typedef struct jr_model_job {
     /* Test hook standing in for rate control: QG QPs spread by up to
        this many steps around the frame QP in a fixed pattern */
     int qp_spread;
-    /* Model only: every luma mode with full RDO on reconstructed
-       neighbours, the reference for rate comparisons */
+    /* Model only: 1 tries every luma mode with full RDO on reconstructed
+       neighbours, the reference for rate comparisons; 2 tries only the
+       rough candidates that way */
     int exhaustive;
 } jr_model_job;
 
