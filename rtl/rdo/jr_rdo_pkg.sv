@@ -69,19 +69,19 @@ package jr_rdo_pkg;
     int x;
     int y;
     int i;
-    int result;
+    logic [5:0] result;
     i = 0;
     result = 0;
     for (int d = 0; d < 2 * m - 1; d++) begin
       for (y = m - 1; y >= 0; y--) begin
         x = d - y;
         if (x >= 0 && x < m) begin
-          if (y * m + x == p) result = i;
+          if (y * m + x == p) result = 6'(i);
           i++;
         end
       end
     end
-    return 6'(result);
+    return result;
   endfunction
 
   // Scan index of H.265 clause 7.4.9.11 for 4:2:0
@@ -97,5 +97,34 @@ package jr_rdo_pkg;
   // Z-order index of a position given in 4x4 blocks
   function automatic logic [7:0] zorder16(input logic [3:0] x, input logic [3:0] y);
     return {y[3], x[3], y[2], x[2], y[1], x[1], y[0], x[0]};
+  endfunction
+
+  // Raster position of each scan position in a 4x4 group
+  function automatic jr_scan16_t scan_raster_4x4(input int scan);
+    jr_scan16_t pos;
+    jr_scan16_t raster;
+    pos = scan_pos_4x4(scan);
+    raster = '0;
+    for (int p = 0; p < 16; p++) raster[pos[p]] = 4'(p);
+    return raster;
+  endfunction
+
+  // Raster index of up-right diagonal scan position s in an m x m grid
+  function automatic logic [5:0] diag_raster(input int m, input int s);
+    int x;
+    int i;
+    logic [5:0] result;
+    i = 0;
+    result = 0;
+    for (int d = 0; d < 2 * m - 1; d++) begin
+      for (int y = m - 1; y >= 0; y--) begin
+        x = d - y;
+        if (x >= 0 && x < m) begin
+          if (i == s) result = 6'(y * m + x);
+          i++;
+        end
+      end
+    end
+    return result;
   endfunction
 endpackage

@@ -8,5 +8,8 @@ rtl/rdo/jr_rdo_ctx.sv
 rtl/rdo/jr_rdo_walk.sv
 rtl/rdo/jr_rdo_rec.sv
 rtl/rdo/jr_rdo.sv
+rtl/rdo/jr_rate_pkg.sv
+rtl/rdo/jr_rate.sv
+rtl/common/jr_ram_1r1w.sv
 dv/unit/rdo/tb_rdo.sv
 dv/unit/rdo/rdo_ref.c

@@ -3,6 +3,7 @@
  * 6.5.3 to 6.5.5, 7.3.8, 8.4.2 and 8.6.1 and the encoding algorithm document. */
 #include <stdint.h>
 #include <string.h>
+#include <stdlib.h>
 #include "svdpi.h"
 
 #ifdef __cplusplus
@@ -417,6 +418,159 @@ int ref_num_cus(void) { return ncus; }
 
 void ref_cu(int i, svBitVecVal *out) {
   for (int k = 0; k < 4; k++) out[k] = cus[i][k];
+}
+
+/* Residual rate of one TB (H.265 clause 7.3.8.11 with the context selection of
+ * clause 9.3.4.2), in Q15 bits, with the contexts left unchanged */
+#include <math.h>
+
+enum {
+  CTX_TS = 16, CTX_LX = 18, CTX_LY = 36, CTX_CSBF = 54, CTX_SIG = 58, CTX_G1 = 100, CTX_G2 = 124
+};
+
+static long long bin_q15(int state, int bin) {
+  int s = state & 63, mps = (state >> 6) & 1;
+  double alpha = pow(0.01875 / 0.5, 1.0 / 63.0);
+  double p_lps = 0.5 * pow(alpha, s);
+  double p = (bin != mps) ? p_lps : 1.0 - p_lps;
+  return (long long)floor(-log2(p) * 32768.0 + 0.5);
+}
+
+static long long last_bins(int v, int log2, int chroma, int base, const int *ctx, int *bypass) {
+  static const int group[32] = {0, 1, 2, 3, 4, 4, 5, 5, 6, 6, 6, 6, 7, 7, 7, 7,
+                                8, 8, 8, 8, 8, 8, 8, 8, 9, 9, 9, 9, 9, 9, 9, 9};
+  int prefix = group[v], cmax = (log2 << 1) - 1;
+  int off = chroma ? 15 : 3 * (log2 - 2) + ((log2 - 1) >> 2);
+  int shift = chroma ? log2 - 2 : (log2 + 1) >> 2;
+  long long r = 0;
+  for (int i = 0; i < prefix; i++) r += bin_q15(ctx[base + off + (i >> shift)], 1);
+  if (prefix < cmax) r += bin_q15(ctx[base + off + (prefix >> shift)], 0);
+  if (prefix > 3) *bypass += (prefix >> 1) - 1;
+  return r;
+}
+
+static int rem_bins(int v, int k) {
+  if ((v >> k) < 4) return (v >> k) + 1 + k;
+  int s = v - (4 << k), kk = k + 1, n = 4;
+  while (s >= (1 << kk)) {
+    s -= 1 << kk;
+    kk++;
+    n++;
+  }
+  return n + 1 + kk;
+}
+
+long long ref_rate(int comp, int log2, int mode, int ts, const int *lv, const int *ctx, int sdh, int ts_en) {
+  int n = 1 << log2, m = n / 4, chroma = comp != 0;
+  int scan = scan_index(comp, log2, mode);
+  int sub[64][2], in[16][2];
+  make_scan(scan, m, sub);
+  make_scan(scan, 4, in);
+  long long r = 0;
+  int bypass = 0;
+  int last_sb = -1, last_n = -1;
+  for (int s = m * m - 1; s >= 0 && last_sb < 0; s--)
+    for (int k = 15; k >= 0; k--)
+      if (lv[(sub[s][1] * 4 + in[k][1]) * n + sub[s][0] * 4 + in[k][0]]) {
+        last_sb = s;
+        last_n = k;
+        break;
+      }
+  if (last_sb < 0) return 0;
+  if (ts_en && log2 == 2) r += bin_q15(ctx[CTX_TS + chroma], ts);
+  int lx = sub[last_sb][0] * 4 + in[last_n][0], ly = sub[last_sb][1] * 4 + in[last_n][1];
+  if (scan == 2) {
+    int t = lx;
+    lx = ly;
+    ly = t;
+  }
+  r += last_bins(lx, log2, chroma, CTX_LX, ctx, &bypass);
+  r += last_bins(ly, log2, chroma, CTX_LY, ctx, &bypass);
+
+  int csbf[8][8];
+  memset(csbf, 0, sizeof(csbf));
+  int greater1_prev = 1;
+  for (int i = last_sb; i >= 0; i--) {
+    int xs = sub[i][0], ys = sub[i][1];
+    int a[16], any = 0;
+    for (int k = 0; k < 16; k++) {
+      a[k] = lv[(ys * 4 + in[k][1]) * n + xs * 4 + in[k][0]];
+      any |= a[k] != 0;
+    }
+    int infer_dc = 0;
+    int right = (xs + 1 < m) ? csbf[xs + 1][ys] : 0, below = (ys + 1 < m) ? csbf[xs][ys + 1] : 0;
+    if (i < last_sb && i > 0) {
+      r += bin_q15(ctx[CTX_CSBF + ((right | below) ? 1 : 0) + (chroma ? 2 : 0)], any);
+      csbf[xs][ys] = any;
+      infer_dc = 1;
+    } else {
+      csbf[xs][ys] = 1;
+    }
+    int prev = right + 2 * below;
+    for (int k = (i == last_sb) ? last_n - 1 : 15; k >= 0; k--) {
+      int xc = xs * 4 + in[k][0], yc = ys * 4 + in[k][1];
+      if (csbf[xs][ys] && (k > 0 || !infer_dc)) {
+        int sig;
+        if (log2 == 2) {
+          static const int map[16] = {0, 1, 4, 5, 2, 3, 4, 5, 6, 6, 8, 8, 7, 7, 8, 0};
+          sig = map[(yc << 2) + xc];
+        } else if (xc + yc == 0) {
+          sig = 0;
+        } else {
+          int xp = xc & 3, yp = yc & 3;
+          if (prev == 0) sig = (xp + yp == 0) ? 2 : (xp + yp < 3) ? 1 : 0;
+          else if (prev == 1) sig = (yp == 0) ? 2 : (yp == 1) ? 1 : 0;
+          else if (prev == 2) sig = (xp == 0) ? 2 : (xp == 1) ? 1 : 0;
+          else sig = 2;
+          if (!chroma && (xs > 0 || ys > 0)) sig += 3;
+          if (log2 == 3) sig += (scan == 0) ? 9 : 15;
+          else sig += chroma ? 12 : 21;
+        }
+        r += bin_q15(ctx[CTX_SIG + (chroma ? 27 : 0) + sig], a[k] != 0);
+        if (a[k]) infer_dc = 0;
+      }
+    }
+    if (!any) continue;
+    int ctx_set = (i == 0 || chroma) ? 0 : 2;
+    if (greater1_prev == 0) ctx_set++;
+    int g1 = 1, count = 0, g2_done = 0, first = -1, last = -1;
+    int base[16];
+    for (int k = 15; k >= 0; k--) {
+      if (!a[k]) continue;
+      int mag = abs(a[k]);
+      if (last < 0) last = k;
+      first = k;
+      base[k] = 1;
+      if (count < 8) {
+        r += bin_q15(ctx[CTX_G1 + (chroma ? 16 : 0) + ctx_set * 4 + g1], mag > 1);
+        base[k] = 2;
+        if (mag > 1) {
+          if (!g2_done) {
+            r += bin_q15(ctx[CTX_G2 + (chroma ? 4 : 0) + ctx_set], mag > 2);
+            g2_done = 1;
+            base[k] = 3;
+          }
+          g1 = 0;
+        } else if (g1 > 0 && g1 < 3) {
+          g1++;
+        }
+      }
+      count++;
+    }
+    greater1_prev = g1;
+    bypass += count;
+    if (sdh && last - first > 3) bypass--;
+    int rice = 0;
+    for (int k = 15; k >= 0; k--) {
+      if (!a[k]) continue;
+      int mag = abs(a[k]);
+      if (mag >= base[k]) {
+        bypass += rem_bins(mag - base[k], rice);
+        if (mag > 3 * (1 << rice) && rice < 4) rice++;
+      }
+    }
+  }
+  return r + (long long)bypass * 32768;
 }
 
 #ifdef __cplusplus

@@ -66,6 +66,17 @@ module tb_rdo;
     output bit [127:0] w
   );
 
+  import "DPI-C" function longint ref_rate(
+    input int comp,
+    input int log2,
+    input int mode,
+    input int ts,
+    input int lv[1024],
+    input int ctx[NUM_CTX],
+    input int sdh,
+    input int ts_en
+  );
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
@@ -316,6 +327,7 @@ module tb_rdo;
       cg_valid <= 1'b1;
       cg_cmd   <= b.cmd;
       cg_lvl   <= lvl;
+      rate_collect(b.cmd, lvl);
       b.due = cycle + 3 + lat_extra % 3;
       done_q.push_back(b);
     end
@@ -338,6 +350,90 @@ module tb_rdo;
       end
     end
   end
+
+  // Rate estimator, checked on the same CG stream with its own context states
+  jr_ctx_set_t rate_ctx;
+  int rate_ctx_int[NUM_CTX];
+  logic rate_sdh;
+  logic rate_ts_en;
+  logic rate_valid;
+  logic [3:0] rate_tag;
+  logic rate_recon;
+  logic rate_cbf;
+  logic [31:0] rate_bits;
+  int tb_lv[1024];
+  longint rate_exp[$];
+  int rate_checked;
+
+  jr_rate u_rate (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_ctx     (rate_ctx),
+      .i_sdh_en  (rate_sdh),
+      .i_ts_en   (rate_ts_en),
+      .i_cg_valid(cg_valid),
+      .i_cg_cmd  (cg_cmd),
+      .i_cg_lvl  (cg_lvl),
+      .o_valid   (rate_valid),
+      .o_tag     (rate_tag),
+      .o_recon   (rate_recon),
+      .o_cbf     (rate_cbf),
+      .o_bits    (rate_bits)
+  );
+
+  task automatic rate_collect(input jr_blk_cmd_t c, input bit [255:0] lvl);
+    int n;
+    int m;
+    n = 1 << c.log2_size;
+    m = n / 4;
+    for (int p = 0; p < 16; p++) begin
+      tb_lv[((int'(c.blk)/m)*4+p/4)*n+(int'(c.blk)%m)*4+p%4] = int'($signed(lvl[16*p+:16]));
+    end
+    if (int'(c.blk) == m * m - 1) begin
+      rate_exp.push_back(ref_rate(
+                         int'(c.comp),
+                         int'(c.log2_size),
+                         int'(c.mode),
+                         int'(c.ts),
+                         tb_lv,
+                         rate_ctx_int,
+                         int'(rate_sdh),
+                         int'(rate_ts_en)
+                         ));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rate_valid) begin
+      longint want;
+      if (rate_exp.size() == 0) begin
+        fail("rate result without a TB");
+      end else begin
+        want = rate_exp.pop_front();
+        if (longint'(rate_bits) != want || rate_cbf != (want != 0)) begin
+          fail($sformatf(
+               "rate of TB %0d: got %0d cbf %0d, expected %0d",
+               rate_checked,
+               rate_bits,
+               rate_cbf,
+               want
+               ));
+        end else begin
+          passed++;
+        end
+      end
+      rate_checked++;
+    end
+  end
+
+  task automatic new_rate_contexts();
+    for (int c = 0; c < NUM_CTX; c++) begin
+      rate_ctx_int[c] = $urandom % 128;
+      rate_ctx[c] = CTX_STATE_W'(rate_ctx_int[c]);
+    end
+    rate_sdh   = 1'($urandom);
+    rate_ts_en = 1'($urandom);
+  endtask
 
   // Expected CU records, computed when the CTU starts
   int exp_words;
@@ -493,6 +589,7 @@ module tb_rdo;
     fb_sent = 0;
     ctus_committed = 0;
     ref_config(w, h, qp, qg_depth, BIT_DEPTH, seed * 131 + tag);
+    new_rate_contexts();
     cfg = '0;
     cfg.tag = FRAME_TAG_W'(tag);
     cfg.pic_w = PIC_DIM_W'(w);
@@ -605,7 +702,8 @@ module tb_rdo;
     run_frame(416, 240, 22, 2, 5, 2000, 2);
     run_frame(136, 200, 37, 1, 3, 50, 3);
     run_frame(256, 72, 51, 2, 1, 4000, 0);
-    $display("max stage-2 CTU cycles %0d", max_ctu_cycles);
+    $display("max stage-2 CTU cycles %0d, %0d TB rates checked", max_ctu_cycles, rate_checked);
+    if (rate_exp.size() != 0) fail("rate results missing");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_rdo failed");
     $finish;
