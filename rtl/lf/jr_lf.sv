@@ -61,8 +61,9 @@ module jr_lf
 );
 
   localparam int BLK_W = 16 * BIT_DEPTH;
-  localparam int LINE_DEPTH = MAX_PIC_WIDTH / 2;
-  localparam int LINE_AW = $clog2(LINE_DEPTH);
+  // Rounded up to a power of two, so no address passes the end
+  localparam int LINE_AW = $clog2(MAX_PIC_WIDTH / 2);
+  localparam int LINE_DEPTH = 1 << LINE_AW;
   localparam logic [LINE_AW-1:0] LINE_BASE_CB = LINE_AW'(MAX_PIC_WIDTH / 4);
   localparam logic [LINE_AW-1:0] LINE_BASE_CR = LINE_AW'(MAX_PIC_WIDTH / 4 + MAX_PIC_WIDTH / 8);
   localparam int QLINE_IDX_W = $clog2(MAX_PIC_WIDTH / CTB_SIZE);

@@ -2,8 +2,9 @@
 //
 // The window is walked one four-line edge segment per cycle, in the order
 // luma vertical, chroma vertical (Cb, Cr), luma horizontal, chroma
-// horizontal. For each segment we give the work buffer locations of its two
-// blocks, the QpY of both sides and whether it is filtered at all. The QpY
+// horizontal. For each segment we give, one cycle later, the work buffer
+// locations of its two blocks, the QpY of both sides and whether it is
+// filtered at all. The QpY
 // line of the CTU row above and the left CTU's last column are kept here,
 // because the recon buffer slots they came from are reused.
 module jr_lf_seq
@@ -42,7 +43,7 @@ module jr_lf_seq
     output logic [   QP_W-1:0] o_qp_q
 );
 
-  localparam int QLINE_GROUPS = MAX_PIC_WIDTH / CTB_SIZE;
+  localparam int QLINE_GROUPS = 1 << QLINE_IDX_W;
 
   // Neighbour side data
   logic [QLINE_GROUPS-1:0][7:0][QP_W-1:0] qline_r;
@@ -65,6 +66,14 @@ module jr_lf_seq
   logic [BLK_IDX_W-1:0] q_by;
   logic seg_edge;
   logic q_bank;
+  logic seg_enable;
+  logic seg_vertical;
+  logic seg_chroma;
+  logic seg_p_bank;
+  logic [WORK_AW-1:0] seg_p_addr;
+  logic [WORK_AW-1:0] seg_q_addr;
+  logic [QP_W-1:0] seg_qp_p;
+  logic [QP_W-1:0] seg_qp_q;
 
   // Neighbour QpY and TU edges. The QpY line entry of a CTU is replaced only
   // after the CTU to its right has taken its above-left value.
@@ -160,10 +169,10 @@ module jr_lf_seq
     logic open;
     k = inner_r;
     o = outer_r;
-    o_vertical = (pass_r == PASS_LUMA_V) || (pass_r == PASS_CHROMA_V);
-    o_chroma = (pass_r == PASS_CHROMA_V) || (pass_r == PASS_CHROMA_H);
-    comp = !o_chroma ? COMP_Y : (chroma_comp_r ? COMP_CR : COMP_CB);
-    if (o_vertical) begin
+    seg_vertical = (pass_r == PASS_LUMA_V) || (pass_r == PASS_CHROMA_V);
+    seg_chroma = (pass_r == PASS_CHROMA_V) || (pass_r == PASS_CHROMA_H);
+    comp = !seg_chroma ? COMP_Y : (chroma_comp_r ? COMP_CR : COMP_CB);
+    if (seg_vertical) begin
       p_bx = BLK_IDX_W'({k, 1'b0});
       q_bx = BLK_IDX_W'({k, 1'b1});
       p_by = o;
@@ -176,13 +185,13 @@ module jr_lf_seq
     end
     p_loc = work_loc(comp, p_bx, p_by);
     q_loc = work_loc(comp, q_bx, q_by);
-    o_p_bank = p_loc[WORK_AW];
+    seg_p_bank = p_loc[WORK_AW];
     q_bank = q_loc[WORK_AW];
-    o_p_addr = p_loc[WORK_AW-1:0];
-    o_q_addr = q_loc[WORK_AW-1:0];
+    seg_p_addr = p_loc[WORK_AW-1:0];
+    seg_q_addr = q_loc[WORK_AW-1:0];
 
-    o_qp_p = '0;
-    o_qp_q = '0;
+    seg_qp_p = '0;
+    seg_qp_q = '0;
     seg_edge = 1'b0;
     in_picture = 1'b0;
     open = 1'b0;
@@ -191,15 +200,15 @@ module jr_lf_seq
         open = k != '0 || !i_first_col;
         in_picture = PIC_DIM_W'({k, 3'b000}) < i_rem_w && PIC_DIM_W'({o - 1'b1, 2'b00}) < i_rem_h;
         seg_edge = (k == '0) || i_edge_map[{o[3:0]-4'd1, k, 1'b0}][0];
-        o_qp_p = (k == '0) ? left_qp_r[3'((o-1'b1)>>1)] : i_qpy_map[{3'((o-1'b1)>>1), k-3'd1}];
-        o_qp_q = i_qpy_map[{3'((o-1'b1)>>1), k}];
+        seg_qp_p = (k == '0) ? left_qp_r[3'((o-1'b1)>>1)] : i_qpy_map[{3'((o-1'b1)>>1), k-3'd1}];
+        seg_qp_q = i_qpy_map[{3'((o-1'b1)>>1), k}];
       end
       PASS_CHROMA_V: begin
         open = k != '0 || !i_first_col;
         in_picture = PIC_DIM_W'({k, 4'b0000}) < i_rem_w && PIC_DIM_W'({o - 1'b1, 3'b000}) < i_rem_h;
         seg_edge = (k == '0) || i_edge_map[{3'(o-1'b1), 1'b0, k[1:0], 2'b00}][0];
-        o_qp_p = (k == '0) ? left_qp_r[3'(o-1'b1)] : i_qpy_map[{3'(o-1'b1), k[1:0], 1'b0}-6'd1];
-        o_qp_q = i_qpy_map[{3'(o-1'b1), k[1:0], 1'b0}];
+        seg_qp_p = (k == '0) ? left_qp_r[3'(o-1'b1)] : i_qpy_map[{3'(o-1'b1), k[1:0], 1'b0}-6'd1];
+        seg_qp_q = i_qpy_map[{3'(o-1'b1), k[1:0], 1'b0}];
       end
       PASS_LUMA_H: begin
         open = (k != '0 || !i_first_row) && (o != '0 || !i_first_col) &&
@@ -207,12 +216,12 @@ module jr_lf_seq
         in_picture = PIC_DIM_W'({k, 3'b000}) < i_rem_h && (o == '0 || PIC_DIM_W'({o - 1'b1, 2'b00}) < i_rem_w);
         if (k == '0) begin
           seg_edge = 1'b1;
-          o_qp_p   = (o == '0) ? above_left_qp_r : above_qp_r[3'((o-1'b1)>>1)];
+          seg_qp_p = (o == '0) ? above_left_qp_r : above_qp_r[3'((o-1'b1)>>1)];
         end else begin
           seg_edge = (o == '0) ? left_top_luma_r[{k, 1'b0}] : i_edge_map[{k, 1'b0, 4'(o-1'b1)}][1];
-          o_qp_p   = (o == '0) ? left_qp_r[k-3'd1] : i_qpy_map[{k-3'd1, 3'((o-1'b1)>>1)}];
+          seg_qp_p = (o == '0) ? left_qp_r[k-3'd1] : i_qpy_map[{k-3'd1, 3'((o-1'b1)>>1)}];
         end
-        o_qp_q = (o == '0) ? left_qp_r[k] : i_qpy_map[{k, 3'((o-1'b1)>>1)}];
+        seg_qp_q = (o == '0) ? left_qp_r[k] : i_qpy_map[{k, 3'((o-1'b1)>>1)}];
       end
       default: begin
         open = (k != '0 || !i_first_row) && (o != '0 || !i_first_col) &&
@@ -220,24 +229,44 @@ module jr_lf_seq
         in_picture = PIC_DIM_W'({k, 4'b0000}) < i_rem_h && (o == '0 || PIC_DIM_W'({o - 1'b1, 3'b000}) < i_rem_w);
         if (k == '0) begin
           seg_edge = 1'b1;
-          o_qp_p   = (o == '0) ? above_left_qp_r : above_qp_r[3'(o-1'b1)];
+          seg_qp_p = (o == '0) ? above_left_qp_r : above_qp_r[3'(o-1'b1)];
         end else begin
           seg_edge = (o == '0) ? left_top_chroma_r[{k[1:0], 2'b00}] :
               i_edge_map[{k[1:0], 2'b00, 3'(o - 1'b1), 1'b0}][1];
-          o_qp_p = (o == '0) ? left_qp_r[{k[1:0], 1'b0} - 3'd1] :
+          seg_qp_p = (o == '0) ? left_qp_r[{k[1:0], 1'b0} - 3'd1] :
               i_qpy_map[{{k[1:0], 1'b0} - 3'd1, 3'(o - 1'b1)}];
         end
-        o_qp_q = (o == '0) ? left_qp_r[{k[1:0], 1'b0}] : i_qpy_map[{k[1:0], 1'b0, 3'(o-1'b1)}];
+        seg_qp_q = (o == '0) ? left_qp_r[{k[1:0], 1'b0}] : i_qpy_map[{k[1:0], 1'b0, 3'(o-1'b1)}];
       end
     endcase
-    o_enable = i_run && open && in_picture && seg_edge;
+    seg_enable = i_run && open && in_picture && seg_edge;
   end
 
-  assign o_cr = chroma_comp_r;
+  // Segment register, so the work buffer addresses leave from flops
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_enable <= 1'b0;
+    end else begin
+      o_enable <= seg_enable;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (seg_enable) begin
+      o_vertical <= seg_vertical;
+      o_chroma <= seg_chroma;
+      o_cr <= chroma_comp_r;
+      o_p_bank <= seg_p_bank;
+      o_p_addr <= seg_p_addr;
+      o_q_addr <= seg_q_addr;
+      o_qp_p <= seg_qp_p;
+      o_qp_q <= seg_qp_q;
+    end
+  end
 
 `ifndef SYNTHESIS
   a_pair_across_banks :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_enable |-> o_p_bank != q_bank);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_enable |-> seg_p_bank != q_bank);
   a_run_after_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_run && i_restart));
 `endif

@@ -45,8 +45,8 @@ module jr_lf_wb
     output logic o_idle
 );
 
-  localparam int ROW_BYTES = 2 * STAGE_SAMPLES;
-  localparam int PAD_BYTES = ROW_BYTES + 32;
+  // Padded to cover every 4-bit beat index, so no chunk read passes the end
+  localparam int PAD_BYTES = 16 * 17;
   localparam int AW_DEPTH = 4;
   localparam int OUTSTANDING_W = 10;
 
