@@ -1,40 +1,256 @@
 // Coefficient ring, binarization and arithmetic coding
+//
+// The ring holds the CTU records that stage 2 commits. jr_cabac_walk reads
+// them in order and hands each coded TB to jr_cabac_resid. Both produce coder
+// ops that pass through one register into jr_cabac_bac, which emits the byte
+// tokens and reports each CTU's bits, bins and contexts as feedback. An abort
+// resets the coder side and drops what the ring holds.
 module jr_cabac
   import jr_pkg::*;
+  import jr_cabac_pkg::*;
 #(
-  parameter int BIT_DEPTH = 10,
-  parameter int MAX_PIC_WIDTH = 4096
+    parameter int BIT_DEPTH = 10,
+    parameter int MAX_PIC_WIDTH = 4096
 ) (
-  input  logic                          i_clk,
-  input  logic                          i_rst_n,
-  input  jr_cfg_t                       i_cfg,
-  input  logic                          i_frame_start,
-  input  logic                          i_abort,
+    input logic    i_clk,
+    input logic    i_rst_n,
+    input jr_cfg_t i_cfg,
+    input logic    i_frame_start,
+    input logic    i_abort,
 
-  // Coefficient ring, written by stage 2
-  input  logic                          i_ring_wr_en,
-  input  logic [RING_AW-1:0]            i_ring_wr_addr,
-  input  logic [RING_W-1:0]             i_ring_wr_data,
-  input  logic                          i_ring_commit,
-  input  logic [RING_AW:0]              i_ring_commit_ptr,
-  output logic [RING_AW:0]              o_ring_rd_ptr,
+    // Coefficient ring, written by stage 2
+    input  logic               i_ring_wr_en,
+    input  logic [RING_AW-1:0] i_ring_wr_addr,
+    input  logic [ RING_W-1:0] i_ring_wr_data,
+    input  logic               i_ring_commit,
+    input  logic [  RING_AW:0] i_ring_commit_ptr,
+    output logic [  RING_AW:0] o_ring_rd_ptr,
 
-  // SAO parameters
-  input  logic                          i_sao_valid,
-  output logic                          o_sao_ready,
-  input  jr_sao_t                       i_sao,
+    // SAO parameters
+    input  logic    i_sao_valid,
+    output logic    o_sao_ready,
+    input  jr_sao_t i_sao,
 
-  // Feedback after each CTU
-  output logic                          o_fb_valid,
-  output jr_fb_t                        o_fb,
-  output jr_ctx_set_t                   o_fb_ctx,
+    // Feedback after each CTU
+    output logic        o_fb_valid,
+    output jr_fb_t      o_fb,
+    output jr_ctx_set_t o_fb_ctx,
 
-  // Tokens to the NAL packer
-  output logic                          o_tok_valid,
-  input  logic                          i_tok_ready,
-  output jr_tok_t                       o_tok,
-  input  logic [31:0]                   i_seg_bytes,
+    // Tokens to the NAL packer
+    output logic           o_tok_valid,
+    input  logic           i_tok_ready,
+    output jr_tok_t        o_tok,
+    input  logic    [31:0] i_seg_bytes,
 
-  output logic                          o_idle
+    output logic o_idle
 );
+
+  // Abort resets the coder, the residual binarizer and the context init
+  logic abort_r;
+  logic core_rst_n;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_r <= 1'b0;
+    end else begin
+      abort_r <= i_abort;
+    end
+  end
+
+  assign core_rst_n = i_rst_n && !abort_r;
+
+  // Ring
+  logic [RING_AW:0] commit_ptr_r;
+  logic ring_rd_en;
+  logic [RING_AW-1:0] ring_rd_addr;
+  logic [RING_W-1:0] ring_rd_data;
+  logic walk_rd_en;
+  logic [RING_AW-1:0] walk_rd_addr;
+  logic resid_rd_en;
+  logic [RING_AW-1:0] resid_rd_addr;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_ptr_r <= '0;
+    end else if (i_ring_commit) begin
+      commit_ptr_r <= i_ring_commit_ptr;
+    end
+  end
+
+  assign ring_rd_en   = walk_rd_en || resid_rd_en;
+  assign ring_rd_addr = resid_rd_en ? resid_rd_addr : walk_rd_addr;
+
+  jr_ram_1r1w #(
+      .DEPTH(RING_DEPTH),
+      .WIDTH(RING_W)
+  ) u_ring (
+      .i_clk    (i_clk),
+      .i_wr_en  (i_ring_wr_en),
+      .i_wr_addr(i_ring_wr_addr),
+      .i_wr_data(i_ring_wr_data),
+      .i_rd_en  (ring_rd_en),
+      .i_rd_addr(ring_rd_addr),
+      .o_rd_data(ring_rd_data)
+  );
+
+  // Context initialisation
+  logic init_start;
+  logic init_busy;
+  jr_ctx_set_t init_ctx;
+
+  jr_ctx_init u_ctx_init (
+      .i_clk  (i_clk),
+      .i_rst_n(core_rst_n),
+      .i_start(init_start),
+      .i_qp   (i_cfg.qp),
+      .o_busy (init_busy),
+      .o_ctx  (init_ctx)
+  );
+
+  // Record walker and residual binarizer
+  logic walk_op_valid;
+  jr_bin_op_t walk_op;
+  logic resid_op_valid;
+  jr_bin_op_t resid_op;
+  logic op_take;
+  logic tb_start;
+  jr_rec_tu_t tb_hdr;
+  logic [RING_AW-1:0] tb_base;
+  logic tb_done;
+  logic [15:0] ctu_cycles;
+  logic walk_busy;
+
+  jr_cabac_walk #(
+      .BIT_DEPTH    (BIT_DEPTH),
+      .MAX_PIC_WIDTH(MAX_PIC_WIDTH)
+  ) u_walk (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (i_cfg),
+      .i_abort       (abort_r),
+      .i_commit_ptr  (commit_ptr_r),
+      .o_rd_ptr      (o_ring_rd_ptr),
+      .o_ring_rd_en  (walk_rd_en),
+      .o_ring_rd_addr(walk_rd_addr),
+      .i_ring_rd_data(ring_rd_data),
+      .i_sao_valid   (i_sao_valid),
+      .o_sao_ready   (o_sao_ready),
+      .i_sao         (i_sao),
+      .o_init_start  (init_start),
+      .i_init_busy   (init_busy),
+      .o_tb_start    (tb_start),
+      .o_tb_hdr      (tb_hdr),
+      .o_tb_base     (tb_base),
+      .i_tb_done     (tb_done),
+      .o_op_valid    (walk_op_valid),
+      .i_op_ready    (op_take),
+      .o_op          (walk_op),
+      .o_cycles      (ctu_cycles),
+      .o_busy        (walk_busy)
+  );
+
+  jr_cabac_resid u_resid (
+      .i_clk     (i_clk),
+      .i_rst_n   (core_rst_n),
+      .i_sdh_en  (i_cfg.sdh_en),
+      .i_ts_en   (i_cfg.ts_en),
+      .i_start   (tb_start),
+      .i_hdr     (tb_hdr),
+      .i_base    (tb_base),
+      .o_done    (tb_done),
+      .o_rd_en   (resid_rd_en),
+      .o_rd_addr (resid_rd_addr),
+      .i_rd_data (ring_rd_data[RING_PAYLOAD_W-1:0]),
+      .o_op_valid(resid_op_valid),
+      .i_op_ready(op_take),
+      .o_op      (resid_op)
+  );
+
+  // Op register in front of the coder
+  logic op_valid_r;
+  jr_bin_op_t op_r;
+  logic bac_ready;
+
+  assign op_take = !op_valid_r || bac_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!core_rst_n) begin
+      op_valid_r <= 1'b0;
+    end else if (op_take) begin
+      op_valid_r <= walk_op_valid || resid_op_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (op_take && (walk_op_valid || resid_op_valid)) begin
+      op_r <= resid_op_valid ? resid_op : walk_op;
+    end
+  end
+
+  // Arithmetic coder
+  logic ctu_done;
+  logic [31:0] ctu_bits;
+  logic [23:0] ctu_bins;
+  logic [FRAME_TAG_W-1:0] ctu_tag;
+  logic [CTU_ADDR_W-1:0] ctu_addr;
+  logic bac_empty;
+
+  jr_cabac_bac u_bac (
+      .i_clk      (i_clk),
+      .i_rst_n    (core_rst_n),
+      .i_valid    (op_valid_r),
+      .o_ready    (bac_ready),
+      .i_op       (op_r),
+      .i_init_ctx (init_ctx),
+      .o_ctx      (o_fb_ctx),
+      .o_ctu_done (ctu_done),
+      .o_ctu_bits (ctu_bits),
+      .o_ctu_bins (ctu_bins),
+      .o_ctu_tag  (ctu_tag),
+      .o_ctu_addr (ctu_addr),
+      .o_tok_valid(o_tok_valid),
+      .i_tok_ready(i_tok_ready),
+      .o_tok      (o_tok),
+      .o_empty    (bac_empty)
+  );
+
+  // Feedback
+  assign o_fb_valid = ctu_done;
+  assign o_fb.tag = ctu_tag;
+  assign o_fb.addr = ctu_addr;
+  assign o_fb.bits = ctu_bits;
+  assign o_fb.bin_count = ctu_bins;
+  assign o_fb.cycles = ctu_cycles;
+
+  // Frame activity, until the frame end token is taken
+  logic frame_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_busy_r <= 1'b0;
+    end else if (i_abort) begin
+      frame_busy_r <= 1'b0;
+    end else if (i_frame_start) begin
+      frame_busy_r <= 1'b1;
+    end else if (o_tok_valid && i_tok_ready && o_tok.kind == TOK_FRAME_END) begin
+      frame_busy_r <= 1'b0;
+    end
+  end
+
+  assign o_idle = !frame_busy_r;
+
+  // Byte-limited dependent segments are not decided here yet
+  logic unused_inputs;
+  assign unused_inputs = ^{i_seg_bytes, bac_empty, walk_busy};
+
+`ifndef SYNTHESIS
+  a_one_producer :
+  assert property (@(posedge i_clk) disable iff (!core_rst_n) !(walk_op_valid && resid_op_valid));
+
+  a_ring_not_overrun :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ring_commit |-> (i_ring_commit_ptr - o_ring_rd_ptr) <= (RING_AW + 1)'(RING_DEPTH));
+
+`endif
+
 endmodule

@@ -1,0 +1,470 @@
+// Coder top tests: record streams from the C generator, tokens and feedback against the C reference
+module tb_cabac_top;
+  import jr_pkg::*;
+
+  import "DPI-C" function int ref_frame_new(
+    input int seed,
+    input int w,
+    input int h,
+    input int p010,
+    input int sao_luma,
+    input int sao_chroma,
+    input int sdh,
+    input int ts,
+    input int qp,
+    input int slice_ctus,
+    input int tag,
+    input int mode
+  );
+  import "DPI-C" function int ref_word_count();
+  import "DPI-C" function int ref_word_kind(input int i);
+  import "DPI-C" function int ref_word_field(
+    input int i,
+    input int f
+  );
+  import "DPI-C" function int ref_word_level(
+    input int i,
+    input int k
+  );
+  import "DPI-C" function int ref_ctu_words(input int c);
+  import "DPI-C" function int ref_sao_field(
+    input int c,
+    input int f
+  );
+  import "DPI-C" function int ref_token_count();
+  import "DPI-C" function int ref_token(input int i);
+  import "DPI-C" function int ref_fb_bits(input int c);
+  import "DPI-C" function int ref_fb_bins(input int c);
+  import "DPI-C" function int ref_fb_ctx(
+    input int c,
+    input int k
+  );
+  import "DPI-C" function int ref_init_value(input int k);
+  import "DPI-C" function int ref_trace_count();
+  import "DPI-C" function int ref_trace(input int i);
+
+  localparam int BIT_DEPTH = 10;
+  localparam int MAX_PIC_WIDTH = 4096;
+  localparam int WATCHDOG = 4_000_000;
+  localparam int PTR_W = RING_AW + 1;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  int passed = 0;
+  int failed = 0;
+  int seed = 1;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 20) $display("FAIL: %s", what);
+    end
+  endtask
+
+  // DUT
+  jr_cfg_t cfg;
+  logic frame_start = 1'b0;
+  logic abort = 1'b0;
+  logic ring_wr_en = 1'b0;
+  logic [RING_AW-1:0] ring_wr_addr = '0;
+  logic [RING_W-1:0] ring_wr_data = '0;
+  logic ring_commit = 1'b0;
+  logic [RING_AW:0] ring_commit_ptr = '0;
+  logic [RING_AW:0] ring_rd_ptr;
+  logic sao_valid = 1'b0;
+  logic sao_ready;
+  jr_sao_t sao = '0;
+  logic fb_valid;
+  jr_fb_t fb;
+  jr_ctx_set_t fb_ctx;
+  logic tok_valid;
+  logic tok_ready = 1'b0;
+  jr_tok_t tok;
+  logic idle;
+
+  jr_cabac #(
+      .BIT_DEPTH    (BIT_DEPTH),
+      .MAX_PIC_WIDTH(MAX_PIC_WIDTH)
+  ) u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_cfg            (cfg),
+      .i_frame_start    (frame_start),
+      .i_abort          (abort),
+      .i_ring_wr_en     (ring_wr_en),
+      .i_ring_wr_addr   (ring_wr_addr),
+      .i_ring_wr_data   (ring_wr_data),
+      .i_ring_commit    (ring_commit),
+      .i_ring_commit_ptr(ring_commit_ptr),
+      .o_ring_rd_ptr    (ring_rd_ptr),
+      .i_sao_valid      (sao_valid),
+      .o_sao_ready      (sao_ready),
+      .i_sao            (sao),
+      .o_fb_valid       (fb_valid),
+      .o_fb             (fb),
+      .o_fb_ctx         (fb_ctx),
+      .o_tok_valid      (tok_valid),
+      .i_tok_ready      (tok_ready),
+      .o_tok            (tok),
+      .i_seg_bytes      (32'd0),
+      .o_idle           (idle)
+  );
+
+  // Ring word from the generator
+  function automatic logic [RING_W-1:0] make_word(input int i);
+    logic [RING_W-1:0] w;
+    jr_rec_ctu_t c;
+    jr_rec_cu_t u;
+    jr_rec_tu_t t;
+    int kind;
+    w = '0;
+    kind = ref_word_kind(i);
+    w[RING_KIND_LSB+:2] = 2'(kind);
+    if (kind == REC_CTU) begin
+      c = '0;
+      c.tag = FRAME_TAG_W'(ref_word_field(i, 0));
+      c.addr = CTU_ADDR_W'(ref_word_field(i, 1));
+      c.x = CTU_COORD_W'(ref_word_field(i, 2));
+      c.y = CTU_COORD_W'(ref_word_field(i, 3));
+      c.slice_addr = CTU_ADDR_W'(ref_word_field(i, 4));
+      c.first_in_slice = 1'(ref_word_field(i, 5));
+      c.last_in_slice = 1'(ref_word_field(i, 6));
+      c.last_in_frame = 1'(ref_word_field(i, 7));
+      c.pass1 = 1'(ref_word_field(i, 8));
+      c.minimal = 1'(ref_word_field(i, 9));
+      c.split = 21'(ref_word_field(i, 10));
+      c.ctu_qp = QP_W'(ref_word_field(i, 11));
+      c.bound = 32'(ref_word_field(i, 12));
+      c.words = 12'(ref_word_field(i, 13));
+      w[$bits(jr_rec_ctu_t)-1:0] = c;
+    end else if (kind == REC_CU) begin
+      u = '0;
+      u.x8 = 3'(ref_word_field(i, 0));
+      u.y8 = 3'(ref_word_field(i, 1));
+      u.log2_size_m3 = 2'(ref_word_field(i, 2));
+      u.part_nxn = 1'(ref_word_field(i, 3));
+      u.prev_intra_luma_pred_flag = 4'(ref_word_field(i, 4));
+      for (int p = 0; p < 4; p++) begin
+        u.mpm_idx[p]   = 2'(ref_word_field(i, 5 + p));
+        u.rem_mode[p]  = 5'(ref_word_field(i, 9 + p));
+        u.luma_mode[p] = MODE_W'(ref_word_field(i, 13 + p));
+      end
+      u.chroma_pred_mode = 3'(ref_word_field(i, 17));
+      u.chroma_mode = MODE_W'(ref_word_field(i, 18));
+      u.cbf_luma = 4'(ref_word_field(i, 19));
+      u.cbf_cb = 4'(ref_word_field(i, 20));
+      u.cbf_cr = 4'(ref_word_field(i, 21));
+      u.qp_delta_coded = 1'(ref_word_field(i, 22));
+      u.qp_delta = 7'(ref_word_field(i, 23));
+      u.qpy = QP_W'(ref_word_field(i, 24));
+      w[$bits(jr_rec_cu_t)-1:0] = u;
+    end else begin
+      if (kind == REC_TU) begin
+        t.comp = 2'(ref_word_field(i, 0));
+        t.log2_size = 3'(ref_word_field(i, 1));
+        t.x4 = 4'(ref_word_field(i, 2));
+        t.y4 = 4'(ref_word_field(i, 3));
+        t.ts = 1'(ref_word_field(i, 4));
+        t.scan_idx = 2'(ref_word_field(i, 5));
+        t.last_x = 5'(ref_word_field(i, 6));
+        t.last_y = 5'(ref_word_field(i, 7));
+        t.num_cg = 7'(ref_word_field(i, 8));
+        w[RING_TU_LSB+:$bits(jr_rec_tu_t)] = t;
+      end
+      for (int k = 0; k < 16; k++) begin
+        w[k*COEF_W+:COEF_W] = COEF_W'(ref_word_level(i, k));
+      end
+    end
+    return w;
+  endfunction
+
+  function automatic jr_sao_t make_sao(input int c);
+    jr_sao_t s;
+    s.merge_left = 1'(ref_sao_field(c, 0));
+    s.merge_up = 1'(ref_sao_field(c, 1));
+    s.type_luma = 2'(ref_sao_field(c, 2));
+    s.type_chroma = 2'(ref_sao_field(c, 3));
+    s.eo_luma = 2'(ref_sao_field(c, 4));
+    s.eo_chroma = 2'(ref_sao_field(c, 5));
+    for (int k = 0; k < 3; k++) s.band_pos[k] = 5'(ref_sao_field(c, 6 + k));
+    for (int k = 0; k < 3; k++) begin
+      for (int i = 0; i < 4; i++) s.offset[k][i] = 6'(ref_sao_field(c, 9 + 4 * k + i));
+    end
+    return s;
+  endfunction
+
+  // Expected results of the running frame
+  jr_tok_t exp_tok[$];
+  int exp_bits[$];
+  int exp_bins[$];
+  int exp_ctu[$];
+  int exp_tag;
+  int fb_cycles_max;
+  int ready_percent = 100;
+  int gap_percent = 0;
+
+  // Ring writer: whole CTUs when they fit, then a commit
+  logic [PTR_W-1:0] wr_ptr = '0;
+
+  task automatic feed_ring(input int ctus);
+    int word;
+    word = 0;
+    for (int c = 0; c < ctus; c++) begin
+      int n;
+      n = ref_ctu_words(c);
+      while (int'(PTR_W'(wr_ptr - ring_rd_ptr)) + n > RING_DEPTH) begin
+        @(posedge clk);
+      end
+      for (int k = 0; k < n; k++) begin
+        while ($urandom_range(
+            99
+        ) < gap_percent) begin
+          ring_wr_en <= 1'b0;
+          @(posedge clk);
+        end
+        ring_wr_en   <= 1'b1;
+        ring_wr_addr <= wr_ptr[RING_AW-1:0];
+        ring_wr_data <= make_word(word);
+        wr_ptr = wr_ptr + 1'b1;
+        word++;
+        @(posedge clk);
+      end
+      ring_wr_en <= 1'b0;
+      ring_commit <= 1'b1;
+      ring_commit_ptr <= wr_ptr;
+      @(posedge clk);
+      ring_commit <= 1'b0;
+    end
+  endtask
+
+  task automatic feed_sao(input int ctus);
+    // One assignment of sao_valid per time step, because the simulator does not
+    // keep the order of two non-blocking writes across a resumption
+    for (int c = 0; c < ctus; c++) begin
+      while ($urandom_range(
+          99
+      ) < gap_percent) begin
+        sao_valid <= 1'b0;
+        @(posedge clk);
+      end
+      sao_valid <= 1'b1;
+      sao <= make_sao(c);
+      @(negedge clk);
+      while (!sao_ready) @(negedge clk);
+      @(posedge clk);
+    end
+    sao_valid <= 1'b0;
+  endtask
+
+  // Bin trace against the reference, to report the first differing bin
+  int trace_index = 0;
+  bit trace_reported = 0;
+
+  task automatic trace_check(input int kind, input int ctx, input int bin);
+    int want;
+    int got;
+    got  = (kind << 16) | (ctx << 1) | bin;
+    want = (trace_index < ref_trace_count()) ? ref_trace(trace_index) : -1;
+    if (got != want && !trace_reported) begin
+      trace_reported = 1;
+      $display(
+          "first differing bin %0d: got kind %0d ctx %0d bin %0d, want kind %0d ctx %0d bin %0d",
+          trace_index, kind, ctx, bin, want >> 16, (want >> 1) & 16'h7fff, want & 1);
+      for (int i = (trace_index > 8) ? trace_index - 8 : 0; i < trace_index; i++) begin
+        $display("  before: kind %0d ctx %0d bin %0d", ref_trace(i) >> 16, (ref_trace(i
+                 ) >> 1) & 16'h7fff, ref_trace(i) & 1);
+      end
+    end
+    trace_index++;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.op_valid_r && u_dut.bac_ready) begin
+      if (u_dut.op_r.op == jr_cabac_pkg::OP_BINS) begin
+        if (u_dut.op_r.regular) trace_check(0, int'(u_dut.op_r.ctx), int'(u_dut.op_r.bin));
+        for (int b = int'(u_dut.op_r.byp_count) - 1; b >= 0; b--) begin
+          trace_check(1, 0, int'(u_dut.op_r.byp_bits[b]));
+        end
+      end else if (u_dut.op_r.op == jr_cabac_pkg::OP_TERM) begin
+        trace_check(2, 0, int'(u_dut.op_r.bin));
+      end
+    end
+  end
+
+  // Token and feedback checks
+  int tokens_seen = 0;
+  int ctus_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      tok_ready <= ($urandom_range(99) < ready_percent);
+      if (tok_valid && tok_ready) begin
+        jr_tok_t e;
+        tokens_seen++;
+        if (exp_tok.size() == 0) begin
+          check(1'b0, "token without expectation");
+        end else begin
+          e = exp_tok.pop_front();
+          check(tok == e, $sformatf(
+                "token %0d: got %0d/%02x/%0d want %0d/%02x/%0d",
+                tokens_seen,
+                tok.kind,
+                tok.data,
+                tok.addr,
+                e.kind,
+                e.data,
+                e.addr
+                ));
+        end
+      end
+      if (fb_valid) begin
+        int c;
+        bit ctx_ok;
+        ctus_seen++;
+        if (exp_ctu.size() == 0) begin
+          check(1'b0, "feedback without expectation");
+        end else begin
+          c = exp_ctu.pop_front();
+          check(int'(fb.addr) == c && int'(fb.tag) == exp_tag, $sformatf(
+                "feedback CTU %0d tag %0d, got %0d tag %0d", c, exp_tag, fb.addr, fb.tag));
+          check(int'(fb.bits) == exp_bits.pop_front(), $sformatf("CTU %0d bits %0d", c, fb.bits));
+          check(int'(fb.bin_count) == exp_bins.pop_front(), $sformatf(
+                "CTU %0d bins %0d", c, fb.bin_count));
+          check(fb.cycles != 0, $sformatf("CTU %0d cycles counted", c));
+          if (int'(fb.cycles) > fb_cycles_max) fb_cycles_max = int'(fb.cycles);
+          ctx_ok = 1'b1;
+          for (int k = 0; k < NUM_CTX; k++) begin
+            if (int'(fb_ctx[k]) != ref_fb_ctx(c, k)) ctx_ok = 1'b0;
+          end
+          check(ctx_ok, $sformatf("CTU %0d contexts", c));
+        end
+      end
+    end
+  end
+
+  // Regular bins the coder took against cycles with the coder busy
+  int bins_total = 0;
+  int frame_cycles = 0;
+
+  task automatic run_frame(input int frame_seed, input int w, input int h, input int p010,
+                           input int sao_luma, input int sao_chroma, input int sdh, input int ts,
+                           input int qp, input int slice_ctus, input int mode);
+    int ctus;
+    int tag;
+    int start;
+    tag = frame_seed % 4;
+    ctus = ref_frame_new(frame_seed, w, h, p010, sao_luma, sao_chroma, sdh, ts, qp, slice_ctus, tag,
+                         mode);
+    if (ctus < 0) $fatal(1, "generator refused the picture");
+    exp_tag = tag;
+    trace_index = 0;
+    trace_reported = 0;
+    for (int i = 0; i < ref_token_count(); i++) begin
+      jr_tok_t t;
+      int v;
+      v = ref_token(i);
+      t.kind = 2'(v >> 20);
+      t.addr = CTU_ADDR_W'(v >> 8);
+      t.data = 8'(v);
+      t.dependent = 1'b0;
+      exp_tok.push_back(t);
+    end
+    for (int c = 0; c < ctus; c++) begin
+      exp_ctu.push_back(c);
+      exp_bits.push_back(ref_fb_bits(c));
+      exp_bins.push_back(ref_fb_bins(c));
+      bins_total += ref_fb_bins(c);
+    end
+
+    cfg = '0;
+    cfg.tag = FRAME_TAG_W'(tag);
+    cfg.fmt_p010 = 1'(p010);
+    cfg.pic_w = PIC_DIM_W'(w);
+    cfg.pic_h = PIC_DIM_W'(h);
+    cfg.qp = QP_W'(qp);
+    cfg.sao_luma = 1'(sao_luma);
+    cfg.sao_chroma = 1'(sao_chroma);
+    cfg.sdh_en = 1'(sdh);
+    cfg.ts_en = 1'(ts);
+    cfg.slice_ctus = CTU_ADDR_W'(slice_ctus);
+    @(posedge clk);
+    frame_start <= 1'b1;
+    @(posedge clk);
+    frame_start <= 1'b0;
+    @(posedge clk);
+    check(!idle, "busy after frame start");
+    start = $time;
+    fork
+      feed_ring(ctus);
+      feed_sao(ctus);
+    join
+    while (exp_tok.size() > 0 || exp_ctu.size() > 0) @(posedge clk);
+    frame_cycles += ($time - start) / 2;
+    repeat (2) @(posedge clk);
+    check(idle, "idle after the frame end token");
+    check(ring_rd_ptr == wr_ptr, "ring read pointer at the write pointer after the frame");
+  endtask
+
+  initial begin
+    int cycles;
+    cycles = 0;
+    forever begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > WATCHDOG) begin
+        $display("watchdog expired: tokens left %0d, seen %0d, feedback left %0d", exp_tok.size(),
+                 tokens_seen, exp_ctu.size());
+        $display("walker %s, residual %s, cursor %0d, commit %0d, write %0d, sao %0d/%0d",
+                 u_dut.u_walk.state_r.name(), u_dut.u_resid.state_r.name(), u_dut.u_walk.cursor_r,
+                 u_dut.commit_ptr_r, wr_ptr, sao_valid, sao_ready);
+        $display("%0d passed, %0d failed", passed, failed + 1);
+        $fatal(1, "watchdog");
+      end
+    end
+  end
+
+  initial begin
+    int frame;
+    if ($value$plusargs("seed=%d", seed)) begin
+    end
+    void'($urandom(seed));
+    cfg = '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    check(idle, "idle after reset");
+
+    frame = 0;
+
+    // Directed shapes: all 64x64, all 8x8 NxN, no residual, large levels
+    run_frame(seed * 100 + frame++, 128, 128, 1, 1, 1, 0, 0, 32, 0, 1);
+    run_frame(seed * 100 + frame++, 128, 64, 1, 1, 1, 1, 1, 27, 0, 2);
+    run_frame(seed * 100 + frame++, 192, 128, 0, 0, 0, 0, 0, 37, 0, 4);
+    run_frame(seed * 100 + frame++, 64, 64, 1, 0, 1, 1, 1, 22, 0, 3);
+    run_frame(seed * 100 + frame++, 64, 64, 0, 1, 0, 0, 1, 51, 0, 3);
+
+    // Random pictures, edges off the CTU and 8x8 grid, slices, SAO and tool mixes
+    for (int f = 0; f < 14; f++) begin
+      int w;
+      int h;
+      w = $urandom_range(256, 8);
+      h = $urandom_range(200, 8);
+      ready_percent = (f % 3 == 0) ? 40 : 100;
+      gap_percent = (f % 4 == 1) ? 30 : 0;
+      run_frame(seed * 100 + frame++, w, h, $urandom_range(1), $urandom_range(1), $urandom_range(1),
+                $urandom_range(1), $urandom_range(1), $urandom_range(51), $urandom_range(1
+                ) ? $urandom_range(5, 1) : 0, 0);
+    end
+
+    $display("frames %0d, bins %0d in %0d cycles, longest CTU %0d cycles", frame, bins_total,
+             frame_cycles, fb_cycles_max);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "mismatches");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,709 @@
+// Residual binarizer of the coder (residual_coding, H.265 clause 7.3.8.11)
+//
+// We take one TB at a time: the header comes from the walker, the CG words are
+// read from the ring in reverse CG scan order, one word per CG. Per CG the
+// levels are put into scan order, then the CSBF, significance, greater-1 and
+// greater-2 flags go out one regular bin a cycle, followed by the signs and
+// the remaining levels as bypass strings of four bins a cycle.
+module jr_cabac_resid
+  import jr_pkg::*;
+  import jr_cabac_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_sdh_en,
+    input logic i_ts_en,
+
+    input  logic                     i_start,
+    input  jr_rec_tu_t               i_hdr,
+    input  logic       [RING_AW-1:0] i_base,
+    output logic                     o_done,
+
+    // Ring reads
+    output logic                      o_rd_en,
+    output logic [       RING_AW-1:0] o_rd_addr,
+    input  logic [RING_PAYLOAD_W-1:0] i_rd_data,
+
+    // Coder ops
+    output logic       o_op_valid,
+    input  logic       i_op_ready,
+    output jr_bin_op_t o_op
+);
+
+  localparam int BS_W = 40;
+  localparam int BS_LEN_W = 6;
+
+  typedef enum logic [4:0] {
+    R_IDLE,
+    R_SETUP,
+    R_TS,
+    R_LAST_X,
+    R_LAST_Y,
+    R_LAST_SUFFIX,
+    R_CG_RD,
+    R_CG_LOAD,
+    R_CSBF,
+    R_SIG,
+    R_GT1_INIT,
+    R_GT1,
+    R_GT2,
+    R_SIGN,
+    R_REM,
+    R_CG_NEXT,
+    R_BYPASS
+  } resid_state_e;
+
+  // Up-right diagonal scan of a square of the given size, entries {y, x}
+  function automatic logic [63:0][5:0] diag_table(input int size);
+    logic [63:0][5:0] table_out;
+    int i;
+    int x;
+    int y;
+    table_out = '0;
+    i = 0;
+    x = 0;
+    y = 0;
+    while (i < size * size) begin
+      while (y >= 0) begin
+        if (x < size && y < size) begin
+          table_out[i] = {3'(y), 3'(x)};
+          i++;
+        end
+        y--;
+        x++;
+      end
+      y = x;
+      x = 0;
+    end
+    return table_out;
+  endfunction
+
+  localparam logic [63:0][5:0] DIAG2 = diag_table(2);
+  localparam logic [63:0][5:0] DIAG4 = diag_table(4);
+  localparam logic [63:0][5:0] DIAG8 = diag_table(8);
+
+  // ctxIdxMap of H.265 clause 9.3.4.2.5
+  localparam logic [15:0][3:0] SIG_MAP_4X4 = {
+    4'd0, 4'd8, 4'd7, 4'd7, 4'd8, 4'd8, 4'd6, 4'd6, 4'd5, 4'd4, 4'd3, 4'd2, 4'd5, 4'd4, 4'd1, 4'd0
+  };
+
+  // Position {y, x} inside a CG of scan position n
+  function automatic logic [3:0] coef_pos(input logic [1:0] scan, input logic [3:0] n);
+    case (scan)
+      2'd1: return n;
+      2'd2: return {n[1:0], n[3:2]};
+      default: return {DIAG4[n][4:3], DIAG4[n][1:0]};
+    endcase
+  endfunction
+
+  // CG position {yS, xS} of CG scan index i, CG square of 1 << cg_log2
+  function automatic logic [5:0] cg_pos(input logic [1:0] scan, input logic [1:0] cg_log2,
+                                        input logic [5:0] i);
+    case (cg_log2)
+      2'd0: return '0;
+      2'd1: begin
+        case (scan)
+          2'd1: return {2'b00, i[1], 2'b00, i[0]};
+          2'd2: return {2'b00, i[0], 2'b00, i[1]};
+          default: return DIAG2[i];
+        endcase
+      end
+      2'd2: return DIAG4[i];
+      default: return DIAG8[i];
+    endcase
+  endfunction
+
+  // last_sig_coeff prefix of a position
+  function automatic logic [3:0] last_group(input logic [4:0] pos);
+    if (pos < 5'd4) return 4'(pos);
+    else if (pos < 5'd6) return 4'd4;
+    else if (pos < 5'd8) return 4'd5;
+    else if (pos < 5'd12) return 4'd6;
+    else if (pos < 5'd16) return 4'd7;
+    else if (pos < 5'd24) return 4'd8;
+    return 4'd9;
+  endfunction
+
+  function automatic logic [4:0] group_min(input logic [3:0] prefix);
+    if (prefix < 4'd4) return 5'(prefix);
+    return (5'd2 + 5'(prefix[0])) << (prefix[3:1] - 3'd1);
+  endfunction
+
+  function automatic logic [3:0] top16(input logic [15:0] value);
+    logic [3:0] index;
+    index = '0;
+    for (int b = 0; b < 16; b++) begin
+      if (value[b]) index = 4'(b);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [3:0] low16(input logic [15:0] value);
+    logic [3:0] index;
+    index = '0;
+    for (int b = 15; b >= 0; b--) begin
+      if (value[b]) index = 4'(b);
+    end
+    return index;
+  endfunction
+
+  resid_state_e state_r, state_nxt;
+  resid_state_e bs_ret_r, bs_ret_nxt;
+  jr_rec_tu_t hdr_r;
+  logic [RING_AW-1:0] base_r;
+  logic [5:0] last_cg_r;
+  logic [3:0] last_pos_r;
+  logic [5:0] cg_r, cg_nxt;
+  logic [3:0] step_r, step_nxt;
+  logic [BS_W-1:0] bs_bits_r, bs_bits_nxt;
+  logic [BS_LEN_W-1:0] bs_len_r, bs_len_nxt;
+  logic [7:0][7:0] csbf_map_r;
+  logic [15:0][15:0] abs_r;
+  logic [15:0] neg_r;
+  logic [15:0] sig_r;
+  logic [2:0] xs_r;
+  logic [2:0] ys_r;
+  logic right_r;
+  logic below_r;
+  logic infer_dc_r, infer_dc_nxt;
+  logic [15:0] pending_r, pending_nxt;
+  logic [1:0] c1_r, c1_nxt;
+  logic [1:0] ctx_set_r, ctx_set_nxt;
+  logic first_set_r, first_set_nxt;
+  logic g1_found_r, g1_found_nxt;
+  logic [3:0] g1_pos_r, g1_pos_nxt;
+  logic [3:0] count_r, count_nxt;
+  logic [2:0] rice_r, rice_nxt;
+  logic [15:0] sign_bits_r;
+  logic [4:0] sign_len_r;
+
+  logic load_setup;
+  logic load_cg;
+  logic load_signs;
+  jr_bin_op_t op;
+  logic op_valid;
+
+  logic is_luma;
+  logic [2:0] log2_size;
+  logic [1:0] cg_log2;
+  logic [3:0] cg_w;
+
+  assign is_luma = hdr_r.comp == COMP_Y;
+  assign log2_size = hdr_r.log2_size;
+  assign cg_log2 = 2'(log2_size - 3'd2);
+  assign cg_w = 4'd1 << cg_log2;
+
+  // Last position in scan terms
+  logic [5:0] find_cg;
+  logic [3:0] find_pos;
+  logic [4:0] last_col;
+  logic [4:0] last_row;
+
+  always_comb begin
+    find_cg  = '0;
+    find_pos = '0;
+    for (int i = 0; i < 64; i++) begin
+      if (cg_pos(
+              hdr_r.scan_idx, cg_log2, 6'(i)
+          ) == {3'(hdr_r.last_y[4:2]), 3'(hdr_r.last_x[4:2])} &&
+              i < (1 << (2 * int'(cg_log2)))) begin
+        find_cg = 6'(i);
+      end
+    end
+    for (int n = 0; n < 16; n++) begin
+      if (coef_pos(hdr_r.scan_idx, 4'(n)) == {hdr_r.last_y[1:0], hdr_r.last_x[1:0]}) begin
+        find_pos = 4'(n);
+      end
+    end
+    // Vertical scans code the last position transposed
+    last_col = (hdr_r.scan_idx == 2'd2) ? hdr_r.last_y : hdr_r.last_x;
+    last_row = (hdr_r.scan_idx == 2'd2) ? hdr_r.last_x : hdr_r.last_y;
+  end
+
+  // Last position prefixes and suffixes
+  logic [3:0] prefix_x;
+  logic [3:0] prefix_y;
+  logic [3:0] prefix_max;
+  logic [3:0] prefix_now;
+  logic [3:0] last_offset;
+  logic [2:0] last_shift;
+  logic [BS_W-1:0] suffix_bits;
+  logic [BS_LEN_W-1:0] suffix_len;
+
+  always_comb begin
+    prefix_x   = last_group(last_col);
+    prefix_y   = last_group(last_row);
+    prefix_max = 4'((log2_size << 1) - 3'd1);
+    prefix_now = (state_r == R_LAST_X) ? prefix_x : prefix_y;
+    if (is_luma) begin
+      last_offset = 4'(3 * (int'(log2_size) - 2) + ((int'(log2_size) - 1) >> 2));
+      last_shift  = 3'((log2_size + 3'd1) >> 2);
+    end else begin
+      last_offset = 4'd15;
+      last_shift  = log2_size - 3'd2;
+    end
+    suffix_bits = '0;
+    suffix_len  = '0;
+    if (prefix_x > 4'd3) begin
+      suffix_bits = BS_W'(last_col - group_min(prefix_x));
+      suffix_len  = BS_LEN_W'(prefix_x[3:1] - 3'd1);
+    end
+    if (prefix_y > 4'd3) begin
+      suffix_bits = (suffix_bits << (prefix_y[3:1] - 3'd1)) | BS_W'(last_row - group_min(prefix_y));
+      suffix_len = suffix_len + BS_LEN_W'(prefix_y[3:1] - 3'd1);
+    end
+  end
+
+  // Current CG
+  logic [5:0] cg_yx;
+  logic [RING_AW-1:0] cg_addr;
+  logic [15:0][15:0] load_abs;
+  logic [15:0] load_neg;
+  logic [15:0] load_sig;
+
+  always_comb begin
+    cg_yx   = cg_pos(hdr_r.scan_idx, cg_log2, cg_r);
+    cg_addr = base_r + (RING_AW'(cg_yx[5:3]) << cg_log2) + RING_AW'(cg_yx[2:0]);
+    for (int n = 0; n < 16; n++) begin
+      logic signed [COEF_W-1:0] level;
+      level = i_rd_data[int'(coef_pos(hdr_r.scan_idx, 4'(n)))*COEF_W+:COEF_W];
+      load_neg[n] = level[COEF_W-1];
+      load_abs[n] = level[COEF_W-1] ? 16'(-level) : 16'(level);
+      load_sig[n] = level != '0;
+    end
+  end
+
+  // Significance context of scan position step_r
+  logic [3:0] sig_yx;
+  logic [4:0] sig_x;
+  logic [4:0] sig_y;
+  logic [5:0] sig_ctx;
+
+  always_comb begin
+    logic [1:0] pattern;
+    logic [2:0] local_sum;
+    sig_yx = coef_pos(hdr_r.scan_idx, step_r);
+    sig_x = {xs_r[2:0], sig_yx[1:0]};
+    sig_y = {ys_r[2:0], sig_yx[3:2]};
+    pattern = {below_r, right_r};
+    local_sum = 3'(sig_yx[1:0]) + 3'(sig_yx[3:2]);
+    if (log2_size == 3'd2) begin
+      sig_ctx = 6'(SIG_MAP_4X4[sig_yx]);
+    end else if (sig_x == '0 && sig_y == '0) begin
+      sig_ctx = '0;
+    end else begin
+      case (pattern)
+        2'd0: sig_ctx = (local_sum == '0) ? 6'd2 : (local_sum < 3'd3) ? 6'd1 : 6'd0;
+        2'd1: sig_ctx = (sig_yx[3:2] == '0) ? 6'd2 : (sig_yx[3:2] == 2'd1) ? 6'd1 : 6'd0;
+        2'd2: sig_ctx = (sig_yx[1:0] == '0) ? 6'd2 : (sig_yx[1:0] == 2'd1) ? 6'd1 : 6'd0;
+        default: sig_ctx = 6'd2;
+      endcase
+      if (is_luma) begin
+        if (xs_r != '0 || ys_r != '0) sig_ctx = sig_ctx + 6'd3;
+        if (log2_size == 3'd3) begin
+          sig_ctx = sig_ctx + ((hdr_r.scan_idx == 2'd0) ? 6'd9 : 6'd15);
+        end else begin
+          sig_ctx = sig_ctx + 6'd21;
+        end
+      end else begin
+        sig_ctx = sig_ctx + ((log2_size == 3'd3) ? 6'd9 : 6'd12);
+      end
+    end
+    if (!is_luma) sig_ctx = sig_ctx + 6'd27;
+  end
+
+  // Signs in scan order, with the first one hidden when the CG qualifies
+  logic [15:0] sign_bits;
+  logic [4:0] sign_len;
+  logic sign_hidden;
+  logic [3:0] first_sig;
+  logic [3:0] last_sig;
+
+  always_comb begin
+    first_sig = low16(sig_r);
+    last_sig = top16(sig_r);
+    sign_hidden = i_sdh_en && (last_sig - first_sig > 4'd3);
+    sign_bits = '0;
+    sign_len = '0;
+    for (int n = 15; n >= 0; n--) begin
+      if (sig_r[n] && !(sign_hidden && 4'(n) == first_sig)) begin
+        sign_bits = (sign_bits << 1) | 16'(neg_r[n]);
+        sign_len  = sign_len + 1'b1;
+      end
+    end
+  end
+
+  // coeff_abs_level_remaining of the highest pending position
+  logic [3:0] rem_pos;
+  logic [15:0] rem_abs;
+  logic [1:0] rem_base;
+  logic rem_escape;
+  logic [15:0] rem_value;
+  logic [15:0] rice_mask;
+  logic [3:0] rem_unary;
+  logic [16:0] rem_shifted;
+  logic [4:0] rem_order;
+  logic [16:0] order_mask;
+  logic [BS_W-1:0] rem_bits;
+  logic [BS_LEN_W-1:0] rem_len;
+
+  always_comb begin
+    rem_pos = top16(pending_r);
+    rem_abs = abs_r[rem_pos];
+    if (count_r < 4'd8) begin
+      rem_base = (g1_found_r && rem_pos == g1_pos_r) ? 2'd3 : 2'd2;
+    end else begin
+      rem_base = 2'd1;
+    end
+    rem_escape  = rem_abs >= 16'(rem_base);
+    rem_value   = rem_abs - 16'(rem_base);
+    rice_mask   = (16'd1 << rice_r) - 16'd1;
+
+    // Unary part below 3 << rice, else EG(rice + 1) above it
+    rem_unary   = 4'(rem_value >> rice_r);
+    rem_shifted = 17'(rem_value) - (17'd3 << rice_r) + (17'd1 << rice_r);
+    rem_order   = '0;
+    for (int b = 0; b < 17; b++) begin
+      if (rem_shifted[b]) rem_order = 5'(b);
+    end
+    order_mask = (17'd1 << rem_order) - 17'd1;
+    if (rem_value < (16'd3 << rice_r)) begin
+      rem_bits = ((BS_W'(1) << (rem_unary + 1'b1)) - BS_W'(2)) << rice_r;
+      rem_bits = rem_bits | BS_W'(rem_value & rice_mask);
+      rem_len  = BS_LEN_W'(rem_unary) + 1'b1 + BS_LEN_W'(rice_r);
+    end else begin
+      rem_bits = (BS_W'(1) << (5'd4 + rem_order - 5'(rice_r))) - BS_W'(2);
+      rem_bits = (rem_bits << rem_order) | BS_W'(rem_shifted & order_mask);
+      rem_len  = BS_LEN_W'(5'd4 + rem_order - 5'(rice_r)) + BS_LEN_W'(rem_order);
+    end
+  end
+
+  // Next state and ops
+  logic [3:0] gt1_pos;
+  logic gt1_bin;
+  logic cg_coded;
+
+  assign gt1_pos  = top16(pending_r);
+  assign gt1_bin  = abs_r[gt1_pos] > 16'd1;
+  assign cg_coded = sig_r != '0;
+
+  always_comb begin
+    state_nxt = state_r;
+    bs_ret_nxt = bs_ret_r;
+    cg_nxt = cg_r;
+    step_nxt = step_r;
+    bs_bits_nxt = bs_bits_r;
+    bs_len_nxt = bs_len_r;
+    infer_dc_nxt = infer_dc_r;
+    pending_nxt = pending_r;
+    c1_nxt = c1_r;
+    ctx_set_nxt = ctx_set_r;
+    first_set_nxt = first_set_r;
+    g1_found_nxt = g1_found_r;
+    g1_pos_nxt = g1_pos_r;
+    count_nxt = count_r;
+    rice_nxt = rice_r;
+
+    op = '0;
+    op.op = OP_BINS;
+    op_valid = 1'b0;
+    o_rd_en = 1'b0;
+    o_rd_addr = cg_addr;
+    o_done = 1'b0;
+    load_setup = 1'b0;
+    load_cg = 1'b0;
+    load_signs = 1'b0;
+
+    case (state_r)
+      R_IDLE: begin
+        if (i_start) state_nxt = R_SETUP;
+      end
+
+      R_SETUP: begin
+        load_setup = 1'b1;
+        c1_nxt = 2'd1;
+        first_set_nxt = 1'b1;
+        step_nxt = '0;
+        state_nxt = R_TS;
+      end
+
+      R_TS: begin
+        if (i_ts_en && log2_size == 3'd2) begin
+          op_valid = 1'b1;
+          op.regular = 1'b1;
+          op.ctx = CTX_IDX_W'(CTX_TS_FLAG) + CTX_IDX_W'(!is_luma);
+          op.bin = hdr_r.ts;
+          if (i_op_ready) state_nxt = R_LAST_X;
+        end else begin
+          state_nxt = R_LAST_X;
+        end
+      end
+
+      R_LAST_X, R_LAST_Y: begin
+        op_valid = 1'b1;
+        op.regular = 1'b1;
+        op.ctx = CTX_IDX_W'((state_r == R_LAST_X) ? CTX_LAST_X : CTX_LAST_Y) +
+            CTX_IDX_W'(last_offset) + CTX_IDX_W'(step_r >> last_shift);
+        op.bin = step_r < prefix_now;
+        if (i_op_ready) begin
+          step_nxt = step_r + 1'b1;
+          if (step_r == prefix_now || step_r + 1'b1 == prefix_max) begin
+            step_nxt  = '0;
+            state_nxt = (state_r == R_LAST_X) ? R_LAST_Y : R_LAST_SUFFIX;
+          end
+        end
+      end
+
+      R_LAST_SUFFIX: begin
+        cg_nxt = last_cg_r;
+        bs_bits_nxt = suffix_bits << (BS_W - int'(suffix_len));
+        bs_len_nxt = suffix_len;
+        bs_ret_nxt = R_CG_RD;
+        state_nxt = (suffix_len == '0) ? R_CG_RD : R_BYPASS;
+      end
+
+      R_CG_RD: begin
+        o_rd_en   = 1'b1;
+        state_nxt = R_CG_LOAD;
+      end
+
+      R_CG_LOAD: begin
+        load_cg   = 1'b1;
+        state_nxt = R_CSBF;
+      end
+
+      R_CSBF: begin
+        infer_dc_nxt = 1'b0;
+        if (cg_r != last_cg_r && cg_r != '0) begin
+          op_valid = 1'b1;
+          op.regular = 1'b1;
+          op.ctx = CTX_IDX_W'(CTX_CSBF) + CTX_IDX_W'(right_r || below_r) +
+              CTX_IDX_W'(is_luma ? 0 : 2);
+          op.bin = cg_coded;
+          step_nxt = 4'd15;
+          infer_dc_nxt = 1'b1;
+          if (i_op_ready) state_nxt = cg_coded ? R_SIG : R_CG_NEXT;
+        end else if (cg_r == last_cg_r) begin
+          step_nxt  = last_pos_r - 1'b1;
+          state_nxt = (last_pos_r == '0) ? R_GT1_INIT : R_SIG;
+        end else begin
+          step_nxt  = 4'd15;
+          state_nxt = R_SIG;
+        end
+      end
+
+      R_SIG: begin
+        if (!(step_r == '0 && infer_dc_r)) begin
+          op_valid = 1'b1;
+          op.regular = 1'b1;
+          op.ctx = CTX_IDX_W'(CTX_SIG) + CTX_IDX_W'(sig_ctx);
+          op.bin = sig_r[step_r];
+        end
+        if (i_op_ready || !op_valid) begin
+          if (sig_r[step_r]) infer_dc_nxt = 1'b0;
+          step_nxt = step_r - 1'b1;
+          if (step_r == '0) state_nxt = cg_coded ? R_GT1_INIT : R_CG_NEXT;
+        end
+      end
+
+      // ctxSet from the CG index and the last greater1Ctx of the previous coded CG
+      R_GT1_INIT: begin
+        load_signs  = 1'b1;
+        ctx_set_nxt = (cg_r == '0 || !is_luma) ? 2'd0 : 2'd2;
+        if (!first_set_r && c1_r == '0) ctx_set_nxt = ctx_set_nxt + 1'b1;
+        first_set_nxt = 1'b0;
+        c1_nxt = 2'd1;
+        pending_nxt = sig_r;
+        g1_found_nxt = 1'b0;
+        count_nxt = '0;
+        state_nxt = R_GT1;
+      end
+
+      R_GT1: begin
+        op_valid = 1'b1;
+        op.regular = 1'b1;
+        op.ctx = CTX_IDX_W'(CTX_GT1) + CTX_IDX_W'(is_luma ? 0 : 16) + CTX_IDX_W'({ctx_set_r, c1_r});
+        op.bin = gt1_bin;
+        if (i_op_ready) begin
+          if (gt1_bin) begin
+            c1_nxt = '0;
+            if (!g1_found_r) begin
+              g1_found_nxt = 1'b1;
+              g1_pos_nxt   = gt1_pos;
+            end
+          end else if (c1_r != '0 && c1_r != 2'd3) begin
+            c1_nxt = c1_r + 1'b1;
+          end
+          pending_nxt[gt1_pos] = 1'b0;
+          count_nxt = count_r + 1'b1;
+          if (count_r == 4'd7 || pending_nxt == '0) state_nxt = R_GT2;
+        end
+      end
+
+      R_GT2: begin
+        if (g1_found_r) begin
+          op_valid = 1'b1;
+          op.regular = 1'b1;
+          op.ctx = CTX_IDX_W'(CTX_GT2) + CTX_IDX_W'(ctx_set_r) + CTX_IDX_W'(is_luma ? 0 : 4);
+          op.bin = abs_r[g1_pos_r] > 16'd2;
+        end
+        if (i_op_ready || !g1_found_r) state_nxt = R_SIGN;
+      end
+
+      R_SIGN: begin
+        bs_bits_nxt = BS_W'(sign_bits_r) << (BS_W - int'(sign_len_r));
+        bs_len_nxt = BS_LEN_W'(sign_len_r);
+        bs_ret_nxt = R_REM;
+        pending_nxt = sig_r;
+        count_nxt = '0;
+        rice_nxt = '0;
+        state_nxt = (sign_len_r == '0) ? R_REM : R_BYPASS;
+      end
+
+      R_REM: begin
+        if (pending_r == '0) begin
+          state_nxt = R_CG_NEXT;
+        end else begin
+          pending_nxt[rem_pos] = 1'b0;
+          count_nxt = (count_r == 4'd15) ? count_r : count_r + 1'b1;
+          if (rem_escape) begin
+            if (rem_abs > (16'd3 << rice_r) && rice_r != 3'd4) rice_nxt = rice_r + 1'b1;
+            bs_bits_nxt = rem_bits << (BS_W - int'(rem_len));
+            bs_len_nxt  = rem_len;
+            bs_ret_nxt  = R_REM;
+            state_nxt   = R_BYPASS;
+          end
+        end
+      end
+
+      R_CG_NEXT: begin
+        cg_nxt = cg_r - 1'b1;
+        if (cg_r == '0) begin
+          o_done = 1'b1;
+          state_nxt = R_IDLE;
+        end else begin
+          state_nxt = R_CG_RD;
+        end
+      end
+
+      R_BYPASS: begin
+        op_valid = 1'b1;
+        op.byp_count = (bs_len_r >= BS_LEN_W'(BYPASS_MAX)) ? BYPASS_CNT_W'(BYPASS_MAX) :
+            BYPASS_CNT_W'(bs_len_r);
+        op.byp_bits = bs_bits_r[BS_W-1-:BYPASS_MAX] >> (BYPASS_MAX - int'(op.byp_count));
+        if (i_op_ready) begin
+          bs_bits_nxt = bs_bits_r << BYPASS_MAX;
+          bs_len_nxt  = bs_len_r - BS_LEN_W'(op.byp_count);
+          if (bs_len_r <= BS_LEN_W'(BYPASS_MAX)) state_nxt = bs_ret_r;
+        end
+      end
+
+      default: state_nxt = R_IDLE;
+    endcase
+  end
+
+  // Control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r     <= R_IDLE;
+      bs_ret_r    <= R_IDLE;
+      cg_r        <= '0;
+      step_r      <= '0;
+      bs_len_r    <= '0;
+      infer_dc_r  <= 1'b0;
+      pending_r   <= '0;
+      c1_r        <= 2'd1;
+      ctx_set_r   <= '0;
+      first_set_r <= 1'b1;
+      g1_found_r  <= 1'b0;
+      g1_pos_r    <= '0;
+      count_r     <= '0;
+      rice_r      <= '0;
+    end else begin
+      state_r     <= state_nxt;
+      bs_ret_r    <= bs_ret_nxt;
+      cg_r        <= cg_nxt;
+      step_r      <= step_nxt;
+      bs_len_r    <= bs_len_nxt;
+      infer_dc_r  <= infer_dc_nxt;
+      pending_r   <= pending_nxt;
+      c1_r        <= c1_nxt;
+      ctx_set_r   <= ctx_set_nxt;
+      first_set_r <= first_set_nxt;
+      g1_found_r  <= g1_found_nxt;
+      g1_pos_r    <= g1_pos_nxt;
+      count_r     <= count_nxt;
+      rice_r      <= rice_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == R_BYPASS || state_nxt == R_BYPASS) begin
+      bs_bits_r <= bs_bits_nxt;
+    end
+  end
+
+  // TB header and last position
+  always_ff @(posedge i_clk) begin
+    if (state_r == R_IDLE && i_start) begin
+      hdr_r  <= i_hdr;
+      base_r <= i_base;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_setup) begin
+      last_cg_r  <= find_cg;
+      last_pos_r <= find_pos;
+    end
+  end
+
+  // CG levels in scan order and the CSBF map of the TB
+  always_ff @(posedge i_clk) begin
+    if (load_cg) begin
+      abs_r   <= load_abs;
+      neg_r   <= load_neg;
+      sig_r   <= load_sig;
+      xs_r    <= cg_yx[2:0];
+      ys_r    <= cg_yx[5:3];
+      right_r <= (4'(cg_yx[2:0]) + 4'd1 < cg_w) && csbf_map_r[cg_yx[5:3]][cg_yx[2:0]+3'd1];
+      below_r <= (4'(cg_yx[5:3]) + 4'd1 < cg_w) && csbf_map_r[cg_yx[5:3]+3'd1][cg_yx[2:0]];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      csbf_map_r <= '0;
+    end else if (load_setup) begin
+      csbf_map_r <= '0;
+    end else if (load_cg) begin
+      csbf_map_r[cg_yx[5:3]][cg_yx[2:0]] <= load_sig != '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_signs) begin
+      sign_bits_r <= sign_bits;
+      sign_len_r  <= sign_len;
+    end
+  end
+
+  logic unused_fields;
+  assign unused_fields = ^{hdr_r.x4, hdr_r.y4, hdr_r.num_cg};
+
+  assign o_op_valid = op_valid;
+  assign o_op = op;
+
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == R_IDLE);
+
+  a_last_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == R_CSBF && cg_r == last_cg_r) |-> sig_r[last_pos_r]);
+
+  a_bypass_nonempty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == R_BYPASS |-> bs_len_r != '0);
+`endif
+
+endmodule

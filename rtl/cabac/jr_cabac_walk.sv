@@ -1,0 +1,818 @@
+// CTU record walker of the coder
+//
+// We read the CTU, CU and TU header words of the coefficient ring in order and
+// turn every syntax element outside the residual into coder ops: the segment
+// start and context load, SAO, and per CU the split flags on its path, the
+// modes, the transform tree and cu_qp_delta. Each coded TB is handed to
+// jr_cabac_resid with its header and ring address, and the walk waits for it.
+// Bypass strings longer than fit into one op drain four bins a cycle.
+module jr_cabac_walk
+  import jr_pkg::*;
+  import jr_cabac_pkg::*;
+#(
+    parameter int BIT_DEPTH = 10,
+    parameter int MAX_PIC_WIDTH = 4096
+) (
+    input logic    i_clk,
+    input logic    i_rst_n,
+    input jr_cfg_t i_cfg,
+    input logic    i_abort,
+
+    // Coefficient ring
+    input  logic [  RING_AW:0] i_commit_ptr,
+    output logic [  RING_AW:0] o_rd_ptr,
+    output logic               o_ring_rd_en,
+    output logic [RING_AW-1:0] o_ring_rd_addr,
+    input  logic [ RING_W-1:0] i_ring_rd_data,
+
+    // SAO parameters
+    input  logic    i_sao_valid,
+    output logic    o_sao_ready,
+    input  jr_sao_t i_sao,
+
+    // Context initialisation
+    output logic o_init_start,
+    input  logic i_init_busy,
+
+    // Residual coder
+    output logic                     o_tb_start,
+    output jr_rec_tu_t               o_tb_hdr,
+    output logic       [RING_AW-1:0] o_tb_base,
+    input  logic                     i_tb_done,
+
+    // Coder ops
+    output logic       o_op_valid,
+    input  logic       i_op_ready,
+    output jr_bin_op_t o_op,
+
+    output logic [15:0] o_cycles,
+    output logic        o_busy
+);
+
+  localparam int PTR_W = RING_AW + 1;
+  localparam int BS_W = 40;
+  localparam int BS_LEN_W = 6;
+  localparam int LINE_CTUS = MAX_PIC_WIDTH / CTB_SIZE;
+  localparam int CELL_W = PIC_DIM_W - 2;
+
+  typedef enum logic [5:0] {
+    W_IDLE,
+    W_CTU_RD,
+    W_SEG_START,
+    W_INIT,
+    W_INIT_WAIT,
+    W_CTX_LOAD,
+    W_SAO_WAIT,
+    W_SAO_LEFT,
+    W_SAO_UP,
+    W_SAO_TYPE,
+    W_SAO_OFFSET,
+    W_SAO_TAIL,
+    W_CU_CHECK,
+    W_CU_RD,
+    W_SPLIT,
+    W_PART,
+    W_PREV,
+    W_CHROMA,
+    W_ROOT_CB,
+    W_ROOT_CR,
+    W_TU_CB,
+    W_TU_CR,
+    W_TU_LUMA,
+    W_QP,
+    W_RES_Y,
+    W_RES_CB,
+    W_RES_CR,
+    W_TU_NEXT,
+    W_TB_RD,
+    W_TB_HDR,
+    W_TB_RUN,
+    W_TERM,
+    W_CTU_END,
+    W_SEG_END,
+    W_FRAME_END,
+    W_BYPASS
+  } walk_state_e;
+
+  // Depth of the CU covering an 8x8 cell, from the split flags of its CTU
+  function automatic logic [1:0] cell_depth(input logic [20:0] split, input logic [2:1] x8,
+                                            input logic [2:1] y8);
+    logic [1:0] quad;
+    logic [3:0] node;
+    quad = {y8[2], x8[2]};
+    node = {quad, y8[1], x8[1]};
+    if (!split[0]) begin
+      return 2'd0;
+    end else if (!split[5'd1+5'(quad)]) begin
+      return 2'd1;
+    end else if (!split[5'd5+5'(node)]) begin
+      return 2'd2;
+    end
+    return 2'd3;
+  endfunction
+
+  // Index of the highest set bit
+  function automatic logic [BS_LEN_W-1:0] top_bit(input logic [BS_W-1:0] value);
+    logic [BS_LEN_W-1:0] index;
+    index = '0;
+    for (int b = 0; b < BS_W; b++) begin
+      if (value[b]) index = BS_LEN_W'(b);
+    end
+    return index;
+  endfunction
+
+  walk_state_e state_r, state_nxt;
+  walk_state_e bs_ret_r, bs_ret_nxt;
+  walk_state_e tb_ret_r, tb_ret_nxt;
+  logic [PTR_W-1:0] cursor_r, cursor_nxt;
+  logic [PTR_W-1:0] ctu_end_r, ctu_end_nxt;
+  logic [PTR_W-1:0] rd_ptr_r;
+  jr_rec_ctu_t ctu_r;
+  jr_rec_cu_t cu_r;
+  jr_sao_t sao_r;
+  logic [2:0] step_r, step_nxt;
+  logic [1:0] comp_r, comp_nxt;
+  logic [1:0] tu_r, tu_nxt;
+  logic qp_done_r, qp_done_nxt;
+  logic [BS_W-1:0] bs_bits_r, bs_bits_nxt;
+  logic [BS_LEN_W-1:0] bs_len_r, bs_len_nxt;
+  logic left_ok_r;
+  logic up_ok_r;
+  logic [20:0] prev_split_r;
+  logic [7:0][1:0] above_r;
+  logic [LINE_CTUS-1:0][7:0][1:0] line_r;
+  logic [15:0] cycles_r;
+  logic [15:0] fb_cycles_r;
+
+  logic load_ctu;
+  logic load_cu;
+  logic ctu_done;
+
+  jr_bin_op_t op;
+  logic op_valid;
+
+  // Ring word fields
+  logic [1:0] rd_kind;
+  jr_rec_ctu_t rd_ctu;
+  jr_rec_cu_t rd_cu;
+  jr_rec_tu_t rd_tu;
+
+  assign rd_kind = i_ring_rd_data[RING_KIND_LSB+:2];
+  assign rd_ctu  = i_ring_rd_data[$bits(jr_rec_ctu_t)-1:0];
+  assign rd_cu   = i_ring_rd_data[$bits(jr_rec_cu_t)-1:0];
+  assign rd_tu   = i_ring_rd_data[RING_TU_LSB+:$bits(jr_rec_tu_t)];
+
+  // Picture geometry in 8x8 cells and CTUs
+  logic [  CELL_W-1:0] pic_cells_w;
+  logic [  CELL_W-1:0] pic_cells_h;
+  logic [CTU_ADDR_W:0] pic_ctus_w;
+
+  assign pic_cells_w = CELL_W'((i_cfg.pic_w + PIC_DIM_W'(7)) >> 3);
+  assign pic_cells_h = CELL_W'((i_cfg.pic_h + PIC_DIM_W'(7)) >> 3);
+  assign pic_ctus_w  = (CTU_ADDR_W + 1)'((i_cfg.pic_w + PIC_DIM_W'(63)) >> 6);
+
+  // CU shape
+  logic is64;
+  logic is8;
+  logic [1:0] cu_depth;
+  logic [2:0] pu_count;
+  logic root_cb;
+  logic root_cr;
+  logic tu_cbf_luma;
+  logic tu_cbf_cb;
+  logic tu_cbf_cr;
+  logic tu_res_cb;
+  logic tu_res_cr;
+  logic [6:0] qp_abs;
+
+  always_comb begin
+    is64 = cu_r.log2_size_m3 == 2'd3;
+    is8 = cu_r.log2_size_m3 == 2'd0;
+    cu_depth = 2'd3 - cu_r.log2_size_m3;
+    pu_count = cu_r.part_nxn ? 3'd4 : 3'd1;
+    root_cb = is64 ? (cu_r.cbf_cb != '0) : cu_r.cbf_cb[0];
+    root_cr = is64 ? (cu_r.cbf_cr != '0) : cu_r.cbf_cr[0];
+    tu_cbf_luma = cu_r.cbf_luma[tu_r];
+    tu_cbf_cb = is64 ? cu_r.cbf_cb[tu_r] : cu_r.cbf_cb[0];
+    tu_cbf_cr = is64 ? cu_r.cbf_cr[tu_r] : cu_r.cbf_cr[0];
+    tu_res_cb = tu_cbf_cb && (!cu_r.part_nxn || tu_r == 2'd3);
+    tu_res_cr = tu_cbf_cr && (!cu_r.part_nxn || tu_r == 2'd3);
+    qp_abs = cu_r.qp_delta[6] ? 7'(-cu_r.qp_delta) : 7'(cu_r.qp_delta);
+  end
+
+  // Split flag of the node at depth step_r whose corner is the CU corner
+  logic [3:0] node_cells;
+  logic node_aligned;
+  logic node_inside;
+  logic split_coded;
+  logic [1:0] depth_left;
+  logic [1:0] depth_up;
+  logic avail_left;
+  logic avail_up;
+  logic [1:0] split_inc;
+  logic [1:0] left_x16;
+  logic [1:0] up_y16;
+
+  always_comb begin
+    left_x16 = 2'((cu_r.x8 - 3'd1) >> 1);
+    up_y16 = 2'((cu_r.y8 - 3'd1) >> 1);
+    node_cells = 4'd8 >> step_r[1:0];
+    node_aligned = ((cu_r.x8 & 3'(node_cells - 4'd1)) == 3'd0) &&
+                   ((cu_r.y8 & 3'(node_cells - 4'd1)) == 3'd0);
+    node_inside = (CELL_W'({ctu_r.x, cu_r.x8}) + CELL_W'(node_cells) <= pic_cells_w) &&
+                  (CELL_W'({ctu_r.y, cu_r.y8}) + CELL_W'(node_cells) <= pic_cells_h);
+    split_coded = node_aligned && node_inside && step_r != 3'd3;
+
+    if (cu_r.x8 != 3'd0) begin
+      avail_left = 1'b1;
+      depth_left = cell_depth(ctu_r.split, left_x16, cu_r.y8[2:1]);
+    end else begin
+      avail_left = left_ok_r;
+      depth_left = cell_depth(prev_split_r, 2'd3, cu_r.y8[2:1]);
+    end
+    if (cu_r.y8 != 3'd0) begin
+      avail_up = 1'b1;
+      depth_up = cell_depth(ctu_r.split, cu_r.x8[2:1], up_y16);
+    end else begin
+      avail_up = up_ok_r;
+      depth_up = above_r[cu_r.x8];
+    end
+    split_inc = 2'(avail_left && depth_left > step_r[1:0]) + 2'(avail_up && depth_up > step_r[1:0]);
+  end
+
+  // Bypass strings: prediction modes, SAO offsets and tails, cu_qp_delta tail
+  logic [BS_W-1:0] modes_bits;
+  logic [BS_LEN_W-1:0] modes_len;
+  logic [4:0] sao_cmax;
+  logic [1:0] sao_type;
+  logic [5:0] sao_abs;
+  logic [BS_W-1:0] offset_bits;
+  logic [BS_LEN_W-1:0] offset_len;
+  logic [BS_W-1:0] tail_bits;
+  logic [BS_LEN_W-1:0] tail_len;
+  logic [BS_W-1:0] qp_bits;
+  logic [BS_LEN_W-1:0] qp_len;
+  logic [BS_W-1:0] qp_shifted;
+  logic [BS_LEN_W-1:0] qp_order;
+
+  always_comb begin
+    modes_bits = '0;
+    modes_len  = '0;
+    for (int pu = 0; pu < 4; pu++) begin
+      if (3'(pu) < pu_count) begin
+        if (cu_r.prev_intra_luma_pred_flag[pu]) begin
+          if (cu_r.mpm_idx[pu] == 2'd0) begin
+            modes_bits = modes_bits << 1;
+            modes_len  = modes_len + 1'b1;
+          end else begin
+            modes_bits = (modes_bits << 2) | BS_W'({1'b1, cu_r.mpm_idx[pu] == 2'd2});
+            modes_len  = modes_len + BS_LEN_W'(2);
+          end
+        end else begin
+          modes_bits = (modes_bits << 5) | BS_W'(cu_r.rem_mode[pu]);
+          modes_len  = modes_len + BS_LEN_W'(5);
+        end
+      end
+    end
+
+    // sao_offset_abs is TR with cMax (1 << (Min(bitDepth, 10) - 5)) - 1
+    sao_cmax = (BIT_DEPTH == 10 && i_cfg.fmt_p010) ? 5'd31 : 5'd7;
+    sao_type = (comp_r == 2'd0) ? sao_r.type_luma : sao_r.type_chroma;
+    sao_abs = sao_r.offset[comp_r][step_r[1:0]][5] ? 6'(-sao_r.offset[comp_r][step_r[1:0]]) :
+        sao_r.offset[comp_r][step_r[1:0]];
+    if (sao_abs >= 6'(sao_cmax)) begin
+      offset_bits = (BS_W'(1) << sao_cmax) - 1'b1;
+      offset_len  = BS_LEN_W'(sao_cmax);
+    end else begin
+      offset_bits = ((BS_W'(1) << sao_abs) - 1'b1) << 1;
+      offset_len  = BS_LEN_W'(sao_abs) + 1'b1;
+    end
+
+    tail_bits = '0;
+    tail_len  = '0;
+    if (sao_type == 2'd1) begin
+      for (int i = 0; i < 4; i++) begin
+        if (sao_r.offset[comp_r][i] != '0) begin
+          tail_bits = (tail_bits << 1) | BS_W'(sao_r.offset[comp_r][i][5]);
+          tail_len  = tail_len + 1'b1;
+        end
+      end
+      tail_bits = (tail_bits << 5) | BS_W'(sao_r.band_pos[comp_r]);
+      tail_len  = tail_len + BS_LEN_W'(5);
+    end else if (comp_r == 2'd0) begin
+      tail_bits = BS_W'(sao_r.eo_luma);
+      tail_len  = BS_LEN_W'(2);
+    end else if (comp_r == 2'd1) begin
+      tail_bits = BS_W'(sao_r.eo_chroma);
+      tail_len  = BS_LEN_W'(2);
+    end
+
+    // EG0 suffix of cu_qp_delta_abs above 5, then the sign
+    qp_bits = '0;
+    qp_len = '0;
+    qp_shifted = BS_W'(qp_abs - 7'd4);
+    qp_order = top_bit(qp_shifted);
+    if (qp_abs >= 7'd5) begin
+      qp_bits = ((BS_W'(1) << (qp_order + 1'b1)) - BS_W'(2)) << qp_order;
+      qp_bits = qp_bits | (qp_shifted & ((BS_W'(1) << qp_order) - 1'b1));
+      qp_len  = (qp_order << 1) + 1'b1;
+    end
+    if (qp_abs != '0) begin
+      qp_bits = (qp_bits << 1) | BS_W'(cu_r.qp_delta[6]);
+      qp_len  = qp_len + 1'b1;
+    end
+  end
+
+  // Next state and ops
+  logic seg_last;
+  logic [2:0] qp_prefix_bins;
+
+  assign seg_last = ctu_r.last_in_slice || ctu_r.last_in_frame;
+  assign qp_prefix_bins = (qp_abs < 7'd5) ? 3'(qp_abs) + 3'd1 : 3'd5;
+
+  always_comb begin
+    state_nxt = state_r;
+    bs_ret_nxt = bs_ret_r;
+    tb_ret_nxt = tb_ret_r;
+    cursor_nxt = cursor_r;
+    ctu_end_nxt = ctu_end_r;
+    step_nxt = step_r;
+    comp_nxt = comp_r;
+    tu_nxt = tu_r;
+    qp_done_nxt = qp_done_r;
+    bs_bits_nxt = bs_bits_r;
+    bs_len_nxt = bs_len_r;
+
+    op = '0;
+    op.op = OP_BINS;
+    op.tag = ctu_r.tag;
+    op.addr = ctu_r.addr;
+    op_valid = 1'b0;
+    o_ring_rd_en = 1'b0;
+    o_ring_rd_addr = cursor_r[RING_AW-1:0];
+    o_init_start = 1'b0;
+    o_sao_ready = 1'b0;
+    o_tb_start = 1'b0;
+    load_ctu = 1'b0;
+    load_cu = 1'b0;
+    ctu_done = 1'b0;
+
+    case (state_r)
+      W_IDLE: begin
+        if (cursor_r != i_commit_ptr) begin
+          o_ring_rd_en = 1'b1;
+          cursor_nxt = cursor_r + 1'b1;
+          state_nxt = W_CTU_RD;
+        end
+      end
+
+      W_CTU_RD: begin
+        load_ctu = 1'b1;
+        ctu_end_nxt = cursor_r - 1'b1 + PTR_W'(rd_ctu.words);
+        state_nxt = rd_ctu.first_in_slice ? W_SEG_START : W_SAO_WAIT;
+      end
+
+      // Segment start and context initialisation
+      W_SEG_START: begin
+        op_valid = 1'b1;
+        op.op = OP_SEG_START;
+        if (i_op_ready) state_nxt = W_INIT;
+      end
+
+      W_INIT: begin
+        o_init_start = 1'b1;
+        state_nxt = W_INIT_WAIT;
+      end
+
+      W_INIT_WAIT: begin
+        if (!i_init_busy) state_nxt = W_CTX_LOAD;
+      end
+
+      W_CTX_LOAD: begin
+        op_valid = 1'b1;
+        op.op = OP_CTX_LOAD;
+        if (i_op_ready) state_nxt = W_SAO_WAIT;
+      end
+
+      // SAO syntax
+      W_SAO_WAIT: begin
+        if (i_sao_valid) begin
+          o_sao_ready = 1'b1;
+          state_nxt   = (i_cfg.sao_luma || i_cfg.sao_chroma) ? W_SAO_LEFT : W_CU_CHECK;
+        end
+      end
+
+      W_SAO_LEFT: begin
+        if (left_ok_r) begin
+          op_valid = 1'b1;
+          op.regular = 1'b1;
+          op.ctx = CTX_IDX_W'(CTX_SAO_MERGE);
+          op.bin = sao_r.merge_left;
+          if (i_op_ready) state_nxt = sao_r.merge_left ? W_CU_CHECK : W_SAO_UP;
+        end else begin
+          state_nxt = W_SAO_UP;
+        end
+      end
+
+      W_SAO_UP: begin
+        comp_nxt = 2'd0;
+        if (up_ok_r) begin
+          op_valid = 1'b1;
+          op.regular = 1'b1;
+          op.ctx = CTX_IDX_W'(CTX_SAO_MERGE);
+          op.bin = sao_r.merge_up;
+          if (i_op_ready) state_nxt = sao_r.merge_up ? W_CU_CHECK : W_SAO_TYPE;
+        end else begin
+          state_nxt = W_SAO_TYPE;
+        end
+      end
+
+      W_SAO_TYPE: begin
+        step_nxt = '0;
+        if ((comp_r == 2'd0) ? !i_cfg.sao_luma : !i_cfg.sao_chroma) begin
+          comp_nxt = comp_r + 1'b1;
+          if (comp_r == 2'd2) state_nxt = W_CU_CHECK;
+        end else if (comp_r == 2'd2) begin
+          state_nxt = (sao_type != 2'd0) ? W_SAO_OFFSET : W_CU_CHECK;
+        end else begin
+          op_valid = 1'b1;
+          op.regular = 1'b1;
+          op.ctx = CTX_IDX_W'(CTX_SAO_TYPE);
+          op.bin = sao_type != 2'd0;
+          op.byp_count = BYPASS_CNT_W'(sao_type != 2'd0);
+          op.byp_bits = BYPASS_MAX'(sao_type == 2'd2);
+          if (i_op_ready) begin
+            if (sao_type != 2'd0) begin
+              state_nxt = W_SAO_OFFSET;
+            end else begin
+              comp_nxt = comp_r + 1'b1;
+            end
+          end
+        end
+      end
+
+      W_SAO_OFFSET: begin
+        bs_bits_nxt = offset_bits << (BS_W - int'(offset_len));
+        bs_len_nxt = offset_len;
+        bs_ret_nxt = (step_r == 3'd3) ? W_SAO_TAIL : W_SAO_OFFSET;
+        step_nxt = step_r + 1'b1;
+        state_nxt = W_BYPASS;
+      end
+
+      W_SAO_TAIL: begin
+        bs_bits_nxt = tail_bits << (BS_W - int'(tail_len));
+        bs_len_nxt = tail_len;
+        bs_ret_nxt = (comp_r == 2'd2) ? W_CU_CHECK : W_SAO_TYPE;
+        comp_nxt = comp_r + 1'b1;
+        state_nxt = (tail_len == '0) ? bs_ret_nxt : W_BYPASS;
+      end
+
+      // Coding units
+      W_CU_CHECK: begin
+        if (cursor_r == ctu_end_r) begin
+          state_nxt = W_TERM;
+        end else begin
+          o_ring_rd_en = 1'b1;
+          cursor_nxt = cursor_r + 1'b1;
+          state_nxt = W_CU_RD;
+        end
+      end
+
+      W_CU_RD: begin
+        load_cu   = 1'b1;
+        step_nxt  = '0;
+        state_nxt = W_SPLIT;
+      end
+
+      W_SPLIT: begin
+        if (split_coded) begin
+          op_valid = 1'b1;
+          op.regular = 1'b1;
+          op.ctx = CTX_IDX_W'(CTX_SPLIT_CU) + CTX_IDX_W'(split_inc);
+          op.bin = step_r[1:0] != cu_depth;
+        end
+        if (i_op_ready || !split_coded) begin
+          step_nxt = step_r + 1'b1;
+          if (step_r[1:0] == cu_depth) state_nxt = W_PART;
+        end
+      end
+
+      W_PART: begin
+        step_nxt = '0;
+        if (is8) begin
+          op_valid = 1'b1;
+          op.regular = 1'b1;
+          op.ctx = CTX_IDX_W'(CTX_PART_MODE);
+          op.bin = !cu_r.part_nxn;
+          if (i_op_ready) state_nxt = W_PREV;
+        end else begin
+          state_nxt = W_PREV;
+        end
+      end
+
+      W_PREV: begin
+        op_valid = 1'b1;
+        op.regular = 1'b1;
+        op.ctx = CTX_IDX_W'(CTX_PREV_INTRA);
+        op.bin = cu_r.prev_intra_luma_pred_flag[step_r[1:0]];
+        if (i_op_ready) begin
+          step_nxt = step_r + 1'b1;
+          if (step_r + 1'b1 == pu_count) begin
+            bs_bits_nxt = modes_bits << (BS_W - int'(modes_len));
+            bs_len_nxt  = modes_len;
+            bs_ret_nxt  = W_CHROMA;
+            state_nxt   = W_BYPASS;
+          end
+        end
+      end
+
+      W_CHROMA: begin
+        op_valid = 1'b1;
+        op.regular = 1'b1;
+        op.ctx = CTX_IDX_W'(CTX_CHROMA_MODE);
+        op.bin = cu_r.chroma_pred_mode != 3'd4;
+        op.byp_count = (cu_r.chroma_pred_mode != 3'd4) ? BYPASS_CNT_W'(2) : '0;
+        op.byp_bits = BYPASS_MAX'(cu_r.chroma_pred_mode[1:0]);
+        tu_nxt = '0;
+        qp_done_nxt = 1'b0;
+        if (i_op_ready) state_nxt = W_ROOT_CB;
+      end
+
+      // Transform tree
+      W_ROOT_CB: begin
+        op_valid = 1'b1;
+        op.regular = 1'b1;
+        op.ctx = CTX_IDX_W'(CTX_CBF_CHROMA);
+        op.bin = root_cb;
+        if (i_op_ready) state_nxt = W_ROOT_CR;
+      end
+
+      W_ROOT_CR: begin
+        op_valid = 1'b1;
+        op.regular = 1'b1;
+        op.ctx = CTX_IDX_W'(CTX_CBF_CHROMA);
+        op.bin = root_cr;
+        if (i_op_ready) state_nxt = W_TU_CB;
+      end
+
+      W_TU_CB: begin
+        if (is64 && root_cb) begin
+          op_valid = 1'b1;
+          op.regular = 1'b1;
+          op.ctx = CTX_IDX_W'(CTX_CBF_CHROMA + 1);
+          op.bin = tu_cbf_cb;
+          if (i_op_ready) state_nxt = W_TU_CR;
+        end else begin
+          state_nxt = W_TU_CR;
+        end
+      end
+
+      W_TU_CR: begin
+        if (is64 && root_cr) begin
+          op_valid = 1'b1;
+          op.regular = 1'b1;
+          op.ctx = CTX_IDX_W'(CTX_CBF_CHROMA + 1);
+          op.bin = tu_cbf_cr;
+          if (i_op_ready) state_nxt = W_TU_LUMA;
+        end else begin
+          state_nxt = W_TU_LUMA;
+        end
+      end
+
+      W_TU_LUMA: begin
+        op_valid = 1'b1;
+        op.regular = 1'b1;
+        op.ctx = CTX_IDX_W'(CTX_CBF_LUMA) + CTX_IDX_W'(!is64 && !cu_r.part_nxn);
+        op.bin = tu_cbf_luma;
+        step_nxt = '0;
+        if (i_op_ready) state_nxt = W_QP;
+      end
+
+      // cu_qp_delta_abs prefix, then its suffix and sign as a bypass string
+      W_QP: begin
+        if (cu_r.qp_delta_coded && !qp_done_r && (tu_cbf_luma || tu_cbf_cb || tu_cbf_cr)) begin
+          op_valid = 1'b1;
+          op.regular = 1'b1;
+          op.ctx = CTX_IDX_W'(CTX_QP_DELTA) + CTX_IDX_W'(step_r != '0);
+          op.bin = 7'(step_r) < qp_abs;
+          if (i_op_ready) begin
+            step_nxt = step_r + 1'b1;
+            if (step_r + 1'b1 == qp_prefix_bins) begin
+              qp_done_nxt = 1'b1;
+              bs_bits_nxt = qp_bits << (BS_W - int'(qp_len));
+              bs_len_nxt  = qp_len;
+              bs_ret_nxt  = W_RES_Y;
+              state_nxt   = (qp_len == '0) ? W_RES_Y : W_BYPASS;
+            end
+          end
+        end else begin
+          state_nxt = W_RES_Y;
+        end
+      end
+
+      W_RES_Y: begin
+        tb_ret_nxt = W_RES_CB;
+        state_nxt  = tu_cbf_luma ? W_TB_RD : W_RES_CB;
+      end
+
+      W_RES_CB: begin
+        tb_ret_nxt = W_RES_CR;
+        state_nxt  = tu_res_cb ? W_TB_RD : W_RES_CR;
+      end
+
+      W_RES_CR: begin
+        tb_ret_nxt = W_TU_NEXT;
+        state_nxt  = tu_res_cr ? W_TB_RD : W_TU_NEXT;
+      end
+
+      W_TU_NEXT: begin
+        if ((is64 || cu_r.part_nxn) && tu_r != 2'd3) begin
+          tu_nxt = tu_r + 1'b1;
+          state_nxt = W_TU_CB;
+        end else begin
+          state_nxt = W_CU_CHECK;
+        end
+      end
+
+      W_TB_RD: begin
+        o_ring_rd_en = 1'b1;
+        state_nxt = W_TB_HDR;
+      end
+
+      W_TB_HDR: begin
+        o_tb_start = 1'b1;
+        cursor_nxt = cursor_r + PTR_W'(rd_tu.num_cg);
+        state_nxt  = W_TB_RUN;
+      end
+
+      W_TB_RUN: begin
+        if (i_tb_done) state_nxt = tb_ret_r;
+      end
+
+      // CTU end, segment end and frame end
+      W_TERM: begin
+        op_valid = 1'b1;
+        op.op = OP_TERM;
+        op.bin = seg_last;
+        if (i_op_ready) state_nxt = W_CTU_END;
+      end
+
+      W_CTU_END: begin
+        op_valid = 1'b1;
+        op.op = OP_CTU_END;
+        if (i_op_ready) begin
+          ctu_done  = 1'b1;
+          state_nxt = seg_last ? W_SEG_END : W_IDLE;
+        end
+      end
+
+      W_SEG_END: begin
+        op_valid = 1'b1;
+        op.op = OP_SEG_END;
+        op.addr = '0;
+        if (i_op_ready) state_nxt = ctu_r.last_in_frame ? W_FRAME_END : W_IDLE;
+      end
+
+      W_FRAME_END: begin
+        op_valid = 1'b1;
+        op.op = OP_FRAME_END;
+        op.addr = '0;
+        if (i_op_ready) state_nxt = W_IDLE;
+      end
+
+      W_BYPASS: begin
+        op_valid = 1'b1;
+        op.byp_count = (bs_len_r >= BS_LEN_W'(BYPASS_MAX)) ? BYPASS_CNT_W'(BYPASS_MAX) :
+            BYPASS_CNT_W'(bs_len_r);
+        op.byp_bits = bs_bits_r[BS_W-1-:BYPASS_MAX] >> (BYPASS_MAX - int'(op.byp_count));
+        if (i_op_ready) begin
+          bs_bits_nxt = bs_bits_r << BYPASS_MAX;
+          bs_len_nxt  = bs_len_r - BS_LEN_W'(op.byp_count);
+          if (bs_len_r <= BS_LEN_W'(BYPASS_MAX)) state_nxt = bs_ret_r;
+        end
+      end
+
+      default: state_nxt = W_IDLE;
+    endcase
+  end
+
+  // Control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r   <= W_IDLE;
+      bs_ret_r  <= W_IDLE;
+      tb_ret_r  <= W_IDLE;
+      cursor_r  <= '0;
+      ctu_end_r <= '0;
+      rd_ptr_r  <= '0;
+      step_r    <= '0;
+      comp_r    <= '0;
+      tu_r      <= '0;
+      qp_done_r <= 1'b0;
+      bs_len_r  <= '0;
+    end else if (i_abort) begin
+      state_r  <= W_IDLE;
+      cursor_r <= i_commit_ptr;
+      rd_ptr_r <= i_commit_ptr;
+    end else begin
+      state_r   <= state_nxt;
+      bs_ret_r  <= bs_ret_nxt;
+      tb_ret_r  <= tb_ret_nxt;
+      cursor_r  <= cursor_nxt;
+      ctu_end_r <= ctu_end_nxt;
+      step_r    <= step_nxt;
+      comp_r    <= comp_nxt;
+      tu_r      <= tu_nxt;
+      qp_done_r <= qp_done_nxt;
+      bs_len_r  <= bs_len_nxt;
+      if (ctu_done) rd_ptr_r <= cursor_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == W_BYPASS || state_nxt == W_BYPASS) begin
+      bs_bits_r <= bs_bits_nxt;
+    end
+  end
+
+  // CTU, CU and SAO records
+  always_ff @(posedge i_clk) begin
+    if (load_ctu) begin
+      ctu_r <= rd_ctu;
+      left_ok_r <= rd_ctu.x != '0 && rd_ctu.addr != rd_ctu.slice_addr;
+      up_ok_r <= rd_ctu.y != '0 &&
+          (CTU_ADDR_W + 1)'(rd_ctu.addr) >= (CTU_ADDR_W + 1)'(rd_ctu.slice_addr) + pic_ctus_w;
+      above_r <= (int'(rd_ctu.x) < LINE_CTUS) ? line_r[rd_ctu.x] : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_cu) begin
+      cu_r <= rd_cu;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_sao_ready) begin
+      sao_r <= i_sao;
+    end
+  end
+
+  // Depth line of the CTU row above and the left CTU's splits
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prev_split_r <= '0;
+      line_r <= '0;
+    end else if (ctu_done) begin
+      prev_split_r <= ctu_r.split;
+      for (int x = 0; x < 8; x++) begin
+        if (int'(ctu_r.x) < LINE_CTUS) begin
+          line_r[ctu_r.x][x] <= cell_depth(ctu_r.split, 2'(x >> 1), 2'd3);
+        end
+      end
+    end
+  end
+
+  // Coder cycles per CTU, from its CTU word to its end op
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycles_r <= '0;
+      fb_cycles_r <= '0;
+    end else if (load_ctu) begin
+      cycles_r <= 16'd1;
+    end else if (state_r != W_IDLE) begin
+      if (cycles_r != '1) cycles_r <= cycles_r + 1'b1;
+      if (ctu_done) fb_cycles_r <= cycles_r;
+    end
+  end
+
+  logic unused_fields;
+  assign unused_fields = ^{i_cfg, i_ring_rd_data, ctu_r, cu_r};
+
+  assign o_op_valid = op_valid;
+  assign o_op = op;
+  assign o_rd_ptr = rd_ptr_r;
+  assign o_tb_hdr = rd_tu;
+  assign o_tb_base = cursor_r[RING_AW-1:0];
+  assign o_cycles = fb_cycles_r;
+  assign o_busy = state_r != W_IDLE;
+
+`ifndef SYNTHESIS
+  a_ctu_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_ctu |-> rd_kind == REC_CTU);
+
+  a_cu_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_cu |-> rd_kind == REC_CU);
+
+  a_tu_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tb_start |-> rd_kind == REC_TU);
+
+  a_ctu_in_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_cu |-> (ctu_end_r - cursor_r) < PTR_W'(RING_DEPTH));
+
+  a_bypass_nonempty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == W_BYPASS |-> bs_len_r != '0);
+`endif
+
+endmodule
