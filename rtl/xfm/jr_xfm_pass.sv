@@ -36,7 +36,8 @@ module jr_xfm_pass
   localparam int AW = $clog2(DEPTH);
   localparam int CMD_W = $bits(jr_blk_cmd_t);
   localparam int SIDE_W = CMD_W + 16 * IN_W;
-  localparam int PART_W = IN_W + XFM_COEF_W + 3;
+  localparam int MAT_W = INVERSE ? IN_W : IN_W + 5;
+  localparam int PART_W = MAT_W + XFM_COEF_W + 3;
   localparam int PARTS = XFM_TAPS / 8;
   localparam int VALUE_W = XFM_ACC_W + 9;
 
@@ -74,7 +75,11 @@ module jr_xfm_pass
   logic        [       2:0]                                           group;
   logic                                                               dst;
   jr_blk_cmd_t                                                        rd_cmd;
-  logic signed [       3:0][XFM_TAPS-1:0][      IN_W-1:0]             mat_data;
+  logic signed [       3:0][XFM_TAPS-1:0][      IN_W-1:0]             lane_data;
+  logic signed [       3:0][         3:0][  XFM_TAPS-1:0][ MAT_W-1:0] mat_data;
+  logic        [       2:0]                                           zeros;
+  logic        [       5:0]                                           size0;
+  logic        [       5:0]                                           size;
   logic signed [       3:0][XFM_TAPS-1:0][XFM_COEF_W-1:0]             mat_coef;
   logic        [SIDE_W-1:0]                                           mat_side;
 
@@ -187,27 +192,161 @@ module jr_xfm_pass
         block = entry_data(cur_ptr + AW'(e << (cur_log2n - 3'd2)) + AW'(step_j));
         for (int r = 0; r < 4; r++) begin
           for (int c = 0; c < 4; c++) begin
-            mat_data[c][e*4+r] = block[r*4+c];
+            lane_data[c][e*4+r] = block[r*4+c];
           end
         end
       end else begin
         block = entry_data(cur_ptr + AW'(e));
         for (int r = 0; r < 4; r++) begin
           for (int c = 0; c < 4; c++) begin
-            mat_data[r][e*4+c] = block[r*4+c];
+            lane_data[r][e*4+c] = block[r*4+c];
           end
         end
       end
     end
     dst = use_dst(rd_cmd.comp, rd_cmd.log2_size, rd_cmd.ts);
-    for (int out = 0; out < 4; out++) begin
-      for (int tap = 0; tap < XFM_TAPS; tap++) begin
-        if (tap >= (1 << cur_log2n)) begin
-          mat_coef[out][tap] = '0;
-        end else if (INVERSE) begin
-          mat_coef[out][tap] = xfm_coef(cur_log2n, dst, 5'(tap), {group, 2'(out)});
+    for (int lane = 0; lane < 4; lane++) begin
+      for (int out = 0; out < 4; out++) begin
+        mat_data[lane][out] = '0;
+      end
+    end
+    mat_coef = '0;
+    if (INVERSE) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        for (int tap = 0; tap < XFM_TAPS; tap++) begin
+          mat_data[lane][0][tap] = MAT_W'($signed(lane_data[lane][tap]));
+        end
+      end
+      for (int out = 0; out < 4; out++) begin
+        for (int tap = 0; tap < XFM_TAPS; tap++) begin
+          if (tap < (1 << cur_log2n)) begin
+            mat_coef[out][tap] = xfm_coef(cur_log2n, dst, 5'(tap), {group, 2'(out)});
+          end
+        end
+      end
+    end else begin
+      // Butterfly split of each lane for the forward transform. Slots 1 and 3
+      // (odd frequencies) take the odd part of the first stage, slot 2 that of
+      // the second stage, and slot 0 the part that frequency 4g needs. The DST
+      // takes the samples as they are.
+      for (int lane = 0; lane < 4; lane++) begin
+        logic signed [     31:0][MAT_W-1:0] x;
+        logic signed [     31:0][MAT_W-1:0] even;
+        logic signed [     15:0][MAT_W-1:0] odd1;
+        logic signed [      7:0][MAT_W-1:0] odd2;
+        logic signed [      3:0][MAT_W-1:0] odd3;
+        logic signed [      1:0][MAT_W-1:0] odd4;
+        logic signed [MAT_W-1:0]            odd5;
+        logic signed [MAT_W-1:0]            dc;
+        for (int tap = 0; tap < XFM_TAPS; tap++) begin
+          x[tap] = MAT_W'($signed(lane_data[lane][tap]));
+        end
+        even = x;
+        odd1 = '0;
+        odd2 = '0;
+        odd3 = '0;
+        odd4 = '0;
+        odd5 = '0;
+        case (cur_log2n)
+          3'd5: begin
+            for (int n = 0; n < 16; n++) begin
+              odd1[n] = x[n] - x[31-n];
+              even[n] = x[n] + x[31-n];
+            end
+            for (int n = 0; n < 8; n++) begin
+              odd2[n] = even[n] - even[15-n];
+              even[n] = even[n] + even[15-n];
+            end
+            for (int n = 0; n < 4; n++) begin
+              odd3[n] = even[n] - even[7-n];
+              even[n] = even[n] + even[7-n];
+            end
+            for (int n = 0; n < 2; n++) begin
+              odd4[n] = even[n] - even[3-n];
+              even[n] = even[n] + even[3-n];
+            end
+            odd5 = even[0] - even[1];
+          end
+          3'd4: begin
+            for (int n = 0; n < 8; n++) begin
+              odd1[n] = x[n] - x[15-n];
+              even[n] = x[n] + x[15-n];
+            end
+            for (int n = 0; n < 4; n++) begin
+              odd2[n] = even[n] - even[7-n];
+              even[n] = even[n] + even[7-n];
+            end
+            for (int n = 0; n < 2; n++) begin
+              odd3[n] = even[n] - even[3-n];
+              even[n] = even[n] + even[3-n];
+            end
+            odd4[0] = even[0] - even[1];
+          end
+          3'd3: begin
+            for (int n = 0; n < 4; n++) begin
+              odd1[n] = x[n] - x[7-n];
+              even[n] = x[n] + x[7-n];
+            end
+            for (int n = 0; n < 2; n++) begin
+              odd2[n] = even[n] - even[3-n];
+              even[n] = even[n] + even[3-n];
+            end
+            odd3[0] = even[0] - even[1];
+          end
+          default: begin
+            for (int n = 0; n < 2; n++) begin
+              odd1[n] = x[n] - x[3-n];
+              even[n] = x[n] + x[3-n];
+            end
+            odd2[0] = even[0] - even[1];
+          end
+        endcase
+        dc = even[0] + even[1];
+
+        // Slot 0 carries frequency 4g
+        zeros = group[0] ? 3'd0 : (group[1] ? 3'd1 : 3'd2);
+        for (int tap = 0; tap < 16; tap++) begin
+          mat_data[lane][1][tap] = odd1[tap];
+          mat_data[lane][3][tap] = odd1[tap];
+        end
+        for (int tap = 0; tap < 8; tap++) begin
+          mat_data[lane][2][tap] = odd2[tap];
+        end
+        if (group == 3'd0) begin
+          mat_data[lane][0][0] = dc;
         end else begin
-          mat_coef[out][tap] = xfm_coef(cur_log2n, dst, {group, 2'(out)}, 5'(tap));
+          for (int tap = 0; tap < 4; tap++) begin
+            case (zeros)
+              3'd0: mat_data[lane][0][tap] = odd3[tap];
+              3'd1: mat_data[lane][0][tap] = (tap < 2) ? odd4[tap%2] : '0;
+              default: mat_data[lane][0][tap] = (tap == 0) ? odd5 : '0;
+            endcase
+          end
+        end
+        if (dst) begin
+          for (int out = 0; out < 4; out++) begin
+            for (int tap = 0; tap < 4; tap++) begin
+              mat_data[lane][out][tap] = x[tap];
+            end
+          end
+        end
+      end
+
+      // Coefficients of the first half of each basis row
+      size0 = (group == 3'd0) ? 6'd1 : 6'((6'd32 >> (5'd5 - 5'(cur_log2n))) >> (3 + zeros));
+      for (int out = 0; out < 4; out++) begin
+        case (out)
+          0: size = size0;
+          2: size = 6'(6'd32 >> (5'd5 - 5'(cur_log2n))) >> 2;
+          default: size = 6'(6'd32 >> (5'd5 - 5'(cur_log2n))) >> 1;
+        endcase
+        if (dst) begin
+          size = 6'd4;
+        end
+        for (int tap = 0; tap < 16; tap++) begin
+          if (tap < size) begin
+            mat_coef[out][tap] = xfm_coef(cur_log2n, dst, {group, 2'(out)}, 5'(tap));
+          end
         end
       end
     end
@@ -215,8 +354,13 @@ module jr_xfm_pass
   end
 
   jr_xfm_mat #(
-      .IN_W  (IN_W),
-      .SIDE_W(SIDE_W)
+      .IN_W  (MAT_W),
+      .SIDE_W(SIDE_W),
+      .SHARED(INVERSE),
+      .TAPS0 (INVERSE ? 32 : 4),
+      .TAPS1 (INVERSE ? 32 : 16),
+      .TAPS2 (INVERSE ? 32 : 8),
+      .TAPS3 (INVERSE ? 32 : 16)
   ) u_mat (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
