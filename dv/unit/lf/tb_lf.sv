@@ -123,6 +123,14 @@ module tb_lf;
       .o_idle         (idle)
   );
 
+  // Test control
+  int passed = 0;
+  int failed = 0;
+  int errors = 0;
+  longint cycle = 0;
+  int unsigned seed = 1;
+  bit slot_full[2];
+
   // Optional trace of the unit's phases and bursts (+verbose)
   bit verbose = 0;
   always @(posedge clk) begin
@@ -136,13 +144,6 @@ module tb_lf;
       if (w_valid && w_ready) $display("%0d w %h strb %h last %0d", cycle, w.data, w.strb, w.last);
     end
   end
-
-  // Test control
-  int passed = 0;
-  int failed = 0;
-  int errors = 0;
-  longint cycle = 0;
-  int unsigned seed = 1;
 
   // Traffic settings of the running test
   int backpressure = 0;
@@ -169,7 +170,6 @@ module tb_lf;
   logic [15:0][BIT_DEPTH-1:0] slot_data[2][REC_WORDS];
   logic [63:0][QP_W-1:0] slot_qp[2];
   logic [255:0][1:0] slot_edge[2];
-  bit slot_full[2];
 
   always_ff @(posedge clk) begin
     if (rec_rd_en) begin
@@ -508,7 +508,7 @@ module tb_lf;
     end
     ok = (errors == errors_before);
     $display(
-        "%-10s %0dx%0d %s dbk %0d b%0d t%0d: segments %0d strong %0d weak %0d chroma, samples %0d/%0d/%0d changed, %0d cycles, %s",
+        "%s %0dx%0d %s dbk %0d b%0d t%0d: segments %0d strong %0d weak %0d chroma, samples %0d/%0d/%0d changed, %0d cycles, %s",
         name, width, height, p010 ? "P010" : "NV12", !deblock_dis, beta_offset, tc_offset,
         lfr_segments(0), lfr_segments(1), lfr_segments(2), lfr_changed(0), lfr_changed(1),
         lfr_changed(2), frame_cycles, ok ? "pass" : "FAIL");
@@ -605,14 +605,14 @@ module tb_lf;
     wait fork;
 
     ok = (errors == errors_before);
-    $display("%-10s cut after %0d CTUs by %s: %s", name, accepted_ctus - start_count,
+    $display("%s cut after %0d CTUs by %s: %s", name, accepted_ctus - start_count,
              use_reset ? "reset" : "abort", ok ? "pass" : "FAIL");
     if (ok) passed++;
     else failed++;
   endtask
 
   initial begin
-    bit ten = (BIT_DEPTH > 8);
+    static bit ten = (BIT_DEPTH > 8);
     if ($value$plusargs("seed=%d", seed)) begin
     end
     verbose = $test$plusargs("verbose");
