@@ -172,7 +172,8 @@ module jr_tb_axi_mem (
       end
       if (r_busy && (!o_rvalid || take_r)) begin
         if ($urandom_range(99) < valid_percent) begin
-          burst_t head = read_queue[r_id][0];
+          burst_t head;
+          head = read_queue[r_id][0];
           jr_tb_mem_read_beat(head.addr + 32'(r_beat * 16), data);
           o_rvalid <= 1'b1;
           o_rid <= 4'(r_id);
@@ -203,14 +204,17 @@ module jr_tb_axi_mem (
 
       // Beats are matched to addresses in AW order, so data ahead of its address waits here
       while (aw_queue.size() > 0 && w_queue.size() > 0) begin
-        burst_t aw = aw_queue[0];
-        beat_t  beat = w_queue.pop_front();
+        burst_t aw;
+        beat_t  beat;
+        aw = aw_queue[0];
+        beat = w_queue.pop_front();
         jr_tb_mem_write_beat(aw.addr + 32'(w_beat * 16), beat.data, 32'(beat.strb));
         assert (beat.last == (w_beat == aw.len))
         else $error("axi: WLAST %0d on beat %0d of a %0d-beat burst at %h", beat.last, w_beat,
                     aw.len + 1, aw.addr);
         if (w_beat == aw.len || beat.last) begin
-          burst_t response = aw;
+          burst_t response;
+          response = aw;
           response.due = now + longint'(latency());
           b_queue[aw.id].push_back(response);
           if (aw.error) write_errors++;

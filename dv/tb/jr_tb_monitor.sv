@@ -133,7 +133,8 @@ module jr_tb_monitor
       if (i_s2_valid) stage_out(STAGE_S2, key(i_s2_desc.tag, i_s2_desc.addr), i_s2_desc.pass1);
 
       if (i_fb_valid) begin
-        int k = key(i_fb.tag, i_fb.addr);
+        int k;
+        k = key(i_fb.tag, i_fb.addr);
         feedback[k].bits = int'(i_fb.bits);
         feedback[k].bin_total = int'(i_fb.bin_count);
         feedback[k].cycles = int'(i_fb.cycles);

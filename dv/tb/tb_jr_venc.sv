@@ -623,6 +623,7 @@ module tb_jr_venc;
       "decision": test_decision(case_name);
       "reset": test_reset();
       "abort": test_abort();
+      "idle": wait_cycles(50_000);
       default: check(1'b0, $sformatf("unknown test %s", name));
     endcase
     finish();
