@@ -534,46 +534,58 @@ module jr_rate
     end
   end
 
-  // Stage 3: costs of the CG
-  logic              s3_valid_r;
-  logic              s3_first_r;
-  logic              s3_last_r;
-  logic              s3_nz_r;
-  logic [       3:0] s3_tag_r;
-  logic              s3_recon_r;
-  logic [BITS_W-1:0] s3_regular_r;
-  logic [       9:0] s3_bypass_r;
-  logic [BITS_W-1:0] s2_regular;
-  logic [       9:0] s2_bypass;
+  // Stage 3: every regular bin of the CG with its state, and the remainders
+  localparam int NUM_BINS = 45;
+  localparam int NUM_GROUPS = 5;
+  localparam int GROUP_BINS = 9;
+  localparam int PART_W = 22;
 
+  logic                                 s3_valid_r;
+  logic                                 s3_first_r;
+  logic                                 s3_last_r;
+  logic                                 s3_nz_r;
+  logic [         3:0]                  s3_tag_r;
+  logic                                 s3_recon_r;
+  logic [NUM_BINS-1:0]                  s3_coded_r;
+  logic [NUM_BINS-1:0]                  s3_bin_r;
+  logic [NUM_BINS-1:0][CTX_STATE_W-1:0] s3_state_r;
+  logic [        15:0]                  s3_rem_coded_r;
+  logic [        15:0][      ABS_W-1:0] s3_rem_value_r;
+  logic [        15:0][      ABS_W-1:0] s3_rem_abs_r;
+  logic [         9:0]                  s3_bypass_r;
+  logic [NUM_BINS-1:0]                  s2_coded;
+  logic [NUM_BINS-1:0]                  s2_bin;
+  logic [NUM_BINS-1:0][CTX_STATE_W-1:0] s2_state;
+
+  // Bin list: transform skip, last position, csbf, significance, greater-1, greater-2
   always_comb begin
-    s2_regular = '0;
-    s2_bypass  = 10'(s2_last_suffix);
-    if (s2_ts_coded) s2_regular += bin_cost(s2_ts_state, s1_desc_r.ts);
+    s2_coded    = '0;
+    s2_bin      = '0;
+    s2_state    = '0;
+    s2_coded[0] = s2_ts_coded;
+    s2_bin[0]   = s1_desc_r.ts;
+    s2_state[0] = s2_ts_state;
     for (int i = 0; i < 18; i++) begin
-      if (s2_last_coded[i]) s2_regular += bin_cost(s2_last_state[i], s2_last_bins[i]);
+      s2_coded[1+i] = s2_last_coded[i];
+      s2_bin[1+i]   = s2_last_bins[i];
+      s2_state[1+i] = s2_last_state[i];
     end
-    if (s2_csbf_coded) s2_regular += bin_cost(s2_csbf_state, s2_cg_nz);
+    s2_coded[19] = s2_csbf_coded;
+    s2_bin[19]   = s2_cg_nz;
+    s2_state[19] = s2_csbf_state;
     for (int n = 0; n < 16; n++) begin
-      if (s2_sig_coded[n]) s2_regular += bin_cost(s2_sig_state[n], s2_sig[n]);
+      s2_coded[20+n] = s2_sig_coded[n];
+      s2_bin[20+n]   = s2_sig[n];
+      s2_state[20+n] = s2_sig_state[n];
     end
     for (int k = 0; k < 8; k++) begin
-      if (s2_gt1_coded[k]) s2_regular += bin_cost(s2_gt1_state[k], s2_gt1_bin[k]);
+      s2_coded[36+k] = s2_gt1_coded[k];
+      s2_bin[36+k]   = s2_gt1_bin[k];
+      s2_state[36+k] = s2_gt1_state[k];
     end
-    if (s2_gt2_coded) s2_regular += bin_cost(s2_gt2_state, s2_gt2_bin);
-    s2_bypass += 10'(s2_signs);
-
-    // Rice parameter evolves within the CG
-    begin
-      logic [2:0] rice;
-      rice = '0;
-      for (int n = 15; n >= 0; n--) begin
-        if (s2_rem_coded[n]) begin
-          s2_bypass += 10'(remaining_bins(s2_rem_value[n], rice));
-          if (s2_rem_abs[n] > (ABS_W'(3) << rice) && rice < 3'd4) rice = rice + 3'd1;
-        end
-      end
-    end
+    s2_coded[44] = s2_gt2_coded;
+    s2_bin[44]   = s2_gt2_bin;
+    s2_state[44] = s2_gt2_state;
   end
 
   always_ff @(posedge i_clk) begin
@@ -586,29 +598,138 @@ module jr_rate
 
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) begin
-      s3_first_r   <= s1_first_r;
-      s3_last_r    <= s1_last_r;
-      s3_nz_r      <= s1_desc_r.nz;
-      s3_tag_r     <= s1_desc_r.tag;
-      s3_recon_r   <= s1_desc_r.recon;
-      s3_regular_r <= s1_desc_r.nz ? s2_regular : '0;
-      s3_bypass_r  <= s1_desc_r.nz ? s2_bypass : '0;
+      s3_first_r     <= s1_first_r;
+      s3_last_r      <= s1_last_r;
+      s3_nz_r        <= s1_desc_r.nz;
+      s3_tag_r       <= s1_desc_r.tag;
+      s3_recon_r     <= s1_desc_r.recon;
+      s3_coded_r     <= s1_desc_r.nz ? s2_coded : '0;
+      s3_bin_r       <= s2_bin;
+      s3_state_r     <= s2_state;
+      s3_rem_coded_r <= s1_desc_r.nz ? s2_rem_coded : '0;
+      s3_rem_value_r <= s2_rem_value;
+      s3_rem_abs_r   <= s2_rem_abs;
+      s3_bypass_r    <= s1_desc_r.nz ? 10'(s2_last_suffix) + 10'(s2_signs) : '0;
     end
   end
 
-  // Stage 4: TB total
-  logic [BITS_W-1:0] acc_r;
-  logic [BITS_W-1:0] s3_cg_bits;
-  logic [BITS_W-1:0] s3_tb_bits;
+  // Stage 4: table look-up in groups, first half of the Rice chain
+  logic                              s4_valid_r;
+  logic                              s4_first_r;
+  logic                              s4_last_r;
+  logic                              s4_nz_r;
+  logic [           3:0]             s4_tag_r;
+  logic                              s4_recon_r;
+  logic [NUM_GROUPS-1:0][PART_W-1:0] s4_part_r;
+  logic [           7:0]             s4_rem_coded_r;
+  logic [           7:0][ ABS_W-1:0] s4_rem_value_r;
+  logic [           7:0][ ABS_W-1:0] s4_rem_abs_r;
+  logic [           2:0]             s4_rice_r;
+  logic [           9:0]             s4_bypass_r;
+  logic [NUM_GROUPS-1:0][PART_W-1:0] s3_part;
+  logic [           2:0]             s3_rice;
+  logic [           9:0]             s3_bypass;
 
   always_comb begin
-    s3_cg_bits = s3_regular_r + (BITS_W'(s3_bypass_r) * BITS_W'(BYPASS_Q15));
-    s3_tb_bits = (s3_first_r ? '0 : acc_r) + s3_cg_bits;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      s3_part[g] = '0;
+      for (int i = g * GROUP_BINS; i < (g + 1) * GROUP_BINS; i++) begin
+        if (s3_coded_r[i]) s3_part[g] += PART_W'(bin_cost(s3_state_r[i], s3_bin_r[i]));
+      end
+    end
+    s3_rice   = '0;
+    s3_bypass = s3_bypass_r;
+    for (int n = 15; n >= 8; n--) begin
+      if (s3_rem_coded_r[n]) begin
+        s3_bypass += 10'(remaining_bins(s3_rem_value_r[n], s3_rice));
+        if (s3_rem_abs_r[n] > (ABS_W'(3) << s3_rice) && s3_rice < 3'd4) s3_rice = s3_rice + 3'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s4_valid_r <= 1'b0;
+    end else begin
+      s4_valid_r <= s3_valid_r;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (s3_valid_r) begin
-      acc_r <= s3_tb_bits;
+      s4_first_r     <= s3_first_r;
+      s4_last_r      <= s3_last_r;
+      s4_nz_r        <= s3_nz_r;
+      s4_tag_r       <= s3_tag_r;
+      s4_recon_r     <= s3_recon_r;
+      s4_part_r      <= s3_part;
+      s4_rem_coded_r <= s3_rem_coded_r[7:0];
+      s4_rem_value_r <= s3_rem_value_r[7:0];
+      s4_rem_abs_r   <= s3_rem_abs_r[7:0];
+      s4_rice_r      <= s3_rice;
+      s4_bypass_r    <= s3_bypass;
+    end
+  end
+
+  // Stage 5: second half of the Rice chain and the CG total
+  logic              s5_valid_r;
+  logic              s5_first_r;
+  logic              s5_last_r;
+  logic              s5_nz_r;
+  logic [       3:0] s5_tag_r;
+  logic              s5_recon_r;
+  logic [BITS_W-1:0] s5_regular_r;
+  logic [       9:0] s5_bypass_r;
+  logic [BITS_W-1:0] s4_regular;
+  logic [       2:0] s4_rice;
+  logic [       9:0] s4_bypass;
+
+  always_comb begin
+    s4_regular = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) s4_regular += BITS_W'(s4_part_r[g]);
+    s4_rice   = s4_rice_r;
+    s4_bypass = s4_bypass_r;
+    for (int n = 7; n >= 0; n--) begin
+      if (s4_rem_coded_r[n]) begin
+        s4_bypass += 10'(remaining_bins(s4_rem_value_r[n], s4_rice));
+        if (s4_rem_abs_r[n] > (ABS_W'(3) << s4_rice) && s4_rice < 3'd4) s4_rice = s4_rice + 3'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s5_valid_r <= 1'b0;
+    end else begin
+      s5_valid_r <= s4_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s4_valid_r) begin
+      s5_first_r   <= s4_first_r;
+      s5_last_r    <= s4_last_r;
+      s5_nz_r      <= s4_nz_r;
+      s5_tag_r     <= s4_tag_r;
+      s5_recon_r   <= s4_recon_r;
+      s5_regular_r <= s4_regular;
+      s5_bypass_r  <= s4_bypass;
+    end
+  end
+
+  // Stage 6: TB total
+  logic [BITS_W-1:0] acc_r;
+  logic [BITS_W-1:0] s5_cg_bits;
+  logic [BITS_W-1:0] s5_tb_bits;
+
+  always_comb begin
+    s5_cg_bits = s5_regular_r + (BITS_W'(s5_bypass_r) << $clog2(BYPASS_Q15));
+    s5_tb_bits = (s5_first_r ? '0 : acc_r) + s5_cg_bits;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s5_valid_r) begin
+      acc_r <= s5_tb_bits;
     end
   end
 
@@ -616,16 +737,16 @@ module jr_rate
     if (!i_rst_n) begin
       o_valid <= 1'b0;
     end else begin
-      o_valid <= s3_valid_r && s3_last_r;
+      o_valid <= s5_valid_r && s5_last_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (s3_valid_r && s3_last_r) begin
-      o_bits  <= s3_tb_bits;
-      o_cbf   <= s3_nz_r;
-      o_tag   <= s3_tag_r;
-      o_recon <= s3_recon_r;
+    if (s5_valid_r && s5_last_r) begin
+      o_bits  <= s5_tb_bits;
+      o_cbf   <= s5_nz_r;
+      o_tag   <= s5_tag_r;
+      o_recon <= s5_recon_r;
     end
   end
 
