@@ -124,7 +124,7 @@ Transform skip (4x4 only, when the job enables it) replaces the transform by ``r
 Quantization
 ~~~~~~~~~~~~
 
-For coefficient ``c`` at QP ``qp`` (the component's QP including QpBdOffset removed, as H.265 uses it for scaling), with ``tshift = 15 - BD - log2(N)``, ``qbits = 14 + qp / 6 + tshift``, ``Q[] = {26214, 23302, 20560, 18396, 16384, 14564}``:
+For coefficient ``c`` at QP ``qp``, which is the component's Qp′ as H.265 uses it for scaling (QpY + QpBdOffsetY for luma, Qp′Cb or Qp′Cr for chroma), with ``tshift = 15 - BD - log2(N)``, ``qbits = 14 + qp / 6 + tshift``, ``Q[] = {26214, 23302, 20560, 18396, 16384, 14564}``:
 
 - ``t = |c| * Q[qp % 6]``
 - ``level = (t + (quant_offset << (qbits - 9))) >> qbits``, where ``quant_offset`` is the job's rounding offset in units of 1/512 (reset value 171)
@@ -159,7 +159,7 @@ Intra prediction
 
 Prediction follows H.265 clause 8.4.4.2, including reference substitution, the [1 2 1] and strong filters (strong intra smoothing enabled, luma only, 32x32), and the DC, horizontal and vertical edge filters (luma, TBs below 32x32). Chroma references are never filtered.
 
-Availability uses the z-scan rule of H.265 clause 6.4.1, which depends only on positions. The two passes of stage 2 differ only in the sample values:
+Availability uses the z-scan rule of H.265 clause 6.4.1 (positions, picture edges and slices). The two passes of stage 2 differ only in the sample values:
 
 - In the reconstruction pass every reference sample is a reconstructed sample.
 - In the decision pass, a reference sample inside the current CTU is the source sample at that position, and one outside it is the final reconstructed sample (left CTU column, top line).
@@ -177,7 +177,7 @@ For every PU of every size from 4x4 to 32x32 (PU index 0 to 255 for the 4x4 PUs 
 - ``bits``: 2 when the mode is the first MPM, 3 when it is the second or third, 6 otherwise. The MPM list is H.265 clause 8.4.2 built from the rough best modes of the left and above PUs of the same size. A neighbour above the CTU counts as DC (as in clause 8.4.2). A neighbour in the left CTU uses that CTU's rough best mode at the same PU size. An unavailable neighbour counts as DC.
 - ``cost = SATD + ((sqrt_lambda * bits + 128) >> 8)`` with ``sqrt_lambda`` from the table below (Q8).
 
-The 64x64 PU's SATD for mode m is the sum of the four 32x32 PUs' SATDs for mode m. Its MPM list uses the left CTU's 64x64 rough best mode and DC above.
+Every one of the 341 PUs is scored on the edge-replicated source, also where it lies outside the picture, and those SATDs count in the sums below. The 64x64 PU's SATD for mode m is the sum of the four 32x32 PUs' SATDs for mode m. Its MPM list uses the left CTU's 64x64 rough best mode and DC above.
 
 Each PU keeps its RDO_CAND lowest-cost modes in increasing cost order, ties going to the lower mode number. The rough best mode is the first one.
 
@@ -194,14 +194,14 @@ Fine decision
 Costs
 ~~~~~
 
-A candidate's cost is ``J = (SSE << 4) + ((lambda_q8 * R) >> 19)`` where SSE is the sum of squared differences between source and reconstruction, and ``R`` is the rate estimate in Q15 bits. ``lambda_q8`` is the table value for the CU's QP (luma) with the BD shift applied. Chroma costs use the same lambda.
+A candidate's cost is ``J = (SSE << 4) + ((lambda_q8 * R) >> 19)`` where SSE is the sum of squared differences between source and reconstruction, and ``R`` is the rate estimate in Q15 bits. ``lambda_q8`` is the table value for the CU's QP (luma) with the BD shift applied. Chroma costs use the same lambda. Every rate term is converted on its own as ``(lambda_q8 * R) >> 19`` and added, so a split flag or part_mode rate added in a comparison is converted separately from the candidate's rate. The cost of a node is the cost of the side it chose.
 
 Rate estimate
 ~~~~~~~~~~~~~
 
 A rate estimate codes the syntax with the context states of the lag-3 snapshot, without updating them. A regular bin with value ``b`` in state ``(pStateIdx, valMps)`` costs ``bits_q15[pStateIdx][b != valMps]``, where ``bits_q15[s][0] = round(-log2(1 - p(s)) * 32768)``, ``bits_q15[s][1] = round(-log2(p(s)) * 32768)`` and ``p(s) = 0.5 * ((0.01875 / 0.5)^(1 / 63))^s``. A bypass bin costs 32768. Context selection and Rice parameter evolution are exactly those of the coder.
 
-The estimate of a luma candidate includes its TU's residual syntax (cbf_luma, transform_skip_flag, last position, coded_sub_block_flag, significance, greater-1, greater-2, signs and remainders, with sign hiding's missing sign bins), its mode syntax (prev_intra_luma_pred_flag and mpm_idx or rem_intra_luma_pred_mode, with the MPM list of the decision pass), part_mode for 8x8 CUs and split_cu_flag where it is coded. cu_qp_delta is not counted.
+The estimate of a luma candidate includes its TU's residual syntax (cbf_luma, transform_skip_flag, last position, coded_sub_block_flag, significance, greater-1, greater-2, signs and remainders, with sign hiding's missing sign bins) and its mode syntax (prev_intra_luma_pred_flag and mpm_idx or rem_intra_luma_pred_mode, with the MPM list of the decision pass). part_mode and split_cu_flag are added once, in the comparisons below. cu_qp_delta is not counted.
 
 In the decision pass the MPM list of a PU is built from the best candidates already chosen for the left and above PUs of the same size inside the CTU and from the final modes outside the CTU. The split_cu_flag context uses the final depths outside the CTU and counts a neighbour inside the CTU as not deeper than the current node.
 
@@ -212,7 +212,7 @@ The CTU is decided quadrant by quadrant (32x32, z-order). Inside a quadrant the 
 
 - An 8x8 CU is NxN when the sum of its four 4x4 PUs' best costs plus the NxN part_mode rate is below its best 2Nx2N cost plus the 2Nx2N part_mode rate.
 - A 16x16 or 32x32 CU is split when the sum of its four children's costs plus the split flag's rate (value 1) is below its own best cost plus the split flag's rate (value 0). Ties go to the unsplit CU.
-- The 32x32 evaluation of quadrant q runs the union of the 32x32 PU's candidates and the 64x64 PU's candidates, in that order with duplicates removed. When the quadrant's QG QP differs from QG 0's, the 64x64 candidates are run as separate evaluations at QG 0's QP. The 64x64 cost of mode m is the sum of its four quadrant costs plus its mode rate once, and the 64x64 CU is chosen when its best cost plus the split flag's rate (value 0) is below the sum of the four quadrant costs plus the split flag's rate (value 1).
+- The 32x32 evaluation of quadrant q runs the union of the 32x32 PU's candidates and the 64x64 PU's candidates, in that order with duplicates removed. When the quadrant's QG QP differs from QG 0's, the 64x64 candidates are run as separate evaluations at QG 0's QP. The 64x64 cost of mode m is the sum of its four quadrant costs plus its mode rate once, and the 64x64 CU is chosen when its best cost plus the split flag's rate (value 0) is at most the sum of the four quadrant costs plus the split flag's rate (value 1), so a tie goes to the unsplit CU. A 64x64 candidate's quadrant evaluation uses the cbf_luma context of transform depth 1 and carries no mode rate, which is added once to the 64x64 sum. A mode that is in both lists is evaluated once and costed both ways.
 - A quadrant or node that crosses the picture edge is split without comparison, and its parts outside the picture are not evaluated.
 
 Chroma is decided per CU on the decided partition. The five chroma modes are tried in the order DM, planar, vertical, horizontal, DC, and the cost is the Cb and Cr SSE plus the rate of both TUs and of intra_chroma_pred_mode. The lowest cost wins, the earlier mode on a tie.
@@ -227,7 +227,7 @@ Not yet built: the stop rules (early termination), the transform-skip trial, the
 Early termination
 ~~~~~~~~~~~~~~~~~
 
-A candidate's evaluation stops once its partial cost exceeds the best cost of its PU so far, and a parent's evaluation stops once its partial cost exceeds the sum of its children. A 64x64 candidate is exempt from both stops inside a quadrant, because its 32x32 costs are summed later. A 64x64 candidate is dropped between quadrants, for the rest of the CTU, when its running 64x64 sum already exceeds the best alternative (the sum of the quadrant best costs so far plus a lower bound of zero for the rest). Dropped work is counted per CTU.
+A candidate's evaluation stops once its partial cost exceeds the best cost of its PU so far, and a parent's evaluation stops once its partial cost exceeds the sum of its children. A 64x64 candidate is exempt from both stops inside a quadrant, because its 32x32 costs are summed later. A 64x64 candidate is dropped between quadrants, for the rest of the CTU, when its running 64x64 sum already exceeds the best alternative (the sum of the quadrant best costs so far plus a lower bound of zero for the rest). Dropped work is counted per CTU. The drop is safe only where the 64x64 mode's cost in each remaining quadrant cannot be below that quadrant's best cost, which the rate terms above do not guarantee exactly. The rule will be made exact, or its loss measured, when early termination is built.
 
 Work limit
 ~~~~~~~~~~
@@ -238,6 +238,11 @@ Hard bit allowance
 ~~~~~~~~~~~~~~~~~~
 
 In the reconstruction pass the contexts are adapted in coding order, exactly as the coder will adapt them, and every regular bin is charged the largest fractional cost that its adapted state allows (``bits_q15[pStateIdx][1]`` rounded up to whole bits), bypass bins one bit. Before any residual of a CTU is admitted, its worst-case non-residual syntax (split flags, part modes, luma and chroma modes, cbf flags, cu_qp_delta) and its worst-case SAO syntax are charged. A CTU whose allowance is below that charge is coded minimally, as the picture edge's implicit partition with the largest CUs, the best rough modes, no residual and SAO off. Every bound is scaled by 3/2 for emulation prevention.
+
+Loop filter
+-----------
+
+Deblocking follows H.265 clause 8.7.2. The chroma index ``qPi`` of clause 8.7.2.5.5 is limited to 0..57 before table 8-10 is applied, as the reference decoder does. When a slice's SAO flags are set and SAO is off for a CTU, the CTU codes sao_merge_left_flag and sao_merge_up_flag as 0 where they are present and both sao_type_idx values as 0.
 
 Slices
 ------

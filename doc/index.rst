@@ -8,6 +8,7 @@ Jarosite-VENC
    interface
    interface_registers
    algorithm
+   model
    verification
    design_review
    known_issues

@@ -27,6 +27,9 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - Coverage, formal proofs and mutants
      - not built
      - The CI targets for them are not in place yet.
+   * - BD-rate at most 3.0% against the exhaustive 35-mode full RDO
+     - target missed
+     - ``make model-bdrate`` measures 7.7% (YUV 6:1:1) and 8.3% (luma) over four pictures at QP 22, 27, 32 and 37 on the reference model. Keeping only the rough candidates costs about 2.5%, the decision pass with source references inside the CTU and luma-only splits about 5.6%. Not part of CI, because it runs the exhaustive model.
    * - Layout and timing sign-off
      - not run
      - Synthesis and the router have not been run on the design.
