@@ -69,8 +69,10 @@ module jr_tb_axi_mem (
   int     ready_percent = 70;
   int     valid_percent = 70;
   int     max_reads = 16;
-  logic [31:0] error_lo = '1;
-  logic [31:0] error_hi = '0;
+  logic [31:0] read_error_lo = '1;
+  logic [31:0] read_error_hi = '0;
+  logic [31:0] write_error_lo = '1;
+  logic [31:0] write_error_hi = '0;
 
   // Statistics
   int     read_bursts;
@@ -89,9 +91,12 @@ module jr_tb_axi_mem (
   logic   r_busy;
   int     w_beat;
 
-  function automatic logic in_error(logic [31:0] addr, int len);
-    logic [31:0] last = addr + 32'(len * 16 + 15);
-    return !(last < error_lo || addr > error_hi);
+  // Bursts that touch [lo, hi] get SLVERR
+  function automatic logic in_range(logic [31:0] addr, int len, logic [31:0] lo,
+                                    logic [31:0] hi);
+    logic [31:0] last;
+    last = addr + 32'(len * 16 + 15);
+    return !(last < lo || addr > hi);
   endfunction
 
   function automatic int latency();
@@ -104,9 +109,14 @@ module jr_tb_axi_mem (
     return count;
   endfunction
 
-  function automatic void set_errors(logic [31:0] lo, logic [31:0] hi);
-    error_lo = lo;
-    error_hi = hi;
+  function automatic void set_read_errors(logic [31:0] lo, logic [31:0] hi);
+    read_error_lo = lo;
+    read_error_hi = hi;
+  endfunction
+
+  function automatic void set_write_errors(logic [31:0] lo, logic [31:0] hi);
+    write_error_lo = lo;
+    write_error_hi = hi;
   endfunction
 
   // Every channel ready and valid is randomised per cycle
@@ -140,7 +150,7 @@ module jr_tb_axi_mem (
         burst.len = int'(i_arlen);
         burst.id = int'(i_arid);
         burst.due = now + longint'(latency());
-        burst.error = in_error(i_araddr, int'(i_arlen));
+        burst.error = in_range(i_araddr, int'(i_arlen), read_error_lo, read_error_hi);
         read_queue[i_arid].push_back(burst);
         read_bursts++;
         if (burst.error) read_errors++;
@@ -194,7 +204,7 @@ module jr_tb_axi_mem (
         burst.len = int'(i_awlen);
         burst.id = int'(i_awid);
         burst.due = 0;
-        burst.error = in_error(i_awaddr, int'(i_awlen));
+        burst.error = in_range(i_awaddr, int'(i_awlen), write_error_lo, write_error_hi);
         aw_queue.push_back(burst);
         write_bursts++;
       end

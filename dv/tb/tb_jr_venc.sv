@@ -442,7 +442,8 @@ module tb_jr_venc;
   endfunction
 
   // Every check on one finished frame
-  task automatic check_frame(job_t job, result_t result, bit model_ok);
+  task automatic check_frame(job_t job, result_t result, bit model_ok,
+                             logic [31:0] error_flags = 0);
     longint unsigned start;
     int ctus = ((job.width + 63) / 64) * ((job.height + 63) / 64);
     int raw_ctu_bits = 6144 * (job.p010 ? 10 : 8);
@@ -457,8 +458,9 @@ module tb_jr_venc;
     longint wait_start = cycle;
 
     check((result.flags & RESULT_VALID) != 0, $sformatf("%s: result entry valid", job.name));
-    check((result.flags & (RESULT_ERR_READ | RESULT_ERR_WRITE | RESULT_ABORTED)) == 0,
-          $sformatf("%s: result flags %h carry no error", job.name, result.flags));
+    check((result.flags & (RESULT_ERR_READ | RESULT_ERR_WRITE | RESULT_ABORTED)) == error_flags,
+          $sformatf("%s: result flags %h, error bits expected %h", job.name, result.flags,
+                    error_flags));
     check(int'((result.flags & jr_tb_reg("JR_RESULT_CTUS_MASK")) >>
                jr_tb_reg("JR_RESULT_CTUS_SHIFT")) == ctus,
           $sformatf("%s: result CTU count %0d, expected %0d", job.name,
@@ -623,6 +625,7 @@ module tb_jr_venc;
       "decision": test_decision(case_name);
       "reset": test_reset();
       "abort": test_abort();
+      "axi-errors": test_axi_errors();
       "idle": wait_cycles(50_000);
       default: check(1'b0, $sformatf("unknown test %s", name));
     endcase

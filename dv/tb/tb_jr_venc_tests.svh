@@ -550,3 +550,34 @@ task automatic test_abort();
   wait_result(result);
   check_frame(follow, result, follow_ok);
 endtask
+
+// Error responses on a source read and a recon write: flagged, and the frame still decodes
+task automatic test_axi_errors();
+  job_t job = default_job("axi-errors", "testsrc2", 64, 64, 1'b0);
+  bit model_ok;
+  result_t result;
+  logic [31:0] value;
+
+  job.deblock_disable = 1'b0;
+  basic_setup();
+  prepare_job(job, model_ok);
+  u_mem.set_read_errors(job.src_luma + job.src_stride * 8, job.src_luma + job.src_stride * 8 + 15);
+  u_mem.set_write_errors(job.rec_chroma + job.rec_stride * 4,
+                         job.rec_chroma + job.rec_stride * 4 + 15);
+  push_job(job);
+  wait_result(result);
+  check(u_mem.read_errors > 0 && u_mem.write_errors > 0,
+        $sformatf("memory model answered %0d reads and %0d writes with SLVERR", u_mem.read_errors,
+                  u_mem.write_errors));
+  rd(REG_IRQ_STATUS, value);
+  check((value & IRQ_ERROR) != 0, $sformatf("IRQ_STATUS.ERROR set (%h)", value));
+  check(irq == 1'b1, "o_irq high with ERROR enabled");
+  check_frame(job, result, model_ok, RESULT_ERR_READ | RESULT_ERR_WRITE);
+  wr(REG_IRQ_STATUS, IRQ_ERROR);
+  u_mem.set_read_errors('1, '0);
+  u_mem.set_write_errors('1, '0);
+
+  // The next frame carries no error
+  job.name = "axi-errors-clean";
+  run_frame(job);
+endtask

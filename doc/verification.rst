@@ -1,0 +1,173 @@
+Verification
+============
+
+The block is verified at two levels. The hardest units have testbenches of their own under ``dv/unit/``. The whole block is verified by one top-level testbench, ``tb_jr_venc`` in ``dv/tb/``, which is written from the interface, register and algorithm documents and from the observation points of the top level, never from the RTL. Expected values come from the reference model (see the reference model document) and from ffmpeg's HEVC decoder, never from the design.
+
+Top-level testbench
+-------------------
+
+The testbench instantiates ``jr_venc`` with the parameters of the build and surrounds it with behavioural models of the SoC.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - File
+     - What it does
+   * - AXI4 memory
+     - ``jr_tb_axi_mem.sv``, ``jr_tb_dpi.c``
+     - Sparse byte memory on the C side, 4 KB pages allocated on first write. Each burst gets a latency of 0 to 100 cycles, AWREADY, WREADY and ARREADY drop at random, and so do RVALID and BVALID between beats. Several bursts can be outstanding per ID, and responses come back in order per ID. Write data may arrive before its address. Chosen address ranges answer with SLVERR (the data is still read or written).
+   * - AXI4 checks
+     - ``jr_tb_axi_mem.sv``
+     - Assertions on every request: no 4 KB crossing, ``len`` at most 15, size 4 (16 bytes), INCR, 16-byte alignment, WLAST on the last beat only, payload stable while valid and not ready, read ID 0 and write IDs 1 and 2, at most eight source reads outstanding, and no request valid from the second cycle of a reset.
+   * - APB4 host
+     - ``jr_tb_pkg.sv``, ``jr_tb_apb_if.sv``
+     - Register reads and writes with random PPROT and read PWDATA. Register offsets and field masks come only from ``sw/include/jr_venc_regs.h``, which the C helper includes and hands to SystemVerilog by name, so the two cannot drift. Assertions check that PREADY is high and the response is known in every access phase.
+   * - Stream host
+     - ``tb_jr_venc.sv``
+     - A thread that polls ``RING_WPTR`` at random intervals, copies the new ring bytes out of memory in order, and writes ``RING_RPTR``. The delay and the bytes taken per poll can be raised to act as a slow host.
+   * - Record monitor
+     - ``jr_tb_monitor.sv``
+     - Keeps a copy of the coefficient ring from ``ring_wr_*`` and decodes the words published by each ``ring_commit`` into the text of the model's records file, one line per CTU. Speculative words that are written again before the commit are never seen. CTUs of a first pass are skipped.
+   * - Cycle monitor
+     - ``jr_tb_monitor.sv``
+     - Per-CTU stage cycles at the descriptor handshakes, and the bits, bins and cycles from the coder feedback (``fb_valid``, ``fb``).
+
+There is one simulator build per shipped configuration (``b10w4096c3``, ``b8w1920c2``, ``b10w1920c4``, ``b8w4096c3``), made in ``build/tb/<config>/`` and shared by all its tests, which are selected with ``+test=`` and ``+case=``. Every test prints ``N passed, M failed`` as its last line and exits non-zero on any failure, including an assertion that fired anywhere in the design or the testbench. A watchdog ends a test that runs past its cycle limit. The seed is ``+seed=N`` (1 in CI).
+
+Checks on every frame
+---------------------
+
+When a frame's result entry arrives, the testbench checks:
+
+* the result entry: VALID, the expected error flags, the CTU count and the QP sum, and that ``RESULT_OFFSET`` follows the previous frame's last byte in the ring;
+* the decode: the frame's bytes from the ring are written to a file and decoded with ``ffmpeg -v error -i frame.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``). The test fails when ffmpeg prints anything, and the decoded picture must equal the reconstruction that the block wrote back, bit for bit;
+* the reconstruction area: the pad between the picture rows and the stride, filled with a guard pattern beforehand, must be untouched;
+* the model: the stream must equal the model's byte for byte, the reconstruction must equal the model's, and every CTU record must equal the model's line. When the model cannot run, these comparisons count as failures;
+* the per-CTU size: every CTU's coded bits from the coder feedback must be at most 5 x RawCtuBits / 3 (81,920 bits at 8 bits and 102,400 at 10 bits);
+* the stage cycles (below).
+
+Stage cycles
+------------
+
+A stage starts CTU k when the descriptor of k has been handed to it and it has produced the previous CTU, and it ends when its output descriptor for k first shows valid. The fetch time runs from the previous fetch handover. The coder time is the cycle count in the coder feedback.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Input handshake
+     - Output valid
+     - Target
+   * - fetch
+     - previous ``fetch_desc`` handshake
+     - ``fetch_desc_valid``
+     - at most 6,400
+   * - rough
+     - ``fetch_desc``
+     - ``rmd_desc_valid``
+     - 4,096, allowing 32 cycles of handshake registers
+   * - rc
+     - ``rmd_desc``
+     - ``rc_desc_valid``
+     - at most 6,400
+   * - stage2
+     - ``rc_desc``
+     - ``s2_desc_valid``
+     - at most 6,400
+   * - coder
+     - from ``fb.cycles``
+     -
+     - at most 6,400
+
+Every CTU's figures go into ``build/tb/report-<test>.txt`` with its bits and bins, and a CTU that misses a target is marked ``MISS`` there and counts as a failure of the test. The loop filter has no observation point at its output, so its own cycles are not measured.
+
+Tests
+-----
+
+Each test is a make target, and ``make test`` runs them all. Tests of the default build use ``b10w4096c3``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Target
+     - Stimulus and checks
+     - Covers
+   * - ``test-top-apb``
+     - Reset value of every register. Every read-write field written with ones, zeros and a random pattern, with reserved bits read as 0. Byte strobes on a job register and on IRQ_STATUS. Writes to read-only registers ignored. PSLVERR on unmapped and unaligned addresses, in reads and writes, with the write ignored. CTRL.ABORT only with byte 0, ABORT_DONE and ``o_irq`` against IRQ_ENABLE, write-one-to-clear. Every job refusal reason alone and two together, with JOB_REFUSE and the queue checked. One frame running and four queued, the sixth push refused as FULL, RING_BASE and RING_SIZE refused while busy, an abort that drops the queue and leaves one ABORTED result. A reset of the block and the memory model while a frame runs and the ring host polls, then a read in the first cycle after reset, all reset values again, and a write in the first cycle after a second reset.
+     - Registers, job checks, abort, interrupts, reset under traffic and the access in the first cycle after reset
+   * - ``test-top-frame-basic``
+     - 64x64 testsrc2, NV12, QP 32, rough-only decision, deblocking off
+     - End-to-end pipeline
+   * - ``test-top-frame-deblock``, ``-p010``
+     - The same picture with deblocking, then as P010
+     - Main and Main 10
+   * - ``test-top-frame-200x120``, ``-100x58``
+     - Mandelbrot 200x120 and testsrc2 100x58, deblocking on
+     - Implicit splits and the conformance window
+   * - ``test-top-frame-416x240``
+     - Testsrc2 416x240, 28 CTUs, deblocking on
+     - Largest test size, CTU rows
+   * - ``test-top-frame-narrow``, ``-flat``
+     - 64x200 (one CTU wide) and 416x56 (one CTU high)
+     - Picture edges on both sides of one CTU
+   * - ``test-top-frame-qp0``, ``-qp51``
+     - 64x64 10-bit noise at QP 0 and QP 51, sign hiding on
+     - Sign hiding at the QP extremes, the per-CTU size limit at QP 0 (review case 4)
+   * - ``test-top-b2b``
+     - A 64x64 P010 job and a 200x120 NV12 job pushed back to back, with different recon addresses. After both, the first job's recon, its last CTUs included, must still equal the model's and its guard bytes must be untouched.
+     - Review case 6
+   * - ``test-top-decision-64``, ``-slices``, ``-qg2``
+     - Full decision: 64x64 at QP 27, 200x120 in slices of three CTUs (slices start in mid-row) with QG depth 1, 200x120 10-bit at QP 22 with QG depth 2 and sign hiding
+     - Fine decision, slices, quantization groups
+   * - ``test-top-axi-errors``
+     - SLVERR on one source read burst and one recon write burst. The result must carry ERR_READ and ERR_WRITE, IRQ_STATUS.ERROR must be set, and the frame must still decode to its recon and match the model (the memory model returns the real data with the error). The next frame must be clean.
+     - Error responses
+   * - ``test-top-reset``
+     - Random initial state of every flop (``+verilator+rand+reset+2``, built with ``--x-initial unique``). A 200x120 frame is reset, with the memory model, once stage 2 has passed CTU 2, followed by a read in the first cycle after reset and a check of all reset values. The same job then runs cleanly. A 64x64 job is aborted, and after ABORT_DONE the block alone is reset. The next job must run cleanly.
+     - Reset in mid-frame with the memory model, reset after abort-done, no reliance on initial values
+   * - ``test-top-abort``
+     - A 4 KB ring and a slow host (up to 600 cycles between polls, 512 bytes per poll), so the ring wraps. A 416x240 job in four slices of seven CTUs, with a second job queued behind it, is aborted once the coder has finished CTU 15 (in the third slice). The result entry must be ABORTED, ``RESULT_OFFSET`` must point at the third slice's start code, the bytes before it must equal the model's first two slices, the queued job must be gone, and the next job must start after the dropped bytes and pass every frame check.
+     - Review case 7, abort under traffic
+   * - ``test-top-b8w1920c2``, ``-b10w1920c4``, ``-b8w4096c3``
+     - A 64x64 frame with the full decision in each other shipped build
+     - Build parameters
+   * - ``test-top-apb-b8w1920c2``
+     - The APB test in an 8-bit build, including the FORMAT refusal of P010
+     - Build parameters
+
+Review cases
+------------
+
+The table gives the top-level coverage of the review cases that need a running block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Where
+   * - QP 0 and 51 at 10 bits, where sign hiding must flip a level
+     - ``test-top-frame-qp0`` and ``-qp51``. The records show every level after sign hiding, so a missed flip is a record mismatch even when the stream decodes.
+   * - An 8x8 luma CU split to 4x4 with one 4x4 chroma block
+     - The decision tests, whenever the decision picks an NxN CU. The record fields of an NxN CU (four luma modes, chroma TBs after the fourth luma TB) are checked against the model. No directed picture forces one yet.
+   * - Modes 11 to 25 at CTU starts (above-left corner samples)
+     - Covered only by chance in the frame tests. A directed source that forces these modes at CTU starts is not written yet.
+   * - A 64x64 CU winning after speculative quadrant reconstruction
+     - ``test-top-decision-64`` and ``-slices`` cover it when a flat CTU picks 64x64. A directed picture is not written yet.
+   * - Abort during the third of four slices, with RESULT_OFFSET checked
+     - ``test-top-abort``
+   * - Reset of the block together with the memory model in mid-traffic
+     - ``test-top-apb`` (while a frame runs) and ``test-top-reset`` (in mid-frame, from random initial state)
+   * - Reset after abort-done
+     - ``test-top-reset``
+   * - Back-to-back jobs that change format, size and recon address
+     - ``test-top-b2b``
+
+Not written yet
+---------------
+
+* Directed sources that force modes 11 to 25 at CTU starts, a 64x64 win after speculation, an NxN CU with its single chroma block, and an all-4x4 CTU for the stage-2 work limit.
+* Differing QG QPs and flat CUs without residual at QG starts (review case 1). They need rate control, and the model only spreads QG QPs through a test hook that has no register.
+* Rate control, the frame cap and two-pass frames, byte-limited dependent segments, SAO, unit clock-enable changes under traffic, and the RING_SPACE interrupt with RING_THRESH. The testbench sets a wide-open work budget because the model has no work limit yet.
+* Frames of more than one picture per source file beyond the first frame, and the 4096x128 pictures, which take too long in simulation for CI.
