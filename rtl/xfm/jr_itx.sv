@@ -36,9 +36,6 @@ module jr_itx
   logic        [ 4:0]               scale_shift_r;
   logic signed [15:0][        15:0] deq_nxt;
 
-  logic                             deq_valid_r;
-  jr_blk_cmd_t                      deq_cmd_r;
-  logic signed [15:0][        15:0] deq_r;
 
   logic                             col_valid;
   jr_blk_cmd_t                      col_cmd;
@@ -101,21 +98,6 @@ module jr_itx
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      deq_valid_r <= 1'b0;
-    end else begin
-      deq_valid_r <= scale_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (scale_valid_r) begin
-      deq_cmd_r <= scale_cmd_r;
-      deq_r     <= deq_nxt;
-    end
-  end
-
   jr_xfm_pass #(
       .PASS     (PASS_INV_COL),
       .BIT_DEPTH(10),
@@ -126,9 +108,9 @@ module jr_itx
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_cfg  (i_cfg),
-      .i_valid(deq_valid_r),
-      .i_cmd  (deq_cmd_r),
-      .i_data (deq_r),
+      .i_valid(scale_valid_r),
+      .i_cmd  (scale_cmd_r),
+      .i_data (deq_nxt),
       .o_valid(col_valid),
       .o_cmd  (col_cmd),
       .o_data (col_data),
@@ -154,6 +136,6 @@ module jr_itx
       .o_idle (row_idle)
   );
 
-  assign o_idle = !scale_valid_r && !deq_valid_r && col_idle && row_idle;
+  assign o_idle = !scale_valid_r && col_idle && row_idle;
 
 endmodule

@@ -9,10 +9,10 @@ package jr_xfm_pkg;
   localparam int XFM_LAT_16 = 49;
   localparam int XFM_LAT_32 = 145;
 
-  localparam int ITX_LAT_4 = 11;
-  localparam int ITX_LAT_8 = 14;
-  localparam int ITX_LAT_16 = 26;
-  localparam int ITX_LAT_32 = 74;
+  localparam int ITX_LAT_4 = 10;
+  localparam int ITX_LAT_8 = 13;
+  localparam int ITX_LAT_16 = 25;
+  localparam int ITX_LAT_32 = 73;
 
   // Datapath widths
   localparam int XFM_COEF_W = 8;

@@ -476,6 +476,19 @@ module jr_xfm_sdh
   assign unused_cfg = ^i_cfg;
 
 `ifndef SYNTHESIS
+  logic [AW:0] held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else begin
+      held_r <= held_r + (AW + 1)'(i_valid) - ((rd_en && (immediate ? head_len == 7'd1 : job_last)) ?
+          (AW + 1)'(immediate ? head_len : len_r) : '0);
+    end
+  end
+
+  a_ring_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r <= (AW + 1)'(DEPTH));
   a_info_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) info_count_r <= (AW + 1)'(DEPTH));
 `endif
