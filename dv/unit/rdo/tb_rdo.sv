@@ -365,15 +365,20 @@ module tb_rdo;
   longint rate_exp[$];
   int rate_checked;
 
+  initial begin
+    burst = 1'b0;
+    burst_valid = 1'b0;
+  end
+
   jr_rate u_rate (
       .i_clk     (clk),
       .i_rst_n   (rst_n),
       .i_ctx     (rate_ctx),
       .i_sdh_en  (rate_sdh),
       .i_ts_en   (rate_ts_en),
-      .i_cg_valid(cg_valid),
-      .i_cg_cmd  (cg_cmd),
-      .i_cg_lvl  (cg_lvl),
+      .i_cg_valid(burst ? burst_valid : cg_valid),
+      .i_cg_cmd  (burst ? burst_cmd : cg_cmd),
+      .i_cg_lvl  (burst ? burst_lvl : cg_lvl),
       .o_valid   (rate_valid),
       .o_tag     (rate_tag),
       .o_recon   (rate_recon),
@@ -425,6 +430,43 @@ module tb_rdo;
       rate_checked++;
     end
   end
+
+  // Dense stream of random TBs straight into the estimator, one CG per cycle
+  bit burst;
+  logic burst_valid;
+  jr_blk_cmd_t burst_cmd;
+  logic [15:0][COEF_W-1:0] burst_lvl;
+
+  task automatic rate_burst(input int tbs);
+    burst = 1'b1;
+    new_rate_contexts();
+    for (int t = 0; t < tbs; t++) begin
+      jr_blk_cmd_t c;
+      int m;
+      c = '0;
+      c.comp = 2'($urandom % 3);
+      c.log2_size = 3'(2 + $urandom % ((c.comp == COMP_Y) ? 4 : 3));
+      if ($urandom % 3 == 0) c.log2_size = 3'd2;
+      c.mode = MODE_W'($urandom % 35);
+      c.ts = (c.log2_size == 3'd2) ? 1'($urandom) : 1'b0;
+      c.tag = 4'(t);
+      m = 1 << (c.log2_size - 2);
+      for (int b = 0; b < m * m; b++) begin
+        bit [255:0] lvl;
+        c.blk = 6'(b);
+        ref_levels(t, int'(c.comp), int'(c.log2_size), b, 0, 0, int'(c.mode), 30 + t % 7, lvl);
+        @(negedge clk);
+        burst_valid = 1'b1;
+        burst_cmd   = c;
+        burst_lvl   = lvl;
+        rate_collect(c, lvl);
+      end
+    end
+    @(negedge clk);
+    burst_valid = 1'b0;
+    repeat (300) @(negedge clk);
+    burst = 1'b0;
+  endtask
 
   task automatic new_rate_contexts();
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -702,6 +744,7 @@ module tb_rdo;
     run_frame(416, 240, 22, 2, 5, 2000, 2);
     run_frame(136, 200, 37, 1, 3, 50, 3);
     run_frame(256, 72, 51, 2, 1, 4000, 0);
+    rate_burst(3000);
     $display("max stage-2 CTU cycles %0d, %0d TB rates checked", max_ctu_cycles, rate_checked);
     if (rate_exp.size() != 0) fail("rate results missing");
     $display("%0d passed, %0d failed", passed, failed);
