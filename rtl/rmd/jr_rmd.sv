@@ -636,6 +636,9 @@ module jr_rmd
   assign o_desc       = out_desc;
   assign o_satd_ctu   = out_r[out_head_r].satd_ctu;
   assign o_satd_qg    = out_r[out_head_r].satd_qg;
+
+  // Stage 2 reads the candidate RAM on our clock, so we stay busy until
+  // every slot is released
   assign o_idle       = !frame_active_r && (held_r == '0) && (out_count_r == '0);
 
   logic unused;

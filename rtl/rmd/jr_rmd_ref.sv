@@ -64,7 +64,9 @@ module jr_rmd_ref
   sample_t left_r[CTB_SIZE];
   sample_t left_next_r[CTB_SIZE];
 
-  // Setup copies
+  // Setup copies. The left CTU has already written its bottom row over the
+  // line buffer at x0 - 1, so the corner comes from that CTU's own copy of
+  // the row above.
   always_ff @(posedge i_clk) begin
     if (i_setup_start) begin
       above_r[0] <= above_r[REF_CORNER];
