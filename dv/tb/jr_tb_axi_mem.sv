@@ -1,41 +1,41 @@
 // AXI4 slave memory model with random latency, backpressure and error injection
 module jr_tb_axi_mem (
-  input  logic         i_clk,
-  input  logic         i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  input  logic [3:0]   i_awid,
-  input  logic [31:0]  i_awaddr,
-  input  logic [7:0]   i_awlen,
-  input  logic [2:0]   i_awsize,
-  input  logic [1:0]   i_awburst,
-  input  logic         i_awvalid,
-  output logic         o_awready,
+    input  logic [ 3:0] i_awid,
+    input  logic [31:0] i_awaddr,
+    input  logic [ 7:0] i_awlen,
+    input  logic [ 2:0] i_awsize,
+    input  logic [ 1:0] i_awburst,
+    input  logic        i_awvalid,
+    output logic        o_awready,
 
-  input  logic [127:0] i_wdata,
-  input  logic [15:0]  i_wstrb,
-  input  logic         i_wlast,
-  input  logic         i_wvalid,
-  output logic         o_wready,
+    input  logic [127:0] i_wdata,
+    input  logic [ 15:0] i_wstrb,
+    input  logic         i_wlast,
+    input  logic         i_wvalid,
+    output logic         o_wready,
 
-  output logic [3:0]   o_bid,
-  output logic [1:0]   o_bresp,
-  output logic         o_bvalid,
-  input  logic         i_bready,
+    output logic [3:0] o_bid,
+    output logic [1:0] o_bresp,
+    output logic       o_bvalid,
+    input  logic       i_bready,
 
-  input  logic [3:0]   i_arid,
-  input  logic [31:0]  i_araddr,
-  input  logic [7:0]   i_arlen,
-  input  logic [2:0]   i_arsize,
-  input  logic [1:0]   i_arburst,
-  input  logic         i_arvalid,
-  output logic         o_arready,
+    input  logic [ 3:0] i_arid,
+    input  logic [31:0] i_araddr,
+    input  logic [ 7:0] i_arlen,
+    input  logic [ 2:0] i_arsize,
+    input  logic [ 1:0] i_arburst,
+    input  logic        i_arvalid,
+    output logic        o_arready,
 
-  output logic [3:0]   o_rid,
-  output logic [127:0] o_rdata,
-  output logic [1:0]   o_rresp,
-  output logic         o_rlast,
-  output logic         o_rvalid,
-  input  logic         i_rready
+    output logic [  3:0] o_rid,
+    output logic [127:0] o_rdata,
+    output logic [  1:0] o_rresp,
+    output logic         o_rlast,
+    output logic         o_rvalid,
+    input  logic         i_rready
 );
 
   import "DPI-C" function void jr_tb_mem_read_beat(
@@ -65,35 +65,34 @@ module jr_tb_axi_mem (
   } beat_t;
 
   // Settings, changed by the test between phases
-  int     max_latency = 100;
-  int     ready_percent = 70;
-  int     valid_percent = 70;
-  int     max_reads = 16;
-  logic [31:0] read_error_lo = '1;
-  logic [31:0] read_error_hi = '0;
-  logic [31:0] write_error_lo = '1;
-  logic [31:0] write_error_hi = '0;
+  int            max_latency = 100;
+  int            ready_percent = 70;
+  int            valid_percent = 70;
+  int            max_reads = 16;
+  logic   [31:0] read_error_lo = '1;
+  logic   [31:0] read_error_hi = '0;
+  logic   [31:0] write_error_lo = '1;
+  logic   [31:0] write_error_hi = '0;
 
   // Statistics
-  int     read_bursts;
-  int     write_bursts;
-  int     read_errors;
-  int     write_errors;
-  int     max_fetch_outstanding;
+  int            read_bursts;
+  int            write_bursts;
+  int            read_errors;
+  int            write_errors;
+  int            max_fetch_outstanding;
 
-  longint now;
-  burst_t read_queue[NUM_IDS][$];
-  burst_t aw_queue[$];
-  beat_t  w_queue[$];
-  burst_t b_queue[NUM_IDS][$];
-  int     r_beat;
-  int     r_id;
-  logic   r_busy;
-  int     w_beat;
+  longint        now;
+  burst_t        read_queue            [NUM_IDS] [$];
+  burst_t        aw_queue              [      $];
+  beat_t         w_queue               [      $];
+  burst_t        b_queue               [NUM_IDS] [$];
+  int            r_beat;
+  int            r_id;
+  logic          r_busy;
+  int            w_beat;
 
   // Bursts that touch [lo, hi] get SLVERR
-  function automatic logic in_range(logic [31:0] addr, int len, logic [31:0] lo,
-                                    logic [31:0] hi);
+  function automatic logic in_range(logic [31:0] addr, int len, logic [31:0] lo, logic [31:0] hi);
     logic [31:0] last;
     last = addr + 32'(len * 16 + 15);
     return !(last < lo || addr > hi);
@@ -134,11 +133,11 @@ module jr_tb_axi_mem (
       aw_queue.delete();
       w_queue.delete();
       o_awready <= 1'b0;
-      o_wready <= 1'b0;
+      o_wready  <= 1'b0;
       o_arready <= 1'b0;
-      o_rvalid <= 1'b0;
-      o_bvalid <= 1'b0;
-      o_rlast <= 1'b0;
+      o_rvalid  <= 1'b0;
+      o_bvalid  <= 1'b0;
+      o_rlast   <= 1'b0;
       r_busy = 1'b0;
       w_beat = 0;
 
@@ -173,9 +172,9 @@ module jr_tb_axi_mem (
         pick = 1'b0;
         for (int id = 0; id < NUM_IDS && !pick; id++) begin
           if (read_queue[id].size() > 0 && read_queue[id][0].due <= now) begin
-            r_id = id;
+            r_id   = id;
             r_beat = 0;
-            pick = 1'b1;
+            pick   = 1'b1;
           end
         end
         r_busy = pick;
@@ -210,18 +209,24 @@ module jr_tb_axi_mem (
       end
       if (i_wvalid && o_wready) w_queue.push_back('{i_wdata, i_wstrb, i_wlast});
       o_awready <= ($urandom_range(99) < ready_percent);
-      o_wready <= ($urandom_range(99) < ready_percent);
+      o_wready  <= ($urandom_range(99) < ready_percent);
 
       // Beats are matched to addresses in AW order, so data ahead of its address waits here
       while (aw_queue.size() > 0 && w_queue.size() > 0) begin
         burst_t aw;
         beat_t  beat;
-        aw = aw_queue[0];
+        aw   = aw_queue[0];
         beat = w_queue.pop_front();
         jr_tb_mem_write_beat(aw.addr + 32'(w_beat * 16), beat.data, 32'(beat.strb));
         assert (beat.last == (w_beat == aw.len))
-        else $error("axi: WLAST %0d on beat %0d of a %0d-beat burst at %h", beat.last, w_beat,
-                    aw.len + 1, aw.addr);
+        else
+          $error(
+              "axi: WLAST %0d on beat %0d of a %0d-beat burst at %h",
+              beat.last,
+              w_beat,
+              aw.len + 1,
+              aw.addr
+          );
         if (w_beat == aw.len || beat.last) begin
           burst_t response;
           response = aw;
@@ -258,7 +263,9 @@ module jr_tb_axi_mem (
 
   // Protocol checks on the master
   property p_stable(logic valid, logic ready, logic [255:0] payload);
-    @(posedge i_clk) disable iff (!i_rst_n) valid && !ready |=> valid && $stable(payload);
+    @(posedge i_clk) disable iff (!i_rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
   endproperty
 
   a_aw_stable :

@@ -2,31 +2,31 @@
 module jr_tb_monitor
   import jr_pkg::*;
 (
-  input logic                     i_clk,
-  input logic                     i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  input logic                     i_fetch_valid,
-  input logic                     i_fetch_ready,
-  input jr_ctu_desc_t             i_fetch_desc,
-  input logic                     i_rmd_valid,
-  input logic                     i_rmd_ready,
-  input jr_ctu_desc_t             i_rmd_desc,
-  input logic                     i_rc_valid,
-  input logic                     i_rc_ready,
-  input jr_ctu_desc_t             i_rc_desc,
-  input jr_qp_set_t               i_rc_qp_set,
-  input logic                     i_s2_valid,
-  input logic                     i_s2_ready,
-  input jr_ctu_desc_t             i_s2_desc,
+    input logic         i_fetch_valid,
+    input logic         i_fetch_ready,
+    input jr_ctu_desc_t i_fetch_desc,
+    input logic         i_rmd_valid,
+    input logic         i_rmd_ready,
+    input jr_ctu_desc_t i_rmd_desc,
+    input logic         i_rc_valid,
+    input logic         i_rc_ready,
+    input jr_ctu_desc_t i_rc_desc,
+    input jr_qp_set_t   i_rc_qp_set,
+    input logic         i_s2_valid,
+    input logic         i_s2_ready,
+    input jr_ctu_desc_t i_s2_desc,
 
-  input logic                     i_ring_wr_en,
-  input logic [RING_AW-1:0]       i_ring_wr_addr,
-  input logic [RING_W-1:0]        i_ring_wr_data,
-  input logic                     i_ring_commit,
-  input logic [RING_AW:0]         i_ring_commit_ptr,
+    input logic               i_ring_wr_en,
+    input logic [RING_AW-1:0] i_ring_wr_addr,
+    input logic [ RING_W-1:0] i_ring_wr_data,
+    input logic               i_ring_commit,
+    input logic [  RING_AW:0] i_ring_commit_ptr,
 
-  input logic                     i_fb_valid,
-  input jr_fb_t                   i_fb
+    input logic   i_fb_valid,
+    input jr_fb_t i_fb
 );
 
   localparam int NUM_STAGES = 4;
@@ -51,17 +51,18 @@ module jr_tb_monitor
   } ctu_fb_t;
 
   longint                now;
-  stage_t                stages[NUM_STAGES][int];
-  ctu_fb_t               feedback[int];
-  string                 records[int][$];
+  stage_t                stages          [NUM_STAGES] [int];
+  ctu_fb_t               feedback        [int];
+  string                 records         [int]        [$];
   int                    record_errors;
-  longint                last_out[NUM_STAGES];
-  bit                    out_seen[NUM_STAGES];
+  longint                last_out        [NUM_STAGES];
+  bit                    out_seen        [NUM_STAGES];
   longint                fetch_handshake;
   bit                    fetch_seen;
+  int                    fetch_key = -1;
 
-  logic [RING_W-1:0]     ring[RING_DEPTH];
-  logic [RING_AW-1:0]    read_ptr;
+  logic    [ RING_W-1:0] ring            [RING_DEPTH];
+  logic    [RING_AW-1:0] read_ptr;
 
   function automatic int key(logic [FRAME_TAG_W-1:0] tag, logic [CTU_ADDR_W-1:0] addr);
     return int'(tag) * 8192 + int'(addr);
@@ -112,23 +113,29 @@ module jr_tb_monitor
       read_ptr <= '0;
       for (int s = 0; s < NUM_STAGES; s++) out_seen[s] = 1'b0;
       fetch_seen = 1'b0;
+      fetch_key  = -1;
     end else begin
+      // Tags repeat every four frames, so a frame's first CTU clears what its tag held
+      if (i_fetch_valid && key(i_fetch_desc.tag, i_fetch_desc.addr) != fetch_key) begin
+        fetch_key = key(i_fetch_desc.tag, i_fetch_desc.addr);
+        if (i_fetch_desc.addr == 0 && !i_fetch_desc.pass1) clear_tag(int'(i_fetch_desc.tag));
+      end
+
       // Fetch has no input handshake, so its time runs from its previous handover
-      if (i_fetch_valid) stage_out(STAGE_FETCH, key(i_fetch_desc.tag, i_fetch_desc.addr),
-                                   i_fetch_desc.pass1);
+      if (i_fetch_valid)
+        stage_out(STAGE_FETCH, key(i_fetch_desc.tag, i_fetch_desc.addr), i_fetch_desc.pass1);
       if (i_fetch_valid && i_fetch_ready) begin
         stage_in(STAGE_RMD, key(i_fetch_desc.tag, i_fetch_desc.addr));
         fetch_handshake = now;
         fetch_seen = 1'b1;
       end
-      if (i_rmd_valid) stage_out(STAGE_RMD, key(i_rmd_desc.tag, i_rmd_desc.addr),
-                                 i_rmd_desc.pass1);
+      if (i_rmd_valid) stage_out(STAGE_RMD, key(i_rmd_desc.tag, i_rmd_desc.addr), i_rmd_desc.pass1);
       if (i_rmd_valid && i_rmd_ready) stage_in(STAGE_RC, key(i_rmd_desc.tag, i_rmd_desc.addr));
       if (i_rc_valid) stage_out(STAGE_RC, key(i_rc_desc.tag, i_rc_desc.addr), i_rc_desc.pass1);
       if (i_rc_valid && i_rc_ready) begin
         stage_in(STAGE_S2, key(i_rc_desc.tag, i_rc_desc.addr));
-        if (!i_rc_desc.pass1) feedback[key(i_rc_desc.tag, i_rc_desc.addr)].qp =
-            int'(i_rc_qp_set.ctu_qp);
+        if (!i_rc_desc.pass1)
+          feedback[key(i_rc_desc.tag, i_rc_desc.addr)].qp = int'(i_rc_qp_set.ctu_qp);
       end
       if (i_s2_valid) stage_out(STAGE_S2, key(i_s2_desc.tag, i_s2_desc.addr), i_s2_desc.pass1);
 
@@ -219,11 +226,19 @@ module jr_tb_monitor
       luma_count = (cu.part_nxn || log2_size == 6) ? 4 : 1;
       chroma_count = (log2_size == 6) ? 4 : 1;
       part = cu.part_nxn ? "nxn" : "2nx2n";
-      field = $sformatf(" | cu %0d %0d %0d %s", int'(cu.x8) * 8, int'(cu.y8) * 8, 1 << log2_size,
-                        part);
+      field =
+          $sformatf(" | cu %0d %0d %0d %s", int'(cu.x8) * 8, int'(cu.y8) * 8, 1 << log2_size, part);
       if (cu.part_nxn)
-        field = {field, $sformatf(" luma %0d,%0d,%0d,%0d", cu.luma_mode[0], cu.luma_mode[1],
-                                  cu.luma_mode[2], cu.luma_mode[3])};
+        field = {
+          field,
+          $sformatf(
+              " luma %0d,%0d,%0d,%0d",
+              cu.luma_mode[0],
+              cu.luma_mode[1],
+              cu.luma_mode[2],
+              cu.luma_mode[3]
+          )
+        };
       else field = {field, $sformatf(" luma %0d", cu.luma_mode[0])};
       field = {field, $sformatf(" chroma %0d/%0d cbf ", cu.chroma_pred_mode, cu.chroma_mode)};
       for (int t = 0; t < luma_count; t++) field = {field, $sformatf("%0d", cu.cbf_luma[t])};
@@ -277,8 +292,8 @@ module jr_tb_monitor
         end
         tu = words[index][RING_TU_LSB+:$bits(jr_rec_tu_t)];
         if (int'(tu.comp) != tb_comp[i]) begin
-          $display("monitor: CTU %0d TU component %0d, expected %0d from the cbf flags",
-                   ctu.addr, tu.comp, tb_comp[i]);
+          $display("monitor: CTU %0d TU component %0d, expected %0d from the cbf flags", ctu.addr,
+                   tu.comp, tb_comp[i]);
           record_errors++;
         end
         cg_count = 1 << (2 * (int'(tu.log2_size) - 2));
@@ -292,8 +307,8 @@ module jr_tb_monitor
           tb_words.push_back(words[index+w]);
         end
         index += cg_count;
-        hash = fnv_levels(tb_words, int'(tu.log2_size), nonzero);
-        name = (tb_comp[i] == 0) ? "y" : (tb_comp[i] == 1) ? "cb" : "cr";
+        hash  = fnv_levels(tb_words, int'(tu.log2_size), nonzero);
+        name  = (tb_comp[i] == 0) ? "y" : (tb_comp[i] == 1) ? "cb" : "cr";
         field = {field, $sformatf(" %s%0d=%08x/%0d", name, tb_index[i], hash, nonzero)};
       end
       cus = {cus, field};

@@ -34,10 +34,9 @@ package jr_tb_pkg;
     int          slot;
   } job_t;
 
-  function automatic job_t default_job(string name, string source, int width, int height,
-                                       bit p010);
+  function automatic job_t default_job(string name, string source, int width, int height, bit p010);
     job_t job;
-    int row = width * (p010 ? 2 : 1);
+    int   row = width * (p010 ? 2 : 1);
     job.name = name;
     job.source = source;
     job.frame = 0;
@@ -137,28 +136,27 @@ package jr_tb_pkg;
       unlock();
     endtask
 
-    task wr(int unsigned addr, logic [31:0] data, bit expect_error = 1'b0,
-            logic [3:0] strb = 4'hF);
+    task wr(int unsigned addr, logic [31:0] data, bit expect_error = 1'b0, logic [3:0] strb = 4'hF);
       logic error;
       write(12'(addr), data, error, strb);
       if (error !== expect_error)
-        check(1'b0, $sformatf("write %h to %03h: PSLVERR %0d, expected %0d", data, addr, error,
-                              expect_error));
+        check(1'b0, $sformatf(
+              "write %h to %03h: PSLVERR %0d, expected %0d", data, addr, error, expect_error));
     endtask
 
     task rd(int unsigned addr, output logic [31:0] data, input bit expect_error = 1'b0);
       logic error;
       read(12'(addr), data, error);
       if (error !== expect_error)
-        check(1'b0, $sformatf("read of %03h: PSLVERR %0d, expected %0d", addr, error,
-                              expect_error));
+        check(1'b0, $sformatf("read of %03h: PSLVERR %0d, expected %0d", addr, error, expect_error
+              ));
     endtask
 
     task expect_reg(int unsigned addr, logic [31:0] expected, string what);
       logic [31:0] value;
       rd(addr, value);
-      check(value === expected, $sformatf("%s (%03h) reads %h, expected %h", what, addr, value,
-                                          expected));
+      check(value === expected, $sformatf(
+            "%s (%03h) reads %h, expected %h", what, addr, value, expected));
     endtask
 
     task program_job(job_t job);
@@ -170,21 +168,21 @@ package jr_tb_pkg;
       wr(jr_tb_reg("JR_REG_JOB_REC_LUMA"), job.rec_luma);
       wr(jr_tb_reg("JR_REG_JOB_REC_CHROMA"), job.rec_chroma);
       wr(jr_tb_reg("JR_REG_JOB_REC_STRIDE"), job.rec_stride | jr_tb_reg("JR_REC_ENABLE"));
-      wr(jr_tb_reg("JR_REG_JOB_QP"), 32'(job.qp) | (32'(job.qg_depth) << jr_tb_reg("JR_QP_QG_DEPTH_SHIFT")));
+      wr(jr_tb_reg("JR_REG_JOB_QP"), 32'(job.qp) | (32'(job.qg_depth) << jr_tb_reg(
+         "JR_QP_QG_DEPTH_SHIFT")));
       wr(jr_tb_reg("JR_REG_JOB_TARGET_BITS"), 32'd1_000_000);
       wr(jr_tb_reg("JR_REG_JOB_CAP_BITS"), 32'hFFFF_FFFF);
       wr(jr_tb_reg("JR_REG_JOB_SLICE"), 32'(job.slice_ctus));
-      wr(jr_tb_reg("JR_REG_JOB_LF"), (job.deblock_disable ? jr_tb_reg("JR_LF_DEBLOCK_DISABLE") : 0) |
-         ((32'(job.beta) & 32'hF) << jr_tb_reg("JR_LF_BETA_SHIFT")) |
-         ((32'(job.tc) & 32'hF) << jr_tb_reg("JR_LF_TC_SHIFT")) |
-         (job.sao_luma ? jr_tb_reg("JR_LF_SAO_LUMA") : 0) |
-         (job.sao_chroma ? jr_tb_reg("JR_LF_SAO_CHROMA") : 0));
-      wr(jr_tb_reg("JR_REG_JOB_CODING"), (job.sign_hiding ? jr_tb_reg("JR_CODING_SDH") : 0) |
-         (job.transform_skip ? jr_tb_reg("JR_CODING_TS") : 0) |
-         (job.rough_only ? jr_tb_reg("JR_CODING_ROUGH_ONLY") : 0) |
-         ((32'(job.cb_offset) & 32'h1F) << jr_tb_reg("JR_CODING_CB_OFFSET_SHIFT")) |
-         ((32'(job.cr_offset) & 32'h1F) << jr_tb_reg("JR_CODING_CR_OFFSET_SHIFT")) |
-         (32'(job.quant_offset) << jr_tb_reg("JR_CODING_QOFFSET_SHIFT")));
+      wr(jr_tb_reg("JR_REG_JOB_LF"), (job.deblock_disable ? jr_tb_reg("JR_LF_DEBLOCK_DISABLE"
+         ) : 0) | ((32'(job.beta) & 32'hF) << jr_tb_reg("JR_LF_BETA_SHIFT"
+         )) | ((32'(job.tc) & 32'hF) << jr_tb_reg("JR_LF_TC_SHIFT")) | (job.sao_luma ? jr_tb_reg(
+         "JR_LF_SAO_LUMA") : 0) | (job.sao_chroma ? jr_tb_reg("JR_LF_SAO_CHROMA") : 0));
+      wr(jr_tb_reg("JR_REG_JOB_CODING"), (job.sign_hiding ? jr_tb_reg("JR_CODING_SDH"
+         ) : 0) | (job.transform_skip ? jr_tb_reg("JR_CODING_TS"
+         ) : 0) | (job.rough_only ? jr_tb_reg("JR_CODING_ROUGH_ONLY"
+         ) : 0) | ((32'(job.cb_offset) & 32'h1F) << jr_tb_reg("JR_CODING_CB_OFFSET_SHIFT"
+         )) | ((32'(job.cr_offset) & 32'h1F) << jr_tb_reg("JR_CODING_CR_OFFSET_SHIFT"
+         )) | (32'(job.quant_offset) << jr_tb_reg("JR_CODING_QOFFSET_SHIFT")));
       // The work limit is left wide open, because the model has none yet
       wr(jr_tb_reg("JR_REG_JOB_WORK_BUDGET"), jr_tb_reg("JR_WORK_BUDGET_MASK"));
       wr(jr_tb_reg("JR_REG_JOB_UNIT_EN"), jr_tb_reg("JR_UNIT_EN_ALL"));

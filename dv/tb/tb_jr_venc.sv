@@ -11,45 +11,97 @@ module tb_jr_venc;
 
   // C helpers
   import "DPI-C" function int unsigned jr_tb_reg(input string name);
-  import "DPI-C" function void jr_tb_mem_fill(input int unsigned addr, input int unsigned length,
-                                              input int value);
+  import "DPI-C" function void jr_tb_mem_fill(
+    input int unsigned addr,
+    input int unsigned length,
+    input int value
+  );
   import "DPI-C" function int unsigned jr_tb_mem_read32(input int unsigned addr);
-  import "DPI-C" function void jr_tb_stream_take(input int unsigned addr,
-                                                 input int unsigned length);
+  import "DPI-C" function void jr_tb_stream_take(
+    input int unsigned addr,
+    input int unsigned length
+  );
   import "DPI-C" function longint unsigned jr_tb_stream_size();
   import "DPI-C" function int jr_tb_source_load(
-    input int slot, input string path, input int frame, input int width, input int height,
-    input int p010, input int unsigned luma_addr, input int unsigned chroma_addr,
-    input int unsigned stride);
+    input int slot,
+    input string path,
+    input int frame,
+    input int width,
+    input int height,
+    input int p010,
+    input int unsigned luma_addr,
+    input int unsigned chroma_addr,
+    input int unsigned stride
+  );
   import "DPI-C" function int jr_tb_model_run(
-    input int slot, input int qp, input int qg_depth, input int slice_ctus,
-    input int deblock_disable, input int beta, input int tc, input int sao_luma,
-    input int sao_chroma, input int sign_hiding, input int transform_skip, input int cb_offset,
-    input int cr_offset, input int quant_offset, input int rough_only, input int rdo_candidates);
+    input int slot,
+    input int qp,
+    input int qg_depth,
+    input int slice_ctus,
+    input int deblock_disable,
+    input int beta,
+    input int tc,
+    input int sao_luma,
+    input int sao_chroma,
+    input int sign_hiding,
+    input int transform_skip,
+    input int cb_offset,
+    input int cr_offset,
+    input int quant_offset,
+    input int rough_only,
+    input int rdo_candidates
+  );
   import "DPI-C" function int jr_tb_model_records(input int slot);
-  import "DPI-C" function string jr_tb_model_record(input int slot, input int index);
-  import "DPI-C" function int jr_tb_model_nal_offset(input int slot, input int n);
-  import "DPI-C" function int jr_tb_guard_check(input int unsigned addr, input int unsigned stride,
-                                                input int unsigned row_bytes, input int rows,
-                                                input int value);
+  import "DPI-C" function string jr_tb_model_record(
+    input int slot,
+    input int index
+  );
+  import "DPI-C" function int jr_tb_model_nal_offset(
+    input int slot,
+    input int n
+  );
+  import "DPI-C" function int jr_tb_guard_check(
+    input int unsigned addr,
+    input int unsigned stride,
+    input int unsigned row_bytes,
+    input int rows,
+    input int value
+  );
   import "DPI-C" function int jr_tb_decode_check(
-    input string folder, input string name, input longint unsigned stream_start,
-    input int unsigned bytes, input int width, input int height, input int p010,
-    input int unsigned rec_luma, input int unsigned rec_chroma, input int unsigned rec_stride);
+    input string folder,
+    input string name,
+    input longint unsigned stream_start,
+    input int unsigned bytes,
+    input int width,
+    input int height,
+    input int p010,
+    input int unsigned rec_luma,
+    input int unsigned rec_chroma,
+    input int unsigned rec_stride
+  );
   import "DPI-C" function int jr_tb_model_recon_check(
-    input int slot, input int width, input int height, input int p010,
-    input int unsigned rec_luma, input int unsigned rec_chroma, input int unsigned rec_stride);
-  import "DPI-C" function int jr_tb_model_stream_check(input int slot,
-                                                       input longint unsigned stream_start,
-                                                       input int unsigned bytes, input int whole);
+    input int slot,
+    input int width,
+    input int height,
+    input int p010,
+    input int unsigned rec_luma,
+    input int unsigned rec_chroma,
+    input int unsigned rec_stride
+  );
+  import "DPI-C" function int jr_tb_model_stream_check(
+    input int slot,
+    input longint unsigned stream_start,
+    input int unsigned bytes,
+    input int whole
+  );
   import "DPI-C" function void jr_tb_exit(input int code);
   import "DPI-C" function int jr_tb_error_count();
   import "DPI-C" function int jr_tb_mkdir(input string path);
 
   // Clock, resets and the block
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  logic mem_rst_n = 1'b0;
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  logic   mem_rst_n = 1'b0;
   longint cycle = 0;
 
   always #1.25 clk = ~clk;
@@ -74,90 +126,90 @@ module tb_jr_venc;
   logic irq;
 
   jr_venc #(
-    .BIT_DEPTH    (BIT_DEPTH),
-    .MAX_PIC_WIDTH(MAX_PIC_WIDTH),
-    .RDO_CAND     (RDO_CAND)
+      .BIT_DEPTH    (BIT_DEPTH),
+      .MAX_PIC_WIDTH(MAX_PIC_WIDTH),
+      .RDO_CAND     (RDO_CAND)
   ) u_dut (
-    .i_clk    (clk),
-    .i_rst_n  (rst_n),
-    .i_psel   (psel),
-    .i_penable(penable),
-    .i_pwrite (pwrite),
-    .i_paddr  (paddr),
-    .i_pwdata (pwdata),
-    .i_pstrb  (pstrb),
-    .i_pprot  (pprot),
-    .o_prdata (prdata),
-    .o_pready (pready),
-    .o_pslverr(pslverr),
-    .o_awid   (awid),
-    .o_awaddr (awaddr),
-    .o_awlen  (awlen),
-    .o_awsize (awsize),
-    .o_awburst(awburst),
-    .o_awcache(awcache),
-    .o_awprot (awprot),
-    .o_awvalid(awvalid),
-    .i_awready(awready),
-    .o_wdata  (wdata),
-    .o_wstrb  (wstrb),
-    .o_wlast  (wlast),
-    .o_wvalid (wvalid),
-    .i_wready (wready),
-    .i_bid    (bid),
-    .i_bresp  (bresp),
-    .i_bvalid (bvalid),
-    .o_bready (bready),
-    .o_arid   (arid),
-    .o_araddr (araddr),
-    .o_arlen  (arlen),
-    .o_arsize (arsize),
-    .o_arburst(arburst),
-    .o_arcache(arcache),
-    .o_arprot (arprot),
-    .o_arvalid(arvalid),
-    .i_arready(arready),
-    .i_rid    (rid),
-    .i_rdata  (rdata),
-    .i_rresp  (rresp),
-    .i_rlast  (rlast),
-    .i_rvalid (rvalid),
-    .o_rready (rready),
-    .o_irq    (irq)
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_psel   (psel),
+      .i_penable(penable),
+      .i_pwrite (pwrite),
+      .i_paddr  (paddr),
+      .i_pwdata (pwdata),
+      .i_pstrb  (pstrb),
+      .i_pprot  (pprot),
+      .o_prdata (prdata),
+      .o_pready (pready),
+      .o_pslverr(pslverr),
+      .o_awid   (awid),
+      .o_awaddr (awaddr),
+      .o_awlen  (awlen),
+      .o_awsize (awsize),
+      .o_awburst(awburst),
+      .o_awcache(awcache),
+      .o_awprot (awprot),
+      .o_awvalid(awvalid),
+      .i_awready(awready),
+      .o_wdata  (wdata),
+      .o_wstrb  (wstrb),
+      .o_wlast  (wlast),
+      .o_wvalid (wvalid),
+      .i_wready (wready),
+      .i_bid    (bid),
+      .i_bresp  (bresp),
+      .i_bvalid (bvalid),
+      .o_bready (bready),
+      .o_arid   (arid),
+      .o_araddr (araddr),
+      .o_arlen  (arlen),
+      .o_arsize (arsize),
+      .o_arburst(arburst),
+      .o_arcache(arcache),
+      .o_arprot (arprot),
+      .o_arvalid(arvalid),
+      .i_arready(arready),
+      .i_rid    (rid),
+      .i_rdata  (rdata),
+      .i_rresp  (rresp),
+      .i_rlast  (rlast),
+      .i_rvalid (rvalid),
+      .o_rready (rready),
+      .o_irq    (irq)
   );
 
   jr_tb_axi_mem u_mem (
-    .i_clk    (clk),
-    .i_rst_n  (mem_rst_n),
-    .i_awid   (awid),
-    .i_awaddr (awaddr),
-    .i_awlen  (awlen),
-    .i_awsize (awsize),
-    .i_awburst(awburst),
-    .i_awvalid(awvalid),
-    .o_awready(awready),
-    .i_wdata  (wdata),
-    .i_wstrb  (wstrb),
-    .i_wlast  (wlast),
-    .i_wvalid (wvalid),
-    .o_wready (wready),
-    .o_bid    (bid),
-    .o_bresp  (bresp),
-    .o_bvalid (bvalid),
-    .i_bready (bready),
-    .i_arid   (arid),
-    .i_araddr (araddr),
-    .i_arlen  (arlen),
-    .i_arsize (arsize),
-    .i_arburst(arburst),
-    .i_arvalid(arvalid),
-    .o_arready(arready),
-    .o_rid    (rid),
-    .o_rdata  (rdata),
-    .o_rresp  (rresp),
-    .o_rlast  (rlast),
-    .o_rvalid (rvalid),
-    .i_rready (rready)
+      .i_clk    (clk),
+      .i_rst_n  (mem_rst_n),
+      .i_awid   (awid),
+      .i_awaddr (awaddr),
+      .i_awlen  (awlen),
+      .i_awsize (awsize),
+      .i_awburst(awburst),
+      .i_awvalid(awvalid),
+      .o_awready(awready),
+      .i_wdata  (wdata),
+      .i_wstrb  (wstrb),
+      .i_wlast  (wlast),
+      .i_wvalid (wvalid),
+      .o_wready (wready),
+      .o_bid    (bid),
+      .o_bresp  (bresp),
+      .o_bvalid (bvalid),
+      .i_bready (bready),
+      .i_arid   (arid),
+      .i_araddr (araddr),
+      .i_arlen  (arlen),
+      .i_arsize (arsize),
+      .i_arburst(arburst),
+      .i_arvalid(arvalid),
+      .o_arready(arready),
+      .o_rid    (rid),
+      .o_rdata  (rdata),
+      .o_rresp  (rresp),
+      .o_rlast  (rlast),
+      .o_rvalid (rvalid),
+      .i_rready (rready)
   );
 
   // No request may be valid from the second cycle of a reset on
@@ -170,8 +222,8 @@ module tb_jr_venc;
   end
 
   jr_tb_apb_if u_apb (
-    .i_clk  (clk),
-    .i_rst_n(rst_n)
+      .i_clk  (clk),
+      .i_rst_n(rst_n)
   );
 
   assign psel = u_apb.psel;
@@ -188,28 +240,28 @@ module tb_jr_venc;
   jr_tb_pkg::apb_host host;
 
   jr_tb_monitor u_mon (
-    .i_clk            (clk),
-    .i_rst_n          (rst_n),
-    .i_fetch_valid    (u_dut.fetch_desc_valid),
-    .i_fetch_ready    (u_dut.fetch_desc_ready),
-    .i_fetch_desc     (u_dut.fetch_desc),
-    .i_rmd_valid      (u_dut.rmd_desc_valid),
-    .i_rmd_ready      (u_dut.rmd_desc_ready),
-    .i_rmd_desc       (u_dut.rmd_desc),
-    .i_rc_valid       (u_dut.rc_desc_valid),
-    .i_rc_ready       (u_dut.rc_desc_ready),
-    .i_rc_desc        (u_dut.rc_desc),
-    .i_rc_qp_set      (u_dut.rc_qp_set),
-    .i_s2_valid       (u_dut.s2_desc_valid),
-    .i_s2_ready       (u_dut.s2_desc_ready),
-    .i_s2_desc        (u_dut.s2_desc),
-    .i_ring_wr_en     (u_dut.ring_wr_en),
-    .i_ring_wr_addr   (u_dut.ring_wr_addr),
-    .i_ring_wr_data   (u_dut.ring_wr_data),
-    .i_ring_commit    (u_dut.ring_commit),
-    .i_ring_commit_ptr(u_dut.ring_commit_ptr),
-    .i_fb_valid       (u_dut.fb_valid),
-    .i_fb             (u_dut.fb)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_fetch_valid    (u_dut.fetch_desc_valid),
+      .i_fetch_ready    (u_dut.fetch_desc_ready),
+      .i_fetch_desc     (u_dut.fetch_desc),
+      .i_rmd_valid      (u_dut.rmd_desc_valid),
+      .i_rmd_ready      (u_dut.rmd_desc_ready),
+      .i_rmd_desc       (u_dut.rmd_desc),
+      .i_rc_valid       (u_dut.rc_desc_valid),
+      .i_rc_ready       (u_dut.rc_desc_ready),
+      .i_rc_desc        (u_dut.rc_desc),
+      .i_rc_qp_set      (u_dut.rc_qp_set),
+      .i_s2_valid       (u_dut.s2_desc_valid),
+      .i_s2_ready       (u_dut.s2_desc_ready),
+      .i_s2_desc        (u_dut.s2_desc),
+      .i_ring_wr_en     (u_dut.ring_wr_en),
+      .i_ring_wr_addr   (u_dut.ring_wr_addr),
+      .i_ring_wr_data   (u_dut.ring_wr_data),
+      .i_ring_commit    (u_dut.ring_commit),
+      .i_ring_commit_ptr(u_dut.ring_commit_ptr),
+      .i_fb_valid       (u_dut.fb_valid),
+      .i_fb             (u_dut.fb)
   );
 
   // Register map from the software header
@@ -382,8 +434,14 @@ module tb_jr_venc;
   endtask
 
   function automatic string source_path(job_t job);
-    return $sformatf("%s/%s_%0dx%0d_%s.yuv", cases_dir, job.source, job.width, job.height,
-                     job.p010 ? "p010" : "nv12");
+    return $sformatf(
+        "%s/%s_%0dx%0d_%s.yuv",
+        cases_dir,
+        job.source,
+        job.width,
+        job.height,
+        job.p010 ? "p010" : "nv12"
+    );
   endfunction
 
   // Loads the source, fills the recon area with a guard pattern and runs the model
@@ -391,14 +449,38 @@ module tb_jr_venc;
     int status;
     jr_tb_mem_fill(job.rec_luma, job.rec_stride * 32'(job.height + 1), 'hA5);
     jr_tb_mem_fill(job.rec_chroma, job.rec_stride * 32'(job.height / 2 + 1), 'hA5);
-    status = jr_tb_source_load(job.slot, source_path(job), job.frame, job.width, job.height,
-                               int'(job.p010), job.src_luma, job.src_chroma, job.src_stride);
+    status = jr_tb_source_load(
+        job.slot,
+        source_path(
+            job
+        ),
+        job.frame,
+        job.width,
+        job.height,
+        int'(job.p010),
+        job.src_luma,
+        job.src_chroma,
+        job.src_stride
+    );
     check(status == 0, $sformatf("%s: source %s loaded", job.name, source_path(job)));
-    status = jr_tb_model_run(job.slot, job.qp, job.qg_depth, job.slice_ctus,
-                             int'(job.deblock_disable), job.beta, job.tc, int'(job.sao_luma),
-                             int'(job.sao_chroma), int'(job.sign_hiding),
-                             int'(job.transform_skip), job.cb_offset, job.cr_offset,
-                             job.quant_offset, int'(job.rough_only), RDO_CAND);
+    status = jr_tb_model_run(
+        job.slot,
+        job.qp,
+        job.qg_depth,
+        job.slice_ctus,
+        int'(job.deblock_disable),
+        job.beta,
+        job.tc,
+        int'(job.sao_luma),
+        int'(job.sao_chroma),
+        int'(job.sign_hiding),
+        int'(job.transform_skip),
+        job.cb_offset,
+        job.cr_offset,
+        job.quant_offset,
+        int'(job.rough_only),
+        RDO_CAND
+    );
     model_ok = (status == 0);
     check(model_ok, $sformatf("%s: reference model ran", job.name));
   endtask
@@ -422,7 +504,9 @@ module tb_jr_venc;
     do begin
       wait_cycles(64);
       rd(REG_STATUS, status);
-    end while (((status & jr_tb_reg("JR_STATUS_RESULTS_MASK")) == 0) && cycle - start < limit);
+    end while (((status & jr_tb_reg(
+        "JR_STATUS_RESULTS_MASK"
+    )) == 0) && cycle - start < limit);
     rd(REG_RESULT_FLAGS, result.flags);
     rd(REG_RESULT_BYTES, result.bytes);
     rd(REG_RESULT_QP_SUM, result.qp_sum);
@@ -449,8 +533,11 @@ module tb_jr_venc;
     int raw_ctu_bits = 6144 * (job.p010 ? 10 : 8);
     int limit_bits = 5 * raw_ctu_bits / 3;
     int row = job.width * (job.p010 ? 2 : 1);
-    int tag = int'((result.flags & jr_tb_reg("JR_RESULT_TAG_MASK")) >>
-                   jr_tb_reg("JR_RESULT_TAG_SHIFT"));
+    int tag = int'((result.flags & jr_tb_reg(
+        "JR_RESULT_TAG_MASK"
+    )) >> jr_tb_reg(
+        "JR_RESULT_TAG_SHIFT"
+    ));
     int model_lines;
     int record_mismatch = 0;
     int misses = 0;
@@ -459,48 +546,79 @@ module tb_jr_venc;
 
     check((result.flags & RESULT_VALID) != 0, $sformatf("%s: result entry valid", job.name));
     check((result.flags & (RESULT_ERR_READ | RESULT_ERR_WRITE | RESULT_ABORTED)) == error_flags,
-          $sformatf("%s: result flags %h, error bits expected %h", job.name, result.flags,
-                    error_flags));
-    check(int'((result.flags & jr_tb_reg("JR_RESULT_CTUS_MASK")) >>
-               jr_tb_reg("JR_RESULT_CTUS_SHIFT")) == ctus,
-          $sformatf("%s: result CTU count %0d, expected %0d", job.name,
-                    (result.flags & jr_tb_reg("JR_RESULT_CTUS_MASK")) >>
-                    jr_tb_reg("JR_RESULT_CTUS_SHIFT"), ctus));
-    check(result.qp_sum == 32'(ctus * job.qp),
-          $sformatf("%s: QP sum %0d, expected %0d", job.name, result.qp_sum, ctus * job.qp));
+          $sformatf(
+          "%s: result flags %h, error bits expected %h", job.name, result.flags, error_flags));
+    check(int'((result.flags & jr_tb_reg("JR_RESULT_CTUS_MASK")) >> jr_tb_reg("JR_RESULT_CTUS_SHIFT"
+          )) == ctus, $sformatf(
+          "%s: result CTU count %0d, expected %0d",
+          job.name,
+          (result.flags & jr_tb_reg(
+              "JR_RESULT_CTUS_MASK"
+          )) >> jr_tb_reg(
+              "JR_RESULT_CTUS_SHIFT"
+          ),
+          ctus
+          ));
+    check(result.qp_sum == 32'(ctus * job.qp), $sformatf(
+          "%s: QP sum %0d, expected %0d", job.name, result.qp_sum, ctus * job.qp));
 
     start = frame_start(result.offset);
     check(start == stream_search, $sformatf(
-          "%s: frame starts at ring offset %h, right after the previous frame (%h)", job.name,
-          result.offset, stream_search % ring_size));
+          "%s: frame starts at ring offset %h, right after the previous frame (%h)",
+          job.name,
+          result.offset,
+          stream_search % ring_size
+          ));
     while (jr_tb_stream_size() < start + result.bytes && cycle - wait_start < 400_000)
       wait_cycles(100);
     stream_search = start + result.bytes;
 
-    status = jr_tb_decode_check(out_dir, job.name, start, result.bytes, job.width, job.height,
-                                int'(job.p010), job.rec_luma, job.rec_chroma, job.rec_stride);
-    check(status == 0, $sformatf("%s: ffmpeg decodes the stream to the RTL reconstruction",
-                                 job.name));
-    check(jr_tb_guard_check(job.rec_luma, job.rec_stride, row, job.height, 'hA5) == 0 &&
-          jr_tb_guard_check(job.rec_chroma, job.rec_stride, row, job.height / 2, 'hA5) == 0,
-          $sformatf("%s: no recon write outside the picture rows", job.name));
+    status = jr_tb_decode_check(
+        out_dir,
+        job.name,
+        start,
+        result.bytes,
+        job.width,
+        job.height,
+        int'(job.p010),
+        job.rec_luma,
+        job.rec_chroma,
+        job.rec_stride
+    );
+    check(status == 0, $sformatf("%s: ffmpeg decodes the stream to the RTL reconstruction", job.name
+          ));
+    check(jr_tb_guard_check(job.rec_luma, job.rec_stride, row, job.height, 'hA5
+          ) == 0 && jr_tb_guard_check(job.rec_chroma, job.rec_stride, row, job.height / 2, 'hA5
+          ) == 0, $sformatf("%s: no recon write outside the picture rows", job.name));
 
     if (!model_ok) begin
-      check(1'b0, $sformatf("%s: model comparisons not run, the model did not encode",
-                            job.name));
+      check(1'b0, $sformatf("%s: model comparisons not run, the model did not encode", job.name));
     end else begin
       status = jr_tb_model_stream_check(job.slot, start, result.bytes, 1);
       check(status == 0, $sformatf("%s: stream equals the model's byte for byte", job.name));
-      status = jr_tb_model_recon_check(job.slot, job.width, job.height, int'(job.p010),
-                                       job.rec_luma, job.rec_chroma, job.rec_stride);
+      status = jr_tb_model_recon_check(
+          job.slot,
+          job.width,
+          job.height,
+          int'(job.p010),
+          job.rec_luma,
+          job.rec_chroma,
+          job.rec_stride
+      );
       check(status == 0, $sformatf("%s: RTL recon equals the model's", job.name));
       model_lines = jr_tb_model_records(job.slot);
-      check(u_mon.records.exists(tag) && u_mon.records[tag].size() == model_lines,
-            $sformatf("%s: %0d CTU records seen, model has %0d", job.name,
-                      u_mon.records.exists(tag) ? u_mon.records[tag].size() : 0, model_lines));
+      check(u_mon.records.exists(tag) && u_mon.records[tag].size() == model_lines, $sformatf(
+            "%s: %0d CTU records seen, model has %0d",
+            job.name,
+            u_mon.records.exists(
+                tag
+            ) ? u_mon.records[tag].size() : 0,
+            model_lines
+            ));
       for (int i = 0; i < model_lines; i++) begin
-        string seen = (u_mon.records.exists(tag) && i < u_mon.records[tag].size()) ?
-            u_mon.records[tag][i] : "(none)";
+        string seen = (u_mon.records.exists(
+            tag
+        ) && i < u_mon.records[tag].size()) ? u_mon.records[tag][i] : "(none)";
         string expected = jr_tb_model_record(job.slot, i);
         if (seen != expected) begin
           if (record_mismatch < 3) begin
@@ -511,8 +629,10 @@ module tb_jr_venc;
           record_mismatch++;
         end
       end
-      check(record_mismatch == 0, $sformatf("%s: %0d of %0d CTU records differ from the model",
-                                            job.name, record_mismatch, model_lines));
+      check(
+          record_mismatch == 0, $sformatf(
+          "%s: %0d of %0d CTU records differ from the model", job.name, record_mismatch, model_lines
+          ));
     end
 
     // Per-CTU size and stage cycles
@@ -527,8 +647,8 @@ module tb_jr_venc;
       int coder = -1;
       string miss = "";
       for (int s = 0; s < 4; s++)
-        cycles[s] = (u_mon.stages[s].exists(k) && u_mon.stages[s][k].seen) ?
-            u_mon.stages[s][k].cycles : -1;
+      cycles[s] = (u_mon.stages[s].exists(k) && u_mon.stages[s][k].seen) ?
+          u_mon.stages[s][k].cycles : -1;
       if (u_mon.feedback.exists(k) && u_mon.feedback[k].seen) begin
         bits = u_mon.feedback[k].bits;
         bin_total = u_mon.feedback[k].bin_total;
@@ -542,12 +662,12 @@ module tb_jr_venc;
       $fdisplay(report, "  %3d %8d %8d %8d %8d %8d %8d %8d%s", addr, cycles[0], cycles[1],
                 cycles[2], cycles[3], coder, bits, bin_total, miss == "" ? "" : {"  MISS", miss});
       if (miss != "") misses++;
-      check(bits >= 0 && bits <= limit_bits,
-            $sformatf("%s: CTU %0d coded in %0d bits, limit %0d", job.name, addr, bits,
-                      limit_bits));
+      check(bits >= 0 && bits <= limit_bits, $sformatf(
+            "%s: CTU %0d coded in %0d bits, limit %0d", job.name, addr, bits, limit_bits));
     end
-    check(misses == 0, $sformatf("%s: %0d CTUs miss a cycle or size target (see %s)", job.name,
-                                 misses, "the report file"));
+    check(misses == 0, $sformatf(
+          "%s: %0d CTUs miss a cycle or size target (see %s)", job.name, misses, "the report file"
+          ));
   endtask
 
   // Runs one job from start to checks
@@ -590,7 +710,7 @@ module tb_jr_venc;
     void'($value$plusargs("test=%s", name));
     void'($value$plusargs("case=%s", case_name));
     void'($value$plusargs("timeout=%d", timeout_cycles));
-    out_dir = ".";
+    out_dir   = ".";
     cases_dir = "build/cases";
     void'($value$plusargs("out=%s", out_dir));
     void'($value$plusargs("cases=%s", cases_dir));

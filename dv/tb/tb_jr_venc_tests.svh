@@ -10,40 +10,40 @@ typedef struct {
 function automatic void reset_values(ref reg_value_t entries[$]);
   logic [31:0] build = 32'(BIT_DEPTH) | (32'(MAX_PIC_WIDTH / 64) << 8) | (32'(RDO_CAND) << 16);
   entries = '{
-    '{REG_ID, jr_tb_reg("JR_ID_VALUE"), "ID"},
-    '{REG_BUILD, build, "BUILD"},
-    '{REG_CTRL, 0, "CTRL"},
-    '{REG_STATUS, 0, "STATUS"},
-    '{REG_IRQ_STATUS, 0, "IRQ_STATUS"},
-    '{REG_IRQ_ENABLE, 0, "IRQ_ENABLE"},
-    '{REG_JOB_PUSH, 0, "JOB_PUSH"},
-    '{REG_JOB_REFUSE, 0, "JOB_REFUSE"},
-    '{REG_RESULT_BYTES, 0, "RESULT_BYTES"},
-    '{REG_RESULT_QP_SUM, 0, "RESULT_QP_SUM"},
-    '{REG_RESULT_FLAGS, 0, "RESULT_FLAGS"},
-    '{REG_RESULT_OFFSET, 0, "RESULT_OFFSET"},
-    '{REG_RESULT_POP, 0, "RESULT_POP"},
-    '{REG_RING_BASE, 0, "RING_BASE"},
-    '{REG_RING_SIZE, 0, "RING_SIZE"},
-    '{REG_RING_WPTR, 0, "RING_WPTR"},
-    '{REG_RING_RPTR, 0, "RING_RPTR"},
-    '{REG_RING_THRESH, 0, "RING_THRESH"},
-    '{REG_JOB_SRC_LUMA, 0, "JOB_SRC_LUMA"},
-    '{REG_JOB_SRC_CHROMA, 0, "JOB_SRC_CHROMA"},
-    '{REG_JOB_SRC_STRIDE, 0, "JOB_SRC_STRIDE"},
-    '{REG_JOB_PIC_SIZE, 0, "JOB_PIC_SIZE"},
-    '{REG_JOB_FORMAT, 0, "JOB_FORMAT"},
-    '{REG_JOB_REC_LUMA, 0, "JOB_REC_LUMA"},
-    '{REG_JOB_REC_CHROMA, 0, "JOB_REC_CHROMA"},
-    '{REG_JOB_REC_STRIDE, 0, "JOB_REC_STRIDE"},
-    '{REG_JOB_QP, 0, "JOB_QP"},
-    '{REG_JOB_TARGET_BITS, 0, "JOB_TARGET_BITS"},
-    '{REG_JOB_CAP_BITS, 0, "JOB_CAP_BITS"},
-    '{REG_JOB_SLICE, 0, "JOB_SLICE"},
-    '{REG_JOB_LF, 0, "JOB_LF"},
-    '{REG_JOB_CODING, 0, "JOB_CODING"},
-    '{REG_JOB_WORK_BUDGET, 0, "JOB_WORK_BUDGET"},
-    '{REG_JOB_UNIT_EN, jr_tb_reg("JR_UNIT_EN_ALL"), "JOB_UNIT_EN"}
+      '{REG_ID, jr_tb_reg("JR_ID_VALUE"), "ID"},
+      '{REG_BUILD, build, "BUILD"},
+      '{REG_CTRL, 0, "CTRL"},
+      '{REG_STATUS, 0, "STATUS"},
+      '{REG_IRQ_STATUS, 0, "IRQ_STATUS"},
+      '{REG_IRQ_ENABLE, 0, "IRQ_ENABLE"},
+      '{REG_JOB_PUSH, 0, "JOB_PUSH"},
+      '{REG_JOB_REFUSE, 0, "JOB_REFUSE"},
+      '{REG_RESULT_BYTES, 0, "RESULT_BYTES"},
+      '{REG_RESULT_QP_SUM, 0, "RESULT_QP_SUM"},
+      '{REG_RESULT_FLAGS, 0, "RESULT_FLAGS"},
+      '{REG_RESULT_OFFSET, 0, "RESULT_OFFSET"},
+      '{REG_RESULT_POP, 0, "RESULT_POP"},
+      '{REG_RING_BASE, 0, "RING_BASE"},
+      '{REG_RING_SIZE, 0, "RING_SIZE"},
+      '{REG_RING_WPTR, 0, "RING_WPTR"},
+      '{REG_RING_RPTR, 0, "RING_RPTR"},
+      '{REG_RING_THRESH, 0, "RING_THRESH"},
+      '{REG_JOB_SRC_LUMA, 0, "JOB_SRC_LUMA"},
+      '{REG_JOB_SRC_CHROMA, 0, "JOB_SRC_CHROMA"},
+      '{REG_JOB_SRC_STRIDE, 0, "JOB_SRC_STRIDE"},
+      '{REG_JOB_PIC_SIZE, 0, "JOB_PIC_SIZE"},
+      '{REG_JOB_FORMAT, 0, "JOB_FORMAT"},
+      '{REG_JOB_REC_LUMA, 0, "JOB_REC_LUMA"},
+      '{REG_JOB_REC_CHROMA, 0, "JOB_REC_CHROMA"},
+      '{REG_JOB_REC_STRIDE, 0, "JOB_REC_STRIDE"},
+      '{REG_JOB_QP, 0, "JOB_QP"},
+      '{REG_JOB_TARGET_BITS, 0, "JOB_TARGET_BITS"},
+      '{REG_JOB_CAP_BITS, 0, "JOB_CAP_BITS"},
+      '{REG_JOB_SLICE, 0, "JOB_SLICE"},
+      '{REG_JOB_LF, 0, "JOB_LF"},
+      '{REG_JOB_CODING, 0, "JOB_CODING"},
+      '{REG_JOB_WORK_BUDGET, 0, "JOB_WORK_BUDGET"},
+      '{REG_JOB_UNIT_EN, jr_tb_reg("JR_UNIT_EN_ALL"), "JOB_UNIT_EN"}
   };
 endfunction
 
@@ -56,32 +56,108 @@ endtask
 // Writable bits of each read-write register, from the header's field masks
 function automatic void writable_masks(ref reg_value_t entries[$]);
   entries = '{
-    '{REG_IRQ_ENABLE, IRQ_FRAME_DONE | IRQ_QUEUE_SPACE | IRQ_RING_SPACE | IRQ_ERROR |
-      IRQ_ABORT_DONE, "IRQ_ENABLE"},
-    '{REG_JOB_SRC_LUMA, 32'hFFFF_FFFF, "JOB_SRC_LUMA"},
-    '{REG_JOB_SRC_CHROMA, 32'hFFFF_FFFF, "JOB_SRC_CHROMA"},
-    '{REG_JOB_SRC_STRIDE, 32'h0000_FFFF, "JOB_SRC_STRIDE"},
-    '{REG_JOB_PIC_SIZE, jr_tb_reg("JR_PIC_WIDTH_MASK") | jr_tb_reg("JR_PIC_HEIGHT_MASK"),
-      "JOB_PIC_SIZE"},
-    '{REG_JOB_FORMAT, jr_tb_reg("JR_FORMAT_P010"), "JOB_FORMAT"},
-    '{REG_JOB_REC_LUMA, 32'hFFFF_FFFF, "JOB_REC_LUMA"},
-    '{REG_JOB_REC_CHROMA, 32'hFFFF_FFFF, "JOB_REC_CHROMA"},
-    '{REG_JOB_REC_STRIDE, jr_tb_reg("JR_REC_STRIDE_MASK") | jr_tb_reg("JR_REC_ENABLE"),
-      "JOB_REC_STRIDE"},
-    '{REG_JOB_QP, jr_tb_reg("JR_QP_QP_MASK") | jr_tb_reg("JR_QP_QG_DEPTH_MASK") |
-      jr_tb_reg("JR_QP_RC_ENABLE") | jr_tb_reg("JR_QP_TWO_PASS_MASK"), "JOB_QP"},
-    '{REG_JOB_TARGET_BITS, 32'hFFFF_FFFF, "JOB_TARGET_BITS"},
-    '{REG_JOB_CAP_BITS, 32'hFFFF_FFFF, "JOB_CAP_BITS"},
-    '{REG_JOB_SLICE, jr_tb_reg("JR_SLICE_CTUS_MASK") | jr_tb_reg("JR_SLICE_BYTES_MASK"),
-      "JOB_SLICE"},
-    '{REG_JOB_LF, jr_tb_reg("JR_LF_DEBLOCK_DISABLE") | jr_tb_reg("JR_LF_BETA_MASK") |
-      jr_tb_reg("JR_LF_TC_MASK") | jr_tb_reg("JR_LF_SAO_LUMA") | jr_tb_reg("JR_LF_SAO_CHROMA"),
-      "JOB_LF"},
-    '{REG_JOB_CODING, jr_tb_reg("JR_CODING_SDH") | jr_tb_reg("JR_CODING_TS") |
-      jr_tb_reg("JR_CODING_ROUGH_ONLY") | jr_tb_reg("JR_CODING_CB_OFFSET_MASK") |
-      jr_tb_reg("JR_CODING_CR_OFFSET_MASK") | jr_tb_reg("JR_CODING_QOFFSET_MASK"), "JOB_CODING"},
-    '{REG_JOB_WORK_BUDGET, jr_tb_reg("JR_WORK_BUDGET_MASK"), "JOB_WORK_BUDGET"},
-    '{REG_JOB_UNIT_EN, jr_tb_reg("JR_UNIT_EN_ALL"), "JOB_UNIT_EN"}
+      '{
+          REG_IRQ_ENABLE,
+          IRQ_FRAME_DONE | IRQ_QUEUE_SPACE | IRQ_RING_SPACE | IRQ_ERROR | IRQ_ABORT_DONE,
+          "IRQ_ENABLE"
+      },
+      '{REG_JOB_SRC_LUMA, 32'hFFFF_FFFF, "JOB_SRC_LUMA"},
+      '{REG_JOB_SRC_CHROMA, 32'hFFFF_FFFF, "JOB_SRC_CHROMA"},
+      '{REG_JOB_SRC_STRIDE, 32'h0000_FFFF, "JOB_SRC_STRIDE"},
+      '{
+          REG_JOB_PIC_SIZE,
+          jr_tb_reg("JR_PIC_WIDTH_MASK") | jr_tb_reg("JR_PIC_HEIGHT_MASK"),
+          "JOB_PIC_SIZE"
+      },
+      '{REG_JOB_FORMAT, jr_tb_reg("JR_FORMAT_P010"), "JOB_FORMAT"},
+      '{REG_JOB_REC_LUMA, 32'hFFFF_FFFF, "JOB_REC_LUMA"},
+      '{REG_JOB_REC_CHROMA, 32'hFFFF_FFFF, "JOB_REC_CHROMA"},
+      '{
+          REG_JOB_REC_STRIDE,
+          jr_tb_reg("JR_REC_STRIDE_MASK") | jr_tb_reg("JR_REC_ENABLE"),
+          "JOB_REC_STRIDE"
+      },
+      '{
+          REG_JOB_QP,
+          jr_tb_reg
+          (
+              "JR_QP_QP_MASK"
+          ) |
+          jr_tb_reg
+          (
+              "JR_QP_QG_DEPTH_MASK"
+          ) |
+          jr_tb_reg
+          (
+              "JR_QP_RC_ENABLE"
+          ) |
+          jr_tb_reg
+          (
+              "JR_QP_TWO_PASS_MASK"
+          ),
+          "JOB_QP"
+      },
+      '{REG_JOB_TARGET_BITS, 32'hFFFF_FFFF, "JOB_TARGET_BITS"},
+      '{REG_JOB_CAP_BITS, 32'hFFFF_FFFF, "JOB_CAP_BITS"},
+      '{
+          REG_JOB_SLICE,
+          jr_tb_reg("JR_SLICE_CTUS_MASK") | jr_tb_reg("JR_SLICE_BYTES_MASK"),
+          "JOB_SLICE"
+      },
+      '{
+          REG_JOB_LF,
+          jr_tb_reg
+          (
+              "JR_LF_DEBLOCK_DISABLE"
+          ) |
+          jr_tb_reg
+          (
+              "JR_LF_BETA_MASK"
+          ) |
+          jr_tb_reg
+          (
+              "JR_LF_TC_MASK"
+          ) |
+          jr_tb_reg
+          (
+              "JR_LF_SAO_LUMA"
+          ) |
+          jr_tb_reg
+          (
+              "JR_LF_SAO_CHROMA"
+          ),
+          "JOB_LF"
+      },
+      '{
+          REG_JOB_CODING,
+          jr_tb_reg
+          (
+              "JR_CODING_SDH"
+          ) |
+          jr_tb_reg
+          (
+              "JR_CODING_TS"
+          ) |
+          jr_tb_reg
+          (
+              "JR_CODING_ROUGH_ONLY"
+          ) |
+          jr_tb_reg
+          (
+              "JR_CODING_CB_OFFSET_MASK"
+          ) |
+          jr_tb_reg
+          (
+              "JR_CODING_CR_OFFSET_MASK"
+          ) |
+          jr_tb_reg
+          (
+              "JR_CODING_QOFFSET_MASK"
+          ),
+          "JOB_CODING"
+      },
+      '{REG_JOB_WORK_BUDGET, jr_tb_reg("JR_WORK_BUDGET_MASK"), "JOB_WORK_BUDGET"},
+      '{REG_JOB_UNIT_EN, jr_tb_reg("JR_UNIT_EN_ALL"), "JOB_UNIT_EN"}
   };
 endfunction
 
@@ -110,9 +186,9 @@ task automatic wait_abort_done(string what);
   end while ((value & IRQ_ABORT_DONE) == 0 && cycle - start < 200_000);
   check((value & IRQ_ABORT_DONE) != 0, {what, ": ABORT_DONE raised"});
   rd(REG_STATUS, value);
-  check((value & (jr_tb_reg("JR_STATUS_BUSY") | jr_tb_reg("JR_STATUS_ABORTING") |
-                  jr_tb_reg("JR_STATUS_QUEUE_MASK"))) == 0,
-        $sformatf("%s: idle after the abort (STATUS %h)", what, value));
+  check((value & (jr_tb_reg("JR_STATUS_BUSY") | jr_tb_reg("JR_STATUS_ABORTING") | jr_tb_reg(
+        "JR_STATUS_QUEUE_MASK"))) == 0, $sformatf(
+        "%s: idle after the abort (STATUS %h)", what, value));
   wr(REG_IRQ_STATUS, IRQ_ABORT_DONE | IRQ_QUEUE_SPACE | IRQ_FRAME_DONE);
 endtask
 
@@ -134,8 +210,8 @@ task automatic reset_with_first_access(bit write_first, int cycles = 6);
     check(!error, "write in the first cycle after reset: no PSLVERR");
   end else begin
     host.transfer(1'b0, 12'(REG_ID), 0, 4'h0, data, error, 1'b1);
-    check(!error && data == jr_tb_reg("JR_ID_VALUE"),
-          $sformatf("read of ID in the first cycle after reset: %h, PSLVERR %0d", data, error));
+    check(!error && data == jr_tb_reg("JR_ID_VALUE"), $sformatf(
+          "read of ID in the first cycle after reset: %h, PSLVERR %0d", data, error));
   end
   host.unlock();
   if (write_first) begin
@@ -149,8 +225,22 @@ endtask
 task automatic test_apb();
   reg_value_t entries[$];
   logic [31:0] value, old_value;
-  int unsigned unmapped[$] = '{32'h034, 32'h038, 32'h03C, 32'h054, 32'h058, 32'h080, 32'h0FC,
-                               32'h140, 32'h200, 32'h7F0, 32'hFFC, 32'h001, 32'h102, 32'h013};
+  int unsigned unmapped[$] = '{
+      32'h034,
+      32'h038,
+      32'h03C,
+      32'h054,
+      32'h058,
+      32'h080,
+      32'h0FC,
+      32'h140,
+      32'h200,
+      32'h7F0,
+      32'hFFC,
+      32'h001,
+      32'h102,
+      32'h013
+  };
   int unsigned read_only[$];
 
   check_reset_values("after reset");
@@ -166,7 +256,8 @@ task automatic test_apb();
     wr(entries[i].addr, pattern);
     expect_reg(entries[i].addr, pattern & entries[i].value, {entries[i].name, " pattern"});
   end
-  foreach (entries[i]) wr(entries[i].addr, (entries[i].addr == REG_JOB_UNIT_EN) ? entries[i].value : 0);
+  foreach (entries[i])
+    wr(entries[i].addr, (entries[i].addr == REG_JOB_UNIT_EN) ? entries[i].value : 0);
   wr(REG_RING_BASE, 32'h1234_5670);
   expect_reg(REG_RING_BASE, 32'h1234_5670, "RING_BASE");
   wr(REG_RING_SIZE, 32'h0001_0000);
@@ -183,8 +274,17 @@ task automatic test_apb();
   wr(REG_JOB_SRC_LUMA, 0);
 
   // Read-only registers ignore writes
-  read_only = '{REG_ID, REG_BUILD, REG_STATUS, REG_JOB_REFUSE, REG_RESULT_BYTES,
-                REG_RESULT_QP_SUM, REG_RESULT_FLAGS, REG_RESULT_OFFSET, REG_RING_WPTR};
+  read_only = '{
+      REG_ID,
+      REG_BUILD,
+      REG_STATUS,
+      REG_JOB_REFUSE,
+      REG_RESULT_BYTES,
+      REG_RESULT_QP_SUM,
+      REG_RESULT_FLAGS,
+      REG_RESULT_OFFSET,
+      REG_RING_WPTR
+  };
   foreach (read_only[i]) begin
     rd(read_only[i], old_value);
     wr(read_only[i], ~old_value);
@@ -266,25 +366,25 @@ task automatic test_apb();
   expect_refusal("beta offset 7", jr_tb_reg("JR_REFUSE_RANGE"));
   wr(REG_JOB_LF, 32'h9 << jr_tb_reg("JR_LF_TC_SHIFT"));
   expect_refusal("tc offset -7", jr_tb_reg("JR_REFUSE_RANGE"));
-  wr(REG_JOB_CODING, (32'd171 << jr_tb_reg("JR_CODING_QOFFSET_SHIFT")) |
-     (32'd13 << jr_tb_reg("JR_CODING_CB_OFFSET_SHIFT")));
+  wr(REG_JOB_CODING, (32'd171 << jr_tb_reg("JR_CODING_QOFFSET_SHIFT")) | (32'd13 << jr_tb_reg(
+     "JR_CODING_CB_OFFSET_SHIFT")));
   expect_refusal("Cb offset 13", jr_tb_reg("JR_REFUSE_RANGE"));
-  wr(REG_JOB_CODING, (32'd171 << jr_tb_reg("JR_CODING_QOFFSET_SHIFT")) |
-     (32'h13 << jr_tb_reg("JR_CODING_CR_OFFSET_SHIFT")));
+  wr(REG_JOB_CODING, (32'd171 << jr_tb_reg("JR_CODING_QOFFSET_SHIFT")) | (32'h13 << jr_tb_reg(
+     "JR_CODING_CR_OFFSET_SHIFT")));
   expect_refusal("Cr offset -13", jr_tb_reg("JR_REFUSE_RANGE"));
   wr(REG_JOB_SRC_CHROMA, 32'h1000_4004);
   wr(REG_JOB_QP, 32'd60);
-  expect_refusal("unaligned chroma base and QP 60",
-                 jr_tb_reg("JR_REFUSE_ALIGN") | jr_tb_reg("JR_REFUSE_QP"));
+  expect_refusal("unaligned chroma base and QP 60", jr_tb_reg("JR_REFUSE_ALIGN") | jr_tb_reg(
+                 "JR_REFUSE_QP"));
 
   // Full queue: one running, four queued, the sixth push refused
   wr(REG_JOB_PUSH, 1);
   expect_reg(REG_JOB_REFUSE, 0, "JOB_REFUSE after an accepted push");
   for (int i = 0; i < 4; i++) wr(REG_JOB_PUSH, 1);
   rd(REG_STATUS, value);
-  check((value & jr_tb_reg("JR_STATUS_BUSY")) != 0 &&
-        ((value & jr_tb_reg("JR_STATUS_QUEUE_MASK")) >> jr_tb_reg("JR_STATUS_QUEUE_SHIFT")) == 4,
-        $sformatf("one frame running and four queued (STATUS %h)", value));
+  check((value & jr_tb_reg("JR_STATUS_BUSY")) != 0 && ((value & jr_tb_reg("JR_STATUS_QUEUE_MASK"
+        )) >> jr_tb_reg("JR_STATUS_QUEUE_SHIFT")) == 4, $sformatf(
+        "one frame running and four queued (STATUS %h)", value));
   wr(REG_JOB_PUSH, 1, 1'b1);
   expect_reg(REG_JOB_REFUSE, jr_tb_reg("JR_REFUSE_FULL"), "refusal reasons for a full queue");
   wr(REG_RING_BASE, 32'h5000_0000, 1'b1);
@@ -298,11 +398,11 @@ task automatic test_apb();
   wr(REG_CTRL, jr_tb_reg("JR_CTRL_ABORT"));
   wait_abort_done("abort with four queued");
   rd(REG_STATUS, value);
-  check(((value & jr_tb_reg("JR_STATUS_RESULTS_MASK")) >> jr_tb_reg("JR_STATUS_RESULTS_SHIFT"))
-        == 1, $sformatf("one result entry after the abort (STATUS %h)", value));
+  check(((value & jr_tb_reg("JR_STATUS_RESULTS_MASK")) >> jr_tb_reg("JR_STATUS_RESULTS_SHIFT"
+        )) == 1, $sformatf("one result entry after the abort (STATUS %h)", value));
   rd(REG_RESULT_FLAGS, value);
-  check((value & RESULT_VALID) != 0 && (value & RESULT_ABORTED) != 0,
-        $sformatf("aborted frame's result flags %h", value));
+  check((value & RESULT_VALID) != 0 && (value & RESULT_ABORTED) != 0, $sformatf(
+        "aborted frame's result flags %h", value));
   wr(REG_RESULT_POP, 0);
   expect_reg(REG_RESULT_FLAGS, 0, "RESULT_FLAGS with the FIFO empty");
 
@@ -401,15 +501,20 @@ task automatic test_back_to_back();
   check_frame(second, second_result, second_ok);
 
   // The first job's recon, its last CTUs included, must survive the second job
-  check(jr_tb_model_recon_check(first.slot, first.width, first.height, int'(first.p010),
-                                first.rec_luma, first.rec_chroma, first.rec_stride) == 0,
-        "first job's recon still equals the model's after the second job");
+  check(jr_tb_model_recon_check(
+        first.slot,
+        first.width,
+        first.height,
+        int'(first.p010),
+        first.rec_luma,
+        first.rec_chroma,
+        first.rec_stride
+        ) == 0, "first job's recon still equals the model's after the second job");
   check(jr_tb_guard_check(first.rec_luma, first.rec_stride, row, first.height, 'hA5) == 0,
         "no write of the second job around the first job's recon");
-  check(((first_result.flags & jr_tb_reg("JR_RESULT_TAG_MASK")) >>
-         jr_tb_reg("JR_RESULT_TAG_SHIFT")) == 0 &&
-        ((second_result.flags & jr_tb_reg("JR_RESULT_TAG_MASK")) >>
-         jr_tb_reg("JR_RESULT_TAG_SHIFT")) == 1, "frame tags 0 and 1");
+  check(((first_result.flags & jr_tb_reg("JR_RESULT_TAG_MASK")) >> jr_tb_reg("JR_RESULT_TAG_SHIFT"
+        )) == 0 && ((second_result.flags & jr_tb_reg("JR_RESULT_TAG_MASK")) >> jr_tb_reg(
+        "JR_RESULT_TAG_SHIFT")) == 1, "frame tags 0 and 1");
 endtask
 
 // Full decision, slices and quantization groups
@@ -456,7 +561,9 @@ task automatic test_reset();
   prepare_job(job, model_ok);
   push_job(job);
   start = cycle;
-  while (!(u_mon.stages[3].exists(2) && u_mon.stages[3][2].seen) && cycle - start < 400_000)
+  while (!(u_mon.stages[3].exists(
+      2
+  ) && u_mon.stages[3][2].seen) && cycle - start < 400_000)
     wait_cycles(50);
   check(cycle - start < 400_000, "the first frame reached stage 2 of CTU 2 old_value the reset");
   wait_cycles(int'($urandom_range(300, 0)));
@@ -516,8 +623,9 @@ task automatic test_abort();
   push_job(job);
   push_job(follow);
   wait_start = cycle;
-  while (!(u_mon.feedback.exists(1 * 8192 + 15) && u_mon.feedback[1*8192+15].seen) &&
-         cycle - wait_start < 1_500_000)
+  while (!(u_mon.feedback.exists(
+      1 * 8192 + 15
+  ) && u_mon.feedback[1*8192+15].seen) && cycle - wait_start < 1_500_000)
     wait_cycles(20);
   check(cycle - wait_start < 1_500_000, "the coder reached CTU 15, in the third slice");
   wr(REG_CTRL, jr_tb_reg("JR_CTRL_ABORT"));
@@ -527,24 +635,26 @@ task automatic test_abort();
   rd(REG_RESULT_BYTES, result.bytes);
   rd(REG_RESULT_OFFSET, result.offset);
   wr(REG_RESULT_POP, 0);
-  check((result.flags & RESULT_ABORTED) != 0 && (result.flags & RESULT_VALID) != 0,
-        $sformatf("aborted frame's result flags %h", result.flags));
+  check((result.flags & RESULT_ABORTED) != 0 && (result.flags & RESULT_VALID) != 0, $sformatf(
+        "aborted frame's result flags %h", result.flags));
   expect_reg(REG_STATUS, 0, "STATUS after the abort: the queued job was dropped");
 
   // Everything up to RESULT_OFFSET is two whole slices behind the parameter sets
   ring_drain();
   start = stream_search;
-  nal = jr_tb_model_nal_offset(job.slot, 5);
-  check(nal > 0 && result.offset == 32'((start + longint'(nal)) % ring_size),
-        $sformatf("RESULT_OFFSET %h, expected the third slice's start code at %h", result.offset,
-                  (start + longint'(nal)) % ring_size));
+  nal   = jr_tb_model_nal_offset(job.slot, 5);
+  check(nal > 0 && result.offset == 32'((start + longint'(nal)) % ring_size), $sformatf(
+        "RESULT_OFFSET %h, expected the third slice's start code at %h",
+        result.offset,
+        (start + longint'(nal)) % ring_size
+        ));
   if (model_ok && nal > 0)
     check(jr_tb_model_stream_check(job.slot, start, nal, 0) == 0,
           "stream old_value RESULT_OFFSET equals the model's first two slices");
   stream_search = jr_tb_stream_size();
 
   // The follow job writes after the dropped bytes
-  follow.name = "after-abort-2";
+  follow.name   = "after-abort-2";
   prepare_job(follow, follow_ok);
   push_job(follow);
   wait_result(result);
@@ -566,9 +676,11 @@ task automatic test_axi_errors();
                          job.rec_chroma + job.rec_stride * 4 + 15);
   push_job(job);
   wait_result(result);
-  check(u_mem.read_errors > 0 && u_mem.write_errors > 0,
-        $sformatf("memory model answered %0d reads and %0d writes with SLVERR", u_mem.read_errors,
-                  u_mem.write_errors));
+  check(u_mem.read_errors > 0 && u_mem.write_errors > 0, $sformatf(
+        "memory model answered %0d reads and %0d writes with SLVERR",
+        u_mem.read_errors,
+        u_mem.write_errors
+        ));
   rd(REG_IRQ_STATUS, value);
   check((value & IRQ_ERROR) != 0, $sformatf("IRQ_STATUS.ERROR set (%h)", value));
   check(irq == 1'b1, "o_irq high with ERROR enabled");
