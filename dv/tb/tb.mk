@@ -12,9 +12,12 @@ TB_VFLAGS := --binary --timing --assert -O2 -j $(JOBS) --x-initial unique \
              -LDFLAGS "$(CURDIR)/$(MODEL_BUILD)/libjr_model.a -lm -lpthread"
 TB_CASES := build/cases
 
-# Several tests of one configuration may start at once, so the build takes a lock
-$(TB_OUT)/%/sim: $(TB_DEPS) $(MODEL_BUILD)/libjr_model.a
+# Tests start in parallel, so the model, the sources and each configuration's build are
+# made under locks, once
+.PHONY: tb-prepare-% tb-build-%
+tb-prepare-%:
 	@mkdir -p $(TB_OUT)/$*
+	flock $(TB_OUT)/prepare.lock $(MAKE) --no-print-directory model sources
 	flock $(TB_OUT)/$*.lock $(MAKE) --no-print-directory tb-build-$*
 
 tb-build-%:
@@ -29,7 +32,7 @@ tb-build-%:
 define top_test
 TOP_TESTS += test-top-$(1)
 .PHONY: test-top-$(1)
-test-top-$(1): $(TB_OUT)/$(2)/sim sources
+test-top-$(1): tb-prepare-$(2)
 	@mkdir -p $(TB_OUT)/$(2)/$(1)
 	$(TB_OUT)/$(2)/sim +seed=$(or $(SEED),1) $(3) +out=$(TB_OUT)/$(2)/$(1) \
 	  +cases=$(TB_CASES) +report=$(TB_OUT)/report-$(1).txt +verilator+error+limit+100000 \
