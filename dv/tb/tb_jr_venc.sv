@@ -498,15 +498,23 @@ module tb_jr_venc;
   } result_t;
 
   // Waits for a result entry, then reads and pops it
+  // Waits on o_irq for a result entry, then reads and pops it
   task automatic wait_result(output result_t result, input longint limit = 3_000_000);
     logic [31:0] status;
+    logic [31:0] pending;
     longint start = cycle;
     do begin
-      wait_cycles(64);
+      while (!irq && cycle - start < limit) @(posedge clk);
+      wait_cycles(16);
       rd(REG_STATUS, status);
-    end while (((status & jr_tb_reg(
+    end while ((status & jr_tb_reg(
         "JR_STATUS_RESULTS_MASK"
-    )) == 0) && cycle - start < limit);
+    )) == 0 && cycle - start < limit);
+    check((status & jr_tb_reg("JR_STATUS_RESULTS_MASK")) != 0, $sformatf(
+          "a result entry within %0d cycles", limit));
+    rd(REG_IRQ_STATUS, pending);
+    check((pending & IRQ_FRAME_DONE) != 0 && irq, $sformatf(
+          "FRAME_DONE raised with its result (IRQ_STATUS %h, o_irq %0d)", pending, irq));
     rd(REG_RESULT_FLAGS, result.flags);
     rd(REG_RESULT_BYTES, result.bytes);
     rd(REG_RESULT_QP_SUM, result.qp_sum);
