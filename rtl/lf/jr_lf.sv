@@ -276,7 +276,7 @@ module jr_lf
   end
 
   // CTU handshake
-  assign o_desc_ready = frame_active_r && !frame_done_r && !abort_r && !i_abort &&
+  assign o_desc_ready = frame_active_r && !frame_done_r && !abort_r &&
       state_r == ST_IDLE && !sao_valid_r;
   assign accept = i_desc_valid && o_desc_ready;
 

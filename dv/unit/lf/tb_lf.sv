@@ -646,6 +646,7 @@ module tb_lf;
     run_interrupted("abort", 0, 5);
     run_frame("post_abort", 200, 120, ten, 0, 1, 1, 0, 0, 20, 51, 32'h3000000, 32'h3100000, 512, 1,
               1, 0, 0);
+    run_interrupted("abort_early", 0, 0);
     run_interrupted("reset", 1, 9);
     run_frame("post_reset", 416, 240, 0, 0, 0, 2, 0, 0, 20, 51, 32'h4000000, 32'h4100000, 512, 1, 1,
               0, 0);
