@@ -267,6 +267,14 @@ task automatic test_apb();
   wr(REG_RING_THRESH, 32'h0000_0800);
   expect_reg(REG_RING_THRESH, 32'h0000_0800, "RING_THRESH");
 
+  // The threshold goes first, so that no RING_SPACE event is made on the way back
+  wr(REG_RING_THRESH, 0);
+  wr(REG_RING_RPTR, 0);
+  wr(REG_RING_SIZE, 0);
+  wr(REG_RING_BASE, 0);
+  wr(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  expect_reg(REG_IRQ_STATUS, 0, "IRQ_STATUS cleared after the register walk");
+
   // Byte strobes
   wr(REG_JOB_SRC_LUMA, 32'h1122_3344);
   wr(REG_JOB_SRC_LUMA, 32'hAABB_CCDD, 1'b0, 4'b0101);
