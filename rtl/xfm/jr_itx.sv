@@ -43,6 +43,15 @@ module jr_itx
   logic                             col_idle;
   logic                             row_idle;
 
+  logic                             fast;
+  logic                             fast_valid;
+  jr_blk_cmd_t                      fast_cmd;
+  logic signed [15:0][        15:0] fast_data;
+  logic                             fast_idle;
+  logic                             row_valid;
+  jr_blk_cmd_t                      row_cmd;
+  logic signed [15:0][        15:0] row_data;
+
   // Step size of the block, H.265 clause 8.6.2 and 8.6.3 with m = 16
   always_comb begin
     logic [11:0] qp_x43;
@@ -108,7 +117,7 @@ module jr_itx
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_cfg  (i_cfg),
-      .i_valid(scale_valid_r),
+      .i_valid(scale_valid_r && !fast),
       .i_cmd  (scale_cmd_r),
       .i_data (deq_nxt),
       .o_valid(col_valid),
@@ -130,12 +139,43 @@ module jr_itx
       .i_valid(col_valid),
       .i_cmd  (col_cmd),
       .i_data (col_data),
-      .o_valid(o_valid),
-      .o_cmd  (o_cmd),
-      .o_data (o_resid),
+      .o_valid(row_valid),
+      .o_cmd  (row_cmd),
+      .o_data (row_data),
       .o_idle (row_idle)
   );
 
-  assign o_idle = !scale_valid_r && col_idle && row_idle;
+  // A 4x4 TU that finds both passes empty takes the direct path
+  assign fast = scale_valid_r && scale_cmd_r.log2_size == 3'd2 && col_idle && row_idle;
+
+  jr_xfm_fast4 #(
+      .INVERSE  (1'b1),
+      .BIT_DEPTH(10),
+      .IN_W     (16),
+      .MID_W    (16),
+      .OUT_W    (16)
+  ) u_fast (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cfg  (i_cfg),
+      .i_valid(fast),
+      .i_cmd  (scale_cmd_r),
+      .i_data (deq_nxt),
+      .o_valid(fast_valid),
+      .o_cmd  (fast_cmd),
+      .o_data (fast_data),
+      .o_idle (fast_idle)
+  );
+
+  assign o_valid = row_valid || fast_valid;
+  assign o_cmd   = fast_valid ? fast_cmd : row_cmd;
+  assign o_resid = fast_valid ? fast_data : row_data;
+
+  assign o_idle  = !scale_valid_r && col_idle && row_idle && fast_idle;
+
+`ifndef SYNTHESIS
+  a_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(row_valid && fast_valid));
+`endif
 
 endmodule

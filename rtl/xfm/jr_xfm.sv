@@ -47,6 +47,15 @@ module jr_xfm
   logic                                quant_idle;
   logic                                sdh_idle;
 
+  logic                                fast;
+  logic                                fast_valid;
+  jr_blk_cmd_t                         fast_cmd;
+  logic signed [15:0][ XFM_FULL_W-1:0] fast_data;
+  logic                                fast_idle;
+  logic                                coef_valid;
+  jr_blk_cmd_t                         coef_cmd;
+  logic signed [15:0][ XFM_FULL_W-1:0] coef_data;
+
   // Residual
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -75,7 +84,7 @@ module jr_xfm
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_cfg  (i_cfg),
-      .i_valid(res_valid_r),
+      .i_valid(res_valid_r && !fast),
       .i_cmd  (res_cmd_r),
       .i_data (res_r),
       .o_valid(row_valid),
@@ -103,15 +112,42 @@ module jr_xfm
       .o_idle (col_idle)
   );
 
+  // A 4x4 TU that finds both passes empty takes the direct path. Nothing is
+  // ahead of it there, and any TU behind it reaches the quantizer later.
+  assign fast = res_valid_r && res_cmd_r.log2_size == 3'd2 && row_idle && col_idle;
+
+  jr_xfm_fast4 #(
+      .INVERSE  (1'b0),
+      .BIT_DEPTH(BIT_DEPTH),
+      .IN_W     (RES_W),
+      .MID_W    (XFM_MID_W),
+      .OUT_W    (XFM_FULL_W)
+  ) u_fast (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cfg  (i_cfg),
+      .i_valid(fast),
+      .i_cmd  (res_cmd_r),
+      .i_data (res_r),
+      .o_valid(fast_valid),
+      .o_cmd  (fast_cmd),
+      .o_data (fast_data),
+      .o_idle (fast_idle)
+  );
+
+  assign coef_valid = col_valid || fast_valid;
+  assign coef_cmd   = fast_valid ? fast_cmd : col_cmd;
+  assign coef_data  = fast_valid ? fast_data : col_data;
+
   jr_xfm_quant #(
       .BIT_DEPTH(BIT_DEPTH)
   ) u_quant (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_cfg  (i_cfg),
-      .i_valid(col_valid),
-      .i_cmd  (col_cmd),
-      .i_coef (col_data),
+      .i_valid(coef_valid),
+      .i_cmd  (coef_cmd),
+      .i_coef (coef_data),
       .o_valid(quant_valid),
       .o_cmd  (quant_cmd),
       .o_sign (quant_sign),
@@ -137,9 +173,11 @@ module jr_xfm
       .o_idle (sdh_idle)
   );
 
-  assign o_idle = !res_valid_r && row_idle && col_idle && quant_idle && sdh_idle;
+  assign o_idle = !res_valid_r && row_idle && col_idle && fast_idle && quant_idle && sdh_idle;
 
 `ifndef SYNTHESIS
+  a_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(col_valid && fast_valid));
   a_blk_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_blk_valid && i_blk_cmd.blk != '0 |-> res_valid_r && res_cmd_r.blk == i_blk_cmd.blk - 6'd1);

@@ -5,6 +5,7 @@ rtl/xfm/jr_xfm_mat.sv
 rtl/xfm/jr_xfm_pass.sv
 rtl/xfm/jr_xfm_quant.sv
 rtl/xfm/jr_xfm_sdh.sv
+rtl/xfm/jr_xfm_fast4.sv
 rtl/xfm/jr_xfm.sv
 rtl/xfm/jr_itx.sv
 dv/unit/xfm/tb_xfm.sv

@@ -104,6 +104,22 @@ module tb_xfm;
   int seed = 1;
 
   tu_t xfm_queue[$];
+
+  // Both routes of a 4x4 TU must be taken
+  int fast_xfm = 0;
+  int fast_itx = 0;
+  int slow4_xfm = 0;
+  int slow4_itx = 0;
+  always @(posedge clk) begin
+    if (rst_n && u_xfm.res_valid_r && u_xfm.res_cmd_r.log2_size == 3'd2) begin
+      if (u_xfm.fast) fast_xfm++;
+      else slow4_xfm++;
+    end
+    if (rst_n && u_itx.scale_valid_r && u_itx.scale_cmd_r.log2_size == 3'd2) begin
+      if (u_itx.fast) fast_itx++;
+      else slow4_itx++;
+    end
+  end
   tu_t itx_queue[$];
 
   always @(posedge clk) begin
@@ -589,6 +605,12 @@ module tb_xfm;
     end
 
     $display("sign hiding changes: %0d at QP 0, %0d at QP 51", flips_qp0, flips_qp51);
+    $display(
+        "4x4 routes: jr_xfm %0d direct, %0d through the passes; jr_itx %0d direct, %0d through the passes",
+        fast_xfm, slow4_xfm, fast_itx, slow4_itx);
+    if (fast_xfm == 0 || slow4_xfm == 0 || fast_itx == 0 || slow4_itx == 0) begin
+      fail("a 4x4 route was never taken");
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "mismatches");
