@@ -36,6 +36,8 @@ module jr_pred_ref
 );
 
   localparam int SUM_W = BIT_DEPTH + 8;
+  localparam int DC_GROUPS = 8;
+  localparam int GROUP_W = BIT_DEPTH + 3;
 
   typedef logic [BIT_DEPTH-1:0] sample_t;
 
@@ -52,12 +54,12 @@ module jr_pred_ref
   logic [REF_SIDE-1:0][BIT_DEPTH-1:0] top5;
   logic [REF_SIDE-1:0][BIT_DEPTH-1:0] left5;
   logic [BIT_DEPTH-1:0] corner5;
-  logic [SUM_W-1:0] dc_sum5;
+  logic [DC_GROUPS-1:0][GROUP_W-1:0] dc_part5;
 
   logic [REF_SIDE-1:0][BIT_DEPTH-1:0] top6_r;
   logic [REF_SIDE-1:0][BIT_DEPTH-1:0] left6_r;
   logic [BIT_DEPTH-1:0] corner6_r;
-  logic [SUM_W-1:0] dc_sum6_r;
+  logic [DC_GROUPS-1:0][GROUP_W-1:0] dc_part6_r;
 
   logic [PROJ_LEN-1:0][BIT_DEPTH-1:0] proj6;
   logic [BIT_DEPTH-1:0] dc6;
@@ -181,13 +183,17 @@ module jr_pred_ref
       end
     end
 
-    sum = '0;
-    for (int i = 0; i < 32; i++) begin
-      if (i < size) begin
-        sum = sum + SUM_W'(top5_r[i]) + SUM_W'(left5_r[i]);
+    // DC sum in eight partial sums of four top and four left samples, so the
+    // adder tree is split over stages 5 and 6
+    for (int g = 0; g < DC_GROUPS; g++) begin
+      sum = '0;
+      for (int i = 4 * g; i < 4 * g + 4; i++) begin
+        if (i < size) begin
+          sum = sum + SUM_W'(top5_r[i]) + SUM_W'(left5_r[i]);
+        end
       end
+      dc_part5[g] = GROUP_W'(sum);
     end
-    dc_sum5 = sum;
   end
 
   always_ff @(posedge i_clk) begin
@@ -195,7 +201,7 @@ module jr_pred_ref
       top6_r <= top5;
       left6_r <= left5;
       corner6_r <= corner5;
-      dc_sum6_r <= dc_sum5;
+      dc_part6_r <= dc_part5;
     end
   end
 
@@ -203,12 +209,17 @@ module jr_pred_ref
   always_comb begin
     logic vertical;
     logic [5:0] index;
+    logic [SUM_W-1:0] dc_sum;
     vertical = (i_cmd6.mode >= 6'd18);
     for (int k = 1; k <= PROJ_LEN; k++) begin
       index = proj_side_index(i_cmd6.mode, k);
       proj6[k-1] = vertical ? left6_r[index] : top6_r[index];
     end
-    dc6 = sample_t'((dc_sum6_r + (SUM_W'(1) << i_cmd6.log2_size)) >> (i_cmd6.log2_size + 3'd1));
+    dc_sum = SUM_W'(1) << i_cmd6.log2_size;
+    for (int g = 0; g < DC_GROUPS; g++) begin
+      dc_sum = dc_sum + SUM_W'(dc_part6_r[g]);
+    end
+    dc6 = sample_t'(dc_sum >> (i_cmd6.log2_size + 3'd1));
   end
 
   always_ff @(posedge i_clk) begin

@@ -180,7 +180,7 @@ module tb_pred_bench #(
 
   // Checker
   always_ff @(posedge clk) begin
-    if (blk_valid) begin
+    if (blk_valid && rst_n) begin
       expect_t e;
       if (expected.size() == 0) begin
         $error("bench %0d: unexpected block", BENCH);
@@ -272,7 +272,7 @@ module tb_pred_bench #(
         '{520, 300},
         '{96, 96}
     };
-    int widths[2] = '{4096, 4096};
+    bit just_reset = 1'b0;
     done = 1'b0;
     passed = 0;
     failed = 0;
@@ -340,7 +340,8 @@ module tb_pred_bench #(
       kind = $urandom_range(0, 2);
       pred_gen(BENCH, n + 1000 * BENCH, pic_sizes[sel][0], pic_sizes[sel][1], bd, kind);
 
-      @(negedge clk);
+      if (!just_reset) @(negedge clk);
+      just_reset = 1'b0;
       ctu_start = 1'b1;
       ctu = '0;
       ctu.addr = CTU_ADDR_W'(addr);
@@ -377,6 +378,27 @@ module tb_pred_bench #(
         $error("bench %0d: %0d blocks missing", BENCH, expected.size());
         failed++;
         expected.delete();
+      end
+      // Reset while a TU is in flight; the next CTU starts in the first
+      // cycle after reset
+      if (n == CTUS / 3) begin
+        fork
+          issue_tu(0, 5, 0, 0, $urandom_range(0, 34), 1, 0);
+          begin
+            repeat (17) @(negedge clk);
+            rst_n = 1'b0;
+          end
+        join_any
+        disable fork;
+        cmd_valid = 1'b0;
+        expected.delete();
+        repeat (3) @(negedge clk);
+        if (blk_valid) begin
+          $error("bench %0d: block out during reset", BENCH);
+          failed++;
+        end
+        rst_n = 1'b1;
+        just_reset = 1'b1;
       end
       if (n == CTUS / 2) begin
         nb_busy = 1'b0;

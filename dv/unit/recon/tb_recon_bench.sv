@@ -142,9 +142,14 @@ module tb_recon_bench #(
   assign keep = late_keep ? cg_keep_r[CG_DELAY] : keep_early;
 
   always_ff @(posedge clk) begin
-    cg_valid_r <= {cg_valid_r[CG_DELAY-1:1], blk_valid};
-    cg_keep_valid_r <= {cg_keep_valid_r[CG_DELAY-1:1], keep_valid_early};
-    cg_keep_r <= {cg_keep_r[CG_DELAY-1:1], keep_early};
+    if (!rst_n) begin
+      cg_valid_r <= '0;
+      cg_keep_valid_r <= '0;
+    end else begin
+      cg_valid_r <= {cg_valid_r[CG_DELAY-1:1], blk_valid};
+      cg_keep_valid_r <= {cg_keep_valid_r[CG_DELAY-1:1], keep_valid_early};
+    end
+    cg_keep_r   <= {cg_keep_r[CG_DELAY-1:1], keep_early};
     cg_cmd_r[1] <= blk_cmd;
     cg_lvl_r[1] <= lvl_in;
     for (int s = 2; s <= CG_DELAY; s++) begin
@@ -467,6 +472,7 @@ module tb_recon_bench #(
 
   initial begin
     logic slot;
+    logic commit_with_start;
     int   cpr;
     done = 1'b0;
     passed = 0;
@@ -509,6 +515,32 @@ module tb_recon_bench #(
     cfg.pic_h = PIC_DIM_W'(PIC_H);
     cfg.fmt_p010 = (BIT_DEPTH > 8);
     bd = (BIT_DEPTH > 8) ? 10 : 8;
+
+    // A frame cut short by reset while blocks are in flight
+    frame_start = 1'b1;
+    @(negedge clk);
+    frame_start = 1'b0;
+    ctu = '0;
+    ctu_start = 1'b1;
+    @(negedge clk);
+    ctu_start = 1'b0;
+    fork
+      send_tu(0, 5, 0, 0, 1, 1'b1);
+      begin
+        repeat (20) @(negedge clk);
+        rst_n = 1'b0;
+      end
+    join
+    blk_expect.delete();
+    tu_expect.delete();
+    repeat (3) @(negedge clk);
+    if (blk_done_valid || tu_done_valid) begin
+      $display("results during reset");
+      failed++;
+    end
+    rst_n = 1'b1;
+
+    // The new frame starts in the first cycle after reset
     frame_start = 1'b1;
     @(negedge clk);
     frame_start = 1'b0;
@@ -517,8 +549,9 @@ module tb_recon_bench #(
       failed++;
     end
 
-    cpr  = CPR;
+    cpr = CPR;
     slot = 1'b0;
+    commit_with_start = 1'b0;
     for (int n = 0; n < cpr * CTU_ROWS; n++) begin
       ctu_x = n % cpr;
       ctu_y = n / cpr;
@@ -533,7 +566,17 @@ module tb_recon_bench #(
       ctu_start = 1'b1;
       @(negedge clk);
       ctu_start = 1'b0;
-      repeat (TOP_LINE_LOAD_CYCLES) @(negedge clk);
+      commit = 1'b0;
+      commit_with_start = 1'($urandom);
+
+      // jr_pred reads references two cycles after a command, and the first
+      // command may follow the CTU start at once
+      if (commit_with_start) begin
+        repeat (2) @(negedge clk);
+        check_nb(0, 0, 0);
+      end else begin
+        repeat (TOP_LINE_LOAD_CYCLES) @(negedge clk);
+      end
 
       // Committed neighbours of the CTU
       for (int k = 0; k < 4; k++) begin
@@ -570,9 +613,12 @@ module tb_recon_bench #(
                  ) << (log2n - 2));
       end
 
+      check_buffer(slot);
       commit = 1'b1;
-      @(negedge clk);
-      commit = 1'b0;
+      if (!commit_with_start || n == cpr * CTU_ROWS - 1) begin
+        @(negedge clk);
+        commit = 1'b0;
+      end
       for (int c = 0; c < 3; c++) begin
         int size;
         size = (c == 0) ? 64 : 32;
@@ -582,7 +628,6 @@ module tb_recon_bench #(
           end
         end
       end
-      check_buffer(slot);
       slot = !slot;
     end
 
