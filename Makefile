@@ -15,7 +15,7 @@ b8w4096c3_PARAMS  := 8 4096 3
 build_gparams = -GBIT_DEPTH=$(word 1,$($(1)_PARAMS)) -GMAX_PIC_WIDTH=$(word 2,$($(1)_PARAMS)) -GRDO_CAND=$(word 3,$($(1)_PARAMS))
 
 VLT_WARN := -Wall -Wno-DECLFILENAME
-VLT_SIM := --binary --timing --assert -j $(JOBS) -O2 -CFLAGS "-O2 -std=c++17" -Wno-fatal -Wno-lint -Wno-style
+VLT_SIM := --binary --timing --assert -j 2 -O2 -CFLAGS "-O2 -std=c++17" -Wno-fatal -Wno-lint -Wno-style
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
