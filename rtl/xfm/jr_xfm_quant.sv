@@ -48,13 +48,6 @@ module jr_xfm_quant
   logic        [       15:0][     PROD_W-1:0] prod_r;
   logic        [        4:0]                  prod_qbits_r;
 
-  logic                                       level_valid_r;
-  jr_blk_cmd_t                                level_cmd_r;
-  logic        [       15:0]                  level_sign_r;
-  logic        [       15:0][     PROD_W-1:0] level_prod_r;
-  logic        [       15:0][    LEVEL_W-1:0] level_nxt;
-  logic        [       15:0][    LEVEL_W-1:0] level_r;
-  logic        [        4:0]                  level_qbits_r;
 
   logic                                       out_valid_r;
   jr_blk_cmd_t                                out_cmd_r;
@@ -124,44 +117,28 @@ module jr_xfm_quant
     end
   end
 
-  // Levels before clipping
+  // Levels, clipped magnitudes and remainders. The remainder t - (level <<
+  // qbits) is the low part of t, less one step when the rounding carried
+  // into the level, so it needs no second multiply-back.
   always_comb begin
+    logic [PROD_W:0] offset;
     logic [PROD_W:0] rounded;
+    logic [PROD_W:0] low;
+    logic [PROD_W:0] low_rounded;
+    logic [LEVEL_W-1:0] level;
+    logic carry;
     for (int e = 0; e < 16; e++) begin
-      rounded = {1'b0, prod_r[e]} + ((PROD_W + 1)'(i_cfg.quant_offset) << (prod_qbits_r - 5'd9));
-      level_nxt[e] = LEVEL_W'(rounded >> prod_qbits_r);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      level_valid_r <= 1'b0;
-    end else begin
-      level_valid_r <= prod_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (prod_valid_r) begin
-      level_cmd_r   <= prod_cmd_r;
-      level_sign_r  <= prod_sign_r;
-      level_qbits_r <= prod_qbits_r;
-      level_prod_r  <= prod_r;
-      level_r       <= level_nxt;
-    end
-  end
-
-  // Remainders and clipped magnitudes
-  always_comb begin
-    logic signed [PROD_W+1:0] rest;
-    for (int e = 0; e < 16; e++) begin
-      rest = $signed({2'b0, level_prod_r[e]}) -
-          $signed({1'b0, (PROD_W + 1)'(level_r[e]) << level_qbits_r});
-      delta_nxt[e] = XFM_DELTA_W'(rest >>> (level_qbits_r - 5'd8));
-      if (level_sign_r[e]) begin
-        mag_nxt[e] = (level_r[e] > LEVEL_W'(32768)) ? 16'd32768 : XFM_MAG_W'(level_r[e]);
+      offset       = (PROD_W + 1)'(i_cfg.quant_offset) << (prod_qbits_r - 5'd9);
+      rounded      = {1'b0, prod_r[e]} + offset;
+      level        = LEVEL_W'(rounded >> prod_qbits_r);
+      low          = {1'b0, prod_r[e]} & (((PROD_W + 1)'(1) << prod_qbits_r) - (PROD_W + 1)'(1));
+      low_rounded  = low + offset;
+      carry        = (low_rounded >> prod_qbits_r) != '0;
+      delta_nxt[e] = {carry ? 2'b11 : 2'b00, 8'(low >> (prod_qbits_r - 5'd8))};
+      if (prod_sign_r[e]) begin
+        mag_nxt[e] = (level > LEVEL_W'(32768)) ? 16'd32768 : XFM_MAG_W'(level);
       end else begin
-        mag_nxt[e] = (level_r[e] > LEVEL_W'(32767)) ? 16'd32767 : XFM_MAG_W'(level_r[e]);
+        mag_nxt[e] = (level > LEVEL_W'(32767)) ? 16'd32767 : XFM_MAG_W'(level);
       end
     end
   end
@@ -170,14 +147,14 @@ module jr_xfm_quant
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
     end else begin
-      out_valid_r <= level_valid_r;
+      out_valid_r <= prod_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (level_valid_r) begin
-      out_cmd_r  <= level_cmd_r;
-      out_sign_r <= level_sign_r;
+    if (prod_valid_r) begin
+      out_cmd_r  <= prod_cmd_r;
+      out_sign_r <= prod_sign_r;
       mag_r      <= mag_nxt;
       delta_r    <= delta_nxt;
     end
@@ -188,7 +165,7 @@ module jr_xfm_quant
   assign o_sign  = out_sign_r;
   assign o_mag   = mag_r;
   assign o_delta = delta_r;
-  assign o_idle  = !abs_valid_r && !prod_valid_r && !level_valid_r && !out_valid_r;
+  assign o_idle  = !abs_valid_r && !prod_valid_r && !out_valid_r;
 
   // Only a few job fields are used here
   logic unused_cfg;

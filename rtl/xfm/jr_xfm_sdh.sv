@@ -114,14 +114,6 @@ module jr_xfm_sdh
   // Minimum search
   logic signed  [       3:0][   COST_W-1:0] quad_cost_nxt;
   logic         [       3:0][          3:0] quad_pos_nxt;
-  logic                                     quad_valid_r;
-  jr_blk_cmd_t                              quad_cmd_r;
-  logic         [      15:0]                quad_sign_r;
-  logic         [      15:0][XFM_MAG_W-1:0] quad_mag_r;
-  logic                                     quad_hide_r;
-  logic signed  [       3:0][   COST_W-1:0] quad_cost_r;
-  logic         [       3:0][          3:0] quad_pos_r;
-  logic         [      15:0]                quad_up_r;
 
   logic         [       3:0]                win_pos_nxt;
   logic                                     win_valid_r;
@@ -366,6 +358,7 @@ module jr_xfm_sdh
 
   // Lowest cost, the higher scan position on a tie
   always_comb begin
+    logic signed [COST_W-1:0] best;
     for (int q = 0; q < 4; q++) begin
       quad_cost_nxt[q] = cost_r[q*4+3];
       quad_pos_nxt[q]  = 4'(q * 4 + 3);
@@ -376,36 +369,12 @@ module jr_xfm_sdh
         end
       end
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      quad_valid_r <= 1'b0;
-    end else begin
-      quad_valid_r <= cost_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (cost_valid_r) begin
-      quad_cmd_r  <= cost_cmd_r;
-      quad_sign_r <= cost_sign_r;
-      quad_mag_r  <= cost_mag_r;
-      quad_hide_r <= cost_hide_r;
-      quad_cost_r <= quad_cost_nxt;
-      quad_pos_r  <= quad_pos_nxt;
-      quad_up_r   <= cost_up_r;
-    end
-  end
-
-  always_comb begin
-    logic signed [COST_W-1:0] best;
-    best        = quad_cost_r[3];
-    win_pos_nxt = quad_pos_r[3];
+    best        = quad_cost_nxt[3];
+    win_pos_nxt = quad_pos_nxt[3];
     for (int q = 2; q >= 0; q--) begin
-      if ($signed(quad_cost_r[q]) < best) begin
-        best        = quad_cost_r[q];
-        win_pos_nxt = quad_pos_r[q];
+      if ($signed(quad_cost_nxt[q]) < best) begin
+        best        = quad_cost_nxt[q];
+        win_pos_nxt = quad_pos_nxt[q];
       end
     end
   end
@@ -414,20 +383,20 @@ module jr_xfm_sdh
     if (!i_rst_n) begin
       win_valid_r <= 1'b0;
     end else begin
-      win_valid_r <= quad_valid_r;
+      win_valid_r <= cost_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (quad_valid_r) begin
-      win_cmd_r <= quad_cmd_r;
-      win_sign_r <= quad_sign_r;
-      win_mag_r <= quad_mag_r;
-      win_hide_r <= quad_hide_r;
+    if (cost_valid_r) begin
+      win_cmd_r <= cost_cmd_r;
+      win_sign_r <= cost_sign_r;
+      win_mag_r <= cost_mag_r;
+      win_hide_r <= cost_hide_r;
       win_pos_r <= scan_pos(
-          scan_idx(quad_cmd_r.log2_size, quad_cmd_r.comp, quad_cmd_r.mode), win_pos_nxt
+          scan_idx(cost_cmd_r.log2_size, cost_cmd_r.comp, cost_cmd_r.mode), win_pos_nxt
       );
-      win_up_r <= quad_up_r[win_pos_nxt];
+      win_up_r <= cost_up_r[win_pos_nxt];
     end
   end
 
@@ -469,7 +438,7 @@ module jr_xfm_sdh
   assign o_cmd = out_cmd_r;
   assign o_lvl = out_lvl_r;
   assign o_idle  = info_count_r == '0 && !active_r && !rd_valid_r && !cost_valid_r &&
-      !quad_valid_r && !win_valid_r && !out_valid_r && wr_ptr_r == tu_head_r;
+      !win_valid_r && !out_valid_r && wr_ptr_r == tu_head_r;
 
   // Only a few job fields are used here
   logic unused_cfg;
