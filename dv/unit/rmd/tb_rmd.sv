@@ -9,7 +9,7 @@ module tb_rmd;
   parameter int RDO_CAND = 3;
 
   localparam int CTU_CYCLES = 4096;
-  localparam longint WATCHDOG = 2_000_000;
+  localparam longint WATCHDOG = 4_000_000;
 
   import "DPI-C" function void rmd_ref_picture(
     input int w,
@@ -401,6 +401,12 @@ module tb_rmd;
     run_frame(256, 64, 10, 12, 1, 100, 0, 1'b1);
     abort_frame(128, 64, 30, 4200);
     run_frame(72, 80, 10, 45, 0, 100, 0, 1'b1);
+
+    // Full-width pictures reach the far end of the line buffer; they take
+    // minutes, so they run only with +wide
+    if ($test$plusargs("wide")) begin
+      run_frame(MAX_PIC_WIDTH, 72, 10, 32, 3, 100, 0, 1'b1);
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
