@@ -594,6 +594,23 @@ module tb_xfm;
       end
     end
 
+    // Deepest backlog: a large TU followed by long runs of smaller ones
+    set_cfg(BIT_DEPTH == 10, 1, 3, -3, 171);
+    for (int large_log2 = 5; large_log2 >= 3; large_log2--) begin
+      for (int small_log2 = 2; small_log2 < large_log2; small_log2++) begin
+        send_tu(large_log2, 0, random_mode(), 22, 0, PAT_RANDOM, 0);
+        for (int i = 0; i < (160 >> (2 * (small_log2 - 2))); i++) begin
+          send_tu(small_log2, $urandom_range(2), random_mode(), 22, 0, PAT_SMALL, 0);
+        end
+      end
+    end
+    for (int i = 0; i < 8; i++) begin
+      for (int log2n = 5; log2n >= 2; log2n--) begin
+        send_tu(log2n, 0, random_mode(), 27, 0, PAT_NOISE_MAX, 0);
+      end
+    end
+    drain();
+
     // Random mixes back to back, then with gaps
     for (int round = 0; round < 6; round++) begin
       set_cfg((BIT_DEPTH == 10) && (round % 2 == 1), round < 4, $urandom_range(24) - 12,
