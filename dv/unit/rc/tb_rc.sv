@@ -128,6 +128,7 @@ module tb_rc;
 
   // Lag-3 rule, checked on every accepted descriptor
   int pass1_len;
+  bit stop_by_reset;
   always @(posedge clk) begin
     int base;
     int pos;
@@ -200,11 +201,12 @@ module tb_rc;
     for (int p = 0; p < passes; p++) begin
       for (int a = 0; a < ctus; a++) begin
         if (a == abort_at && p == passes - 1) begin
-          abort = 1'b1;
+          if (stop_by_reset) rst_n = 1'b0;
+          else abort = 1'b1;
           @(negedge clk);
+          rst_n = 1'b1;
           abort = 1'b0;
-          repeat (3) @(posedge clk);
-          check(idle, "idle after abort");
+          check(idle && !in_ready && !out_valid, "idle after abort or reset");
           return;
         end
         // Hold feedback now and then to make CTUs wait
@@ -253,6 +255,9 @@ module tb_rc;
     run_frame(28, 10, 27, 1'b1, -1);
     ready_pct = 30;
     run_frame(20, 4, 0, 1'b0, 13);
+    stop_by_reset = 1'b1;
+    run_frame(30, 0, 33, 1'b1, 21);
+    stop_by_reset = 1'b0;
     ready_pct = 80;
     run_frame(12, 5, 37, 1'b1, -1);
     for (int f = 0; f < 6; f++) begin

@@ -323,8 +323,9 @@ module tb_rmd;
     check(idle, "idle after the last CTU");
   endtask
 
-  // Abort in the middle of a frame; the next frame must run clean
-  task automatic abort_frame(input int w, input int h, input int qp, input int after);
+  // Abort or reset in the middle of a frame; the next frame must run clean
+  task automatic abort_frame(input int w, input int h, input int qp, input int after,
+                             input bit by_reset);
     rmd_ref_picture(w, h, 8, seed, 0);
     frame_qp = qp;
     ctus_w = rmd_ref_ctus_w();
@@ -334,7 +335,7 @@ module tb_rmd;
     back_to_back = 1'b0;
     outputs_seen = 0;
     for (int s = 0; s < SRC_SLOTS; s++) slot_busy[s] = 1'b0;
-    $display("frame %0dx%0d aborted after %0d cycles", w, h, after);
+    $display("frame %0dx%0d %s after %0d cycles", w, h, by_reset ? "reset" : "abort", after);
     @(negedge clk);
     cfg.tag = cfg.tag + 1'b1;
     cfg.pic_w = PIC_DIM_W'(w);
@@ -356,11 +357,13 @@ module tb_rmd;
       end
     join_any
     disable fork;
-    abort = 1'b1;
+    if (by_reset) rst_n = 1'b0;
+    else abort = 1'b1;
     in_valid = 1'b0;
     cand_rd_en = 1'b0;
     cand_release = 1'b0;
     @(negedge clk);
+    rst_n = 1'b1;
     abort = 1'b0;
     out_queue.delete();
     satd_ctu_seen.delete();
@@ -397,9 +400,10 @@ module tb_rmd;
     release_delay = 9000;
     run_frame(192, 64, 10, 17, 3, 100, 0, 1'b0);
     release_delay = 0;
-    abort_frame(192, 128, 30, 6000);
+    abort_frame(192, 128, 30, 6000, 1'b0);
     run_frame(256, 64, 10, 12, 1, 100, 0, 1'b1);
-    abort_frame(128, 64, 30, 4200);
+    abort_frame(128, 64, 30, 4200, 1'b0);
+    abort_frame(128, 128, 27, 9000, 1'b1);
     run_frame(72, 80, 10, 45, 0, 100, 0, 1'b1);
 
     // Full-width pictures reach the far end of the line buffer; they take
