@@ -43,7 +43,14 @@ module jr_itx
   logic                             col_idle;
   logic                             row_idle;
 
-  logic                             fast;
+  logic                             fast_in;
+  logic                             fast_in_r;
+  jr_blk_cmd_t                      fast_cmd_r;
+  logic signed [15:0][SCALED_W-1:0] fast_scaled_r;
+  logic        [ 3:0]               fast_per_r;
+  logic        [ 4:0]               fast_shift_r;
+  logic signed [15:0][        15:0] fast_deq;
+  logic signed [15:0][SCALED_W-1:0] scaled_nxt;
   logic                             fast_valid;
   jr_blk_cmd_t                      fast_cmd;
   logic signed [15:0][        15:0] fast_data;
@@ -71,41 +78,64 @@ module jr_itx
     bd_shift = 5'(bd) + 5'(i_cmd.log2_size) - 5'd5;
   end
 
+  // A 4x4 TU that will find both passes empty takes the direct path, with
+  // its own registers so that each path only sees its own groups
+  assign fast_in = i_valid && i_cmd.log2_size == 3'd2 && col_idle && row_idle && !scale_valid_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       scale_valid_r <= 1'b0;
+      fast_in_r     <= 1'b0;
     end else begin
-      scale_valid_r <= i_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      scale_cmd_r   <= i_cmd;
-      scale_per_r   <= per;
-      scale_shift_r <= bd_shift;
-      for (int e = 0; e < 16; e++) begin
-        scaled_r[e] <= SCALED_W'($signed(i_lvl[e])) * SCALED_W'({level_scale, 4'd0});
-      end
+      scale_valid_r <= i_valid && !fast_in;
+      fast_in_r     <= fast_in;
     end
   end
 
   always_comb begin
+    for (int e = 0; e < 16; e++) begin
+      scaled_nxt[e] = SCALED_W'($signed(i_lvl[e])) * SCALED_W'({level_scale, 4'd0});
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid && !fast_in) begin
+      scale_cmd_r   <= i_cmd;
+      scale_per_r   <= per;
+      scale_shift_r <= bd_shift;
+      scaled_r      <= scaled_nxt;
+    end
+    if (fast_in) begin
+      fast_cmd_r    <= i_cmd;
+      fast_per_r    <= per;
+      fast_shift_r  <= bd_shift;
+      fast_scaled_r <= scaled_nxt;
+    end
+  end
+
+  function automatic logic signed [15:0][15:0] dequant(
+      input logic signed [15:0][SCALED_W-1:0] scaled, input logic [3:0] shift_left,
+      input logic [4:0] shift_right);
+    logic signed [15:0][15:0] result;
     logic signed [SCALED_W+10:0] value;
     logic signed [SCALED_W+10:0] round;
     round = 1;
-    round = round <<< (scale_shift_r - 5'd1);
+    round = round <<< (shift_right - 5'd1);
     for (int e = 0; e < 16; e++) begin
-      value = (SCALED_W + 11)'($signed(scaled_r[e]));
-      value = ((value <<< scale_per_r) + round) >>> scale_shift_r;
+      value = (SCALED_W + 11)'($signed(scaled[e]));
+      value = ((value <<< shift_left) + round) >>> shift_right;
       if (value > 32767) begin
         value = 32767;
       end else if (value < -32768) begin
         value = -32768;
       end
-      deq_nxt[e] = 16'(value);
+      result[e] = 16'(value);
     end
-  end
+    return result;
+  endfunction
+
+  assign deq_nxt  = dequant(scaled_r, scale_per_r, scale_shift_r);
+  assign fast_deq = dequant(fast_scaled_r, fast_per_r, fast_shift_r);
 
   jr_xfm_pass #(
       .PASS     (PASS_INV_COL),
@@ -117,7 +147,7 @@ module jr_itx
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_cfg  (i_cfg),
-      .i_valid(scale_valid_r && !fast),
+      .i_valid(scale_valid_r),
       .i_cmd  (scale_cmd_r),
       .i_data (deq_nxt),
       .o_valid(col_valid),
@@ -145,9 +175,6 @@ module jr_itx
       .o_idle (row_idle)
   );
 
-  // A 4x4 TU that finds both passes empty takes the direct path
-  assign fast = scale_valid_r && scale_cmd_r.log2_size == 3'd2 && col_idle && row_idle;
-
   jr_xfm_fast4 #(
       .INVERSE  (1'b1),
       .BIT_DEPTH(10),
@@ -158,9 +185,9 @@ module jr_itx
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_cfg  (i_cfg),
-      .i_valid(fast),
-      .i_cmd  (scale_cmd_r),
-      .i_data (deq_nxt),
+      .i_valid(fast_in_r),
+      .i_cmd  (fast_cmd_r),
+      .i_data (fast_deq),
       .o_valid(fast_valid),
       .o_cmd  (fast_cmd),
       .o_data (fast_data),
@@ -171,7 +198,7 @@ module jr_itx
   assign o_cmd   = fast_valid ? fast_cmd : row_cmd;
   assign o_resid = fast_valid ? fast_data : row_data;
 
-  assign o_idle  = !scale_valid_r && col_idle && row_idle && fast_idle;
+  assign o_idle  = !scale_valid_r && !fast_in_r && col_idle && row_idle && fast_idle;
 
 `ifndef SYNTHESIS
   a_one_source :

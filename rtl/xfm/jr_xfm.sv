@@ -47,7 +47,11 @@ module jr_xfm
   logic                                quant_idle;
   logic                                sdh_idle;
 
-  logic                                fast;
+  logic                                fast_in;
+  logic                                fast_in_r;
+  jr_blk_cmd_t                         fast_cmd_r;
+  logic signed [15:0][      RES_W-1:0] fast_res_r;
+  logic signed [15:0][      RES_W-1:0] res_nxt;
   logic                                fast_valid;
   jr_blk_cmd_t                         fast_cmd;
   logic signed [15:0][ XFM_FULL_W-1:0] fast_data;
@@ -56,21 +60,37 @@ module jr_xfm
   jr_blk_cmd_t                         coef_cmd;
   logic signed [15:0][ XFM_FULL_W-1:0] coef_data;
 
-  // Residual
+  // Residual. A 4x4 TU that will find both passes empty takes the direct
+  // path, which has its own register so that each path's multipliers only
+  // see their own blocks. Nothing is ahead of it there, and any TU behind it
+  // reaches the quantizer later.
+  assign fast_in = i_blk_valid && i_blk_cmd.log2_size == 3'd2 && row_idle && col_idle &&
+      !res_valid_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       res_valid_r <= 1'b0;
+      fast_in_r   <= 1'b0;
     end else begin
-      res_valid_r <= i_blk_valid;
+      res_valid_r <= i_blk_valid && !fast_in;
+      fast_in_r   <= fast_in;
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < 16; e++) begin
+      res_nxt[e] = RES_W'({1'b0, i_blk_src[e]}) - RES_W'({1'b0, i_blk_pred[e]});
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_blk_valid) begin
+    if (i_blk_valid && !fast_in) begin
       res_cmd_r <= i_blk_cmd;
-      for (int e = 0; e < 16; e++) begin
-        res_r[e] <= RES_W'({1'b0, i_blk_src[e]}) - RES_W'({1'b0, i_blk_pred[e]});
-      end
+      res_r     <= res_nxt;
+    end
+    if (fast_in) begin
+      fast_cmd_r <= i_blk_cmd;
+      fast_res_r <= res_nxt;
     end
   end
 
@@ -84,7 +104,7 @@ module jr_xfm
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_cfg  (i_cfg),
-      .i_valid(res_valid_r && !fast),
+      .i_valid(res_valid_r),
       .i_cmd  (res_cmd_r),
       .i_data (res_r),
       .o_valid(row_valid),
@@ -112,10 +132,6 @@ module jr_xfm
       .o_idle (col_idle)
   );
 
-  // A 4x4 TU that finds both passes empty takes the direct path. Nothing is
-  // ahead of it there, and any TU behind it reaches the quantizer later.
-  assign fast = res_valid_r && res_cmd_r.log2_size == 3'd2 && row_idle && col_idle;
-
   jr_xfm_fast4 #(
       .INVERSE  (1'b0),
       .BIT_DEPTH(BIT_DEPTH),
@@ -126,9 +142,9 @@ module jr_xfm
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_cfg  (i_cfg),
-      .i_valid(fast),
-      .i_cmd  (res_cmd_r),
-      .i_data (res_r),
+      .i_valid(fast_in_r),
+      .i_cmd  (fast_cmd_r),
+      .i_data (fast_res_r),
       .o_valid(fast_valid),
       .o_cmd  (fast_cmd),
       .o_data (fast_data),
@@ -173,7 +189,7 @@ module jr_xfm
       .o_idle (sdh_idle)
   );
 
-  assign o_idle = !res_valid_r && row_idle && col_idle && fast_idle && quant_idle && sdh_idle;
+  assign o_idle = !res_valid_r && !fast_in_r && row_idle && col_idle && fast_idle && quant_idle && sdh_idle;
 
 `ifndef SYNTHESIS
   a_one_source :

@@ -111,14 +111,10 @@ module tb_xfm;
   int slow4_xfm = 0;
   int slow4_itx = 0;
   always @(posedge clk) begin
-    if (rst_n && u_xfm.res_valid_r && u_xfm.res_cmd_r.log2_size == 3'd2) begin
-      if (u_xfm.fast) fast_xfm++;
-      else slow4_xfm++;
-    end
-    if (rst_n && u_itx.scale_valid_r && u_itx.scale_cmd_r.log2_size == 3'd2) begin
-      if (u_itx.fast) fast_itx++;
-      else slow4_itx++;
-    end
+    if (rst_n && u_xfm.fast_in_r) fast_xfm++;
+    if (rst_n && u_xfm.res_valid_r && u_xfm.res_cmd_r.log2_size == 3'd2) slow4_xfm++;
+    if (rst_n && u_itx.fast_in_r) fast_itx++;
+    if (rst_n && u_itx.scale_valid_r && u_itx.scale_cmd_r.log2_size == 3'd2) slow4_itx++;
   end
   tu_t itx_queue[$];
 
