@@ -279,6 +279,11 @@ static uint8_t fb_ctx[MAX_CTUS][N_CTX];
 static int pic_w, pic_h, p010, sao_luma, sao_chroma, sdh_en, ts_en, slice_qp, slice_ctus, frame_tag,
     gen_mode;
 static int cells_w, cells_h, ctus_w, ctus_h;
+static int qg_depth, qg_coded;
+
+// Luma modes by 4x4 block, for the MPM lists of later blocks
+static uint8_t *mode_map, *mode_seen;
+static int mode_w, mode_h;
 
 // Random numbers
 static uint64_t rng_state;
@@ -339,7 +344,7 @@ static int16_t random_level(void) {
   return (int16_t)(chance(50) ? -mag : mag);
 }
 
-static int add_tb(int comp, int log2, int x4, int y4) {
+static int add_tb(int comp, int log2, int x4, int y4, int mode) {
   tb_t *t = &tbs[n_tbs];
   int size = 1 << log2;
   int density;
@@ -349,7 +354,12 @@ static int add_tb(int comp, int log2, int x4, int y4) {
   t->x4 = x4 & 15;
   t->y4 = y4 & 15;
   t->ts = (log2 == 2 && ts_en) ? chance(40) : 0;
-  t->scan = (log2 == 2 || (log2 == 3 && comp == 0)) ? rnd_range(0, 2) : 0;
+  // Scan from the intra mode (H.265 clause 7.4.9.11)
+  t->scan = 0;
+  if (log2 == 2 || (log2 == 3 && comp == 0)) {
+    if (mode >= 6 && mode <= 14) t->scan = 2;
+    if (mode >= 22 && mode <= 30) t->scan = 1;
+  }
   t->num_cg = (size / 4) * (size / 4);
   {
     static const int densities[4] = {2, 10, 40, 90};
@@ -402,14 +412,63 @@ static void add_cu(int ctu_index, int x8, int y8, int log2) {
   c->log2m3 = log2 - 3;
   c->nxn = (log2 == 3) && (gen_mode == 2 ? chance(90) : chance(50));
   npu = c->nxn ? 4 : 1;
+
+  // Luma modes with the MPM syntax a decoder derives them from (H.265 clause 8.4.2)
   for (int p = 0; p < 4; p++) {
-    c->prev[p] = p < npu ? chance(50) : 0;
-    c->mpm[p] = c->prev[p] ? rnd_range(0, 2) : 0;
-    c->rem[p] = c->prev[p] ? 0 : rnd_range(0, 31);
-    c->lmode[p] = rnd_range(0, 34);
+    int size4 = c->nxn ? 1 : 2 << (log2 - 3);
+    int px = ctus[ctu_index].x * 16 + x8 * 2 + (c->nxn ? (p & 1) : 0);
+    int py = ctus[ctu_index].y * 16 + y8 * 2 + (c->nxn ? (p >> 1) : 0);
+    int cand_a, cand_b, list[3], mode, rem;
+    if (p >= npu) break;
+    int left_slice = (px % 16) != 0 || ctus[ctu_index].addr > ctus[ctu_index].slice_addr;
+    cand_a = (px > 0 && left_slice && mode_seen[py * mode_w + px - 1]) ? mode_map[py * mode_w + px - 1]
+                                                                      : 1;
+    cand_b = (py > 0 && (py % 16) != 0 && mode_seen[(py - 1) * mode_w + px])
+                 ? mode_map[(py - 1) * mode_w + px]
+                 : 1;
+    if (cand_a == cand_b) {
+      if (cand_a < 2) {
+        list[0] = 0;
+        list[1] = 1;
+        list[2] = 26;
+      } else {
+        list[0] = cand_a;
+        list[1] = 2 + ((cand_a + 29) % 32);
+        list[2] = 2 + ((cand_a - 2 + 1) % 32);
+      }
+    } else {
+      list[0] = cand_a;
+      list[1] = cand_b;
+      list[2] = (cand_a != 0 && cand_b != 0) ? 0 : (cand_a != 1 && cand_b != 1) ? 1 : 26;
+    }
+    mode = chance(40) ? list[rnd_range(0, 2)] : rnd_range(0, 34);
+    c->lmode[p] = mode;
+    c->prev[p] = 0;
+    for (int i = 0; i < 3; i++)
+      if (list[i] == mode && !c->prev[p]) {
+        c->prev[p] = 1;
+        c->mpm[p] = i;
+      }
+    if (!c->prev[p]) {
+      rem = mode;
+      for (int i = 0; i < 3; i++)
+        if (list[i] < mode) rem--;
+      c->rem[p] = rem;
+    }
+    for (int y = 0; y < size4; y++)
+      for (int x = 0; x < size4; x++)
+        if (py + y < mode_h && px + x < mode_w) {
+          mode_map[(py + y) * mode_w + px + x] = (uint8_t)mode;
+          mode_seen[(py + y) * mode_w + px + x] = 1;
+        }
   }
   c->cpm = rnd_range(0, 4);
-  c->cmode = rnd_range(0, 34);
+  if (c->cpm == 4) {
+    c->cmode = c->lmode[0];
+  } else {
+    static const int fixed[4] = {0, 26, 10, 1};
+    c->cmode = fixed[c->cpm] == c->lmode[0] ? 34 : fixed[c->cpm];
+  }
   ntu = (log2 == 6 || c->nxn) ? 4 : 1;
   {
     int pct = (gen_mode == 4) ? 0 : (gen_mode == 3 ? 80 : 35);
@@ -419,7 +478,15 @@ static void add_cu(int ctu_index, int x8, int y8, int log2) {
       c->cbf_cr[t] = (t < ntu && (log2 == 6 || t == 0)) ? chance(pct) : 0;
     }
   }
-  c->qpdc = chance(50);
+  // cu_qp_delta goes with the first CU of its quantization group that has a cbf
+  {
+    int qg_cells = 8 >> qg_depth;
+    int any = 0;
+    if (log2 - 3 >= 3 - qg_depth || ((x8 % qg_cells) == 0 && (y8 % qg_cells) == 0)) qg_coded = 0;
+    for (int t = 0; t < 4; t++) any |= c->cbf_l[t] | c->cbf_cb[t] | c->cbf_cr[t];
+    c->qpdc = any && !qg_coded;
+    if (c->qpdc) qg_coded = 1;
+  }
   c->qpd = c->qpdc ? (chance(50) ? rnd_range(-2, 2) : rnd_range(-qp_delta_limit() - 1, qp_delta_limit()))
                    : 0;
   c->qpy = rnd_range(0, 51);
@@ -431,19 +498,19 @@ static void add_cu(int ctu_index, int x8, int y8, int log2) {
     if (log2 == 6) {
       for (int t = 0; t < 4; t++) {
         int ox = (t & 1) * 8, oy = (t >> 1) * 8;
-        if (c->cbf_l[t]) add_tb(0, 5, x4 + ox, y4 + oy);
-        if (c->cbf_cb[t]) add_tb(1, 4, (x4 + ox) / 2, (y4 + oy) / 2);
-        if (c->cbf_cr[t]) add_tb(2, 4, (x4 + ox) / 2, (y4 + oy) / 2);
+        if (c->cbf_l[t]) add_tb(0, 5, x4 + ox, y4 + oy, c->lmode[0]);
+        if (c->cbf_cb[t]) add_tb(1, 4, (x4 + ox) / 2, (y4 + oy) / 2, c->cmode);
+        if (c->cbf_cr[t]) add_tb(2, 4, (x4 + ox) / 2, (y4 + oy) / 2, c->cmode);
       }
     } else if (c->nxn) {
       for (int t = 0; t < 4; t++)
-        if (c->cbf_l[t]) add_tb(0, 2, x4 + (t & 1), y4 + (t >> 1));
-      if (c->cbf_cb[0]) add_tb(1, 2, x4 / 2, y4 / 2);
-      if (c->cbf_cr[0]) add_tb(2, 2, x4 / 2, y4 / 2);
+        if (c->cbf_l[t]) add_tb(0, 2, x4 + (t & 1), y4 + (t >> 1), c->lmode[t]);
+      if (c->cbf_cb[0]) add_tb(1, 2, x4 / 2, y4 / 2, c->cmode);
+      if (c->cbf_cr[0]) add_tb(2, 2, x4 / 2, y4 / 2, c->cmode);
     } else {
-      if (c->cbf_l[0]) add_tb(0, log2, x4, y4);
-      if (c->cbf_cb[0]) add_tb(1, log2 - 1, x4 / 2, y4 / 2);
-      if (c->cbf_cr[0]) add_tb(2, log2 - 1, x4 / 2, y4 / 2);
+      if (c->cbf_l[0]) add_tb(0, log2, x4, y4, c->lmode[0]);
+      if (c->cbf_cb[0]) add_tb(1, log2 - 1, x4 / 2, y4 / 2, c->cmode);
+      if (c->cbf_cr[0]) add_tb(2, log2 - 1, x4 / 2, y4 / 2, c->cmode);
     }
   }
   c->tb_count = n_tbs - c->tb_first;
@@ -940,7 +1007,7 @@ static void emit_words(int ci) {
 // DPI entry points
 // ---------------------------------------------------------------------------
 int ref_frame_new(int seed, int w, int h, int p010_job, int sao_l, int sao_c, int sdh, int ts, int qp,
-                  int slice_limit, int tag, int mode) {
+                  int slice_limit, int tag, int mode, int qg) {
   if (!tbs) tbs = (tb_t *)malloc(sizeof(tb_t) * MAX_TBS);
   if (!words) words = (word_t *)malloc(sizeof(word_t) * MAX_WORDS);
   build_scans();
@@ -957,6 +1024,7 @@ int ref_frame_new(int seed, int w, int h, int p010_job, int sao_l, int sao_c, in
   slice_ctus = slice_limit;
   frame_tag = tag;
   gen_mode = mode;
+  qg_depth = qg;
   cells_w = (w + 7) / 8;
   cells_h = (h + 7) / 8;
   ctus_w = (w + 63) / 64;
@@ -967,6 +1035,12 @@ int ref_frame_new(int seed, int w, int h, int p010_job, int sao_l, int sao_c, in
   if (!trace) trace = (int *)malloc(sizeof(int) * MAX_TRACE);
   trace_count = 0;
   token_count = 0;
+  free(mode_map);
+  free(mode_seen);
+  mode_w = cells_w * 2;
+  mode_h = cells_h * 2;
+  mode_map = (uint8_t *)calloc((size_t)(mode_w * mode_h), 1);
+  mode_seen = (uint8_t *)calloc((size_t)(mode_w * mode_h), 1);
   free(depth_map);
   depth_map = (uint8_t *)calloc((size_t)(cells_w * cells_h), 1);
 

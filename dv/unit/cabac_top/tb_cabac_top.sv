@@ -14,7 +14,8 @@ module tb_cabac_top;
     input int qp,
     input int slice_ctus,
     input int tag,
-    input int mode
+    input int mode,
+    input int qg_depth
   );
   import "DPI-C" function int ref_word_count();
   import "DPI-C" function int ref_word_kind(input int i);
@@ -47,6 +48,7 @@ module tb_cabac_top;
   localparam int MAX_PIC_WIDTH = 4096;
   localparam int WATCHDOG = 4_000_000;
   localparam int PTR_W = RING_AW + 1;
+  localparam int MEM_BYTES = 1 << 20;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -82,7 +84,8 @@ module tb_cabac_top;
   jr_fb_t fb;
   jr_ctx_set_t fb_ctx;
   logic tok_valid;
-  logic tok_ready = 1'b0;
+  logic tok_ready;
+  logic [31:0] seg_bytes;
   jr_tok_t tok;
   logic idle;
 
@@ -110,9 +113,129 @@ module tb_cabac_top;
       .o_tok_valid      (tok_valid),
       .i_tok_ready      (tok_ready),
       .o_tok            (tok),
-      .i_seg_bytes      (32'd0),
+      .i_seg_bytes      (seg_bytes),
       .o_idle           (idle)
   );
+
+  // NAL packer, stream memory and host, so that ffmpeg can decode each frame
+  logic aw_valid;
+  logic aw_ready = 1'b0;
+  jr_aw_t aw;
+  logic w_valid;
+  logic w_ready = 1'b0;
+  jr_w_t w;
+  logic b_valid = 1'b0;
+  logic b_ready;
+  logic [1:0] b_resp = 2'b00;
+  logic [AXI_ADDR_W-1:0] ring_base = 32'h0001_0000;
+  logic [AXI_ADDR_W-1:0] ring_size = 32'h0004_0000;
+  logic [AXI_ADDR_W-1:0] ring_rptr = '0;
+  logic [AXI_ADDR_W-1:0] ring_wptr;
+  logic [31:0] frame_bytes;
+  logic [31:0] frame_offset;
+  logic oversize_seg;
+  logic err_write;
+  logic nal_idle;
+
+  jr_nal #(
+      .BIT_DEPTH(BIT_DEPTH)
+  ) u_nal (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_cfg         (cfg),
+      .i_frame_start (frame_start),
+      .i_abort       (abort),
+      .i_tok_valid   (tok_valid),
+      .o_tok_ready   (tok_ready),
+      .i_tok         (tok),
+      .o_seg_bytes   (seg_bytes),
+      .o_aw_valid    (aw_valid),
+      .i_aw_ready    (aw_ready),
+      .o_aw          (aw),
+      .o_w_valid     (w_valid),
+      .i_w_ready     (w_ready),
+      .o_w           (w),
+      .i_b_valid     (b_valid),
+      .o_b_ready     (b_ready),
+      .i_b_resp      (b_resp),
+      .i_ring_base   (ring_base),
+      .i_ring_size   (ring_size),
+      .i_ring_rptr   (ring_rptr),
+      .o_ring_wptr   (ring_wptr),
+      .o_frame_bytes (frame_bytes),
+      .o_frame_offset(frame_offset),
+      .o_oversize_seg(oversize_seg),
+      .o_err_write   (err_write),
+      .o_idle        (nal_idle)
+  );
+
+  byte unsigned mem[MEM_BYTES];
+  int aw_q_addr[$];
+  int aw_q_len[$];
+  int b_pending[$];
+  int w_addr;
+  int w_beats = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      aw_ready <= ($urandom_range(99) < ready_percent);
+      w_ready  <= ($urandom_range(99) < ready_percent);
+      if (aw_valid && aw_ready) begin
+        aw_q_addr.push_back(int'(aw.addr));
+        aw_q_len.push_back(int'(aw.len) + 1);
+      end
+      if (w_valid && w_ready) begin
+        if (w_beats == 0) begin
+          w_addr  = aw_q_addr.pop_front();
+          w_beats = aw_q_len.pop_front();
+        end
+        for (int i = 0; i < 16; i++) begin
+          if (w.strb[i]) mem[w_addr+i] = w.data[8*i+:8];
+        end
+        w_addr += 16;
+        w_beats--;
+        if (w_beats == 0) b_pending.push_back($urandom_range(8, 1));
+      end
+      b_valid <= 1'b0;
+      if (b_pending.size() > 0) begin
+        if (b_pending[0] == 0 && !b_valid) begin
+          void'(b_pending.pop_front());
+          b_valid <= 1'b1;
+        end else if (b_pending[0] > 0) begin
+          b_pending[0]--;
+        end
+      end
+    end
+  end
+
+  byte unsigned stream[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < 16 && ring_rptr != ring_wptr; i++) begin
+        stream.push_back(mem[int'(ring_base)+int'(ring_rptr)]);
+        ring_rptr = (ring_rptr + 1 == ring_size) ? '0 : ring_rptr + 1;
+      end
+    end
+  end
+
+  int decoded = 0;
+
+  task automatic run_ffmpeg(input string name);
+    int fd;
+    int rc;
+    fd = $fopen(name, "wb");
+    for (int i = 0; i < stream.size(); i++) $fwrite(fd, "%c", stream[i]);
+    $fclose(fd);
+    rc = $system(
+        $sformatf(
+            "ffmpeg -v error -i %s -f null - > %s.log 2>&1 && test ! -s %s.log", name, name, name
+        )
+    );
+    check(rc == 0, $sformatf("ffmpeg decodes %s", name));
+    if (rc == 0) decoded++;
+    stream.delete();
+  endtask
 
   // Ring word from the generator
   function automatic logic [RING_W-1:0] make_word(input int i);
@@ -301,7 +424,6 @@ module tb_cabac_top;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      tok_ready <= ($urandom_range(99) < ready_percent);
       if (tok_valid && tok_ready) begin
         jr_tok_t e;
         tokens_seen++;
@@ -346,21 +468,50 @@ module tb_cabac_top;
     end
   end
 
+  // Walker and binarizer cycles that could have given the coder an op but did not
+  int ops_taken = 0;
+  int bubbles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.op_take) begin
+      if (u_dut.walk_op_valid || u_dut.resid_op_valid) begin
+        ops_taken++;
+      end else if (u_dut.u_walk.state_r != u_dut.u_walk.W_IDLE &&
+                   u_dut.u_walk.state_r != u_dut.u_walk.W_SAO_WAIT &&
+                   u_dut.u_walk.state_r != u_dut.u_walk.W_INIT_WAIT) begin
+        bubbles++;
+      end
+    end
+  end
+
   // Regular bins the coder took against cycles with the coder busy
   int bins_total = 0;
   int frame_cycles = 0;
 
   task automatic run_frame(input int frame_seed, input int w, input int h, input int p010,
                            input int sao_luma, input int sao_chroma, input int sdh, input int ts,
-                           input int qp, input int slice_ctus, input int mode);
+                           input int qp, input int slice_ctus, input int mode, input int qg_depth);
     int ctus;
     int tag;
     int start;
     tag = frame_seed % 4;
     ctus = ref_frame_new(frame_seed, w, h, p010, sao_luma, sao_chroma, sdh, ts, qp, slice_ctus, tag,
-                         mode);
+                         mode, qg_depth);
     if (ctus < 0) $fatal(1, "generator refused the picture");
+    $display(
+        "frame %0d: %0dx%0d, %0d bits, SAO %0d%0d, SDH %0d, TS %0d, QP %0d, slices of %0d, mode %0d, QG depth %0d",
+        frame_seed % 100, w, h, p010 ? 10 : 8, sao_luma, sao_chroma, sdh, ts, qp, slice_ctus, mode,
+        qg_depth);
     exp_tag = tag;
+    if ($test$plusargs("dump")) begin
+      int fd;
+      fd = $fopen("expected.bin", "wb");
+      for (int i = 0; i < ref_token_count(); i++) begin
+        if ((ref_token(i) >> 20) == 0) $fwrite(fd, "%c", 8'(ref_token(i)));
+        else $fwrite(fd, "%c%c%c%c", 8'hAA, 8'hBB, 8'hCC, 8'(ref_token(i) >> 20));
+      end
+      $fclose(fd);
+    end
     trace_index = 0;
     trace_reported = 0;
     for (int i = 0; i < ref_token_count(); i++) begin
@@ -391,6 +542,12 @@ module tb_cabac_top;
     cfg.sdh_en = 1'(sdh);
     cfg.ts_en = 1'(ts);
     cfg.slice_ctus = CTU_ADDR_W'(slice_ctus);
+    cfg.qg_depth = 2'(qg_depth);
+    cfg.deblock_dis = 1'($urandom_range(1));
+    cfg.beta_offset_div2 = 4'($urandom_range(12) - 6);
+    cfg.tc_offset_div2 = 4'($urandom_range(12) - 6);
+    cfg.cb_qp_offset = 5'($urandom_range(24) - 12);
+    cfg.cr_qp_offset = 5'($urandom_range(24) - 12);
     @(posedge clk);
     frame_start <= 1'b1;
     @(posedge clk);
@@ -407,6 +564,9 @@ module tb_cabac_top;
     repeat (2) @(posedge clk);
     check(idle, "idle after the frame end token");
     check(ring_rd_ptr == wr_ptr, "ring read pointer at the write pointer after the frame");
+    while (!nal_idle || ring_rptr != ring_wptr) @(posedge clk);
+    repeat (4) @(posedge clk);
+    run_ffmpeg($sformatf("frame%0d.hevc", frame_seed % 100));
   endtask
 
   initial begin
@@ -440,12 +600,40 @@ module tb_cabac_top;
 
     frame = 0;
 
+    // One frame given on the command line, for reproducing a failure
+    begin
+      int a[12];
+      string spec;
+      if ($value$plusargs("frame=%s", spec)) begin
+        void'($sscanf(
+            spec,
+            "%d,%d,%d,%d,%d,%d,%d,%d,%d,%d,%d,%d",
+            a[0],
+            a[1],
+            a[2],
+            a[3],
+            a[4],
+            a[5],
+            a[6],
+            a[7],
+            a[8],
+            a[9],
+            a[10],
+            a[11]
+        ));
+        run_frame(a[0], a[1], a[2], a[3], a[4], a[5], a[6], a[7], a[8], a[9], a[10], a[11]);
+        $display("%0d passed, %0d failed", passed, failed);
+        if (failed != 0) $fatal(1, "mismatches");
+        $finish;
+      end
+    end
+
     // Directed shapes: all 64x64, all 8x8 NxN, no residual, large levels
-    run_frame(seed * 100 + frame++, 128, 128, 1, 1, 1, 0, 0, 32, 0, 1);
-    run_frame(seed * 100 + frame++, 128, 64, 1, 1, 1, 1, 1, 27, 0, 2);
-    run_frame(seed * 100 + frame++, 192, 128, 0, 0, 0, 0, 0, 37, 0, 4);
-    run_frame(seed * 100 + frame++, 64, 64, 1, 0, 1, 1, 1, 22, 0, 3);
-    run_frame(seed * 100 + frame++, 64, 64, 0, 1, 0, 0, 1, 51, 0, 3);
+    run_frame(seed * 100 + frame++, 128, 128, 1, 1, 1, 0, 0, 32, 0, 1, 0);
+    run_frame(seed * 100 + frame++, 128, 64, 1, 1, 1, 1, 1, 27, 0, 2, 2);
+    run_frame(seed * 100 + frame++, 192, 128, 0, 0, 0, 0, 0, 37, 0, 4, 1);
+    run_frame(seed * 100 + frame++, 64, 64, 1, 0, 1, 1, 1, 22, 0, 3, 2);
+    run_frame(seed * 100 + frame++, 64, 64, 0, 1, 0, 0, 1, 51, 0, 3, 0);
 
     // Random pictures, edges off the CTU and 8x8 grid, slices, SAO and tool mixes
     for (int f = 0; f < 14; f++) begin
@@ -457,11 +645,12 @@ module tb_cabac_top;
       gap_percent = (f % 4 == 1) ? 30 : 0;
       run_frame(seed * 100 + frame++, w, h, $urandom_range(1), $urandom_range(1), $urandom_range(1),
                 $urandom_range(1), $urandom_range(1), $urandom_range(51), $urandom_range(1
-                ) ? $urandom_range(5, 1) : 0, 0);
+                ) ? $urandom_range(5, 1) : 0, 0, $urandom_range(2));
     end
 
-    $display("frames %0d, bins %0d in %0d cycles, longest CTU %0d cycles", frame, bins_total,
-             frame_cycles, fb_cycles_max);
+    $display("frames %0d, %0d decoded by ffmpeg, bins %0d in %0d cycles, longest CTU %0d cycles",
+             frame, decoded, bins_total, frame_cycles, fb_cycles_max);
+    $display("coder ops %0d, walker and binarizer bubbles %0d", ops_taken, bubbles);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "mismatches");
     $finish;
