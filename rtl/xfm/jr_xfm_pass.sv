@@ -76,6 +76,13 @@ module jr_xfm_pass
   logic                                                               dst;
   jr_blk_cmd_t                                                        rd_cmd;
   logic signed [       3:0][XFM_TAPS-1:0][      IN_W-1:0]             lane_data;
+  logic signed [      15:0][    IN_W-1:0]                             gath_raw;
+  logic                                                               op_valid;
+  logic signed [       3:0][XFM_TAPS-1:0][      IN_W-1:0]             op_data;
+  jr_blk_cmd_t                                                        op_cmd;
+  logic        [       2:0]                                           op_group;
+  logic        [       2:0]                                           op_log2n;
+  logic signed [      15:0][    IN_W-1:0]                             op_raw;
   logic signed [       3:0][         3:0][  XFM_TAPS-1:0][ MAT_W-1:0] mat_data;
   logic        [       2:0]                                           zeros;
   logic        [       5:0]                                           size0;
@@ -204,7 +211,55 @@ module jr_xfm_pass
         end
       end
     end
-    dst = use_dst(rd_cmd.comp, rd_cmd.log2_size, rd_cmd.ts);
+    gath_raw = entry_data(cur_ptr);
+  end
+
+  // The forward passes register the gathered operands before the butterfly,
+  // because the ring read and the butterfly adders do not fit one cycle
+  if (INVERSE) begin : g_direct
+    assign op_valid = issue;
+    assign op_data  = lane_data;
+    assign op_cmd   = rd_cmd;
+    assign op_group = group;
+    assign op_log2n = cur_log2n;
+    assign op_raw   = gath_raw;
+  end else begin : g_staged
+    logic                                       staged_valid_r;
+    logic signed [ 3:0][XFM_TAPS-1:0][IN_W-1:0] staged_data_r;
+    jr_blk_cmd_t                                staged_cmd_r;
+    logic        [ 2:0]                         staged_group_r;
+    logic        [ 2:0]                         staged_log2n_r;
+    logic signed [15:0][    IN_W-1:0]           staged_raw_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        staged_valid_r <= 1'b0;
+      end else begin
+        staged_valid_r <= issue;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (issue) begin
+        staged_data_r  <= lane_data;
+        staged_cmd_r   <= rd_cmd;
+        staged_group_r <= group;
+        staged_log2n_r <= cur_log2n;
+        staged_raw_r   <= gath_raw;
+      end
+    end
+
+    assign op_valid = staged_valid_r;
+    assign op_data  = staged_data_r;
+    assign op_cmd   = staged_cmd_r;
+    assign op_group = staged_group_r;
+    assign op_log2n = staged_log2n_r;
+    assign op_raw   = staged_raw_r;
+  end
+
+  // Butterfly and coefficient selection
+  always_comb begin
+    dst = use_dst(op_cmd.comp, op_cmd.log2_size, op_cmd.ts);
     for (int lane = 0; lane < 4; lane++) begin
       for (int out = 0; out < 4; out++) begin
         mat_data[lane][out] = '0;
@@ -214,13 +269,13 @@ module jr_xfm_pass
     if (INVERSE) begin
       for (int lane = 0; lane < 4; lane++) begin
         for (int tap = 0; tap < XFM_TAPS; tap++) begin
-          mat_data[lane][0][tap] = MAT_W'($signed(lane_data[lane][tap]));
+          mat_data[lane][0][tap] = MAT_W'($signed(op_data[lane][tap]));
         end
       end
       for (int out = 0; out < 4; out++) begin
         for (int tap = 0; tap < XFM_TAPS; tap++) begin
-          if (tap < (1 << cur_log2n)) begin
-            mat_coef[out][tap] = xfm_coef(cur_log2n, dst, 5'(tap), {group, 2'(out)});
+          if (tap < (1 << op_log2n)) begin
+            mat_coef[out][tap] = xfm_coef(op_log2n, dst, 5'(tap), {op_group, 2'(out)});
           end
         end
       end
@@ -239,7 +294,7 @@ module jr_xfm_pass
         logic signed [MAT_W-1:0]            odd5;
         logic signed [MAT_W-1:0]            dc;
         for (int tap = 0; tap < XFM_TAPS; tap++) begin
-          x[tap] = MAT_W'($signed(lane_data[lane][tap]));
+          x[tap] = MAT_W'($signed(op_data[lane][tap]));
         end
         even = x;
         odd1 = '0;
@@ -247,7 +302,7 @@ module jr_xfm_pass
         odd3 = '0;
         odd4 = '0;
         odd5 = '0;
-        case (cur_log2n)
+        case (op_log2n)
           3'd5: begin
             for (int n = 0; n < 16; n++) begin
               odd1[n] = x[n] - x[31-n];
@@ -304,7 +359,7 @@ module jr_xfm_pass
         dc = even[0] + even[1];
 
         // Slot 0 carries frequency 4g
-        zeros = group[0] ? 3'd0 : (group[1] ? 3'd1 : 3'd2);
+        zeros = op_group[0] ? 3'd0 : (op_group[1] ? 3'd1 : 3'd2);
         for (int tap = 0; tap < 16; tap++) begin
           mat_data[lane][1][tap] = odd1[tap];
           mat_data[lane][3][tap] = odd1[tap];
@@ -312,7 +367,7 @@ module jr_xfm_pass
         for (int tap = 0; tap < 8; tap++) begin
           mat_data[lane][2][tap] = odd2[tap];
         end
-        if (group == 3'd0) begin
+        if (op_group == 3'd0) begin
           mat_data[lane][0][0] = dc;
         end else begin
           for (int tap = 0; tap < 4; tap++) begin
@@ -333,24 +388,24 @@ module jr_xfm_pass
       end
 
       // Coefficients of the first half of each basis row
-      size0 = (group == 3'd0) ? 6'd1 : 6'((6'd32 >> (5'd5 - 5'(cur_log2n))) >> (3 + zeros));
+      size0 = (op_group == 3'd0) ? 6'd1 : 6'((6'd32 >> (5'd5 - 5'(op_log2n))) >> (3 + zeros));
       for (int out = 0; out < 4; out++) begin
         case (out)
           0: size = size0;
-          2: size = 6'(6'd32 >> (5'd5 - 5'(cur_log2n))) >> 2;
-          default: size = 6'(6'd32 >> (5'd5 - 5'(cur_log2n))) >> 1;
+          2: size = 6'(6'd32 >> (5'd5 - 5'(op_log2n))) >> 2;
+          default: size = 6'(6'd32 >> (5'd5 - 5'(op_log2n))) >> 1;
         endcase
         if (dst) begin
           size = 6'd4;
         end
         for (int tap = 0; tap < 16; tap++) begin
           if (tap < size) begin
-            mat_coef[out][tap] = xfm_coef(cur_log2n, dst, {group, 2'(out)}, 5'(tap));
+            mat_coef[out][tap] = xfm_coef(op_log2n, dst, {op_group, 2'(out)}, 5'(tap));
           end
         end
       end
     end
-    mat_side = {rd_cmd, entry_data(cur_ptr)};
+    mat_side = {op_cmd, op_raw};
   end
 
   jr_xfm_mat #(
@@ -364,7 +419,7 @@ module jr_xfm_pass
   ) u_mat (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(issue),
+      .i_valid(op_valid),
       .i_data (mat_data),
       .i_coef (mat_coef),
       .i_side (mat_side),
@@ -451,9 +506,9 @@ module jr_xfm_pass
   end
 
   assign o_valid = out_valid_r;
-  assign o_cmd   = out_cmd_r;
-  assign o_data  = out_data_r;
-  assign o_idle  = count_r == '0 && !active_r && !mat_busy && !out_valid_r;
+  assign o_cmd = out_cmd_r;
+  assign o_data = out_data_r;
+  assign o_idle = count_r == '0 && !active_r && (INVERSE || !op_valid) && !mat_busy && !out_valid_r;
 
   // Only a few job fields are used here
   logic unused_cfg;

@@ -5,9 +5,9 @@ package jr_xfm_pkg;
   // Latency from the first block of a TU in to its first block out, in
   // cycles, when no larger TU is still in flight ahead of it
   localparam int XFM_LAT_4 = 11;
-  localparam int XFM_LAT_8 = 23;
-  localparam int XFM_LAT_16 = 47;
-  localparam int XFM_LAT_32 = 143;
+  localparam int XFM_LAT_8 = 25;
+  localparam int XFM_LAT_16 = 49;
+  localparam int XFM_LAT_32 = 145;
 
   localparam int ITX_LAT_4 = 4;
   localparam int ITX_LAT_8 = 13;
