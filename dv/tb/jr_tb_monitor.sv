@@ -254,7 +254,8 @@ module jr_tb_monitor
         int c = (log2_size == 6) ? t : 0;
         if (cu.cbf_luma[t] || cu.cbf_cb[c] || cu.cbf_cr[c]) qp_tu = t;
       end
-      if (cu.qp_delta_coded) field = {field, $sformatf(" dqp %0d@%0d", cu.qp_delta, qp_tu)};
+      if (cu.qp_delta_coded)
+        field = {field, $sformatf(" dqp %0d@%0d", $signed(cu.qp_delta), qp_tu)};
       else field = {field, " dqp -"};
 
       // Coded TBs in ring order
