@@ -177,11 +177,11 @@ For every PU of every size from 4x4 to 32x32 (PU index 0 to 255 for the 4x4 PUs 
 - ``bits``: 2 when the mode is the first MPM, 3 when it is the second or third, 6 otherwise. The MPM list is H.265 clause 8.4.2 built from the rough best modes of the left and above PUs of the same size. A neighbour above the CTU counts as DC (as in clause 8.4.2). A neighbour in the left CTU uses that CTU's rough best mode at the same PU size. An unavailable neighbour counts as DC.
 - ``cost = SATD + ((sqrt_lambda * bits + 128) >> 8)`` with ``sqrt_lambda`` from the table below (Q8).
 
-Every one of the 341 PUs is scored on the edge-replicated source, also where it lies outside the picture, and those SATDs count in the sums below. The 64x64 PU's SATD for mode m is the sum of the four 32x32 PUs' SATDs for mode m. Its MPM list uses the left CTU's 64x64 rough best mode and DC above.
+Every one of the 341 PUs is scored on the edge-replicated source, also where it lies outside the picture, but the candidates of such a PU are never used. The 64x64 PU's SATD for mode m is the sum of the four 32x32 PUs' SATDs for mode m. Its MPM list uses the left CTU's 64x64 rough best mode and DC above.
 
 Each PU keeps its RDO_CAND lowest-cost modes in increasing cost order, ties going to the lower mode number. The rough best mode is the first one.
 
-For rate control the rough decision reports ``satd_ctu``, the sum over the 64 8x8 PUs of the SATD of each PU's best mode, and ``satd_qg[i]``, the same sum over the 8x8 PUs inside 16x16 block i (z-order).
+For rate control the rough decision reports ``satd_ctu``, the sum over the 8x8 PUs inside the W8 x H8 picture of the SATD of each PU's best mode, and ``satd_qg[i]``, the same sum over those 8x8 PUs inside 16x16 block i (z-order). PUs outside the picture add nothing.
 
 Lambda tables
 ~~~~~~~~~~~~~

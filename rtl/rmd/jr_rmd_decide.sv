@@ -416,16 +416,25 @@ module jr_rmd_decide
 
   // SATD of the best 8x8 modes for rate control
   logic [CTU_SATD_W-1:0] satd_ctu_r;
-  logic [ QG_SATD_W-1:0] satd_qg_r  [QG_PER_CTU];
+  logic [ QG_SATD_W-1:0] satd_qg_r     [QG_PER_CTU];
   logic [           5:0] block8;
+
+  logic                  block8_inside;
+  logic [CTU_SATD_W-1:0] block8_satd;
 
   assign block8 = 6'(best_tok_r.pu - PU_IDX_W'(PU_BASE_8));
 
+  // 8x8 PUs outside the picture add nothing to the sums
+  assign block8_inside =
+    (i_ctu_x0[best_tok_r.ctx] + PIC_DIM_W'({best_tok_r.pu_x, 2'b00}) < i_pic_w8) &&
+    (i_ctu_y0[best_tok_r.ctx] + PIC_DIM_W'({best_tok_r.pu_y, 2'b00}) < i_pic_h8);
+  assign block8_satd = block8_inside ? CTU_SATD_W'(best_satd_r) : '0;
+
   always_ff @(posedge i_clk) begin
     if (best_valid_r && best_tok_r.level == 2'd1) begin
-      satd_ctu_r <= (block8 == 6'd0 ? '0 : satd_ctu_r) + CTU_SATD_W'(best_satd_r);
+      satd_ctu_r <= (block8 == 6'd0 ? '0 : satd_ctu_r) + block8_satd;
       satd_qg_r[block8[5:2]] <= (block8[1:0] == 2'd0 ? '0 : satd_qg_r[block8[5:2]]) +
-        QG_SATD_W'(best_satd_r);
+        QG_SATD_W'(block8_satd);
     end
   end
 

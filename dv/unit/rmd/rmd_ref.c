@@ -359,7 +359,7 @@ void rmd_ref_ctu(int cx, int cy, int qp, int keep) {
       for (int k = 0; k < keep; k++) cand[pu][k] = list[k];
       for (int y = 0; y < n / 4; y++)
         for (int x = 0; x < n / 4; x++) best_map[level][((y0 >> 2) + y) * grid_w + (x0 >> 2) + x] = (uint8_t)list[0];
-      if (level == 1) {
+      if (level == 1 && x0 < pic_w8 && y0 < pic_h8) {
         satd_ctu += (uint32_t)s[list[0]];
         satd_qg[z >> 2] += (uint32_t)s[list[0]];
       }
