@@ -115,12 +115,24 @@ Each test is a make target, and ``make test`` runs them all. Tests of the defaul
    * - ``test-top-frame-qp0``, ``-qp51``
      - 64x64 10-bit noise at QP 0 and QP 51, sign hiding on
      - Sign hiding at the QP extremes, the per-CTU size limit at QP 0 (review case 4)
+   * - ``test-top-frame-extreme``
+     - 72x40 full-swing picture (0 and 1023 alternating) at QP 0 with sign hiding, 10 bits
+     - The largest levels, escape codes and level clipping
    * - ``test-top-b2b``
      - A 64x64 P010 job and a 200x120 NV12 job pushed back to back, with different recon addresses. After both, the first job's recon, its last CTUs included, must still equal the model's and its guard bytes must be untouched.
      - Review case 6
    * - ``test-top-decision-64``, ``-slices``, ``-qg2``
      - Full decision: 64x64 at QP 27, 200x120 in slices of three CTUs (slices start in mid-row) with QG depth 1, 200x120 10-bit at QP 22 with QG depth 2 and sign hiding
      - Fine decision, slices, quantization groups
+   * - ``test-top-decision-stripes``
+     - Full decision on a 200x120 picture of diagonal stripes. The RTL's records must contain a CTU whose first CU uses a mode from 11 to 25.
+     - Modes 11 to 25 at CTU starts, which read the above-left corner (review case 2)
+   * - ``test-top-decision-flat``
+     - Full decision on an almost flat 136x72 picture with QG depth 1. The records must contain a 64x64 CU.
+     - A 64x64 CU winning after the speculative quadrant reconstruction, flat CUs without residual at QG starts (review cases 1 and 2)
+   * - ``test-top-decision-nxn``
+     - Full decision on mandelbrot 200x120 at QP 22. The records must contain an NxN CU.
+     - An 8x8 luma CU split to 4x4 with one 4x4 chroma block
    * - ``test-top-axi-errors``
      - SLVERR on one source read burst and one recon write burst. The result must carry ERR_READ and ERR_WRITE, IRQ_STATUS.ERROR must be set, and the frame must still decode to its recon and match the model (the memory model returns the real data with the error). The next frame must be clean.
      - Error responses
@@ -150,11 +162,11 @@ The table gives the top-level coverage of the review cases that need a running b
    * - QP 0 and 51 at 10 bits, where sign hiding must flip a level
      - ``test-top-frame-qp0`` and ``-qp51``. The records show every level after sign hiding, so a missed flip is a record mismatch even when the stream decodes.
    * - An 8x8 luma CU split to 4x4 with one 4x4 chroma block
-     - The decision tests, whenever the decision picks an NxN CU. The record fields of an NxN CU (four luma modes, chroma TBs after the fourth luma TB) are checked against the model. No directed picture forces one yet.
+     - ``test-top-decision-nxn``. The record fields of an NxN CU (four luma modes, chroma TBs after the fourth luma TB) are checked against the model, and the test fails when no NxN CU occurs.
    * - Modes 11 to 25 at CTU starts (above-left corner samples)
-     - Covered only by chance in the frame tests. A directed source that forces these modes at CTU starts is not written yet.
+     - ``test-top-decision-stripes``, which fails when no CTU starts with such a mode
    * - A 64x64 CU winning after speculative quadrant reconstruction
-     - ``test-top-decision-64`` and ``-slices`` cover it when a flat CTU picks 64x64. A directed picture is not written yet.
+     - ``test-top-decision-flat``, which fails when no 64x64 CU is coded
    * - Abort during the third of four slices, with RESULT_OFFSET checked
      - ``test-top-abort``
    * - Reset of the block together with the memory model in mid-traffic
@@ -167,7 +179,7 @@ The table gives the top-level coverage of the review cases that need a running b
 Not written yet
 ---------------
 
-* Directed sources that force modes 11 to 25 at CTU starts, a 64x64 win after speculation, an NxN CU with its single chroma block, and an all-4x4 CTU for the stage-2 work limit.
-* Differing QG QPs and flat CUs without residual at QG starts (review case 1). They need rate control, and the model only spreads QG QPs through a test hook that has no register.
+* A directed all-4x4 CTU for the stage-2 work limit.
+* Differing QG QPs (review case 1). They need rate control, and the model only spreads QG QPs through a test hook that has no register.
 * Rate control, the frame cap and two-pass frames, byte-limited dependent segments, SAO, unit clock-enable changes under traffic, and the RING_SPACE interrupt with RING_THRESH. The testbench sets a wide-open work budget because the model has no work limit yet.
 * Frames of more than one picture per source file beyond the first frame, and the 4096x128 pictures, which take too long in simulation for CI.

@@ -465,6 +465,12 @@ task automatic test_frame(string name);
       job.sign_hiding = 1'b1;
       job.deblock_disable = 1'b0;
     end
+    "extreme": begin
+      job = default_job(name, "extreme", 72, 40, BIT_DEPTH == 10);
+      job.qp = 0;
+      job.sign_hiding = 1'b1;
+      job.deblock_disable = 1'b0;
+    end
     "full": begin
       job = default_job(name, "testsrc2", 64, 64, 1'b0);
       job.rough_only = 1'b0;
@@ -527,7 +533,8 @@ endtask
 
 // Full decision, slices and quantization groups
 task automatic test_decision(string name);
-  job_t job;
+  job_t  job;
+  string wanted = "";
   case (name)
     "64": begin
       job = default_job("decision-64", "testsrc2", 64, 64, 1'b0);
@@ -544,6 +551,20 @@ task automatic test_decision(string name);
       job.qp = 22;
       job.sign_hiding = 1'b1;
     end
+    "stripes": begin
+      job = default_job("decision-stripes", "stripes", 200, 120, 1'b0);
+      wanted = "corner";
+    end
+    "flat": begin
+      job = default_job("decision-flat", "flat", 136, 72, 1'b0);
+      job.qg_depth = 1;
+      wanted = "64";
+    end
+    "nxn": begin
+      job = default_job("decision-nxn", "mandelbrot", 200, 120, 1'b0);
+      job.qp = 22;
+      wanted = "nxn";
+    end
     default: begin
       check(1'b0, {"unknown decision case ", name});
       return;
@@ -553,6 +574,37 @@ task automatic test_decision(string name);
   job.deblock_disable = 1'b0;
   basic_setup();
   run_frame(job);
+  if (wanted != "") check_coverage(wanted);
+endtask
+
+// The directed pictures must reach the case they were made for, in the RTL's own records
+function automatic bit contains(string text, string part);
+  for (int i = 0; i + part.len() <= text.len(); i++)
+  if (text.substr(i, i + part.len() - 1) == part) return 1'b1;
+  return 1'b0;
+endfunction
+
+task automatic check_coverage(string wanted);
+  int hits = 0;
+  foreach (u_mon.records[tag]) begin
+    foreach (u_mon.records[tag][i]) begin
+      string line = u_mon.records[tag][i];
+      case (wanted)
+        "nxn": if (contains(line, " nxn ")) hits++;
+        "64": if (contains(line, " 64 2nx2n ")) hits++;
+        "corner": begin
+          // The first CU of a CTU reads the above-left corner with modes 11 to 25
+          for (int mode = 11; mode <= 25; mode++) begin
+            for (int size = 8; size <= 64; size *= 2)
+            if (contains(line, $sformatf("| cu 0 0 %0d 2nx2n luma %0d ", size, mode))) hits++;
+            if (contains(line, $sformatf("| cu 0 0 8 nxn luma %0d,", mode))) hits++;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+  check(hits > 0, $sformatf("coverage: %0d CTUs with the %s case", hits, wanted));
 endtask
 
 // Random initial state, reset in mid-frame, reset after abort-done
