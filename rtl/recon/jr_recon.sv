@@ -132,6 +132,10 @@ module jr_recon
   // Maps
   logic [1:0][63:0][QP_W-1:0] qpy_map_r;
   logic [1:0][255:0][1:0] edge_map_r;
+  logic edge_tu_r;
+  logic [3:0] edge_x4_r;
+  logic [3:0] edge_y4_r;
+  logic [4:0] edge_size_r;
 
   logic nb_busy;
 
@@ -378,8 +382,25 @@ module jr_recon
     end
   end
 
-  // TU-edge map from the reconstruction-pass luma TUs, cleared at CTU start
-  // and on rollback
+  // TU-edge map from the reconstruction-pass luma TUs, one cycle after the
+  // TU's first block, cleared at CTU start and on rollback
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      edge_tu_r <= 1'b0;
+    end else begin
+      edge_tu_r <= i_blk_valid && i_blk_cmd.recon && (i_blk_cmd.comp == COMP_Y) &&
+          (i_blk_cmd.blk == '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_blk_valid) begin
+      edge_x4_r   <= i_blk_cmd.x4;
+      edge_y4_r   <= i_blk_cmd.y4;
+      edge_size_r <= 5'd1 << (i_blk_cmd.log2_size - 3'd2);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       edge_map_r <= '0;
@@ -387,12 +408,15 @@ module jr_recon
       edge_map_r[i_ctu.recon_slot] <= '0;
     end else if (i_rollback) begin
       edge_map_r[recon_slot_r] <= '0;
-    end else if (i_blk_valid && i_blk_cmd.recon && i_blk_cmd.comp == COMP_Y &&
-                 i_blk_cmd.blk == '0) begin
-      for (int i = 0; i < 16; i++) begin
-        if (i < (1 << (int'(i_blk_cmd.log2_size) - 2))) begin
-          edge_map_r[recon_slot_r][(int'(i_blk_cmd.y4)+i)*16+int'(i_blk_cmd.x4)][0] <= 1'b1;
-          edge_map_r[recon_slot_r][int'(i_blk_cmd.y4)*16+int'(i_blk_cmd.x4)+i][1]   <= 1'b1;
+    end else if (edge_tu_r) begin
+      for (int y = 0; y < 16; y++) begin
+        for (int x = 0; x < 16; x++) begin
+          if (4'(x) == edge_x4_r && 5'(y) >= 5'(edge_y4_r) && 5'(y) < 5'(edge_y4_r) + edge_size_r) begin
+            edge_map_r[recon_slot_r][y*16+x][0] <= 1'b1;
+          end
+          if (4'(y) == edge_y4_r && 5'(x) >= 5'(edge_x4_r) && 5'(x) < 5'(edge_x4_r) + edge_size_r) begin
+            edge_map_r[recon_slot_r][y*16+x][1] <= 1'b1;
+          end
         end
       end
     end

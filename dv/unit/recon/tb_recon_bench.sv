@@ -19,10 +19,17 @@ module tb_recon_bench #(
   localparam int PIC_H = CTU_ROWS * 64;
   localparam int CPR = PIC_W / 64;
 
-  typedef struct {
-    jr_blk_cmd_t cmd;
-    logic keep;
-  } tu_t;
+  import "DPI-C" function void recon_resid(
+    input int comp,
+    input int log2n,
+    input int qpy,
+    input int cb_offset,
+    input int cr_offset,
+    input int bd,
+    input int ts,
+    input int levels[1024],
+    output int resid[1024]
+  );
 
   typedef struct {
     jr_blk_cmd_t cmd;
@@ -200,10 +207,38 @@ module tb_recon_bench #(
   // One TU, blocks on consecutive cycles; the model is updated as it is sent
   task automatic send_tu(input int comp, input int log2n, input int x4, input int y4,
                          input int recon, input logic keep_tu);
+    int n;
     int width;
+    int qp;
+    int mode;
+    int ts;
+    int levels[1024];
+    int resid[1024];
     logic [31:0] sse;
-    width = 1 << (log2n - 2);
-    sse   = 0;
+    n = 1 << log2n;
+    width = n / 4;
+    qp = $urandom_range(0, 51);
+    mode = $urandom_range(0, 34);
+    ts = (log2n == 2 && $urandom_range(0, 3) == 0) ? 1 : 0;
+
+    // Mostly sparse levels, now and then large ones that saturate
+    for (int i = 0; i < n * n; i++) begin
+      case ($urandom_range(
+          0, 19
+      ))
+        0: levels[i] = $urandom_range(0, 4000) - 2000;
+        1, 2, 3: levels[i] = $urandom_range(0, 40) - 20;
+        default: levels[i] = 0;
+      endcase
+    end
+    if (recon && !keep_tu) begin
+      for (int i = 0; i < n * n; i++) resid[i] = 0;
+    end else begin
+      recon_resid(comp, log2n, qp, int'(cfg.cb_qp_offset), int'(cfg.cr_qp_offset), bd, ts, levels,
+                  resid);
+    end
+
+    sse = 0;
     for (int b = 0; b < width * width; b++) begin
       jr_blk_cmd_t c;
       int bx;
@@ -217,14 +252,14 @@ module tb_recon_bench #(
       c.x4 = 4'(x4);
       c.y4 = 4'(y4);
       c.blk = 6'(b);
-      c.mode = 6'($urandom_range(0, 34));
-      c.qp = 6'($urandom_range(0, 51));
+      c.mode = 6'(mode);
+      c.qp = 6'(qp);
+      c.ts = 1'(ts);
       c.tag = 4'($urandom);
       for (int i = 0; i < 16; i++) begin
         int p;
-        int s;
-        int l;
-        int r;
+        int src;
+        int pos;
         int rec;
         case ($urandom_range(
             0, 3
@@ -233,24 +268,15 @@ module tb_recon_bench #(
           1: p = sample_max();
           default: p = $urandom_range(0, sample_max());
         endcase
-        s = $urandom_range(0, sample_max());
-        case ($urandom_range(
-            0, 4
-        ))
-          0: l = 0;
-          1: l = $urandom_range(0, 20000) - 10000;
-          default: l = $urandom_range(0, 200) - 100;
-        endcase
+        src = $urandom_range(0, sample_max());
+        pos = ((b / width) * 4 + i / 4) * n + (b % width) * 4 + i % 4;
         blk_pred[i] = BIT_DEPTH'(p);
-        blk_src[i] = BIT_DEPTH'(s);
-        lvl_in[i] = COEF_W'(l);
-        r = (recon && !keep_tu) ? 0 : 3 * l;
-        if (r > 32767) r = 32767;
-        if (r < -32768) r = -32768;
-        rec = p + r;
+        blk_src[i] = BIT_DEPTH'(src);
+        lvl_in[i] = COEF_W'(levels[pos]);
+        rec = p + resid[pos];
         if (rec < 0) rec = 0;
         if (rec > sample_max()) rec = sample_max();
-        sse += 32'((s - rec) * (s - rec));
+        sse += 32'((src - rec) * (src - rec));
         if (recon) begin
           cur[comp][by*4+i/4][bx*4+i%4] = rec;
           written[comp][by*4+i/4][bx*4+i%4] = 1'b1;
@@ -514,6 +540,8 @@ module tb_recon_bench #(
     cfg.pic_w = PIC_DIM_W'(PIC_W);
     cfg.pic_h = PIC_DIM_W'(PIC_H);
     cfg.fmt_p010 = (BIT_DEPTH > 8);
+    cfg.cb_qp_offset = 5'($urandom_range(0, 24) - 12);
+    cfg.cr_qp_offset = 5'($urandom_range(0, 24) - 12);
     bd = (BIT_DEPTH > 8) ? 10 : 8;
 
     // A frame cut short by reset while blocks are in flight
