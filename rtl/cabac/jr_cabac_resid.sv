@@ -1,10 +1,11 @@
 // Residual binarizer of the coder (residual_coding, H.265 clause 7.3.8.11)
 //
 // We take one TB at a time: the header comes from the walker, the CG words are
-// read from the ring in reverse CG scan order, one word per CG. Per CG the
-// levels are put into scan order, then the CSBF, significance, greater-1 and
-// greater-2 flags go out one regular bin a cycle, followed by the signs and
-// the remaining levels as bypass strings of four bins a cycle.
+// read from the ring in reverse CG scan order, and the word of the next CG is
+// read while the current one is coded. Per CG the CSBF, significance,
+// greater-1 and greater-2 flags go out one regular bin a cycle, the first sign
+// bins ride with the last greater-1 or the greater-2 bin, and each escape code
+// goes out four bins a cycle with one position started per cycle.
 module jr_cabac_resid
   import jr_pkg::*;
   import jr_cabac_pkg::*;
@@ -33,23 +34,17 @@ module jr_cabac_resid
   localparam int BS_W = 40;
   localparam int BS_LEN_W = 6;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [3:0] {
     R_IDLE,
-    R_SETUP,
     R_TS,
     R_LAST_X,
     R_LAST_Y,
-    R_LAST_SUFFIX,
-    R_CG_RD,
     R_CG_LOAD,
-    R_CSBF,
     R_SIG,
-    R_GT1_INIT,
     R_GT1,
     R_GT2,
-    R_SIGN,
     R_REM,
-    R_CG_NEXT,
+    R_CG_END,
     R_BYPASS
   } resid_state_e;
 
@@ -153,13 +148,12 @@ module jr_cabac_resid
   logic [RING_AW-1:0] base_r;
   logic [5:0] last_cg_r;
   logic [3:0] last_pos_r;
-  logic [5:0] cg_r, cg_nxt;
+  logic [5:0] cg_r;
   logic [3:0] step_r, step_nxt;
   logic [BS_W-1:0] bs_bits_r, bs_bits_nxt;
   logic [BS_LEN_W-1:0] bs_len_r, bs_len_nxt;
   logic [7:0][7:0] csbf_map_r;
   logic [15:0][15:0] abs_r;
-  logic [15:0] neg_r;
   logic [15:0] sig_r;
   logic [2:0] xs_r;
   logic [2:0] ys_r;
@@ -167,6 +161,7 @@ module jr_cabac_resid
   logic below_r;
   logic infer_dc_r, infer_dc_nxt;
   logic [15:0] pending_r, pending_nxt;
+  logic [15:0][1:0] level_base_r, level_base_nxt;
   logic [1:0] c1_r, c1_nxt;
   logic [1:0] ctx_set_r, ctx_set_nxt;
   logic first_set_r, first_set_nxt;
@@ -174,12 +169,20 @@ module jr_cabac_resid
   logic [3:0] g1_pos_r, g1_pos_nxt;
   logic [3:0] count_r, count_nxt;
   logic [2:0] rice_r, rice_nxt;
-  logic [15:0] sign_bits_r;
+  logic [BS_W-1:0] sign_bits_r;
   logic [4:0] sign_len_r;
 
-  logic load_setup;
+  // CG words: the ring output holds the word of held_cg_r until it is loaded
+  logic held_valid_r;
+  logic [5:0] held_cg_r;
+  logic [5:0] read_cg_r;
+  logic read_more_r;
+  logic read_issue;
+
+  logic start;
   logic load_cg;
-  logic load_signs;
+  logic finish_cg;
+  logic enter_rem;
   jr_bin_op_t op;
   logic op_valid;
 
@@ -188,39 +191,39 @@ module jr_cabac_resid
   logic [1:0] cg_log2;
   logic [3:0] cg_w;
 
+  assign start = state_r == R_IDLE && i_start;
   assign is_luma = hdr_r.comp == COMP_Y;
   assign log2_size = hdr_r.log2_size;
   assign cg_log2 = 2'(log2_size - 3'd2);
   assign cg_w = 4'd1 << cg_log2;
 
-  // Last position in scan terms
+  // Last position in scan terms, from the header at start
+  logic [1:0] start_cg_log2;
   logic [5:0] find_cg;
   logic [3:0] find_pos;
-  logic [4:0] last_col;
-  logic [4:0] last_row;
 
   always_comb begin
-    find_cg  = '0;
+    start_cg_log2 = 2'(i_hdr.log2_size - 3'd2);
+    find_cg = '0;
     find_pos = '0;
     for (int i = 0; i < 64; i++) begin
       if (cg_pos(
-              hdr_r.scan_idx, cg_log2, 6'(i)
-          ) == {3'(hdr_r.last_y[4:2]), 3'(hdr_r.last_x[4:2])} &&
-              i < (1 << (2 * int'(cg_log2)))) begin
+              i_hdr.scan_idx, start_cg_log2, 6'(i)
+          ) == {3'(i_hdr.last_y[4:2]), 3'(i_hdr.last_x[4:2])} &&
+              i < (1 << (2 * int'(start_cg_log2)))) begin
         find_cg = 6'(i);
       end
     end
     for (int n = 0; n < 16; n++) begin
-      if (coef_pos(hdr_r.scan_idx, 4'(n)) == {hdr_r.last_y[1:0], hdr_r.last_x[1:0]}) begin
+      if (coef_pos(i_hdr.scan_idx, 4'(n)) == {i_hdr.last_y[1:0], i_hdr.last_x[1:0]}) begin
         find_pos = 4'(n);
       end
     end
-    // Vertical scans code the last position transposed
-    last_col = (hdr_r.scan_idx == 2'd2) ? hdr_r.last_y : hdr_r.last_x;
-    last_row = (hdr_r.scan_idx == 2'd2) ? hdr_r.last_x : hdr_r.last_y;
   end
 
-  // Last position prefixes and suffixes
+  // Last position prefixes and suffixes; vertical scans code it transposed
+  logic [4:0] last_col;
+  logic [4:0] last_row;
   logic [3:0] prefix_x;
   logic [3:0] prefix_y;
   logic [3:0] prefix_max;
@@ -231,6 +234,8 @@ module jr_cabac_resid
   logic [BS_LEN_W-1:0] suffix_len;
 
   always_comb begin
+    last_col   = (hdr_r.scan_idx == 2'd2) ? hdr_r.last_y : hdr_r.last_x;
+    last_row   = (hdr_r.scan_idx == 2'd2) ? hdr_r.last_x : hdr_r.last_y;
     prefix_x   = last_group(last_col);
     prefix_y   = last_group(last_row);
     prefix_max = 4'((log2_size << 1) - 3'd1);
@@ -252,18 +257,26 @@ module jr_cabac_resid
       suffix_bits = (suffix_bits << (prefix_y[3:1] - 3'd1)) | BS_W'(last_row - group_min(prefix_y));
       suffix_len = suffix_len + BS_LEN_W'(prefix_y[3:1] - 3'd1);
     end
+    suffix_bits = suffix_bits << (BS_W - int'(suffix_len));
   end
 
-  // Current CG
-  logic [5:0] cg_yx;
-  logic [RING_AW-1:0] cg_addr;
+  // CG word in scan order, its position, CSBF context and sign string
+  logic [5:0] held_yx;
+  logic [5:0] read_yx;
   logic [15:0][15:0] load_abs;
   logic [15:0] load_neg;
   logic [15:0] load_sig;
+  logic load_right;
+  logic load_below;
+  logic [3:0] load_first;
+  logic [3:0] load_last;
+  logic load_hidden;
+  logic [BS_W-1:0] load_sign_bits;
+  logic [4:0] load_sign_len;
 
   always_comb begin
-    cg_yx   = cg_pos(hdr_r.scan_idx, cg_log2, cg_r);
-    cg_addr = base_r + (RING_AW'(cg_yx[5:3]) << cg_log2) + RING_AW'(cg_yx[2:0]);
+    held_yx = cg_pos(hdr_r.scan_idx, cg_log2, held_cg_r);
+    read_yx = cg_pos(hdr_r.scan_idx, cg_log2, read_cg_r);
     for (int n = 0; n < 16; n++) begin
       logic signed [COEF_W-1:0] level;
       level = i_rd_data[int'(coef_pos(hdr_r.scan_idx, 4'(n)))*COEF_W+:COEF_W];
@@ -271,6 +284,21 @@ module jr_cabac_resid
       load_abs[n] = level[COEF_W-1] ? 16'(-level) : 16'(level);
       load_sig[n] = level != '0;
     end
+    load_right = (4'(held_yx[2:0]) + 4'd1 < cg_w) && csbf_map_r[held_yx[5:3]][held_yx[2:0]+3'd1];
+    load_below = (4'(held_yx[5:3]) + 4'd1 < cg_w) && csbf_map_r[held_yx[5:3]+3'd1][held_yx[2:0]];
+
+    load_first = low16(load_sig);
+    load_last = top16(load_sig);
+    load_hidden = i_sdh_en && (load_last - load_first > 4'd3);
+    load_sign_bits = '0;
+    load_sign_len = '0;
+    for (int n = 15; n >= 0; n--) begin
+      if (load_sig[n] && !(load_hidden && 4'(n) == load_first)) begin
+        load_sign_bits = (load_sign_bits << 1) | BS_W'(load_neg[n]);
+        load_sign_len  = load_sign_len + 1'b1;
+      end
+    end
+    load_sign_bits = load_sign_bits << (BS_W - int'(load_sign_len));
   end
 
   // Significance context of scan position step_r
@@ -312,32 +340,39 @@ module jr_cabac_resid
     if (!is_luma) sig_ctx = sig_ctx + 6'd27;
   end
 
-  // Signs in scan order, with the first one hidden when the CG qualifies
-  logic [15:0] sign_bits;
-  logic [4:0] sign_len;
-  logic sign_hidden;
-  logic [3:0] first_sig;
-  logic [3:0] last_sig;
+  // ctxSet of a CG from its index and the last greater1Ctx of the previous coded CG
+  function automatic logic [1:0] first_ctx_set(input logic cg_zero, input logic luma,
+                                               input logic first_set, input logic [1:0] c1);
+    logic [1:0] set;
+    set = (cg_zero || !luma) ? 2'd0 : 2'd2;
+    if (!first_set && c1 == '0) set = set + 1'b1;
+    return set;
+  endfunction
+
+  // Escape positions and their base levels, once the greater-1 position is known
+  logic [15:0] esc_mask;
+  logic [15:0][1:0] esc_base;
 
   always_comb begin
-    first_sig = low16(sig_r);
-    last_sig = top16(sig_r);
-    sign_hidden = i_sdh_en && (last_sig - first_sig > 4'd3);
-    sign_bits = '0;
-    sign_len = '0;
+    logic [4:0] rank;
+    rank = '0;
+    esc_mask = '0;
+    esc_base = '0;
     for (int n = 15; n >= 0; n--) begin
-      if (sig_r[n] && !(sign_hidden && 4'(n) == first_sig)) begin
-        sign_bits = (sign_bits << 1) | 16'(neg_r[n]);
-        sign_len  = sign_len + 1'b1;
+      if (sig_r[n]) begin
+        if (rank < 5'd8) begin
+          esc_base[n] = (g1_found_nxt && 4'(n) == g1_pos_nxt) ? 2'd3 : 2'd2;
+        end else begin
+          esc_base[n] = 2'd1;
+        end
+        esc_mask[n] = abs_r[n] >= 16'(esc_base[n]);
+        rank = rank + 1'b1;
       end
     end
   end
 
-  // coeff_abs_level_remaining of the highest pending position
+  // coeff_abs_level_remaining of the highest pending position, left aligned
   logic [3:0] rem_pos;
-  logic [15:0] rem_abs;
-  logic [1:0] rem_base;
-  logic rem_escape;
   logic [15:0] rem_value;
   logic [15:0] rice_mask;
   logic [3:0] rem_unary;
@@ -346,23 +381,15 @@ module jr_cabac_resid
   logic [16:0] order_mask;
   logic [BS_W-1:0] rem_bits;
   logic [BS_LEN_W-1:0] rem_len;
+  logic [15:0] pending_left;
 
   always_comb begin
     rem_pos = top16(pending_r);
-    rem_abs = abs_r[rem_pos];
-    if (count_r < 4'd8) begin
-      rem_base = (g1_found_r && rem_pos == g1_pos_r) ? 2'd3 : 2'd2;
-    end else begin
-      rem_base = 2'd1;
-    end
-    rem_escape  = rem_abs >= 16'(rem_base);
-    rem_value   = rem_abs - 16'(rem_base);
-    rice_mask   = (16'd1 << rice_r) - 16'd1;
-
-    // Unary part below 3 << rice, else EG(rice + 1) above it
-    rem_unary   = 4'(rem_value >> rice_r);
+    rem_value = abs_r[rem_pos] - 16'(level_base_r[rem_pos]);
+    rice_mask = (16'd1 << rice_r) - 16'd1;
+    rem_unary = 4'(rem_value >> rice_r);
     rem_shifted = 17'(rem_value) - (17'd3 << rice_r) + (17'd1 << rice_r);
-    rem_order   = '0;
+    rem_order = '0;
     for (int b = 0; b < 17; b++) begin
       if (rem_shifted[b]) rem_order = 5'(b);
     end
@@ -376,26 +403,40 @@ module jr_cabac_resid
       rem_bits = (rem_bits << rem_order) | BS_W'(rem_shifted & order_mask);
       rem_len  = BS_LEN_W'(5'd4 + rem_order - 5'(rice_r)) + BS_LEN_W'(rem_order);
     end
+    rem_bits = rem_bits << (BS_W - int'(rem_len));
+    pending_left = pending_r;
+    pending_left[rem_pos] = 1'b0;
   end
 
   // Next state and ops
   logic [3:0] gt1_pos;
   logic gt1_bin;
-  logic cg_coded;
+  logic gt1_last;
+  resid_state_e finish_state;
 
-  assign gt1_pos  = top16(pending_r);
-  assign gt1_bin  = abs_r[gt1_pos] > 16'd1;
-  assign cg_coded = sig_r != '0;
+  assign gt1_pos = top16(pending_r);
+  assign gt1_bin = abs_r[gt1_pos] > 16'd1;
+  assign finish_state = (cg_r == '0) ? R_IDLE : R_CG_LOAD;
+
+  // Up to four bins at the top of a left-aligned string
+  function automatic logic [BYPASS_CNT_W-1:0] chunk_count(input logic [BS_LEN_W-1:0] len);
+    return (len >= BS_LEN_W'(BYPASS_MAX)) ? BYPASS_CNT_W'(BYPASS_MAX) : BYPASS_CNT_W'(len);
+  endfunction
+
+  function automatic logic [BYPASS_MAX-1:0] chunk_bits(input logic [BS_W-1:0] bits,
+                                                       input logic [BYPASS_CNT_W-1:0] count);
+    return bits[BS_W-1-:BYPASS_MAX] >> (BYPASS_MAX - int'(count));
+  endfunction
 
   always_comb begin
     state_nxt = state_r;
     bs_ret_nxt = bs_ret_r;
-    cg_nxt = cg_r;
     step_nxt = step_r;
     bs_bits_nxt = bs_bits_r;
     bs_len_nxt = bs_len_r;
     infer_dc_nxt = infer_dc_r;
     pending_nxt = pending_r;
+    level_base_nxt = level_base_r;
     c1_nxt = c1_r;
     ctx_set_nxt = ctx_set_r;
     first_set_nxt = first_set_r;
@@ -407,88 +448,97 @@ module jr_cabac_resid
     op = '0;
     op.op = OP_BINS;
     op_valid = 1'b0;
-    o_rd_en = 1'b0;
-    o_rd_addr = cg_addr;
     o_done = 1'b0;
-    load_setup = 1'b0;
     load_cg = 1'b0;
-    load_signs = 1'b0;
+    finish_cg = 1'b0;
+    gt1_last = 1'b0;
 
     case (state_r)
       R_IDLE: begin
-        if (i_start) state_nxt = R_SETUP;
-      end
-
-      R_SETUP: begin
-        load_setup = 1'b1;
+        step_nxt = '0;
         c1_nxt = 2'd1;
         first_set_nxt = 1'b1;
-        step_nxt = '0;
-        state_nxt = R_TS;
+        if (i_start) state_nxt = (i_ts_en && i_hdr.log2_size == 3'd2) ? R_TS : R_LAST_X;
       end
 
       R_TS: begin
-        if (i_ts_en && log2_size == 3'd2) begin
-          op_valid = 1'b1;
-          op.regular = 1'b1;
-          op.ctx = CTX_IDX_W'(CTX_TS_FLAG) + CTX_IDX_W'(!is_luma);
-          op.bin = hdr_r.ts;
-          if (i_op_ready) state_nxt = R_LAST_X;
-        end else begin
-          state_nxt = R_LAST_X;
-        end
+        op_valid = 1'b1;
+        op.regular = 1'b1;
+        op.ctx = CTX_IDX_W'(CTX_TS_FLAG) + CTX_IDX_W'(!is_luma);
+        op.bin = hdr_r.ts;
+        if (i_op_ready) state_nxt = R_LAST_X;
       end
 
+      // The last prefix bin of y carries the first suffix bins
       R_LAST_X, R_LAST_Y: begin
         op_valid = 1'b1;
         op.regular = 1'b1;
         op.ctx = CTX_IDX_W'((state_r == R_LAST_X) ? CTX_LAST_X : CTX_LAST_Y) +
             CTX_IDX_W'(last_offset) + CTX_IDX_W'(step_r >> last_shift);
         op.bin = step_r < prefix_now;
-        if (i_op_ready) begin
-          step_nxt = step_r + 1'b1;
-          if (step_r == prefix_now || step_r + 1'b1 == prefix_max) begin
-            step_nxt  = '0;
-            state_nxt = (state_r == R_LAST_X) ? R_LAST_Y : R_LAST_SUFFIX;
+        if (step_r == prefix_now || step_r + 1'b1 == prefix_max) begin
+          if (state_r == R_LAST_Y) begin
+            op.byp_count = chunk_count(suffix_len);
+            op.byp_bits  = chunk_bits(suffix_bits, op.byp_count);
           end
+          if (i_op_ready) begin
+            step_nxt = '0;
+            if (state_r == R_LAST_X) begin
+              state_nxt = R_LAST_Y;
+            end else if (suffix_len > BS_LEN_W'(BYPASS_MAX)) begin
+              bs_bits_nxt = suffix_bits << BYPASS_MAX;
+              bs_len_nxt  = suffix_len - BS_LEN_W'(BYPASS_MAX);
+              bs_ret_nxt  = R_CG_LOAD;
+              state_nxt   = R_BYPASS;
+            end else begin
+              state_nxt = R_CG_LOAD;
+            end
+          end
+        end else if (i_op_ready) begin
+          step_nxt = step_r + 1'b1;
         end
       end
 
-      R_LAST_SUFFIX: begin
-        cg_nxt = last_cg_r;
-        bs_bits_nxt = suffix_bits << (BS_W - int'(suffix_len));
-        bs_len_nxt = suffix_len;
-        bs_ret_nxt = R_CG_RD;
-        state_nxt = (suffix_len == '0) ? R_CG_RD : R_BYPASS;
-      end
-
-      R_CG_RD: begin
-        o_rd_en   = 1'b1;
-        state_nxt = R_CG_LOAD;
-      end
-
+      // CG start, with its coded_sub_block_flag when it has one
       R_CG_LOAD: begin
-        load_cg   = 1'b1;
-        state_nxt = R_CSBF;
-      end
-
-      R_CSBF: begin
-        infer_dc_nxt = 1'b0;
-        if (cg_r != last_cg_r && cg_r != '0) begin
-          op_valid = 1'b1;
-          op.regular = 1'b1;
-          op.ctx = CTX_IDX_W'(CTX_CSBF) + CTX_IDX_W'(right_r || below_r) +
-              CTX_IDX_W'(is_luma ? 0 : 2);
-          op.bin = cg_coded;
-          step_nxt = 4'd15;
-          infer_dc_nxt = 1'b1;
-          if (i_op_ready) state_nxt = cg_coded ? R_SIG : R_CG_NEXT;
-        end else if (cg_r == last_cg_r) begin
-          step_nxt  = last_pos_r - 1'b1;
-          state_nxt = (last_pos_r == '0) ? R_GT1_INIT : R_SIG;
-        end else begin
-          step_nxt  = 4'd15;
-          state_nxt = R_SIG;
+        if (held_valid_r) begin
+          if (held_cg_r != last_cg_r && held_cg_r != '0) begin
+            op_valid = 1'b1;
+            op.regular = 1'b1;
+            op.ctx = CTX_IDX_W'(CTX_CSBF) + CTX_IDX_W'(load_right || load_below) +
+                CTX_IDX_W'(is_luma ? 0 : 2);
+            op.bin = load_sig != '0;
+            if (i_op_ready) begin
+              load_cg = 1'b1;
+              step_nxt = 4'd15;
+              infer_dc_nxt = 1'b1;
+              if (load_sig != '0) begin
+                state_nxt = R_SIG;
+              end else begin
+                state_nxt = R_CG_LOAD;
+              end
+            end
+          end else if (held_cg_r == last_cg_r) begin
+            load_cg = 1'b1;
+            step_nxt = last_pos_r - 1'b1;
+            infer_dc_nxt = 1'b0;
+            if (last_pos_r == '0) begin
+              state_nxt = R_GT1;
+              ctx_set_nxt = first_ctx_set(held_cg_r == '0, is_luma, first_set_r, c1_r);
+              first_set_nxt = 1'b0;
+              c1_nxt = 2'd1;
+              pending_nxt = load_sig;
+              g1_found_nxt = 1'b0;
+              count_nxt = '0;
+            end else begin
+              state_nxt = R_SIG;
+            end
+          end else begin
+            load_cg = 1'b1;
+            step_nxt = 4'd15;
+            infer_dc_nxt = 1'b0;
+            state_nxt = R_SIG;
+          end
         end
       end
 
@@ -502,104 +552,128 @@ module jr_cabac_resid
         if (i_op_ready || !op_valid) begin
           if (sig_r[step_r]) infer_dc_nxt = 1'b0;
           step_nxt = step_r - 1'b1;
-          if (step_r == '0) state_nxt = cg_coded ? R_GT1_INIT : R_CG_NEXT;
+          if (step_r == '0) begin
+            if (sig_r == '0) begin
+              finish_cg = 1'b1;
+            end else begin
+              state_nxt = R_GT1;
+              ctx_set_nxt = first_ctx_set(cg_r == '0, is_luma, first_set_r, c1_r);
+              first_set_nxt = 1'b0;
+              c1_nxt = 2'd1;
+              pending_nxt = sig_r;
+              g1_found_nxt = 1'b0;
+              count_nxt = '0;
+            end
+          end
         end
       end
 
-      // ctxSet from the CG index and the last greater1Ctx of the previous coded CG
-      R_GT1_INIT: begin
-        load_signs  = 1'b1;
-        ctx_set_nxt = (cg_r == '0 || !is_luma) ? 2'd0 : 2'd2;
-        if (!first_set_r && c1_r == '0) ctx_set_nxt = ctx_set_nxt + 1'b1;
-        first_set_nxt = 1'b0;
-        c1_nxt = 2'd1;
-        pending_nxt = sig_r;
-        g1_found_nxt = 1'b0;
-        count_nxt = '0;
-        state_nxt = R_GT1;
-      end
-
+      // The last greater-1 bin carries the first signs when no greater-2 bin follows
       R_GT1: begin
         op_valid = 1'b1;
         op.regular = 1'b1;
         op.ctx = CTX_IDX_W'(CTX_GT1) + CTX_IDX_W'(is_luma ? 0 : 16) + CTX_IDX_W'({ctx_set_r, c1_r});
         op.bin = gt1_bin;
-        if (i_op_ready) begin
-          if (gt1_bin) begin
-            c1_nxt = '0;
-            if (!g1_found_r) begin
-              g1_found_nxt = 1'b1;
-              g1_pos_nxt   = gt1_pos;
-            end
-          end else if (c1_r != '0 && c1_r != 2'd3) begin
-            c1_nxt = c1_r + 1'b1;
+        if (gt1_bin) begin
+          c1_nxt = '0;
+          if (!g1_found_r) begin
+            g1_found_nxt = 1'b1;
+            g1_pos_nxt   = gt1_pos;
           end
-          pending_nxt[gt1_pos] = 1'b0;
-          count_nxt = count_r + 1'b1;
-          if (count_r == 4'd7 || pending_nxt == '0) state_nxt = R_GT2;
+        end else if (c1_r != '0 && c1_r != 2'd3) begin
+          c1_nxt = c1_r + 1'b1;
+        end
+        pending_nxt[gt1_pos] = 1'b0;
+        count_nxt = count_r + 1'b1;
+        gt1_last = count_r == 4'd7 || pending_nxt == '0;
+        if (gt1_last && !g1_found_nxt) begin
+          op.byp_count = chunk_count(BS_LEN_W'(sign_len_r));
+          op.byp_bits  = chunk_bits(sign_bits_r, op.byp_count);
+        end
+        if (!i_op_ready) begin
+          c1_nxt = c1_r;
+          g1_found_nxt = g1_found_r;
+          g1_pos_nxt = g1_pos_r;
+          pending_nxt = pending_r;
+          count_nxt = count_r;
+        end else if (gt1_last) begin
+          state_nxt = g1_found_nxt ? R_GT2 : R_REM;
         end
       end
 
       R_GT2: begin
-        if (g1_found_r) begin
-          op_valid = 1'b1;
-          op.regular = 1'b1;
-          op.ctx = CTX_IDX_W'(CTX_GT2) + CTX_IDX_W'(ctx_set_r) + CTX_IDX_W'(is_luma ? 0 : 4);
-          op.bin = abs_r[g1_pos_r] > 16'd2;
-        end
-        if (i_op_ready || !g1_found_r) state_nxt = R_SIGN;
+        op_valid = 1'b1;
+        op.regular = 1'b1;
+        op.ctx = CTX_IDX_W'(CTX_GT2) + CTX_IDX_W'(ctx_set_r) + CTX_IDX_W'(is_luma ? 0 : 4);
+        op.bin = abs_r[g1_pos_r] > 16'd2;
+        op.byp_count = chunk_count(BS_LEN_W'(sign_len_r));
+        op.byp_bits = chunk_bits(sign_bits_r, op.byp_count);
+        if (i_op_ready) state_nxt = R_REM;
       end
 
-      R_SIGN: begin
-        bs_bits_nxt = BS_W'(sign_bits_r) << (BS_W - int'(sign_len_r));
-        bs_len_nxt = BS_LEN_W'(sign_len_r);
-        bs_ret_nxt = R_REM;
-        pending_nxt = sig_r;
-        count_nxt = '0;
-        rice_nxt = '0;
-        state_nxt = (sign_len_r == '0) ? R_REM : R_BYPASS;
-      end
-
+      // One escape code started a cycle, its tail drained four bins a cycle
       R_REM: begin
-        if (pending_r == '0) begin
-          state_nxt = R_CG_NEXT;
-        end else begin
-          pending_nxt[rem_pos] = 1'b0;
-          count_nxt = (count_r == 4'd15) ? count_r : count_r + 1'b1;
-          if (rem_escape) begin
-            if (rem_abs > (16'd3 << rice_r) && rice_r != 3'd4) rice_nxt = rice_r + 1'b1;
-            bs_bits_nxt = rem_bits << (BS_W - int'(rem_len));
-            bs_len_nxt  = rem_len;
-            bs_ret_nxt  = R_REM;
-            state_nxt   = R_BYPASS;
+        if (pending_r != '0) begin
+          op_valid = 1'b1;
+          op.byp_count = chunk_count(rem_len);
+          op.byp_bits = chunk_bits(rem_bits, op.byp_count);
+          if (i_op_ready) begin
+            pending_nxt = pending_left;
+            if (abs_r[rem_pos] > (16'd3 << rice_r) && rice_r != 3'd4) rice_nxt = rice_r + 1'b1;
+            if (rem_len > BS_LEN_W'(BYPASS_MAX)) begin
+              bs_bits_nxt = rem_bits << BYPASS_MAX;
+              bs_len_nxt  = rem_len - BS_LEN_W'(BYPASS_MAX);
+              bs_ret_nxt  = (pending_left == '0) ? R_CG_END : R_REM;
+              state_nxt   = R_BYPASS;
+            end else if (pending_left == '0) begin
+              finish_cg = 1'b1;
+            end
           end
-        end
-      end
-
-      R_CG_NEXT: begin
-        cg_nxt = cg_r - 1'b1;
-        if (cg_r == '0) begin
-          o_done = 1'b1;
-          state_nxt = R_IDLE;
         end else begin
-          state_nxt = R_CG_RD;
+          finish_cg = 1'b1;
         end
       end
 
       R_BYPASS: begin
         op_valid = 1'b1;
-        op.byp_count = (bs_len_r >= BS_LEN_W'(BYPASS_MAX)) ? BYPASS_CNT_W'(BYPASS_MAX) :
-            BYPASS_CNT_W'(bs_len_r);
-        op.byp_bits = bs_bits_r[BS_W-1-:BYPASS_MAX] >> (BYPASS_MAX - int'(op.byp_count));
+        op.byp_count = chunk_count(bs_len_r);
+        op.byp_bits = chunk_bits(bs_bits_r, op.byp_count);
         if (i_op_ready) begin
           bs_bits_nxt = bs_bits_r << BYPASS_MAX;
           bs_len_nxt  = bs_len_r - BS_LEN_W'(op.byp_count);
-          if (bs_len_r <= BS_LEN_W'(BYPASS_MAX)) state_nxt = bs_ret_r;
+          if (bs_len_r <= BS_LEN_W'(BYPASS_MAX)) begin
+            if (bs_ret_r == R_CG_END) begin
+              finish_cg = 1'b1;
+            end else begin
+              state_nxt = bs_ret_r;
+            end
+          end
         end
       end
 
       default: state_nxt = R_IDLE;
     endcase
+
+    // Signs beyond the first four, escape positions and rice reset on entering R_REM
+    enter_rem = state_nxt == R_REM && state_r != R_REM && state_r != R_BYPASS;
+    if (enter_rem) begin
+      pending_nxt = esc_mask;
+      level_base_nxt = esc_base;
+      rice_nxt = '0;
+      if (sign_len_r > 5'(BYPASS_MAX)) begin
+        bs_bits_nxt = sign_bits_r << BYPASS_MAX;
+        bs_len_nxt  = BS_LEN_W'(sign_len_r) - BS_LEN_W'(BYPASS_MAX);
+        bs_ret_nxt  = (esc_mask == '0) ? R_CG_END : R_REM;
+        state_nxt   = R_BYPASS;
+      end else if (esc_mask == '0) begin
+        finish_cg = 1'b1;
+      end
+    end
+
+    if (finish_cg) begin
+      state_nxt = finish_state;
+      o_done = cg_r == '0;
+    end
   end
 
   // Control state
@@ -607,7 +681,6 @@ module jr_cabac_resid
     if (!i_rst_n) begin
       state_r     <= R_IDLE;
       bs_ret_r    <= R_IDLE;
-      cg_r        <= '0;
       step_r      <= '0;
       bs_len_r    <= '0;
       infer_dc_r  <= 1'b0;
@@ -622,7 +695,6 @@ module jr_cabac_resid
     end else begin
       state_r     <= state_nxt;
       bs_ret_r    <= bs_ret_nxt;
-      cg_r        <= cg_nxt;
       step_r      <= step_nxt;
       bs_len_r    <= bs_len_nxt;
       infer_dc_r  <= infer_dc_nxt;
@@ -638,53 +710,76 @@ module jr_cabac_resid
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == R_BYPASS || state_nxt == R_BYPASS) begin
+    if (state_nxt == R_BYPASS) begin
       bs_bits_r <= bs_bits_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (enter_rem) begin
+      level_base_r <= level_base_nxt;
     end
   end
 
   // TB header and last position
   always_ff @(posedge i_clk) begin
-    if (state_r == R_IDLE && i_start) begin
-      hdr_r  <= i_hdr;
-      base_r <= i_base;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (load_setup) begin
+    if (start) begin
+      hdr_r      <= i_hdr;
+      base_r     <= i_base;
       last_cg_r  <= find_cg;
       last_pos_r <= find_pos;
     end
   end
 
-  // CG levels in scan order and the CSBF map of the TB
+  // CG word reads, one ahead of the CG being coded
+  assign read_issue = read_more_r && (!held_valid_r || load_cg);
+  assign o_rd_en = read_issue;
+  assign o_rd_addr = base_r + (RING_AW'(read_yx[5:3]) << cg_log2) + RING_AW'(read_yx[2:0]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_valid_r <= 1'b0;
+      held_cg_r    <= '0;
+      read_cg_r    <= '0;
+      read_more_r  <= 1'b0;
+    end else if (start) begin
+      held_valid_r <= 1'b0;
+      read_cg_r    <= find_cg;
+      read_more_r  <= 1'b1;
+    end else begin
+      if (read_issue) begin
+        held_valid_r <= 1'b1;
+        held_cg_r    <= read_cg_r;
+        read_cg_r    <= read_cg_r - 1'b1;
+        read_more_r  <= read_cg_r != '0;
+      end else if (load_cg) begin
+        held_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // Current CG in scan order and the CSBF map of the TB
   always_ff @(posedge i_clk) begin
     if (load_cg) begin
-      abs_r   <= load_abs;
-      neg_r   <= load_neg;
-      sig_r   <= load_sig;
-      xs_r    <= cg_yx[2:0];
-      ys_r    <= cg_yx[5:3];
-      right_r <= (4'(cg_yx[2:0]) + 4'd1 < cg_w) && csbf_map_r[cg_yx[5:3]][cg_yx[2:0]+3'd1];
-      below_r <= (4'(cg_yx[5:3]) + 4'd1 < cg_w) && csbf_map_r[cg_yx[5:3]+3'd1][cg_yx[2:0]];
+      cg_r        <= held_cg_r;
+      abs_r       <= load_abs;
+      sig_r       <= load_sig;
+      xs_r        <= held_yx[2:0];
+      ys_r        <= held_yx[5:3];
+      right_r     <= load_right;
+      below_r     <= load_below;
+      sign_bits_r <= load_sign_bits;
+      sign_len_r  <= load_sign_len;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       csbf_map_r <= '0;
-    end else if (load_setup) begin
+    end else if (start) begin
       csbf_map_r <= '0;
     end else if (load_cg) begin
-      csbf_map_r[cg_yx[5:3]][cg_yx[2:0]] <= load_sig != '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (load_signs) begin
-      sign_bits_r <= sign_bits;
-      sign_len_r  <= sign_len;
+      csbf_map_r[held_yx[5:3]][held_yx[2:0]] <= load_sig != '0;
     end
   end
 
@@ -700,10 +795,14 @@ module jr_cabac_resid
 
   a_last_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == R_CSBF && cg_r == last_cg_r) |-> sig_r[last_pos_r]);
+    (load_cg && held_cg_r == last_cg_r) |-> load_sig[last_pos_r]);
 
   a_bypass_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == R_BYPASS |-> bs_len_r != '0);
+
+  a_read_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_cg |-> (held_cg_r == last_cg_r || held_cg_r + 1'b1 == cg_r));
 `endif
 
 endmodule

@@ -397,7 +397,7 @@ module tb_cabac_top;
       $display(
           "first differing bin %0d: got kind %0d ctx %0d bin %0d, want kind %0d ctx %0d bin %0d",
           trace_index, kind, ctx, bin, want >> 16, (want >> 1) & 16'h7fff, want & 1);
-      for (int i = (trace_index > 8) ? trace_index - 8 : 0; i < trace_index; i++) begin
+      for (int i = (trace_index > 24) ? trace_index - 24 : 0; i < trace_index; i++) begin
         $display("  before: kind %0d ctx %0d bin %0d", ref_trace(i) >> 16, (ref_trace(i
                  ) >> 1) & 16'h7fff, ref_trace(i) & 1);
       end
