@@ -192,6 +192,8 @@ module jr_lf
   blk_t s1_q_blk;
   logic [3:0][7:0][BIT_DEPTH-1:0] edge_in;
   logic edge_out_valid;
+  logic edge_busy;
+  logic work_quiet;
   logic [3:0][7:0][BIT_DEPTH-1:0] edge_out;
   logic [EDGE_TAG_W-1:0] edge_out_tag;
   blk_t edge_p_blk;
@@ -315,6 +317,10 @@ module jr_lf
   assign o_src_rd_slot = desc_r.src_slot;
   assign o_src_rd_addr = '0;
 
+  // Reads and writes still in flight to the work buffer, which an abort must
+  // wait for so that the next frame's load cannot meet them
+  assign work_quiet = !seg_enable && !s1_valid_r && !edge_busy && !rd_valid_r && !load_wr_valid_r;
+
   // Main sequence
   always_comb begin
     state_nxt  = state_r;
@@ -366,7 +372,7 @@ module jr_lf
         state_nxt = ST_IDLE;
       end
       ST_ABORT: begin
-        if (wb_rows_ready) begin
+        if (wb_rows_ready && work_quiet) begin
           state_nxt = ST_IDLE;
         end
       end
@@ -649,7 +655,8 @@ module jr_lf
       .i_tag        ({s1_vertical_r, s1_p_bank_r, s1_p_addr_r, s1_q_addr_r}),
       .o_valid      (edge_out_valid),
       .o_line       (edge_out),
-      .o_tag        (edge_out_tag)
+      .o_tag        (edge_out_tag),
+      .o_busy       (edge_busy)
   );
 
   always_comb begin

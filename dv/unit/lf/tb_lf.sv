@@ -44,6 +44,7 @@ module tb_lf;
   parameter int MAX_PIC_WIDTH = 4096;
   localparam int WATCHDOG_CYCLES = 3000000;
   localparam int CTU_BUDGET = 3500;
+  localparam int ABORT_IDLE_CYCLES = 600;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -130,6 +131,7 @@ module tb_lf;
   longint cycle = 0;
   int unsigned seed = 1;
   bit slot_full[2];
+  int frame_index = 0;
 
   // Optional trace of the unit's phases and bursts (+verbose)
   bit verbose = 0;
@@ -389,7 +391,8 @@ module tb_lf;
     ctu_over = 0;
     mem.delete();
     mem_writes.delete();
-    lfr_init(width, height, depth, int'($urandom), qp_min, qp_max);
+    frame_index++;
+    lfr_init(width, height, depth, int'(seed) * 1000 + frame_index, qp_min, qp_max);
     lfr_deblock(int'(deblock_dis), beta_offset, tc_offset, cb_offset, cr_offset);
 
     cfg = '0;
@@ -519,7 +522,8 @@ module tb_lf;
   // A frame cut short by abort or by reset, after some CTUs and at a random
   // cycle. Every burst already started must complete with its response, and
   // the unit must be idle and ready for the next frame.
-  task automatic run_interrupted(input string name, input bit use_reset, input int after_ctus);
+  task automatic run_interrupted(input string name, input bit use_reset, input int after_ctus,
+                                 input int cut_state);
     int width = 416;
     int height = 240;
     int cols = (width + 63) / 64;
@@ -529,13 +533,15 @@ module tb_lf;
     bit stop_feed = 0;
     bit ok;
     int wait_cycles;
+    string cut_name;
 
     backpressure = 1;
     error_rate = 0;
     sao_stall = 1;
     mem.delete();
     mem_writes.delete();
-    lfr_init(width, height, 8, int'($urandom), 20, 51);
+    frame_index++;
+    lfr_init(width, height, 8, int'(seed) * 1000 + frame_index, 20, 51);
     cfg = '0;
     cfg.pic_w = PIC_DIM_W'(width);
     cfg.pic_h = PIC_DIM_W'(height);
@@ -572,7 +578,14 @@ module tb_lf;
     join_none
 
     while (accepted_ctus - start_count < after_ctus) @(posedge clk);
-    repeat ($urandom_range(0, 600)) @(posedge clk);
+    // Cut in a chosen phase of the unit, or anywhere
+    if (cut_state >= 0) begin
+      while (int'(dut.state_r) != cut_state) @(posedge clk);
+      repeat ($urandom_range(1, 40)) @(posedge clk);
+    end else begin
+      repeat ($urandom_range(0, 600)) @(posedge clk);
+    end
+    cut_name  = dut.state_r.name();
     stop_feed = 1;
     if (use_reset) begin
       rst_n <= 1'b0;
@@ -590,12 +603,14 @@ module tb_lf;
       @(posedge clk);
       abort <= 1'b0;
       desc_queue.delete();
+      // Only the block row being written may finish, so the unit is idle
+      // long before a whole CTU could have been processed
       wait_cycles = 0;
-      while (!idle && wait_cycles < 20000) begin
+      while (!idle && wait_cycles < ABORT_IDLE_CYCLES) begin
         @(posedge clk);
         wait_cycles++;
       end
-      if (!idle) fail($sformatf("%s: not idle after abort", name));
+      if (!idle) fail($sformatf("%s: not idle %0d cycles after abort", name, ABORT_IDLE_CYCLES));
       if (burst_beats != -1 || aw_queue.size() != 0 || b_pending.size() != 0 || b_valid) begin
         fail($sformatf("%s: write transactions left open after abort", name));
       end
@@ -605,7 +620,7 @@ module tb_lf;
     wait fork;
 
     ok = (errors == errors_before);
-    $display("%s cut after %0d CTUs by %s: %s", name, accepted_ctus - start_count,
+    $display("%s cut after %0d CTUs in %s by %s: %s", name, accepted_ctus - start_count, cut_name,
              use_reset ? "reset" : "abort", ok ? "pass" : "FAIL");
     if (ok) passed++;
     else failed++;
@@ -643,11 +658,19 @@ module tb_lf;
     run_frame("after_err", 64, 64, ten, 0, 6, 6, 0, 0, 30, 51, 32'h900000, 32'h910000, 256, 1, 1, 0,
               0);
     run_frame("norec", 200, 120, 0, 0, 0, 0, 0, 0, 20, 51, 32'ha00000, 32'ha20000, 256, 0, 1, 0, 0);
-    run_interrupted("abort", 0, 5);
+    run_interrupted("abort", 0, 5, -1);
     run_frame("post_abort", 200, 120, ten, 0, 1, 1, 0, 0, 20, 51, 32'h3000000, 32'h3100000, 512, 1,
               1, 0, 0);
-    run_interrupted("abort_early", 0, 0);
-    run_interrupted("reset", 1, 9);
+    run_interrupted("abort_early", 0, 0, -1);
+    run_interrupted("abort_load", 0, 3, int'(dut.ST_LOAD));
+    run_interrupted("abort_filter", 0, 2, int'(dut.ST_FILTER));
+    run_interrupted("abort_write", 0, 4, int'(dut.ST_WRITE));
+    run_frame("post_abort2", 200, 120, 0, 0, 0, 0, 0, 0, 20, 51, 32'h3200000, 32'h3300000, 256, 1,
+              1, 0, 0);
+    run_interrupted("reset", 1, 9, -1);
+    run_frame("post_reset1", 64, 64, ten, 0, 0, 0, 0, 0, 20, 51, 32'h3800000, 32'h3900000, 256, 1,
+              0, 0, 0);
+    run_interrupted("reset_write", 1, 3, int'(dut.ST_WRITE));
     run_frame("post_reset", 416, 240, 0, 0, 0, 2, 0, 0, 20, 51, 32'h4000000, 32'h4100000, 512, 1, 1,
               0, 0);
     run_frame("tiny", 24, 16, ten, 0, 0, 0, 0, 0, 30, 51, 32'h5000000, 32'h5000400, 64, 1, 1, 0, 0);
