@@ -381,6 +381,8 @@ module tb_jr_venc;
   logic [31:0] ring_base = 32'h4000_0000;
   int unsigned ring_size = 65536;
   int unsigned ring_rptr;
+  longint unsigned ring_origin;
+  longint unsigned stream_search;
   bit reader_on;
   int reader_max_delay = 50;
   int reader_chunk = 1 << 20;
@@ -392,6 +394,9 @@ module tb_jr_venc;
     wr(REG_RING_BASE, base);
     wr(REG_RING_SIZE, size);
     wr(REG_RING_RPTR, 0);
+    expect_reg(REG_RING_WPTR, 0, "RING_WPTR when the ring is set up");
+    ring_origin   = jr_tb_stream_size();
+    stream_search = ring_origin;
   endtask
 
   // Bytes are taken only when no reset fell inside the register accesses around them
@@ -524,11 +529,10 @@ module tb_jr_venc;
   endtask
 
   // Stream position of the frame that a result entry describes
-  longint unsigned stream_search = 0;
 
   function automatic longint unsigned frame_start(logic [31:0] offset);
     longint unsigned start = stream_search;
-    longint unsigned mod = start % ring_size;
+    longint unsigned mod = (start - ring_origin) % ring_size;
     start += (longint'(offset) + ring_size - mod) % ring_size;
     return start;
   endfunction
@@ -575,7 +579,7 @@ module tb_jr_venc;
           "%s: frame starts at ring offset %h, right after the previous frame (%h)",
           job.name,
           result.offset,
-          stream_search % ring_size
+          (stream_search - ring_origin) % ring_size
           ));
     while (jr_tb_stream_size() < start + result.bytes && cycle - wait_start < 400_000)
       wait_cycles(100);

@@ -703,10 +703,11 @@ task automatic test_abort();
   ring_drain();
   start = stream_search;
   nal   = jr_tb_model_nal_offset(job.slot, 5);
-  check(nal > 0 && result.offset == 32'((start + longint'(nal)) % ring_size), $sformatf(
+  check(nal > 0 && result.offset == 32'((start - ring_origin + longint'(nal)) % ring_size),
+        $sformatf(
         "RESULT_OFFSET %h, expected the third slice's start code at %h",
         result.offset,
-        (start + longint'(nal)) % ring_size
+        (start - ring_origin + longint'(nal)) % ring_size
         ));
   if (model_ok && nal > 0)
     check(jr_tb_model_stream_check(job.slot, start, nal, 0) == 0,
