@@ -29,8 +29,7 @@ module jr_lf_edge
 
     output logic                                 o_valid,
     output logic [      3:0][7:0][BIT_DEPTH-1:0] o_line,
-    output logic [TAG_W-1:0]                     o_tag,
-    output logic                                 o_busy
+    output logic [TAG_W-1:0]                     o_tag
 );
 
   localparam int SW = BIT_DEPTH + 6;
@@ -434,7 +433,6 @@ module jr_lf_edge
   assign o_valid = valid_r[STAGES-1];
   assign o_line  = out_r;
   assign o_tag   = tag_r[STAGES-1];
-  assign o_busy  = |valid_r;
 
 `ifndef SYNTHESIS
   a_tc_range :

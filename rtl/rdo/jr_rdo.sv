@@ -88,6 +88,7 @@ module jr_rdo
     C_IDLE,
     C_CTX,
     C_START,
+    C_DEC,
     C_RUN,
     C_CLOSE,
     C_COMMIT
@@ -99,6 +100,10 @@ module jr_rdo
   logic [PIC_DIM_W-1:0] pic_h8_r;
   logic [     QP_W-1:0] slice_qp_r;
   logic [          1:0] qg_depth_r;
+  logic                 decided_r;
+  logic                 sdh_en_r;
+  logic                 ts_en_r;
+  logic [          6:0] ctus_x_r;
 
   always_ff @(posedge i_clk) begin
     if (i_frame_start) begin
@@ -106,6 +111,10 @@ module jr_rdo
       pic_h8_r   <= (i_cfg.pic_h + PIC_DIM_W'(7)) & ~PIC_DIM_W'(7);
       slice_qp_r <= i_cfg.qp;
       qg_depth_r <= i_cfg.qg_depth;
+      decided_r  <= !i_cfg.rough_only;
+      sdh_en_r   <= i_cfg.sdh_en;
+      ts_en_r    <= i_cfg.ts_en;
+      ctus_x_r   <= 7'((i_cfg.pic_w + PIC_DIM_W'(63)) >> 6);
     end
   end
 
@@ -121,6 +130,7 @@ module jr_rdo
   logic                     accept;
   logic                     out_valid_r;
   logic                     ctx_ready;
+  logic                     dec_done;
   jr_ctx_set_t              ctx_snapshot;
   logic                     walk_done;
   logic                     walk_busy;
@@ -155,7 +165,8 @@ module jr_rdo
       case (state_r)
         C_IDLE:   if (accept) state_r <= C_CTX;
         C_CTX:    if (ctx_ready) state_r <= C_START;
-        C_START:  state_r <= C_RUN;
+        C_START:  state_r <= decided_r ? C_DEC : C_RUN;
+        C_DEC:    if (dec_done) state_r <= C_RUN;
         C_RUN:    if (run_done) state_r <= C_CLOSE;
         C_CLOSE:  if (rec_closed) state_r <= C_COMMIT;
         C_COMMIT: if (commit) state_r <= C_IDLE;
@@ -229,7 +240,12 @@ module jr_rdo
   logic [          3:0] lim8_x_r;
   logic [          3:0] lim8_y_r;
   logic [         20:0] split;
-  logic                 left_avail_r;
+  logic [         20:0] edge_split;
+  logic [         20:0] dec_split;
+
+  assign split = decided_r ? dec_split : edge_split;
+  logic left_avail_r;
+  logic above_avail_r;
 
   always_comb begin
     rem_x = pic_w8_r - {desc_r.x, 6'd0};
@@ -238,25 +254,28 @@ module jr_rdo
 
   always_ff @(posedge i_clk) begin
     if (state_r == C_CTX) begin
-      lim8_x_r     <= (rem_x >= PIC_DIM_W'(CTB_SIZE)) ? 4'd8 : 4'(rem_x >> 3);
-      lim8_y_r     <= (rem_y >= PIC_DIM_W'(CTB_SIZE)) ? 4'd8 : 4'(rem_y >> 3);
+      lim8_x_r <= (rem_x >= PIC_DIM_W'(CTB_SIZE)) ? 4'd8 : 4'(rem_x >> 3);
+      lim8_y_r <= (rem_y >= PIC_DIM_W'(CTB_SIZE)) ? 4'd8 : 4'(rem_y >> 3);
       left_avail_r <= (desc_r.x != '0) && (desc_r.addr != desc_r.slice_addr);
+      above_avail_r <= (desc_r.y != '0) &&
+          ({1'b0, desc_r.addr} >= {1'b0, desc_r.slice_addr} + (CTU_ADDR_W + 1)'(ctus_x_r));
     end
   end
 
   always_comb begin
-    split[0] = !(lim8_x_r == 4'd8 && lim8_y_r == 4'd8);
+    edge_split[0] = !(lim8_x_r == 4'd8 && lim8_y_r == 4'd8);
     for (int q = 0; q < 4; q++) begin
-      split[1+q] = !((4 * (q % 2) + 4 <= int'(lim8_x_r)) && (4 * (q / 2) + 4 <= int'(lim8_y_r)));
+      edge_split[1+q] = !((4 * (q % 2) + 4 <= int'(lim8_x_r)) && (4 * (q / 2) + 4 <= int'(lim8_y_r)));
     end
     for (int i = 0; i < 16; i++) begin
-      split[5+i] = !((4 * ((i >> 2) & 1) + 2 * (i & 1) + 2 <= int'(lim8_x_r)) &&
+      edge_split[5+i] = !((4 * ((i >> 2) & 1) + 2 * (i & 1) + 2 <= int'(lim8_x_r)) &&
           (4 * ((i >> 3) & 1) + 2 * ((i >> 1) & 1) + 2 <= int'(lim8_y_r)));
     end
   end
 
   // Walker and record writer
   logic            start_pulse;
+  logic            walk_start;
   logic            cu_push;
   jr_rdo_cu_info_t cu_push_info;
   logic            cu_pop;
@@ -265,13 +284,111 @@ module jr_rdo
   jr_rec_ctu_t     ctu_rec;
 
   assign start_pulse = (state_r == C_START);
+  assign walk_start  = (state_r == C_START && !decided_r) || (state_r == C_DEC && dec_done);
+
+
+  // Fine decision
+  logic                                   dec_cand_rd_en;
+  logic        [PU_IDX_W-1:0]             dec_cand_rd_pu;
+  logic                                   dec_cmd_valid;
+  jr_blk_cmd_t                            dec_cmd;
+
+  logic        [        63:0]             dec_nxn;
+  logic        [       255:0][MODE_W-1:0] dec_map4;
+  logic        [        63:0][MODE_W-1:0] dec_map8;
+  logic        [        15:0][MODE_W-1:0] dec_map16;
+  logic        [         3:0][MODE_W-1:0] dec_map32;
+  logic        [  MODE_W-1:0]             dec_mode64;
+  logic        [        63:0][       2:0] dec_chroma_pm;
+  logic        [        15:0][MODE_W-1:0] left_modes;
+  logic                                   walk_cand_rd_en;
+  logic        [PU_IDX_W-1:0]             walk_cand_rd_pu;
+  logic                                   walk_cmd_valid;
+  jr_blk_cmd_t                            walk_cmd;
+
+  // Final depths: the left CTU's right column and a line of the CTU row above
+  localparam int LINE_ENTRIES = MAX_PIC_WIDTH / 8;
+  localparam int LINE_AW = $clog2(LINE_ENTRIES);
+
+  logic [             7:0][1:0]      left_depth_r;
+  logic [             7:0][1:0]      above_depth;
+  logic [LINE_ENTRIES-1:0][1:0]      depth_line_r;
+  logic [             7:0][7:0][1:0] final_depth;
+
+  always_comb begin
+    for (int y = 0; y < 8; y++) begin
+      for (int x = 0; x < 8; x++) begin
+        if (!split[0]) final_depth[y][x] = 2'd0;
+        else if (!split[1+2*(y/4)+(x/4)]) final_depth[y][x] = 2'd1;
+        else if (!split[5+8*(y/4)+4*(x/4)+2*((y/2)%2)+((x/2)%2)]) final_depth[y][x] = 2'd2;
+        else final_depth[y][x] = 2'd3;
+      end
+    end
+    for (int x = 0; x < 8; x++) begin
+      above_depth[x] = depth_line_r[LINE_AW'({desc_r.x, 3'(x)})];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (commit) begin
+      for (int y = 0; y < 8; y++) left_depth_r[y] <= final_depth[y][7];
+      for (int x = 0; x < 8; x++) depth_line_r[LINE_AW'({desc_r.x, 3'(x)})] <= final_depth[7][x];
+    end
+  end
+
+  jr_rdo_dec #(
+      .BIT_DEPTH(BIT_DEPTH),
+      .RDO_CAND (RDO_CAND)
+  ) u_dec (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (start_pulse && decided_r),
+      .i_ctx          (ctx_snapshot),
+      .i_sdh_en       (sdh_en_r),
+      .i_ts_en        (ts_en_r),
+      .i_lim8_x       (lim8_x_r),
+      .i_lim8_y       (lim8_y_r),
+      .i_qg_depth     (qg_depth_r),
+      .i_qg_qp        (qp_set_r.qg_qp),
+      .i_left_avail   (left_avail_r),
+      .i_above_avail  (above_avail_r),
+      .i_left_modes   (left_modes),
+      .i_left_depth   (left_depth_r),
+      .i_above_depth  (above_depth),
+      .o_cand_rd_en   (dec_cand_rd_en),
+      .o_cand_rd_pu   (dec_cand_rd_pu),
+      .i_cand_rd_modes(i_cand_rd_modes),
+      .o_cmd_valid    (dec_cmd_valid),
+      .o_cmd          (dec_cmd),
+      .i_cg_valid     (i_cg_valid),
+      .i_cg_cmd       (i_cg_cmd),
+      .i_cg_lvl       (i_cg_lvl),
+      .i_tu_done_valid(i_tu_done_valid),
+      .i_tu_done_cmd  (i_tu_done_cmd),
+      .i_tu_sse       (i_tu_sse),
+      .o_done         (dec_done),
+      .o_split        (dec_split),
+      .o_nxn          (dec_nxn),
+      .o_map4         (dec_map4),
+      .o_map8         (dec_map8),
+      .o_map16        (dec_map16),
+      .o_map32        (dec_map32),
+      .o_mode64       (dec_mode64),
+      .o_chroma_pm    (dec_chroma_pm)
+  );
+
+  assign o_cand_rd_en   = walk_cand_rd_en || dec_cand_rd_en;
+  assign o_cand_rd_pu   = dec_cand_rd_en ? dec_cand_rd_pu : walk_cand_rd_pu;
+  assign o_cand_rd_slot = desc_r.cand_slot;
+  assign o_cmd_valid    = walk_cmd_valid || dec_cmd_valid;
+  assign o_cmd          = dec_cmd_valid ? dec_cmd : walk_cmd;
 
   jr_rdo_walk #(
       .RDO_CAND(RDO_CAND)
   ) u_walk (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_start         (start_pulse),
+      .i_start         (walk_start),
       .i_cand_slot     (desc_r.cand_slot),
       .i_split         (split),
       .i_lim8_x        (lim8_x_r),
@@ -281,22 +398,31 @@ module jr_rdo
       .i_left_avail    (left_avail_r),
       .i_commit        (commit),
       .i_rollback      (1'b0),
-      .o_cand_rd_en    (o_cand_rd_en),
-      .o_cand_rd_slot  (o_cand_rd_slot),
-      .o_cand_rd_pu    (o_cand_rd_pu),
+      .i_decided       (decided_r),
+      .i_nxn           (dec_nxn),
+      .i_map4          (dec_map4),
+      .i_map8          (dec_map8),
+      .i_map16         (dec_map16),
+      .i_map32         (dec_map32),
+      .i_mode64        (dec_mode64),
+      .i_chroma_pm     (dec_chroma_pm),
+      .o_cand_rd_en    (walk_cand_rd_en),
+      .o_cand_rd_slot  (),
+      .o_cand_rd_pu    (walk_cand_rd_pu),
       .i_cand_rd_modes (i_cand_rd_modes),
       .o_cu_push       (cu_push),
       .o_cu_info       (cu_push_info),
       .i_cu_full       (cu_full),
-      .o_cmd_valid     (o_cmd_valid),
-      .o_cmd           (o_cmd),
+      .o_cmd_valid     (walk_cmd_valid),
+      .o_cmd           (walk_cmd),
       .o_keep_valid    (o_keep_valid),
       .o_keep          (o_keep),
       .i_blk_done_valid(i_blk_done_valid),
       .i_blk_done_cmd  (i_blk_done_cmd),
       .o_done          (walk_done),
       .o_busy          (walk_busy),
-      .o_tu_count      (walk_tu_count)
+      .o_tu_count      (walk_tu_count),
+      .o_left_modes    (left_modes)
   );
 
   jr_fifo #(

@@ -24,6 +24,16 @@ module jr_rdo_walk
     input logic                            i_commit,
     input logic                            i_rollback,
 
+    // Decided partition and modes, used unless the CTU is rough-only
+    input logic                          i_decided,
+    input logic [      63:0]             i_nxn,
+    input logic [     255:0][MODE_W-1:0] i_map4,
+    input logic [      63:0][MODE_W-1:0] i_map8,
+    input logic [      15:0][MODE_W-1:0] i_map16,
+    input logic [       3:0][MODE_W-1:0] i_map32,
+    input logic [MODE_W-1:0]             i_mode64,
+    input logic [      63:0][       2:0] i_chroma_pm,
+
     // Rough candidates
     output logic                            o_cand_rd_en,
     output logic                            o_cand_rd_slot,
@@ -43,9 +53,10 @@ module jr_rdo_walk
     input  logic        i_blk_done_valid,
     input  jr_blk_cmd_t i_blk_done_cmd,
 
-    output logic       o_done,
-    output logic       o_busy,
-    output logic [8:0] o_tu_count
+    output logic                    o_done,
+    output logic                    o_busy,
+    output logic [ 8:0]             o_tu_count,
+    output logic [15:0][MODE_W-1:0] o_left_modes
 );
 
   typedef enum logic [2:0] {
@@ -89,16 +100,51 @@ module jr_rdo_walk
   end
 
   // Current CU
-  logic [       1:0] cu_log2m3_r;
-  logic [       2:0] cu_x8_r;
-  logic [       2:0] cu_y8_r;
-  logic [MODE_W-1:0] luma_mode_r;
-  logic [       6:0] z8_next;
-  logic [  QP_W-1:0] cu_qp;
-  logic [       2:0] qg_mask;
-  logic [       2:0] qg_x8;
-  logic [       2:0] qg_y8;
-  logic              qg_start;
+  logic [       1:0]             cu_log2m3_r;
+  logic [       2:0]             cu_x8_r;
+  logic [       2:0]             cu_y8_r;
+  logic [       3:0][MODE_W-1:0] luma_modes_r;
+  logic [MODE_W-1:0]             luma_mode_r;
+  logic [       3:0][MODE_W-1:0] cu_modes;
+  logic                          cu_nxn;
+  logic                          cu_nxn_r;
+  logic [       1:0]             pu_r;
+  logic [       2:0]             cu_pm;
+  logic [MODE_W-1:0]             cu_chroma_mode;
+
+  // Modes of the CU: rough best, or the decision's
+  always_comb begin
+    cu_nxn = i_decided && cu_log2m3_r == 2'd0 && i_nxn[z8_r];
+    for (int p = 0; p < 4; p++) begin
+      if (!i_decided) begin
+        cu_modes[p] = i_cand_rd_modes[0];
+      end else begin
+        case (cu_log2m3_r)
+          2'd3: cu_modes[p] = i_mode64;
+          2'd2: cu_modes[p] = i_map32[z8_r[5:4]];
+          2'd1: cu_modes[p] = i_map16[z8_r[5:2]];
+          default: cu_modes[p] = cu_nxn ? i_map4[{z8_r, 2'(p)}] : i_map8[z8_r];
+        endcase
+      end
+    end
+    cu_pm = i_decided ? i_chroma_pm[z8_r] : 3'd4;
+    case (cu_pm)
+      3'd0: cu_chroma_mode = MODE_W'(MODE_PLANAR);
+      3'd1: cu_chroma_mode = MODE_W'(MODE_VER);
+      3'd2: cu_chroma_mode = MODE_W'(MODE_HOR);
+      3'd3: cu_chroma_mode = MODE_W'(MODE_DC);
+      default: cu_chroma_mode = cu_modes[0];
+    endcase
+    if (cu_pm != 3'd4 && cu_chroma_mode == cu_modes[0]) cu_chroma_mode = MODE_W'(MODE_DIAG);
+  end
+
+  assign luma_mode_r = luma_modes_r[pu_r];
+  logic [     6:0] z8_next;
+  logic [QP_W-1:0] cu_qp;
+  logic [     2:0] qg_mask;
+  logic [     2:0] qg_x8;
+  logic [     2:0] qg_y8;
+  logic            qg_start;
 
   assign z8_next = {1'b0, z8_r} + (7'd1 << (2 * cu_log2m3_r));
 
@@ -127,12 +173,14 @@ module jr_rdo_walk
         for (int x = 0; x < 16; x++) begin
           if (x >= int'(cu_x4) && x < int'(cu_x4) + int'(cu_size4) &&
               y >= int'(cu_y4) && y < int'(cu_y4) + int'(cu_size4)) begin
-            mode_map_r[y][x] <= i_cand_rd_modes[0];
+            mode_map_r[y][x] <= cu_nxn ? cu_modes[2*(y%2)+(x%2)] : cu_modes[0];
           end
         end
       end
     end
   end
+
+  assign o_left_modes = left_col_r;
 
   always_ff @(posedge i_clk) begin
     if (i_commit) begin
@@ -141,17 +189,23 @@ module jr_rdo_walk
   end
 
   // Neighbour modes of H.265 clause 8.4.2: above the CTU counts as DC
+  logic [3:0] pu_x4;
+  logic [3:0] pu_y4;
+
+  assign pu_x4 = cu_x4 + {3'd0, cu_nxn_r && pu_r[0]};
+  assign pu_y4 = cu_y4 + {3'd0, cu_nxn_r && pu_r[1]};
+
   logic [MODE_W-1:0] nb_a_r;
   logic [MODE_W-1:0] nb_b_r;
 
   always_ff @(posedge i_clk) begin
     if (state_r == W_NB) begin
-      if (cu_x4 != '0) begin
-        nb_a_r <= mode_map_r[cu_y4][cu_x4-4'd1];
+      if (pu_x4 != '0) begin
+        nb_a_r <= mode_map_r[pu_y4][pu_x4-4'd1];
       end else begin
-        nb_a_r <= i_left_avail ? left_col_r[cu_y4] : MODE_W'(MODE_DC);
+        nb_a_r <= i_left_avail ? left_col_r[pu_y4] : MODE_W'(MODE_DC);
       end
-      nb_b_r <= (cu_y4 != '0) ? mode_map_r[cu_y4-4'd1][cu_x4] : MODE_W'(MODE_DC);
+      nb_b_r <= (pu_y4 != '0) ? mode_map_r[pu_y4-4'd1][pu_x4] : MODE_W'(MODE_DC);
     end
   end
 
@@ -204,23 +258,26 @@ module jr_rdo_walk
   jr_rdo_cu_info_t info_r;
 
   always_ff @(posedge i_clk) begin
-    if (state_r == W_MPM) begin
+    if (state_r == W_CAND) begin
       info_r <= '0;
       info_r.cu.x8 <= cu_x8_r;
       info_r.cu.y8 <= cu_y8_r;
       info_r.cu.log2_size_m3 <= cu_log2m3_r;
-      info_r.cu.part_nxn <= 1'b0;
-      info_r.cu.prev_intra_luma_pred_flag[0] <= mpm_hit;
-      info_r.cu.mpm_idx[0] <= mpm_index;
-      info_r.cu.rem_mode[0] <= rem_mode;
-      info_r.cu.luma_mode[0] <= luma_mode_r;
-      info_r.cu.chroma_pred_mode <= 3'd4;
-      info_r.cu.chroma_mode <= luma_mode_r;
-      info_r.num_tu <= (cu_log2m3_r == 2'd3) ? TU_CNT_W'(TUS_64) : TU_CNT_W'(TUS_2NX2N);
+      info_r.cu.part_nxn <= cu_nxn;
+      info_r.cu.luma_mode <= cu_nxn ? cu_modes : {{(3 * MODE_W) {1'b0}}, cu_modes[0]};
+      info_r.cu.chroma_pred_mode <= cu_pm;
+      info_r.cu.chroma_mode <= cu_chroma_mode;
+      info_r.num_tu               <= cu_nxn ? TU_CNT_W'(TUS_NXN) :
+          (cu_log2m3_r == 2'd3) ? TU_CNT_W'(TUS_64) : TU_CNT_W'(TUS_2NX2N);
       info_r.qg_start <= qg_start;
       info_r.qg_qp <= cu_qp;
       info_r.qg_x8 <= qg_x8;
       info_r.qg_y8 <= qg_y8;
+    end
+    if (state_r == W_MPM) begin
+      info_r.cu.prev_intra_luma_pred_flag[pu_r] <= mpm_hit;
+      info_r.cu.mpm_idx[pu_r]                   <= mpm_index;
+      info_r.cu.rem_mode[pu_r]                  <= rem_mode;
     end
   end
 
@@ -240,11 +297,16 @@ module jr_rdo_walk
   always_comb begin
     is64 = (cu_log2m3_r == 2'd3);
     tu.comp = tu_comp_r;
-    if (tu_comp_r == COMP_Y) begin
+    if (tu_comp_r == COMP_Y && cu_nxn_r) begin
+      tu.log2_size = 3'd2;
+      tu.x4 = cu_x4 + {3'd0, tu_q_r[0]};
+      tu.y4 = cu_y4 + {3'd0, tu_q_r[1]};
+      tu.mode = luma_modes_r[tu_q_r];
+    end else if (tu_comp_r == COMP_Y) begin
       tu.log2_size = is64 ? 3'd5 : 3'(cu_log2m3_r) + 3'd3;
       tu.x4 = cu_x4 + (is64 ? {tu_q_r[0], 3'b000} : 4'd0);
       tu.y4 = cu_y4 + (is64 ? {tu_q_r[1], 3'b000} : 4'd0);
-      tu.mode = luma_mode_r;
+      tu.mode = luma_modes_r[0];
     end else begin
       tu.log2_size = is64 ? 3'd4 : 3'(cu_log2m3_r) + 3'd2;
       tu.x4 = {1'b0, cu_x8_r} + (is64 ? {1'b0, tu_q_r[0], 2'b00} : 4'd0);
@@ -372,6 +434,7 @@ module jr_rdo_walk
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r    <= W_IDLE;
+      pu_r       <= '0;
       z8_r       <= '0;
       tu_comp_r  <= '0;
       tu_q_r     <= '0;
@@ -397,9 +460,19 @@ module jr_rdo_walk
             state_r <= W_CAND;
           end
         end
-        W_CAND:  state_r <= W_NB;
+        W_CAND: begin
+          state_r <= W_NB;
+          pu_r    <= '0;
+        end
         W_NB:    state_r <= W_MPM;
-        W_MPM:   state_r <= W_PUSH;
+        W_MPM: begin
+          if (cu_nxn_r && pu_r != 2'd3) begin
+            pu_r    <= pu_r + 1'b1;
+            state_r <= W_NB;
+          end else begin
+            state_r <= W_PUSH;
+          end
+        end
         W_PUSH: begin
           if (!i_cu_full) begin
             state_r   <= W_TU;
@@ -424,6 +497,8 @@ module jr_rdo_walk
               end else begin
                 state_r <= W_FIND;
               end
+            end else if (tu_comp_r == COMP_Y && cu_nxn_r && tu_q_r != 2'd3) begin
+              tu_q_r <= tu_q_r + 1'b1;
             end else if (tu_comp_r == COMP_CR) begin
               tu_comp_r <= COMP_Y;
               tu_q_r    <= tu_q_r + 1'b1;
@@ -444,11 +519,12 @@ module jr_rdo_walk
       cu_y8_r     <= y8;
     end
     if (state_r == W_CAND) begin
-      luma_mode_r <= i_cand_rd_modes[0];
+      luma_modes_r <= cu_modes;
+      cu_nxn_r     <= cu_nxn;
     end
   end
 
-  assign o_cand_rd_en   = (state_r == W_FIND) && !find_skip;
+  assign o_cand_rd_en   = (state_r == W_FIND) && !find_skip && !i_decided;
   assign o_cand_rd_slot = i_cand_slot;
   assign o_cand_rd_pu   = find_pu;
 

@@ -4,6 +4,7 @@
 #include <stdint.h>
 #include <string.h>
 #include <stdlib.h>
+#include <math.h>
 #include "svdpi.h"
 
 #ifdef __cplusplus
@@ -67,7 +68,12 @@ static void put(packer_t *p, int width, uint64_t value) {
   set_bits(p->w, p->pos, width, value & ((width == 64) ? ~0ull : ((1ull << width) - 1)));
 }
 
-void ref_config(int pic_w, int pic_h, int slice_qp, int qg_depth, int bit_depth, int seed) {
+static int decided, cfg_rdo_cand;
+
+void ref_config(int pic_w, int pic_h, int slice_qp, int qg_depth, int bit_depth, int seed, int rough_only,
+                int rdo_cand) {
+  decided = !rough_only;
+  cfg_rdo_cand = rdo_cand;
   cfg.pic_w8 = (pic_w + 7) & ~7;
   cfg.pic_h8 = (pic_h + 7) & ~7;
   cfg.slice_qp = slice_qp;
@@ -160,7 +166,7 @@ static int scan_index(int comp, int log2, int mode) {
 }
 
 /* One CTU */
-static int ctu_addr, lim8x, lim8y, left_avail;
+static int ctu_addr, lim8x, lim8y, left_avail, cur_ctu_x;
 static int mode_map[16][16];
 static int qpy_map[8][8];
 static int qg_qps[16];
@@ -269,20 +275,49 @@ static int code_tb(int comp, int log2, int x4, int y4, int mode, int qp) {
   return 1;
 }
 
-static void code_cu(int x8, int y8, int log2) {
+/* Decided partition and modes of the current CTU */
+static int dec_split[21], dec_nxn[64], dec_mode64, dec_map4[256], dec_map8[64], dec_map16[16], dec_map32[4];
+static int dec_pm[64];
+static int ctx_now[130];
+static int sdh_now, ts_now;
+static int left_depth[8], above_line[512], above_avail;
+
+static int z8_of(int x8, int y8) {
+  int z = 0;
+  for (int b = 0; b < 3; b++) z |= ((x8 >> b) & 1) << (2 * b) | ((y8 >> b) & 1) << (2 * b + 1);
+  return z;
+}
+
+static int z4_of(int x4, int y4) {
+  int z = 0;
+  for (int b = 0; b < 4; b++) z |= ((x4 >> b) & 1) << (2 * b) | ((y4 >> b) & 1) << (2 * b + 1);
+  return z;
+}
+
+static int qp_at(int x8, int y8) {
+  int qg8 = 8 >> cfg.qg_depth;
+  int xq = x8 & ~(qg8 - 1), yq = y8 & ~(qg8 - 1);
+  return qg_qps[((yq >> 2) & 1) << 3 | ((xq >> 2) & 1) << 2 | ((yq >> 1) & 1) << 1 | ((xq >> 1) & 1)];
+}
+
+static void code_cu(int x8, int y8, int log2, int nxn, const int *modes, int pm) {
   int size8 = 1 << (log2 - 3), x4 = 2 * x8, y4 = 2 * y8;
-  int mode = ref_cand_mode(ctu_addr, pu_index(x8, y8, log2), 0);
-  int flag, idx, rem;
-  mpm_fields(x4, y4, mode, &flag, &idx, &rem);
+  int flag[4] = {0, 0, 0, 0}, idx[4] = {0, 0, 0, 0}, rem[4] = {0, 0, 0, 0};
   for (int y = y4; y < y4 + 2 * size8; y++)
-    for (int x = x4; x < x4 + 2 * size8; x++) mode_map[y][x] = mode;
+    for (int x = x4; x < x4 + 2 * size8; x++) mode_map[y][x] = nxn ? modes[2 * (y - y4) + (x - x4)] : modes[0];
+  for (int p = 0; p < (nxn ? 4 : 1); p++) mpm_fields(x4 + (p & 1), y4 + (p >> 1), modes[p], &flag[p], &idx[p], &rem[p]);
+  int cmode = modes[0];
+  static const int fixed[4] = {0, 26, 10, 1};
+  if (pm != 4) {
+    cmode = fixed[pm];
+    if (cmode == modes[0]) cmode = 34;
+  }
 
   /* Quantization group of H.265 clause 8.6.1 */
   int qg8 = 8 >> cfg.qg_depth;
   int xq = x8 & ~(qg8 - 1), yq = y8 & ~(qg8 - 1);
   int qg_start = (xq == x8 && yq == y8);
-  int z16 = ((yq >> 2) & 1) << 3 | ((xq >> 2) & 1) << 2 | ((yq >> 1) & 1) << 1 | ((xq >> 1) & 1);
-  int intended = qg_qps[z16];
+  int intended = qp_at(x8, y8);
   if (qg_start) {
     int prev = first_qg_in_slice ? cfg.slice_qp : last_qpy;
     first_qg_in_slice = 0;
@@ -295,27 +330,35 @@ static void code_cu(int x8, int y8, int log2) {
 
   int cu_word = nwords++;
   memset(words[cu_word], 0, sizeof(words[0]));
-  int cbf_l = 0, cbf_cb = 0, cbf_cr = 0, delta_here = 0;
-  int ntu = (log2 == 6) ? 4 : 1;
-  for (int t = 0; t < ntu; t++) {
-    int tl = (log2 == 6) ? 5 : log2;
-    int lx = x4 + ((log2 == 6) ? (t & 1) * 8 : 0), ly = y4 + ((log2 == 6) ? (t >> 1) * 4 * 2 : 0);
-    int cx = x8 + ((log2 == 6) ? (t & 1) * 4 : 0), cy = y8 + ((log2 == 6) ? (t >> 1) * 4 : 0);
-    int c0 = code_tb(0, tl, lx, ly, mode, intended);
-    int c1 = code_tb(1, tl - 1, cx, cy, mode, intended);
-    int c2 = code_tb(2, tl - 1, cx, cy, mode, intended);
-    cbf_l |= c0 << t;
-    cbf_cb |= c1 << t;
-    cbf_cr |= c2 << t;
-    if ((c0 || c1 || c2) && !qg_delta_coded) {
-      int off = 6 * (cfg.bit_depth - 8);
-      int d = intended - qg_pred;
-      if (d > 25 + off / 2) d -= 52 + off;
-      if (d < -(26 + off / 2)) d += 52 + off;
-      qg_delta = d;
-      qg_delta_coded = 1;
-      delta_here = 1;
+  int cbf_l = 0, cbf_cb = 0, cbf_cr = 0, delta_here = 0, any = 0;
+  if (nxn) {
+    for (int t = 0; t < 4; t++) cbf_l |= code_tb(0, 2, x4 + (t & 1), y4 + (t >> 1), modes[t], intended) << t;
+    cbf_cb = code_tb(1, 2, x8, y8, cmode, intended);
+    cbf_cr = code_tb(2, 2, x8, y8, cmode, intended);
+    any = cbf_l || cbf_cb || cbf_cr;
+  } else {
+    int ntu = (log2 == 6) ? 4 : 1;
+    for (int t = 0; t < ntu; t++) {
+      int tl = (log2 == 6) ? 5 : log2;
+      int lx = x4 + ((log2 == 6) ? (t & 1) * 8 : 0), ly = y4 + ((log2 == 6) ? (t >> 1) * 8 : 0);
+      int cx = x8 + ((log2 == 6) ? (t & 1) * 4 : 0), cy = y8 + ((log2 == 6) ? (t >> 1) * 4 : 0);
+      int c0 = code_tb(0, tl, lx, ly, modes[0], intended);
+      int c1 = code_tb(1, tl - 1, cx, cy, cmode, intended);
+      int c2 = code_tb(2, tl - 1, cx, cy, cmode, intended);
+      cbf_l |= c0 << t;
+      cbf_cb |= c1 << t;
+      cbf_cr |= c2 << t;
+      any |= c0 || c1 || c2;
     }
+  }
+  if (any && !qg_delta_coded) {
+    int off = 6 * (cfg.bit_depth - 8);
+    int d = intended - qg_pred;
+    if (d > 25 + off / 2) d -= 52 + off;
+    if (d < -(26 + off / 2)) d += 52 + off;
+    qg_delta = d;
+    qg_delta_coded = 1;
+    delta_here = 1;
   }
   int off = 6 * (cfg.bit_depth - 8);
   int dval = qg_delta_coded ? qg_delta : 0;
@@ -329,13 +372,13 @@ static void code_cu(int x8, int y8, int log2) {
   put(&pk, 3, x8);
   put(&pk, 3, y8);
   put(&pk, 2, log2 - 3);
-  put(&pk, 1, 0);
-  put(&pk, 4, flag);
-  put(&pk, 8, idx);
-  put(&pk, 20, rem);
-  put(&pk, 24, mode);
-  put(&pk, 3, 4);
-  put(&pk, 6, mode);
+  put(&pk, 1, nxn);
+  put(&pk, 4, flag[3] << 3 | flag[2] << 2 | flag[1] << 1 | flag[0]);
+  put(&pk, 8, idx[3] << 6 | idx[2] << 4 | idx[1] << 2 | idx[0]);
+  put(&pk, 20, rem[3] << 15 | rem[2] << 10 | rem[1] << 5 | rem[0]);
+  put(&pk, 24, nxn ? ((uint64_t)modes[3] << 18 | modes[2] << 12 | modes[1] << 6 | modes[0]) : (uint64_t)modes[0]);
+  put(&pk, 3, pm);
+  put(&pk, 6, cmode);
   put(&pk, 4, cbf_l);
   put(&pk, 4, cbf_cb);
   put(&pk, 4, cbf_cr);
@@ -344,22 +387,6 @@ static void code_cu(int x8, int y8, int log2) {
   put(&pk, 6, qpy);
   set_bits(w, 294, 2, KIND_CU);
   memcpy(cus[ncus++], w, 16);
-}
-
-/* Coding quadtree of H.265 clause 7.3.8.4 with the rough-only rule */
-static void quadtree(int x8, int y8, int log2, uint32_t *split) {
-  int size8 = 1 << (log2 - 3);
-  if (x8 >= lim8x || y8 >= lim8y) return;
-  int inside = (x8 + size8 <= lim8x) && (y8 + size8 <= lim8y);
-  if (log2 > 3 && !inside) {
-    int h = size8 / 2;
-    quadtree(x8, y8, log2 - 1, split);
-    quadtree(x8 + h, y8, log2 - 1, split);
-    quadtree(x8, y8 + h, log2 - 1, split);
-    quadtree(x8 + h, y8 + h, log2 - 1, split);
-    return;
-  }
-  code_cu(x8, y8, log2);
 }
 
 static uint32_t split_flags(void) {
@@ -376,20 +403,389 @@ static uint32_t split_flags(void) {
   return s;
 }
 
+/* Coding quadtree of H.265 clause 7.3.8.4 over the final split flags */
+static void quadtree(int x8, int y8, int log2, uint32_t split) {
+  int size8 = 1 << (log2 - 3);
+  if (x8 >= lim8x || y8 >= lim8y) return;
+  int z8 = z8_of(x8, y8);
+  int bit = (log2 == 6) ? 0 : (log2 == 5) ? 1 + (z8 >> 4) : (log2 == 4) ? 5 + (z8 >> 2) : -1;
+  if (bit >= 0 && ((split >> bit) & 1)) {
+    int h = size8 / 2;
+    quadtree(x8, y8, log2 - 1, split);
+    quadtree(x8 + h, y8, log2 - 1, split);
+    quadtree(x8, y8 + h, log2 - 1, split);
+    quadtree(x8 + h, y8 + h, log2 - 1, split);
+    return;
+  }
+  int modes[4];
+  int nxn = 0, pm = 4;
+  if (!decided) {
+    modes[0] = ref_cand_mode(ctu_addr, pu_index(x8, y8, log2), 0);
+  } else {
+    pm = dec_pm[z8];
+    switch (log2) {
+    case 6: modes[0] = dec_mode64; break;
+    case 5: modes[0] = dec_map32[z8 >> 4]; break;
+    case 4: modes[0] = dec_map16[z8 >> 2]; break;
+    default:
+      nxn = dec_nxn[z8];
+      for (int p = 0; p < 4; p++) modes[p] = nxn ? dec_map4[4 * z8 + p] : dec_map8[z8];
+      break;
+    }
+  }
+  for (int p = 1; p < 4; p++)
+    if (!nxn) modes[p] = modes[0];
+  code_cu(x8, y8, log2, nxn, modes, pm);
+}
+
+/*--------------------------------------------------------------------------*/
+/* Fine decision, following the decision order of the algorithm document     */
+/*--------------------------------------------------------------------------*/
+long long ref_rate(int comp, int log2, int mode, int ts, const int *lv, const int *ctx, int sdh, int ts_en);
+static long long bin_q15(int state, int bin);
+
+int ref_sse2(int addr, int comp, int log2, int x4, int y4, int mode, int qp, int recon) {
+  uint64_t h = hash(6, addr, comp * 8 + log2, x4 * 16 + y4, mode, qp, recon, 0);
+  return (int)(h % (uint64_t)(64 << (2 * log2)));
+}
+
+static long long lambda_of(int qp) {
+  long long l = (long long)floor(0.57 * pow(2.0, (qp - 12) / 3.0) * 256.0 + 0.5);
+  return l << (2 * (cfg.bit_depth - 8));
+}
+
+static long long term(long long lambda, long long rate) { return (lambda * rate) >> 19; }
+
+/* Residual rate and SSE of one decision-pass TB */
+static void eval_tb(int comp, int log2, int x4, int y4, int mode, int qp, long long *rate, int *cbf, long long *sse) {
+  int n = 1 << log2, m = n / 4;
+  static int lv[1024];
+  for (int cg = 0; cg < m * m; cg++)
+    for (int p = 0; p < 16; p++)
+      lv[((cg / m) * 4 + p / 4) * n + (cg % m) * 4 + p % 4] = tb_level(ctu_addr, comp, log2, x4, y4, cg, mode, qp, p);
+  *rate = ref_rate(comp, log2, mode, 0, lv, ctx_now, sdh_now, ts_now);
+  *cbf = *rate != 0;
+  *sse = ref_sse2(ctu_addr, comp, log2, x4, y4, mode, qp, 0);
+}
+
+static long long mode_bits(int a, int b, int mode) {
+  int c[3];
+  if (a == b) {
+    if (a < 2) {
+      c[0] = 0;
+      c[1] = 1;
+      c[2] = 26;
+    } else {
+      c[0] = a;
+      c[1] = 2 + ((a + 29) % 32);
+      c[2] = 2 + ((a - 2 + 1) % 32);
+    }
+  } else {
+    c[0] = a;
+    c[1] = b;
+    c[2] = (a != 0 && b != 0) ? 0 : (a != 1 && b != 1) ? 1 : 26;
+  }
+  for (int i = 0; i < 3; i++)
+    if (c[i] == mode) return bin_q15(ctx_now[6], 1) + (i == 0 ? 32768 : 65536);
+  return bin_q15(ctx_now[6], 0) + 5 * 32768;
+}
+
+/* Best mode of the left or above PU of the same size, or the final mode outside the CTU */
+static int nb_mode(int level, int x4, int y4, int left) {
+  if (left && x4 == 0) return left_avail ? left_modes[y4] : 1;
+  if (!left && y4 == 0) return 1;
+  int nx = left ? x4 - 1 : x4, ny = left ? y4 : y4 - 1;
+  switch (level) {
+  case 0: return dec_map4[z4_of(nx, ny)];
+  case 1: return dec_map8[z4_of(nx, ny) >> 2];
+  case 2: return dec_map16[z4_of(nx, ny) >> 4];
+  default: return dec_map32[z4_of(nx, ny) >> 6];
+  }
+}
+
+static int split_ctx(int depth, int x8, int y8) {
+  int c = 0;
+  if (x8 == 0 && left_avail && left_depth[y8] > depth) c++;
+  if (y8 == 0 && above_avail && above_line[8 * cur_ctu_x + x8] > depth) c++;
+  return c;
+}
+
+static void decide(uint32_t *split_out) {
+  long long sum4[64], cost8[64], cost16[16], cost32[4], part64[4];
+  int c64[4], mode64s[4];
+  int inside64 = lim8x == 8 && lim8y == 8;
+  uint32_t split = split_flags();
+  int qp0 = qg_qps[0];
+  long long lam0 = lambda_of(qp0);
+  int sc64 = (left_avail && left_depth[0] > 0) + (above_avail && above_line[8 * cur_ctu_x] > 0);
+  for (int i = 0; i < 64; i++) dec_nxn[i] = 0;
+  for (int k = 0; k < cfg_rdo_cand; k++) c64[k] = ref_cand_mode(ctu_addr, 340, k);
+  for (int q = 0; q < 4; q++) {
+    /* 4x4 PUs */
+    for (int i = 0; i < 64; i++) {
+      int z4 = q * 64 + i, x4 = 0, y4 = 0;
+      for (int b = 0; b < 4; b++) {
+        x4 |= ((z4 >> (2 * b)) & 1) << b;
+        y4 |= ((z4 >> (2 * b + 1)) & 1) << b;
+      }
+      if (x4 / 2 >= lim8x || y4 / 2 >= lim8y) continue;
+      long long lam = lambda_of(qp_at(x4 / 2, y4 / 2)), best = 0;
+      int bm = 0;
+      for (int k = 0; k < cfg_rdo_cand; k++) {
+        int mode = ref_cand_mode(ctu_addr, z4, k), cbf;
+        long long r, sse;
+        eval_tb(0, 2, x4, y4, mode, qp_at(x4 / 2, y4 / 2), &r, &cbf, &sse);
+        r += bin_q15(ctx_now[8], cbf) + mode_bits(nb_mode(0, x4, y4, 1), nb_mode(0, x4, y4, 0), mode);
+        long long j = (sse << 4) + term(lam, r);
+        if (k == 0 || j < best) {
+          best = j;
+          bm = mode;
+        }
+      }
+      dec_map4[z4] = bm;
+      sum4[z4 >> 2] = ((z4 & 3) ? sum4[z4 >> 2] : 0) + best;
+    }
+    /* 8x8 CUs */
+    for (int i = 0; i < 16; i++) {
+      int z8 = q * 16 + i, x4 = 0, y4 = 0;
+      for (int b = 0; b < 3; b++) {
+        x4 |= ((z8 >> (2 * b)) & 1) << (b + 1);
+        y4 |= ((z8 >> (2 * b + 1)) & 1) << (b + 1);
+      }
+      if (x4 / 2 >= lim8x || y4 / 2 >= lim8y) continue;
+      int qp = qp_at(x4 / 2, y4 / 2);
+      long long lam = lambda_of(qp), best = 0;
+      int bm = 0;
+      for (int k = 0; k < cfg_rdo_cand; k++) {
+        int mode = ref_cand_mode(ctu_addr, 256 + z8, k), cbf;
+        long long r, sse;
+        eval_tb(0, 3, x4, y4, mode, qp, &r, &cbf, &sse);
+        r += bin_q15(ctx_now[9], cbf) + mode_bits(nb_mode(1, x4, y4, 1), nb_mode(1, x4, y4, 0), mode) +
+             bin_q15(ctx_now[5], 1);
+        long long j = (sse << 4) + term(lam, r);
+        if (k == 0 || j < best) {
+          best = j;
+          bm = mode;
+        }
+      }
+      dec_map8[z8] = bm;
+      long long t0 = term(lam, bin_q15(ctx_now[5], 0));
+      if (sum4[z8] + t0 < best) {
+        dec_nxn[z8] = 1;
+        cost8[z8] = sum4[z8] + t0;
+      } else {
+        cost8[z8] = best;
+      }
+    }
+    /* 16x16 CUs */
+    for (int i = 0; i < 4; i++) {
+      int z16 = q * 4 + i;
+      int x8 = (q & 1) * 4 + (i & 1) * 2, y8 = (q >> 1) * 4 + (i >> 1) * 2;
+      if (x8 + 2 > lim8x || y8 + 2 > lim8y) continue;
+      int qp = qp_at(x8, y8), sc = split_ctx(2, x8, y8);
+      long long lam = lambda_of(qp), best = 0;
+      int bm = 0;
+      for (int k = 0; k < cfg_rdo_cand; k++) {
+        int mode = ref_cand_mode(ctu_addr, 320 + z16, k), cbf;
+        long long r, sse;
+        eval_tb(0, 4, 2 * x8, 2 * y8, mode, qp, &r, &cbf, &sse);
+        r += bin_q15(ctx_now[9], cbf) + mode_bits(nb_mode(2, 2 * x8, 2 * y8, 1), nb_mode(2, 2 * x8, 2 * y8, 0), mode) +
+             bin_q15(ctx_now[2 + sc], 0);
+        long long j = (sse << 4) + term(lam, r);
+        if (k == 0 || j < best) {
+          best = j;
+          bm = mode;
+        }
+      }
+      dec_map16[z16] = bm;
+      long long children = cost8[4 * z16] + cost8[4 * z16 + 1] + cost8[4 * z16 + 2] + cost8[4 * z16 + 3];
+      long long t1 = term(lam, bin_q15(ctx_now[2 + sc], 1));
+      if (children + t1 < best) {
+        cost16[z16] = children + t1;
+        split |= 1u << (5 + z16);
+      } else {
+        cost16[z16] = best;
+        split &= ~(1u << (5 + z16));
+      }
+    }
+    /* 32x32 CU with the 64x64 candidates */
+    int qx = (q & 1) * 4, qy = (q >> 1) * 4;
+    if (qx + 4 > lim8x || qy + 4 > lim8y) continue;
+    int qpq = qp_at(qx, qy), sc = split_ctx(1, qx, qy), same = (qpq == qp0);
+    long long lam = lambda_of(qpq), best = 0;
+    int bm = 0, c32[4];
+    for (int k = 0; k < cfg_rdo_cand; k++) c32[k] = ref_cand_mode(ctu_addr, 336 + q, k);
+    for (int s = 0; s < 2 * cfg_rdo_cand; s++) {
+      int k = s, is32 = s < cfg_rdo_cand, j64 = -1, mode, qp;
+      if (is32) {
+        mode = c32[k];
+        qp = qpq;
+        if (inside64 && same)
+          for (int j = 0; j < cfg_rdo_cand && j64 < 0; j++)
+            if (c64[j] == mode) j64 = j;
+      } else {
+        int j = s - cfg_rdo_cand, dup = 0;
+        if (!inside64) continue;
+        for (int kk = 0; kk < cfg_rdo_cand; kk++)
+          if (same && c32[kk] == c64[j]) dup = 1;
+        if (dup) continue;
+        mode = c64[j];
+        qp = qp0;
+        j64 = j;
+      }
+      int cbf;
+      long long r, sse;
+      eval_tb(0, 5, 2 * qx, 2 * qy, mode, qp, &r, &cbf, &sse);
+      if (is32) {
+        long long r32 = r + bin_q15(ctx_now[9], cbf) +
+                        mode_bits(nb_mode(3, 2 * qx, 2 * qy, 1), nb_mode(3, 2 * qx, 2 * qy, 0), mode) +
+                        bin_q15(ctx_now[2 + sc], 0);
+        long long jj = (sse << 4) + term(lam, r32);
+        if (k == 0 || jj < best) {
+          best = jj;
+          bm = mode;
+        }
+      }
+      if (j64 >= 0) {
+        long long r64 = r + bin_q15(ctx_now[8], cbf);
+        if (q == 0) r64 += mode_bits(left_avail ? left_modes[0] : 1, 1, mode) + bin_q15(ctx_now[2 + sc64], 0);
+        part64[j64] = (q == 0 ? 0 : part64[j64]) + (sse << 4) + term(lam0, r64);
+        mode64s[j64] = mode;
+      }
+    }
+    dec_map32[q] = bm;
+    long long children = cost16[4 * q] + cost16[4 * q + 1] + cost16[4 * q + 2] + cost16[4 * q + 3];
+    long long t1 = term(lam, bin_q15(ctx_now[2 + sc], 1));
+    if (children + t1 < best) {
+      cost32[q] = children + t1;
+      split |= 1u << (1 + q);
+    } else {
+      cost32[q] = best;
+      split &= ~(1u << (1 + q));
+      for (int i = 0; i < 4; i++) split &= ~(1u << (5 + 4 * q + i));
+    }
+  }
+  if (inside64) {
+    long long best = part64[0];
+    int bk = 0;
+    for (int k = 1; k < cfg_rdo_cand; k++)
+      if (part64[k] < best) {
+        best = part64[k];
+        bk = k;
+      }
+    long long t1 = term(lam0, bin_q15(ctx_now[2 + sc64], 1));
+    if (best < cost32[0] + cost32[1] + cost32[2] + cost32[3] + t1) {
+      split = 0;
+      dec_mode64 = mode64s[bk];
+    } else {
+      split |= 1;
+      dec_mode64 = mode64s[bk];
+    }
+  }
+  *split_out = split;
+}
+
+/* Chroma of every final CU, five modes each */
+static void decide_chroma_cu(int x8, int y8, int log2, int nxn, int luma0) {
+  static const int fixed[4] = {0, 26, 10, 1};
+  int qp = qp_at(x8, y8), z8 = z8_of(x8, y8);
+  long long lam = lambda_of(qp), best = 0;
+  int bi = 0;
+  for (int idx = 0; idx < 5; idx++) {
+    int cm = luma0;
+    if (idx > 0) {
+      cm = fixed[idx - 1];
+      if (cm == luma0) cm = 34;
+    }
+    long long sse_acc = 0, r_acc = 0, rate_cbf = 0;
+    int cb[4] = {0, 0, 0, 0}, cr[4] = {0, 0, 0, 0};
+    int ntu = (log2 == 6) ? 4 : 1, tl = (log2 == 6) ? 4 : nxn ? 2 : log2 - 1;
+    for (int comp = 1; comp <= 2; comp++)
+      for (int t = 0; t < ntu; t++) {
+        int cx = x8 + ((log2 == 6) ? (t & 1) * 4 : 0), cy = y8 + ((log2 == 6) ? (t >> 1) * 4 : 0), cbf;
+        long long r, sse;
+        eval_tb(comp, tl, cx, cy, cm, qp, &r, &cbf, &sse);
+        sse_acc += sse;
+        r_acc += r;
+        if (comp == 1) cb[t] = cbf;
+        else cr[t] = cbf;
+      }
+    if (log2 == 6) {
+      int acb = cb[0] | cb[1] | cb[2] | cb[3], acr = cr[0] | cr[1] | cr[2] | cr[3];
+      rate_cbf = bin_q15(ctx_now[10], acb) + bin_q15(ctx_now[10], acr);
+      for (int t = 0; t < 4; t++) {
+        if (acb) rate_cbf += bin_q15(ctx_now[11], cb[t]);
+        if (acr) rate_cbf += bin_q15(ctx_now[11], cr[t]);
+      }
+    } else {
+      rate_cbf = bin_q15(ctx_now[10], cb[0]) + bin_q15(ctx_now[10], cr[0]);
+    }
+    long long rm = idx == 0 ? bin_q15(ctx_now[7], 0) : bin_q15(ctx_now[7], 1) + 65536;
+    long long j = (sse_acc << 4) + term(lam, r_acc + rate_cbf + rm);
+    if (idx == 0 || j < best) {
+      best = j;
+      bi = idx;
+    }
+  }
+  dec_pm[z8] = bi == 0 ? 4 : bi - 1;
+}
+
+static void chroma_tree(int x8, int y8, int log2, uint32_t split) {
+  int size8 = 1 << (log2 - 3);
+  if (x8 >= lim8x || y8 >= lim8y) return;
+  int z8 = z8_of(x8, y8);
+  int bit = (log2 == 6) ? 0 : (log2 == 5) ? 1 + (z8 >> 4) : (log2 == 4) ? 5 + (z8 >> 2) : -1;
+  if (bit >= 0 && ((split >> bit) & 1)) {
+    int h = size8 / 2;
+    chroma_tree(x8, y8, log2 - 1, split);
+    chroma_tree(x8 + h, y8, log2 - 1, split);
+    chroma_tree(x8, y8 + h, log2 - 1, split);
+    chroma_tree(x8 + h, y8 + h, log2 - 1, split);
+    return;
+  }
+  int luma0 = (log2 == 6) ? dec_mode64 : (log2 == 5) ? dec_map32[z8 >> 4] : (log2 == 4) ? dec_map16[z8 >> 2]
+                                                   : dec_nxn[z8] ? dec_map4[4 * z8] : dec_map8[z8];
+  decide_chroma_cu(x8, y8, log2, log2 == 3 && dec_nxn[z8], luma0);
+}
+
+static int final_depth(uint32_t split, int x8, int y8) {
+  int z8 = z8_of(x8, y8);
+  if (!(split & 1)) return 0;
+  if (!((split >> (1 + (z8 >> 4))) & 1)) return 1;
+  if (!((split >> (5 + (z8 >> 2))) & 1)) return 2;
+  return 3;
+}
+
+void ref_set_ctx(const int *ctx, int sdh, int ts_en) {
+  for (int i = 0; i < 130; i++) ctx_now[i] = ctx[i];
+  sdh_now = sdh;
+  ts_now = ts_en;
+}
+
 int ref_ctu(int tag, int addr, int x, int y, int slice_addr, int first_in_slice, int last_in_slice,
             int last_in_frame, int pass1, int ctu_qp, const int *qps) {
   ctu_addr = addr;
+  cur_ctu_x = x;
   lim8x = (cfg.pic_w8 - 64 * x) >= 64 ? 8 : (cfg.pic_w8 - 64 * x) / 8;
   lim8y = (cfg.pic_h8 - 64 * y) >= 64 ? 8 : (cfg.pic_h8 - 64 * y) / 8;
   left_avail = (x > 0) && (addr > slice_addr);
+  above_avail = (y > 0) && (addr - (cfg.pic_w8 + 63) / 64 >= slice_addr);
   for (int i = 0; i < 16; i++) qg_qps[i] = qps[i];
   first_qg_in_slice = first_in_slice;
   nwords = 1;
   ncus = 0;
   memset(words[0], 0, sizeof(words[0]));
   uint32_t split = split_flags();
-  quadtree(0, 0, 6, &split);
+  if (decided) {
+    decide(&split);
+    chroma_tree(0, 0, 6, split);
+  }
+  quadtree(0, 0, 6, split);
   for (int i = 0; i < 16; i++) left_modes[i] = mode_map[i][15];
+  for (int i = 0; i < 8; i++) {
+    left_depth[i] = final_depth(split, 7, i);
+    above_line[8 * x + i] = final_depth(split, i, 7);
+  }
 
   packer_t pk = {words[0], 114};
   put(&pk, 2, tag);

@@ -15,7 +15,24 @@ module tb_rdo;
     input int slice_qp,
     input int qg_depth,
     input int bit_depth,
-    input int seed
+    input int seed,
+    input int rough_only,
+    input int rdo_cand
+  );
+  import "DPI-C" function void ref_set_ctx(
+    input int ctx  [NUM_CTX],
+    input int sdh,
+    input int ts_en
+  );
+  import "DPI-C" function int ref_sse2(
+    input int addr,
+    input int comp,
+    input int log2,
+    input int x4,
+    input int y4,
+    input int mode,
+    input int qp,
+    input int recon
   );
   import "DPI-C" function int ref_cand_mode(
     input int addr,
@@ -296,8 +313,8 @@ module tb_rdo;
     end
     if (cmd_valid) begin
       blk_t b;
-      if (!cmd.recon) fail("decision-pass command in the rough-only test");
-      if (cmd.blk == 0) begin
+      if (!cmd.recon && cfg.rough_only) fail("decision-pass command in a rough-only frame");
+      if (cmd.blk == 0 && cmd.recon) begin
         check_neighbours(cmd);
         tus_issued++;
       end
@@ -342,11 +359,20 @@ module tb_rdo;
       by = int'(b.cmd.y4) + int'(b.cmd.blk) / n;
       blk_done_valid <= 1'b1;
       blk_done_cmd   <= b.cmd;
-      done_map[b.cmd.comp][by][bx] = 1'b1;
+      if (b.cmd.recon) done_map[b.cmd.comp][by][bx] = 1'b1;
       if (int'(b.cmd.blk) == n * n - 1) begin
         tu_done_valid <= 1'b1;
         tu_done_cmd <= b.cmd;
-        tu_sse <= 32'(ref_sse(cur_addr, int'(b.cmd.comp), int'(b.cmd.x4), int'(b.cmd.y4)));
+        tu_sse <= 32'(ref_sse2(
+            cur_addr,
+            int'(b.cmd.comp),
+            int'(b.cmd.log2_size),
+            int'(b.cmd.x4),
+            int'(b.cmd.y4),
+            int'(b.cmd.mode),
+            int'(b.cmd.qp),
+            int'(b.cmd.recon)
+        ));
       end
     end
   end
@@ -485,7 +511,15 @@ module tb_rdo;
   always @(posedge clk) begin
     if (ctu_start) begin
       int qps[16];
+      int snap[NUM_CTX];
       for (int i = 0; i < 16; i++) qps[i] = int'(qp_of[ctu.addr][i]);
+      // Lag 3 within the slice, initial states for the first three CTUs
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (int'(ctu.addr) - int'(ctu.slice_addr) >= 3)
+          snap[c] = int'(fb_ctx_of[int'(ctu.addr)-3][c]);
+        else snap[c] = int'(init_ctx[c]);
+      end
+      ref_set_ctx(snap, int'(cfg.sdh_en), int'(cfg.ts_en));
       exp_words = ref_ctu(
         int'(ctu.tag),
         int'(ctu.addr),
@@ -583,11 +617,12 @@ module tb_rdo;
       void'(fb_due.pop_front());
       fb_valid <= 1'b1;
       fb.tag <= cfg.tag;
-      fb.addr <= CTU_ADDR_W'(fb_addr_q.pop_front());
+      fb.addr <= CTU_ADDR_W'(fb_addr_q[0]);
       fb.bits <= '0;
       fb.bin_count <= '0;
       fb.cycles <= '0;
-      fb_ctx <= '0;
+      fb_ctx <= fb_ctx_of[fb_addr_q[0]];
+      void'(fb_addr_q.pop_front());
       ring_rd_ptr <= ring_rd_ptr + (RING_AW + 1)'(words_q.pop_front());
       fb_sent++;
     end
@@ -612,12 +647,35 @@ module tb_rdo;
     end
   end
 
+  // Coder context states per CTU and the initial states for the slice QP
+  jr_ctx_set_t fb_ctx_of[int];
+  jr_ctx_set_t init_ctx;
+  logic init_start = 1'b0;
+  logic init_busy;
+  logic init_busy_d = 1'b0;
+  jr_ctx_set_t init_out;
+
+  jr_ctx_init u_init (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_start(init_start),
+      .i_qp   (cfg.qp),
+      .o_busy (init_busy),
+      .o_ctx  (init_out)
+  );
+
+  always @(posedge clk) begin
+    init_busy_d <= init_busy;
+    if (init_busy_d && !init_busy) init_ctx <= init_out;
+  end
+
   // Rate-control model
   logic [QG_PER_CTU-1:0][QP_W-1:0] qp_of[4096];
   logic [QP_W-1:0] ctu_qp_of[4096];
 
   task automatic run_frame(input int w, input int h, input int qp, input int qg_depth,
-                           input int slices, input int delay, input int tag);
+                           input int slices, input int delay, input int tag,
+                           input bit rough = 1'b1);
     int slice_addr;
     int max_cycles;
     pic_w = w;
@@ -630,7 +688,7 @@ module tb_rdo;
     next_out = 0;
     fb_sent = 0;
     ctus_committed = 0;
-    ref_config(w, h, qp, qg_depth, BIT_DEPTH, seed * 131 + tag);
+    ref_config(w, h, qp, qg_depth, BIT_DEPTH, seed * 131 + tag, int'(rough), RDO_CAND);
     new_rate_contexts();
     cfg = '0;
     cfg.tag = FRAME_TAG_W'(tag);
@@ -638,7 +696,16 @@ module tb_rdo;
     cfg.pic_h = PIC_DIM_W'(h);
     cfg.qp = QP_W'(qp);
     cfg.qg_depth = 2'(qg_depth);
-    cfg.rough_only = 1'b1;
+    cfg.rough_only = rough;
+    cfg.sdh_en = 1'($urandom);
+    cfg.ts_en = 1'($urandom);
+    for (int a = 0; a < ((w + 63) / 64) * ((h + 63) / 64); a++) begin
+      for (int c = 0; c < NUM_CTX; c++) fb_ctx_of[a][c] = CTX_STATE_W'($urandom % 128);
+    end
+    init_start <= 1'b1;
+    @(posedge clk);
+    init_start <= 1'b0;
+    repeat (80) @(posedge clk);
     @(posedge clk);
     frame_start <= 1'b1;
     @(posedge clk);
@@ -744,6 +811,10 @@ module tb_rdo;
     run_frame(416, 240, 22, 2, 5, 2000, 2);
     run_frame(136, 200, 37, 1, 3, 50, 3);
     run_frame(256, 72, 51, 2, 1, 4000, 0);
+    run_frame(64, 64, 32, 0, 0, 100, 1, 1'b0);
+    run_frame(200, 120, 27, 1, 0, 300, 2, 1'b0);
+    run_frame(136, 200, 37, 2, 3, 50, 3, 1'b0);
+    run_frame(256, 128, 22, 1, 5, 500, 0, 1'b0);
     rate_burst(3000);
     $display("max stage-2 CTU cycles %0d, %0d TB rates checked", max_ctu_cycles, rate_checked);
     if (rate_exp.size() != 0) fail("rate results missing");
