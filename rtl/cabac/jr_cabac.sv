@@ -117,6 +117,7 @@ module jr_cabac
   jr_rec_tu_t tb_hdr;
   logic [RING_AW-1:0] tb_base;
   logic tb_done;
+  logic port_free;
   logic [15:0] ctu_cycles;
   logic walk_busy;
 
@@ -142,6 +143,7 @@ module jr_cabac
       .o_tb_hdr      (tb_hdr),
       .o_tb_base     (tb_base),
       .i_tb_done     (tb_done),
+      .i_port_free   (port_free),
       .o_op_valid    (walk_op_valid),
       .i_op_ready    (op_take),
       .o_op          (walk_op),
@@ -150,20 +152,21 @@ module jr_cabac
   );
 
   jr_cabac_resid u_resid (
-      .i_clk     (i_clk),
-      .i_rst_n   (core_rst_n),
-      .i_sdh_en  (i_cfg.sdh_en),
-      .i_ts_en   (i_cfg.ts_en),
-      .i_start   (tb_start),
-      .i_hdr     (tb_hdr),
-      .i_base    (tb_base),
-      .o_done    (tb_done),
-      .o_rd_en   (resid_rd_en),
-      .o_rd_addr (resid_rd_addr),
-      .i_rd_data (ring_rd_data[RING_PAYLOAD_W-1:0]),
-      .o_op_valid(resid_op_valid),
-      .i_op_ready(op_take),
-      .o_op      (resid_op)
+      .i_clk      (i_clk),
+      .i_rst_n    (core_rst_n),
+      .i_sdh_en   (i_cfg.sdh_en),
+      .i_ts_en    (i_cfg.ts_en),
+      .i_start    (tb_start),
+      .i_hdr      (tb_hdr),
+      .i_base     (tb_base),
+      .o_done     (tb_done),
+      .o_port_free(port_free),
+      .o_rd_en    (resid_rd_en),
+      .o_rd_addr  (resid_rd_addr),
+      .i_rd_data  (ring_rd_data[RING_PAYLOAD_W-1:0]),
+      .o_op_valid (resid_op_valid),
+      .i_op_ready (op_take),
+      .o_op       (resid_op)
   );
 
   // Op register in front of the coder

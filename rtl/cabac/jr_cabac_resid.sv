@@ -19,6 +19,7 @@ module jr_cabac_resid
     input  jr_rec_tu_t               i_hdr,
     input  logic       [RING_AW-1:0] i_base,
     output logic                     o_done,
+    output logic                     o_port_free,
 
     // Ring reads
     output logic                      o_rd_en,
@@ -734,6 +735,7 @@ module jr_cabac_resid
   // CG word reads, one ahead of the CG being coded
   assign read_issue = read_more_r && (!held_valid_r || load_cg);
   assign o_rd_en = read_issue;
+  assign o_port_free = state_r == R_IDLE || (!read_more_r && !held_valid_r);
   assign o_rd_addr = base_r + (RING_AW'(read_yx[5:3]) << cg_log2) + RING_AW'(read_yx[2:0]);
 
   always_ff @(posedge i_clk) begin

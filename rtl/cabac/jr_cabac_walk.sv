@@ -3,9 +3,10 @@
 // We read the CTU, CU and TU header words of the coefficient ring in order and
 // turn every syntax element outside the residual into coder ops: the segment
 // start and context load, SAO, and per CU the split flags on its path, the
-// modes, the transform tree and cu_qp_delta. Each coded TB is handed to
-// jr_cabac_resid with its header and ring address, and the walk waits for it.
-// Bypass strings longer than fit into one op drain four bins a cycle.
+// modes, the transform tree and cu_qp_delta. A CU is a list of items, and each
+// cycle the first pending one goes out, so elements that are not coded cost no
+// cycle. Each coded TB is handed to jr_cabac_resid with its header and ring
+// address. The word at the ring cursor is read ahead whenever the port is free.
 module jr_cabac_walk
   import jr_pkg::*;
   import jr_cabac_pkg::*;
@@ -39,6 +40,7 @@ module jr_cabac_walk
     output jr_rec_tu_t               o_tb_hdr,
     output logic       [RING_AW-1:0] o_tb_base,
     input  logic                     i_tb_done,
+    input  logic                     i_port_free,
 
     // Coder ops
     output logic       o_op_valid,
@@ -69,23 +71,7 @@ module jr_cabac_walk
     W_SAO_OFFSET,
     W_SAO_TAIL,
     W_CU_CHECK,
-    W_CU_RD,
-    W_SPLIT,
-    W_PART,
-    W_PREV,
-    W_CHROMA,
-    W_ROOT_CB,
-    W_ROOT_CR,
-    W_TU_CB,
-    W_TU_CR,
-    W_TU_LUMA,
-    W_QP,
-    W_RES_Y,
-    W_RES_CB,
-    W_RES_CR,
-    W_TU_NEXT,
-    W_TB_RD,
-    W_TB_HDR,
+    W_CU,
     W_TB_RUN,
     W_TERM,
     W_CTU_END,
@@ -121,9 +107,18 @@ module jr_cabac_walk
     return index;
   endfunction
 
+  // Up to four bins at the top of a left-aligned string
+  function automatic logic [BYPASS_CNT_W-1:0] chunk_count(input logic [BS_LEN_W-1:0] len);
+    return (len >= BS_LEN_W'(BYPASS_MAX)) ? BYPASS_CNT_W'(BYPASS_MAX) : BYPASS_CNT_W'(len);
+  endfunction
+
+  function automatic logic [BYPASS_MAX-1:0] chunk_bits(input logic [BS_W-1:0] bits,
+                                                       input logic [BYPASS_CNT_W-1:0] count);
+    return bits[BS_W-1-:BYPASS_MAX] >> (BYPASS_MAX - int'(count));
+  endfunction
+
   walk_state_e state_r, state_nxt;
   walk_state_e bs_ret_r, bs_ret_nxt;
-  walk_state_e tb_ret_r, tb_ret_nxt;
   logic [PTR_W-1:0] cursor_r, cursor_nxt;
   logic [PTR_W-1:0] ctu_end_r, ctu_end_nxt;
   logic [PTR_W-1:0] rd_ptr_r;
@@ -141,6 +136,7 @@ module jr_cabac_walk
   logic [20:0] prev_split_r;
   logic [7:0][1:0] above_r;
   logic [LINE_CTUS-1:0][7:0][1:0] line_r;
+  logic word_ready_r;
   logic [15:0] cycles_r;
   logic [15:0] fb_cycles_r;
 
@@ -200,29 +196,19 @@ module jr_cabac_walk
     qp_abs = cu_r.qp_delta[6] ? 7'(-cu_r.qp_delta) : 7'(cu_r.qp_delta);
   end
 
-  // Split flag of the node at depth step_r whose corner is the CU corner
-  logic [3:0] node_cells;
-  logic node_aligned;
-  logic node_inside;
-  logic split_coded;
+  // Split flags of the nodes whose corner is the CU corner, by depth
+  logic [3:0] split_coded;
+  logic [3:0][1:0] split_inc;
   logic [1:0] depth_left;
   logic [1:0] depth_up;
   logic avail_left;
   logic avail_up;
-  logic [1:0] split_inc;
   logic [1:0] left_x16;
   logic [1:0] up_y16;
 
   always_comb begin
     left_x16 = 2'((cu_r.x8 - 3'd1) >> 1);
-    up_y16 = 2'((cu_r.y8 - 3'd1) >> 1);
-    node_cells = 4'd8 >> step_r[1:0];
-    node_aligned = ((cu_r.x8 & 3'(node_cells - 4'd1)) == 3'd0) &&
-                   ((cu_r.y8 & 3'(node_cells - 4'd1)) == 3'd0);
-    node_inside = (CELL_W'({ctu_r.x, cu_r.x8}) + CELL_W'(node_cells) <= pic_cells_w) &&
-                  (CELL_W'({ctu_r.y, cu_r.y8}) + CELL_W'(node_cells) <= pic_cells_h);
-    split_coded = node_aligned && node_inside && step_r != 3'd3;
-
+    up_y16   = 2'((cu_r.y8 - 3'd1) >> 1);
     if (cu_r.x8 != 3'd0) begin
       avail_left = 1'b1;
       depth_left = cell_depth(ctu_r.split, left_x16, cu_r.y8[2:1]);
@@ -237,7 +223,17 @@ module jr_cabac_walk
       avail_up = up_ok_r;
       depth_up = above_r[cu_r.x8];
     end
-    split_inc = 2'(avail_left && depth_left > step_r[1:0]) + 2'(avail_up && depth_up > step_r[1:0]);
+    for (int d = 0; d < 4; d++) begin
+      logic [3:0] cells;
+      logic aligned;
+      logic in_picture;
+      cells = 4'd8 >> d;
+      aligned = ((cu_r.x8 & 3'(cells - 4'd1)) == 3'd0) && ((cu_r.y8 & 3'(cells - 4'd1)) == 3'd0);
+      in_picture = (CELL_W'({ctu_r.x, cu_r.x8}) + CELL_W'(cells) <= pic_cells_w) &&
+          (CELL_W'({ctu_r.y, cu_r.y8}) + CELL_W'(cells) <= pic_cells_h);
+      split_coded[d] = aligned && in_picture && d < 3 && 2'(d) <= cu_depth;
+      split_inc[d] = 2'(avail_left && depth_left > 2'(d)) + 2'(avail_up && depth_up > 2'(d));
+    end
   end
 
   // Bypass strings: prediction modes, SAO offsets and tails, cu_qp_delta tail
@@ -321,6 +317,59 @@ module jr_cabac_walk
       qp_bits = (qp_bits << 1) | BS_W'(cu_r.qp_delta[6]);
       qp_len  = qp_len + 1'b1;
     end
+    modes_bits = modes_bits << (BS_W - int'(modes_len));
+    qp_bits = qp_bits << (BS_W - int'(qp_len));
+  end
+
+  // Items of the CU and of its TU tu_r, in coding order
+  typedef enum logic [4:0] {
+    I_SPLIT0 = 5'd0,
+    I_SPLIT3 = 5'd3,
+    I_PART = 5'd4,
+    I_PREV0 = 5'd5,
+    I_PREV3 = 5'd8,
+    I_CHROMA = 5'd9,
+    I_ROOT_CB = 5'd10,
+    I_ROOT_CR = 5'd11,
+    I_TU_CB = 5'd12,
+    I_TU_CR = 5'd13,
+    I_TU_LUMA = 5'd14,
+    I_QP = 5'd15,
+    I_RES_Y = 5'd16,
+    I_RES_CB = 5'd17,
+    I_RES_CR = 5'd18
+  } item_e;
+
+  localparam int ITEMS = 19;
+  localparam logic [ITEMS-1:0] TU_ITEMS = ITEMS'('h7f000);
+
+  logic [ITEMS-1:0] items;
+  logic [ITEMS-1:0] todo;
+  logic [ITEMS-1:0] done_r, done_nxt;
+  logic [4:0] item;
+  logic last_tu;
+
+  always_comb begin
+    items = '0;
+    items[3:0] = split_coded;
+    items[I_PART] = is8;
+    for (int pu = 0; pu < 4; pu++) items[int'(I_PREV0)+pu] = 3'(pu) < pu_count;
+    items[I_CHROMA] = 1'b1;
+    items[I_ROOT_CB] = 1'b1;
+    items[I_ROOT_CR] = 1'b1;
+    items[I_TU_CB] = is64 && root_cb;
+    items[I_TU_CR] = is64 && root_cr;
+    items[I_TU_LUMA] = 1'b1;
+    items[I_QP] = cu_r.qp_delta_coded && !qp_done_r && (tu_cbf_luma || tu_cbf_cb || tu_cbf_cr);
+    items[I_RES_Y] = tu_cbf_luma;
+    items[I_RES_CB] = tu_res_cb;
+    items[I_RES_CR] = tu_res_cr;
+    todo = items & ~done_r;
+    item = '0;
+    for (int i = ITEMS - 1; i >= 0; i--) begin
+      if (todo[i]) item = 5'(i);
+    end
+    last_tu = !(is64 || cu_r.part_nxn) || tu_r == 2'd3;
   end
 
   // Next state and ops
@@ -333,13 +382,13 @@ module jr_cabac_walk
   always_comb begin
     state_nxt = state_r;
     bs_ret_nxt = bs_ret_r;
-    tb_ret_nxt = tb_ret_r;
     cursor_nxt = cursor_r;
     ctu_end_nxt = ctu_end_r;
     step_nxt = step_r;
     comp_nxt = comp_r;
     tu_nxt = tu_r;
     qp_done_nxt = qp_done_r;
+    done_nxt = done_r;
     bs_bits_nxt = bs_bits_r;
     bs_len_nxt = bs_len_r;
 
@@ -469,184 +518,119 @@ module jr_cabac_walk
 
       // Coding units
       W_CU_CHECK: begin
-        if (cursor_r == ctu_end_r) begin
-          state_nxt = W_TERM;
-        end else begin
-          o_ring_rd_en = 1'b1;
-          cursor_nxt = cursor_r + 1'b1;
-          state_nxt = W_CU_RD;
-        end
-      end
-
-      W_CU_RD: begin
-        load_cu   = 1'b1;
-        step_nxt  = '0;
-        state_nxt = W_SPLIT;
-      end
-
-      W_SPLIT: begin
-        if (split_coded) begin
-          op_valid = 1'b1;
-          op.regular = 1'b1;
-          op.ctx = CTX_IDX_W'(CTX_SPLIT_CU) + CTX_IDX_W'(split_inc);
-          op.bin = step_r[1:0] != cu_depth;
-        end
-        if (i_op_ready || !split_coded) begin
-          step_nxt = step_r + 1'b1;
-          if (step_r[1:0] == cu_depth) state_nxt = W_PART;
-        end
-      end
-
-      W_PART: begin
         step_nxt = '0;
-        if (is8) begin
-          op_valid = 1'b1;
-          op.regular = 1'b1;
-          op.ctx = CTX_IDX_W'(CTX_PART_MODE);
-          op.bin = !cu_r.part_nxn;
-          if (i_op_ready) state_nxt = W_PREV;
-        end else begin
-          state_nxt = W_PREV;
-        end
-      end
-
-      W_PREV: begin
-        op_valid = 1'b1;
-        op.regular = 1'b1;
-        op.ctx = CTX_IDX_W'(CTX_PREV_INTRA);
-        op.bin = cu_r.prev_intra_luma_pred_flag[step_r[1:0]];
-        if (i_op_ready) begin
-          step_nxt = step_r + 1'b1;
-          if (step_r + 1'b1 == pu_count) begin
-            bs_bits_nxt = modes_bits << (BS_W - int'(modes_len));
-            bs_len_nxt  = modes_len;
-            bs_ret_nxt  = W_CHROMA;
-            state_nxt   = W_BYPASS;
-          end
-        end
-      end
-
-      W_CHROMA: begin
-        op_valid = 1'b1;
-        op.regular = 1'b1;
-        op.ctx = CTX_IDX_W'(CTX_CHROMA_MODE);
-        op.bin = cu_r.chroma_pred_mode != 3'd4;
-        op.byp_count = (cu_r.chroma_pred_mode != 3'd4) ? BYPASS_CNT_W'(2) : '0;
-        op.byp_bits = BYPASS_MAX'(cu_r.chroma_pred_mode[1:0]);
         tu_nxt = '0;
         qp_done_nxt = 1'b0;
-        if (i_op_ready) state_nxt = W_ROOT_CB;
-      end
-
-      // Transform tree
-      W_ROOT_CB: begin
-        op_valid = 1'b1;
-        op.regular = 1'b1;
-        op.ctx = CTX_IDX_W'(CTX_CBF_CHROMA);
-        op.bin = root_cb;
-        if (i_op_ready) state_nxt = W_ROOT_CR;
-      end
-
-      W_ROOT_CR: begin
-        op_valid = 1'b1;
-        op.regular = 1'b1;
-        op.ctx = CTX_IDX_W'(CTX_CBF_CHROMA);
-        op.bin = root_cr;
-        if (i_op_ready) state_nxt = W_TU_CB;
-      end
-
-      W_TU_CB: begin
-        if (is64 && root_cb) begin
-          op_valid = 1'b1;
-          op.regular = 1'b1;
-          op.ctx = CTX_IDX_W'(CTX_CBF_CHROMA + 1);
-          op.bin = tu_cbf_cb;
-          if (i_op_ready) state_nxt = W_TU_CR;
-        end else begin
-          state_nxt = W_TU_CR;
+        done_nxt = '0;
+        if (cursor_r == ctu_end_r) begin
+          state_nxt = W_TERM;
+        end else if (word_ready_r) begin
+          load_cu = 1'b1;
+          cursor_nxt = cursor_r + 1'b1;
+          state_nxt = W_CU;
         end
       end
 
-      W_TU_CR: begin
-        if (is64 && root_cr) begin
-          op_valid = 1'b1;
-          op.regular = 1'b1;
-          op.ctx = CTX_IDX_W'(CTX_CBF_CHROMA + 1);
-          op.bin = tu_cbf_cr;
-          if (i_op_ready) state_nxt = W_TU_LUMA;
-        end else begin
-          state_nxt = W_TU_LUMA;
-        end
-      end
-
-      W_TU_LUMA: begin
-        op_valid = 1'b1;
-        op.regular = 1'b1;
-        op.ctx = CTX_IDX_W'(CTX_CBF_LUMA) + CTX_IDX_W'(!is64 && !cu_r.part_nxn);
-        op.bin = tu_cbf_luma;
-        step_nxt = '0;
-        if (i_op_ready) state_nxt = W_QP;
-      end
-
-      // cu_qp_delta_abs prefix, then its suffix and sign as a bypass string
-      W_QP: begin
-        if (cu_r.qp_delta_coded && !qp_done_r && (tu_cbf_luma || tu_cbf_cb || tu_cbf_cr)) begin
-          op_valid = 1'b1;
-          op.regular = 1'b1;
-          op.ctx = CTX_IDX_W'(CTX_QP_DELTA) + CTX_IDX_W'(step_r != '0);
-          op.bin = 7'(step_r) < qp_abs;
-          if (i_op_ready) begin
-            step_nxt = step_r + 1'b1;
-            if (step_r + 1'b1 == qp_prefix_bins) begin
-              qp_done_nxt = 1'b1;
-              bs_bits_nxt = qp_bits << (BS_W - int'(qp_len));
-              bs_len_nxt  = qp_len;
-              bs_ret_nxt  = W_RES_Y;
-              state_nxt   = (qp_len == '0) ? W_RES_Y : W_BYPASS;
-            end
+      W_CU: begin
+        if (todo == '0) begin
+          if (last_tu) begin
+            state_nxt = W_CU_CHECK;
+          end else begin
+            tu_nxt   = tu_r + 1'b1;
+            done_nxt = done_r & ~TU_ITEMS;
           end
         end else begin
-          state_nxt = W_RES_Y;
+          op_valid   = 1'b1;
+          op.regular = 1'b1;
+          case (item)
+            5'd0, 5'd1, 5'd2, 5'd3: begin
+              op.ctx = CTX_IDX_W'(CTX_SPLIT_CU) + CTX_IDX_W'(split_inc[item[1:0]]);
+              op.bin = item[1:0] != cu_depth;
+            end
+            I_PART: begin
+              op.ctx = CTX_IDX_W'(CTX_PART_MODE);
+              op.bin = !cu_r.part_nxn;
+            end
+            5'd5, 5'd6, 5'd7, 5'd8: begin
+              op.ctx = CTX_IDX_W'(CTX_PREV_INTRA);
+              op.bin = cu_r.prev_intra_luma_pred_flag[2'(item-5'd5)];
+              if (3'(item - 5'd4) == pu_count) begin
+                op.byp_count = chunk_count(modes_len);
+                op.byp_bits  = chunk_bits(modes_bits, op.byp_count);
+                if (modes_len > BS_LEN_W'(BYPASS_MAX)) begin
+                  bs_bits_nxt = modes_bits << BYPASS_MAX;
+                  bs_len_nxt  = modes_len - BS_LEN_W'(BYPASS_MAX);
+                  bs_ret_nxt  = W_CU;
+                  if (i_op_ready) state_nxt = W_BYPASS;
+                end
+              end
+            end
+            I_CHROMA: begin
+              op.ctx = CTX_IDX_W'(CTX_CHROMA_MODE);
+              op.bin = cu_r.chroma_pred_mode != 3'd4;
+              op.byp_count = (cu_r.chroma_pred_mode != 3'd4) ? BYPASS_CNT_W'(2) : '0;
+              op.byp_bits = BYPASS_MAX'(cu_r.chroma_pred_mode[1:0]);
+            end
+            I_ROOT_CB: begin
+              op.ctx = CTX_IDX_W'(CTX_CBF_CHROMA);
+              op.bin = root_cb;
+            end
+            I_ROOT_CR: begin
+              op.ctx = CTX_IDX_W'(CTX_CBF_CHROMA);
+              op.bin = root_cr;
+            end
+            I_TU_CB: begin
+              op.ctx = CTX_IDX_W'(CTX_CBF_CHROMA + 1);
+              op.bin = tu_cbf_cb;
+            end
+            I_TU_CR: begin
+              op.ctx = CTX_IDX_W'(CTX_CBF_CHROMA + 1);
+              op.bin = tu_cbf_cr;
+            end
+            I_TU_LUMA: begin
+              op.ctx = CTX_IDX_W'(CTX_CBF_LUMA) + CTX_IDX_W'(!is64 && !cu_r.part_nxn);
+              op.bin = tu_cbf_luma;
+            end
+            // cu_qp_delta_abs prefix; the last prefix bin carries the suffix and sign
+            I_QP: begin
+              op.ctx = CTX_IDX_W'(CTX_QP_DELTA) + CTX_IDX_W'(step_r != '0);
+              op.bin = 7'(step_r) < qp_abs;
+              if (step_r + 1'b1 == qp_prefix_bins) begin
+                op.byp_count = chunk_count(qp_len);
+                op.byp_bits  = chunk_bits(qp_bits, op.byp_count);
+                if (qp_len > BS_LEN_W'(BYPASS_MAX)) begin
+                  bs_bits_nxt = qp_bits << BYPASS_MAX;
+                  bs_len_nxt  = qp_len - BS_LEN_W'(BYPASS_MAX);
+                  bs_ret_nxt  = W_CU;
+                  if (i_op_ready) state_nxt = W_BYPASS;
+                end
+                if (i_op_ready) qp_done_nxt = 1'b1;
+              end
+            end
+            // Residual: the TU header is the word at the cursor
+            default: begin
+              op_valid = 1'b0;
+              if (word_ready_r) begin
+                o_tb_start = 1'b1;
+                cursor_nxt = cursor_r + PTR_W'(rd_tu.num_cg);
+                done_nxt[item] = 1'b1;
+                state_nxt = W_TB_RUN;
+              end
+            end
+          endcase
+          if (op_valid && i_op_ready) begin
+            if (item == I_QP) begin
+              step_nxt = step_r + 1'b1;
+              if (step_r + 1'b1 == qp_prefix_bins) done_nxt[item] = 1'b1;
+            end else begin
+              done_nxt[item] = 1'b1;
+            end
+          end
         end
-      end
-
-      W_RES_Y: begin
-        tb_ret_nxt = W_RES_CB;
-        state_nxt  = tu_cbf_luma ? W_TB_RD : W_RES_CB;
-      end
-
-      W_RES_CB: begin
-        tb_ret_nxt = W_RES_CR;
-        state_nxt  = tu_res_cb ? W_TB_RD : W_RES_CR;
-      end
-
-      W_RES_CR: begin
-        tb_ret_nxt = W_TU_NEXT;
-        state_nxt  = tu_res_cr ? W_TB_RD : W_TU_NEXT;
-      end
-
-      W_TU_NEXT: begin
-        if ((is64 || cu_r.part_nxn) && tu_r != 2'd3) begin
-          tu_nxt = tu_r + 1'b1;
-          state_nxt = W_TU_CB;
-        end else begin
-          state_nxt = W_CU_CHECK;
-        end
-      end
-
-      W_TB_RD: begin
-        o_ring_rd_en = 1'b1;
-        state_nxt = W_TB_HDR;
-      end
-
-      W_TB_HDR: begin
-        o_tb_start = 1'b1;
-        cursor_nxt = cursor_r + PTR_W'(rd_tu.num_cg);
-        state_nxt  = W_TB_RUN;
       end
 
       W_TB_RUN: begin
-        if (i_tb_done) state_nxt = tb_ret_r;
+        if (i_tb_done) state_nxt = W_CU;
       end
 
       // CTU end, segment end and frame end
@@ -694,37 +678,46 @@ module jr_cabac_walk
 
       default: state_nxt = W_IDLE;
     endcase
+
+    // Read ahead the word at the cursor while the ring port is free
+    if (state_r != W_IDLE && state_r != W_CTU_RD && cursor_r != ctu_end_r && !word_ready_r &&
+        i_port_free) begin
+      o_ring_rd_en = 1'b1;
+    end
   end
 
   // Control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r   <= W_IDLE;
-      bs_ret_r  <= W_IDLE;
-      tb_ret_r  <= W_IDLE;
-      cursor_r  <= '0;
-      ctu_end_r <= '0;
-      rd_ptr_r  <= '0;
-      step_r    <= '0;
-      comp_r    <= '0;
-      tu_r      <= '0;
-      qp_done_r <= 1'b0;
-      bs_len_r  <= '0;
+      state_r      <= W_IDLE;
+      bs_ret_r     <= W_IDLE;
+      cursor_r     <= '0;
+      ctu_end_r    <= '0;
+      rd_ptr_r     <= '0;
+      step_r       <= '0;
+      comp_r       <= '0;
+      tu_r         <= '0;
+      qp_done_r    <= 1'b0;
+      bs_len_r     <= '0;
+      done_r       <= '0;
+      word_ready_r <= 1'b0;
     end else if (i_abort) begin
-      state_r  <= W_IDLE;
+      word_ready_r <= 1'b0;
+      state_r <= W_IDLE;
       cursor_r <= i_commit_ptr;
       rd_ptr_r <= i_commit_ptr;
     end else begin
-      state_r   <= state_nxt;
-      bs_ret_r  <= bs_ret_nxt;
-      tb_ret_r  <= tb_ret_nxt;
-      cursor_r  <= cursor_nxt;
-      ctu_end_r <= ctu_end_nxt;
-      step_r    <= step_nxt;
-      comp_r    <= comp_nxt;
-      tu_r      <= tu_nxt;
-      qp_done_r <= qp_done_nxt;
-      bs_len_r  <= bs_len_nxt;
+      state_r      <= state_nxt;
+      bs_ret_r     <= bs_ret_nxt;
+      cursor_r     <= cursor_nxt;
+      ctu_end_r    <= ctu_end_nxt;
+      step_r       <= step_nxt;
+      comp_r       <= comp_nxt;
+      tu_r         <= tu_nxt;
+      qp_done_r    <= qp_done_nxt;
+      bs_len_r     <= bs_len_nxt;
+      done_r       <= done_nxt;
+      word_ready_r <= cursor_nxt == cursor_r && (o_ring_rd_en || (word_ready_r && i_port_free));
       if (ctu_done) rd_ptr_r <= cursor_r;
     end
   end
