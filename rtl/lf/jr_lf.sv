@@ -192,8 +192,6 @@ module jr_lf
   blk_t s1_q_blk;
   logic [3:0][7:0][BIT_DEPTH-1:0] edge_in;
   logic edge_out_valid;
-  logic edge_busy;
-  logic work_quiet;
   logic [3:0][7:0][BIT_DEPTH-1:0] edge_out;
   logic [EDGE_TAG_W-1:0] edge_out_tag;
   blk_t edge_p_blk;
@@ -317,10 +315,6 @@ module jr_lf
   assign o_src_rd_slot = desc_r.src_slot;
   assign o_src_rd_addr = '0;
 
-  // Reads and writes still in flight to the work buffer, which an abort must
-  // wait for so that the next frame's load cannot meet them
-  assign work_quiet = !seg_enable && !s1_valid_r && !edge_busy && !rd_valid_r && !load_wr_valid_r;
-
   // Main sequence
   always_comb begin
     state_nxt  = state_r;
@@ -372,14 +366,17 @@ module jr_lf
         state_nxt = ST_IDLE;
       end
       ST_ABORT: begin
-        if (wb_rows_ready && work_quiet) begin
+        if (wb_rows_ready && step_r == 9'(DRAIN_CYCLES)) begin
           state_nxt = ST_IDLE;
         end
       end
       default: state_nxt = ST_IDLE;
     endcase
+    // An abort also waits out the edge pipeline and the load writes still in
+    // flight, so that the next frame's load cannot meet them
     if (abort_r && state_r != ST_IDLE && state_r != ST_ABORT) begin
-      state_nxt = ST_ABORT;
+      state_nxt  = ST_ABORT;
+      step_clear = 1'b1;
     end
   end
 
@@ -397,7 +394,8 @@ module jr_lf
     end else if (step_clear) begin
       step_r <= '0;
     end else if (state_r == ST_LOAD || state_r == ST_DRAIN || state_r == ST_STORE ||
-                 state_r == ST_COPY) begin
+                 state_r == ST_COPY ||
+                 (state_r == ST_ABORT && step_r != 9'(DRAIN_CYCLES))) begin
       step_r <= step_r + 9'd1;
     end
   end
@@ -655,8 +653,7 @@ module jr_lf
       .i_tag        ({s1_vertical_r, s1_p_bank_r, s1_p_addr_r, s1_q_addr_r}),
       .o_valid      (edge_out_valid),
       .o_line       (edge_out),
-      .o_tag        (edge_out_tag),
-      .o_busy       (edge_busy)
+      .o_tag        (edge_out_tag)
   );
 
   always_comb begin
@@ -899,6 +896,9 @@ module jr_lf
   a_work_write_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    edge_out_valid |-> !load_wr_valid_r && state_r != ST_COPY);
+  a_quiet_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == ST_IDLE |-> !edge_out_valid && !load_wr_valid_r && !s1_valid_r);
   a_work_read_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(seg_enable && work_single_rd));
   a_line_read_write :

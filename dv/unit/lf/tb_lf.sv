@@ -336,7 +336,7 @@ module tb_lf;
     if (desc_valid && desc_ready) begin
       ctu_start   = cycle;
       ctu_running = 1;
-    end else if (ctu_running && dut.state_r == dut.ST_IDLE) begin
+    end else if (ctu_running && dut.state_r.name() == "ST_IDLE") begin
       ctu_running = 0;
       if (int'(cycle - ctu_start) > ctu_max) ctu_max = int'(cycle - ctu_start);
       if (int'(cycle - ctu_start) > CTU_BUDGET) ctu_over++;
@@ -523,7 +523,7 @@ module tb_lf;
   // cycle. Every burst already started must complete with its response, and
   // the unit must be idle and ready for the next frame.
   task automatic run_interrupted(input string name, input bit use_reset, input int after_ctus,
-                                 input int cut_state);
+                                 input string cut_state);
     int width = 416;
     int height = 240;
     int cols = (width + 63) / 64;
@@ -579,8 +579,8 @@ module tb_lf;
 
     while (accepted_ctus - start_count < after_ctus) @(posedge clk);
     // Cut in a chosen phase of the unit, or anywhere
-    if (cut_state >= 0) begin
-      while (int'(dut.state_r) != cut_state) @(posedge clk);
+    if (cut_state != "") begin
+      while (dut.state_r.name() != cut_state) @(posedge clk);
       repeat ($urandom_range(1, 40)) @(posedge clk);
     end else begin
       repeat ($urandom_range(0, 600)) @(posedge clk);
@@ -658,19 +658,19 @@ module tb_lf;
     run_frame("after_err", 64, 64, ten, 0, 6, 6, 0, 0, 30, 51, 32'h900000, 32'h910000, 256, 1, 1, 0,
               0);
     run_frame("norec", 200, 120, 0, 0, 0, 0, 0, 0, 20, 51, 32'ha00000, 32'ha20000, 256, 0, 1, 0, 0);
-    run_interrupted("abort", 0, 5, -1);
+    run_interrupted("abort", 0, 5, "");
     run_frame("post_abort", 200, 120, ten, 0, 1, 1, 0, 0, 20, 51, 32'h3000000, 32'h3100000, 512, 1,
               1, 0, 0);
-    run_interrupted("abort_early", 0, 0, -1);
-    run_interrupted("abort_load", 0, 3, int'(dut.ST_LOAD));
-    run_interrupted("abort_filter", 0, 2, int'(dut.ST_FILTER));
-    run_interrupted("abort_write", 0, 4, int'(dut.ST_WRITE));
+    run_interrupted("abort_early", 0, 0, "");
+    run_interrupted("abort_load", 0, 3, "ST_LOAD");
+    run_interrupted("abort_filter", 0, 2, "ST_FILTER");
+    run_interrupted("abort_write", 0, 4, "ST_WRITE");
     run_frame("post_abort2", 200, 120, 0, 0, 0, 0, 0, 0, 20, 51, 32'h3200000, 32'h3300000, 256, 1,
               1, 0, 0);
-    run_interrupted("reset", 1, 9, -1);
+    run_interrupted("reset", 1, 9, "");
     run_frame("post_reset1", 64, 64, ten, 0, 0, 0, 0, 0, 20, 51, 32'h3800000, 32'h3900000, 256, 1,
               0, 0, 0);
-    run_interrupted("reset_write", 1, 3, int'(dut.ST_WRITE));
+    run_interrupted("reset_write", 1, 3, "ST_WRITE");
     run_frame("post_reset", 416, 240, 0, 0, 0, 2, 0, 0, 20, 51, 32'h4000000, 32'h4100000, 512, 1, 1,
               0, 0);
     run_frame("tiny", 24, 16, ten, 0, 0, 0, 0, 0, 30, 51, 32'h5000000, 32'h5000400, 64, 1, 1, 0, 0);
