@@ -294,7 +294,7 @@ module jr_lf
     end
   end
 
-  // SAO parameters: all off for now, one per CTU in order
+  // SAO parameters, one all-off set per CTU in order
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sao_valid_r <= 1'b0;
@@ -641,7 +641,6 @@ module jr_lf
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_valid      (s1_valid_r),
-      .i_enable     (1'b1),
       .i_chroma     (s1_chroma_r),
       .i_qp_p       (s1_qp_p_r),
       .i_qp_q       (s1_qp_q_r),
@@ -883,7 +882,7 @@ module jr_lf
 
   assign o_idle = !frame_active_r && state_r == ST_IDLE && wb_idle;
 
-  // Inputs kept for SAO statistics and later per-frame fields
+  // Inputs that only the SAO statistics will read
   logic unused_inputs;
   assign unused_inputs = ^{i_src_rd_data, i_cfg, i_desc, desc_r};
 

@@ -4,7 +4,7 @@
 // spatial order). The pipeline derives beta and tc from the two QpY values,
 // makes the H.265 luma on/off, strong and side decisions, or the chroma
 // decision, and returns the filtered lines with the caller's tag seven cycles
-// later. Segments that are not enabled pass through unchanged.
+// later.
 module jr_lf_edge
   import jr_pkg::*;
   import jr_lf_pkg::*;
@@ -16,7 +16,6 @@ module jr_lf_edge
     input logic i_rst_n,
 
     input logic                                        i_valid,
-    input logic                                        i_enable,
     input logic                                        i_chroma,
     input logic        [ QP_W-1:0]                     i_qp_p,
     input logic        [ QP_W-1:0]                     i_qp_q,
@@ -40,7 +39,6 @@ module jr_lf_edge
 
   // Stage valid and common fields
   logic [STAGES-1:0] valid_r;
-  logic enable_r[STAGES];
   logic chroma_r[STAGES];
   lines_t line_r[STAGES];
   logic [TAG_W-1:0] tag_r[STAGES];
@@ -181,7 +179,6 @@ module jr_lf_edge
   // Per-segment fields along the pipeline
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      enable_r[0] <= i_enable;
       chroma_r[0] <= i_chroma;
       line_r[0] <= i_line;
       tag_r[0] <= i_tag;
@@ -197,7 +194,6 @@ module jr_lf_edge
   for (genvar stage = 1; stage < STAGES; stage++) begin : g_carry
     always_ff @(posedge i_clk) begin
       if (valid_r[stage-1]) begin
-        enable_r[stage] <= enable_r[stage-1];
         chroma_r[stage] <= chroma_r[stage-1];
         line_r[stage] <= line_r[stage-1];
         tag_r[stage] <= tag_r[stage-1];
@@ -404,9 +400,7 @@ module jr_lf_edge
   always_comb begin
     out_nxt = line_r[5];
     for (int k = 0; k < 4; k++) begin
-      if (!enable_r[5]) begin
-        out_nxt[k] = line_r[5][k];
-      end else if (chroma_r[5]) begin
+      if (chroma_r[5]) begin
         out_nxt[k][3] = clip_sample(s(line_r[5][k][3]) + delta6_r[k], sample_max);
         out_nxt[k][4] = clip_sample(s(line_r[5][k][4]) - delta6_r[k], sample_max);
       end else if (filter6_r && strong6_r) begin

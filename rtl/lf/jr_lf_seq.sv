@@ -4,9 +4,9 @@
 // luma vertical, chroma vertical (Cb, Cr), luma horizontal, chroma
 // horizontal. For each segment we give, one cycle later, the work buffer
 // locations of its two blocks, the QpY of both sides and whether it is
-// filtered at all. The QpY
-// line of the CTU row above and the left CTU's last column are kept here,
-// because the recon buffer slots they came from are reused.
+// filtered at all. The QpY line of the CTU row above and the left CTU's last
+// column are kept here, because the recon buffer slots they came from are
+// reused.
 module jr_lf_seq
   import jr_pkg::*;
   import jr_lf_pkg::*;
@@ -75,8 +75,9 @@ module jr_lf_seq
   logic [QP_W-1:0] seg_qp_p;
   logic [QP_W-1:0] seg_qp_q;
 
-  // Neighbour QpY and TU edges. The QpY line entry of a CTU is replaced only
-  // after the CTU to its right has taken its above-left value.
+  // Neighbour QpY and TU edges. The above-left QpY comes from the previous
+  // CTU's copy of its above entries, because the QpY line entry itself is
+  // replaced as soon as that CTU has been filtered.
   always_ff @(posedge i_clk) begin
     if (i_accept) begin
       above_left_qp_r <= above_qp_r[7];

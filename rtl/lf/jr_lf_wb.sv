@@ -304,8 +304,7 @@ module jr_lf_wb
   assign o_w_valid = w_valid_r;
   assign o_w = w_r;
 
-  // Responses
-  // Responses are always taken, but not during reset
+  // Responses, always taken except during reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       b_ready_r <= 1'b0;
