@@ -161,7 +161,7 @@ module jr_itx
       .BIT_DEPTH(10),
       .IN_W     (16),
       .OUT_W    (16),
-      .DEPTH    (32)
+      .DEPTH    (16)
   ) u_row (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

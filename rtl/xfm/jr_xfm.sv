@@ -99,7 +99,7 @@ module jr_xfm
       .BIT_DEPTH(BIT_DEPTH),
       .IN_W     (RES_W),
       .OUT_W    (XFM_MID_W),
-      .DEPTH    (32)
+      .DEPTH    (16)
   ) u_row (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

@@ -105,6 +105,15 @@ module tb_xfm;
 
   tu_t xfm_queue[$];
 
+  // Ring high-water marks
+  int peak[4] = '{0, 0, 0, 0};
+  always @(posedge clk) begin
+    if (int'(u_xfm.u_row.count_r) > peak[0]) peak[0] = int'(u_xfm.u_row.count_r);
+    if (int'(u_xfm.u_col.count_r) > peak[1]) peak[1] = int'(u_xfm.u_col.count_r);
+    if (int'(u_itx.u_col.count_r) > peak[2]) peak[2] = int'(u_itx.u_col.count_r);
+    if (int'(u_itx.u_row.count_r) > peak[3]) peak[3] = int'(u_itx.u_row.count_r);
+  end
+
   // Both routes of a 4x4 TU must be taken
   int fast_xfm = 0;
   int fast_itx = 0;
@@ -618,6 +627,8 @@ module tb_xfm;
     end
 
     $display("sign hiding changes: %0d at QP 0, %0d at QP 51", flips_qp0, flips_qp51);
+    $display("ring peaks: jr_xfm rows %0d, columns %0d; jr_itx columns %0d, rows %0d", peak[0],
+             peak[1], peak[2], peak[3]);
     $display(
         "4x4 routes: jr_xfm %0d direct, %0d through the passes; jr_itx %0d direct, %0d through the passes",
         fast_xfm, slow4_xfm, fast_itx, slow4_itx);
