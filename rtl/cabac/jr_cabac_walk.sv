@@ -239,6 +239,8 @@ module jr_cabac_walk
   // Bypass strings: prediction modes, SAO offsets and tails, cu_qp_delta tail
   logic [BS_W-1:0] modes_bits;
   logic [BS_LEN_W-1:0] modes_len;
+  logic [3:0][5:0] sao_offsets;
+  logic [4:0] sao_band;
   logic [4:0] sao_cmax;
   logic [1:0] sao_type;
   logic [5:0] sao_abs;
@@ -272,10 +274,24 @@ module jr_cabac_walk
     end
 
     // sao_offset_abs is TR with cMax (1 << (Min(bitDepth, 10) - 5)) - 1
+    case (comp_r)
+      2'd0: begin
+        sao_offsets = sao_r.offset[0];
+        sao_band = sao_r.band_pos[0];
+      end
+      2'd1: begin
+        sao_offsets = sao_r.offset[1];
+        sao_band = sao_r.band_pos[1];
+      end
+      default: begin
+        sao_offsets = sao_r.offset[2];
+        sao_band = sao_r.band_pos[2];
+      end
+    endcase
     sao_cmax = (BIT_DEPTH == 10 && i_cfg.fmt_p010) ? 5'd31 : 5'd7;
     sao_type = (comp_r == 2'd0) ? sao_r.type_luma : sao_r.type_chroma;
-    sao_abs = sao_r.offset[comp_r][step_r[1:0]][5] ? 6'(-sao_r.offset[comp_r][step_r[1:0]]) :
-        sao_r.offset[comp_r][step_r[1:0]];
+    sao_abs = sao_offsets[step_r[1:0]][5] ? 6'(-sao_offsets[step_r[1:0]]) :
+        sao_offsets[step_r[1:0]];
     if (sao_abs >= 6'(sao_cmax)) begin
       offset_bits = (BS_W'(1) << sao_cmax) - 1'b1;
       offset_len  = BS_LEN_W'(sao_cmax);
@@ -288,12 +304,12 @@ module jr_cabac_walk
     tail_len  = '0;
     if (sao_type == 2'd1) begin
       for (int i = 0; i < 4; i++) begin
-        if (sao_r.offset[comp_r][i] != '0) begin
-          tail_bits = (tail_bits << 1) | BS_W'(sao_r.offset[comp_r][i][5]);
+        if (sao_offsets[i] != '0) begin
+          tail_bits = (tail_bits << 1) | BS_W'(sao_offsets[i][5]);
           tail_len  = tail_len + 1'b1;
         end
       end
-      tail_bits = (tail_bits << 5) | BS_W'(sao_r.band_pos[comp_r]);
+      tail_bits = (tail_bits << 5) | BS_W'(sao_band);
       tail_len  = tail_len + BS_LEN_W'(5);
     end else if (comp_r == 2'd0) begin
       tail_bits = BS_W'(sao_r.eo_luma);

@@ -420,11 +420,12 @@ module tb_cabac_top;
 
   // Token and feedback checks
   int tokens_seen = 0;
+  bit loose = 0;
   int ctus_seen = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (tok_valid && tok_ready) begin
+      if (tok_valid && tok_ready && !loose) begin
         jr_tok_t e;
         tokens_seen++;
         if (exp_tok.size() == 0) begin
@@ -443,7 +444,7 @@ module tb_cabac_top;
                 ));
         end
       end
-      if (fb_valid) begin
+      if (fb_valid && !loose) begin
         int c;
         bit ctx_ok;
         ctus_seen++;
@@ -569,6 +570,52 @@ module tb_cabac_top;
     run_ffmpeg($sformatf("frame%0d.hevc", frame_seed % 100));
   endtask
 
+  // A frame cut short by an abort: what was committed is dropped, and the next
+  // frame must code normally
+  int aborts = 0;
+
+  task automatic abort_frame(input int frame_seed, input int w, input int h, input int cut);
+    int ctus;
+    ctus = ref_frame_new(frame_seed, w, h, 1, 1, 1, 1, 1, 30, 0, frame_seed % 4, 0, 1);
+    exp_tag = frame_seed % 4;
+    trace_index = 0;
+    trace_reported = 1;
+    loose = 1;
+    cfg.tag = FRAME_TAG_W'(exp_tag);
+    cfg.pic_w = PIC_DIM_W'(w);
+    cfg.pic_h = PIC_DIM_W'(h);
+    @(posedge clk);
+    frame_start <= 1'b1;
+    @(posedge clk);
+    frame_start <= 1'b0;
+    fork
+      feed_ring(ctus);
+      feed_sao(ctus);
+    join_none
+    repeat (cut) @(posedge clk);
+    disable fork;
+    ring_wr_en <= 1'b0;
+    ring_commit <= 1'b0;
+    sao_valid <= 1'b0;
+    abort <= 1'b1;
+    @(posedge clk);
+    abort <= 1'b0;
+    exp_tok.delete();
+    @(posedge clk);
+    exp_ctu.delete();
+    exp_bits.delete();
+    exp_bins.delete();
+    wr_ptr = ring_commit_ptr;
+    repeat (4) @(posedge clk);
+    check(idle, "idle after abort");
+    check(ring_rd_ptr == wr_ptr, "ring emptied by abort");
+    check(!tok_valid && !fb_valid, "no tokens or feedback after abort");
+    repeat (200) @(posedge clk);
+    stream.delete();
+    loose = 0;
+    aborts++;
+  endtask
+
   initial begin
     int cycles;
     cycles = 0;
@@ -635,6 +682,11 @@ module tb_cabac_top;
     run_frame(seed * 100 + frame++, 64, 64, 1, 0, 1, 1, 1, 22, 0, 3, 2);
     run_frame(seed * 100 + frame++, 64, 64, 0, 1, 0, 0, 1, 51, 0, 3, 0);
 
+    // Aborts early and late in a frame, then normal frames again
+    abort_frame(seed * 100 + 90, 256, 128, 300);
+    abort_frame(seed * 100 + 91, 128, 128, 3000);
+    run_frame(seed * 100 + frame++, 128, 64, 1, 1, 1, 1, 0, 30, 0, 0, 1);
+
     // Random pictures, edges off the CTU and 8x8 grid, slices, SAO and tool mixes
     for (int f = 0; f < 14; f++) begin
       int w;
@@ -650,7 +702,8 @@ module tb_cabac_top;
 
     $display("frames %0d, %0d decoded by ffmpeg, bins %0d in %0d cycles, longest CTU %0d cycles",
              frame, decoded, bins_total, frame_cycles, fb_cycles_max);
-    $display("coder ops %0d, walker and binarizer bubbles %0d", ops_taken, bubbles);
+    $display("coder ops %0d, walker and binarizer bubbles %0d, aborts %0d", ops_taken, bubbles,
+             aborts);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "mismatches");
     $finish;
