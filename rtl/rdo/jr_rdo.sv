@@ -88,7 +88,7 @@ module jr_rdo
     C_IDLE,
     C_CTX,
     C_START,
-    C_DEC,
+
     C_RUN,
     C_CLOSE,
     C_COMMIT
@@ -131,6 +131,8 @@ module jr_rdo
   logic                     out_valid_r;
   logic                     ctx_ready;
   logic                     dec_done;
+  logic                     rb_pending_r;
+  logic                     rollback;
   jr_ctx_set_t              ctx_snapshot;
   logic                     walk_done;
   logic                     walk_busy;
@@ -150,6 +152,7 @@ module jr_rdo
     accept = (state_r == C_IDLE) && frame_active_r && i_desc_valid && ring_room &&
         (slots_used_r != 2'd2) && !i_abort;
     run_done = (state_r == C_RUN) && walk_done && !walk_busy && rec_idle && cu_info_empty &&
+        (!decided_r || dec_done) && !rb_pending_r &&
         (tu_done_count_r == walk_tu_count);
     commit = (state_r == C_COMMIT) && !out_valid_r;
   end
@@ -165,8 +168,7 @@ module jr_rdo
       case (state_r)
         C_IDLE:   if (accept) state_r <= C_CTX;
         C_CTX:    if (ctx_ready) state_r <= C_START;
-        C_START:  state_r <= decided_r ? C_DEC : C_RUN;
-        C_DEC:    if (dec_done) state_r <= C_RUN;
+        C_START: state_r <= C_RUN;
         C_RUN:    if (run_done) state_r <= C_CLOSE;
         C_CLOSE:  if (rec_closed) state_r <= C_COMMIT;
         C_COMMIT: if (commit) state_r <= C_IDLE;
@@ -274,17 +276,23 @@ module jr_rdo
   end
 
   // Walker and record writer
-  logic            start_pulse;
-  logic            walk_start;
-  logic            cu_push;
-  jr_rdo_cu_info_t cu_push_info;
-  logic            cu_pop;
-  jr_rdo_cu_info_t cu_head;
-  logic            cu_full;
-  jr_rec_ctu_t     ctu_rec;
+  logic                  start_pulse;
+  logic                  walk_start;
+  logic            [3:0] dec_quad_ready;
+  logic                  dec_win64;
+  logic                  dec_mid_tu;
+  logic                  walk_cmd_busy;
+  logic                  walk_at_boundary;
+
+  logic                  cu_push;
+  jr_rdo_cu_info_t       cu_push_info;
+  logic                  cu_pop;
+  jr_rdo_cu_info_t       cu_head;
+  logic                  cu_full;
+  jr_rec_ctu_t           ctu_rec;
 
   assign start_pulse = (state_r == C_START);
-  assign walk_start  = (state_r == C_START && !decided_r) || (state_r == C_DEC && dec_done);
+  assign walk_start  = start_pulse;
 
 
   // Fine decision
@@ -367,6 +375,10 @@ module jr_rdo
       .i_tu_done_cmd  (i_tu_done_cmd),
       .i_tu_sse       (i_tu_sse),
       .o_done         (dec_done),
+      .o_quad_ready   (dec_quad_ready),
+      .o_win64        (dec_win64),
+      .o_mid_tu       (dec_mid_tu),
+      .i_walk_busy    (walk_cmd_busy),
       .o_split        (dec_split),
       .o_nxn          (dec_nxn),
       .o_map4         (dec_map4),
@@ -397,7 +409,7 @@ module jr_rdo
       .i_qg_qp         (qp_set_r.qg_qp),
       .i_left_avail    (left_avail_r),
       .i_commit        (commit),
-      .i_rollback      (1'b0),
+      .i_rollback      (rollback),
       .i_decided       (decided_r),
       .i_nxn           (dec_nxn),
       .i_map4          (dec_map4),
@@ -406,6 +418,11 @@ module jr_rdo
       .i_map32         (dec_map32),
       .i_mode64        (dec_mode64),
       .i_chroma_pm     (dec_chroma_pm),
+      .i_quad_ready    (dec_quad_ready),
+      .i_hold          (rb_pending_r),
+      .i_dec_mid_tu    (dec_mid_tu),
+      .o_cmd_busy      (walk_cmd_busy),
+      .o_at_boundary   (walk_at_boundary),
       .o_cand_rd_en    (walk_cand_rd_en),
       .o_cand_rd_slot  (),
       .o_cand_rd_pu    (walk_cand_rd_pu),
@@ -464,7 +481,7 @@ module jr_rdo
       .i_base_ptr      (commit_ptr_r),
       .i_first_in_slice(desc_r.first_in_slice),
       .i_slice_qp      (slice_qp_r),
-      .i_rollback      (1'b0),
+      .i_rollback      (rollback),
       .i_ctu_close     (run_done),
       .i_ctu_rec       (ctu_rec),
       .o_closed        (rec_closed),
@@ -487,7 +504,7 @@ module jr_rdo
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tu_done_count_r <= '0;
-    end else if (start_pulse) begin
+    end else if (start_pulse || rollback) begin
       tu_done_count_r <= '0;
     end else if (i_tu_done_valid && i_tu_done_cmd.recon) begin
       tu_done_count_r <= tu_done_count_r + 1'b1;
@@ -514,7 +531,23 @@ module jr_rdo
   end
 
   assign o_ring_commit_ptr = commit_ptr_r;
-  assign o_rollback = 1'b0;
+  // A 64x64 win discards the speculative quadrants once their blocks are back
+  assign rollback = rb_pending_r && walk_at_boundary && !walk_busy && rec_idle && cu_info_empty &&
+      (tu_done_count_r == walk_tu_count);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rb_pending_r <= 1'b0;
+      o_rollback   <= 1'b0;
+    end else begin
+      o_rollback <= rollback;
+      if (dec_win64) begin
+        rb_pending_r <= 1'b1;
+      end else if (rollback) begin
+        rb_pending_r <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (start_pulse) begin

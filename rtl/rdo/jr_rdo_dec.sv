@@ -49,6 +49,10 @@ module jr_rdo_dec
 
     // Decision
     output logic                          o_done,
+    output logic [       3:0]             o_quad_ready,
+    output logic                          o_win64,
+    output logic                          o_mid_tu,
+    input  logic                          i_walk_busy,
     output logic [      20:0]             o_split,
     output logic [      63:0]             o_nxn,
     output logic [     255:0][MODE_W-1:0] o_map4,
@@ -88,6 +92,7 @@ module jr_rdo_dec
     logic [1:0]        k64;
     logic [QP_W-1:0]   qp;
     logic [QP_W-1:0]   pu_qp;
+    logic [1:0]        quad;
     logic [2:0]        cmode;
     logic [1:0]        comp;
     logic [1:0]        tu;
@@ -185,6 +190,7 @@ module jr_rdo_dec
     I_EVAL,
     I_BLK,
     I_LUMA_WAIT,
+    I_CQ_WAIT,
     I_CFIND,
     I_CEVAL,
     I_CBLK,
@@ -192,6 +198,12 @@ module jr_rdo_dec
   } issue_state_e;
 
   issue_state_e                                        istate_r;
+  logic         [                     9:0]             luma_pending_r;
+  logic                                                luma_issue;
+  logic                                                luma_retire;
+  logic         [                    20:0]             split_r;
+  logic         [                     3:0]             quad_issue_done_r;
+  logic         [                     3:0][       9:0] quad_pending_r;
   logic         [                     1:0]             quad_r;
   logic         [                     2:0]             level_r;
   logic         [                     5:0]             index_r;
@@ -401,7 +413,7 @@ module jr_rdo_dec
     end
     cmd_cur.blk = blk_r;
     cmd_last_blk = 6'((7'd1 << (2 * (cmd_cur.log2_size - 3'd2))) - 7'd1);
-    issue_first  = (istate_r == I_EVAL || istate_r == I_CEVAL) && !eval_full &&
+    issue_first = (istate_r == I_EVAL || istate_r == I_CEVAL) && !eval_full && !i_walk_busy &&
         (eval_count < ($clog2(EVAL_DEPTH + 1))'(EVAL_DEPTH - 4));
     issue_blk = issue_first || istate_r == I_BLK || istate_r == I_CBLK;
   end
@@ -432,6 +444,7 @@ module jr_rdo_dec
       eval_in.k64         = slot_k64[slot_r];
       eval_in.qp          = slot_qp0[slot_r] ? qp0 : pu_qp;
       eval_in.pu_qp       = pu_qp;
+      eval_in.quad        = quad_r;
     end
   end
 
@@ -456,6 +469,37 @@ module jr_rdo_dec
 
   assign o_cand_rd_en = rd_cand;
 
+  // After a chroma walk: the next luma quadrant, the last decisions, or the end
+  issue_state_e       after_chroma;
+  logic         [1:0] chroma_q_r;
+  logic               chroma_all_r;
+  logic               resume_luma;
+
+  logic               chroma_walk_end;
+
+  always_comb begin
+    chroma_walk_end = 1'b0;
+    if (istate_r == I_CFIND && cskip) begin
+      chroma_walk_end = chroma_all_r ? cz8_r == 6'd63 : cz8_r[3:0] == 4'd15;
+    end
+    if ((istate_r == I_CEVAL || istate_r == I_CBLK) && issue_blk && blk_r == cmd_last_blk && c_last_tu &&
+        cmode_r == 3'(CHROMA_STEPS - 1)) begin
+      chroma_walk_end = cz8_next[6] || (!chroma_all_r && cz8_next[5:4] != chroma_q_r);
+    end
+  end
+
+  always_comb begin
+    resume_luma = 1'b0;
+    if (chroma_all_r || chroma_q_r == 2'd3) begin
+      after_chroma = I_CHROMA_WAIT;
+    end else if (quad_r == 2'd3) begin
+      after_chroma = I_LUMA_WAIT;
+    end else begin
+      after_chroma = I_FIND;
+      resume_luma  = 1'b1;
+    end
+  end
+
   // Next PU or level inside the quadrant, then the next quadrant
   logic pu_advance;
   logic pu_wrap;
@@ -479,13 +523,17 @@ module jr_rdo_dec
       cmode_r  <= '0;
       ccomp_r  <= '0;
       ctu_r    <= '0;
+      chroma_q_r   <= '0;
+      chroma_all_r <= 1'b0;
     end else if (i_start) begin
-      istate_r <= I_CAND64;
-      quad_r   <= '0;
-      level_r  <= 3'(LVL_4);
-      index_r  <= '0;
-      slot_r   <= '0;
-      blk_r    <= '0;
+      istate_r     <= I_CAND64;
+      chroma_q_r   <= '0;
+      chroma_all_r <= 1'b0;
+      quad_r       <= '0;
+      level_r      <= 3'(LVL_4);
+      index_r      <= '0;
+      slot_r       <= '0;
+      blk_r        <= '0;
     end else begin
       case (istate_r)
         I_CAND64:      istate_r <= I_CAND64_WAIT;
@@ -506,14 +554,22 @@ module jr_rdo_dec
         end
         I_LUMA_WAIT: begin
           if (luma_done_r) begin
+            istate_r     <= I_CFIND;
+            chroma_all_r <= !split_r[0];
+            chroma_q_r   <= 2'd3;
+            cz8_r        <= split_r[0] ? 6'd48 : 6'd0;
+          end
+        end
+        I_CQ_WAIT: begin
+          if (quad_issue_done_r[chroma_q_r] && quad_pending_r[chroma_q_r] == '0) begin
             istate_r <= I_CFIND;
-            cz8_r    <= '0;
+            cz8_r    <= {chroma_q_r, 4'd0};
           end
         end
         I_CFIND: begin
           if (cskip) begin
             cz8_r <= cz8_r + 1'b1;
-            if (cz8_r == 6'd63) istate_r <= I_CHROMA_WAIT;
+            if (chroma_all_r ? cz8_r == 6'd63 : cz8_r[3:0] == 4'd15) istate_r <= after_chroma;
           end else begin
             istate_r <= I_CEVAL;
             cmode_r  <= '0;
@@ -531,7 +587,8 @@ module jr_rdo_dec
                 ctu_r   <= '0;
                 if (cmode_r == 3'(CHROMA_STEPS - 1)) begin
                   cz8_r <= cz8_next[5:0];
-                  istate_r <= cz8_next[6] ? I_CHROMA_WAIT : I_CFIND;
+                  istate_r <= (cz8_next[6] || (!chroma_all_r && cz8_next[5:4] != chroma_q_r)) ?
+                      after_chroma : I_CFIND;
                 end else begin
                   cmode_r <= cmode_r + 1'b1;
                 end
@@ -555,6 +612,13 @@ module jr_rdo_dec
         default:       ;
       endcase
 
+      // Back to luma after the chroma of the previous quadrant
+      if (chroma_walk_end && resume_luma) begin
+        quad_r  <= quad_r + 1'b1;
+        level_r <= 3'(LVL_4);
+        index_r <= '0;
+      end
+
       // PU, level and quadrant walk
       if (pu_advance) begin
         slot_r <= '0;
@@ -566,12 +630,14 @@ module jr_rdo_dec
           if (level_r != 3'(LVL_32)) begin
             level_r  <= level_r + 1'b1;
             istate_r <= I_FIND;
-          end else if (quad_r != 2'd3) begin
+          end else if (quad_r == 2'd0) begin
             level_r  <= 3'(LVL_4);
             quad_r   <= quad_r + 1'b1;
             istate_r <= I_FIND;
           end else begin
-            istate_r <= I_LUMA_WAIT;
+            // Chroma of the previous quadrant goes between the luma quadrants
+            chroma_q_r <= quad_r - 2'd1;
+            istate_r   <= I_CQ_WAIT;
           end
         end
       end
@@ -961,7 +1027,6 @@ module jr_rdo_dec
   logic [       2:0]      cbest_mode_r;
 
   // Per-level bookkeeping; a crossing node is split and a node outside is never read
-  logic [      20:0]      split_r;
   logic [      63:0]      nxn_r;
   logic [MODE_W-1:0]      mode64_best_r;
   logic [      63:0][2:0] chroma_pm_r;
@@ -996,12 +1061,63 @@ module jr_rdo_dec
     end
   end
 
-  // Luma evaluations still outstanding
-  logic [9:0] luma_pending_r;
-  logic       luma_issue;
-  logic       luma_retire;
+  // Luma evaluations outstanding per quadrant, and chroma readiness per quadrant
+  logic [9:0] chroma_pending_r;
+  logic [3:0] ready_pend_r;
+  logic [3:0] quad_ready_r;
+  logic       chroma_issue;
+  logic       chroma_retire;
+  logic       win64;
 
-  assign luma_issue  = eval_push && !eval_in.chroma;
+  assign chroma_issue  = eval_push && eval_in.chroma;
+  assign chroma_retire = c_valid_r && c_eval_r.chroma;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quad_issue_done_r <= '0;
+      quad_pending_r    <= '0;
+      chroma_pending_r  <= '0;
+      ready_pend_r      <= '0;
+      quad_ready_r      <= '0;
+      o_win64           <= 1'b0;
+    end else begin
+      o_win64 <= win64;
+      if (i_start) begin
+        quad_issue_done_r <= '0;
+        ready_pend_r      <= '0;
+        quad_ready_r      <= '0;
+      end else begin
+        if (pu_advance && pu_wrap && level_r == 3'(LVL_32)) quad_issue_done_r[quad_r] <= 1'b1;
+        if (chroma_walk_end) begin
+          if (chroma_all_r) ready_pend_r <= 4'b1111;
+          else ready_pend_r[chroma_q_r] <= 1'b1;
+        end else if (chroma_pending_r == '0 && !chroma_issue) begin
+          quad_ready_r <= quad_ready_r | ready_pend_r;
+          ready_pend_r <= '0;
+        end
+        if (win64) quad_ready_r <= '0;
+      end
+      for (int q = 0; q < 4; q++) begin
+        if ((luma_issue && eval_in.quad == 2'(q)) != (luma_retire && c_eval_r.quad == 2'(q))) begin
+          quad_pending_r[q] <= (luma_issue && eval_in.quad == 2'(q)) ? quad_pending_r[q] + 1'b1 :
+              quad_pending_r[q] - 1'b1;
+        end
+      end
+      if (chroma_issue != chroma_retire) begin
+        chroma_pending_r <= chroma_issue ? chroma_pending_r + 1'b1 : chroma_pending_r - 1'b1;
+      end
+    end
+  end
+
+  assign o_quad_ready = quad_ready_r;
+  assign o_mid_tu = (istate_r == I_BLK) || (istate_r == I_CBLK);
+
+  assign win64 = (istate_r == I_LUMA_WAIT) && luma_pending_r == '0 && !luma_issue && !luma_done_r &&
+      !edge_split[0] && (best64 < quads_sum + s64_split_r);
+
+  // Luma evaluations still outstanding
+
+  assign luma_issue = eval_push && !eval_in.chroma;
   assign luma_retire = c_valid_r && !c_eval_r.chroma;
 
   always_ff @(posedge i_clk) begin
@@ -1023,17 +1139,15 @@ module jr_rdo_dec
       luma_done_r   <= 1'b0;
       chroma_done_r <= 1'b0;
       o_done        <= 1'b0;
-      split_r       <= edge_split;
+      split_r       <= edge_split | 21'd1;
       nxn_r         <= '0;
     end else begin
       // Luma is settled once every evaluation has retired after the walk ended
       if (istate_r == I_LUMA_WAIT && luma_pending_r == '0 && !luma_issue && !luma_done_r) begin
         luma_done_r <= 1'b1;
         // The 64x64 CU needs a strictly lower cost, so a tie keeps the quadrants
-        if (!edge_split[0] && best64 < quads_sum + s64_split_r) begin
+        if (win64) begin
           split_r <= '0;
-        end else if (!edge_split[0]) begin
-          split_r[0] <= 1'b1;
         end
       end
       if (istate_r == I_CHROMA_WAIT && !b_valid_r && !c_valid_r && eval_empty) begin

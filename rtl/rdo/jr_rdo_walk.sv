@@ -25,14 +25,19 @@ module jr_rdo_walk
     input logic                            i_rollback,
 
     // Decided partition and modes, used unless the CTU is rough-only
-    input logic                          i_decided,
-    input logic [      63:0]             i_nxn,
-    input logic [     255:0][MODE_W-1:0] i_map4,
-    input logic [      63:0][MODE_W-1:0] i_map8,
-    input logic [      15:0][MODE_W-1:0] i_map16,
-    input logic [       3:0][MODE_W-1:0] i_map32,
-    input logic [MODE_W-1:0]             i_mode64,
-    input logic [      63:0][       2:0] i_chroma_pm,
+    input  logic                          i_decided,
+    input  logic [      63:0]             i_nxn,
+    input  logic [     255:0][MODE_W-1:0] i_map4,
+    input  logic [      63:0][MODE_W-1:0] i_map8,
+    input  logic [      15:0][MODE_W-1:0] i_map16,
+    input  logic [       3:0][MODE_W-1:0] i_map32,
+    input  logic [MODE_W-1:0]             i_mode64,
+    input  logic [      63:0][       2:0] i_chroma_pm,
+    input  logic [       3:0]             i_quad_ready,
+    input  logic                          i_hold,
+    input  logic                          i_dec_mid_tu,
+    output logic                          o_cmd_busy,
+    output logic                          o_at_boundary,
 
     // Rough candidates
     output logic                            o_cand_rd_en,
@@ -98,6 +103,12 @@ module jr_rdo_walk
       find_skip = ({1'b0, x8} >= i_lim8_x) || ({1'b0, y8} >= i_lim8_y);
     end
   end
+
+  // A decided CU waits for its quadrant's chroma decision, a 64x64 CU for all four
+  logic find_go;
+
+  assign find_go = !i_hold && (!i_decided || (i_quad_ready[z8_r[5:4]] && (i_split[0] || (&i_quad_ready))));
+  assign o_at_boundary = (state_r == W_FIND) || (state_r == W_IDLE);
 
   // Current CU
   logic [       1:0]             cu_log2m3_r;
@@ -346,7 +357,7 @@ module jr_rdo_walk
       COMP_CR: tu_ready = sb_ready_cr;
       default: tu_ready = sb_ready_y;
     endcase
-    issue_first = (state_r == W_TU) && tu_ready;
+    issue_first = (state_r == W_TU) && tu_ready && !i_dec_mid_tu;
     issue_blk   = issue_first || (state_r == W_BLK);
     tu_end      = issue_blk && (blk_r == tu_last_blk || issue_first && tu_last_blk == '0);
     lim4_x      = {i_lim8_x, 1'b0};
@@ -429,6 +440,7 @@ module jr_rdo_walk
   );
 
   assign o_busy = sb_busy_y || sb_busy_cb || sb_busy_cr;
+  assign o_cmd_busy = issue_first || (state_r == W_BLK);
 
   // Walk
   always_ff @(posedge i_clk) begin
@@ -450,7 +462,9 @@ module jr_rdo_walk
     end else begin
       case (state_r)
         W_FIND: begin
-          if (find_skip) begin
+          if (!find_go) begin
+            state_r <= W_FIND;
+          end else if (find_skip) begin
             z8_r <= z8_r + 1'b1;
             if (z8_r == 6'd63) begin
               state_r <= W_IDLE;
@@ -513,7 +527,7 @@ module jr_rdo_walk
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == W_FIND && !find_skip) begin
+    if (state_r == W_FIND && find_go && !find_skip) begin
       cu_log2m3_r <= find_log2m3;
       cu_x8_r     <= x8;
       cu_y8_r     <= y8;
@@ -524,7 +538,7 @@ module jr_rdo_walk
     end
   end
 
-  assign o_cand_rd_en   = (state_r == W_FIND) && !find_skip && !i_decided;
+  assign o_cand_rd_en   = (state_r == W_FIND) && find_go && !find_skip && !i_decided;
   assign o_cand_rd_slot = i_cand_slot;
   assign o_cand_rd_pu   = find_pu;
 

@@ -255,6 +255,7 @@ module tb_rdo;
   // sample inside the CTU that precedes the TU in z-scan order must be reconstructed
   bit done_map[3][16][16];
   int tus_issued;
+  int rollbacks;
   int keeps;
 
   function automatic int zs(input int x, input int y);
@@ -305,11 +306,12 @@ module tb_rdo;
   endtask
 
   always @(posedge clk) begin
-    if (ctu_start) begin
+    if (ctu_start || rollback) begin
+      if (rollback) rollbacks++;
       done_map = '{default: '0};
       tus_issued = 0;
       keeps = 0;
-      cur_addr = int'(ctu.addr);
+      if (ctu_start) cur_addr = int'(ctu.addr);
     end
     if (cmd_valid) begin
       blk_t b;
@@ -507,6 +509,7 @@ module tb_rdo;
   int exp_words;
   int exp_cus;
   int cu_seen;
+  jr_rec_cu_t cu_q[$];
 
   always @(posedge clk) begin
     if (ctu_start) begin
@@ -534,24 +537,27 @@ module tb_rdo;
         qps
       );
       exp_cus = ref_num_cus();
-      cu_seen = 0;
       if (int'(ctu.addr) - 3 >= int'(ctu.slice_addr) && fb_sent <= int'(ctu.addr) - 3) begin
         fail($sformatf(
              "CTU %0d started before the feedback of CTU %0d", ctu.addr, int'(ctu.addr) - 3));
       end
     end
-    if (cu_valid) begin
+    // CUs sent before a rollback are discarded by the recon side, so check at commit
+    if (rollback) cu_q.delete();
+    if (cu_valid) cu_q.push_back(cu);
+    if (commit) begin
       bit [127:0] w;
-      if (cu_seen >= exp_cus) begin
-        fail("extra CU");
-      end else begin
-        ref_cu(cu_seen, w);
-        if (w[99:0] != 100'(cu)) begin
-          fail($sformatf("CTU %0d CU %0d: got %h expected %h", cur_addr, cu_seen, 100'(cu), w[99:0]
+      cu_seen = cu_q.size();
+      if (cu_seen != exp_cus)
+        fail($sformatf("CTU %0d: %0d CUs sent, expected %0d", cur_addr, cu_seen, exp_cus));
+      for (int i = 0; i < cu_q.size() && i < exp_cus; i++) begin
+        ref_cu(i, w);
+        if (w[99:0] != 100'(cu_q[i])) begin
+          fail($sformatf("CTU %0d CU %0d: got %h expected %h", cur_addr, i, 100'(cu_q[i]), w[99:0]
                ));
         end
       end
-      cu_seen++;
+      cu_q.delete();
     end
   end
 
@@ -593,10 +599,7 @@ module tb_rdo;
           ok = 1'b0;
         end
       end
-      if (cu_seen != exp_cus) begin
-        fail($sformatf("CTU %0d: %0d CUs sent, expected %0d", cur_addr, cu_seen, exp_cus));
-        ok = 1'b0;
-      end
+
       if (keeps != tus_issued) begin
         fail($sformatf("CTU %0d: %0d keeps for %0d TUs", cur_addr, keeps, tus_issued));
         ok = 1'b0;
@@ -816,7 +819,8 @@ module tb_rdo;
     run_frame(136, 200, 37, 2, 3, 50, 3, 1'b0);
     run_frame(256, 128, 22, 1, 5, 500, 0, 1'b0);
     rate_burst(3000);
-    $display("max stage-2 CTU cycles %0d, %0d TB rates checked", max_ctu_cycles, rate_checked);
+    $display("max stage-2 CTU cycles %0d, %0d TB rates checked, %0d rollbacks", max_ctu_cycles,
+             rate_checked, rollbacks);
     if (rate_exp.size() != 0) fail("rate results missing");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_rdo failed");
