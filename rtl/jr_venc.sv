@@ -1,6 +1,7 @@
 // Jarosite-VENC top level
 module jr_venc
   import jr_pkg::*;
+  import jr_pred_pkg::REF_SIDE;
 #(
   parameter int BIT_DEPTH = 10,
   parameter int MAX_PIC_WIDTH = 4096,
@@ -128,10 +129,11 @@ module jr_venc
   jr_blk_cmd_t                          cmd;
   logic                                 nb_rd_en;
   logic [1:0]                           nb_rd_comp;
-  logic                                 nb_rd_col;
-  logic signed [7:0]                    nb_rd_x;
-  logic signed [7:0]                    nb_rd_y;
-  logic [15:0][BIT_DEPTH-1:0]           nb_rd_data;
+  logic [3:0]                           nb_rd_x4;
+  logic [3:0]                           nb_rd_y4;
+  logic [REF_SIDE:0][BIT_DEPTH-1:0]     nb_rd_top;
+  logic [REF_SIDE-1:0][BIT_DEPTH-1:0]   nb_rd_left;
+  logic                                 nb_busy;
   logic                                 blk_valid;
   jr_blk_cmd_t                          blk_cmd;
   logic [15:0][BIT_DEPTH-1:0]           blk_pred;
@@ -440,10 +442,11 @@ module jr_venc
     .i_src_rd_data (s2_src_rd_data),
     .o_nb_rd_en    (nb_rd_en),
     .o_nb_rd_comp  (nb_rd_comp),
-    .o_nb_rd_col   (nb_rd_col),
-    .o_nb_rd_x     (nb_rd_x),
-    .o_nb_rd_y     (nb_rd_y),
-    .i_nb_rd_data  (nb_rd_data),
+    .o_nb_rd_x4    (nb_rd_x4),
+    .o_nb_rd_y4    (nb_rd_y4),
+    .i_nb_rd_top   (nb_rd_top),
+    .i_nb_rd_left  (nb_rd_left),
+    .i_nb_busy     (nb_busy),
     .o_blk_valid   (blk_valid),
     .o_blk_cmd     (blk_cmd),
     .o_blk_pred    (blk_pred),
@@ -497,10 +500,11 @@ module jr_venc
     .o_blk_done_cmd   (blk_done_cmd),
     .i_nb_rd_en       (nb_rd_en),
     .i_nb_rd_comp     (nb_rd_comp),
-    .i_nb_rd_col      (nb_rd_col),
-    .i_nb_rd_x        (nb_rd_x),
-    .i_nb_rd_y        (nb_rd_y),
-    .o_nb_rd_data     (nb_rd_data),
+    .i_nb_rd_x4       (nb_rd_x4),
+    .i_nb_rd_y4       (nb_rd_y4),
+    .o_nb_rd_top      (nb_rd_top),
+    .o_nb_rd_left     (nb_rd_left),
+    .o_nb_busy        (nb_busy),
     .i_lf_rd_en       (lf_rec_rd_en),
     .i_lf_rd_slot     (lf_rec_rd_slot),
     .i_lf_rd_addr     (lf_rec_rd_addr),

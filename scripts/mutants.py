@@ -30,6 +30,24 @@ CONTROL_WORDS = re.compile(r"state|valid|ready|_en\b|enable|start|done|busy|idle
 SKIP = re.compile(r"^\s*(//|`|import|localparam|parameter|typedef|module|endmodule|input|output|logic\s*\[|logic\s+\w+;|assert|cover|assume|\$)")
 
 
+ASSIGN = re.compile(r"^\s*(assign\s+)?[\w.\[\]:+'-]+\s*(<=|=)(?!=)")
+
+
+def operator_sites(code):
+    """Operator matches, leaving out the assignment operator that starts a statement."""
+    skip_end = 0
+    assign = ASSIGN.match(code)
+    if assign:
+        skip_end = assign.end()
+    sites = []
+    for pattern, replacement in OPERATORS:
+        for match in re.finditer(pattern, code):
+            if match.start() >= skip_end:
+                sites.append((match, replacement))
+                break
+    return sites
+
+
 def candidate_lines(path):
     """Lines of logic outside assertions that carry an operator from the list."""
     lines = open(path).read().split("\n")
@@ -45,7 +63,7 @@ def candidate_lines(path):
         code = text.split("//")[0]
         if not code.strip() or SKIP.match(code):
             continue
-        if any(re.search(pattern, code) for pattern, _ in OPERATORS):
+        if operator_sites(code):
             kind = "control" if CONTROL_WORDS.search(code) else "data"
             out.append((number, text, kind))
     return out
@@ -53,12 +71,11 @@ def candidate_lines(path):
 
 def mutate(text):
     code, sep, comment = text.partition("//")
-    for pattern, replacement in OPERATORS:
-        match = re.search(pattern, code)
-        if match:
-            new_code = code[: match.start()] + replacement + code[match.end():]
-            return new_code + sep + comment
-    return None
+    sites = operator_sites(code)
+    if not sites:
+        return None
+    match, replacement = sites[0]
+    return code[: match.start()] + replacement + code[match.end():] + sep + comment
 
 
 def shuffled(items, seed):
