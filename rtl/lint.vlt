@@ -6,3 +6,5 @@ lint_off -rule PINCONNECTEMPTY
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*'i_cfg'*"
 // The register block runs on the free clock, so the gate vectors leave its index unused
 lint_off -rule UNUSEDSIGNAL -file "*rtl/jr_venc.sv" -match "*'unit_*'[0]*"
+// Packages publish constants (latencies, geometry) that not every unit reads
+lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
