@@ -136,7 +136,7 @@ module jr_xfm_pass
       head_len = 7'd1 << (head_log2n - 3'd2);
       need     = head_len;
     end
-    start     = (!active_r || job_last) && avail != '0 && avail >= (AW + 2)'(need);
+    start     = (!active_r || job_last) && avail != '0 && 10'(avail) >= 10'(need);
     immediate = start && !active_r;
     pop       = prev_pop + ((immediate && head_len == 7'd1) ? 7'd1 : 7'd0);
     count_nxt = (AW + 1)'({1'b0, count_r} + (AW + 2)'(i_valid) - (AW + 2)'(pop));
@@ -532,7 +532,7 @@ module jr_xfm_pass
   // arrive on consecutive cycles
   a_operands_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue |-> present > (AW + 2)'(last_entry));
+      issue |-> 10'(present) > 10'(last_entry));
 `endif
 
 endmodule

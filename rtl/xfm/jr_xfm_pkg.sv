@@ -4,7 +4,7 @@ package jr_xfm_pkg;
 
   // Latency from the first block of a TU in to its first block out, in
   // cycles, when no larger TU is still in flight ahead of it
-  localparam int XFM_LAT_4 = 11;
+  localparam int XFM_LAT_4 = 10;
   localparam int XFM_LAT_8 = 25;
   localparam int XFM_LAT_16 = 49;
   localparam int XFM_LAT_32 = 145;

@@ -89,6 +89,10 @@ module jr_xfm_sdh
   logic                                     rd_bypass_r;
   logic         [WORD_W-1:0]                bypass_word_r;
   logic         [WORD_W-1:0]                rd_data;
+  logic                                     direct;
+  logic                                     ram_rd_en;
+  logic                                     src_last_cg;
+  logic         [       3:0]                src_pos;
   jr_tu_last_t                              head_info;
   logic         [    AW-1:0]                tu_head_r;
 
@@ -195,7 +199,7 @@ module jr_xfm_sdh
       .i_wr_en  (i_valid),
       .i_wr_addr(wr_ptr_r),
       .i_wr_data(wr_word),
-      .i_rd_en  (rd_en),
+      .i_rd_en  (ram_rd_en),
       .i_rd_addr(rd_addr),
       .o_rd_data(rd_word)
   );
@@ -219,6 +223,8 @@ module jr_xfm_sdh
       rd_pos     = head_info.pos;
     end
     rd_bypass = i_valid && rd_addr == wr_ptr_r;
+    direct    = immediate && head_len == 7'd1 && rd_bypass && !rd_valid_r;
+    ram_rd_en = rd_en && !direct;
   end
 
   always_ff @(posedge i_clk) begin
@@ -263,23 +269,35 @@ module jr_xfm_sdh
     if (!i_rst_n) begin
       rd_valid_r <= 1'b0;
     end else begin
-      rd_valid_r <= rd_en;
+      rd_valid_r <= ram_rd_en;
     end
   end
 
-  // A group written in the cycle it is read is taken from the write port
+  // A group written in the cycle it is read is taken from the write port. A
+  // lone 4x4 group that finds the read stage empty goes straight on to the
+  // cost stage.
   always_ff @(posedge i_clk) begin
-    if (rd_en) begin
+    if (ram_rd_en) begin
       rd_last_cg_r  <= rd_last_cg;
       rd_last_pos_r <= rd_pos;
       rd_bypass_r   <= rd_bypass;
     end
-    if (rd_en && rd_bypass) begin
+    if (ram_rd_en && rd_bypass) begin
       bypass_word_r <= wr_word;
     end
   end
 
-  assign rd_data = rd_bypass_r ? bypass_word_r : rd_word;
+  always_comb begin
+    if (direct) begin
+      rd_data     = wr_word;
+      src_last_cg = rd_last_cg;
+      src_pos     = rd_pos;
+    end else begin
+      rd_data     = rd_bypass_r ? bypass_word_r : rd_word;
+      src_last_cg = rd_last_cg_r;
+      src_pos     = rd_last_pos_r;
+    end
+  end
 
   // Costs in scan order
   always_comb begin
@@ -313,7 +331,7 @@ module jr_xfm_sdh
     end
     sign_first = cost_coef[scan_pos(cost_scan, first)].sign;
     cost_hide  = i_cfg.sdh_en && found && (last - first >= 4'd4) && (parity != sign_first);
-    limit      = rd_last_cg_r ? rd_last_pos_r : 4'd15;
+    limit      = src_last_cg ? src_pos : 4'd15;
     for (int n = 0; n < 16; n++) begin
       coef = cost_coef[scan_pos(cost_scan, 4'(n))];
       up_nxt[n] = 1'b1;
@@ -339,12 +357,12 @@ module jr_xfm_sdh
     if (!i_rst_n) begin
       cost_valid_r <= 1'b0;
     end else begin
-      cost_valid_r <= rd_valid_r;
+      cost_valid_r <= rd_valid_r || direct;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (rd_valid_r) begin
+    if (rd_valid_r || direct) begin
       cost_cmd_r  <= cost_cmd;
       cost_hide_r <= cost_hide;
       cost_r      <= cost_nxt;
