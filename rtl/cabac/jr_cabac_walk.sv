@@ -54,6 +54,7 @@ module jr_cabac_walk
   localparam int PTR_W = RING_AW + 1;
   localparam int BS_W = 40;
   localparam int BS_LEN_W = 6;
+  localparam int TAIL_W = 9;
   localparam int LINE_CTUS = MAX_PIC_WIDTH / CTB_SIZE;
   localparam int CELL_W = PIC_DIM_W - 2;
 
@@ -247,6 +248,7 @@ module jr_cabac_walk
   logic [BS_W-1:0] offset_bits;
   logic [BS_LEN_W-1:0] offset_len;
   logic [BS_W-1:0] tail_bits;
+  logic [TAIL_W-1:0] tail_short;
   logic [BS_LEN_W-1:0] tail_len;
   logic [BS_W-1:0] qp_bits;
   logic [BS_LEN_W-1:0] qp_len;
@@ -292,32 +294,34 @@ module jr_cabac_walk
     sao_type = (comp_r == 2'd0) ? sao_r.type_luma : sao_r.type_chroma;
     sao_abs = sao_offsets[step_r[1:0]][5] ? 6'(-sao_offsets[step_r[1:0]]) :
         sao_offsets[step_r[1:0]];
+    // Both strings are built left aligned: ones then the stop bin, and at most nine tail bins
     if (sao_abs >= 6'(sao_cmax)) begin
-      offset_bits = (BS_W'(1) << sao_cmax) - 1'b1;
+      offset_bits = ~({BS_W{1'b1}} >> sao_cmax);
       offset_len  = BS_LEN_W'(sao_cmax);
     end else begin
-      offset_bits = ((BS_W'(1) << sao_abs) - 1'b1) << 1;
+      offset_bits = ~({BS_W{1'b1}} >> sao_abs);
       offset_len  = BS_LEN_W'(sao_abs) + 1'b1;
     end
 
-    tail_bits = '0;
-    tail_len  = '0;
+    tail_short = '0;
+    tail_len   = '0;
     if (sao_type == 2'd1) begin
       for (int i = 0; i < 4; i++) begin
         if (sao_offsets[i] != '0) begin
-          tail_bits = (tail_bits << 1) | BS_W'(sao_offsets[i][5]);
-          tail_len  = tail_len + 1'b1;
+          tail_short = (tail_short << 1) | TAIL_W'(sao_offsets[i][5]);
+          tail_len   = tail_len + 1'b1;
         end
       end
-      tail_bits = (tail_bits << 5) | BS_W'(sao_band);
-      tail_len  = tail_len + BS_LEN_W'(5);
+      tail_short = (tail_short << 5) | TAIL_W'(sao_band);
+      tail_len   = tail_len + BS_LEN_W'(5);
     end else if (comp_r == 2'd0) begin
-      tail_bits = BS_W'(sao_r.eo_luma);
-      tail_len  = BS_LEN_W'(2);
+      tail_short = TAIL_W'(sao_r.eo_luma);
+      tail_len   = BS_LEN_W'(2);
     end else if (comp_r == 2'd1) begin
-      tail_bits = BS_W'(sao_r.eo_chroma);
-      tail_len  = BS_LEN_W'(2);
+      tail_short = TAIL_W'(sao_r.eo_chroma);
+      tail_len   = BS_LEN_W'(2);
     end
+    tail_bits = {tail_short << (TAIL_W - int'(tail_len)), {(BS_W - TAIL_W) {1'b0}}};
 
     // EG0 suffix of cu_qp_delta_abs above 5, then the sign
     qp_bits = '0;
@@ -517,7 +521,7 @@ module jr_cabac_walk
       end
 
       W_SAO_OFFSET: begin
-        bs_bits_nxt = offset_bits << (BS_W - int'(offset_len));
+        bs_bits_nxt = offset_bits;
         bs_len_nxt = offset_len;
         bs_ret_nxt = (step_r == 3'd3) ? W_SAO_TAIL : W_SAO_OFFSET;
         step_nxt = step_r + 1'b1;
@@ -525,7 +529,7 @@ module jr_cabac_walk
       end
 
       W_SAO_TAIL: begin
-        bs_bits_nxt = tail_bits << (BS_W - int'(tail_len));
+        bs_bits_nxt = tail_bits;
         bs_len_nxt = tail_len;
         bs_ret_nxt = (comp_r == 2'd2) ? W_CU_CHECK : W_SAO_TYPE;
         comp_nxt = comp_r + 1'b1;
