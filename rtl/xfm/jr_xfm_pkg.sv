@@ -3,7 +3,10 @@ package jr_xfm_pkg;
   import jr_pkg::*;
 
   // Latency from the first block of a TU in to its first block out, in
-  // cycles, when no larger TU is still in flight ahead of it
+  // cycles. It holds when every TU still in flight ahead is no larger and
+  // was itself on time; for a 4x4 TU it needs the unit to hold no larger TU
+  // at all, since only then does it take the direct path. Otherwise the TU
+  // leaves right behind the one ahead of it, so order is always kept.
   localparam int XFM_LAT_4 = 10;
   localparam int XFM_LAT_8 = 25;
   localparam int XFM_LAT_16 = 49;
@@ -33,8 +36,6 @@ package jr_xfm_pkg;
   localparam logic [1:0] SCAN_DIAG = 2'd0;
   localparam logic [1:0] SCAN_HOR = 2'd1;
   localparam logic [1:0] SCAN_VER = 2'd2;
-
-  typedef logic [$bits(jr_blk_cmd_t)-1:0] jr_cmd_bits_t;
 
   // Quarter-wave magnitudes of the 32-point DCT, indexed by angle m in
   // units of pi/64
