@@ -1,7 +1,7 @@
 // Dequantization and inverse transform, one 4x4 block per cycle. Levels are
-// scaled with flat scaling, then a column pass and a row pass of the inverse
-// transform (or the transform skip shift) produce the residual in raster
-// order of 4x4 blocks. The column pass waits for the whole TU.
+// scaled (flat, m = 16), then a column pass and a row pass of the inverse
+// transform give the residual in raster order of 4x4 blocks. A 4x4 TU that
+// finds both passes empty takes a direct two-stage path instead.
 module jr_itx
   import jr_pkg::*;
   import jr_xfm_pkg::*;

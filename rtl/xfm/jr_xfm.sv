@@ -1,7 +1,7 @@
 // Residual, forward transform, quantization and sign data hiding. A row pass
-// and a column pass of the 2D transform are followed by the quantizer and
-// the sign hiding stage, which holds each TU until all its groups are
-// quantized. Every stage runs at one 4x4 block per cycle and keeps TU order.
+// and a column pass of the 2D transform feed the quantizer, and the sign
+// hiding stage holds each TU until all its groups are quantized. A 4x4 TU
+// that finds both passes empty takes a direct path, and TU order is kept.
 module jr_xfm
   import jr_pkg::*;
   import jr_xfm_pkg::*;

@@ -1,8 +1,7 @@
-// Direct 4x4 transform for TUs that find the separable passes empty, in two
-// stages of four-tap sums. The forward flavour takes a residual block and
-// gives the coefficients, the inverse flavour takes scaled levels and gives
-// the residual, with the same rounding, clipping and transform skip as the
-// pass pair it stands in for.
+// Direct 4x4 transform in two stages of four-tap sums, for TUs that find the
+// separable passes empty. The forward flavour turns a residual block into
+// coefficients, the inverse one turns scaled levels into the residual, with
+// the rounding, clipping and transform skip of the passes it replaces.
 module jr_xfm_fast4
   import jr_pkg::*;
   import jr_xfm_pkg::*;

@@ -1,10 +1,8 @@
-// Four lanes of four dot products, one set per cycle. Output slot o of a lane
-// has its own tap count, so the forward transform can feed each slot the
-// even or odd part of the butterfly that its frequency needs (16, 8 or 4
-// taps) instead of the whole row. With SHARED set, all slots read the same
-// 32 operands of the lane. Operands are registered on entry and held while
-// no valid data enters. A product stage is followed by a stage of 8-tap
-// partial sums; the caller adds the partials with its rounding offset.
+// Four lanes of four dot products per cycle: a product stage, then 8-tap
+// partial sums that the caller adds up with its rounding offset. Each output
+// slot has its own tap count, so the forward passes can feed a slot just the
+// butterfly part its frequency needs; with SHARED all slots take the lane's
+// 32 operands. Operands are registered on entry and held while idle.
 module jr_xfm_mat
   import jr_xfm_pkg::*;
 #(

@@ -1,12 +1,8 @@
-// One separable pass of the 2D transform, 16 samples per cycle. Blocks of a
-// TU are queued in a ring. A row pass starts once a whole strip of 4 rows is
-// in, and produces one 4x4 block per cycle: 4 rows times 4 output indices. A
-// column pass starts once the first column group is complete and produces
-// the TU's blocks in raster order, each from a column group of 4 columns, so
-// it relies on the blocks of a TU arriving on consecutive cycles. The ring
-// absorbs the backlog when a smaller TU follows a larger one, so TU order is
-// kept. When the pass is idle, a job is issued in the cycle its last needed
-// block arrives, with that block taken straight from the input.
+// One separable pass of the 2D transform at 16 samples per cycle. We queue
+// the blocks of each TU in a ring; a row pass works strip by strip, and a
+// column pass starts once the TU's first column group is complete, so the
+// blocks of a TU must arrive on consecutive cycles. The ring absorbs the
+// backlog when a smaller TU follows a larger one, which keeps TU order.
 module jr_xfm_pass
   import jr_pkg::*;
   import jr_xfm_pkg::*;

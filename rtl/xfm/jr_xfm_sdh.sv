@@ -1,8 +1,7 @@
-// Sign data hiding and level output. Quantized groups are stored in a ring
-// until the whole TU is in, because the group that holds the TU's last
-// significant coefficient (in scan order) is searched only up to that
-// coefficient. The TU is then read out one group per cycle through the
-// cost search, and the groups of a TU leave on consecutive cycles.
+// Sign data hiding and level output. We keep quantized groups in a ring until
+// the whole TU is in, because the group holding the TU's last significant
+// coefficient is searched only up to that coefficient. The TU then goes
+// through the cost search one group per cycle, on consecutive cycles.
 module jr_xfm_sdh
   import jr_pkg::*;
   import jr_xfm_pkg::*;
