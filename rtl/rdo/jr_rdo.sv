@@ -94,6 +94,16 @@ module jr_rdo
     C_COMMIT
   } ctu_state_e;
 
+  // Abort drops the CTU in flight: the submodules restart and late datapath results are ignored
+  logic unit_rst_n;
+  logic ctu_active;
+  logic cg_valid;
+  logic tu_done_valid;
+  logic blk_done_valid;
+
+  assign unit_rst_n = i_rst_n && !i_abort;
+
+
   // Frame parameters
   logic                 frame_active_r;
   logic [PIC_DIM_W-1:0] pic_w8_r;
@@ -119,7 +129,12 @@ module jr_rdo
   end
 
   // CTU control
-  ctu_state_e               state_r;
+  ctu_state_e state_r;
+
+  assign ctu_active     = (state_r != C_IDLE);
+  assign cg_valid       = i_cg_valid && ctu_active;
+  assign tu_done_valid  = i_tu_done_valid && ctu_active;
+  assign blk_done_valid = i_blk_done_valid && ctu_active;
   jr_ctu_desc_t             desc_r;
   jr_qp_set_t               qp_set_r;
   logic         [PTR_W-1:0] commit_ptr_r;
@@ -223,7 +238,7 @@ module jr_rdo
   // Lag-3 context snapshot
   jr_rdo_ctx u_ctx (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (unit_rst_n),
       .i_frame_start(i_frame_start),
       .i_slice_qp   (i_cfg.qp),
       .i_fb_valid   (i_fb_valid),
@@ -349,7 +364,7 @@ module jr_rdo
       .RDO_CAND (RDO_CAND)
   ) u_dec (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (unit_rst_n),
       .i_start        (start_pulse && decided_r),
       .i_ctx          (ctx_snapshot),
       .i_sdh_en       (sdh_en_r),
@@ -368,10 +383,10 @@ module jr_rdo
       .i_cand_rd_modes(i_cand_rd_modes),
       .o_cmd_valid    (dec_cmd_valid),
       .o_cmd          (dec_cmd),
-      .i_cg_valid     (i_cg_valid),
+      .i_cg_valid     (cg_valid),
       .i_cg_cmd       (i_cg_cmd),
       .i_cg_lvl       (i_cg_lvl),
-      .i_tu_done_valid(i_tu_done_valid),
+      .i_tu_done_valid(tu_done_valid),
       .i_tu_done_cmd  (i_tu_done_cmd),
       .i_tu_sse       (i_tu_sse),
       .o_done         (dec_done),
@@ -399,7 +414,7 @@ module jr_rdo
       .RDO_CAND(RDO_CAND)
   ) u_walk (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (unit_rst_n),
       .i_start         (walk_start),
       .i_cand_slot     (desc_r.cand_slot),
       .i_split         (split),
@@ -434,7 +449,7 @@ module jr_rdo
       .o_cmd           (walk_cmd),
       .o_keep_valid    (o_keep_valid),
       .o_keep          (o_keep),
-      .i_blk_done_valid(i_blk_done_valid),
+      .i_blk_done_valid(blk_done_valid),
       .i_blk_done_cmd  (i_blk_done_cmd),
       .o_done          (walk_done),
       .o_busy          (walk_busy),
@@ -447,7 +462,7 @@ module jr_rdo
       .WIDTH($bits(jr_rdo_cu_info_t))
   ) u_cu_fifo (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(unit_rst_n),
       .i_push (cu_push),
       .i_data (cu_push_info),
       .o_full (cu_full),
@@ -476,7 +491,7 @@ module jr_rdo
       .BIT_DEPTH(BIT_DEPTH)
   ) u_rec (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (unit_rst_n),
       .i_ctu_open      (start_pulse),
       .i_base_ptr      (commit_ptr_r),
       .i_first_in_slice(desc_r.first_in_slice),
@@ -490,7 +505,7 @@ module jr_rdo
       .i_cu_info_valid (!cu_info_empty),
       .i_cu_info       (cu_head),
       .o_cu_info_pop   (cu_pop),
-      .i_cg_valid      (i_cg_valid),
+      .i_cg_valid      (cg_valid),
       .i_cg_cmd        (i_cg_cmd),
       .i_cg_lvl        (i_cg_lvl),
       .o_cu_valid      (o_cu_valid),
@@ -506,7 +521,7 @@ module jr_rdo
       tu_done_count_r <= '0;
     end else if (start_pulse || rollback) begin
       tu_done_count_r <= '0;
-    end else if (i_tu_done_valid && i_tu_done_cmd.recon) begin
+    end else if (tu_done_valid && i_tu_done_cmd.recon) begin
       tu_done_count_r <= tu_done_count_r + 1'b1;
     end
   end
@@ -610,7 +625,7 @@ module jr_rdo
   else $error("jr_rdo: ring overfilled");
   a_tu_results :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_tu_done_valid && i_tu_done_cmd.recon) |-> (tu_done_count_r < walk_tu_count))
+      (tu_done_valid && i_tu_done_cmd.recon) |-> (tu_done_count_r < walk_tu_count))
   else $error("jr_rdo: TU result without an issued TU");
 `endif
 endmodule

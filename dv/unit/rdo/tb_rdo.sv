@@ -113,6 +113,7 @@ module tb_rdo;
   // DUT
   jr_cfg_t cfg;
   logic frame_start = 1'b0;
+  logic abort = 1'b0;
   logic desc_valid = 1'b0;
   logic desc_ready;
   jr_ctu_desc_t desc_in;
@@ -164,7 +165,7 @@ module tb_rdo;
       .i_rst_n          (rst_n),
       .i_cfg            (cfg),
       .i_frame_start    (frame_start),
-      .i_abort          (1'b0),
+      .i_abort          (abort),
       .i_desc_valid     (desc_valid),
       .o_desc_ready     (desc_ready),
       .i_desc           (desc_in),
@@ -644,6 +645,8 @@ module tb_rdo;
       next_out++;
       release_due.push_back(cycle + 50 + ($urandom % 400));
     end
+    // Abort resets the loop filter too, so its recon slots are simply dropped
+    if (abort) release_due.delete();
     if (release_due.size() > 0 && release_due[0] <= cycle) begin
       void'(release_due.pop_front());
       recon_release <= 1'b1;
@@ -677,10 +680,12 @@ module tb_rdo;
   logic [QP_W-1:0] ctu_qp_of[4096];
 
   task automatic run_frame(input int w, input int h, input int qp, input int qg_depth,
-                           input int slices, input int delay, input int tag,
-                           input bit rough = 1'b1);
+                           input int slices, input int delay, input int tag, input bit rough = 1'b1,
+                           input int abort_at = -1);
+    bit aborted;
     int slice_addr;
     int max_cycles;
+    aborted = 1'b0;
     pic_w = w;
     pic_h = h;
     ctus_x = (w + 63) / 64;
@@ -745,13 +750,25 @@ module tb_rdo;
       @(posedge clk);
       #1 desc_valid = 1'b0;
       // The slot is rewritten only after stage 2 released it
+      // Abort in the middle of a CTU, then let the datapath drain as the frame end would
+      if (a == abort_at) begin
+        repeat (300) @(posedge clk);
+        abort <= 1'b1;
+        @(posedge clk);
+        abort <= 1'b0;
+        aborted = 1'b1;
+        @(posedge clk);
+        if (!idle) fail("not idle after abort");
+        while (cg_q.size() > 0 || done_q.size() > 0) @(posedge clk);
+        break;
+      end
       while (ctus_committed < a) @(posedge clk);
     end
     max_cycles = 0;
     while (!idle) @(posedge clk);
     while (fb_due.size() > 0) @(posedge clk);
     repeat (10) @(posedge clk);
-    if (next_out != num_ctus)
+    if (!aborted && next_out != num_ctus)
       fail($sformatf("%0d of %0d CTUs reached the loop filter", next_out, num_ctus));
     $display("frame %0dx%0d qp %0d qg depth %0d slices %0d: %0d CTUs, last CTU %0d cycles", w, h,
              qp, qg_depth, slices, num_ctus, dut.last_ctu_cycles_r);
@@ -797,6 +814,14 @@ module tb_rdo;
       #1
       if (int'(dut.last_ctu_cycles_r) > max_ctu_cycles)
         max_ctu_cycles = int'(dut.last_ctu_cycles_r);
+      if (verbose)
+        $display(
+            "CTU %0d: %0d cycles, rollbacks so far %0d, CUs %0d",
+            cur_addr,
+            dut.last_ctu_cycles_r,
+            rollbacks,
+            cu_seen
+        );
     end
   end
 
@@ -814,6 +839,7 @@ module tb_rdo;
     run_frame(416, 240, 22, 2, 5, 2000, 2);
     run_frame(136, 200, 37, 1, 3, 50, 3);
     run_frame(256, 72, 51, 2, 1, 4000, 0);
+    run_frame(192, 128, 30, 1, 0, 100, 3, 1'b0, 2);
     run_frame(64, 64, 32, 0, 0, 100, 1, 1'b0);
     run_frame(200, 120, 27, 1, 0, 300, 2, 1'b0);
     run_frame(136, 200, 37, 2, 3, 50, 3, 1'b0);
