@@ -44,6 +44,8 @@ module jr_itx
   logic                             row_idle;
 
   logic                             fast_in;
+  logic        [15:0][        14:0] unused_fast_abs;
+  logic        [15:0]               unused_fast_neg;
   logic                             fast_in_r;
   jr_blk_cmd_t                      fast_cmd_r;
   logic signed [15:0][SCALED_W-1:0] fast_scaled_r;
@@ -191,6 +193,8 @@ module jr_itx
       .o_valid(fast_valid),
       .o_cmd  (fast_cmd),
       .o_data (fast_data),
+      .o_abs  (unused_fast_abs),
+      .o_neg  (unused_fast_neg),
       .o_idle (fast_idle)
   );
 

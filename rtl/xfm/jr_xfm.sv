@@ -54,11 +54,14 @@ module jr_xfm
   logic signed [15:0][      RES_W-1:0] res_nxt;
   logic                                fast_valid;
   jr_blk_cmd_t                         fast_cmd;
-  logic signed [15:0][ XFM_FULL_W-1:0] fast_data;
+  logic signed [15:0][ XFM_FULL_W-1:0] unused_fast_data;
   logic                                fast_idle;
-  logic                                coef_valid;
-  jr_blk_cmd_t                         coef_cmd;
-  logic signed [15:0][ XFM_FULL_W-1:0] coef_data;
+  logic        [15:0][  XFM_ABS_W-1:0] fast_abs;
+  logic        [15:0]                  fast_neg;
+  jr_qstep_t                           fast_step;
+  logic                                fast_mid_r;
+  jr_qstep_t                           fast_step_mid_r;
+  jr_qstep_t                           fast_step_r;
 
   // Residual. A 4x4 TU that will find both passes empty takes the direct
   // path, which has its own register so that each path's multipliers only
@@ -147,29 +150,57 @@ module jr_xfm
       .i_data (fast_res_r),
       .o_valid(fast_valid),
       .o_cmd  (fast_cmd),
-      .o_data (fast_data),
+      .o_data (unused_fast_data),
+      .o_abs  (fast_abs),
+      .o_neg  (fast_neg),
       .o_idle (fast_idle)
   );
 
-  assign coef_valid = col_valid || fast_valid;
-  assign coef_cmd   = fast_valid ? fast_cmd : col_cmd;
-  assign coef_data  = fast_valid ? fast_data : col_data;
+  // Quantizer step of the direct path, kept in step with it
+  always_comb begin
+    logic [3:0] bd;
+    bd = bit_depth(i_cfg.fmt_p010, BIT_DEPTH);
+    fast_step = quant_step(qp_prime(fast_cmd_r.qp, fast_cmd_r.comp, i_cfg.cb_qp_offset,
+                                    i_cfg.cr_qp_offset, bd), 3'd2, bd);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fast_mid_r <= 1'b0;
+    end else begin
+      fast_mid_r <= fast_in_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fast_in_r) begin
+      fast_step_mid_r <= fast_step;
+    end
+    if (fast_mid_r) begin
+      fast_step_r <= fast_step_mid_r;
+    end
+  end
 
   jr_xfm_quant #(
       .BIT_DEPTH(BIT_DEPTH)
   ) u_quant (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_cfg  (i_cfg),
-      .i_valid(coef_valid),
-      .i_cmd  (coef_cmd),
-      .i_coef (coef_data),
-      .o_valid(quant_valid),
-      .o_cmd  (quant_cmd),
-      .o_sign (quant_sign),
-      .o_mag  (quant_mag),
-      .o_delta(quant_delta),
-      .o_idle (quant_idle)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_cfg      (i_cfg),
+      .i_valid    (col_valid),
+      .i_cmd      (col_cmd),
+      .i_coef     (col_data),
+      .i_pre_valid(fast_valid),
+      .i_pre_cmd  (fast_cmd),
+      .i_pre_sign (fast_neg),
+      .i_pre_abs  (fast_abs),
+      .i_pre_step (fast_step_r),
+      .o_valid    (quant_valid),
+      .o_cmd      (quant_cmd),
+      .o_sign     (quant_sign),
+      .o_mag      (quant_mag),
+      .o_delta    (quant_delta),
+      .o_idle     (quant_idle)
   );
 
   jr_xfm_sdh #(

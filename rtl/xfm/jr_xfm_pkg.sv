@@ -7,7 +7,7 @@ package jr_xfm_pkg;
   // was itself on time; for a 4x4 TU it needs the unit to hold no larger TU
   // at all, since only then does it take the direct path. Otherwise the TU
   // leaves right behind the one ahead of it, so order is always kept.
-  localparam int XFM_LAT_4 = 10;
+  localparam int XFM_LAT_4 = 9;
   localparam int XFM_LAT_8 = 25;
   localparam int XFM_LAT_16 = 49;
   localparam int XFM_LAT_32 = 145;
@@ -25,6 +25,14 @@ package jr_xfm_pkg;
   localparam int XFM_DELTA_W = 10;
   localparam int XFM_MAG_W = 16;
   localparam int XFM_TAPS = 32;
+  localparam int XFM_ABS_W = XFM_FULL_W - 1;
+  localparam int XFM_SCALE_W = 15;
+
+  // Quantizer step of a block
+  typedef struct packed {
+    logic [XFM_SCALE_W-1:0] scale;
+    logic [4:0]             qbits;
+  } jr_qstep_t;
 
   // Pass flavours of jr_xfm_pass
   localparam int PASS_FWD_ROW = 0;
@@ -163,6 +171,28 @@ package jr_xfm_pkg;
       end
     end
     return 6'(qpc + bd_offset);
+  endfunction
+
+  // Quantizer scale and shift for Qp' (qp), with tshift = 15 - BD - log2(N)
+  function automatic jr_qstep_t quant_step(input logic [5:0] qp, input logic [2:0] log2n,
+                                           input logic [3:0] bd);
+    jr_qstep_t step;
+    logic [11:0] qp_x43;
+    logic [3:0] per;
+    logic [2:0] rem;
+    qp_x43 = 12'({6'd0, qp} * 12'd43);
+    per    = 4'(qp_x43 >> 8);
+    rem    = 3'(qp - 6'(per * 4'd6));
+    case (rem)
+      3'd0: step.scale = 15'd26214;
+      3'd1: step.scale = 15'd23302;
+      3'd2: step.scale = 15'd20560;
+      3'd3: step.scale = 15'd18396;
+      3'd4: step.scale = 15'd16384;
+      default: step.scale = 15'd14564;
+    endcase
+    step.qbits = 5'd14 + 5'(per) + 5'd15 - 5'(bd) - 5'(log2n);
+    return step;
   endfunction
 
   function automatic logic [1:0] scan_idx(input logic [2:0] log2n, input logic [1:0] comp,

@@ -15,6 +15,12 @@ module jr_xfm_quant
     input jr_blk_cmd_t                        i_cmd,
     input logic signed [15:0][XFM_FULL_W-1:0] i_coef,
 
+    input logic                              i_pre_valid,
+    input jr_blk_cmd_t                       i_pre_cmd,
+    input logic        [15:0]                i_pre_sign,
+    input logic        [15:0][XFM_ABS_W-1:0] i_pre_abs,
+    input jr_qstep_t                         i_pre_step,
+
     output logic                                o_valid,
     output jr_blk_cmd_t                         o_cmd,
     output logic        [15:0]                  o_sign,
@@ -23,17 +29,19 @@ module jr_xfm_quant
 
     output logic o_idle
 );
-  localparam int ABS_W = XFM_FULL_W - 1;
-  localparam int SCALE_W = 15;
+  localparam int ABS_W = XFM_ABS_W;
+  localparam int SCALE_W = XFM_SCALE_W;
   localparam int PROD_W = ABS_W + SCALE_W;
   localparam int LEVEL_W = PROD_W - 14;
 
   logic        [        3:0]                  bd;
   logic        [        5:0]                  qp;
-  logic        [        3:0]                  per;
-  logic        [        2:0]                  rem;
-  logic        [SCALE_W-1:0]                  scale;
-  logic        [        4:0]                  qbits;
+  jr_qstep_t                                  step;
+  jr_blk_cmd_t                                mul_cmd;
+  logic        [       15:0]                  mul_sign;
+  logic        [       15:0][      ABS_W-1:0] mul_abs;
+  logic        [SCALE_W-1:0]                  mul_scale;
+  logic        [        4:0]                  mul_qbits;
 
   logic                                       abs_valid_r;
   jr_blk_cmd_t                                abs_cmd_r;
@@ -59,21 +67,9 @@ module jr_xfm_quant
 
   // Step size of the block
   always_comb begin
-    logic [11:0] qp_x43;
-    bd     = bit_depth(i_cfg.fmt_p010, BIT_DEPTH);
-    qp     = qp_prime(i_cmd.qp, i_cmd.comp, i_cfg.cb_qp_offset, i_cfg.cr_qp_offset, bd);
-    qp_x43 = 12'({6'd0, qp} * 12'd43);
-    per    = 4'(qp_x43 >> 8);
-    rem    = 3'(qp - 6'(per * 4'd6));
-    case (rem)
-      3'd0: scale = 15'd26214;
-      3'd1: scale = 15'd23302;
-      3'd2: scale = 15'd20560;
-      3'd3: scale = 15'd18396;
-      3'd4: scale = 15'd16384;
-      default: scale = 15'd14564;
-    endcase
-    qbits = 5'd14 + 5'(per) + 5'd15 - 5'(bd) - 5'(i_cmd.log2_size);
+    bd   = bit_depth(i_cfg.fmt_p010, BIT_DEPTH);
+    qp   = qp_prime(i_cmd.qp, i_cmd.comp, i_cfg.cb_qp_offset, i_cfg.cr_qp_offset, bd);
+    step = quant_step(qp, i_cmd.log2_size, bd);
   end
 
   // Magnitudes
@@ -88,8 +84,8 @@ module jr_xfm_quant
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       abs_cmd_r   <= i_cmd;
-      abs_scale_r <= scale;
-      abs_qbits_r <= qbits;
+      abs_scale_r <= step.scale;
+      abs_qbits_r <= step.qbits;
       for (int e = 0; e < 16; e++) begin
         abs_sign_r[e] <= i_coef[e][XFM_FULL_W-1];
         abs_r[e] <= i_coef[e][XFM_FULL_W-1] ? ABS_W'(-$signed(i_coef[e])) : ABS_W'(i_coef[e]);
@@ -97,22 +93,39 @@ module jr_xfm_quant
     end
   end
 
-  // Scaled magnitudes
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      prod_valid_r <= 1'b0;
+  // Scaled magnitudes. Magnitudes that arrive ready from the direct 4x4
+  // path join here.
+  always_comb begin
+    if (i_pre_valid) begin
+      mul_cmd   = i_pre_cmd;
+      mul_sign  = i_pre_sign;
+      mul_abs   = i_pre_abs;
+      mul_scale = i_pre_step.scale;
+      mul_qbits = i_pre_step.qbits;
     end else begin
-      prod_valid_r <= abs_valid_r;
+      mul_cmd   = abs_cmd_r;
+      mul_sign  = abs_sign_r;
+      mul_abs   = abs_r;
+      mul_scale = abs_scale_r;
+      mul_qbits = abs_qbits_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (abs_valid_r) begin
-      prod_cmd_r   <= abs_cmd_r;
-      prod_sign_r  <= abs_sign_r;
-      prod_qbits_r <= abs_qbits_r;
+    if (!i_rst_n) begin
+      prod_valid_r <= 1'b0;
+    end else begin
+      prod_valid_r <= abs_valid_r || i_pre_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (abs_valid_r || i_pre_valid) begin
+      prod_cmd_r   <= mul_cmd;
+      prod_sign_r  <= mul_sign;
+      prod_qbits_r <= mul_qbits;
       for (int e = 0; e < 16; e++) begin
-        prod_r[e] <= PROD_W'(abs_r[e]) * PROD_W'(abs_scale_r);
+        prod_r[e] <= PROD_W'(mul_abs[e]) * PROD_W'(mul_scale);
       end
     end
   end
@@ -170,5 +183,10 @@ module jr_xfm_quant
   // Only a few job fields are used here
   logic unused_cfg;
   assign unused_cfg = ^i_cfg;
+
+`ifndef SYNTHESIS
+  a_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(abs_valid_r && i_pre_valid));
+`endif
 
 endmodule
