@@ -175,7 +175,7 @@ module jr_xfm_pass
     end
   end
 
-  // Operand gather and coefficient selection
+  // Operand gather
   always_comb begin
     issue     = active_r || immediate;
     cur_ptr   = active_r ? rd_ptr_r : head;
