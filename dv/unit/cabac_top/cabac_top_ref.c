@@ -261,9 +261,9 @@ typedef struct {
   int16_t lv[16];
 } word_t;
 
-#define MAX_CTUS 64
+#define MAX_CTUS 160
 #define MAX_CUS (MAX_CTUS * 64)
-#define MAX_TBS (MAX_CTUS * 400)
+#define MAX_TBS (64 * 400)
 #define MAX_WORDS (MAX_CTUS * 460)
 
 static ctu_t ctus[MAX_CTUS];
@@ -345,7 +345,7 @@ static int16_t random_level(void) {
 }
 
 static int add_tb(int comp, int log2, int x4, int y4, int mode) {
-  tb_t *t = &tbs[n_tbs];
+  tb_t *t = &tbs[n_tbs < MAX_TBS ? n_tbs : MAX_TBS - 1];
   int size = 1 << log2;
   int density;
   memset(t, 0, sizeof(*t));
@@ -1062,6 +1062,7 @@ int ref_frame_new(int seed, int w, int h, int p010_job, int sao_l, int sao_c, in
     gen_sao(&u->sao);
     emit_words(a);
   }
+  if (n_tbs >= MAX_TBS) return -1;
 
   // Reference coding
   for (int a = 0; a < n_ctus; a++) {
