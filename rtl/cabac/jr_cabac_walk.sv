@@ -164,9 +164,14 @@ module jr_cabac_walk
   logic [  CELL_W-1:0] pic_cells_h;
   logic [CTU_ADDR_W:0] pic_ctus_w;
 
-  assign pic_cells_w = CELL_W'((i_cfg.pic_w + PIC_DIM_W'(7)) >> 3);
-  assign pic_cells_h = CELL_W'((i_cfg.pic_h + PIC_DIM_W'(7)) >> 3);
-  assign pic_ctus_w  = (CTU_ADDR_W + 1)'((i_cfg.pic_w + PIC_DIM_W'(63)) >> 6);
+  // Taken while no CTU is open, because the job fields hold for the whole frame
+  always_ff @(posedge i_clk) begin
+    if (state_r == W_IDLE) begin
+      pic_cells_w <= CELL_W'((i_cfg.pic_w + PIC_DIM_W'(7)) >> 3);
+      pic_cells_h <= CELL_W'((i_cfg.pic_h + PIC_DIM_W'(7)) >> 3);
+      pic_ctus_w  <= (CTU_ADDR_W + 1)'((i_cfg.pic_w + PIC_DIM_W'(63)) >> 6);
+    end
+  end
 
   // CU shape
   logic is64;
