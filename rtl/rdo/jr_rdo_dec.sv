@@ -178,6 +178,35 @@ module jr_rdo_dec
     return {z4[7], z4[5], z4[3], z4[1]};
   endfunction
 
+  // PU of a level by its index inside the quadrant, and whether it is evaluated
+  function automatic logic [7:0] pu_z_of(input logic [2:0] level, input logic [1:0] quad,
+                                         input logic [5:0] index);
+    case (level)
+      3'(LVL_4):  return {quad, index};
+      3'(LVL_8):  return {2'b00, quad, index[3:0]};
+      3'(LVL_16): return {4'b0000, quad, index[1:0]};
+      default:    return {6'd0, quad};
+    endcase
+  endfunction
+
+  function automatic logic pu_inside_of(input logic [2:0] level, input logic [7:0] z,
+                                        input logic [3:0] lim_x, input logic [3:0] lim_y);
+    logic [7:0] z4;
+    logic [3:0] size8;
+    z4 = z4_of(level, z);
+    size8 = (level == 3'(LVL_4)) ? 4'd1 : (4'd1 << (level - 3'd1));
+    return ({1'b0, x4_of(z4) [3:1]} + size8 <= lim_x) && ({1'b0, y4_of(z4) [3:1]} + size8 <= lim_y);
+  endfunction
+
+  function automatic logic [PU_IDX_W-1:0] pu_index(input logic [2:0] level, input logic [7:0] z);
+    case (level)
+      3'(LVL_4):  return PU_IDX_W'(z);
+      3'(LVL_8):  return PU_IDX_W'(256) + PU_IDX_W'(z);
+      3'(LVL_16): return PU_IDX_W'(320) + PU_IDX_W'(z);
+      default:    return PU_IDX_W'(336) + PU_IDX_W'(z);
+    endcase
+  endfunction
+
   //--------------------------------------------------------------------------
   // Issue side
   //--------------------------------------------------------------------------
@@ -230,6 +259,14 @@ module jr_rdo_dec
   logic         [                QP_W-1:0]             pu_qp;
   logic         [                QP_W-1:0]             qp0;
   logic                                                same_qp;
+  logic         [                     7:0]             nxt_z;
+  logic                                                nxt_inside;
+  logic                                                cand_live_r;
+  logic         [            RDO_CAND-1:0][MODE_W-1:0] cand_cur;
+  logic                                                pref;
+
+  // Candidates read ahead for the next PU arrive straight from the store
+  assign cand_cur = cand_live_r ? i_cand_rd_modes : cand_r;
 
   always_comb begin
     inside64 = (i_lim8_x == 4'd8) && (i_lim8_y == 4'd8);
@@ -239,19 +276,15 @@ module jr_rdo_dec
       3'(LVL_16): pu_count = 6'd3;
       default:    pu_count = 6'd0;
     endcase
-    case (level_r)
-      3'(LVL_4):  pu_z = {quad_r, index_r};
-      3'(LVL_8):  pu_z = {2'b00, quad_r, index_r[3:0]};
-      3'(LVL_16): pu_z = {4'b0000, quad_r, index_r[1:0]};
-      default:    pu_z = {6'd0, quad_r};
-    endcase
+    pu_z = pu_z_of(level_r, quad_r, index_r);
+    nxt_z = pu_z_of(level_r, quad_r, index_r + 6'd1);
     pu_z4 = z4_of(level_r, pu_z);
     pu_x4 = x4_of(pu_z4);
     pu_y4 = y4_of(pu_z4);
     pu_log2n = level_r;
     // A PU is evaluated when its whole block lies inside the picture (8x8 for 4x4 PUs)
-    pu_inside = ({1'b0, pu_x4[3:1]} + ((level_r == 3'(LVL_4)) ? 4'd1 : (4'd1 << (level_r - 3'd1))) <= i_lim8_x) &&
-        ({1'b0, pu_y4[3:1]} + ((level_r == 3'(LVL_4)) ? 4'd1 : (4'd1 << (level_r - 3'd1))) <= i_lim8_y);
+    pu_inside = pu_inside_of(level_r, pu_z, i_lim8_x, i_lim8_y);
+    nxt_inside = pu_inside_of(level_r, nxt_z, i_lim8_x, i_lim8_y);
     pu_qp = qp_at(i_qg_qp, i_qg_depth, pu_x4[3:1], pu_y4[3:1]);
     qp0 = i_qg_qp[0];
     same_qp = (pu_qp == qp0);
@@ -274,7 +307,7 @@ module jr_rdo_dec
     slot_dup = '0;
     for (int j = 0; j < RDO_CAND; j++) begin
       for (int k = 0; k < RDO_CAND; k++) begin
-        if (same_qp && cand_r[k] == cand64_r[j]) slot_dup[j] = 1'b1;
+        if (same_qp && cand_cur[k] == cand64_r[j]) slot_dup[j] = 1'b1;
       end
     end
   end
@@ -288,11 +321,11 @@ module jr_rdo_dec
     slot_qp0   = '0;
     for (int k = 0; k < RDO_CAND; k++) begin
       slot_valid[k] = 1'b1;
-      slot_mode[k]  = cand_r[k];
+      slot_mode[k]  = cand_cur[k];
       slot_is32[k]  = 1'b1;
       if (level_r == 3'(LVL_32) && inside64 && same_qp) begin
         for (int j = RDO_CAND - 1; j >= 0; j--) begin
-          if (cand64_r[j] == cand_r[k]) begin
+          if (cand64_r[j] == cand_cur[k]) begin
             slot_in64[k] = 1'b1;
             slot_k64[k]  = 2'(j);
           end
@@ -458,12 +491,10 @@ module jr_rdo_dec
       o_cand_rd_pu = PU_IDX_W'(340);
     end else if (istate_r == I_FIND && pu_inside) begin
       rd_cand = 1'b1;
-      case (level_r)
-        3'(LVL_4):  o_cand_rd_pu = PU_IDX_W'(pu_z);
-        3'(LVL_8):  o_cand_rd_pu = PU_IDX_W'(256) + PU_IDX_W'(pu_z);
-        3'(LVL_16): o_cand_rd_pu = PU_IDX_W'(320) + PU_IDX_W'(pu_z);
-        default:    o_cand_rd_pu = PU_IDX_W'(336) + PU_IDX_W'(pu_z);
-      endcase
+      o_cand_rd_pu = pu_index(level_r, pu_z);
+    end else if (pref) begin
+      rd_cand = 1'b1;
+      o_cand_rd_pu = pu_index(level_r, nxt_z);
     end
   end
 
@@ -509,6 +540,7 @@ module jr_rdo_dec
         ((istate_r == I_EVAL || istate_r == I_BLK) && issue_blk && blk_r == cmd_last_blk &&
          slot_r == slot_last);
     pu_wrap = (index_r == pu_count);
+    pref = pu_advance && (istate_r == I_EVAL || istate_r == I_BLK) && !pu_wrap && nxt_inside;
   end
 
   always_ff @(posedge i_clk) begin
@@ -624,7 +656,7 @@ module jr_rdo_dec
         slot_r <= '0;
         if (!pu_wrap) begin
           index_r  <= index_r + 1'b1;
-          istate_r <= I_FIND;
+          istate_r <= pref ? I_EVAL : I_FIND;
         end else begin
           index_r <= '0;
           if (level_r != 3'(LVL_32)) begin
@@ -648,13 +680,21 @@ module jr_rdo_dec
     if (istate_r == I_CAND64_WAIT) begin
       cand64_r <= i_cand_rd_modes;
     end
-    if (istate_r == I_CAND) begin
+    if (istate_r == I_CAND || cand_live_r) begin
       cand_r <= i_cand_rd_modes;
     end
     if (istate_r == I_CFIND && !cskip) begin
       cu_log2m3_r <= clog2m3;
       cu_nxn_r    <= (clog2m3 == 2'd0) && o_nxn[cz8_r];
       cu_z8_r     <= cz8_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cand_live_r <= 1'b0;
+    end else begin
+      cand_live_r <= pref;
     end
   end
 
@@ -754,15 +794,51 @@ module jr_rdo_dec
 
   // Stage A: rates of one evaluation. A PU end in B or C holds the next PU back,
   // because its mode rate reads the best modes that C writes.
-  logic  a_busy;
-  logic  b_valid_r;
-  logic  c_valid_r;
-  eval_t b_eval_r;
-  eval_t c_eval_r;
+  logic               a_busy;
+  logic               b_valid_r;
+  logic               c_valid_r;
+  eval_t              b_eval_r;
+  eval_t              c_eval_r;
 
-  assign a_busy = (b_valid_r && b_eval_r.last_of_pu && !b_eval_r.chroma) ||
-      (c_valid_r && c_eval_r.last_of_pu && !c_eval_r.chroma);
-  assign take = !eval_empty && !rate_empty && !sse_empty && !(a_busy && eval_head.first_of_pu && !eval_head.chroma);
+  // Only the PU just before in z-order can still be open, and only as a left or
+  // above neighbour. In C its best mode is forwarded, in B the PU waits a cycle.
+  logic  [MODE_W-1:0] c_best_mode;
+  logic  [       7:0] a_left_pu;
+  logic  [       7:0] a_above_pu;
+  logic               a_has_left;
+  logic               a_has_above;
+  logic               b_open;
+  logic               c_open;
+  logic               fwd_left;
+  logic               fwd_above;
+
+  always_comb begin
+    a_left_pu = 8'(zorder16(
+      x4_of(
+        z4_of(eval_head.level, eval_head.pu)
+      ) - 4'd1,
+      y4_of(
+        z4_of(eval_head.level, eval_head.pu))
+    ) >> (2 * eval_head.level));
+    a_above_pu = 8'(zorder16(
+      x4_of(
+        z4_of(eval_head.level, eval_head.pu)
+      ),
+      y4_of(
+        z4_of(eval_head.level, eval_head.pu)) - 4'd1
+    ) >> (2 * eval_head.level));
+    a_has_left = (x4_of(z4_of(eval_head.level, eval_head.pu)) != '0);
+    a_has_above = (y4_of(z4_of(eval_head.level, eval_head.pu)) != '0);
+    b_open = b_valid_r && b_eval_r.last_of_pu && !b_eval_r.chroma && !eval_head.chroma &&
+        b_eval_r.level == eval_head.level && b_eval_r.level != 3'(LVL_64);
+    c_open = c_valid_r && c_eval_r.last_of_pu && !c_eval_r.chroma && !eval_head.chroma &&
+        c_eval_r.level == eval_head.level && c_eval_r.level != 3'(LVL_64);
+    a_busy = b_open && ((a_has_left && b_eval_r.pu == a_left_pu) || (a_has_above && b_eval_r.pu == a_above_pu));
+    fwd_left = c_open && a_has_left && c_eval_r.pu == a_left_pu;
+    fwd_above = c_open && a_has_above && c_eval_r.pu == a_above_pu;
+  end
+
+  assign take = !eval_empty && !rate_empty && !sse_empty && !a_busy;
 
   // Decided state
   logic [     255:0][MODE_W-1:0] map4_r;
@@ -812,13 +888,15 @@ module jr_rdo_dec
     a_y4 = y4_of(a_z4);
     a_left_z4 = zorder16(a_x4 - 4'd1, a_y4);
     a_above_z4 = zorder16(a_x4, a_y4 - 4'd1);
-    if (a_x4 != '0) begin
+    if (fwd_left) begin
+      a_left = c_best_mode;
+    end else if (a_x4 != '0) begin
       a_left = map_at(eval_head.level, a_left_z4, map4_r, map8_r, map16_r, map32_r);
     end else begin
       a_left = i_left_avail ? i_left_modes[a_y4] : MODE_W'(MODE_DC);
     end
-    a_above = (a_y4 != '0) ? map_at(eval_head.level, a_above_z4, map4_r, map8_r, map16_r, map32_r) :
-        MODE_W'(MODE_DC);
+    a_above = fwd_above ? c_best_mode : (a_y4 != '0) ?
+        map_at(eval_head.level, a_above_z4, map4_r, map8_r, map16_r, map32_r) : MODE_W'(MODE_DC);
     a_resid = rate_head[RATE_W-1:0];
     a_cbf = rate_head[RATE_W];
 
@@ -982,7 +1060,6 @@ module jr_rdo_dec
   logic [  COST_W-1:0]             best_cost_r;
   logic [  MODE_W-1:0]             best_mode_r;
   logic [  COST_W-1:0]             c_best_cost;
-  logic [  MODE_W-1:0]             c_best_mode;
   logic [        63:0][COST_W-1:0] sum4_r;
   logic [        63:0][COST_W-1:0] cost8_r;
   logic [        15:0][COST_W-1:0] cost16_r;

@@ -805,6 +805,21 @@ module tb_rdo;
       );
   end
 
+  // Datapath occupancy per CTU, printed with +verbose
+  int busy_dec;
+  int busy_rec;
+
+  always @(posedge clk) begin
+    if (ctu_start) begin
+      busy_dec = 0;
+      busy_rec = 0;
+    end
+    if (cmd_valid && cmd.recon) busy_rec++;
+    if (cmd_valid && !cmd.recon) busy_dec++;
+    if (verbose && commit)
+      $display("CTU %0d: decision blocks %0d, recon blocks %0d", cur_addr, busy_dec, busy_rec);
+  end
+
   // CTU cycle measurement
   int max_ctu_cycles = 0;
 
