@@ -419,6 +419,7 @@ module jr_rate
     // Greater-1 and greater-2 flags on the first eight levels in coding order
     s2_ctx_set = ((s1_pos_r == '0 || s2_chroma) ? 2'd0 : 2'd2) + ((!s1_first_r && prev_gt1_r) ? 2'd1 : 2'd0);
     s2_gt1_coded = '0;
+    s2_gt1_state = '0;
     s2_gt1_bin = '0;
     s2_gt2_coded = 1'b0;
     s2_gt2_bin = 1'b0;
@@ -460,9 +461,7 @@ module jr_rate
           count++;
         end
       end
-      for (int k = 0; k < 8; k++) begin
-        if (!s2_gt1_coded[k]) s2_gt1_state[k] = '0;
-      end
+
     end
     s2_gt2_state = i_ctx[CTX_GT2+(s2_chroma?4 : 0)+int'(s2_ctx_set)];
 

@@ -1,10 +1,11 @@
 // Stage-2 control: fine decision, reconstruction schedule and syntax records.
 // A CTU is accepted when the ring has room for its worst-case records and a recon
-// slot is free, waits for its lag-3 context snapshot, and is then reconstructed CU by
-// CU by the walker while the record writer fills the ring. When every block is back
-// we write the CTU word, publish the ring pointer, commit the recon and hand the CTU
-// to the loop filter. The CU partition and modes currently come from the rough-only
-// decision.
+// slot is free, and waits for its lag-3 context snapshot. The decision pass then runs
+// quadrant by quadrant while the walker reconstructs every quadrant whose luma and
+// chroma are decided, assuming the 64x64 CU loses; if it wins we roll the
+// reconstruction back and redo the CTU as one CU. A rough-only job skips the decision
+// and walks the largest CUs with their rough best modes. When every block is back we
+// write the CTU word, publish the ring pointer, commit and hand the CTU to jr_lf.
 module jr_rdo
   import jr_pkg::*;
   import jr_rdo_pkg::*;
@@ -416,7 +417,6 @@ module jr_rdo
       .i_clk           (i_clk),
       .i_rst_n         (unit_rst_n),
       .i_start         (walk_start),
-      .i_cand_slot     (desc_r.cand_slot),
       .i_split         (split),
       .i_lim8_x        (lim8_x_r),
       .i_lim8_y        (lim8_y_r),
@@ -439,7 +439,6 @@ module jr_rdo
       .o_cmd_busy      (walk_cmd_busy),
       .o_at_boundary   (walk_at_boundary),
       .o_cand_rd_en    (walk_cand_rd_en),
-      .o_cand_rd_slot  (),
       .o_cand_rd_pu    (walk_cand_rd_pu),
       .i_cand_rd_modes (i_cand_rd_modes),
       .o_cu_push       (cu_push),

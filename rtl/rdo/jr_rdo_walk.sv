@@ -14,7 +14,6 @@ module jr_rdo_walk
 
     // CTU setup
     input logic                            i_start,
-    input logic                            i_cand_slot,
     input logic [          20:0]           i_split,
     input logic [           3:0]           i_lim8_x,
     input logic [           3:0]           i_lim8_y,
@@ -41,7 +40,6 @@ module jr_rdo_walk
 
     // Rough candidates
     output logic                            o_cand_rd_en,
-    output logic                            o_cand_rd_slot,
     output logic [PU_IDX_W-1:0]             o_cand_rd_pu,
     input  logic [RDO_CAND-1:0][MODE_W-1:0] i_cand_rd_modes,
 
@@ -538,9 +536,8 @@ module jr_rdo_walk
     end
   end
 
-  assign o_cand_rd_en   = (state_r == W_FIND) && find_go && !find_skip && !i_decided;
-  assign o_cand_rd_slot = i_cand_slot;
-  assign o_cand_rd_pu   = find_pu;
+  assign o_cand_rd_en = (state_r == W_FIND) && find_go && !find_skip && !i_decided;
+  assign o_cand_rd_pu = find_pu;
 
   // Commands
   always_ff @(posedge i_clk) begin
