@@ -192,7 +192,7 @@ module jr_cabac_resid
   logic [1:0] cg_log2;
   logic [3:0] cg_w;
 
-  assign start = state_r == R_IDLE && i_start;
+  assign start = i_start && (state_r == R_IDLE || o_done);
   assign is_luma = hdr_r.comp == COMP_Y;
   assign log2_size = hdr_r.log2_size;
   assign cg_log2 = 2'(log2_size - 3'd2);
@@ -675,6 +675,14 @@ module jr_cabac_resid
       state_nxt = finish_state;
       o_done = cg_r == '0;
     end
+
+    // The next TB may start in the cycle this one ends
+    if (o_done && i_start) begin
+      step_nxt = '0;
+      c1_nxt = 2'd1;
+      first_set_nxt = 1'b1;
+      state_nxt = (i_ts_en && i_hdr.log2_size == 3'd2) ? R_TS : R_LAST_X;
+    end
   end
 
   // Control state
@@ -793,7 +801,7 @@ module jr_cabac_resid
 
 `ifndef SYNTHESIS
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == R_IDLE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == R_IDLE || o_done);
 
   a_last_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -372,6 +372,10 @@ module jr_cabac_walk
   logic [ITEMS-1:0] todo;
   logic [ITEMS-1:0] done_r, done_nxt;
   logic [4:0] item;
+  logic [ITEMS-1:0] todo_after;
+  logic [4:0] next_item;
+  logic next_is_tb;
+  logic item_is_tb;
   logic last_tu;
 
   always_comb begin
@@ -394,6 +398,14 @@ module jr_cabac_walk
     for (int i = ITEMS - 1; i >= 0; i--) begin
       if (todo[i]) item = 5'(i);
     end
+    todo_after = todo;
+    todo_after[item] = 1'b0;
+    next_item = '0;
+    for (int i = ITEMS - 1; i >= 0; i--) begin
+      if (todo_after[i]) next_item = 5'(i);
+    end
+    next_is_tb = todo_after != '0 && next_item >= 5'(I_RES_Y);
+    item_is_tb = todo != '0 && item >= 5'(I_RES_Y);
     last_tu = !(is64 || cu_r.part_nxn) || tu_r == 2'd3;
   end
 
@@ -650,12 +662,45 @@ module jr_cabac_walk
             end else begin
               done_nxt[item] = 1'b1;
             end
+
+            // A TB that follows starts with this op, so the residual goes on without a gap
+            if (done_nxt[item] && state_nxt == W_CU && next_is_tb && word_ready_r) begin
+              o_tb_start = 1'b1;
+              cursor_nxt = cursor_r + PTR_W'(rd_tu.num_cg);
+              done_nxt[next_item] = 1'b1;
+              state_nxt = W_TB_RUN;
+            end
+
+            // The last item of a TU moves on to the next TU or CU at once
+            if (done_nxt[item] && state_nxt == W_CU && todo_after == '0) begin
+              if (last_tu) begin
+                state_nxt = W_CU_CHECK;
+              end else begin
+                tu_nxt   = tu_r + 1'b1;
+                done_nxt = done_nxt & ~TU_ITEMS;
+              end
+            end
           end
         end
       end
 
+      // A TB right behind the one that ends starts in its last cycle
       W_TB_RUN: begin
-        if (i_tb_done) state_nxt = W_CU;
+        if (i_tb_done) begin
+          if (item_is_tb && word_ready_r) begin
+            o_tb_start = 1'b1;
+            cursor_nxt = cursor_r + PTR_W'(rd_tu.num_cg);
+            done_nxt[item] = 1'b1;
+          end else if (todo == '0 && last_tu) begin
+            state_nxt = W_CU_CHECK;
+          end else if (todo == '0) begin
+            tu_nxt = tu_r + 1'b1;
+            done_nxt = done_r & ~TU_ITEMS;
+            state_nxt = W_CU;
+          end else begin
+            state_nxt = W_CU;
+          end
+        end
       end
 
       // CTU end, segment end and frame end
