@@ -80,7 +80,7 @@ A stage starts CTU k when the descriptor of k has been handed to it and it has p
      -
      - at most 6,400
 
-Every CTU's figures go into ``build/tb/report-<test>.txt`` with its bits and bins, and a CTU that misses a target is marked ``MISS`` there and counts as a failure of the test. The loop filter has no observation point at its output, so its own cycles are not measured.
+The rough figure of a frame's first CTU includes the pipeline fill and is reported without a target. For the later CTUs it is the initiation interval, because a CTU starts when the previous one has been produced. Every CTU's figures go into ``build/tb/report-<test>.txt`` with its bits and bins, and a CTU that misses a target is marked ``MISS`` there and counts as a failure of the test. The loop filter has no observation point at its output, so its own cycles are not measured.
 
 Tests
 -----

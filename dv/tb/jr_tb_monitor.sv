@@ -60,6 +60,9 @@ module jr_tb_monitor
   longint                fetch_handshake;
   bit                    fetch_seen;
   int                    fetch_key = -1;
+  int                    handovers       [NUM_STAGES];
+  int                    commits;
+  int                    feedbacks;
 
   logic    [ RING_W-1:0] ring            [RING_DEPTH];
   logic    [RING_AW-1:0] read_ptr;
@@ -124,6 +127,12 @@ module jr_tb_monitor
       // Fetch has no input handshake, so its time runs from its previous handover
       if (i_fetch_valid)
         stage_out(STAGE_FETCH, key(i_fetch_desc.tag, i_fetch_desc.addr), i_fetch_desc.pass1);
+      if (i_fetch_valid && i_fetch_ready) handovers[STAGE_FETCH]++;
+      if (i_rmd_valid && i_rmd_ready) handovers[STAGE_RMD]++;
+      if (i_rc_valid && i_rc_ready) handovers[STAGE_RC]++;
+      if (i_s2_valid && i_s2_ready) handovers[STAGE_S2]++;
+      if (i_ring_commit) commits++;
+      if (i_fb_valid) feedbacks++;
       if (i_fetch_valid && i_fetch_ready) begin
         stage_in(STAGE_RMD, key(i_fetch_desc.tag, i_fetch_desc.addr));
         fetch_handshake = now;
@@ -155,6 +164,18 @@ module jr_tb_monitor
       end
     end
   end
+
+  function automatic string progress();
+    return $sformatf(
+        "handovers fetch %0d, rough %0d, rc %0d, stage 2 %0d; ring commits %0d; coder feedback %0d",
+        handovers[STAGE_FETCH],
+        handovers[STAGE_RMD],
+        handovers[STAGE_RC],
+        handovers[STAGE_S2],
+        commits,
+        feedbacks
+    );
+  endfunction
 
   // Record decoding, into the text of the reference model's records file
 

@@ -76,9 +76,12 @@ package jr_tb_pkg;
     int accesses;
     int passed;
     int failed;
+    int unsigned work_budget;
 
     function new(virtual jr_tb_apb_if vif);
       this.vif = vif;
+      work_budget = jr_tb_reg("JR_WORK_BUDGET_MASK");
+      void'($value$plusargs("work_budget=%d", work_budget));
     endfunction
 
     function void check(bit ok, string what);
@@ -184,7 +187,7 @@ package jr_tb_pkg;
          )) | ((32'(job.cr_offset) & 32'h1F) << jr_tb_reg("JR_CODING_CR_OFFSET_SHIFT"
          )) | (32'(job.quant_offset) << jr_tb_reg("JR_CODING_QOFFSET_SHIFT")));
       // The work limit is left wide open, because the model has none yet
-      wr(jr_tb_reg("JR_REG_JOB_WORK_BUDGET"), jr_tb_reg("JR_WORK_BUDGET_MASK"));
+      wr(jr_tb_reg("JR_REG_JOB_WORK_BUDGET"), work_budget);
       wr(jr_tb_reg("JR_REG_JOB_UNIT_EN"), jr_tb_reg("JR_UNIT_EN_ALL"));
     endtask
 

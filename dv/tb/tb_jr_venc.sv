@@ -350,6 +350,10 @@ module tb_jr_venc;
   always @(posedge clk) begin
     if (cycle > timeout_cycles) begin
       $display("FAIL watchdog: %0d cycles passed", cycle);
+      $display("  %s", u_mon.progress());
+      $display(
+          "  AXI read bursts %0d, write bursts %0d; valid ar %0d aw %0d w %0d; stream bytes %0d",
+          u_mem.read_bursts, u_mem.write_bursts, arvalid, awvalid, wvalid, jr_tb_stream_size());
       host.failed++;
       finish();
     end
@@ -504,10 +508,12 @@ module tb_jr_venc;
 
   // Waits for a result entry, then reads and pops it
   // Waits on o_irq for a result entry, then reads and pops it
-  task automatic wait_result(output result_t result, input longint limit = 3_000_000);
+  task automatic wait_result(output result_t result, input longint limit = 0);
     logic [31:0] status;
     logic [31:0] pending;
     longint start = cycle;
+    // By default give up well before the watchdog, so the frame checks still report
+    if (limit == 0) limit = (timeout_cycles - cycle) * 9 / 10;
     do begin
       while (!irq && cycle - start < limit) @(posedge clk);
       wait_cycles(16);
@@ -581,7 +587,7 @@ module tb_jr_venc;
           result.offset,
           (stream_search - ring_origin) % ring_size
           ));
-    while (jr_tb_stream_size() < start + result.bytes && cycle - wait_start < 400_000)
+    while (jr_tb_stream_size() < start + result.bytes && cycle - wait_start < 100_000)
       wait_cycles(100);
     stream_search = start + result.bytes;
 
@@ -666,8 +672,10 @@ module tb_jr_venc;
         bin_total = u_mon.feedback[k].bin_total;
         coder = u_mon.feedback[k].cycles;
       end
-      // The rough decision is allowed the handshake registers around its 4,096 cycles
-      if (cycles[1] < 4096 || cycles[1] > 4096 + 32) miss = {miss, " rough"};
+      // The first CTU's rough figure includes the pipeline fill, so only the later ones,
+      // which measure the initiation interval, are held to 4,096 cycles
+      if (addr > 0 && (cycles[1] < 4096 || cycles[1] > 4096 + 32)) miss = {miss, " rough"};
+      if (cycles[1] < 0) miss = {miss, " rough"};
       for (int s = 0; s < 4; s++) if (cycles[s] < 0 || cycles[s] > 6400) miss = {miss, " stage"};
       if (coder < 0 || coder > 6400) miss = {miss, " coder"};
       if (bits < 0 || bits > limit_bits) miss = {miss, " size"};
