@@ -181,6 +181,7 @@ module jr_cabac_resid
   logic read_issue;
 
   logic start;
+  resid_state_e start_state;
   logic load_cg;
   logic finish_cg;
   logic enter_rem;
@@ -193,6 +194,7 @@ module jr_cabac_resid
   logic [3:0] cg_w;
 
   assign start = i_start && (state_r == R_IDLE || o_done);
+  assign start_state = (i_ts_en && i_hdr.log2_size == 3'd2) ? R_TS : R_LAST_X;
   assign is_luma = hdr_r.comp == COMP_Y;
   assign log2_size = hdr_r.log2_size;
   assign cg_log2 = 2'(log2_size - 3'd2);
@@ -459,7 +461,6 @@ module jr_cabac_resid
         step_nxt = '0;
         c1_nxt = 2'd1;
         first_set_nxt = 1'b1;
-        if (i_start) state_nxt = (i_ts_en && i_hdr.log2_size == 3'd2) ? R_TS : R_LAST_X;
       end
 
       R_TS: begin
@@ -676,13 +677,6 @@ module jr_cabac_resid
       o_done = cg_r == '0;
     end
 
-    // The next TB may start in the cycle this one ends
-    if (o_done && i_start) begin
-      step_nxt = '0;
-      c1_nxt = 2'd1;
-      first_set_nxt = 1'b1;
-      state_nxt = (i_ts_en && i_hdr.log2_size == 3'd2) ? R_TS : R_LAST_X;
-    end
   end
 
   // Control state
@@ -715,6 +709,14 @@ module jr_cabac_resid
       g1_pos_r    <= g1_pos_nxt;
       count_r     <= count_nxt;
       rice_r      <= rice_nxt;
+
+      // The next TB may start in the cycle this one ends
+      if (start) begin
+        state_r     <= start_state;
+        step_r      <= '0;
+        c1_r        <= 2'd1;
+        first_set_r <= 1'b1;
+      end
     end
   end
 

@@ -365,7 +365,8 @@ module jr_cabac_walk
     I_RES_CR = 5'd18
   } item_e;
 
-  localparam int ITEMS = 19;
+  // Nineteen items, held in 32 bits so that any 5-bit item index stays inside
+  localparam int ITEMS = 32;
   localparam logic [ITEMS-1:0] TU_ITEMS = ITEMS'('h7f000);
 
   logic [ITEMS-1:0] items;
