@@ -1,10 +1,11 @@
 // Coefficient ring, binarization and arithmetic coding
 //
 // The ring holds the CTU records that stage 2 commits. jr_cabac_walk reads
-// them in order and hands each coded TB to jr_cabac_resid. Both produce coder
-// ops that pass through one register into jr_cabac_bac, which emits the byte
-// tokens and reports each CTU's bits, bins and contexts as feedback. An abort
-// resets the coder side and drops what the ring holds.
+// them in order, hands the SAO syntax to jr_cabac_sao and each coded TB to
+// jr_cabac_resid. All three produce coder ops that pass through one register
+// into jr_cabac_bac, which emits the byte tokens and reports each CTU's bits,
+// bins and contexts as feedback. An abort resets the coder side and drops
+// what the ring holds.
 module jr_cabac
   import jr_pkg::*;
   import jr_cabac_pkg::*;
@@ -120,6 +121,12 @@ module jr_cabac
   logic port_free;
   logic [15:0] ctu_cycles;
   logic walk_busy;
+  logic sao_start;
+  logic left_ok;
+  logic up_ok;
+  logic sao_done;
+  logic sao_op_valid;
+  jr_bin_op_t sao_op;
 
   jr_cabac_walk #(
       .BIT_DEPTH    (BIT_DEPTH),
@@ -136,7 +143,10 @@ module jr_cabac
       .i_ring_rd_data(ring_rd_data),
       .i_sao_valid   (i_sao_valid),
       .o_sao_ready   (o_sao_ready),
-      .i_sao         (i_sao),
+      .o_sao_start   (sao_start),
+      .o_left_ok     (left_ok),
+      .o_up_ok       (up_ok),
+      .i_sao_done    (sao_done),
       .o_init_start  (init_start),
       .i_init_busy   (init_busy),
       .o_tb_start    (tb_start),
@@ -169,6 +179,24 @@ module jr_cabac
       .o_op       (resid_op)
   );
 
+  jr_cabac_sao #(
+      .BIT_DEPTH(BIT_DEPTH)
+  ) u_sao (
+      .i_clk       (i_clk),
+      .i_rst_n     (core_rst_n),
+      .i_sao_luma  (i_cfg.sao_luma),
+      .i_sao_chroma(i_cfg.sao_chroma),
+      .i_p010      (i_cfg.fmt_p010),
+      .i_start     (sao_start),
+      .i_sao       (i_sao),
+      .i_left_ok   (left_ok),
+      .i_up_ok     (up_ok),
+      .o_done      (sao_done),
+      .o_op_valid  (sao_op_valid),
+      .i_op_ready  (op_take),
+      .o_op        (sao_op)
+  );
+
   // Op register in front of the coder
   logic op_valid_r;
   jr_bin_op_t op_r;
@@ -180,13 +208,13 @@ module jr_cabac
     if (!core_rst_n) begin
       op_valid_r <= 1'b0;
     end else if (op_take) begin
-      op_valid_r <= walk_op_valid || resid_op_valid;
+      op_valid_r <= walk_op_valid || resid_op_valid || sao_op_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (op_take && (walk_op_valid || resid_op_valid)) begin
-      op_r <= resid_op_valid ? resid_op : walk_op;
+    if (op_take && (walk_op_valid || resid_op_valid || sao_op_valid)) begin
+      op_r <= resid_op_valid ? resid_op : sao_op_valid ? sao_op : walk_op;
     end
   end
 
@@ -248,7 +276,9 @@ module jr_cabac
 
 `ifndef SYNTHESIS
   a_one_producer :
-  assert property (@(posedge i_clk) disable iff (!core_rst_n) !(walk_op_valid && resid_op_valid));
+  assert property (@(posedge i_clk) disable iff (!core_rst_n) $onehot0(
+      {walk_op_valid, resid_op_valid, sao_op_valid}
+  ));
 
   a_ring_not_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

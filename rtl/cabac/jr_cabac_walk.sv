@@ -1,8 +1,8 @@
 // CTU record walker of the coder
 //
 // We read the CTU, CU and TU header words of the coefficient ring in order and
-// turn every syntax element outside the residual into coder ops: the segment
-// start and context load, SAO, and per CU the split flags on its path, the
+// turn every syntax element outside the residual and SAO into coder ops: the
+// segment start and context load, and per CU the split flags on its path, the
 // modes, the transform tree and cu_qp_delta. A CU is a list of items, and each
 // cycle the first pending one goes out, so elements that are not coded cost no
 // cycle. Each coded TB is handed to jr_cabac_resid with its header and ring
@@ -10,6 +10,7 @@
 module jr_cabac_walk
   import jr_pkg::*;
   import jr_cabac_pkg::*;
+  import jr_cabac_bin_pkg::*;
 #(
     parameter int BIT_DEPTH = 10,
     parameter int MAX_PIC_WIDTH = 4096
@@ -27,9 +28,12 @@ module jr_cabac_walk
     input  logic [ RING_W-1:0] i_ring_rd_data,
 
     // SAO parameters
-    input  logic    i_sao_valid,
-    output logic    o_sao_ready,
-    input  jr_sao_t i_sao,
+    input  logic i_sao_valid,
+    output logic o_sao_ready,
+    output logic o_sao_start,
+    output logic o_left_ok,
+    output logic o_up_ok,
+    input  logic i_sao_done,
 
     // Context initialisation
     output logic o_init_start,
@@ -52,9 +56,6 @@ module jr_cabac_walk
 );
 
   localparam int PTR_W = RING_AW + 1;
-  localparam int BS_W = 40;
-  localparam int BS_LEN_W = 6;
-  localparam int TAIL_W = 9;
   localparam int LINE_CTUS = MAX_PIC_WIDTH / CTB_SIZE;
   localparam int CELL_W = PIC_DIM_W - 2;
 
@@ -66,11 +67,7 @@ module jr_cabac_walk
     W_INIT_WAIT,
     W_CTX_LOAD,
     W_SAO_WAIT,
-    W_SAO_LEFT,
-    W_SAO_UP,
-    W_SAO_TYPE,
-    W_SAO_OFFSET,
-    W_SAO_TAIL,
+    W_SAO_RUN,
     W_CU_CHECK,
     W_CU,
     W_TB_RUN,
@@ -81,43 +78,6 @@ module jr_cabac_walk
     W_BYPASS
   } walk_state_e;
 
-  // Depth of the CU covering an 8x8 cell, from the split flags of its CTU
-  function automatic logic [1:0] cell_depth(input logic [20:0] split, input logic [2:1] x8,
-                                            input logic [2:1] y8);
-    logic [1:0] quad;
-    logic [3:0] node;
-    quad = {y8[2], x8[2]};
-    node = {quad, y8[1], x8[1]};
-    if (!split[0]) begin
-      return 2'd0;
-    end else if (!split[5'd1+5'(quad)]) begin
-      return 2'd1;
-    end else if (!split[5'd5+5'(node)]) begin
-      return 2'd2;
-    end
-    return 2'd3;
-  endfunction
-
-  // Index of the highest set bit
-  function automatic logic [BS_LEN_W-1:0] top_bit(input logic [BS_W-1:0] value);
-    logic [BS_LEN_W-1:0] index;
-    index = '0;
-    for (int b = 0; b < BS_W; b++) begin
-      if (value[b]) index = BS_LEN_W'(b);
-    end
-    return index;
-  endfunction
-
-  // Up to four bins at the top of a left-aligned string
-  function automatic logic [BYPASS_CNT_W-1:0] chunk_count(input logic [BS_LEN_W-1:0] len);
-    return (len >= BS_LEN_W'(BYPASS_MAX)) ? BYPASS_CNT_W'(BYPASS_MAX) : BYPASS_CNT_W'(len);
-  endfunction
-
-  function automatic logic [BYPASS_MAX-1:0] chunk_bits(input logic [BS_W-1:0] bits,
-                                                       input logic [BYPASS_CNT_W-1:0] count);
-    return bits[BS_W-1-:BYPASS_MAX] >> (BYPASS_MAX - int'(count));
-  endfunction
-
   walk_state_e state_r, state_nxt;
   walk_state_e bs_ret_r, bs_ret_nxt;
   logic [PTR_W-1:0] cursor_r, cursor_nxt;
@@ -125,9 +85,7 @@ module jr_cabac_walk
   logic [PTR_W-1:0] rd_ptr_r;
   jr_rec_ctu_t ctu_r;
   jr_rec_cu_t cu_r;
-  jr_sao_t sao_r;
   logic [2:0] step_r, step_nxt;
-  logic [1:0] comp_r, comp_nxt;
   logic [1:0] tu_r, tu_nxt;
   logic qp_done_r, qp_done_nxt;
   logic [BS_W-1:0] bs_bits_r, bs_bits_nxt;
@@ -242,19 +200,9 @@ module jr_cabac_walk
     end
   end
 
-  // Bypass strings: prediction modes, SAO offsets and tails, cu_qp_delta tail
+  // Bypass strings: prediction modes and the cu_qp_delta tail
   logic [BS_W-1:0] modes_bits;
   logic [BS_LEN_W-1:0] modes_len;
-  logic [3:0][5:0] sao_offsets;
-  logic [4:0] sao_band;
-  logic [4:0] sao_cmax;
-  logic [1:0] sao_type;
-  logic [5:0] sao_abs;
-  logic [BS_W-1:0] offset_bits;
-  logic [BS_LEN_W-1:0] offset_len;
-  logic [BS_W-1:0] tail_bits;
-  logic [TAIL_W-1:0] tail_short;
-  logic [BS_LEN_W-1:0] tail_len;
   logic [BS_W-1:0] qp_bits;
   logic [BS_LEN_W-1:0] qp_len;
   logic [BS_W-1:0] qp_shifted;
@@ -279,54 +227,6 @@ module jr_cabac_walk
         end
       end
     end
-
-    // sao_offset_abs is TR with cMax (1 << (Min(bitDepth, 10) - 5)) - 1
-    case (comp_r)
-      2'd0: begin
-        sao_offsets = sao_r.offset[0];
-        sao_band = sao_r.band_pos[0];
-      end
-      2'd1: begin
-        sao_offsets = sao_r.offset[1];
-        sao_band = sao_r.band_pos[1];
-      end
-      default: begin
-        sao_offsets = sao_r.offset[2];
-        sao_band = sao_r.band_pos[2];
-      end
-    endcase
-    sao_cmax = (BIT_DEPTH == 10 && i_cfg.fmt_p010) ? 5'd31 : 5'd7;
-    sao_type = (comp_r == 2'd0) ? sao_r.type_luma : sao_r.type_chroma;
-    sao_abs = sao_offsets[step_r[1:0]][5] ? 6'(-sao_offsets[step_r[1:0]]) :
-        sao_offsets[step_r[1:0]];
-    // Both strings are built left aligned: ones then the stop bin, and at most nine tail bins
-    if (sao_abs >= 6'(sao_cmax)) begin
-      offset_bits = ~({BS_W{1'b1}} >> sao_cmax);
-      offset_len  = BS_LEN_W'(sao_cmax);
-    end else begin
-      offset_bits = ~({BS_W{1'b1}} >> sao_abs);
-      offset_len  = BS_LEN_W'(sao_abs) + 1'b1;
-    end
-
-    tail_short = '0;
-    tail_len   = '0;
-    if (sao_type == 2'd1) begin
-      for (int i = 0; i < 4; i++) begin
-        if (sao_offsets[i] != '0) begin
-          tail_short = (tail_short << 1) | TAIL_W'(sao_offsets[i][5]);
-          tail_len   = tail_len + 1'b1;
-        end
-      end
-      tail_short = (tail_short << 5) | TAIL_W'(sao_band);
-      tail_len   = tail_len + BS_LEN_W'(5);
-    end else if (comp_r == 2'd0) begin
-      tail_short = TAIL_W'(sao_r.eo_luma);
-      tail_len   = BS_LEN_W'(2);
-    end else if (comp_r == 2'd1) begin
-      tail_short = TAIL_W'(sao_r.eo_chroma);
-      tail_len   = BS_LEN_W'(2);
-    end
-    tail_bits = {tail_short << (TAIL_W - int'(tail_len)), {(BS_W - TAIL_W) {1'b0}}};
 
     // EG0 suffix of cu_qp_delta_abs above 5, then the sign
     qp_bits = '0;
@@ -423,7 +323,6 @@ module jr_cabac_walk
     cursor_nxt = cursor_r;
     ctu_end_nxt = ctu_end_r;
     step_nxt = step_r;
-    comp_nxt = comp_r;
     tu_nxt = tu_r;
     qp_done_nxt = qp_done_r;
     done_nxt = done_r;
@@ -439,6 +338,7 @@ module jr_cabac_walk
     o_ring_rd_addr = cursor_r[RING_AW-1:0];
     o_init_start = 1'b0;
     o_sao_ready = 1'b0;
+    o_sao_start = 1'b0;
     o_tb_start = 1'b0;
     load_ctu = 1'b0;
     load_cu = 1'b0;
@@ -485,73 +385,13 @@ module jr_cabac_walk
       W_SAO_WAIT: begin
         if (i_sao_valid) begin
           o_sao_ready = 1'b1;
-          state_nxt   = (i_cfg.sao_luma || i_cfg.sao_chroma) ? W_SAO_LEFT : W_CU_CHECK;
+          o_sao_start = i_cfg.sao_luma || i_cfg.sao_chroma;
+          state_nxt   = (i_cfg.sao_luma || i_cfg.sao_chroma) ? W_SAO_RUN : W_CU_CHECK;
         end
       end
 
-      W_SAO_LEFT: begin
-        if (left_ok_r) begin
-          op_valid = 1'b1;
-          op.regular = 1'b1;
-          op.ctx = CTX_IDX_W'(CTX_SAO_MERGE);
-          op.bin = sao_r.merge_left;
-          if (i_op_ready) state_nxt = sao_r.merge_left ? W_CU_CHECK : W_SAO_UP;
-        end else begin
-          state_nxt = W_SAO_UP;
-        end
-      end
-
-      W_SAO_UP: begin
-        comp_nxt = 2'd0;
-        if (up_ok_r) begin
-          op_valid = 1'b1;
-          op.regular = 1'b1;
-          op.ctx = CTX_IDX_W'(CTX_SAO_MERGE);
-          op.bin = sao_r.merge_up;
-          if (i_op_ready) state_nxt = sao_r.merge_up ? W_CU_CHECK : W_SAO_TYPE;
-        end else begin
-          state_nxt = W_SAO_TYPE;
-        end
-      end
-
-      W_SAO_TYPE: begin
-        step_nxt = '0;
-        if ((comp_r == 2'd0) ? !i_cfg.sao_luma : !i_cfg.sao_chroma) begin
-          comp_nxt = comp_r + 1'b1;
-          if (comp_r == 2'd2) state_nxt = W_CU_CHECK;
-        end else if (comp_r == 2'd2) begin
-          state_nxt = (sao_type != 2'd0) ? W_SAO_OFFSET : W_CU_CHECK;
-        end else begin
-          op_valid = 1'b1;
-          op.regular = 1'b1;
-          op.ctx = CTX_IDX_W'(CTX_SAO_TYPE);
-          op.bin = sao_type != 2'd0;
-          op.byp_count = BYPASS_CNT_W'(sao_type != 2'd0);
-          op.byp_bits = BYPASS_MAX'(sao_type == 2'd2);
-          if (i_op_ready) begin
-            if (sao_type != 2'd0) begin
-              state_nxt = W_SAO_OFFSET;
-            end else begin
-              comp_nxt = comp_r + 1'b1;
-            end
-          end
-        end
-      end
-
-      W_SAO_OFFSET: begin
-        bs_bits_nxt = offset_bits;
-        bs_len_nxt = offset_len;
-        bs_ret_nxt = (step_r == 3'd3) ? W_SAO_TAIL : W_SAO_OFFSET;
-        step_nxt = step_r + 1'b1;
-        state_nxt = W_BYPASS;
-      end
-
-      W_SAO_TAIL: begin
-        bs_bits_nxt = tail_bits;
-        bs_len_nxt = tail_len;
-        bs_ret_nxt = (comp_r == 2'd2) ? W_CU_CHECK : W_SAO_TYPE;
-        comp_nxt = comp_r + 1'b1;
-        state_nxt = (tail_len == '0) ? bs_ret_nxt : W_BYPASS;
+      W_SAO_RUN: begin
+        if (i_sao_done) state_nxt = W_CU_CHECK;
       end
 
       // Coding units
@@ -766,7 +606,6 @@ module jr_cabac_walk
       ctu_end_r    <= '0;
       rd_ptr_r     <= '0;
       step_r       <= '0;
-      comp_r       <= '0;
       tu_r         <= '0;
       qp_done_r    <= 1'b0;
       bs_len_r     <= '0;
@@ -783,7 +622,6 @@ module jr_cabac_walk
       cursor_r     <= cursor_nxt;
       ctu_end_r    <= ctu_end_nxt;
       step_r       <= step_nxt;
-      comp_r       <= comp_nxt;
       tu_r         <= tu_nxt;
       qp_done_r    <= qp_done_nxt;
       bs_len_r     <= bs_len_nxt;
@@ -799,7 +637,7 @@ module jr_cabac_walk
     end
   end
 
-  // CTU, CU and SAO records
+  // CTU and CU records
   always_ff @(posedge i_clk) begin
     if (load_ctu) begin
       ctu_r <= rd_ctu;
@@ -813,12 +651,6 @@ module jr_cabac_walk
   always_ff @(posedge i_clk) begin
     if (load_cu) begin
       cu_r <= rd_cu;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (o_sao_ready) begin
-      sao_r <= i_sao;
     end
   end
 
@@ -853,6 +685,8 @@ module jr_cabac_walk
   logic unused_fields;
   assign unused_fields = ^{i_cfg, i_ring_rd_data, ctu_r, cu_r};
 
+  assign o_left_ok = left_ok_r;
+  assign o_up_ok = up_ok_r;
   assign o_op_valid = op_valid;
   assign o_op = op;
   assign o_rd_ptr = rd_ptr_r;

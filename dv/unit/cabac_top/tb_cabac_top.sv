@@ -484,7 +484,7 @@ module tb_cabac_top;
 
   always @(posedge clk) begin
     if (rst_n && u_dut.op_take) begin
-      if (u_dut.walk_op_valid || u_dut.resid_op_valid) begin
+      if (u_dut.walk_op_valid || u_dut.resid_op_valid || u_dut.sao_op_valid) begin
         ops_taken++;
       end else if (u_dut.u_walk.state_r.name() != "W_IDLE" &&
                    u_dut.u_walk.state_r.name() != "W_SAO_WAIT" &&
