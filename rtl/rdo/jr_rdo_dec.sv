@@ -227,6 +227,8 @@ module jr_rdo_dec
   } issue_state_e;
 
   issue_state_e                                        istate_r;
+  logic         [                     1:0]             chroma_q_r;
+  logic                                                chroma_all_r;
   logic         [                     9:0]             luma_pending_r;
   logic                                                luma_issue;
   logic                                                luma_retire;
@@ -466,6 +468,7 @@ module jr_rdo_dec
       eval_in.cu_z8     = cu_z8_r;
       eval_in.qp        = cu_qp;
       eval_in.mode      = cmode_resolved;
+      eval_in.quad      = chroma_all_r ? 2'd0 : chroma_q_r;
     end else begin
       eval_in.level       = level_r;
       eval_in.pu          = pu_z;
@@ -501,12 +504,10 @@ module jr_rdo_dec
   assign o_cand_rd_en = rd_cand;
 
   // After a chroma walk: the next luma quadrant, the last decisions, or the end
-  issue_state_e       after_chroma;
-  logic         [1:0] chroma_q_r;
-  logic               chroma_all_r;
-  logic               resume_luma;
+  issue_state_e after_chroma;
+  logic         resume_luma;
 
-  logic               chroma_walk_end;
+  logic         chroma_walk_end;
 
   always_comb begin
     chroma_walk_end = 1'b0;
@@ -1138,13 +1139,14 @@ module jr_rdo_dec
     end
   end
 
-  // Luma evaluations outstanding per quadrant, and chroma readiness per quadrant
-  logic [9:0] chroma_pending_r;
-  logic [3:0] ready_pend_r;
-  logic [3:0] quad_ready_r;
-  logic       chroma_issue;
-  logic       chroma_retire;
-  logic       win64;
+  // Evaluations outstanding per quadrant; a quadrant is ready for reconstruction
+  // once its chroma walk has been issued and every chroma evaluation of it is back
+  logic [3:0][9:0] chroma_pend_r;
+  logic [3:0]      chroma_walked_r;
+  logic [3:0]      quad_ready_r;
+  logic            chroma_issue;
+  logic            chroma_retire;
+  logic            win64;
 
   assign chroma_issue  = eval_push && eval_in.chroma;
   assign chroma_retire = c_valid_r && c_eval_r.chroma;
@@ -1153,35 +1155,42 @@ module jr_rdo_dec
     if (!i_rst_n) begin
       quad_issue_done_r <= '0;
       quad_pending_r    <= '0;
-      chroma_pending_r  <= '0;
-      ready_pend_r      <= '0;
+      chroma_pend_r     <= '0;
+      chroma_walked_r   <= '0;
       quad_ready_r      <= '0;
       o_win64           <= 1'b0;
     end else begin
       o_win64 <= win64;
       if (i_start) begin
         quad_issue_done_r <= '0;
-        ready_pend_r      <= '0;
+        chroma_walked_r   <= '0;
         quad_ready_r      <= '0;
+      end else if (win64) begin
+        chroma_walked_r <= '0;
+        quad_ready_r    <= '0;
       end else begin
         if (pu_advance && pu_wrap && level_r == 3'(LVL_32)) quad_issue_done_r[quad_r] <= 1'b1;
         if (chroma_walk_end) begin
-          if (chroma_all_r) ready_pend_r <= 4'b1111;
-          else ready_pend_r[chroma_q_r] <= 1'b1;
-        end else if (chroma_pending_r == '0 && !chroma_issue) begin
-          quad_ready_r <= quad_ready_r | ready_pend_r;
-          ready_pend_r <= '0;
+          if (chroma_all_r) chroma_walked_r <= 4'b1111;
+          else chroma_walked_r[chroma_q_r] <= 1'b1;
         end
-        if (win64) quad_ready_r <= '0;
+        if (chroma_all_r) begin
+          if (chroma_walked_r == 4'b1111 && chroma_pend_r == '0) quad_ready_r <= 4'b1111;
+        end else begin
+          for (int q = 0; q < 4; q++) begin
+            if (chroma_walked_r[q] && chroma_pend_r[q] == '0) quad_ready_r[q] <= 1'b1;
+          end
+        end
       end
       for (int q = 0; q < 4; q++) begin
         if ((luma_issue && eval_in.quad == 2'(q)) != (luma_retire && c_eval_r.quad == 2'(q))) begin
           quad_pending_r[q] <= (luma_issue && eval_in.quad == 2'(q)) ? quad_pending_r[q] + 1'b1 :
               quad_pending_r[q] - 1'b1;
         end
-      end
-      if (chroma_issue != chroma_retire) begin
-        chroma_pending_r <= chroma_issue ? chroma_pending_r + 1'b1 : chroma_pending_r - 1'b1;
+        if ((chroma_issue && eval_in.quad == 2'(q)) != (chroma_retire && c_eval_r.quad == 2'(q))) begin
+          chroma_pend_r[q] <= (chroma_issue && eval_in.quad == 2'(q)) ? chroma_pend_r[q] + 1'b1 :
+              chroma_pend_r[q] - 1'b1;
+        end
       end
     end
   end
