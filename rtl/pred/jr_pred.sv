@@ -53,12 +53,12 @@ module jr_pred
   logic [LAST:1] valid_r;
   jr_blk_cmd_t cmd_r[LAST:1];
   logic [LAST:1] first_r;
-  logic [15:0][BIT_DEPTH-1:0] src_r[LAST:3];
-  logic [3:0] bx1;
-  logic [3:0] by1;
-  logic [3:0] bx2_r;
-  logic [3:0] by2_r;
-  logic [15:0][BIT_DEPTH-1:0] src2;
+  logic [15:0][BIT_DEPTH-1:0] src_r[LAST:2];
+  logic [3:0] bx0;
+  logic [3:0] by0;
+  logic [3:0] bx1_r;
+  logic [3:0] by1_r;
+  logic [15:0][BIT_DEPTH-1:0] src1;
 
   // CTU state
   logic [CTU_COORD_W-1:0] ctu_x_r;
@@ -77,21 +77,21 @@ module jr_pred
   logic above_right_ok_r;
 
   // Availability and substitution
-  logic [REF_ALL_UNITS-1:0] avail2;
+  logic [REF_ALL_UNITS-1:0] avail1;
+  logic [REF_ALL_UNITS-1:0] avail2_r;
   logic [REF_ALL_UNITS-1:0] avail3_r;
-  logic [REF_ALL_UNITS-1:0] avail4_r;
-  logic [REF_ALL_UNITS-1:0][UNIT_IDX_W-1:0] sub_unit3;
-  logic [REF_ALL_UNITS-1:0] sub_last3;
-  logic [REF_ALL_UNITS-1:0][UNIT_IDX_W-1:0] sub_unit4_r;
-  logic [REF_ALL_UNITS-1:0] sub_last4_r;
-  logic any_avail3;
-  logic any_avail4_r;
+  logic [REF_ALL_UNITS-1:0][UNIT_IDX_W-1:0] sub_unit2;
+  logic [REF_ALL_UNITS-1:0] sub_last2;
+  logic [REF_ALL_UNITS-1:0][UNIT_IDX_W-1:0] sub_unit3_r;
+  logic [REF_ALL_UNITS-1:0] sub_last3_r;
+  logic any_avail2;
+  logic any_avail3_r;
 
   // Own source references
   logic [REF_SIDE:0][BIT_DEPTH-1:0] own_top;
   logic [REF_SIDE-1:0][BIT_DEPTH-1:0] own_left;
-  logic [REF_SIDE:0][BIT_DEPTH-1:0] own_top4_r;
-  logic [REF_SIDE-1:0][BIT_DEPTH-1:0] own_left4_r;
+  logic [REF_SIDE:0][BIT_DEPTH-1:0] own_top3_r;
+  logic [REF_SIDE-1:0][BIT_DEPTH-1:0] own_left3_r;
 
   // TU context
   logic [REF_SIDE-1:0][BIT_DEPTH-1:0] ctx_top;
@@ -180,27 +180,28 @@ module jr_pred
     return ok;
   endfunction
 
-  // Stage 1: block position and source read
+  // Source read straight from the command, so that a block's edges are in
+  // the store before the next command fetches its references
   always_comb begin
     logic [2:0] width_log;
     logic [5:0] col_mask;
-    width_log = cmd_r[1].log2_size - 3'd2;
+    width_log = i_cmd.log2_size - 3'd2;
     col_mask = 6'((1 << width_log) - 1);
-    bx1 = cmd_r[1].x4 + 4'(cmd_r[1].blk & col_mask);
-    by1 = cmd_r[1].y4 + 4'(cmd_r[1].blk >> width_log);
+    bx0 = i_cmd.x4 + 4'(i_cmd.blk & col_mask);
+    by0 = i_cmd.y4 + 4'(i_cmd.blk >> width_log);
   end
 
   always_comb begin
-    o_src_rd_en   = valid_r[1];
+    o_src_rd_en   = i_cmd_valid;
     o_src_rd_slot = src_slot_r;
-    case (cmd_r[1].comp)
-      COMP_CB: o_src_rd_addr = SRC_BASE_CB + SRC_ADDR_W'({by1[2:0], bx1[2:1]});
-      COMP_CR: o_src_rd_addr = SRC_BASE_CR + SRC_ADDR_W'({by1[2:0], bx1[2:1]});
-      default: o_src_rd_addr = SRC_ADDR_W'({by1, bx1[3:1]});
+    case (i_cmd.comp)
+      COMP_CB: o_src_rd_addr = SRC_BASE_CB + SRC_ADDR_W'({by0[2:0], bx0[2:1]});
+      COMP_CR: o_src_rd_addr = SRC_BASE_CR + SRC_ADDR_W'({by0[2:0], bx0[2:1]});
+      default: o_src_rd_addr = SRC_ADDR_W'({by0, bx0[3:1]});
     endcase
   end
 
-  // Stage 2: availability of every reference unit
+  // Stage 1: availability of every reference unit
   always_comb begin
     logic chroma;
     int unit_count;
@@ -209,21 +210,21 @@ module jr_pred
     coord_t xn;
     coord_t yn;
     logic [7:0] cur;
-    chroma = (cmd_r[2].comp != COMP_Y);
-    unit_count = 1 << (int'(cmd_r[2].log2_size) - 1);
-    x0 = coord_t'({cmd_r[2].x4, 2'b00}) <<< chroma;
-    y0 = coord_t'({cmd_r[2].y4, 2'b00}) <<< chroma;
+    chroma = (cmd_r[1].comp != COMP_Y);
+    unit_count = 1 << (int'(cmd_r[1].log2_size) - 1);
+    x0 = coord_t'({cmd_r[1].x4, 2'b00}) <<< chroma;
+    y0 = coord_t'({cmd_r[1].y4, 2'b00}) <<< chroma;
     cur = morton(x0[5:2], y0[5:2]);
-    avail2 = '0;
+    avail1 = '0;
     for (int j = 0; j < REF_UNITS; j++) begin
       xn = x0 - 1;
-      yn = (coord_t'({cmd_r[2].y4, 2'b00}) + coord_t'(4 * j)) <<< chroma;
-      avail2[REF_UNITS-1-j] = (j < unit_count) && sample_avail(xn, yn, cur);
-      xn = (coord_t'({cmd_r[2].x4, 2'b00}) + coord_t'(4 * j)) <<< chroma;
+      yn = (coord_t'({cmd_r[1].y4, 2'b00}) + coord_t'(4 * j)) <<< chroma;
+      avail1[REF_UNITS-1-j] = (j < unit_count) && sample_avail(xn, yn, cur);
+      xn = (coord_t'({cmd_r[1].x4, 2'b00}) + coord_t'(4 * j)) <<< chroma;
       yn = y0 - 1;
-      avail2[REF_UNITS+1+j] = (j < unit_count) && sample_avail(xn, yn, cur);
+      avail1[REF_UNITS+1+j] = (j < unit_count) && sample_avail(xn, yn, cur);
     end
-    avail2[REF_UNITS] = sample_avail(x0 - 1, y0 - 1, cur);
+    avail1[REF_UNITS] = sample_avail(x0 - 1, y0 - 1, cur);
   end
 
   // Command pipeline
@@ -246,10 +247,10 @@ module jr_pred
         cmd_r[s] <= cmd_r[s-1];
       end
     end
-    if (valid_r[2]) begin
-      src_r[3] <= src2;
+    if (valid_r[1]) begin
+      src_r[2] <= src1;
     end
-    for (int s = 4; s <= LAST; s++) begin
+    for (int s = 3; s <= LAST; s++) begin
       if (valid_r[s-1]) begin
         src_r[s] <= src_r[s-1];
       end
@@ -257,20 +258,20 @@ module jr_pred
   end
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[1]) begin
-      bx2_r <= bx1;
-      by2_r <= by1;
+    if (i_cmd_valid) begin
+      bx1_r <= bx0;
+      by1_r <= by0;
     end
-    if (first_r[2]) begin
-      avail3_r <= avail2;
+    if (first_r[1]) begin
+      avail2_r <= avail1;
     end
   end
 
-  // Stage 2: source block, capture, reference fetch
+  // Stage 1: source block, capture, reference fetch
   always_comb begin
     for (int r = 0; r < 4; r++) begin
       for (int c = 0; c < 4; c++) begin
-        src2[r*4+c] = i_src_rd_data[r*SRC_TILE_W+int'({bx2_r[0], 2'(c)})];
+        src1[r*4+c] = i_src_rd_data[r*SRC_TILE_W+int'({bx1_r[0], 2'(c)})];
       end
     end
   end
@@ -280,78 +281,78 @@ module jr_pred
   ) u_src_edges (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_wr_en  (valid_r[2]),
-      .i_wr_comp(cmd_r[2].comp),
-      .i_wr_bx  (bx2_r),
-      .i_wr_by  (by2_r),
-      .i_wr_blk (src2),
-      .i_rd_en  (first_r[2] && !cmd_r[2].recon),
-      .i_rd_comp(cmd_r[2].comp),
-      .i_rd_bx  (cmd_r[2].x4),
-      .i_rd_by  (cmd_r[2].y4),
+      .i_wr_en  (valid_r[1]),
+      .i_wr_comp(cmd_r[1].comp),
+      .i_wr_bx  (bx1_r),
+      .i_wr_by  (by1_r),
+      .i_wr_blk (src1),
+      .i_rd_en  (first_r[1] && !cmd_r[1].recon),
+      .i_rd_comp(cmd_r[1].comp),
+      .i_rd_bx  (cmd_r[1].x4),
+      .i_rd_by  (cmd_r[1].y4),
       .o_top    (own_top),
       .o_left   (own_left)
   );
 
-  assign o_nb_rd_en   = first_r[2];
-  assign o_nb_rd_comp = cmd_r[2].comp;
-  assign o_nb_rd_x4   = cmd_r[2].x4;
-  assign o_nb_rd_y4   = cmd_r[2].y4;
+  assign o_nb_rd_en   = first_r[1];
+  assign o_nb_rd_comp = cmd_r[1].comp;
+  assign o_nb_rd_x4   = cmd_r[1].x4;
+  assign o_nb_rd_y4   = cmd_r[1].y4;
 
   // Substitution source of every unit: the nearest available unit before it
   // in substitution order, else the first available one
   always_comb begin
     logic [UNIT_IDX_W-1:0] first_unit;
     logic found;
-    any_avail3 = |avail3_r;
+    any_avail2 = |avail2_r;
     first_unit = '0;
     for (int u = REF_ALL_UNITS - 1; u >= 0; u--) begin
-      if (avail3_r[u]) begin
+      if (avail2_r[u]) begin
         first_unit = UNIT_IDX_W'(u);
       end
     end
     for (int u = 0; u < REF_ALL_UNITS; u++) begin
-      sub_unit3[u] = first_unit;
+      sub_unit2[u] = first_unit;
       found = 1'b0;
       for (int k = 0; k < u; k++) begin
-        if (avail3_r[k]) begin
-          sub_unit3[u] = UNIT_IDX_W'(k);
+        if (avail2_r[k]) begin
+          sub_unit2[u] = UNIT_IDX_W'(k);
           found = 1'b1;
         end
       end
-      sub_last3[u] = found;
+      sub_last2[u] = found;
     end
   end
 
-  // Stage 3: own edge data out of the store
+  // Stage 2: own edge data out of the store
   always_ff @(posedge i_clk) begin
-    if (first_r[3]) begin
-      avail4_r <= avail3_r;
-      sub_unit4_r <= sub_unit3;
-      sub_last4_r <= sub_last3;
-      any_avail4_r <= any_avail3;
-      own_top4_r <= own_top;
-      own_left4_r <= own_left;
+    if (first_r[2]) begin
+      avail3_r <= avail2_r;
+      sub_unit3_r <= sub_unit2;
+      sub_last3_r <= sub_last2;
+      any_avail3_r <= any_avail2;
+      own_top3_r <= own_top;
+      own_left3_r <= own_left;
     end
   end
 
-  // Stages 4 to 6: merge, substitution, filtering and TU context
+  // Stages 3 to 5: merge, substitution, filtering and TU context
   jr_pred_ref #(
       .BIT_DEPTH(BIT_DEPTH)
   ) u_ref (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_bd10      (bd10_r),
-      .i_first     (first_r[6:4]),
+      .i_first     (first_r[5:3]),
+      .i_cmd3      (cmd_r[3]),
       .i_cmd4      (cmd_r[4]),
       .i_cmd5      (cmd_r[5]),
-      .i_cmd6      (cmd_r[6]),
-      .i_avail     (avail4_r),
-      .i_sub_unit  (sub_unit4_r),
-      .i_sub_last  (sub_last4_r),
-      .i_any_avail (any_avail4_r),
-      .i_own_top   (own_top4_r),
-      .i_own_left  (own_left4_r),
+      .i_avail     (avail3_r),
+      .i_sub_unit  (sub_unit3_r),
+      .i_sub_last  (sub_last3_r),
+      .i_any_avail (any_avail3_r),
+      .i_own_top   (own_top3_r),
+      .i_own_left  (own_left3_r),
       .i_nb_top    (i_nb_rd_top),
       .i_nb_left   (i_nb_rd_left),
       .o_ctx_top   (ctx_top),
@@ -362,16 +363,16 @@ module jr_pred
       .o_ctx_bd10  (ctx_bd10)
   );
 
-  // Stages 7 to 9: block engine
+  // Stages 6 to 8: block engine
   jr_pred_blk #(
       .BIT_DEPTH(BIT_DEPTH)
   ) u_blk (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_valid     (valid_r[9:7]),
-      .i_cmd7      (cmd_r[7]),
-      .i_cmd9      (cmd_r[9]),
-      .i_src9      (src_r[9]),
+      .i_valid     (valid_r[8:6]),
+      .i_cmd6      (cmd_r[6]),
+      .i_cmd8      (cmd_r[8]),
+      .i_src8      (src_r[8]),
       .i_ctx_top   (ctx_top),
       .i_ctx_left  (ctx_left),
       .i_ctx_corner(ctx_corner),
@@ -401,8 +402,8 @@ module jr_pred
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_ctu_start) begin
       seen_r <= '0;
-    end else if (valid_r[2]) begin
-      seen_r[cmd_r[2].comp][{by2_r, bx2_r}] <= 1'b1;
+    end else if (valid_r[1]) begin
+      seen_r[cmd_r[1].comp][{by1_r, bx1_r}] <= 1'b1;
     end
   end
 
@@ -430,9 +431,9 @@ module jr_pred
 
   a_decision_edges_seen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    first_r[2] && !cmd_r[2].recon |->
+    first_r[1] && !cmd_r[1].recon |->
         edges_seen(
-      cmd_r[2].comp, cmd_r[2].x4, cmd_r[2].y4, cmd_r[2].log2_size, avail2
+      cmd_r[1].comp, cmd_r[1].x4, cmd_r[1].y4, cmd_r[1].log2_size, avail1
   ));
 
   a_ctu_start_drained :

@@ -1,6 +1,6 @@
 // Block engine: predicts one 4x4 block per cycle from the TU context.
-// Stage 7 picks the reference windows of the block, stage 8 forms the angular
-// and planar products, stage 9 rounds and applies the DC, horizontal and
+// Stage 6 picks the reference windows of the block, stage 7 forms the angular
+// and planar products, stage 8 rounds and applies the DC, horizontal and
 // vertical edge filters.
 module jr_pred_blk
   import jr_pkg::*;
@@ -10,10 +10,10 @@ module jr_pred_blk
 ) (
     input logic                              i_clk,
     input logic                              i_rst_n,
-    input logic        [ 9:7]                i_valid,
-    input jr_blk_cmd_t                       i_cmd7,
-    input jr_blk_cmd_t                       i_cmd9,
-    input logic        [15:0][BIT_DEPTH-1:0] i_src9,
+    input logic        [ 8:6]                i_valid,
+    input jr_blk_cmd_t                       i_cmd6,
+    input jr_blk_cmd_t                       i_cmd8,
+    input logic        [15:0][BIT_DEPTH-1:0] i_src8,
 
     input logic [ REF_SIDE-1:0][BIT_DEPTH-1:0] i_ctx_top,
     input logic [ REF_SIDE-1:0][BIT_DEPTH-1:0] i_ctx_left,
@@ -35,7 +35,7 @@ module jr_pred_blk
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [PLANAR_W-1:0] planar_t;
 
-  // Shared fields of a block, carried from stage 7 to stage 9
+  // Shared fields of a block, carried from stage 6 to stage 8
   typedef struct packed {
     logic [MODE_W-1:0] mode;
     logic [2:0]        log2_size;
@@ -47,42 +47,42 @@ module jr_pred_blk
     logic [4:0]        c0;
   } blk_info_t;
 
-  blk_info_t info7;
+  blk_info_t info6;
+  blk_info_t info7_r;
   blk_info_t info8_r;
-  blk_info_t info9_r;
 
-  logic [3:0][4:0][BIT_DEPTH-1:0] win7;
-  logic [3:0][4:0] frac7;
-  logic [3:0][BIT_DEPTH-1:0] left7;
-  logic [3:0][BIT_DEPTH-1:0] top7;
-  logic [5:0] size_index7;
+  logic [3:0][4:0][BIT_DEPTH-1:0] win6;
+  logic [3:0][4:0] frac6;
+  logic [3:0][BIT_DEPTH-1:0] left6;
+  logic [3:0][BIT_DEPTH-1:0] top6;
+  logic [5:0] size_index6;
 
-  logic [3:0][4:0][BIT_DEPTH-1:0] win8_r;
-  logic [3:0][4:0] frac8_r;
+  logic [3:0][4:0][BIT_DEPTH-1:0] win7_r;
+  logic [3:0][4:0] frac7_r;
+  logic [3:0][BIT_DEPTH-1:0] left7_r;
+  logic [3:0][BIT_DEPTH-1:0] top7_r;
+  logic [BIT_DEPTH-1:0] top_right7_r;
+  logic [BIT_DEPTH-1:0] bottom_left7_r;
+  logic [BIT_DEPTH-1:0] corner7_r;
+  logic [BIT_DEPTH-1:0] left_first7_r;
+  logic [BIT_DEPTH-1:0] top_first7_r;
+  logic [BIT_DEPTH-1:0] dc7_r;
+
+  acc_t [15:0] angular7;
+  planar_t [15:0] planar7;
+
+  acc_t [15:0] angular8_r;
+  planar_t [15:0] planar8_r;
   logic [3:0][BIT_DEPTH-1:0] left8_r;
   logic [3:0][BIT_DEPTH-1:0] top8_r;
-  logic [BIT_DEPTH-1:0] top_right8_r;
-  logic [BIT_DEPTH-1:0] bottom_left8_r;
   logic [BIT_DEPTH-1:0] corner8_r;
   logic [BIT_DEPTH-1:0] left_first8_r;
   logic [BIT_DEPTH-1:0] top_first8_r;
   logic [BIT_DEPTH-1:0] dc8_r;
 
-  acc_t [15:0] angular8;
-  planar_t [15:0] planar8;
+  logic [15:0][BIT_DEPTH-1:0] pred8;
 
-  acc_t [15:0] angular9_r;
-  planar_t [15:0] planar9_r;
-  logic [3:0][BIT_DEPTH-1:0] left9_r;
-  logic [3:0][BIT_DEPTH-1:0] top9_r;
-  logic [BIT_DEPTH-1:0] corner9_r;
-  logic [BIT_DEPTH-1:0] left_first9_r;
-  logic [BIT_DEPTH-1:0] top_first9_r;
-  logic [BIT_DEPTH-1:0] dc9_r;
-
-  logic [15:0][BIT_DEPTH-1:0] pred9;
-
-  // Stage 7: block position and reference windows
+  // Stage 6: block position and reference windows
   always_comb begin
     logic [2:0] width_log;
     logic [5:0] col_mask;
@@ -97,63 +97,63 @@ module jr_pred_blk
     logic [5:0] main_index;
     logic [4:0] proj_index;
 
-    width_log = i_cmd7.log2_size - 3'd2;
-    size_index7 = 6'd1 << i_cmd7.log2_size;
+    width_log = i_cmd6.log2_size - 3'd2;
+    size_index6 = 6'd1 << i_cmd6.log2_size;
     col_mask = 6'((1 << width_log) - 1);
-    bc = 5'(i_cmd7.blk & col_mask);
-    br = 5'(i_cmd7.blk >> width_log);
-    info7.mode = i_cmd7.mode;
-    info7.log2_size = i_cmd7.log2_size;
-    info7.luma = (i_cmd7.comp == COMP_Y);
-    info7.bd10 = i_ctx_bd10;
-    info7.top_row = (br == '0);
-    info7.left_col = (bc == '0);
-    info7.r0 = {br[2:0], 2'b00};
-    info7.c0 = {bc[2:0], 2'b00};
+    bc = 5'(i_cmd6.blk & col_mask);
+    br = 5'(i_cmd6.blk >> width_log);
+    info6.mode = i_cmd6.mode;
+    info6.log2_size = i_cmd6.log2_size;
+    info6.luma = (i_cmd6.comp == COMP_Y);
+    info6.bd10 = i_ctx_bd10;
+    info6.top_row = (br == '0);
+    info6.left_col = (bc == '0);
+    info6.r0 = {br[2:0], 2'b00};
+    info6.c0 = {bc[2:0], 2'b00};
 
-    vertical = (i_cmd7.mode >= 6'd18);
-    angle = intra_angle(i_cmd7.mode);
+    vertical = (i_cmd6.mode >= 6'd18);
+    angle = intra_angle(i_cmd6.mode);
     for (int l = 0; l < 4; l++) begin
-      along = 6'(vertical ? info7.r0 : info7.c0) + 6'(l) + 6'd1;
+      along = 6'(vertical ? info6.r0 : info6.c0) + 6'(l) + 6'd1;
       pos = $signed({7'b0000000, along}) * 13'(angle);
-      frac7[l] = pos[4:0];
-      start = 8'(pos >>> 5) + 8'(vertical ? info7.c0 : info7.r0) + 8'sd1;
+      frac6[l] = pos[4:0];
+      start = 8'(pos >>> 5) + 8'(vertical ? info6.c0 : info6.r0) + 8'sd1;
       for (int m = 0; m < 5; m++) begin
         k = start + 8'(m);
         main_index = (k > 64) ? 6'd63 : 6'($unsigned(k - 8'sd1));
         proj_index = (k < -32) ? 5'd31 : 5'($unsigned(-k - 8'sd1));
         if (k > 0) begin
-          win7[l][m] = vertical ? i_ctx_top[main_index] : i_ctx_left[main_index];
+          win6[l][m] = vertical ? i_ctx_top[main_index] : i_ctx_left[main_index];
         end else if (k == 0) begin
-          win7[l][m] = i_ctx_corner;
+          win6[l][m] = i_ctx_corner;
         end else begin
-          win7[l][m] = i_ctx_proj[proj_index];
+          win6[l][m] = i_ctx_proj[proj_index];
         end
       end
     end
     for (int m = 0; m < 4; m++) begin
-      left7[m] = i_ctx_left[info7.r0+5'(m)];
-      top7[m]  = i_ctx_top[info7.c0+5'(m)];
+      left6[m] = i_ctx_left[info6.r0+5'(m)];
+      top6[m]  = i_ctx_top[info6.c0+5'(m)];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_valid[7]) begin
-      info8_r <= info7;
-      win8_r <= win7;
-      frac8_r <= frac7;
-      left8_r <= left7;
-      top8_r <= top7;
-      top_right8_r <= i_ctx_top[size_index7];
-      bottom_left8_r <= i_ctx_left[size_index7];
-      corner8_r <= i_ctx_corner;
-      left_first8_r <= i_ctx_left[0];
-      top_first8_r <= i_ctx_top[0];
-      dc8_r <= i_ctx_dc;
+    if (i_valid[6]) begin
+      info7_r <= info6;
+      win7_r <= win6;
+      frac7_r <= frac6;
+      left7_r <= left6;
+      top7_r <= top6;
+      top_right7_r <= i_ctx_top[size_index6];
+      bottom_left7_r <= i_ctx_left[size_index6];
+      corner7_r <= i_ctx_corner;
+      left_first7_r <= i_ctx_left[0];
+      top_first7_r <= i_ctx_top[0];
+      dc7_r <= i_ctx_dc;
     end
   end
 
-  // Stage 8: angular and planar products
+  // Stage 7: angular and planar products
   always_comb begin
     logic vertical;
     int line;
@@ -163,84 +163,84 @@ module jr_pred_blk
     planar_t size;
     planar_t x1;
     planar_t y1;
-    vertical = (info8_r.mode >= 6'd18);
-    size = planar_t'(1) <<< info8_r.log2_size;
+    vertical = (info7_r.mode >= 6'd18);
+    size = planar_t'(1) <<< info7_r.log2_size;
     for (int row = 0; row < 4; row++) begin
       for (int col = 0; col < 4; col++) begin
         line = vertical ? row : col;
         tap = vertical ? col : row;
-        a = acc_t'(win8_r[line][tap]);
-        b = acc_t'(win8_r[line][tap+1]);
-        angular8[row*4+col] = (a <<< 5) + acc_t'(frac8_r[line]) * (b - a) + acc_t'(16);
+        a = acc_t'(win7_r[line][tap]);
+        b = acc_t'(win7_r[line][tap+1]);
+        angular7[row*4+col] = (a <<< 5) + acc_t'(frac7_r[line]) * (b - a) + acc_t'(16);
 
-        x1 = planar_t'(info8_r.c0) + planar_t'(col + 1);
-        y1 = planar_t'(info8_r.r0) + planar_t'(row + 1);
-        planar8[row*4+col] = size * planar_t'(left8_r[row]) +
-            x1 * (planar_t'(top_right8_r) - planar_t'(left8_r[row])) +
-            size * planar_t'(top8_r[col]) +
-            y1 * (planar_t'(bottom_left8_r) - planar_t'(top8_r[col])) + size;
+        x1 = planar_t'(info7_r.c0) + planar_t'(col + 1);
+        y1 = planar_t'(info7_r.r0) + planar_t'(row + 1);
+        planar7[row*4+col] = size * planar_t'(left7_r[row]) +
+            x1 * (planar_t'(top_right7_r) - planar_t'(left7_r[row])) +
+            size * planar_t'(top7_r[col]) +
+            y1 * (planar_t'(bottom_left7_r) - planar_t'(top7_r[col])) + size;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_valid[8]) begin
-      info9_r <= info8_r;
-      angular9_r <= angular8;
-      planar9_r <= planar8;
-      left9_r <= left8_r;
-      top9_r <= top8_r;
-      corner9_r <= corner8_r;
-      left_first9_r <= left_first8_r;
-      top_first9_r <= top_first8_r;
-      dc9_r <= dc8_r;
+    if (i_valid[7]) begin
+      info8_r <= info7_r;
+      angular8_r <= angular7;
+      planar8_r <= planar7;
+      left8_r <= left7_r;
+      top8_r <= top7_r;
+      corner8_r <= corner7_r;
+      left_first8_r <= left_first7_r;
+      top_first8_r <= top_first7_r;
+      dc8_r <= dc7_r;
     end
   end
 
-  // Stage 9: rounding, DC and edge filters
+  // Stage 8: rounding, DC and edge filters
   always_comb begin
     logic edges;
     logic signed [BIT_DEPTH+2:0] edge_value;
     logic signed [BIT_DEPTH+2:0] max_value;
     logic [BIT_DEPTH+1:0] dc_sum;
-    edges = info9_r.luma && (info9_r.log2_size != 3'd5);
+    edges = info8_r.luma && (info8_r.log2_size != 3'd5);
     edge_value = '0;
     dc_sum = '0;
-    max_value = info9_r.bd10 ? (BIT_DEPTH + 3)'(1023) : (BIT_DEPTH + 3)'(255);
+    max_value = info8_r.bd10 ? (BIT_DEPTH + 3)'(1023) : (BIT_DEPTH + 3)'(255);
     for (int row = 0; row < 4; row++) begin
       for (int col = 0; col < 4; col++) begin
-        if (info9_r.mode == 6'(MODE_PLANAR)) begin
-          pred9[row*4+col] = sample_t'(planar9_r[row*4+col] >>> (info9_r.log2_size + 3'd1));
-        end else if (info9_r.mode == 6'(MODE_DC)) begin
-          pred9[row*4+col] = dc9_r;
-          if (edges && info9_r.top_row && info9_r.left_col && row == 0 && col == 0) begin
-            dc_sum = (BIT_DEPTH + 2)'(left_first9_r) + (BIT_DEPTH + 2)'({dc9_r, 1'b0}) +
-                (BIT_DEPTH + 2)'(top_first9_r) + (BIT_DEPTH + 2)'(2);
-            pred9[row*4+col] = sample_t'(dc_sum >> 2);
-          end else if (edges && info9_r.top_row && row == 0) begin
-            dc_sum = (BIT_DEPTH + 2)'(top9_r[col]) + (BIT_DEPTH + 2)'({dc9_r, 1'b0}) +
-                (BIT_DEPTH + 2)'(dc9_r) + (BIT_DEPTH + 2)'(2);
-            pred9[row*4+col] = sample_t'(dc_sum >> 2);
-          end else if (edges && info9_r.left_col && col == 0) begin
-            dc_sum = (BIT_DEPTH + 2)'(left9_r[row]) + (BIT_DEPTH + 2)'({dc9_r, 1'b0}) +
-                (BIT_DEPTH + 2)'(dc9_r) + (BIT_DEPTH + 2)'(2);
-            pred9[row*4+col] = sample_t'(dc_sum >> 2);
+        if (info8_r.mode == 6'(MODE_PLANAR)) begin
+          pred8[row*4+col] = sample_t'(planar8_r[row*4+col] >>> (info8_r.log2_size + 3'd1));
+        end else if (info8_r.mode == 6'(MODE_DC)) begin
+          pred8[row*4+col] = dc8_r;
+          if (edges && info8_r.top_row && info8_r.left_col && row == 0 && col == 0) begin
+            dc_sum = (BIT_DEPTH + 2)'(left_first8_r) + (BIT_DEPTH + 2)'({dc8_r, 1'b0}) +
+                (BIT_DEPTH + 2)'(top_first8_r) + (BIT_DEPTH + 2)'(2);
+            pred8[row*4+col] = sample_t'(dc_sum >> 2);
+          end else if (edges && info8_r.top_row && row == 0) begin
+            dc_sum = (BIT_DEPTH + 2)'(top8_r[col]) + (BIT_DEPTH + 2)'({dc8_r, 1'b0}) +
+                (BIT_DEPTH + 2)'(dc8_r) + (BIT_DEPTH + 2)'(2);
+            pred8[row*4+col] = sample_t'(dc_sum >> 2);
+          end else if (edges && info8_r.left_col && col == 0) begin
+            dc_sum = (BIT_DEPTH + 2)'(left8_r[row]) + (BIT_DEPTH + 2)'({dc8_r, 1'b0}) +
+                (BIT_DEPTH + 2)'(dc8_r) + (BIT_DEPTH + 2)'(2);
+            pred8[row*4+col] = sample_t'(dc_sum >> 2);
           end
         end else begin
-          pred9[row*4+col] = sample_t'(angular9_r[row*4+col] >>> 5);
-          if (edges && info9_r.mode == 6'(MODE_VER) && info9_r.left_col && col == 0) begin
-            edge_value = $signed({3'b000, top_first9_r}) +
-                (($signed({3'b000, left9_r[row]}) - $signed({3'b000, corner9_r})) >>> 1);
+          pred8[row*4+col] = sample_t'(angular8_r[row*4+col] >>> 5);
+          if (edges && info8_r.mode == 6'(MODE_VER) && info8_r.left_col && col == 0) begin
+            edge_value = $signed({3'b000, top_first8_r}) +
+                (($signed({3'b000, left8_r[row]}) - $signed({3'b000, corner8_r})) >>> 1);
             if (edge_value < 0) edge_value = '0;
             if (edge_value > max_value) edge_value = max_value;
-            pred9[row*4+col] = sample_t'(edge_value);
+            pred8[row*4+col] = sample_t'(edge_value);
           end
-          if (edges && info9_r.mode == 6'(MODE_HOR) && info9_r.top_row && row == 0) begin
-            edge_value = $signed({3'b000, left_first9_r}) +
-                (($signed({3'b000, top9_r[col]}) - $signed({3'b000, corner9_r})) >>> 1);
+          if (edges && info8_r.mode == 6'(MODE_HOR) && info8_r.top_row && row == 0) begin
+            edge_value = $signed({3'b000, left_first8_r}) +
+                (($signed({3'b000, top8_r[col]}) - $signed({3'b000, corner8_r})) >>> 1);
             if (edge_value < 0) edge_value = '0;
             if (edge_value > max_value) edge_value = max_value;
-            pred9[row*4+col] = sample_t'(edge_value);
+            pred8[row*4+col] = sample_t'(edge_value);
           end
         end
       end
@@ -251,24 +251,24 @@ module jr_pred_blk
     if (!i_rst_n) begin
       o_valid <= 1'b0;
     end else begin
-      o_valid <= i_valid[9];
+      o_valid <= i_valid[8];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_valid[9]) begin
-      o_cmd  <= i_cmd9;
-      o_pred <= pred9;
-      o_src  <= i_src9;
+    if (i_valid[8]) begin
+      o_cmd  <= i_cmd8;
+      o_pred <= pred8;
+      o_src  <= i_src8;
     end
   end
 
   logic unused_fields;
-  assign unused_fields = ^{i_cmd7, info9_r};
+  assign unused_fields = ^{i_cmd6, info8_r};
 
 `ifndef SYNTHESIS
   a_mode_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[7] |-> i_cmd7.mode <= 6'd34);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[6] |-> i_cmd6.mode <= 6'd34);
 `endif
 
 endmodule

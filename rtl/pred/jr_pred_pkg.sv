@@ -2,7 +2,7 @@
 package jr_pred_pkg;
 
   // Command in to o_blk_valid out
-  localparam int PRED_LAT = 10;
+  localparam int PRED_LAT = 9;
 
   // Neighbour read request to data, jr_pred to jr_recon and back
   localparam int NB_LAT = 2;
@@ -13,8 +13,8 @@ package jr_pred_pkg;
   // Residual block in to o_tu_done_valid, for the TU's last block
   localparam int RECON_SSE_LAT = 4;
 
-  // Top-line cache ready after i_ctu_start, with a commit in the same cycle
-  localparam int TOP_LINE_LOAD_CYCLES = 4;
+  // Top-line cache ready this many cycles after i_ctu_start
+  localparam int TOP_LINE_LOAD_CYCLES = 3;
 
   // Reference geometry: 64 samples per side at most, 16 four-sample units
   localparam int REF_SIDE = 64;

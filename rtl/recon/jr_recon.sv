@@ -454,7 +454,7 @@ module jr_recon
 
   // The published latencies must match the pipeline above
   initial begin
-    assert (NB_LAT == 2 && RECON_LAT == 1 && RECON_SSE_LAT == 4 && TOP_LINE_LOAD_CYCLES == 4);
+    assert (NB_LAT == 2 && RECON_LAT == 1 && RECON_SSE_LAT == 4 && TOP_LINE_LOAD_CYCLES == 3);
   end
 `endif
 

@@ -52,14 +52,17 @@ module jr_recon_nb
   edge_t line_next_r;
 
   logic [CTU_COORD_W-1:0] ctu_x_r;
-  logic load_cur_r;
   logic load_next_r;
+  logic write_pending_r;
+  logic [LINE_ADDR_W-1:0] write_addr_r;
+  logic line_write;
+  logic line_bypass;
+  logic bypass_r;
+  edge_t line_word;
   logic line_en;
   logic line_we;
   logic [LINE_ADDR_W-1:0] line_addr;
   logic [LINE_W-1:0] line_q;
-  logic read_cur;
-  logic read_next;
   logic got_cur_r;
   logic got_next_r;
 
@@ -121,42 +124,51 @@ module jr_recon_nb
     end
   end
 
-  // Top-line RAM: the commit writes first, then the two words of the new CTU
-  // are read. A commit in the same cycle as the next CTU start still writes
-  // the old column, because ctu_x_r changes only at the end of that cycle.
+  // Top-line RAM. The word above a new CTU is read in the cycle of its CTU
+  // start and the word above its right neighbour in the next one; the commit
+  // write waits behind these reads. A read of the word still waiting to be
+  // written takes the pending row instead, which covers pictures one or two
+  // CTUs wide.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ctu_x_r <= '0;
-      load_cur_r <= 1'b0;
       load_next_r <= 1'b0;
+      write_pending_r <= 1'b0;
+      write_addr_r <= '0;
       got_cur_r <= 1'b0;
       got_next_r <= 1'b0;
+      bypass_r <= 1'b0;
     end else begin
       if (i_ctu_start) begin
         ctu_x_r <= i_ctu_x;
-        load_cur_r <= 1'b1;
-        load_next_r <= (int'(i_ctu_x) + 1 < LINE_WORDS);
-      end else begin
-        if (read_cur) load_cur_r <= 1'b0;
-        if (read_next) load_next_r <= 1'b0;
       end
-      got_cur_r  <= read_cur;
-      got_next_r <= read_next;
+      load_next_r <= i_ctu_start && (int'(i_ctu_x) + 1 < LINE_WORDS);
+      if (i_commit) begin
+        write_pending_r <= 1'b1;
+        write_addr_r <= LINE_ADDR_W'(ctu_x_r);
+      end else if (line_write) begin
+        write_pending_r <= 1'b0;
+      end
+      got_cur_r  <= i_ctu_start;
+      got_next_r <= load_next_r;
+      bypass_r   <= line_bypass;
     end
   end
 
   always_comb begin
-    read_cur  = !i_commit && load_cur_r;
-    read_next = !i_commit && !load_cur_r && load_next_r;
-    line_en   = i_commit || read_cur || read_next;
-    line_we   = i_commit;
-    if (i_commit) begin
-      line_addr = LINE_ADDR_W'(ctu_x_r);
-    end else if (read_cur) begin
-      line_addr = LINE_ADDR_W'(ctu_x_r);
-    end else begin
+    line_write = write_pending_r && !i_ctu_start && !load_next_r;
+    line_en = i_ctu_start || load_next_r || line_write;
+    line_we = line_write;
+    if (i_ctu_start) begin
+      line_addr = LINE_ADDR_W'(i_ctu_x);
+    end else if (load_next_r) begin
       line_addr = LINE_ADDR_W'(ctu_x_r + 1'b1);
+    end else begin
+      line_addr = write_addr_r;
     end
+    line_bypass = (i_ctu_start || load_next_r) &&
+        ((i_commit && line_addr == LINE_ADDR_W'(ctu_x_r)) ||
+         (write_pending_r && line_addr == write_addr_r));
   end
 
   jr_ram_sp #(
@@ -171,16 +183,18 @@ module jr_recon_nb
       .o_rdata(line_q)
   );
 
+  assign line_word = bypass_r ? pending_bottom_r : edge_t'(line_q);
+
   always_ff @(posedge i_clk) begin
     if (got_cur_r) begin
-      line_cur_r <= line_q;
+      line_cur_r <= line_word;
     end
     if (got_next_r) begin
-      line_next_r <= line_q;
+      line_next_r <= line_word;
     end
   end
 
-  assign o_busy = load_cur_r || load_next_r || got_cur_r || got_next_r;
+  assign o_busy = load_next_r || got_cur_r || got_next_r || write_pending_r;
 
   // Reference read: edge store inside the CTU, committed data outside
   always_ff @(posedge i_clk) begin
@@ -244,7 +258,7 @@ module jr_recon_nb
 
   a_read_after_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rd_valid_r && (rd_y4_r == '0) |-> !load_cur_r && !load_next_r && !got_cur_r && !got_next_r);
+    rd_valid_r && (rd_y4_r == '0) |-> !load_next_r && !got_cur_r && !got_next_r);
 `endif
 
 endmodule

@@ -354,12 +354,30 @@ module tb_pred_bench #(
       ctu_start = 1'b0;
       repeat ($urandom_range(0, 2)) @(negedge clk);
 
-      // Every block of the CTU once, so the decision pass finds its edges
-      for (int q = 0; q < 4; q++)
-      issue_tu_chained(0, 5, (q % 2) * 8, (q / 2) * 8, $urandom_range(0, 34), 0);
-      for (int c = 1; c < 3; c++)
-      for (int q = 0; q < 4; q++)
-      issue_tu_chained(c, 4, (q % 2) * 4, (q / 2) * 4, $urandom_range(0, 34), 0);
+      // Every block of the CTU once, so the decision pass finds its edges.
+      // Every third CTU does it as 4x4 TUs in z-order, one a cycle, so a
+      // TU's left or top neighbour is often the command just before it.
+      if (n % 3 == 2) begin
+        for (int c = 0; c < 3; c++) begin
+          for (int z = 0; z < ((c == 0) ? 256 : 64); z++) begin
+            int bx;
+            int by;
+            bx = 0;
+            by = 0;
+            for (int i = 0; i < 4; i++) begin
+              bx |= ((z >> (2 * i)) & 1) << i;
+              by |= ((z >> (2 * i + 1)) & 1) << i;
+            end
+            issue_tu_chained(c, 2, bx, by, $urandom_range(0, 34), 0);
+          end
+        end
+      end else begin
+        for (int q = 0; q < 4; q++)
+        issue_tu_chained(0, 5, (q % 2) * 8, (q / 2) * 8, $urandom_range(0, 34), 0);
+        for (int c = 1; c < 3; c++)
+        for (int q = 0; q < 4; q++)
+        issue_tu_chained(c, 4, (q % 2) * 4, (q / 2) * 4, $urandom_range(0, 34), 0);
+      end
 
       for (int t = 0; t < TUS_PER_CTU; t++) begin
         int comp;

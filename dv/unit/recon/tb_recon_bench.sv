@@ -4,6 +4,7 @@ module tb_recon_bench #(
     parameter int BIT_DEPTH = 10,
     parameter int MAX_PIC_WIDTH = 4096,
     parameter int CTU_ROWS = 2,
+    parameter int PIC_WIDTH = MAX_PIC_WIDTH,
     parameter int SEED = 1
 ) (
     input  logic clk,
@@ -15,7 +16,7 @@ module tb_recon_bench #(
   import jr_pred_pkg::*;
 
   localparam int CG_DELAY = 6;
-  localparam int PIC_W = MAX_PIC_WIDTH;
+  localparam int PIC_W = PIC_WIDTH;
   localparam int PIC_H = CTU_ROWS * 64;
   localparam int CPR = PIC_W / 64;
 
@@ -597,10 +598,10 @@ module tb_recon_bench #(
       commit = 1'b0;
       commit_with_start = 1'($urandom);
 
-      // jr_pred reads references two cycles after a command, and the first
+      // jr_pred reads references one cycle after a command, and the first
       // command may follow the CTU start at once
       if (commit_with_start) begin
-        repeat (2) @(negedge clk);
+        @(negedge clk);
         check_nb(0, 0, 0);
       end else begin
         repeat (TOP_LINE_LOAD_CYCLES) @(negedge clk);
