@@ -386,6 +386,22 @@ module jr_cabac_resid
               bs_len_nxt  = suffix_len - BS_LEN_W'(BYPASS_MAX);
               bs_ret_nxt  = R_CG_LOAD;
               state_nxt   = R_BYPASS;
+            end else if (held_valid_r) begin
+              // The last CG is loaded with the last prefix bin when its word is in
+              load_cg = 1'b1;
+              infer_dc_nxt = 1'b0;
+              step_nxt = last_pos_r - 1'b1;
+              if (last_pos_r == '0) begin
+                state_nxt = R_GT1;
+                ctx_set_nxt = first_ctx_set(held_cg_r == '0, is_luma, first_set_r, c1_r);
+                first_set_nxt = 1'b0;
+                c1_nxt = 2'd1;
+                pending_nxt = load_sig;
+                g1_found_nxt = 1'b0;
+                count_nxt = '0;
+              end else begin
+                state_nxt = R_SIG;
+              end
             end else begin
               state_nxt = R_CG_LOAD;
             end
@@ -569,6 +585,14 @@ module jr_cabac_resid
     if (finish_cg) begin
       state_nxt = finish_state;
       o_done = cg_r == '0;
+
+      // CG 0 has no coded_sub_block_flag, so it is loaded as the CG before it ends
+      if (cg_r != '0 && held_valid_r && held_cg_r == '0 && last_cg_r != '0) begin
+        load_cg = 1'b1;
+        step_nxt = 4'd15;
+        infer_dc_nxt = 1'b0;
+        state_nxt = R_SIG;
+      end
     end
 
   end
