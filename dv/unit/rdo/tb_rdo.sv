@@ -814,10 +814,7 @@ module tb_rdo;
     ready_d <= dut.dec_quad_ready;
     if (verbose && dut.dec_quad_ready != ready_d)
       $display("  +%0d quadrants ready %b", cycle - t_start, dut.dec_quad_ready);
-    if (verbose && dut.u_dec.luma_done_r && dut.u_dec.istate_r == 4'(dut.u_dec.I_LUMA_WAIT))
-      $display("  +%0d luma decided", cycle - t_start);
-    if (verbose && dut.u_walk.o_done && dut.state_r == dut.C_RUN && dut.u_walk.state_r == 0 && commit)
-      $display("  +%0d commit", cycle - t_start);
+    if (verbose && dut.dec_win64) $display("  +%0d 64x64 CU wins", cycle - t_start);
   end
 
   // Datapath occupancy per CTU, printed with +verbose
