@@ -102,6 +102,7 @@ module jr_cabac_walk
   logic load_ctu;
   logic load_cu;
   logic ctu_done;
+  logic cu_end;
 
   jr_bin_op_t op;
   logic op_valid;
@@ -339,6 +340,7 @@ module jr_cabac_walk
     o_init_start = 1'b0;
     o_sao_ready = 1'b0;
     o_sao_start = 1'b0;
+    cu_end = 1'b0;
     o_tb_start = 1'b0;
     load_ctu = 1'b0;
     load_cu = 1'b0;
@@ -412,7 +414,7 @@ module jr_cabac_walk
       W_CU: begin
         if (todo == '0) begin
           if (last_tu) begin
-            state_nxt = W_CU_CHECK;
+            cu_end = 1'b1;
           end else begin
             tu_nxt   = tu_r + 1'b1;
             done_nxt = done_r & ~TU_ITEMS;
@@ -515,7 +517,7 @@ module jr_cabac_walk
             // The last item of a TU moves on to the next TU or CU at once
             if (done_nxt[item] && state_nxt == W_CU && todo_after == '0) begin
               if (last_tu) begin
-                state_nxt = W_CU_CHECK;
+                cu_end = 1'b1;
               end else begin
                 tu_nxt   = tu_r + 1'b1;
                 done_nxt = done_nxt & ~TU_ITEMS;
@@ -533,7 +535,7 @@ module jr_cabac_walk
             cursor_nxt = cursor_r + PTR_W'(rd_tu.num_cg);
             done_nxt[item] = 1'b1;
           end else if (todo == '0 && last_tu) begin
-            state_nxt = W_CU_CHECK;
+            cu_end = 1'b1;
           end else if (todo == '0) begin
             tu_nxt = tu_r + 1'b1;
             done_nxt = done_r & ~TU_ITEMS;
@@ -589,6 +591,23 @@ module jr_cabac_walk
 
       default: state_nxt = W_IDLE;
     endcase
+
+    // The next CU word is taken in the cycle the CU ends when it has been read
+    if (cu_end) begin
+      step_nxt = '0;
+      tu_nxt = '0;
+      qp_done_nxt = 1'b0;
+      done_nxt = '0;
+      if (cursor_r == ctu_end_r) begin
+        state_nxt = W_TERM;
+      end else if (word_ready_r) begin
+        load_cu = 1'b1;
+        cursor_nxt = cursor_r + 1'b1;
+        state_nxt = W_CU;
+      end else begin
+        state_nxt = W_CU_CHECK;
+      end
+    end
 
     // Read ahead the word at the cursor while the ring port is free
     if (state_r != W_IDLE && state_r != W_CTU_RD && cursor_r != ctu_end_r && !word_ready_r &&
