@@ -674,9 +674,12 @@ module tb_jr_venc;
       end
       // The first CTU's rough figure includes the pipeline fill, so only the later ones,
       // which measure the initiation interval, are held to 4,096 cycles
-      if (addr > 0 && (cycles[1] < 4096 || cycles[1] > 4096 + 32)) miss = {miss, " rough"};
-      if (cycles[1] < 0) miss = {miss, " rough"};
-      for (int s = 0; s < 4; s++) if (cycles[s] < 0 || cycles[s] > 6400) miss = {miss, " stage"};
+      if (cycles[1] < 0 || (addr > 0 && (cycles[1] < 4096 || cycles[1] > 4096 + 32)))
+        miss = {miss, " rough"};
+      if (cycles[0] < 0 || cycles[0] > 6400) miss = {miss, " fetch"};
+      if (addr == 0 && cycles[1] > 6400) miss = {miss, " rough"};
+      if (cycles[2] < 0 || cycles[2] > 6400) miss = {miss, " rc"};
+      if (cycles[3] < 0 || cycles[3] > 6400) miss = {miss, " stage2"};
       if (coder < 0 || coder > 6400) miss = {miss, " coder"};
       if (bits < 0 || bits > limit_bits) miss = {miss, " size"};
       $fdisplay(report, "  %3d %8d %8d %8d %8d %8d %8d %8d%s", addr, cycles[0], cycles[1],
