@@ -346,7 +346,7 @@ module tb_jr_venc;
   endtask
 
   // Watchdog
-  longint timeout_cycles = 2_000_000;
+  longint timeout_cycles = 600_000;
   always @(posedge clk) begin
     if (cycle > timeout_cycles) begin
       $display("FAIL watchdog: %0d cycles passed", cycle);
