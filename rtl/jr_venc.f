@@ -1,5 +1,6 @@
 rtl/pkg/jr_pkg.sv
 rtl/pkg/jr_lambda_pkg.sv
+rtl/cabac/jr_cabac_bin_pkg.sv
 rtl/cabac/jr_cabac_pkg.sv
 rtl/cabac/jr_ctx_init_pkg.sv
 rtl/lf/jr_lf_pkg.sv
@@ -18,6 +19,7 @@ rtl/cabac/jr_cabac.sv
 rtl/cabac/jr_cabac_bac.sv
 rtl/cabac/jr_cabac_pack.sv
 rtl/cabac/jr_cabac_resid.sv
+rtl/cabac/jr_cabac_sao.sv
 rtl/cabac/jr_cabac_walk.sv
 rtl/cabac/jr_ctx_init.sv
 rtl/fetch/jr_fetch.sv
