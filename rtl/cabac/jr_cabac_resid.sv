@@ -639,7 +639,9 @@ module jr_cabac_resid
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_nxt == R_BYPASS) begin
+    // Enabled by the current state only, to keep the CG word out of the enable path
+    if (state_r == R_LAST_Y || state_r == R_GT1 || state_r == R_GT2 || state_r == R_REM ||
+        state_r == R_BYPASS) begin
       bs_bits_r <= bs_bits_nxt;
     end
   end
