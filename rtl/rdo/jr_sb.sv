@@ -158,6 +158,24 @@ module jr_sb #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> (!o_busy && !i_issue && !i_done))
   else $error("jr_sb: clear with blocks in flight");
 
+  // Invariants for a proof of the board alone: done blocks were issued, and the
+  // pending count is exactly the blocks issued and not yet done
+  logic [CNT_W-1:0] open_blocks;
+
+  always_comb begin
+    open_blocks = '0;
+    for (int r = 0; r < DIM; r++) begin
+      for (int c = 0; c < DIM; c++) open_blocks += CNT_W'(issued_r[r][c] && !done_r[r][c]);
+    end
+  end
+
+  a_done_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (done_r & ~issued_r) == '0)
+  else $error("jr_sb: done block that was never issued");
+  a_pending_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r == open_blocks)
+  else $error("jr_sb: pending count out of step with the board");
+
   a_issue_inside :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_issue |-> (int'(i_issue_x) + (1 << i_issue_log2n) <= DIM && int'(i_issue_y) + (1 << i_issue_log2n) <= DIM))
