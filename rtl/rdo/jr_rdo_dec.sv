@@ -70,6 +70,8 @@ module jr_rdo_dec
   localparam int EVAL_DEPTH = 64;
   localparam int RES_DEPTH = 64;
   localparam int CHROMA_STEPS = 5;
+  // Evaluation slots of a PU, padded to the slot counter's range
+  localparam int SLOTS = 8;
 
 
   typedef enum logic [2:0] {
@@ -293,12 +295,12 @@ module jr_rdo_dec
   end
 
   // Evaluation list of the current PU: its candidates, then at 32x32 the 64x64 ones
-  logic [2*RDO_CAND-1:0] slot_valid;
-  logic [2*RDO_CAND-1:0][MODE_W-1:0] slot_mode;
-  logic [2*RDO_CAND-1:0] slot_is32;
-  logic [2*RDO_CAND-1:0] slot_in64;
-  logic [2*RDO_CAND-1:0][1:0] slot_k64;
-  logic [2*RDO_CAND-1:0] slot_qp0;
+  logic [SLOTS-1:0] slot_valid;
+  logic [SLOTS-1:0][MODE_W-1:0] slot_mode;
+  logic [SLOTS-1:0] slot_is32;
+  logic [SLOTS-1:0] slot_in64;
+  logic [SLOTS-1:0][1:0] slot_k64;
+  logic [SLOTS-1:0] slot_qp0;
   logic [2:0] slot_last;
   logic [2:0] slot_next;
 
