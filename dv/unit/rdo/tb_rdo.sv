@@ -634,6 +634,7 @@ module tb_rdo;
 
   // Loop-filter model: takes descriptors in order and frees recon slots later
   int next_out;
+  int lf_hold = 0;
   longint release_due[$];
 
   always @(posedge clk) begin
@@ -643,7 +644,7 @@ module tb_rdo;
       if (int'(out_desc.addr) != next_out)
         fail($sformatf("CTU %0d handed to the loop filter, expected %0d", out_desc.addr, next_out));
       next_out++;
-      release_due.push_back(cycle + 50 + ($urandom % 400));
+      release_due.push_back(cycle + 50 + ($urandom % 400) + lf_hold);
     end
     // Abort resets the loop filter too, so its recon slots are simply dropped
     if (abort) release_due.delete();
@@ -817,6 +818,18 @@ module tb_rdo;
     if (verbose && dut.dec_win64) $display("  +%0d 64x64 CU wins", cycle - t_start);
   end
 
+  // Stalls the test must reach: ring full, lag-3 feedback missing, recon slots taken
+  int ring_waits;
+  int fb_waits;
+  int slot_waits;
+
+  always @(posedge clk) begin
+    if (desc_valid && dut.state_r == dut.C_IDLE && dut.frame_active_r && !dut.ring_room)
+      ring_waits++;
+    if (dut.state_r == dut.C_CTX && !dut.ctx_ready) fb_waits++;
+    if (desc_valid && dut.state_r == dut.C_IDLE && dut.slots_used_r == 2'd2) slot_waits++;
+  end
+
   // Datapath occupancy per CTU, printed with +verbose
   int busy_dec;
   int busy_rec;
@@ -865,7 +878,10 @@ module tb_rdo;
     run_frame(200, 120, 27, 1, 0, 300, 1);
     run_frame(416, 240, 22, 2, 5, 2000, 2);
     run_frame(136, 200, 37, 1, 3, 50, 3);
+    // A slow loop filter holds both recon slots
+    lf_hold = 3000;
     run_frame(256, 72, 51, 2, 1, 4000, 0);
+    lf_hold = 0;
     run_frame(192, 128, 30, 1, 0, 100, 3, 1'b0, 2);
     run_frame(64, 64, 32, 0, 0, 100, 1, 1'b0);
     run_frame(200, 120, 27, 1, 0, 300, 2, 1'b0);
@@ -875,6 +891,9 @@ module tb_rdo;
     $display("max stage-2 CTU cycles %0d, %0d TB rates checked, %0d rollbacks", max_ctu_cycles,
              rate_checked, rollbacks);
     if (rate_exp.size() != 0) fail("rate results missing");
+    $display("stall cycles: ring %0d, lag-3 feedback %0d, recon slots %0d", ring_waits, fb_waits,
+             slot_waits);
+    if (ring_waits == 0 || fb_waits == 0 || slot_waits == 0) fail("a stall case was never reached");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_rdo failed");
     $finish;
