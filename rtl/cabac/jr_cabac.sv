@@ -129,7 +129,6 @@ module jr_cabac
   jr_bin_op_t sao_op;
 
   jr_cabac_walk #(
-      .BIT_DEPTH    (BIT_DEPTH),
       .MAX_PIC_WIDTH(MAX_PIC_WIDTH)
   ) u_walk (
       .i_clk         (i_clk),

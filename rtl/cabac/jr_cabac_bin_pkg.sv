@@ -33,14 +33,14 @@ package jr_cabac_bin_pkg;
     return index;
   endfunction
 
-  // Up to four bins at the top of a left-aligned string
+  // Up to four bins at the top of a left-aligned string, from its top four bits
   function automatic logic [BYPASS_CNT_W-1:0] chunk_count(input logic [BS_LEN_W-1:0] len);
     return (len >= BS_LEN_W'(BYPASS_MAX)) ? BYPASS_CNT_W'(BYPASS_MAX) : BYPASS_CNT_W'(len);
   endfunction
 
-  function automatic logic [BYPASS_MAX-1:0] chunk_bits(input logic [BS_W-1:0] bits,
+  function automatic logic [BYPASS_MAX-1:0] chunk_bits(input logic [BYPASS_MAX-1:0] top,
                                                        input logic [BYPASS_CNT_W-1:0] count);
-    return bits[BS_W-1-:BYPASS_MAX] >> (BYPASS_MAX - int'(count));
+    return top >> (BYPASS_MAX - int'(count));
   endfunction
 
   // Up-right diagonal scan of a square of the given size, entries {y, x}

@@ -256,19 +256,31 @@ module jr_cabac_resid
     return set;
   endfunction
 
+  // Greater-1 bin of the highest pending position
+  logic [3:0] gt1_pos;
+  logic gt1_bin;
+
+  assign gt1_pos = top16(pending_r);
+  assign gt1_bin = abs_r[gt1_pos] > 16'd1;
+
   // Escape positions and their base levels, once the greater-1 position is known
   logic [15:0] esc_mask;
   logic [15:0][1:0] esc_base;
+  logic esc_g1_found;
+  logic [3:0] esc_g1_pos;
 
   always_comb begin
     logic [4:0] rank;
     rank = '0;
+    // The greater-1 position as it stands after the current greater-1 bin
+    esc_g1_found = g1_found_r || (state_r == R_GT1 && gt1_bin);
+    esc_g1_pos = g1_found_r ? g1_pos_r : gt1_pos;
     esc_mask = '0;
     esc_base = '0;
     for (int n = 15; n >= 0; n--) begin
       if (sig_r[n]) begin
         if (rank < 5'd8) begin
-          esc_base[n] = (g1_found_nxt && 4'(n) == g1_pos_nxt) ? 2'd3 : 2'd2;
+          esc_base[n] = (esc_g1_found && 4'(n) == esc_g1_pos) ? 2'd3 : 2'd2;
         end else begin
           esc_base[n] = 2'd1;
         end
@@ -316,13 +328,9 @@ module jr_cabac_resid
   end
 
   // Next state and ops
-  logic [3:0] gt1_pos;
-  logic gt1_bin;
   logic gt1_last;
   resid_state_e finish_state;
 
-  assign gt1_pos = top16(pending_r);
-  assign gt1_bin = abs_r[gt1_pos] > 16'd1;
   assign finish_state = (cg_r == '0) ? R_IDLE : R_CG_LOAD;
 
   always_comb begin
@@ -375,7 +383,7 @@ module jr_cabac_resid
         if (step_r == prefix_now || step_r + 1'b1 == prefix_max) begin
           if (state_r == R_LAST_Y) begin
             op.byp_count = chunk_count(suffix_len);
-            op.byp_bits  = chunk_bits(suffix_bits, op.byp_count);
+            op.byp_bits  = chunk_bits(suffix_bits[BS_W-1-:BYPASS_MAX], op.byp_count);
           end
           if (i_op_ready) begin
             step_nxt = '0;
@@ -500,7 +508,7 @@ module jr_cabac_resid
         gt1_last = count_r == 4'd7 || pending_nxt == '0;
         if (gt1_last && !g1_found_nxt) begin
           op.byp_count = chunk_count(BS_LEN_W'(sign_len_r));
-          op.byp_bits  = chunk_bits(sign_bits_r, op.byp_count);
+          op.byp_bits  = chunk_bits(sign_bits_r[BS_W-1-:BYPASS_MAX], op.byp_count);
         end
         if (!i_op_ready) begin
           c1_nxt = c1_r;
@@ -519,7 +527,7 @@ module jr_cabac_resid
         op.ctx = CTX_IDX_W'(CTX_GT2) + CTX_IDX_W'(ctx_set_r) + CTX_IDX_W'(is_luma ? 0 : 4);
         op.bin = abs_r[g1_pos_r] > 16'd2;
         op.byp_count = chunk_count(BS_LEN_W'(sign_len_r));
-        op.byp_bits = chunk_bits(sign_bits_r, op.byp_count);
+        op.byp_bits = chunk_bits(sign_bits_r[BS_W-1-:BYPASS_MAX], op.byp_count);
         if (i_op_ready) state_nxt = R_REM;
       end
 
@@ -528,7 +536,7 @@ module jr_cabac_resid
         if (pending_r != '0) begin
           op_valid = 1'b1;
           op.byp_count = chunk_count(rem_len);
-          op.byp_bits = chunk_bits(rem_bits, op.byp_count);
+          op.byp_bits = chunk_bits(rem_bits[BS_W-1-:BYPASS_MAX], op.byp_count);
           if (i_op_ready) begin
             pending_nxt = pending_left;
             if (abs_r[rem_pos] > (16'd3 << rice_r) && rice_r != 3'd4) rice_nxt = rice_r + 1'b1;
@@ -549,7 +557,7 @@ module jr_cabac_resid
       R_BYPASS: begin
         op_valid = 1'b1;
         op.byp_count = chunk_count(bs_len_r);
-        op.byp_bits = chunk_bits(bs_bits_r, op.byp_count);
+        op.byp_bits = chunk_bits(bs_bits_r[BS_W-1-:BYPASS_MAX], op.byp_count);
         if (i_op_ready) begin
           bs_bits_nxt = bs_bits_r << BYPASS_MAX;
           bs_len_nxt  = bs_len_r - BS_LEN_W'(op.byp_count);

@@ -207,7 +207,7 @@ module jr_cabac_sao
       S_OFFSET: begin
         op_valid = 1'b1;
         op.byp_count = chunk_count(offset_len);
-        op.byp_bits = chunk_bits(offset_bits, op.byp_count);
+        op.byp_bits = chunk_bits(offset_bits[BS_W-1-:BYPASS_MAX], op.byp_count);
         if (i_op_ready) begin
           index_nxt  = index_r + 1'b1;
           bs_ret_nxt = (index_r == 2'd3) ? S_TAIL : S_OFFSET;
@@ -225,7 +225,7 @@ module jr_cabac_sao
         if (tail_len != '0) begin
           op_valid = 1'b1;
           op.byp_count = chunk_count(tail_len);
-          op.byp_bits = chunk_bits(tail_bits, op.byp_count);
+          op.byp_bits = chunk_bits(tail_bits[BS_W-1-:BYPASS_MAX], op.byp_count);
         end
         if (i_op_ready || !op_valid) begin
           comp_nxt   = comp_r + 1'b1;
@@ -249,7 +249,7 @@ module jr_cabac_sao
       S_BYPASS: begin
         op_valid = 1'b1;
         op.byp_count = chunk_count(bs_len_r);
-        op.byp_bits = chunk_bits(bs_bits_r, op.byp_count);
+        op.byp_bits = chunk_bits(bs_bits_r[BS_W-1-:BYPASS_MAX], op.byp_count);
         if (i_op_ready) begin
           bs_bits_nxt = bs_bits_r << BYPASS_MAX;
           bs_len_nxt  = bs_len_r - BS_LEN_W'(op.byp_count);

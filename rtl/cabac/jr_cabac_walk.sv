@@ -12,7 +12,6 @@ module jr_cabac_walk
   import jr_cabac_pkg::*;
   import jr_cabac_bin_pkg::*;
 #(
-    parameter int BIT_DEPTH = 10,
     parameter int MAX_PIC_WIDTH = 4096
 ) (
     input logic    i_clk,
@@ -436,7 +435,7 @@ module jr_cabac_walk
               op.bin = cu_r.prev_intra_luma_pred_flag[2'(item-5'd5)];
               if (3'(item - 5'd4) == pu_count) begin
                 op.byp_count = chunk_count(modes_len);
-                op.byp_bits  = chunk_bits(modes_bits, op.byp_count);
+                op.byp_bits  = chunk_bits(modes_bits[BS_W-1-:BYPASS_MAX], op.byp_count);
                 if (modes_len > BS_LEN_W'(BYPASS_MAX)) begin
                   bs_bits_nxt = modes_bits << BYPASS_MAX;
                   bs_len_nxt  = modes_len - BS_LEN_W'(BYPASS_MAX);
@@ -477,7 +476,7 @@ module jr_cabac_walk
               op.bin = 7'(step_r) < qp_abs;
               if (step_r + 1'b1 == qp_prefix_bins) begin
                 op.byp_count = chunk_count(qp_len);
-                op.byp_bits  = chunk_bits(qp_bits, op.byp_count);
+                op.byp_bits  = chunk_bits(qp_bits[BS_W-1-:BYPASS_MAX], op.byp_count);
                 if (qp_len > BS_LEN_W'(BYPASS_MAX)) begin
                   bs_bits_nxt = qp_bits << BYPASS_MAX;
                   bs_len_nxt  = qp_len - BS_LEN_W'(BYPASS_MAX);
