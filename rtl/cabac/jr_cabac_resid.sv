@@ -74,8 +74,7 @@ module jr_cabac_resid
   logic [3:0] g1_pos_r, g1_pos_nxt;
   logic [3:0] count_r, count_nxt;
   logic [2:0] rice_r, rice_nxt;
-  logic [BS_W-1:0] sign_bits_r;
-  logic [4:0] sign_len_r;
+  logic [15:0] neg_r;
 
   // CG words: the ring output holds the word of held_cg_r until it is loaded
   logic held_valid_r;
@@ -167,7 +166,7 @@ module jr_cabac_resid
     suffix_bits = suffix_bits << (BS_W - int'(suffix_len));
   end
 
-  // CG word in scan order, its position, CSBF context and sign string
+  // CG word in scan order, its position and CSBF context
   logic [5:0] held_yx;
   logic [5:0] read_yx;
   logic [15:0][15:0] load_abs;
@@ -175,11 +174,11 @@ module jr_cabac_resid
   logic [15:0] load_sig;
   logic load_right;
   logic load_below;
-  logic [3:0] load_first;
-  logic [3:0] load_last;
-  logic load_hidden;
-  logic [BS_W-1:0] load_sign_bits;
-  logic [4:0] load_sign_len;
+  logic [3:0] sign_first;
+  logic [3:0] sign_last;
+  logic sign_hidden;
+  logic [BS_W-1:0] sign_bits;
+  logic [4:0] sign_len;
 
   always_comb begin
     held_yx = cg_pos(hdr_r.scan_idx, cg_log2, held_cg_r);
@@ -193,19 +192,23 @@ module jr_cabac_resid
     end
     load_right = (4'(held_yx[2:0]) + 4'd1 < cg_w) && csbf_map_r[held_yx[5:3]][held_yx[2:0]+3'd1];
     load_below = (4'(held_yx[5:3]) + 4'd1 < cg_w) && csbf_map_r[held_yx[5:3]+3'd1][held_yx[2:0]];
+  end
 
-    load_first = low16(load_sig);
-    load_last = top16(load_sig);
-    load_hidden = i_sdh_en && (load_last - load_first > 4'd3);
-    load_sign_bits = '0;
-    load_sign_len = '0;
+  // Signs of the CG in scan order, with the first one hidden when the CG qualifies.
+  // They come from the registered levels to keep the ring output path short.
+  always_comb begin
+    sign_first = low16(sig_r);
+    sign_last = top16(sig_r);
+    sign_hidden = i_sdh_en && (sign_last - sign_first > 4'd3);
+    sign_bits = '0;
+    sign_len = '0;
     for (int n = 15; n >= 0; n--) begin
-      if (load_sig[n] && !(load_hidden && 4'(n) == load_first)) begin
-        load_sign_bits = (load_sign_bits << 1) | BS_W'(load_neg[n]);
-        load_sign_len  = load_sign_len + 1'b1;
+      if (sig_r[n] && !(sign_hidden && 4'(n) == sign_first)) begin
+        sign_bits = (sign_bits << 1) | BS_W'(neg_r[n]);
+        sign_len  = sign_len + 1'b1;
       end
     end
-    load_sign_bits = load_sign_bits << (BS_W - int'(load_sign_len));
+    sign_bits = sign_bits << (BS_W - int'(sign_len));
   end
 
   // Significance context of scan position step_r
@@ -507,8 +510,8 @@ module jr_cabac_resid
         count_nxt = count_r + 1'b1;
         gt1_last = count_r == 4'd7 || pending_nxt == '0;
         if (gt1_last && !g1_found_nxt) begin
-          op.byp_count = chunk_count(BS_LEN_W'(sign_len_r));
-          op.byp_bits  = chunk_bits(sign_bits_r[BS_W-1-:BYPASS_MAX], op.byp_count);
+          op.byp_count = chunk_count(BS_LEN_W'(sign_len));
+          op.byp_bits  = chunk_bits(sign_bits[BS_W-1-:BYPASS_MAX], op.byp_count);
         end
         if (!i_op_ready) begin
           c1_nxt = c1_r;
@@ -526,8 +529,8 @@ module jr_cabac_resid
         op.regular = 1'b1;
         op.ctx = CTX_IDX_W'(CTX_GT2) + CTX_IDX_W'(ctx_set_r) + CTX_IDX_W'(is_luma ? 0 : 4);
         op.bin = abs_r[g1_pos_r] > 16'd2;
-        op.byp_count = chunk_count(BS_LEN_W'(sign_len_r));
-        op.byp_bits = chunk_bits(sign_bits_r[BS_W-1-:BYPASS_MAX], op.byp_count);
+        op.byp_count = chunk_count(BS_LEN_W'(sign_len));
+        op.byp_bits = chunk_bits(sign_bits[BS_W-1-:BYPASS_MAX], op.byp_count);
         if (i_op_ready) state_nxt = R_REM;
       end
 
@@ -580,9 +583,9 @@ module jr_cabac_resid
       pending_nxt = esc_mask;
       level_base_nxt = esc_base;
       rice_nxt = '0;
-      if (sign_len_r > 5'(BYPASS_MAX)) begin
-        bs_bits_nxt = sign_bits_r << BYPASS_MAX;
-        bs_len_nxt  = BS_LEN_W'(sign_len_r) - BS_LEN_W'(BYPASS_MAX);
+      if (sign_len > 5'(BYPASS_MAX)) begin
+        bs_bits_nxt = sign_bits << BYPASS_MAX;
+        bs_len_nxt  = BS_LEN_W'(sign_len) - BS_LEN_W'(BYPASS_MAX);
         bs_ret_nxt  = (esc_mask == '0) ? R_CG_END : R_REM;
         state_nxt   = R_BYPASS;
       end else if (esc_mask == '0) begin
@@ -701,15 +704,14 @@ module jr_cabac_resid
   // Current CG in scan order and the CSBF map of the TB
   always_ff @(posedge i_clk) begin
     if (load_cg) begin
-      cg_r        <= held_cg_r;
-      abs_r       <= load_abs;
-      sig_r       <= load_sig;
-      xs_r        <= held_yx[2:0];
-      ys_r        <= held_yx[5:3];
-      right_r     <= load_right;
-      below_r     <= load_below;
-      sign_bits_r <= load_sign_bits;
-      sign_len_r  <= load_sign_len;
+      cg_r    <= held_cg_r;
+      abs_r   <= load_abs;
+      sig_r   <= load_sig;
+      xs_r    <= held_yx[2:0];
+      ys_r    <= held_yx[5:3];
+      right_r <= load_right;
+      below_r <= load_below;
+      neg_r   <= load_neg;
     end
   end
 
