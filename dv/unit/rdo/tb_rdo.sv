@@ -818,16 +818,17 @@ module tb_rdo;
     if (verbose && dut.dec_win64) $display("  +%0d 64x64 CU wins", cycle - t_start);
   end
 
-  // Stalls the test must reach: ring full, lag-3 feedback missing, recon slots taken
+  // Stalls the test must reach: ring full, lag-3 feedback missing, recon slots taken.
+  // The control states are compared by value (0 idle, 1 waiting for the context
+  // snapshot) because the simulator cannot reach the enum through the hierarchy.
   int ring_waits;
   int fb_waits;
   int slot_waits;
 
   always @(posedge clk) begin
-    if (desc_valid && dut.state_r == dut.C_IDLE && dut.frame_active_r && !dut.ring_room)
-      ring_waits++;
-    if (dut.state_r == dut.C_CTX && !dut.ctx_ready) fb_waits++;
-    if (desc_valid && dut.state_r == dut.C_IDLE && dut.slots_used_r == 2'd2) slot_waits++;
+    if (desc_valid && dut.state_r == 3'd0 && dut.frame_active_r && !dut.ring_room) ring_waits++;
+    if (dut.state_r == 3'd1 && !dut.ctx_ready) fb_waits++;
+    if (desc_valid && dut.state_r == 3'd0 && dut.slots_used_r == 2'd2) slot_waits++;
   end
 
   // Datapath occupancy per CTU, printed with +verbose
