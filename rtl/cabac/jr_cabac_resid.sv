@@ -578,7 +578,8 @@ module jr_cabac_resid
     endcase
 
     // Signs beyond the first four, escape positions and rice reset on entering R_REM
-    enter_rem = state_nxt == R_REM && state_r != R_REM && state_r != R_BYPASS;
+    // Only the greater-1 and greater-2 states lead into R_REM
+    enter_rem = i_op_ready && ((state_r == R_GT1 && gt1_last && !g1_found_nxt) || state_r == R_GT2);
     if (enter_rem) begin
       pending_nxt = esc_mask;
       level_base_nxt = esc_base;
