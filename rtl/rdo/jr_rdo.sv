@@ -136,30 +136,31 @@ module jr_rdo
   assign cg_valid       = i_cg_valid && ctu_active;
   assign tu_done_valid  = i_tu_done_valid && ctu_active;
   assign blk_done_valid = i_blk_done_valid && ctu_active;
-  jr_ctu_desc_t             desc_r;
-  jr_qp_set_t               qp_set_r;
-  logic         [PTR_W-1:0] commit_ptr_r;
-  logic         [PTR_W-1:0] ring_used;
-  logic                     ring_room;
-  logic         [      1:0] slots_used_r;
-  logic                     recon_slot_r;
-  logic                     accept;
-  logic                     out_valid_r;
-  logic                     ctx_ready;
-  logic                     dec_done;
-  logic                     rb_pending_r;
-  logic                     rollback;
-  jr_ctx_set_t              ctx_snapshot;
-  logic                     walk_done;
-  logic                     walk_busy;
-  logic         [      8:0] walk_tu_count;
-  logic         [      8:0] tu_done_count_r;
-  logic                     rec_idle;
-  logic                     rec_closed;
-  logic         [PTR_W-1:0] rec_end_ptr;
-  logic                     cu_info_empty;
-  logic                     run_done;
-  logic                     commit;
+  jr_ctu_desc_t                            desc_r;
+  logic         [      QP_W-1:0]           ctu_qp_r;
+  logic         [QG_PER_CTU-1:0][QP_W-1:0] qg_qp_r;
+  logic         [     PTR_W-1:0]           commit_ptr_r;
+  logic         [     PTR_W-1:0]           ring_used;
+  logic                                    ring_room;
+  logic         [           1:0]           slots_used_r;
+  logic                                    recon_slot_r;
+  logic                                    accept;
+  logic                                    out_valid_r;
+  logic                                    ctx_ready;
+  logic                                    dec_done;
+  logic                                    rb_pending_r;
+  logic                                    rollback;
+  jr_ctx_set_t                             ctx_snapshot;
+  logic                                    walk_done;
+  logic                                    walk_busy;
+  logic         [           8:0]           walk_tu_count;
+  logic         [           8:0]           tu_done_count_r;
+  logic                                    rec_idle;
+  logic                                    rec_closed;
+  logic         [     PTR_W-1:0]           rec_end_ptr;
+  logic                                    cu_info_empty;
+  logic                                    run_done;
+  logic                                    commit;
 
   assign ring_used = commit_ptr_r - i_ring_rd_ptr;
   assign ring_room = (PTR_W'(RING_DEPTH) - ring_used) >= PTR_W'(CTU_MAX_WORDS);
@@ -197,7 +198,8 @@ module jr_rdo
     if (accept) begin
       desc_r            <= i_desc;
       desc_r.recon_slot <= recon_slot_r;
-      qp_set_r          <= i_qp_set;
+      ctu_qp_r          <= i_qp_set.ctu_qp;
+      qg_qp_r           <= i_qp_set.qg_qp;
     end
   end
 
@@ -373,7 +375,7 @@ module jr_rdo
       .i_lim8_x       (lim8_x_r),
       .i_lim8_y       (lim8_y_r),
       .i_qg_depth     (qg_depth_r),
-      .i_qg_qp        (qp_set_r.qg_qp),
+      .i_qg_qp        (qg_qp_r),
       .i_left_avail   (left_avail_r),
       .i_above_avail  (above_avail_r),
       .i_left_modes   (left_modes),
@@ -421,7 +423,7 @@ module jr_rdo
       .i_lim8_x        (lim8_x_r),
       .i_lim8_y        (lim8_y_r),
       .i_qg_depth      (qg_depth_r),
-      .i_qg_qp         (qp_set_r.qg_qp),
+      .i_qg_qp         (qg_qp_r),
       .i_left_avail    (left_avail_r),
       .i_commit        (commit),
       .i_rollback      (rollback),
@@ -483,7 +485,7 @@ module jr_rdo
     ctu_rec.last_in_frame  = desc_r.last_in_frame;
     ctu_rec.pass1          = desc_r.pass1;
     ctu_rec.split          = split;
-    ctu_rec.ctu_qp         = qp_set_r.ctu_qp;
+    ctu_rec.ctu_qp         = ctu_qp_r;
   end
 
   jr_rdo_rec #(

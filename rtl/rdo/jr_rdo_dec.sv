@@ -115,16 +115,17 @@ module jr_rdo_dec
     return LAMBDA_FULL_W'(lambda_q8(LAMBDA_QP_W'(qp))) << LAMBDA_SH;
   endfunction
 
+  // QP of the quantization group holding 16x16 block (x16, y16)
   function automatic logic [QP_W-1:0] qp_at(input logic [QG_PER_CTU-1:0][QP_W-1:0] qps,
-                                            input logic [1:0] depth, input logic [2:0] x8,
-                                            input logic [2:0] y8);
-    logic [2:0] mask;
-    logic [2:0] qx;
-    logic [2:0] qy;
-    mask = 3'(4'd8 >> depth) - 3'd1;
-    qx   = x8 & ~mask;
-    qy   = y8 & ~mask;
-    return qps[{qy[2], qx[2], qy[1], qx[1]}];
+                                            input logic [1:0] depth, input logic [1:0] x16,
+                                            input logic [1:0] y16);
+    logic [1:0] mask;
+    logic [1:0] qx;
+    logic [1:0] qy;
+    mask = 2'(3'd4 >> depth) - 2'd1;
+    qx   = x16 & ~mask;
+    qy   = y16 & ~mask;
+    return qps[{qy[1], qx[1], qy[0], qx[0]}];
   endfunction
 
   // MPM syntax rate of a mode given its neighbours (H.265 clause 8.4.2)
@@ -289,7 +290,7 @@ module jr_rdo_dec
     // A PU is evaluated when its whole block lies inside the picture (8x8 for 4x4 PUs)
     pu_inside = pu_inside_of(level_r, pu_z, i_lim8_x, i_lim8_y);
     nxt_inside = pu_inside_of(level_r, nxt_z, i_lim8_x, i_lim8_y);
-    pu_qp = qp_at(i_qg_qp, i_qg_depth, pu_x4[3:1], pu_y4[3:1]);
+    pu_qp = qp_at(i_qg_qp, i_qg_depth, pu_x4[3:2], pu_y4[3:2]);
     qp0 = i_qg_qp[0];
     same_qp = (pu_qp == qp0);
   end
@@ -412,16 +413,7 @@ module jr_rdo_dec
     ctu_x4 = {1'b0, cu_z8_r[4], cu_z8_r[2], cu_z8_r[0]} + ((cu_log2m3_r == 2'd3) ? {1'b0, ctu_r[0], 2'b00} : 4'd0);
     ctu_y4 = {1'b0, cu_z8_r[5], cu_z8_r[3], cu_z8_r[1]} + ((cu_log2m3_r == 2'd3) ? {1'b0, ctu_r[1], 2'b00} : 4'd0);
     c_last_tu = (ccomp_r == COMP_CR) && (cu_log2m3_r != 2'd3 || ctu_r == 2'd3);
-    cu_qp = qp_at(
-      i_qg_qp,
-      i_qg_depth,
-      {
-        cu_z8_r[4], cu_z8_r[2], cu_z8_r[0]
-      },
-      {
-        cu_z8_r[5], cu_z8_r[3], cu_z8_r[1]
-      }
-    );
+    cu_qp = qp_at(i_qg_qp, i_qg_depth, {cu_z8_r[4], cu_z8_r[2]}, {cu_z8_r[5], cu_z8_r[3]});
   end
 
   // Commands
@@ -719,7 +711,6 @@ module jr_rdo_dec
   // Results: rate and SSE of each evaluation, in issue order
   //--------------------------------------------------------------------------
   logic              rate_valid;
-  logic [       3:0] rate_tag;
   logic              rate_recon;
   logic              rate_cbf;
   logic [RATE_W-1:0] rate_bits;
@@ -734,7 +725,7 @@ module jr_rdo_dec
       .i_cg_cmd  (i_cg_cmd),
       .i_cg_lvl  (i_cg_lvl),
       .o_valid   (rate_valid),
-      .o_tag     (rate_tag),
+      .o_tag     (),
       .o_recon   (rate_recon),
       .o_cbf     (rate_cbf),
       .o_bits    (rate_bits)

@@ -390,7 +390,6 @@ module jr_rdo_rec
   logic        [QP_W-1:0]                s4_prev;
   logic        [QP_W-1:0]                s4_qp_a;
   logic        [QP_W-1:0]                s4_qp_b;
-  logic        [  QP_W:0]                s4_pred_sum;
   logic        [QP_W-1:0]                s4_pred;
   logic                                  s4_any_cbf;
   logic                                  s4_coded;
@@ -402,8 +401,7 @@ module jr_rdo_rec
     s4_prev = slice_first_qg_r ? i_slice_qp : last_qpy_r;
     s4_qp_a = (s4_info_r.qg_x8 != 3'd0) ? qpy_map_r[s4_info_r.qg_y8][s4_info_r.qg_x8-3'd1] : s4_prev;
     s4_qp_b = (s4_info_r.qg_y8 != 3'd0) ? qpy_map_r[s4_info_r.qg_y8-3'd1][s4_info_r.qg_x8] : s4_prev;
-    s4_pred_sum = {1'b0, s4_qp_a} + {1'b0, s4_qp_b} + 1'b1;
-    s4_pred = s4_info_r.qg_start ? s4_pred_sum[QP_W:1] : qg_pred_r;
+    s4_pred = s4_info_r.qg_start ? QP_W'(({1'b0, s4_qp_a} + {1'b0, s4_qp_b} + 7'd1) >> 1) : qg_pred_r;
     s4_any_cbf = (s4_cbf_luma_r != '0) || (s4_cbf_cb_r != '0) || (s4_cbf_cr_r != '0);
 
     // Delta that brings qPY_PRED to the intended QP, wrapped into its legal range
