@@ -324,11 +324,11 @@ Fields
      - 0
      - Loop filter controls, BETA and TC as signed offsets divided by 2.
    * - JOB_CODING
-     - SDH, TS, CB_OFFSET, CR_OFFSET, QOFFSET
-     - 0, 1, 12:8, 20:16, 31:23
+     - SDH, TS, ROUGH_ONLY, CB_OFFSET, CR_OFFSET, QOFFSET
+     - 0, 1, 2, 12:8, 20:16, 31:23
      - RW
      - 0
-     - Sign hiding, transform skip, signed chroma QP offsets, quantizer rounding offset.
+     - Sign hiding, transform skip, rough-only decision, signed chroma QP offsets, quantizer rounding offset.
    * - JOB_WORK_BUDGET
      - budget
      - 12:0

@@ -1,6 +1,5 @@
 rtl/pkg/jr_pkg.sv
 rtl/pkg/jr_lambda_pkg.sv
-rtl/cabac/jr_cabac_bin_pkg.sv
 rtl/cabac/jr_cabac_pkg.sv
 rtl/cabac/jr_ctx_init_pkg.sv
 rtl/lf/jr_lf_pkg.sv
@@ -10,6 +9,7 @@ rtl/rdo/jr_rate_pkg.sv
 rtl/rdo/jr_rdo_pkg.sv
 rtl/rmd/jr_rmd_pkg.sv
 rtl/xfm/jr_xfm_pkg.sv
+rtl/cabac/jr_cabac_bin_pkg.sv
 rtl/common/jr_axi_wr_arb.sv
 rtl/common/jr_clk_gate.sv
 rtl/common/jr_fifo.sv

@@ -8,3 +8,18 @@ lint_off -rule UNUSEDSIGNAL -file "*" -match "*'i_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/jr_venc.sv" -match "*'unit_*'[0]*"
 // Packages publish constants (latencies, geometry) that not every unit reads
 lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
+// Stage 2: struct ports and pipeline records of which a unit uses only some fields
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo.sv" -match "*'i_qp_set'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_ctx.sv" -match "*'i_fb'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_walk.sv" -match "*'i_cand_rd_modes'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_walk.sv" -match "*'i_blk_done_cmd'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_rec.sv" -match "*'s1_cmd_r'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_rec.sv" -match "*'s4_info_r'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_dec.sv" -match "*'i_tu_done_cmd'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_dec.sv" -match "*'c_eval_r'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rate.sv" -match "*'i_cg_cmd'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rate.sv" -match "*'s1_desc_r'*"
+// Stage 2: z-order coordinate helpers take the whole index and use alternate bits
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_dec.sv" -match "*'z4'*"
+// Stage 2: the last CTU's cycle count is read by the testbenches
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo.sv" -match "*'last_ctu_cycles_r'*"

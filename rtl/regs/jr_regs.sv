@@ -94,7 +94,7 @@ module jr_regs
   localparam logic [NUM_JOB_REGS-1:0][31:0] JOB_MASK = {
     32'h0000_07FF,  // UNIT_EN
     32'h0000_1FFF,  // WORK_BUDGET
-    32'hFF9F_1F03,  // CODING
+    32'hFF9F_1F07,  // CODING
     32'h0003_0FF1,  // LF
     32'hFFFF_0FFF,  // SLICE
     32'hFFFF_FFFF,  // CAP_BITS
@@ -383,6 +383,7 @@ module jr_regs
     staged_cfg.sao_chroma       = job_r[J_LF][17];
     staged_cfg.sdh_en           = job_r[J_CODING][0];
     staged_cfg.ts_en            = job_r[J_CODING][1];
+    staged_cfg.rough_only       = job_r[J_CODING][2];
     staged_cfg.cb_qp_offset     = job_r[J_CODING][12:8];
     staged_cfg.cr_qp_offset     = job_r[J_CODING][20:16];
     staged_cfg.quant_offset     = job_r[J_CODING][31:23];

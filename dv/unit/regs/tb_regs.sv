@@ -211,7 +211,7 @@ module tb_regs;
     j.lf = rnd(0, 1) | field(int'(rnd(0, 12)) - 6, h("JR_LF_BETA_SHIFT"), h("JR_LF_BETA_MASK")) |
         field(int'(rnd(0, 12)) - 6, h("JR_LF_TC_SHIFT"), h("JR_LF_TC_MASK")) |
         (rnd(0, 1) ? h("JR_LF_SAO_LUMA") : 0) | (rnd(0, 1) ? h("JR_LF_SAO_CHROMA") : 0);
-    j.coding = rnd(0, 3) | field(int'(rnd(0, 24)) - 12, h("JR_CODING_CB_OFFSET_SHIFT"),
+    j.coding = rnd(0, 7) | field(int'(rnd(0, 24)) - 12, h("JR_CODING_CB_OFFSET_SHIFT"),
                                  h("JR_CODING_CB_OFFSET_MASK")) | field(
         int'(rnd(0, 24)) - 12, h("JR_CODING_CR_OFFSET_SHIFT"), h("JR_CODING_CR_OFFSET_MASK")) |
         field(int'(rnd(0, 511)), h("JR_CODING_QOFFSET_SHIFT"), h("JR_CODING_QOFFSET_MASK"));
@@ -296,6 +296,7 @@ module tb_regs;
     if (c.sao_luma != ((j.lf & h("JR_LF_SAO_LUMA")) != 0)) s = {s, " sao_luma"};
     if (c.sao_chroma != ((j.lf & h("JR_LF_SAO_CHROMA")) != 0)) s = {s, " sao_chroma"};
     if (c.sdh_en != ((j.coding & h("JR_CODING_SDH")) != 0)) s = {s, " sdh"};
+    if (c.rough_only != ((j.coding & h("JR_CODING_ROUGH_ONLY")) != 0)) s = {s, " rough_only"};
     if (c.ts_en != ((j.coding & h("JR_CODING_TS")) != 0)) s = {s, " ts"};
     if (c.cb_qp_offset != 5'((j.coding & h(
             "JR_CODING_CB_OFFSET_MASK"
@@ -566,6 +567,10 @@ module tb_regs;
                    h
                    (
                        "JR_CODING_TS"
+                   ) |
+                   h
+                   (
+                       "JR_CODING_ROUGH_ONLY"
                    ) |
                    h
                    (
