@@ -71,6 +71,7 @@ module jr_recon
   localparam int SQ_W = 2 * BIT_DEPTH + 2;
   localparam int BLK_SSE_W = SQ_W + 4;
   localparam int BUFFER_ADDR_W = $clog2(2 * REC_WORDS);
+  localparam int DISCARD_W = $clog2(PRED_LAT + 1);
 
   typedef logic [BIT_DEPTH-1:0] sample_t;
 
@@ -133,6 +134,7 @@ module jr_recon
   logic [1:0][63:0][QP_W-1:0] qpy_map_r;
   logic [1:0][255:0][1:0] edge_map_r;
   logic edge_tu_r;
+  logic [DISCARD_W-1:0] discard_count_r;
   logic [3:0] edge_x4_r;
   logic [3:0] edge_y4_r;
   logic [4:0] edge_size_r;
@@ -383,13 +385,25 @@ module jr_recon
   end
 
   // TU-edge map from the reconstruction-pass luma TUs, one cycle after the
-  // TU's first block, cleared at CTU start and on rollback
+  // TU's first block, cleared at CTU start and on rollback. Blocks that were
+  // commanded before a rollback still arrive for PRED_LAT cycles after it;
+  // they are discarded work, so they leave the map alone.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      discard_count_r <= '0;
+    end else if (i_rollback) begin
+      discard_count_r <= DISCARD_W'(PRED_LAT);
+    end else if (discard_count_r != '0) begin
+      discard_count_r <= discard_count_r - 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       edge_tu_r <= 1'b0;
     end else begin
       edge_tu_r <= i_blk_valid && i_blk_cmd.recon && (i_blk_cmd.comp == COMP_Y) &&
-          (i_blk_cmd.blk == '0);
+          (i_blk_cmd.blk == '0) && !i_rollback && (discard_count_r == '0);
     end
   end
 
@@ -445,9 +459,6 @@ module jr_recon
   a_keep_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     tu_start_cg |-> !keep_empty || i_keep_valid);
-
-  a_rollback_drained :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rollback |-> queue_empty && !valid1_r);
 
   a_commit_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> queue_empty && !valid1_r);

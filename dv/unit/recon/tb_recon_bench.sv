@@ -618,10 +618,29 @@ module tb_recon_bench #(
       // Speculative pass now and then, thrown away by a rollback
       if ($urandom_range(0, 4) == 0) begin
         send_tree(0, 0, 3);
-        drain();
-        rollback = 1'b1;
-        @(negedge clk);
-        rollback = 1'b0;
+        if ($urandom_range(0, 1) == 0) begin
+          drain();
+          rollback = 1'b1;
+          @(negedge clk);
+          rollback = 1'b0;
+          // Commands issued after the rollback arrive PRED_LAT cycles later
+          repeat (PRED_LAT) @(negedge clk);
+        end else begin
+          // The last PRED_LAT blocks of a speculative TU were commanded
+          // before the rollback and reach the unit after it
+          fork
+            begin
+              send_tu(0, 4, 4, 4, 1, 1'($urandom));
+              send_tu(0, 3, 8, 4, 1, 1'($urandom));
+            end
+            begin
+              repeat (20 - PRED_LAT) @(negedge clk);
+              rollback = 1'b1;
+              @(negedge clk);
+              rollback = 1'b0;
+            end
+          join
+        end
         clear_ctu_model();
         send_cu64();
       end else begin
