@@ -77,6 +77,7 @@ module jr_venc
   logic [NUM_UNITS-1:0]                 unit_en;
   logic [NUM_UNITS-1:0]                 unit_idle;
   logic [NUM_UNITS-1:0]                 unit_clk_en;
+  logic [NUM_UNITS-1:0]                 unit_wake;
   logic [NUM_UNITS-1:0]                 unit_clk;
 
   // Fetch to rough decision
@@ -225,8 +226,25 @@ module jr_venc
   assign unit_clk_en[UNIT_REGS] = 1'b1;
   assign unit_clk[UNIT_REGS] = i_clk;
 
+  // A unit that has gone idle wakes in the cycle in which work or a read reaches its ports
+  assign unit_wake[UNIT_REGS]  = 1'b1;
+  assign unit_wake[UNIT_FETCH] = rmd_src_rd_en | s2_src_rd_en | lf_src_rd_en | src_slot_release |
+      i_rvalid;
+  assign unit_wake[UNIT_RMD]   = fetch_desc_valid | cand_rd_en | cand_release;
+  assign unit_wake[UNIT_RC]    = rmd_desc_valid | fb_valid;
+  assign unit_wake[UNIT_PRED]  = cmd_valid | s2_ctu_start;
+  assign unit_wake[UNIT_XFM]   = blk_valid;
+  assign unit_wake[UNIT_RECON] = blk_valid | cg_valid | keep_valid | cu_valid | recon_commit |
+      recon_rollback | s2_ctu_start | nb_rd_en | lf_rec_rd_en;
+  assign unit_wake[UNIT_RDO]   = rc_desc_valid | fb_valid | cg_valid | tu_done_valid |
+      blk_done_valid | recon_release;
+  assign unit_wake[UNIT_LF]    = s2_desc_valid | lf_b_valid;
+  assign unit_wake[UNIT_CABAC] = ring_wr_en | ring_commit | sao_valid;
+  assign unit_wake[UNIT_NAL]   = tok_valid | nal_b_valid;
+
   for (genvar u = 1; u < NUM_UNITS; u++) begin : g_cg
-    assign unit_clk_en[u] = ~i_rst_n | abort | frame_start | (unit_en[u] & ~unit_idle[u]);
+    assign unit_clk_en[u] = ~i_rst_n | abort | frame_start |
+        (unit_en[u] & (~unit_idle[u] | unit_wake[u]));
 
     jr_clk_gate u_cg (
       .i_clk     (i_clk),
