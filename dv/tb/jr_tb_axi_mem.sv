@@ -75,17 +75,17 @@ module jr_tb_axi_mem (
   logic   [31:0] write_error_hi = '0;
 
   // Statistics
-  int            read_bursts;
-  int            write_bursts;
-  int            read_errors;
-  int            write_errors;
-  int            max_fetch_outstanding;
+  int            read_bursts = 0;
+  int            write_bursts = 0;
+  int            read_errors = 0;
+  int            write_errors = 0;
+  int            max_fetch_outstanding = 0;
 
-  longint        now;
-  burst_t        read_queue            [NUM_IDS] [$];
-  burst_t        aw_queue              [      $];
-  beat_t         w_queue               [      $];
-  burst_t        b_queue               [NUM_IDS] [$];
+  longint        now = 0;
+  burst_t        read_queue                [NUM_IDS] [$];
+  burst_t        aw_queue                  [      $];
+  beat_t         w_queue                   [      $];
+  burst_t        b_queue                   [NUM_IDS] [$];
   int            r_beat;
   int            r_id;
   logic          r_busy;

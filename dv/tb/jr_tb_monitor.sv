@@ -50,21 +50,21 @@ module jr_tb_monitor
     bit seen;
   } ctu_fb_t;
 
-  longint                now;
-  stage_t                stages          [NUM_STAGES] [int];
-  ctu_fb_t               feedback        [int];
-  string                 records         [int]        [$];
-  int                    record_errors;
-  longint                last_out        [NUM_STAGES];
-  bit                    out_seen        [NUM_STAGES];
+  longint                now = 0;
+  stage_t                stages            [NUM_STAGES]                 [int];
+  ctu_fb_t               feedback          [int];
+  string                 records           [int]                        [$];
+  int                    record_errors = 0;
+  longint                last_out          [NUM_STAGES];
+  bit                    out_seen          [NUM_STAGES];
   longint                fetch_handshake;
   bit                    fetch_seen;
   int                    fetch_key = -1;
-  int                    handovers       [NUM_STAGES];
-  int                    commits;
-  int                    feedbacks;
+  int                    handovers         [NUM_STAGES] = '{default: 0};
+  int                    commits = 0;
+  int                    feedbacks = 0;
 
-  logic    [ RING_W-1:0] ring            [RING_DEPTH];
+  logic    [ RING_W-1:0] ring              [RING_DEPTH];
   logic    [RING_AW-1:0] read_ptr;
 
   function automatic int key(logic [FRAME_TAG_W-1:0] tag, logic [CTU_ADDR_W-1:0] addr);

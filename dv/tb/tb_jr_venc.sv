@@ -213,7 +213,7 @@ module tb_jr_venc;
   );
 
   // No request may be valid from the second cycle of a reset on
-  logic in_reset_r;
+  logic in_reset_r = 1'b0;
   always @(posedge clk) begin
     in_reset_r <= !rst_n;
     if (!rst_n && in_reset_r)
@@ -404,7 +404,7 @@ module tb_jr_venc;
   endtask
 
   // Bytes are taken only when no reset fell inside the register accesses around them
-  int reset_count;
+  int reset_count = 0;
   always @(negedge rst_n) reset_count++;
 
   task automatic ring_reader();
@@ -523,6 +523,14 @@ module tb_jr_venc;
     )) == 0 && cycle - start < limit);
     check((status & jr_tb_reg("JR_STATUS_RESULTS_MASK")) != 0, $sformatf(
           "a result entry within %0d cycles", limit));
+    if ((status & jr_tb_reg("JR_STATUS_RESULTS_MASK")) == 0)
+      $display(
+          "  STATUS %h; %s; AXI read bursts %0d, write bursts %0d",
+          status,
+          u_mon.progress(),
+          u_mem.read_bursts,
+          u_mem.write_bursts
+      );
     rd(REG_IRQ_STATUS, pending);
     check((pending & IRQ_FRAME_DONE) != 0 && irq, $sformatf(
           "FRAME_DONE raised with its result (IRQ_STATUS %h, o_irq %0d)", pending, irq));

@@ -625,7 +625,7 @@ task automatic test_reset();
       2
   ) && u_mon.stages[3][2].seen) && cycle - start < 400_000)
     wait_cycles(50);
-  check(cycle - start < 400_000, "the first frame reached stage 2 of CTU 2 old_value the reset");
+  check(cycle - start < 400_000, "the first frame reached stage 2 of CTU 2 before the reset");
   wait_cycles(int'($urandom_range(300, 0)));
   reset_with_first_access(1'b0);
   check_reset_values("after a reset in mid-frame");
@@ -639,7 +639,7 @@ task automatic test_reset();
   push_job(short_job);
   wait_cycles(5000);
   wr(REG_CTRL, jr_tb_reg("JR_CTRL_ABORT"));
-  wait_abort_done("abort old_value a reset");
+  wait_abort_done("abort before a reset");
   reader_on = 1'b0;
   wait_cycles(200);
   do_reset(8, 1'b1);
@@ -711,7 +711,7 @@ task automatic test_abort();
         ));
   if (model_ok && nal > 0)
     check(jr_tb_model_stream_check(job.slot, start, nal, 0) == 0,
-          "stream old_value RESULT_OFFSET equals the model's first two slices");
+          "stream before RESULT_OFFSET equals the model's first two slices");
   stream_search = jr_tb_stream_size();
 
   // The follow job writes after the dropped bytes
