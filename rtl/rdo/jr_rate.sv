@@ -427,19 +427,19 @@ module jr_rate
     s2_rem_value = '0;
     s2_rem_abs = '0;
     begin
-      int   count;
-      int   g1_ctx;
-      logic seen_one;
-      count = 0;
+      logic [3:0] count;
+      int         g1_ctx;
+      logic       seen_one;
+      count = '0;
       g1_ctx = 1;
       seen_one = 1'b0;
       for (int n = 15; n >= 0; n--) begin
         if (s2_sig[n]) begin
           logic [1:0] threshold;
-          if (count < 8) begin
-            s2_gt1_coded[count] = 1'b1;
-            s2_gt1_bin[count] = (s2_abs[n] > ABS_W'(1));
-            s2_gt1_state[count] = i_ctx[CTX_GT1+(s2_chroma?16 : 0)+4*int'(s2_ctx_set)+g1_ctx];
+          if (count < 4'd8) begin
+            s2_gt1_coded[count[2:0]] = 1'b1;
+            s2_gt1_bin[count[2:0]] = (s2_abs[n] > ABS_W'(1));
+            s2_gt1_state[count[2:0]] = i_ctx[CTX_GT1+(s2_chroma?16 : 0)+4*int'(s2_ctx_set)+g1_ctx];
             threshold = 2'd2;
             if (s2_abs[n] > ABS_W'(1) && !seen_one) begin
               s2_gt2_coded = 1'b1;
@@ -458,7 +458,7 @@ module jr_rate
           s2_rem_coded[n] = (s2_abs[n] >= ABS_W'(threshold));
           s2_rem_value[n] = s2_abs[n] - ABS_W'(threshold);
           s2_rem_abs[n]   = s2_abs[n];
-          count++;
+          if (count < 4'd8) count = count + 4'd1;
         end
       end
 
