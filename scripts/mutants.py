@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Draws one-line RTL faults into dv/mutants/table.csv and runs them against their tests."""
 import csv
+import multiprocessing
 import os
 import re
 import shutil
@@ -127,43 +128,50 @@ def draw(count):
         writer.writerows(rows)
 
 
+def run_one(row):
+    """Applies one fault to a copy of the tree and runs its test there. A kill is a failing test."""
+    work = os.path.join("build", "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for folder in ("rtl", "dv", "scripts", "sw", "tools"):
+        shutil.copytree(folder, os.path.join(work, folder))
+    shutil.copy("Makefile", work)
+    target = os.path.join(work, row["file"])
+    lines = open(target).read().split("\n")
+    line = lines[int(row["line"]) - 1]
+    if line.strip() != row["old"]:
+        return row["id"], "gone"
+    lines[int(row["line"]) - 1] = line.replace(row["old"], row["new"])
+    open(target, "w").write("\n".join(lines))
+    unit_build = os.path.join(work, "build", "unit", row["test"].replace("test-unit-", ""))
+    try:
+        result = subprocess.run(["make", "-C", work, "--no-print-directory", row["test"], "BUILD=build"],
+                                capture_output=True, text=True, timeout=1800)
+    except subprocess.TimeoutExpired:
+        return row["id"], "timeout"
+    built = os.path.exists(os.path.join(unit_build, "sim"))
+    shutil.rmtree(work, ignore_errors=True)
+    if not built:
+        return row["id"], "no build"
+    return row["id"], "killed" if result.returncode != 0 else "survived"
+
+
 def run(units):
-    """Applies each fault to a copy of the tree and runs its test there. A kill is a failing test."""
     rows = [row for row in csv.DictReader(open(TABLE)) if row["unit"] in units]
-    survivors = []
+    workers = max(1, (os.cpu_count() or 2) // 2)
+    with multiprocessing.Pool(workers) as pool:
+        outcomes = dict(pool.map(run_one, rows))
+    killed = 0
+    failed = 0
     for row in rows:
-        work = os.path.join("build", "mutants", row["id"])
-        shutil.rmtree(work, ignore_errors=True)
-        os.makedirs(work)
-        for folder in ("rtl", "dv", "scripts", "sw"):
-            shutil.copytree(folder, os.path.join(work, folder))
-        shutil.copy("Makefile", work)
-        shutil.copytree("tools", os.path.join(work, "tools"))
-        target = os.path.join(work, row["file"])
-        lines = open(target).read().split("\n")
-        line = lines[int(row["line"]) - 1]
-        if line.strip() != row["old"]:
-            print(f"mutant {row['id']}: line changed, row no longer applies")
-            survivors.append(row["id"])
-            continue
-        lines[int(row["line"]) - 1] = line.replace(row["old"], row["new"])
-        open(target, "w").write("\n".join(lines))
-        build = subprocess.run(["make", "-C", work, "--no-print-directory", row["test"], "BUILD=build"],
-                               capture_output=True, text=True, timeout=1200)
-        log = build.stdout + build.stderr
-        built = "sim" in os.listdir(os.path.join(work, "build", "unit", row["test"].replace("test-unit-", ""))) \
-            if os.path.isdir(os.path.join(work, "build", "unit", row["test"].replace("test-unit-", ""))) else False
-        if not built:
-            print(f"mutant {row['id']}: does not build")
-            survivors.append(row["id"])
-        elif build.returncode != 0:
-            print(f"mutant {row['id']}: killed by {row['test']}")
+        outcome = outcomes[row["id"]]
+        print(f"mutant {row['id']} ({row['unit']}, {row['test']}): {outcome}")
+        if outcome == "killed":
+            killed += 1
         else:
-            print(f"mutant {row['id']}: SURVIVED {row['test']}")
-            survivors.append(row["id"])
-        shutil.rmtree(work, ignore_errors=True)
-    print(f"{len(rows) - len(survivors)} passed, {len(survivors)} failed")
-    return 0 if not survivors else 1
+            failed += 1
+    print(f"{killed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
 
 
 if __name__ == "__main__":
