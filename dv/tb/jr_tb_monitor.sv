@@ -231,6 +231,7 @@ module jr_tb_monitor
       string part;
       string field;
       int qp_tu;
+      int qp_delta;
       int tb_comp[$];
       int tb_index[$];
 
@@ -270,13 +271,13 @@ module jr_tb_monitor
       field = {field, $sformatf(" qpy %0d", cu.qpy)};
 
       // The delta rides in the first TU with any cbf. Chroma of an NxN CU counts for TU 0.
+      qp_delta = cu.qp_delta[6] ? int'(cu.qp_delta) - 128 : int'(cu.qp_delta);
       qp_tu = -1;
       for (int t = 0; t < luma_count && qp_tu < 0; t++) begin
         int c = (log2_size == 6) ? t : 0;
         if (cu.cbf_luma[t] || cu.cbf_cb[c] || cu.cbf_cr[c]) qp_tu = t;
       end
-      if (cu.qp_delta_coded)
-        field = {field, $sformatf(" dqp %0d@%0d", $signed(cu.qp_delta), qp_tu)};
+      if (cu.qp_delta_coded) field = {field, $sformatf(" dqp %0d@%0d", qp_delta, qp_tu)};
       else field = {field, " dqp -"};
 
       // Coded TBs in ring order
