@@ -413,6 +413,7 @@ module jr_nal
   logic byte_in;
   logic flush_partial;
   logic [OFF_W-1:0] issue_r;
+  logic drop_r;
 
   assign out_ready = !beat_full;
   assign byte_in = out_valid && out_ready;
@@ -440,7 +441,7 @@ module jr_nal
     if (!i_rst_n) begin
       pos_r <= '0;
       beat_strb_r <= '0;
-    end else if (i_abort) begin
+    end else if (i_abort || drop_r) begin
       pos_r <= issue_r;
       beat_strb_r <= '0;
     end else if (byte_in) begin
@@ -513,7 +514,7 @@ module jr_nal
     end
     room = used + (OFF_W + 1)'({burst_len, 4'd0}) + (OFF_W + 1)'(BEAT_BYTES) <= {1'b0, i_ring_size};
 
-    burst_go = axi_r == AX_IDLE && !beat_empty && !b_full && room && !i_abort &&
+    burst_go = axi_r == AX_IDLE && !beat_empty && !b_full && room && !i_abort && !drop_r &&
                (5'(beat_count) >= burst_max || seq_r == SQ_FINISH);
   end
 
@@ -557,8 +558,22 @@ module jr_nal
   assign o_w.strb   = beat_head.strb;
   assign o_w.last   = w_last;
 
-  // Beats left behind by an abort are dropped, never written
-  assign beat_pop   = (axi_r == AX_W && i_w_ready) || (i_abort && axi_r == AX_IDLE && !beat_empty);
+  // Abort drop
+  // A burst whose address has gone out is finished with its own beats. Every
+  // beat behind it is dropped, one per cycle, and the next frame starts at the
+  // end of the last beat written, so no stale beat can reach the ring.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_r <= 1'b0;
+    end else if (i_abort) begin
+      drop_r <= 1'b1;
+    end else if (drop_r && axi_r == AX_IDLE && beat_empty) begin
+      drop_r <= 1'b0;
+    end
+  end
+
+  assign beat_pop = (axi_r == AX_W && i_w_ready) ||
+      ((i_abort || drop_r) && axi_r == AX_IDLE && !beat_empty);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -638,7 +653,7 @@ module jr_nal
   assign o_frame_offset = frame_offset_r;
   assign o_seg_bytes = seg_bytes_r;
   assign o_oversize_seg = 1'b0;
-  assign o_idle = seq_r == SQ_IDLE && axi_drained && byte_path_empty;
+  assign o_idle = seq_r == SQ_IDLE && axi_drained && byte_path_empty && !drop_r;
 
 `ifndef SYNTHESIS
   a_aw_held :
@@ -667,6 +682,9 @@ module jr_nal
 
   a_response_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> !b_empty);
+
+  a_no_burst_while_dropping :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_r |-> !burst_go);
 
   a_beat_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_push |-> !beat_full);

@@ -1,5 +1,5 @@
 // NAL packer tests: headers decoded by ffmpeg, emulation prevention, ring wrap,
-// ring-full backpressure and 4 KB splits
+// ring-full backpressure, 4 KB splits and abort
 module tb_nal;
   import jr_pkg::*;
 
@@ -183,7 +183,10 @@ module tb_nal;
   endtask
 
   always @(posedge clk) begin
-    if (rst_n && (!tok_valid || tok_ready)) begin
+    if (abort) begin
+      tok_q.delete();
+      tok_valid <= 1'b0;
+    end else if (rst_n && (!tok_valid || tok_ready)) begin
       tok_valid <= 1'b0;
       if (tok_q.size() > 0) begin
         tok <= tok_q.pop_front();
@@ -225,6 +228,43 @@ module tb_nal;
       send(TOK_SEG_END, 0, 0, 0);
     end
     send(TOK_FRAME_END, 0, 0, 0);
+  endtask
+
+  // A frame cut short by an abort after cut cycles. The packer must go idle
+  // with every burst answered, and the next frame must start with its own
+  // start code and decode.
+  int aborts_with_beats = 0;
+
+  task automatic abort_frame(input int cut);
+    int cycles;
+    int from;
+    decodable_frame(2, 0);
+    repeat (cut) @(posedge clk);
+    if (u_nal.beat_count != 0 && u_nal.axi_r != 0) aborts_with_beats++;
+    abort <= 1'b1;
+    @(posedge clk);
+    abort <= 1'b0;
+    cycles = 0;
+    @(posedge clk);
+    while (!nal_idle && cycles < 1000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    check(nal_idle, $sformatf("idle within 1000 cycles of an abort after %0d cycles", cut));
+    check(!aw_valid && !w_valid && b_pending.size() == 0 && aw_q_addr.size() == 0,
+          "no write open after the abort");
+    while (ring_rptr != ring_wptr) @(posedge clk);
+    repeat (20) @(posedge clk);
+    check(ring_wptr == ring_rptr && nal_idle, "nothing written once idle after the abort");
+    from = stream.size();
+    decodable_frame(2, 0);
+    wait_idle();
+    check(
+        stream.size() >= from + 4 && stream[from] == 0 && stream[from+1] == 0 &&
+          stream[from+2] == 0 && stream[from+3] == 1,
+        "the frame after an abort starts clean");
+    check(forbidden_patterns(from) == 0, "no start-code emulation after an abort");
+    run_ffmpeg($sformatf("after_abort_%0d.hevc", cut), from);
   endtask
 
   // Emulation prevention check: no 00 00 0x (x <= 3) inside a NAL unit
@@ -396,10 +436,20 @@ module tb_nal;
     send(TOK_FRAME_END, 0, 0, 0);
     wait_idle();
 
+    // Aborts with a slow bus and a slow host, so beats wait in the FIFO
+    cfg.pic_w = 13'd128;
+    cfg.pic_h = 13'd64;
+    cfg.slice_ctus = 12'd0;
+    host_period = 8;
+    ready_percent = 25;
+    abort_frame(0);
+    for (int i = 0; i < 12; i++) abort_frame($urandom_range(400, 5));
+    check(aborts_with_beats > 0, "an abort with a burst open and beats queued");
+
     check(split_4k_seen > 0, "a burst ended at a 4 KB boundary");
     check(wrap_seen > 0, "a burst ended at the ring end");
-    $display("bursts %0d, 4 KB ends %0d, ring ends %0d, stream %0d bytes", bursts, split_4k_seen,
-             wrap_seen, stream.size());
+    $display("bursts %0d, 4 KB ends %0d, ring ends %0d, stream %0d bytes, aborts with beats %0d",
+             bursts, split_4k_seen, wrap_seen, stream.size(), aborts_with_beats);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "mismatches");
     $finish;
