@@ -851,6 +851,7 @@ module jr_rdo_dec
   logic                          a_cbf;
   logic [RATE_W-1:0]             a_rate_main;
   logic [RATE_W-1:0]             a_rate64;
+  logic [RATE_W-1:0]             a_rate_struct0;
   logic [RATE_W-1:0]             a_rate_struct1;
   logic [RATE_W-1:0]             a_mode64;
   logic [       1:0]             a_depth;
@@ -862,7 +863,8 @@ module jr_rdo_dec
   logic [RATE_W-1:0]             a_cbf_chroma;
   logic [RATE_W-1:0]             a_cmode_rate;
   logic [       1:0]             a_split_ctx_64;
-  logic [COST_W-1:0]             s64_split_r;
+  logic [COST_W-1:0]             s64_split0_r;
+  logic [COST_W-1:0]             s64_split1_r;
 
   function automatic logic [MODE_W-1:0] map_at(
       input logic [2:0] level, input logic [7:0] z4, input logic [255:0][MODE_W-1:0] m4,
@@ -903,20 +905,23 @@ module jr_rdo_dec
     a_rate_main = a_resid +
         bin_cost(i_ctx[CTX_CBF_LUMA+((eval_head.level==3'(LVL_4))?0 : 1)], a_cbf) +
         mode_rate(a_left, a_above, eval_head.mode, i_ctx[CTX_PREV_INTRA]);
+
+    // Structure rates, kept apart from the candidate and converted on their own
+    a_rate_struct0 = '0;
     a_rate_struct1 = '0;
     case (eval_head.level)
       3'(LVL_8): begin
-        a_rate_main += bin_cost(i_ctx[CTX_PART_MODE], 1'b1);
+        a_rate_struct0 = bin_cost(i_ctx[CTX_PART_MODE], 1'b1);
         a_rate_struct1 = bin_cost(i_ctx[CTX_PART_MODE], 1'b0);
       end
       3'(LVL_16), 3'(LVL_32): begin
-        a_rate_main += bin_cost(i_ctx[CTX_SPLIT_CU+int'(a_split_ctx)], 1'b0);
+        a_rate_struct0 = bin_cost(i_ctx[CTX_SPLIT_CU+int'(a_split_ctx)], 1'b0);
         a_rate_struct1 = bin_cost(i_ctx[CTX_SPLIT_CU+int'(a_split_ctx)], 1'b1);
       end
       default: ;
     endcase
 
-    // 64x64 share: the mode and split rates ride on quadrant 0
+    // 64x64 share of a quadrant; the mode rate is converted once for the whole CU
     a_mode64 = mode_rate(
       i_left_avail ? i_left_modes[0] : MODE_W'(MODE_DC),
       MODE_W'(MODE_DC),
@@ -924,9 +929,6 @@ module jr_rdo_dec
       i_ctx[CTX_PREV_INTRA]
     );
     a_rate64 = a_resid + bin_cost(i_ctx[CTX_CBF_LUMA], a_cbf);
-    if (eval_head.pu[1:0] == 2'd0) begin
-      a_rate64 += a_mode64 + bin_cost(i_ctx[CTX_SPLIT_CU+int'(a_split_ctx_64)], 1'b0);
-    end
 
     // Chroma: residual rates add up over the TUs of one mode
     a_racc = (eval_head.comp == COMP_CB && eval_head.tu == 2'd0 ? '0 : racc_r) + a_resid;
@@ -968,8 +970,11 @@ module jr_rdo_dec
   // Stage B: lambda products
   logic [       RATE_W-1:0] b_rate_main_r;
   logic [       RATE_W-1:0] b_rate64_r;
+  logic [       RATE_W-1:0] b_rate_mode64_r;
+  logic [       RATE_W-1:0] b_rate_s0_r;
   logic [       RATE_W-1:0] b_rate_s1_r;
-  logic [       RATE_W-1:0] b_rate_s64_r;
+  logic [       RATE_W-1:0] b_rate_s64_0_r;
+  logic [       RATE_W-1:0] b_rate_s64_1_r;
   logic [             31:0] b_sse_r;
   logic [LAMBDA_FULL_W-1:0] b_lambda_r;
   logic [LAMBDA_FULL_W-1:0] b_lambda0_r;
@@ -998,24 +1003,30 @@ module jr_rdo_dec
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      b_eval_r      <= eval_head;
-      b_rate_main_r <= a_rate_main;
-      b_rate64_r    <= a_rate64;
-      b_rate_s1_r   <= a_rate_struct1;
-      b_rate_s64_r  <= bin_cost(i_ctx[CTX_SPLIT_CU+int'(a_split_ctx_64)], 1'b1);
-      b_sse_r       <= sse_head;
-      b_sse_acc_r   <= a_sse_acc;
-      b_lambda_r    <= lambda_of(eval_head.qp);
-      b_lambda0_r   <= lambda_of(qp0);
-      b_lambda_pu_r <= lambda_of(eval_head.pu_qp);
+      b_eval_r        <= eval_head;
+      b_rate_main_r   <= a_rate_main;
+      b_rate64_r      <= a_rate64;
+      b_rate_mode64_r <= a_mode64;
+      b_rate_s0_r     <= a_rate_struct0;
+      b_rate_s1_r     <= a_rate_struct1;
+      b_rate_s64_0_r  <= bin_cost(i_ctx[CTX_SPLIT_CU+int'(a_split_ctx_64)], 1'b0);
+      b_rate_s64_1_r  <= bin_cost(i_ctx[CTX_SPLIT_CU+int'(a_split_ctx_64)], 1'b1);
+      b_sse_r         <= sse_head;
+      b_sse_acc_r     <= a_sse_acc;
+      b_lambda_r      <= lambda_of(eval_head.qp);
+      b_lambda0_r     <= lambda_of(qp0);
+      b_lambda_pu_r   <= lambda_of(eval_head.pu_qp);
     end
   end
 
   // Stage C: costs and decisions
   logic [COST_W-1:0] c_j_r;
   logic [COST_W-1:0] c_j64_r;
+  logic [COST_W-1:0] c_m64_r;
+  logic [COST_W-1:0] c_s0_r;
   logic [COST_W-1:0] c_s1_r;
-  logic [COST_W-1:0] c_s64_r;
+  logic [COST_W-1:0] c_s64_0_r;
+  logic [COST_W-1:0] c_s64_1_r;
   logic [COST_W-1:0] b_j;
   logic [COST_W-1:0] b_j64;
 
@@ -1045,8 +1056,11 @@ module jr_rdo_dec
       c_eval_r <= b_eval_r;
       c_j_r    <= b_j;
       c_j64_r  <= b_j64;
-      c_s1_r <= scale(b_lambda_pu_r, b_rate_s1_r);
-      c_s64_r  <= scale(b_lambda0_r, b_rate_s64_r);
+      c_m64_r   <= scale(b_lambda0_r, b_rate_mode64_r);
+      c_s0_r    <= scale(b_lambda_pu_r, b_rate_s0_r);
+      c_s1_r    <= scale(b_lambda_pu_r, b_rate_s1_r);
+      c_s64_0_r <= scale(b_lambda0_r, b_rate_s64_0_r);
+      c_s64_1_r <= scale(b_lambda0_r, b_rate_s64_1_r);
     end
   end
 
@@ -1064,6 +1078,7 @@ module jr_rdo_dec
   logic [         3:0]             c_z16;
   logic [         1:0]             c_q;
   logic [  COST_W-1:0]             c_children;
+  logic [  COST_W-1:0]             c_whole;
   logic                            c_take_split;
   logic [         7:0]             c_z4;
 
@@ -1089,8 +1104,9 @@ module jr_rdo_dec
       c_children = cost16_r[{c_q, 2'd0}] + cost16_r[{c_q, 2'd1}] + cost16_r[{c_q, 2'd2}] +
           cost16_r[{c_q, 2'd3}];
     endcase
-    // NxN needs strictly lower; a split needs strictly lower, ties stay unsplit
-    c_take_split = (c_children + c_s1_r) < c_best_cost;
+    // NxN and a split need strictly lower, so ties stay unsplit
+    c_whole = c_best_cost + c_s0_r;
+    c_take_split = (c_children + c_s1_r) < c_whole;
   end
 
   // Chroma best
@@ -1192,7 +1208,7 @@ module jr_rdo_dec
   assign o_mid_tu = (istate_r == I_BLK) || (istate_r == I_CBLK);
 
   assign win64 = (istate_r == I_LUMA_WAIT) && luma_pending_r == '0 && !luma_issue && !luma_done_r &&
-      !edge_split[0] && (best64 < quads_sum + s64_split_r);
+      !edge_split[0] && (best64 + s64_split0_r <= quads_sum + s64_split1_r);
 
   // Luma evaluations still outstanding
 
@@ -1224,7 +1240,7 @@ module jr_rdo_dec
       // Luma is settled once every evaluation has retired after the walk ended
       if (istate_r == I_LUMA_WAIT && luma_pending_r == '0 && !luma_issue && !luma_done_r) begin
         luma_done_r <= 1'b1;
-        // The 64x64 CU needs a strictly lower cost, so a tie keeps the quadrants
+        // A tie goes to the 64x64 CU
         if (win64) begin
           split_r <= '0;
         end
@@ -1255,9 +1271,11 @@ module jr_rdo_dec
       best_cost_r <= c_best_cost;
       best_mode_r <= c_best_mode;
       if (c_eval_r.in64) begin
-        part64_r[c_eval_r.k64] <= (c_eval_r.pu[1:0] == 2'd0 ? '0 : part64_r[c_eval_r.k64]) + c_j64_r;
+        part64_r[c_eval_r.k64] <= (c_eval_r.pu[1:0] == 2'd0 ? c_m64_r : part64_r[c_eval_r.k64]) +
+            c_j64_r;
         mode64_r[c_eval_r.k64] <= c_eval_r.mode;
-        s64_split_r <= c_s64_r;
+        s64_split0_r <= c_s64_0_r;
+        s64_split1_r <= c_s64_1_r;
       end
       if (c_eval_r.last_of_pu) begin
         case (c_eval_r.level)
@@ -1267,15 +1285,15 @@ module jr_rdo_dec
           end
           3'(LVL_8): begin
             map8_r[c_z8]  <= c_best_mode;
-            cost8_r[c_z8] <= c_take_split ? c_children + c_s1_r : c_best_cost;
+            cost8_r[c_z8] <= c_take_split ? c_children + c_s1_r : c_whole;
           end
           3'(LVL_16): begin
             map16_r[c_z16]  <= c_best_mode;
-            cost16_r[c_z16] <= c_take_split ? c_children + c_s1_r : c_best_cost;
+            cost16_r[c_z16] <= c_take_split ? c_children + c_s1_r : c_whole;
           end
           default: begin
             map32_r[c_q]  <= c_best_mode;
-            cost32_r[c_q] <= c_take_split ? c_children + c_s1_r : c_best_cost;
+            cost32_r[c_q] <= c_take_split ? c_children + c_s1_r : c_whole;
           end
         endcase
       end

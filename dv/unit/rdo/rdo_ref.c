@@ -560,8 +560,7 @@ static void decide(uint32_t *split_out) {
         int mode = ref_cand_mode(ctu_addr, 256 + z8, k), cbf;
         long long r, sse;
         eval_tb(0, 3, x4, y4, mode, qp, &r, &cbf, &sse);
-        r += bin_q15(ctx_now[9], cbf) + mode_bits(nb_mode(1, x4, y4, 1), nb_mode(1, x4, y4, 0), mode) +
-             bin_q15(ctx_now[5], 1);
+        r += bin_q15(ctx_now[9], cbf) + mode_bits(nb_mode(1, x4, y4, 1), nb_mode(1, x4, y4, 0), mode);
         long long j = (sse << 4) + term(lam, r);
         if (k == 0 || j < best) {
           best = j;
@@ -569,12 +568,13 @@ static void decide(uint32_t *split_out) {
         }
       }
       dec_map8[z8] = bm;
-      long long t0 = term(lam, bin_q15(ctx_now[5], 0));
-      if (sum4[z8] + t0 < best) {
+      long long nxn = sum4[z8] + term(lam, bin_q15(ctx_now[5], 0));
+      long long whole = best + term(lam, bin_q15(ctx_now[5], 1));
+      if (nxn < whole) {
         dec_nxn[z8] = 1;
-        cost8[z8] = sum4[z8] + t0;
+        cost8[z8] = nxn;
       } else {
-        cost8[z8] = best;
+        cost8[z8] = whole;
       }
     }
     /* 16x16 CUs */
@@ -589,8 +589,7 @@ static void decide(uint32_t *split_out) {
         int mode = ref_cand_mode(ctu_addr, 320 + z16, k), cbf;
         long long r, sse;
         eval_tb(0, 4, 2 * x8, 2 * y8, mode, qp, &r, &cbf, &sse);
-        r += bin_q15(ctx_now[9], cbf) + mode_bits(nb_mode(2, 2 * x8, 2 * y8, 1), nb_mode(2, 2 * x8, 2 * y8, 0), mode) +
-             bin_q15(ctx_now[2 + sc], 0);
+        r += bin_q15(ctx_now[9], cbf) + mode_bits(nb_mode(2, 2 * x8, 2 * y8, 1), nb_mode(2, 2 * x8, 2 * y8, 0), mode);
         long long j = (sse << 4) + term(lam, r);
         if (k == 0 || j < best) {
           best = j;
@@ -600,11 +599,12 @@ static void decide(uint32_t *split_out) {
       dec_map16[z16] = bm;
       long long children = cost8[4 * z16] + cost8[4 * z16 + 1] + cost8[4 * z16 + 2] + cost8[4 * z16 + 3];
       long long t1 = term(lam, bin_q15(ctx_now[2 + sc], 1));
-      if (children + t1 < best) {
+      long long whole = best + term(lam, bin_q15(ctx_now[2 + sc], 0));
+      if (children + t1 < whole) {
         cost16[z16] = children + t1;
         split |= 1u << (5 + z16);
       } else {
-        cost16[z16] = best;
+        cost16[z16] = whole;
         split &= ~(1u << (5 + z16));
       }
     }
@@ -638,8 +638,7 @@ static void decide(uint32_t *split_out) {
       eval_tb(0, 5, 2 * qx, 2 * qy, mode, qp, &r, &cbf, &sse);
       if (is32) {
         long long r32 = r + bin_q15(ctx_now[9], cbf) +
-                        mode_bits(nb_mode(3, 2 * qx, 2 * qy, 1), nb_mode(3, 2 * qx, 2 * qy, 0), mode) +
-                        bin_q15(ctx_now[2 + sc], 0);
+                        mode_bits(nb_mode(3, 2 * qx, 2 * qy, 1), nb_mode(3, 2 * qx, 2 * qy, 0), mode);
         long long jj = (sse << 4) + term(lam, r32);
         if (k == 0 || jj < best) {
           best = jj;
@@ -648,19 +647,20 @@ static void decide(uint32_t *split_out) {
       }
       if (j64 >= 0) {
         long long r64 = r + bin_q15(ctx_now[8], cbf);
-        if (q == 0) r64 += mode_bits(left_avail ? left_modes[0] : 1, 1, mode) + bin_q15(ctx_now[2 + sc64], 0);
-        part64[j64] = (q == 0 ? 0 : part64[j64]) + (sse << 4) + term(lam0, r64);
+        long long m64 = term(lam0, mode_bits(left_avail ? left_modes[0] : 1, 1, mode));
+        part64[j64] = (q == 0 ? m64 : part64[j64]) + (sse << 4) + term(lam0, r64);
         mode64s[j64] = mode;
       }
     }
     dec_map32[q] = bm;
     long long children = cost16[4 * q] + cost16[4 * q + 1] + cost16[4 * q + 2] + cost16[4 * q + 3];
     long long t1 = term(lam, bin_q15(ctx_now[2 + sc], 1));
-    if (children + t1 < best) {
+    long long whole = best + term(lam, bin_q15(ctx_now[2 + sc], 0));
+    if (children + t1 < whole) {
       cost32[q] = children + t1;
       split |= 1u << (1 + q);
     } else {
-      cost32[q] = best;
+      cost32[q] = whole;
       split &= ~(1u << (1 + q));
       for (int i = 0; i < 4; i++) split &= ~(1u << (5 + 4 * q + i));
     }
@@ -673,8 +673,9 @@ static void decide(uint32_t *split_out) {
         best = part64[k];
         bk = k;
       }
+    long long t0 = term(lam0, bin_q15(ctx_now[2 + sc64], 0));
     long long t1 = term(lam0, bin_q15(ctx_now[2 + sc64], 1));
-    if (best < cost32[0] + cost32[1] + cost32[2] + cost32[3] + t1) {
+    if (best + t0 <= cost32[0] + cost32[1] + cost32[2] + cost32[3] + t1) {
       split = 0;
       dec_mode64 = mode64s[bk];
     } else {
