@@ -5,6 +5,7 @@ fifo16
 
 [options]
 mode prove
+timeout 120
 depth 8
 
 [engines]

@@ -5,6 +5,7 @@ depth4
 
 [options]
 mode prove
+timeout 120
 
 [engines]
 abc pdr

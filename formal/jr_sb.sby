@@ -1,6 +1,7 @@
 # Scoreboard of a 4x4-block CTU (DIM 4), full proof by k-induction
 [options]
 mode prove
+timeout 120
 depth 4
 
 [engines]

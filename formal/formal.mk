@@ -1,0 +1,25 @@
+# Formal proofs: every formal/*.sby runs in build/formal, and any result other
+# than a pass (a failure, an error, a timeout or an undecided induction) fails
+SBY ?= sby
+FORMAL_DIR := build/formal
+FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
+
+.PHONY: formal
+
+# The .sby files name their sources relative to build/formal
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	@passed=0; \
+	failed=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  start=$$SECONDS; \
+	  if (cd $(FORMAL_DIR) && $(SBY) -f --prefix $$proof ../../formal/$$proof.sby >$$proof.log 2>&1); then \
+	    echo "$$proof: pass ($$((SECONDS - start)) s)"; \
+	    passed=$$((passed + 1)); \
+	  else \
+	    echo "$$proof: fail ($$((SECONDS - start)) s), see $(FORMAL_DIR)/$$proof.log"; \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
