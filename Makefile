@@ -24,7 +24,7 @@ UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 all: lint test elab
 
 # The continuous-integration command
-ci: lint elab test
+ci: lint elab formal test
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -46,6 +46,7 @@ test-unit-%:
 include tools/tools.mk
 -include dv/model/model.mk
 -include dv/tb/tb.mk
+include formal/formal.mk
 
 # One-line RTL faults: the table is drawn once, then each unit's share runs against its test
 MUTANT_UNITS ?=

@@ -10,5 +10,6 @@ Jarosite-VENC
    algorithm
    model
    verification
+   formal
    design_review
    known_issues

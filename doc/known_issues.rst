@@ -24,9 +24,9 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - Four-deep job queue beyond one running job, abort and per-unit clock enables under traffic
      - not tested at the top level
      - The register logic exists, the top-level tests for it do not yet.
-   * - Coverage, formal proofs and mutants
+   * - Line and branch coverage
      - not built
-     - The CI targets for them are not in place yet.
+     - The coverage target and its 90% check are not in place yet, so no coverage figure has been measured.
    * - BD-rate at most 3.0% against the exhaustive 35-mode full RDO
      - target missed
      - ``make model-bdrate`` measures 7.7% (YUV 6:1:1) and 8.3% (luma) over four pictures at QP 22, 27, 32 and 37 on the reference model. Keeping only the rough candidates costs about 2.5%, the decision pass with source references inside the CTU and luma-only splits about 5.6%. Not part of CI, because it runs the exhaustive model.
