@@ -454,13 +454,6 @@ int jr_tb_model_stream_check(int slot, unsigned long long stream_start, uint32_t
     return 0;
 }
 
-void jr_tb_exit(int code)
-{
-    fflush(stdout);
-    fflush(stderr);
-    exit(code);
-}
-
 int jr_tb_mkdir(const char *path)
 {
     char command[1024];

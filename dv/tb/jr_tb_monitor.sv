@@ -40,6 +40,7 @@ module jr_tb_monitor
     longint out_time;
     longint cycles;
     bit     seen;
+    bit     from_input;
   } stage_t;
 
   typedef struct {
@@ -57,6 +58,7 @@ module jr_tb_monitor
   int                    record_errors = 0;
   longint                last_out          [NUM_STAGES];
   bit                    out_seen          [NUM_STAGES];
+  bit                    last_out_stalled  [NUM_STAGES];
   longint                fetch_handshake;
   bit                    fetch_seen;
   int                    fetch_key = -1;
@@ -101,7 +103,11 @@ module jr_tb_monitor
     end else begin
       if (!stages[stage].exists(k) || stages[stage][k].seen) return;
       start = stages[stage][k].in_time;
-      if (out_seen[stage] && last_out[stage] > start) start = last_out[stage];
+      stages[stage][k].from_input = 1'b1;
+      if (out_seen[stage] && last_out[stage] > start) begin
+        start = last_out[stage];
+        stages[stage][k].from_input = last_out_stalled[stage];
+      end
     end
     stages[stage][k].out_time = now;
     stages[stage][k].cycles = now - start;
@@ -127,6 +133,10 @@ module jr_tb_monitor
       // Fetch has no input handshake, so its time runs from its previous handover
       if (i_fetch_valid)
         stage_out(STAGE_FETCH, key(i_fetch_desc.tag, i_fetch_desc.addr), i_fetch_desc.pass1);
+      // An output held by backpressure makes the next figure a latency, not an interval
+      if (i_rmd_valid && i_rmd_ready) last_out_stalled[STAGE_RMD] = (now != last_out[STAGE_RMD]);
+      if (i_rc_valid && i_rc_ready) last_out_stalled[STAGE_RC] = (now != last_out[STAGE_RC]);
+      if (i_s2_valid && i_s2_ready) last_out_stalled[STAGE_S2] = (now != last_out[STAGE_S2]);
       if (i_fetch_valid && i_fetch_ready) handovers[STAGE_FETCH]++;
       if (i_rmd_valid && i_rmd_ready) handovers[STAGE_RMD]++;
       if (i_rc_valid && i_rc_ready) handovers[STAGE_RC]++;

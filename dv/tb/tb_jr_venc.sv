@@ -94,7 +94,7 @@ module tb_jr_venc;
     input int unsigned bytes,
     input int whole
   );
-  import "DPI-C" function void jr_tb_exit(input int code);
+  import "DPI-C" function void jr_tb_finish(input int code);
   import "DPI-C" function int jr_tb_error_count();
   import "DPI-C" function int jr_tb_mkdir(input string path);
 
@@ -341,8 +341,7 @@ module tb_jr_venc;
     end
     if (report) $fclose(report);
     $display("%0d passed, %0d failed", host.passed, host.failed);
-    if (host.failed > 0) jr_tb_exit(1);
-    $finish;
+    jr_tb_finish(host.failed > 0 ? 1 : 0);
   endtask
 
   // Watchdog
@@ -672,6 +671,7 @@ module tb_jr_venc;
       int bin_total = -1;
       int coder = -1;
       string miss = "";
+      bit idle_start;
       for (int s = 0; s < 4; s++)
       cycles[s] = (u_mon.stages[s].exists(k) && u_mon.stages[s][k].seen) ?
           u_mon.stages[s][k].cycles : -1;
@@ -680,18 +680,20 @@ module tb_jr_venc;
         bin_total = u_mon.feedback[k].bin_total;
         coder = u_mon.feedback[k].cycles;
       end
-      // The first CTU's rough figure includes the pipeline fill, so only the later ones,
-      // which measure the initiation interval, are held to 4,096 cycles
-      if (cycles[1] < 0 || (addr > 0 && (cycles[1] < 4096 || cycles[1] > 4096 + 32)))
+      // A CTU that found the rough decision idle measures its latency, which has no target.
+      // Back to back, the figure is the initiation interval and must be 4,096 cycles.
+      idle_start = !(u_mon.stages[1].exists(k) && !u_mon.stages[1][k].from_input);
+      if (cycles[1] < 0 || (!idle_start && (cycles[1] < 4096 || cycles[1] > 4096 + 32)))
         miss = {miss, " rough"};
       if (cycles[0] < 0 || cycles[0] > 6400) miss = {miss, " fetch"};
-      if (addr == 0 && cycles[1] > 6400) miss = {miss, " rough"};
+      if (idle_start && cycles[1] > 6400) miss = {miss, " rough"};
       if (cycles[2] < 0 || cycles[2] > 6400) miss = {miss, " rc"};
       if (cycles[3] < 0 || cycles[3] > 6400) miss = {miss, " stage2"};
       if (coder < 0 || coder > 6400) miss = {miss, " coder"};
       if (bits < 0 || bits > limit_bits) miss = {miss, " size"};
-      $fdisplay(report, "  %3d %8d %8d %8d %8d %8d %8d %8d%s", addr, cycles[0], cycles[1],
-                cycles[2], cycles[3], coder, bits, bin_total, miss == "" ? "" : {"  MISS", miss});
+      $fdisplay(report, "  %3d %8d %8d%s %8d %8d %8d %8d %8d%s", addr, cycles[0], cycles[1],
+                idle_start ? "*" : " ", cycles[2], cycles[3], coder, bits, bin_total,
+                miss == "" ? "" : {"  MISS", miss});
       if (miss != "") misses++;
       check(bits >= 0 && bits <= limit_bits, $sformatf(
             "%s: CTU %0d coded in %0d bits, limit %0d", job.name, addr, bits, limit_bits));
