@@ -114,6 +114,7 @@ module jr_rdo
   logic                 decided_r;
   logic                 sdh_en_r;
   logic                 ts_en_r;
+  logic                 bd10_r;
   logic [          6:0] ctus_x_r;
 
   always_ff @(posedge i_clk) begin
@@ -125,6 +126,7 @@ module jr_rdo
       decided_r  <= !i_cfg.rough_only;
       sdh_en_r   <= i_cfg.sdh_en;
       ts_en_r    <= i_cfg.ts_en;
+      bd10_r     <= (BIT_DEPTH == 10) && i_cfg.fmt_p010;
       ctus_x_r   <= 7'((i_cfg.pic_w + PIC_DIM_W'(63)) >> 6);
     end
   end
@@ -363,8 +365,7 @@ module jr_rdo
   end
 
   jr_rdo_dec #(
-      .BIT_DEPTH(BIT_DEPTH),
-      .RDO_CAND (RDO_CAND)
+      .RDO_CAND(RDO_CAND)
   ) u_dec (
       .i_clk          (i_clk),
       .i_rst_n        (unit_rst_n),
@@ -372,6 +373,7 @@ module jr_rdo
       .i_ctx          (ctx_snapshot),
       .i_sdh_en       (sdh_en_r),
       .i_ts_en        (ts_en_r),
+      .i_bd10         (bd10_r),
       .i_lim8_x       (lim8_x_r),
       .i_lim8_y       (lim8_y_r),
       .i_qg_depth     (qg_depth_r),

@@ -11,8 +11,7 @@ module jr_rdo_dec
   import jr_rate_pkg::*;
   import jr_lambda_pkg::*;
 #(
-    parameter int BIT_DEPTH = 10,
-    parameter int RDO_CAND  = 3
+    parameter int RDO_CAND = 3
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -22,6 +21,7 @@ module jr_rdo_dec
     input jr_ctx_set_t                              i_ctx,
     input logic                                     i_sdh_en,
     input logic                                     i_ts_en,
+    input logic                                     i_bd10,
     input logic        [           3:0]             i_lim8_x,
     input logic        [           3:0]             i_lim8_y,
     input logic        [           1:0]             i_qg_depth,
@@ -65,7 +65,6 @@ module jr_rdo_dec
 
   localparam int COST_W = 44;
   localparam int RATE_W = 32;
-  localparam int LAMBDA_SH = 2 * (BIT_DEPTH - 8);
   localparam int LAMBDA_FULL_W = LAMBDA_W + 4;
   localparam int EVAL_DEPTH = 64;
   localparam int RES_DEPTH = 64;
@@ -111,8 +110,10 @@ module jr_rdo_dec
     return RATE_W'(BITS_Q15[state[5:0]][bin!=state[6]]);
   endfunction
 
-  function automatic logic [LAMBDA_FULL_W-1:0] lambda_of(input logic [QP_W-1:0] qp);
-    return LAMBDA_FULL_W'(lambda_q8(LAMBDA_QP_W'(qp))) << LAMBDA_SH;
+  // The BD shift follows the stream's bit depth, so an 8-bit job in a 10-bit build is unshifted
+  function automatic logic [LAMBDA_FULL_W-1:0] lambda_of(input logic [QP_W-1:0] qp,
+                                                         input logic bd10);
+    return LAMBDA_FULL_W'(lambda_q8(LAMBDA_QP_W'(qp))) << (bd10 ? 4 : 0);
   endfunction
 
   // QP of the quantization group holding 16x16 block (x16, y16)
@@ -1013,9 +1014,9 @@ module jr_rdo_dec
       b_rate_s64_1_r  <= bin_cost(i_ctx[CTX_SPLIT_CU+int'(a_split_ctx_64)], 1'b1);
       b_sse_r         <= sse_head;
       b_sse_acc_r     <= a_sse_acc;
-      b_lambda_r      <= lambda_of(eval_head.qp);
-      b_lambda0_r     <= lambda_of(qp0);
-      b_lambda_pu_r   <= lambda_of(eval_head.pu_qp);
+      b_lambda_r      <= lambda_of(eval_head.qp, i_bd10);
+      b_lambda0_r     <= lambda_of(qp0, i_bd10);
+      b_lambda_pu_r   <= lambda_of(eval_head.pu_qp, i_bd10);
     end
   end
 

@@ -708,6 +708,7 @@ module tb_rdo;
     cfg.rough_only = rough;
     cfg.sdh_en = 1'($urandom);
     cfg.ts_en = 1'($urandom);
+    cfg.fmt_p010 = (BIT_DEPTH == 10);
     for (int a = 0; a < ((w + 63) / 64) * ((h + 63) / 64); a++) begin
       for (int c = 0; c < NUM_CTX; c++) fb_ctx_of[a][c] = CTX_STATE_W'($urandom % 128);
     end
