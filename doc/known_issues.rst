@@ -18,9 +18,6 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - SAO statistics, decision and application
      - not built
      - Every CTU codes SAO as off.
-   * - Byte-limited dependent slice segments
-     - not built
-     - Only CTU-count slices are coded.
    * - Four-deep job queue beyond one running job, abort and per-unit clock enables under traffic
      - not tested at the top level
      - The register logic exists, the top-level tests for it do not yet.
@@ -36,6 +33,27 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - Column-pass buffers of the forward and inverse transforms are flops of about 33 to 37 kbit each
      - rule broken
      - They need up to eight reads per cycle from TUs of mixed sizes, which the RAM wrappers cannot give. Arrays over 4,096 bits should sit behind the RAM wrappers.
+   * - Stage-2 cycles with the full decision
+     - target missed
+     - CTUs take up to 8,893 stage-2 cycles against the 6,400 target (``make test-top-decision-64``, per-CTU figures in ``build/tb/report-decision-64.txt``), and most full-decision CTUs of the other decision tests take 6,592 to 7,847. Early termination and the work limit, which bound this, are not built, and the 64x64 CU's chroma is evaluated only after the 64x64 decision.
+   * - Coder cycles per CTU
+     - target missed
+     - The coder spends 7,972 cycles on the single CTU of ``make test-top-frame-basic`` (10,359 bins), counted from its record word to its end, against the 6,400 target. Where the time goes (record walk, SAO wait or stream backpressure) has not been measured.
+   * - Pipeline depth of the decision pass and the rate estimator
+     - timing not met by estimate
+     - Three stages of ``jr_rdo_dec`` and ``jr_rate`` (the mode rate with the forwarded best mode, a 25x32 multiply in one stage, and the whole-CG syntax with 45 context look-ups) are too deep for 2.5 ns. Synthesis has not been run on them.
+   * - ``jr_rdo_dec`` has about 1,350 lines
+     - style rule broken
+     - The decision pass should be split into modules of at most about 600 lines of logic.
+   * - SATD sums of the reference model
+     - model differs from the specification
+     - The model's ``satd_ctu`` and ``satd_qg`` still include 8x8 PUs outside the picture. Rate control does not use them yet, so no test compares them.
+   * - APB read data
+     - weakness
+     - The register block captures read data in the APB setup phase, so a value that changes between setup and access is returned as it was at setup.
+   * - Byte-limited dependent slice segments and the slice-start context load
+     - not built
+     - The coder always starts independent segments, and a slice start stalls it for about 35 cycles while the contexts are initialised.
    * - Layout and timing sign-off
      - not run
      - Synthesis and the router have not been run on the design.
