@@ -14,6 +14,7 @@ module jr_pred
     input logic    i_rst_n,
     input jr_cfg_t i_cfg,
     input logic    i_frame_start,
+    input logic    i_abort,
 
     input logic         i_ctu_start,
     input jr_ctu_desc_t i_ctu,
@@ -232,6 +233,9 @@ module jr_pred
     if (!i_rst_n) begin
       valid_r <= '0;
       first_r <= '0;
+    end else if (i_abort) begin
+      valid_r <= '0;
+      first_r <= '0;
     end else begin
       valid_r <= {valid_r[LAST-1:1], i_cmd_valid};
       first_r <= {first_r[LAST-1:1], i_cmd_valid && (i_cmd.blk == '0)};
@@ -364,12 +368,17 @@ module jr_pred
   );
 
   // Stages 6 to 8: block engine
+  // The last stage is held off in the abort cycle, so no block leaves after it
+  logic [8:6] engine_valid;
+
+  assign engine_valid = i_abort ? '0 : valid_r[8:6];
+
   jr_pred_blk #(
       .BIT_DEPTH(BIT_DEPTH)
   ) u_blk (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_valid     (valid_r[8:6]),
+      .i_valid     (engine_valid),
       .i_cmd6      (cmd_r[6]),
       .i_cmd8      (cmd_r[8]),
       .i_src8      (src_r[8]),
@@ -441,6 +450,9 @@ module jr_pred
 
   a_cmd_not_with_ctu_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctu_start |-> !i_cmd_valid);
+
+  a_no_block_after_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |=> !o_blk_valid);
 
   a_tu_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -14,6 +14,7 @@ module jr_recon
     input logic    i_rst_n,
     input jr_cfg_t i_cfg,
     input logic    i_frame_start,
+    input logic    i_abort,
 
     input logic         i_ctu_start,
     input jr_ctu_desc_t i_ctu,
@@ -79,6 +80,10 @@ module jr_recon
   logic recon_slot_r;
   logic last_in_frame_r;
   logic frame_busy_r;
+  logic drop_r;
+  logic work_rst_n;
+  logic blk_in;
+  logic cg_in;
   logic bd10_r;
 
   // Keep verdicts
@@ -157,6 +162,8 @@ module jr_recon
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       frame_busy_r <= 1'b0;
+    end else if (i_abort) begin
+      frame_busy_r <= 1'b0;
     end else if (i_frame_start) begin
       frame_busy_r <= 1'b1;
     end else if (i_commit && last_in_frame_r) begin
@@ -164,10 +171,30 @@ module jr_recon
     end
   end
 
+  // Abort
+  // The queue, the inverse transform and the keep verdicts are cleared by the
+  // abort. Levels of blocks that jr_xfm still holds keep arriving after it, and
+  // a part of a TU would stall the inverse transform, so every block and level
+  // is ignored until the next frame starts.
+  assign work_rst_n = i_rst_n && !i_abort;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_r <= 1'b0;
+    end else if (i_abort) begin
+      drop_r <= 1'b1;
+    end else if (i_frame_start) begin
+      drop_r <= 1'b0;
+    end
+  end
+
+  assign blk_in = i_blk_valid && !drop_r;
+  assign cg_in = i_cg_valid && !drop_r;
+
   // Keep verdicts, taken by the first CG of each reconstruction-pass TU
-  assign tu_start_cg = i_cg_valid && i_cg_cmd.recon && (i_cg_cmd.blk == '0);
+  assign tu_start_cg = cg_in && i_cg_cmd.recon && (i_cg_cmd.blk == '0);
   assign keep_pop = tu_start_cg && !keep_empty;
-  assign keep_push = i_keep_valid && !(tu_start_cg && keep_empty);
+  assign keep_push = i_keep_valid && !drop_r && !(tu_start_cg && keep_empty);
   assign keep_now = keep_empty ? i_keep : keep_head;
 
   jr_fifo #(
@@ -175,7 +202,7 @@ module jr_recon
       .WIDTH(1)
   ) u_keep (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(work_rst_n),
       .i_push (keep_push),
       .i_data (i_keep),
       .o_full (keep_full),
@@ -206,9 +233,9 @@ module jr_recon
 
   jr_itx u_itx (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(work_rst_n),
       .i_cfg  (i_cfg),
-      .i_valid(i_cg_valid),
+      .i_valid(cg_in),
       .i_cmd  (i_cg_cmd),
       .i_lvl  (itx_lvl),
       .o_valid(itx_valid),
@@ -223,8 +250,8 @@ module jr_recon
       .WIDTH(QUEUE_W)
   ) u_queue (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (i_blk_valid),
+      .i_rst_n(work_rst_n),
+      .i_push (blk_in),
       .i_data ({i_blk_cmd, i_blk_pred, i_blk_src}),
       .i_pop  (itx_valid),
       .o_valid(queue_valid),
@@ -251,7 +278,7 @@ module jr_recon
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!work_rst_n) begin
       valid1_r  <= 1'b0;
       valid2_r  <= 1'b0;
       valid3_r  <= 1'b0;
@@ -287,7 +314,7 @@ module jr_recon
     endcase
   end
 
-  assign o_blk_done_valid = valid1_r && cmd1_r.recon;
+  assign o_blk_done_valid = valid1_r && cmd1_r.recon && !drop_r;
   assign o_blk_done_cmd = cmd1_r;
 
   // Slot 1 starts at word REC_WORDS
@@ -300,7 +327,7 @@ module jr_recon
       .WIDTH(16 * BIT_DEPTH)
   ) u_buffer (
       .i_clk    (i_clk),
-      .i_wr_en  (valid1_r && cmd1_r.recon),
+      .i_wr_en  (valid1_r && cmd1_r.recon && !drop_r),
       .i_wr_addr(buffer_wr_addr),
       .i_wr_data(rec1_r),
       .i_rd_en  (i_lf_rd_en),
@@ -317,7 +344,7 @@ module jr_recon
       .i_ctu_start(i_ctu_start),
       .i_ctu_x    (i_ctu.x),
       .i_commit   (i_commit),
-      .i_wr_en    (valid1_r && cmd1_r.recon),
+      .i_wr_en    (valid1_r && cmd1_r.recon && !drop_r),
       .i_wr_comp  (cmd1_r.comp),
       .i_wr_bx    (bx1),
       .i_wr_by    (by1),
@@ -366,7 +393,7 @@ module jr_recon
     end
   end
 
-  assign o_tu_done_valid = tu_done_r;
+  assign o_tu_done_valid = tu_done_r && !drop_r;
   assign o_tu_done_cmd = tu_cmd_r;
   assign o_tu_sse = tu_sse_r;
 
@@ -403,7 +430,7 @@ module jr_recon
       edge_tu_r <= 1'b0;
     end else begin
       edge_tu_r <= i_blk_valid && i_blk_cmd.recon && (i_blk_cmd.comp == COMP_Y) &&
-          (i_blk_cmd.blk == '0) && !i_rollback && (discard_count_r == '0);
+          (i_blk_cmd.blk == '0) && !i_rollback && (discard_count_r == '0) && !i_abort && !drop_r;
     end
   end
 
@@ -452,6 +479,10 @@ module jr_recon
     itx_valid |-> queue_valid && (head_cmd.comp == itx_cmd.comp) &&
         (head_cmd.x4 == itx_cmd.x4) && (head_cmd.y4 == itx_cmd.y4) &&
         (head_cmd.blk == itx_cmd.blk) && (head_cmd.recon == itx_cmd.recon));
+
+  a_no_results_while_dropping :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    drop_r |-> !o_tu_done_valid && !o_blk_done_valid);
 
   a_keep_not_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_keep_valid |-> !keep_full);

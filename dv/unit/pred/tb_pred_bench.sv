@@ -81,6 +81,7 @@ module tb_pred_bench #(
   logic [15:0][BIT_DEPTH-1:0] blk_pred;
   logic [15:0][BIT_DEPTH-1:0] blk_src;
   logic idle;
+  logic abort;
 
   expect_t expected[$];
   longint cycle;
@@ -96,6 +97,7 @@ module tb_pred_bench #(
       .i_rst_n      (rst_n),
       .i_cfg        (cfg),
       .i_frame_start(1'b0),
+      .i_abort      (abort),
       .i_ctu_start  (ctu_start),
       .i_ctu        (ctu),
       .i_cmd_valid  (cmd_valid),
@@ -284,6 +286,7 @@ module tb_pred_bench #(
     ctu = '0;
     cfg = '0;
     nb_busy = 1'b0;
+    abort = 1'b0;
     for (int a = 0; a < 2; a++)
     for (int b = 0; b < 6; b++)
     for (int m = 0; m < 35; m++) for (int p = 0; p < 2; p++) hit[a][b][m][p] = 0;
@@ -396,6 +399,31 @@ module tb_pred_bench #(
         $error("bench %0d: %0d blocks missing", BENCH, expected.size());
         failed++;
         expected.delete();
+      end
+      // Abort while a TU is in flight: no block leaves after the abort cycle,
+      // and the unit is idle once jr_recon drops its busy flag
+      if (n == CTUS / 4) begin
+        fork
+          issue_tu(0, 5, 0, 0, $urandom_range(0, 34), 1, 0);
+          begin
+            repeat (17) @(negedge clk);
+            abort   = 1'b1;
+            nb_busy = 1'b0;
+          end
+        join_any
+        disable fork;
+        cmd_valid = 1'b0;
+        @(negedge clk);
+        abort = 1'b0;
+        expected.delete();
+        repeat (PRED_LAT + 2) begin
+          if (blk_valid || !idle) begin
+            $error("bench %0d: block out or busy after an abort", BENCH);
+            failed++;
+          end
+          @(negedge clk);
+        end
+        nb_busy = 1'b1;
       end
       // Reset while a TU is in flight; the next CTU starts in the first
       // cycle after reset

@@ -71,6 +71,7 @@ module tb_recon_bench #(
   logic [63:0][QP_W-1:0] qpy_map;
   logic [255:0][1:0] edge_map;
   logic idle;
+  logic abort;
 
   // CG side: the block stream delayed by CG_DELAY cycles
   logic [CG_DELAY:1] cg_valid_r;
@@ -107,6 +108,7 @@ module tb_recon_bench #(
       .i_rst_n         (rst_n),
       .i_cfg           (cfg),
       .i_frame_start   (frame_start),
+      .i_abort         (abort),
       .i_ctu_start     (ctu_start),
       .i_ctu           (ctu),
       .i_blk_valid     (blk_valid),
@@ -508,6 +510,7 @@ module tb_recon_bench #(
     rst_n = 1'b0;
     cfg = '0;
     frame_start = 1'b0;
+    abort = 1'b0;
     ctu_start = 1'b0;
     ctu = '0;
     blk_valid = 1'b0;
@@ -544,6 +547,45 @@ module tb_recon_bench #(
     cfg.cb_qp_offset = 5'($urandom_range(0, 24) - 12);
     cfg.cr_qp_offset = 5'($urandom_range(0, 24) - 12);
     bd = (BIT_DEPTH > 8) ? 10 : 8;
+
+    // A frame cut short by an abort. The levels of the blocks sent before it
+    // still arrive, and they must leave no result behind.
+    for (int cut = 2; cut <= 26; cut += 8) begin
+      int guard;
+      frame_start = 1'b1;
+      @(negedge clk);
+      frame_start = 1'b0;
+      ctu = '0;
+      ctu_start = 1'b1;
+      @(negedge clk);
+      ctu_start = 1'b0;
+      repeat (TOP_LINE_LOAD_CYCLES) @(negedge clk);
+      fork
+        send_tu(0, 5, 0, 0, 1, 1'($urandom));
+        repeat (cut) @(negedge clk);
+      join_any
+      disable fork;
+      blk_valid = 1'b0;
+      keep_valid_early = 1'b0;
+      abort = 1'b1;
+      @(negedge clk);
+      abort = 1'b0;
+      blk_expect.delete();
+      tu_expect.delete();
+      // The next frame starts only once jr_xfm is idle as well
+      repeat (CG_DELAY + 2) @(negedge clk);
+      guard = 0;
+      while (!idle && guard < 200) begin
+        @(negedge clk);
+        guard++;
+      end
+      if (!idle || nb_busy) begin
+        $display("not idle 200 cycles after an abort at block %0d", cut);
+        failed++;
+      end else begin
+        passed++;
+      end
+    end
 
     // A frame cut short by reset while blocks are in flight
     frame_start = 1'b1;
