@@ -80,7 +80,7 @@ A stage starts CTU k when the descriptor of k has been handed to it and it has p
      -
      - at most 6,400
 
-When a CTU finds the rough decision idle (the first CTU of a frame, or after the stage waited for input or for its previous output to be taken), its rough figure is the latency from the handover, and it is reported with a ``*`` and without the 4,096 target, only with the 6,400 limit. Back to back, the figure is the initiation interval and must be 4,096 cycles. Every CTU's figures go into ``build/tb/report-<test>.txt`` with its bits and bins, and a CTU that misses a target is marked ``MISS`` there and counts as a failure of the test. The loop filter has no observation point at its output, so its own cycles are not measured.
+When a CTU finds the rough decision idle (the first CTU of a frame, or after the stage waited for input, or waited more than 32 cycles for its previous output to be taken), its rough figure is the latency from the handover, and it is reported with a ``*`` and without the 4,096 target, only with the 6,400 limit. Back to back, the figure is the initiation interval and must be 4,096 cycles. Every CTU's figures go into ``build/tb/report-<test>.txt`` with its bits and bins, and a CTU that misses a target is marked ``MISS`` there and counts as a failure of the test. The loop filter has no observation point at its output, so its own cycles are not measured.
 
 Tests
 -----
@@ -183,3 +183,14 @@ Not written yet
 * Differing QG QPs (review case 1). They need rate control, and the model only spreads QG QPs through a test hook that has no register.
 * Rate control, the frame cap and two-pass frames, byte-limited dependent segments, SAO, unit clock-enable changes under traffic, and the RING_SPACE interrupt with RING_THRESH. The testbench sets a wide-open work budget because the model has no work limit yet.
 * Frames of more than one picture per source file beyond the first frame, and the 4096x128 pictures, which take too long in simulation for CI.
+
+Status
+------
+
+At this landing every top-level test builds and runs in every shipped configuration. ``test-top-apb``, ``test-top-frame-200x120``, ``-416x240``, ``-flat`` and ``-qp51`` pass. The other tests fail on these cases, which stand in the known issues:
+
+* CTUs over the 6,400-cycle target, in the coder on busy 64x64 CTUs (about 8,000 cycles for 10,000 bins) and in stage 2 under the full decision (up to about 8,400 cycles);
+* the full decision differs from the model (stream, reconstruction and records) on testsrc2, mandelbrot and stripes pictures, while its stream still decodes to its own reconstruction;
+* after an abort, ``RESULT_OFFSET`` gives the frame's first byte, where the register document and the review fix ask for the first byte of the unfinished NAL unit (the interface document says the frame's first byte);
+* the abort with four jobs queued does not complete in the ``b8w1920c2`` build;
+* an assertion of the source store fires at the first clock edge when the run starts from a random state.

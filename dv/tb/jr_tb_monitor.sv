@@ -102,8 +102,10 @@ module jr_tb_monitor
       start = (fetch_seen && k % 8192 != 0) ? fetch_handshake : now;
     end else begin
       if (!stages[stage].exists(k) || stages[stage][k].seen) return;
+      // The stage counts as idle when its input came more than 32 cycles after its previous
+      // output, or that output waited more than 32 cycles to be taken
       start = stages[stage][k].in_time;
-      stages[stage][k].from_input = 1'b1;
+      stages[stage][k].from_input = !out_seen[stage] || start - last_out[stage] > 32;
       if (out_seen[stage] && last_out[stage] > start) begin
         start = last_out[stage];
         stages[stage][k].from_input = last_out_stalled[stage];
@@ -133,10 +135,11 @@ module jr_tb_monitor
       // Fetch has no input handshake, so its time runs from its previous handover
       if (i_fetch_valid)
         stage_out(STAGE_FETCH, key(i_fetch_desc.tag, i_fetch_desc.addr), i_fetch_desc.pass1);
-      // An output held by backpressure makes the next figure a latency, not an interval
-      if (i_rmd_valid && i_rmd_ready) last_out_stalled[STAGE_RMD] = (now != last_out[STAGE_RMD]);
-      if (i_rc_valid && i_rc_ready) last_out_stalled[STAGE_RC] = (now != last_out[STAGE_RC]);
-      if (i_s2_valid && i_s2_ready) last_out_stalled[STAGE_S2] = (now != last_out[STAGE_S2]);
+      // An output held more than 32 cycles makes the next figure a latency, not an interval
+      if (i_rmd_valid && i_rmd_ready)
+        last_out_stalled[STAGE_RMD] = (now - last_out[STAGE_RMD] > 32);
+      if (i_rc_valid && i_rc_ready) last_out_stalled[STAGE_RC] = (now - last_out[STAGE_RC] > 32);
+      if (i_s2_valid && i_s2_ready) last_out_stalled[STAGE_S2] = (now - last_out[STAGE_S2] > 32);
       if (i_fetch_valid && i_fetch_ready) handovers[STAGE_FETCH]++;
       if (i_rmd_valid && i_rmd_ready) handovers[STAGE_RMD]++;
       if (i_rc_valid && i_rc_ready) handovers[STAGE_RC]++;
