@@ -387,7 +387,7 @@ The frame ends in the first cycle, at least four cycles after the start, in whic
 Abort
 -----
 
-A write of ``CTRL.ABORT`` discards every queued job (QUEUE_SPACE is set if there were any) and pulses abort to the units in the next cycle. ``STATUS.ABORTING`` is set from then until the abort completes, which is the first cycle after the pulse in which every unit is idle. If a frame was running it ends in that cycle, and its result entry has ABORTED set. ``RESULT_OFFSET`` then gives the ring offset of the first byte of the unfinished NAL unit, so software drops everything from there to ``RING_WPTR``. ABORT_DONE is set in the same cycle. An abort written while no frame runs still completes and sets ABORT_DONE, without a result entry. Jobs pushed while an abort is in progress are kept and start after it.
+A write of ``CTRL.ABORT`` discards every queued job (QUEUE_SPACE is set if there were any) and pulses abort to the units in the next cycle. ``STATUS.ABORTING`` is set from then until the abort completes, which is the first cycle after the pulse in which every unit is idle. If a frame was running it ends in that cycle, and its result entry has ABORTED set. ``RESULT_OFFSET`` then gives the ring offset of the aborted frame's first byte (its VPS start code), so software drops everything from there to ``RING_WPTR``, because the bytes in between hold an incomplete picture. ABORT_DONE is set in the same cycle. An abort written while no frame runs still completes and sets ABORT_DONE, without a result entry. Jobs pushed while an abort is in progress are kept and start after it.
 
 Interrupts
 ----------
