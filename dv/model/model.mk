@@ -7,9 +7,15 @@ MODEL_SOURCES := $(filter-out $(MODEL_DIR)/main.c $(MODEL_DIR)/test_library.c,$(
 MODEL_OBJECTS := $(patsubst $(MODEL_DIR)/%.c,$(MODEL_BUILD)/%.o,$(MODEL_SOURCES))
 CASES_DIR := build/cases
 
-.PHONY: model sources test-model model-bdrate
+.PHONY: model model-files sources sources-files test-model model-bdrate
 
-model: $(MODEL_BUILD)/jr_model $(MODEL_BUILD)/libjr_model.a $(MODEL_BUILD)/test_library
+# Tests start in parallel and several of them need the model and the pictures, so both
+# are made under a lock
+model:
+	@mkdir -p $(MODEL_BUILD)
+	flock $(MODEL_BUILD).lock $(MAKE) --no-print-directory model-files
+
+model-files: $(MODEL_BUILD)/jr_model $(MODEL_BUILD)/libjr_model.a $(MODEL_BUILD)/test_library
 
 $(MODEL_BUILD)/%.o: $(MODEL_DIR)/%.c $(MODEL_DIR)/model.h $(MODEL_DIR)/jr_model.h
 	@mkdir -p $(MODEL_BUILD)
@@ -25,6 +31,10 @@ $(MODEL_BUILD)/test_library: $(MODEL_BUILD)/test_library.o $(MODEL_BUILD)/libjr_
 	$(MODEL_CC) -o $@ $^ -lm -lpthread
 
 sources:
+	@mkdir -p $(CASES_DIR)
+	flock $(CASES_DIR).lock $(MAKE) --no-print-directory sources-files
+
+sources-files:
 	$(MODEL_DIR)/make_sources.sh $(CASES_DIR)
 	python3 dv/tests/cases/make_cases.py $(CASES_DIR)
 
