@@ -18,6 +18,13 @@ UNIT_TESTS = {
     "nal": "nal",
 }
 
+# Files whose faults another unit test catches
+TEST_BY_FILE = {
+    "rtl/cabac/jr_cabac.sv": "cabac_top", "rtl/cabac/jr_cabac_walk.sv": "cabac_top",
+    "rtl/cabac/jr_cabac_resid.sv": "cabac_top", "rtl/cabac/jr_cabac_sao.sv": "cabac_top",
+    "rtl/recon/jr_recon.sv": "recon", "rtl/rdo/jr_sb.sv": "sb",
+}
+
 # Fixed operator list, tried in this order on the drawn line
 OPERATORS = [
     (r"==", "!="), (r"!=", "=="), (r"&&", "||"), (r"\|\|", "&&"),
@@ -118,7 +125,7 @@ def draw(count):
             if new is None:
                 continue
             rows.append({"id": next_id, "unit": unit, "file": path, "line": number, "kind": kind,
-                         "old": text.strip(), "new": new.strip(), "test": "test-unit-" + UNIT_TESTS[unit]})
+                         "old": text.strip(), "new": new.strip(), "test": "test-unit-" + TEST_BY_FILE.get(path, UNIT_TESTS[unit])})
             next_id += 1
             picked += 1
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
