@@ -187,10 +187,9 @@ Not written yet
 Status
 ------
 
-At this landing every top-level test builds and runs in every shipped configuration. ``test-top-apb``, ``test-top-frame-200x120``, ``-416x240``, ``-flat`` and ``-qp51`` pass. The other tests fail on these cases, which stand in the known issues:
+At this landing every top-level test builds and runs in every shipped configuration. ``test-top-apb``, ``test-top-apb-b8w1920c2``, ``test-top-frame-200x120``, ``-416x240``, ``-flat`` and ``-qp51`` pass. The other tests fail on these cases, which stand in the known issues:
 
 * CTUs over the 6,400-cycle target, in the coder on busy 64x64 CTUs (about 8,000 cycles for 10,000 bins) and in stage 2 under the full decision (up to about 8,400 cycles);
 * the full decision differs from the model (stream, reconstruction and records) on testsrc2, mandelbrot and stripes pictures, while its stream still decodes to its own reconstruction;
 * after an abort, ``RESULT_OFFSET`` gives the frame's first byte, where the register document and the review fix ask for the first byte of the unfinished NAL unit (the interface document says the frame's first byte);
-* the abort with four jobs queued does not complete in the ``b8w1920c2`` build;
 * an assertion of the source store fires at the first clock edge when the run starts from a random state.
