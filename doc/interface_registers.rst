@@ -327,7 +327,7 @@ Fields
      - SDH, TS, ROUGH_ONLY, CB_OFFSET, CR_OFFSET, QOFFSET
      - 0, 1, 2, 12:8, 20:16, 31:23
      - RW
-     - 0
+     - 0x55800000 (QOFFSET 171)
      - Sign hiding, transform skip, rough-only decision, signed chroma QP offsets, quantizer rounding offset.
    * - JOB_WORK_BUDGET
      - budget

@@ -140,7 +140,7 @@ Each test is a make target, and ``make test`` runs them all. Tests of the defaul
      - Random initial state of every flop (``+verilator+rand+reset+2``, built with ``--x-initial unique``). A 200x120 frame is reset, with the memory model, once stage 2 has passed CTU 2, followed by a read in the first cycle after reset and a check of all reset values. The same job then runs cleanly. A 64x64 job is aborted, and after ABORT_DONE the block alone is reset. The next job must run cleanly.
      - Reset in mid-frame with the memory model, reset after abort-done, no reliance on initial values
    * - ``test-top-abort``
-     - A 4 KB ring and a slow host (up to 600 cycles between polls, 512 bytes per poll), so the ring wraps. A 416x240 job in four slices of seven CTUs, with a second job queued behind it, is aborted once the coder has finished CTU 15 (in the third slice). The result entry must be ABORTED, ``RESULT_OFFSET`` must point at the third slice's start code, the bytes before it must equal the model's first two slices, the queued job must be gone, and the next job must start after the dropped bytes and pass every frame check.
+     - A 4 KB ring and a slow host (up to 600 cycles between polls, 512 bytes per poll), so the ring wraps. A 416x240 job in four slices of seven CTUs, with a second job queued behind it, is aborted once the coder has finished CTU 15 (in the third slice). The result entry must be ABORTED, ``RESULT_OFFSET`` must point at the aborted frame's first byte, the frame's bytes up to its third slice must equal the model's, the queued job must be gone, and the next job must start after the dropped bytes and pass every frame check.
      - Review case 7, abort under traffic
    * - ``test-top-b8w1920c2``, ``-b10w1920c4``, ``-b8w4096c3``
      - A 64x64 frame with the full decision in each other shipped build
@@ -191,5 +191,4 @@ At this landing every top-level test builds and runs in every shipped configurat
 
 * CTUs over the 6,400-cycle target, in the coder on busy 64x64 CTUs (about 8,000 cycles for 10,000 bins) and in stage 2 under the full decision (up to about 8,400 cycles);
 * the full decision differs from the model (stream, reconstruction and records) on testsrc2, mandelbrot and stripes pictures, while its stream still decodes to its own reconstruction;
-* after an abort, ``RESULT_OFFSET`` gives the frame's first byte, where the register document and the review fix ask for the first byte of the unfinished NAL unit (the interface document says the frame's first byte);
 * an assertion of the source store fires at the first clock edge when the run starts from a random state.

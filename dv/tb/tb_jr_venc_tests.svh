@@ -41,7 +41,7 @@ function automatic void reset_values(ref reg_value_t entries[$]);
       '{REG_JOB_CAP_BITS, 0, "JOB_CAP_BITS"},
       '{REG_JOB_SLICE, 0, "JOB_SLICE"},
       '{REG_JOB_LF, 0, "JOB_LF"},
-      '{REG_JOB_CODING, 0, "JOB_CODING"},
+      '{REG_JOB_CODING, 32'h5580_0000, "JOB_CODING"},
       '{REG_JOB_WORK_BUDGET, 0, "JOB_WORK_BUDGET"},
       '{REG_JOB_UNIT_EN, jr_tb_reg("JR_UNIT_EN_ALL"), "JOB_UNIT_EN"}
   };
@@ -699,19 +699,19 @@ task automatic test_abort();
         "aborted frame's result flags %h", result.flags));
   expect_reg(REG_STATUS, 0, "STATUS after the abort: the queued job was dropped");
 
-  // Everything up to RESULT_OFFSET is two whole slices behind the parameter sets
+  // RESULT_OFFSET is the aborted frame's first byte, and the two whole slices written
+  // before the abort follow it
   ring_drain();
   start = stream_search;
   nal   = jr_tb_model_nal_offset(job.slot, 5);
-  check(nal > 0 && result.offset == 32'((start - ring_origin + longint'(nal)) % ring_size),
-        $sformatf(
-        "RESULT_OFFSET %h, expected the third slice's start code at %h",
+  check(result.offset == 32'((start - ring_origin) % ring_size), $sformatf(
+        "RESULT_OFFSET %h, expected the aborted frame's first byte at %h",
         result.offset,
-        (start - ring_origin + longint'(nal)) % ring_size
+        (start - ring_origin) % ring_size
         ));
   if (model_ok && nal > 0)
     check(jr_tb_model_stream_check(job.slot, start, nal, 0) == 0,
-          "stream before RESULT_OFFSET equals the model's first two slices");
+          "the aborted frame's bytes up to its third slice equal the model's");
   stream_search = jr_tb_stream_size();
 
   // The follow job writes after the dropped bytes

@@ -442,7 +442,7 @@ module jr_fetch
       .BIT_DEPTH(BIT_DEPTH)
   ) u_store (
       .i_clk        (i_clk),
-      .i_wr_en      (wr_en),
+      .i_wr_en      (wr_en && i_rst_n),
       .i_wr_slot    (wr_slot),
       .i_wr_addr    (wr_addr),
       .i_wr_data    (wr_data),

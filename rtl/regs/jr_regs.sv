@@ -110,6 +110,8 @@ module jr_regs
     32'hFFFF_FFFF  // SRC_LUMA
   };
   localparam logic [31:0] UNIT_EN_RESET = 32'h0000_07FF;
+  // Rounding offset 171/512 out of reset
+  localparam logic [31:0] CODING_RESET = 32'h5580_0000;
 
   localparam logic [31:0] ID_VALUE = 32'h4A52_5643;
   localparam logic [31:0] BUILD_VALUE = {
@@ -324,7 +326,7 @@ module jr_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int j = 0; j < NUM_JOB_REGS; j++) begin
-        job_r[j] <= (j == J_UNIT_EN) ? UNIT_EN_RESET : '0;
+        job_r[j] <= (j == J_UNIT_EN) ? UNIT_EN_RESET : (j == J_CODING) ? CODING_RESET : '0;
       end
       irq_enable_r  <= '0;
       ring_base_r   <= '0;

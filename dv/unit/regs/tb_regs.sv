@@ -559,7 +559,7 @@ module tb_regs;
                        "JR_LF_SAO_CHROMA"
                    ),
                    1});
-    regs.push_back('{"JR_REG_JOB_CODING", 0,
+    regs.push_back('{"JR_REG_JOB_CODING", 32'h5580_0000,
                    h
                    (
                        "JR_CODING_SDH"
