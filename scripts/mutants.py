@@ -139,10 +139,7 @@ def run_one(row):
     """Applies one fault to a copy of the tree and runs its test there. A kill is a failing test."""
     work = os.path.join("build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
-    os.makedirs(work)
-    for folder in ("rtl", "dv", "scripts", "sw", "tools"):
-        shutil.copytree(folder, os.path.join(work, folder))
-    shutil.copy("Makefile", work)
+    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git", "*.hevc"))
     target = os.path.join(work, row["file"])
     lines = open(target).read().split("\n")
     line = lines[int(row["line"]) - 1]

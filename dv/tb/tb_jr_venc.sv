@@ -566,6 +566,7 @@ module tb_jr_venc;
     int model_lines;
     int record_mismatch = 0;
     int misses = 0;
+    int unmeasured = 0;
     int status;
     longint wait_start = cycle;
 
@@ -695,12 +696,22 @@ module tb_jr_venc;
                 idle_start ? "*" : " ", cycles[2], cycles[3], coder, bits, bin_total,
                 miss == "" ? "" : {"  MISS", miss});
       if (miss != "") misses++;
+      if (cycles[0] < 0 || cycles[1] < 0 || cycles[2] < 0 || cycles[3] < 0 || coder < 0)
+        unmeasured++;
       check(bits >= 0 && bits <= limit_bits, $sformatf(
             "%s: CTU %0d coded in %0d bits, limit %0d", job.name, addr, bits, limit_bits));
     end
-    check(misses == 0, $sformatf(
-          "%s: %0d CTUs miss a cycle or size target (see %s)", job.name, misses, "the report file"
-          ));
+    check(unmeasured == 0, $sformatf(
+          "%s: %0d CTUs have a stage figure missing", job.name, unmeasured));
+
+    // Cycle targets are measured on every CTU. Only the cycle-target test fails on a miss,
+    // so that the functional checks of the other tests keep failing on their own.
+    if ($test$plusargs("cycle_targets"))
+      check(misses == 0, $sformatf(
+            "%s: %0d CTUs miss a cycle or size target (see %s)", job.name, misses, "the report file"
+            ));
+    else if (misses != 0)
+      $display("  %s: %0d CTUs miss a cycle target, reported in the report file", job.name, misses);
   endtask
 
   // Runs one job from start to checks
