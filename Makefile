@@ -24,7 +24,7 @@ UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 all: lint test elab
 
 # The continuous-integration command
-ci: lint elab formal test
+ci: lint elab formal mutants test
 
 lint: $(addprefix lint-,$(BUILDS))
 

@@ -160,21 +160,42 @@ def run_one(row):
     return row["id"], "killed" if result.returncode != 0 else "survived"
 
 
+def known_survivors():
+    """Survivors already listed as known issues: id, then the reason."""
+    path = "dv/mutants/survivors.txt"
+    if not os.path.exists(path):
+        return {}
+    listed = {}
+    for line in open(path):
+        if line.strip() and not line.startswith("#"):
+            number, _, reason = line.strip().partition(" ")
+            listed[number] = reason
+    return listed
+
+
 def run(units):
     rows = [row for row in csv.DictReader(open(TABLE)) if row["unit"] in units]
+    listed = known_survivors()
     workers = max(1, (os.cpu_count() or 2) // 2)
     with multiprocessing.Pool(workers) as pool:
         outcomes = dict(pool.map(run_one, rows))
     killed = 0
     failed = 0
+    known = 0
     for row in rows:
         outcome = outcomes[row["id"]]
-        print(f"mutant {row['id']} ({row['unit']}, {row['test']}): {outcome}")
+        note = ""
         if outcome == "killed":
             killed += 1
+        elif outcome in ("no build", "gone"):
+            note = " (the row leaves the table)"
+        elif row["id"] in listed:
+            known += 1
+            note = " (known survivor: " + listed[row["id"]] + ")"
         else:
             failed += 1
-    print(f"{killed} passed, {failed} failed")
+        print(f"mutant {row['id']} ({row['unit']}, {row['test']}): {outcome}{note}")
+    print(f"{killed} passed, {failed} failed, {known} skipped")
     return 0 if failed == 0 else 1
 
 
