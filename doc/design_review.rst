@@ -14,11 +14,11 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - A flat CU at the start of a QG codes no cu_qp_delta, so the decoder gives it qPY_PRED while a map filled per QG holds the rate-control QP. Deblocking then uses the wrong beta and tc. A 64x64 CU reconstructed with a different QP per quadrant also mismatches, because it has one QpY.
      - serious
      - Stage 2 derives each CU's QpY as H.265 clause 8.6.1 does, after cbf and residual drops are known, and stores it. A CU covering several QGs uses its first QG's QP. The 64x64 reuse holds only where the quadrant QPs equal QG 0's, and elsewhere the 64x64 candidates are evaluated at QG 0's QP.
-     - Not yet: top-level tests with QG depth 1 and 2, differing QG QPs and flat CUs, compared with the decoder.
+     - ``test-top-decision-qg2`` and ``test-top-decision-flat`` (QG depth 2, flat CUs, decoder and model). Differing QG QPs are not tested yet, because rate control is not built.
    * - Neighbour data is overwritten before its last reader. The next CTU still reads the above-left corner after the current CTU's bottom row is stored, a speculative quadrant reconstruction writes the top line before the 64x64 CU wins, and the loop filter needs side data of slots that were reused.
      - serious
      - The top line is written only from a committed CTU and the corner samples are kept in registers. Speculative work is rolled back. The loop filter keeps its own QpY line, SAO parameter line and left-column side data.
-     - Not yet: directed CTUs forcing modes 11 to 25 at CTU starts, a 64x64 win after speculation, compared with the decoder.
+     - ``test-top-decision-stripes`` (modes 11 to 25 at CTU starts) and ``test-top-decision-64`` (a 64x64 CU winning after speculative quadrant reconstruction), both against the decoder and the model.
    * - The hard frame cap is not a bound when SAO, headers, flush and emulation prevention are left out, and the fallback of one 64x64 CU cannot be coded at the picture edge.
      - serious
      - Bounds include worst-case SAO and a 3/2 factor for emulation prevention. The reserve uses the CTU's implicit partition with SAO off. Header bytes are subtracted at frame start and sizes are counted after emulation prevention.
@@ -26,19 +26,19 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - H.265's per-CTU limit (5 x RawCtuBits / 3) is never enforced, and QP 0 on 10-bit noise passes it.
      - serious
      - The allowance is capped at that limit, and rate control raises the QP where the SATD predicts an overrun.
-     - Not yet: the testbench's per-CTU size check and a QP 0, 10-bit noise run.
+     - Every top-level test checks each CTU's size against the limit. A QP 0 run on 10-bit noise is not written yet.
    * - A noise CTU at QP 22 needs about 20,000 coder cycles at one regular and four bypass bins per cycle, against the 6,400-cycle target.
      - serious
      - This conflicts with the rated coder throughput and no schedule fixes it. The coder is built to its rating, the pipeline stalls behind such CTUs, and every stage's cycles are measured per CTU. CTUs over 6,400 are reported with their bin counts.
-     - Not yet: the per-CTU cycle report.
+     - Every top-level test writes per-CTU stage cycles and bin counts to its report file, and ``test-top-cycle-targets-rough`` fails on the misses (a known issue).
    * - A frame is declared done at the stream's last write response while the loop filter still writes the last CTUs with the next job's addresses.
      - serious
      - A frame ends only when every unit is idle and every write response is in. Units keep the per-frame fields stable for the whole frame.
-     - Not yet: back-to-back jobs changing format, size and recon address.
+     - ``test-top-b2b``.
    * - Abort moves the stream write pointer behind the host's read pointer, so stale bytes look new, while publishing only whole NAL units deadlocks on a NAL larger than the ring.
      - serious
      - The write pointer never moves backward. The result entry carries the aborted flag and an offset, and the next job writes after the last written byte.
-     - Not yet: abort under traffic with the ring wrapping.
+     - ``test-top-abort`` (4 KB ring, slow host, abort in the third of four slices).
    * - Software clock enables freeze a unit with a valid output or an unfinished write burst.
      - serious
      - Enables are job fields applied at frame start, a gate closes only when its unit is idle, reset and abort force every clock on, and a job needing a disabled unit is refused.
@@ -54,11 +54,11 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - Stage-2 budget: the TU latency floors and the drain after the last 32x32 candidate were missing, and an all-4x4 CTU passes 6,400 cycles at a 4x4 latency of 22.
      - minor
      - Latency targets restated, the budget table completed, and a work limit keeps every build under 6,400 cycles.
-     - Not yet: per-CTU stage-2 cycles and a directed all-4x4 CTU.
+     - Per-CTU stage-2 cycles in every top-level report. A directed all-4x4 CTU is not written yet.
    * - The rough decision's references outside the CTU are in no store, and its candidate lists exceed the flop limit.
      - minor
      - The rough decision keeps its own source line buffer and left column, and its candidate lists are in a RAM.
-     - Not yet: the rough decision's unit test across CTU rows.
+     - ``test-unit-rmd``.
    * - SAO merge is decided per component, but the merge flags cover all three and Cb and Cr share type and class.
      - minor
      - The decision follows the syntax, with a joint merge and a joint chroma type and class.
@@ -66,7 +66,7 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - A 64-byte row segment with a 416-byte stride crosses 4 KB, so one burst per segment and no 4 KB crossing cannot both hold.
      - minor
      - Segments are split at 4 KB, and bases and strides must be multiples of 16 bytes.
-     - Not yet: fetch test with a 416-byte stride.
+     - ``test-unit-fetch``.
    * - The allowance charges 6 bits per regular bin, so an 8-bit noise CTU at QP 22 loses residuals at half its real size, and small frames miss their target by far at every QP.
      - serious
      - The reconstruction pass adapts contexts in coding order and charges each regular bin the largest fractional cost its adapted state allows, keeping the emulation-prevention margin (:doc:`algorithm`, Hard bit allowance).
@@ -82,8 +82,8 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - After an abort during the third of four slices, software drops only the unfinished NAL unit and keeps an IDR picture with half its CTUs.
      - serious
      - RESULT_OFFSET gives the ring offset of the aborted frame's first byte, and software drops everything from there to RING_WPTR (:doc:`interface`, Abort).
-     - Not yet: multi-slice abort test.
+     - ``test-top-abort`` checks RESULT_OFFSET after an abort in the third of four slices.
    * - A reset of the block alone with reads and a write burst outstanding lets stale read data reach the next job and leaves the interconnect waiting for write beats.
      - serious
      - The block is reset together with its AXI interconnect and slaves. A reset of the block alone is supported only after ABORT_DONE (:doc:`interface`, Reset).
-     - Not yet: reset after abort under traffic, and reset of block and memory model together in mid-traffic.
+     - ``test-top-reset`` (reset after ABORT_DONE under traffic, and reset in mid-frame from a random initial state).

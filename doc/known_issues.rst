@@ -18,9 +18,9 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - SAO statistics, decision and application
      - not built
      - Every CTU codes SAO as off.
-   * - Four-deep job queue beyond one running job, abort and per-unit clock enables under traffic
+   * - Per-unit clock enables under traffic, the RING_SPACE interrupt, differing QG QPs, the frame cap and byte-limited segments
      - not tested at the top level
-     - The register logic exists, the top-level tests for it do not yet.
+     - The top-level tests for them are not written yet (see the test plan).
    * - Line and branch coverage
      - not built
      - The coverage target and its 90% check are not in place yet, so no coverage figure has been measured.
@@ -54,6 +54,18 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - Byte-limited dependent slice segments and the slice-start context load
      - not built
      - The coder always starts independent segments, and a slice start stalls it for about 35 cycles while the contexts are initialised.
+   * - ``test-top-cycle-targets-rough`` and ``test-top-cycle-targets-decision``
+     - failing tests, listed in ``dv/known_failures.txt``
+     - They hold every CTU to the 6,400-cycle target and fail on the coder and stage-2 misses above. The other top-level tests report cycle misses in their report files without failing on them.
+   * - Six planted faults survive their unit tests
+     - test weakness
+     - ``make mutants`` kills 24 of 30. Faults 6 and 11 (valid flags of a rough-decision lane set during reset or abort) and 17 (a chroma beat flag of the fetch tile assembler) need new unit checks. Faults 26, 27 and 29 are probably equivalent and have not been shown so. The list with reasons is ``dv/mutants/survivors.txt``.
+   * - Loop-filter cycles at the top level
+     - not measured
+     - The top level has no observation point at the loop filter's output, so its cycles are measured only in ``make test-unit-lf``.
+   * - Rough-decision interval at the top level
+     - not held
+     - The rough decision's 4,096-cycle interval is reported per CTU, but in the top-level tests stage 2 and the coder are slower, so no CTU runs back to back and the interval is held only in ``make test-unit-rmd``.
    * - Layout and timing sign-off
      - not run
      - Synthesis and the router have not been run on the design.

@@ -21,7 +21,8 @@ jr_rc            jr_pred             |  SAO parameters                          
 
 - 64x64 CTUs, CUs from 64x64 to 8x8 with the 4x4 NxN partition, TBs from 32x32 to 4x4.
 - Rough mode decision on source samples in a nine-lane engine, and a fine rate-distortion decision in stage 2.
-- CABAC coding of every CTU syntax element, deblocking, SAO syntax, fixed-QP operation with quantization groups.
+- CABAC coding of every CTU syntax element, deblocking, SAO syntax (coded as off), fixed-QP operation with quantization groups and cu_qp_delta.
+- A rough-only mode that skips the fine decision.
 - APB4 registers with a four-deep job queue, a result FIFO, level interrupts and abort.
 - Build parameters BIT_DEPTH (8, 10), MAX_PIC_WIDTH (1920, 4096) and RDO_CAND (2 to 4). The default build is 10, 4096 and 3.
 
@@ -32,7 +33,8 @@ What is built, what is measured and what is still missing is listed in [doc/know
 | Folder | Contents |
 |---|---|
 | rtl/ | RTL, with `rtl/jr_venc.f` listing the whole design and `rtl/pkg/` the shared packages |
-| dv/ | Unit testbenches (`dv/unit/`), the reference model (`dv/model/`), test inputs (`dv/tests/`) |
+| dv/ | Unit testbenches (`dv/unit/`), the top-level testbench (`dv/tb/`), the reference model (`dv/model/`), test inputs (`dv/tests/`), the planted-fault table (`dv/mutants/`) |
+| formal/ | Formal proofs |
 | doc/ | Specification in reStructuredText |
 | sw/include/ | Register header `jr_venc_regs.h` |
 | syn/ | Constraints and layout settings |
@@ -47,8 +49,25 @@ The test command, which CI runs through `.ci/run`, is:
 make ci
 ```
 
-It runs `make lint` (Verilator and slang on every shipped build), `make elab` (synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets) and `make test` (every unit and top-level test, in parallel, ending with a `N passed, M failed` line). ffmpeg comes from Debian's package and `.ci/run` installs it. The tools and their versions are listed in [tools/README.rst](tools/README.rst).
+It runs `make lint` (Verilator and slang on every shipped build), `make elab` (synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets), `make formal` (the proofs), `make mutants` (the planted faults, each against its unit test) and `make test` (every unit and top-level test, in parallel, ending with a `N passed, M failed` line). Tests named in `dv/known_failures.txt` run but do not fail the check, and each stands in the known issues. ffmpeg comes from Debian's package and `.ci/run` installs it. The tools and their versions are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-No figure has been measured on the integrated design yet. Each figure, once measured, is listed here with the make target that measured it.
+Each figure was measured by the make target named beside it. The targets are the requirements' figures.
+
+| Figure | Measured | Target | Make target |
+|---|---|---|---|
+| Streams that ffmpeg decodes to the RTL's written-back reconstruction, bit for bit | every stream of the top-level tests | every stream | `make test` (test-top-*) |
+| Streams, reconstructions and per-CTU records equal to the reference model | every frame of the top-level tests | every frame | `make test` (test-top-*) |
+| Rough decision per CTU | 4,096 cycles initiation interval | 4,096 | `make test-unit-rmd` |
+| Prefetch per CTU at 100-cycle read latency | at most 1,334 (NV12) and 1,394 (P010) cycles | 1,600 | `make test-unit-fetch` |
+| Stage 2 per CTU, rough-only decision | 1,213 cycles for a 64x64 CU | 6,400 | `make test-top-frame-416x240` |
+| Stage 2 per CTU, full decision | up to 8,893 cycles | 6,400 (missed) | `make test-top-cycle-targets-decision` |
+| Coder per CTU | up to 7,972 cycles (10,359 bins) | 6,400 (missed) | `make test-top-cycle-targets-rough` |
+| Loop filter per CTU | at most 1,661 cycles | 3,500 | `make test-unit-lf` |
+| Transform path latency, 4x4 / 8x8 / 16x16 / 32x32 | 13 / 41 / 89 / 281 cycles | 16 / 28 / 70 / 230 with prediction and reconstruction (missed from 8x8) | `make test-unit-xfm` |
+| BD-rate against the exhaustive 35-mode RDO, on the reference model | 7.7% | 3.0% (missed) | `make model-bdrate` |
+| Formal proofs (scoreboard, slot FIFO order, coder range) | 3 of 3 proved, unbounded | all | `make formal` |
+| Planted faults caught | 24 of 30 | 30, at most two waived | `make mutants` |
+
+Not measured yet: frame sizes against their targets (rate control is not built), the clock-enable share of register-cycles, power, line and branch coverage, synthesis timing and layout. The misses and their reasons are in [doc/known_issues.rst](doc/known_issues.rst).
