@@ -182,13 +182,12 @@ Not written yet
 * A directed all-4x4 CTU for the stage-2 work limit.
 * Differing QG QPs (review case 1). They need rate control, and the model only spreads QG QPs through a test hook that has no register.
 * Rate control, the frame cap and two-pass frames, byte-limited dependent segments, SAO, unit clock-enable changes under traffic, and the RING_SPACE interrupt with RING_THRESH. The testbench sets a wide-open work budget because the model has no work limit yet.
+* The bit allowance, once it is built: 8-bit noise at QP 22 inside H.265's per-CTU limit must keep its residuals, and a 64x64 picture with a target of 8,000 bits and a cap of 10,000 must stay within 5% of its target (charging each regular bin its adapted state's largest cost, not 6 bits).
+* The frame cap, once it is built: a frame whose last CTU has an allowance between its reserve and its worst-case non-residual syntax (NxN everywhere, 256 non-MPM modes, SAO on) must stay at or below its cap.
+* Early termination, once it is built: quadrants in which 64x64 candidates would be stopped just above the best 32x32 cost must still give the 64x64 decision of the model without stop rules.
 * Frames of more than one picture per source file beyond the first frame, and the 4096x128 pictures, which take too long in simulation for CI.
 
 Status
 ------
 
-At this landing every top-level test builds and runs in every shipped configuration. ``test-top-apb``, ``test-top-apb-b8w1920c2``, ``test-top-frame-200x120``, ``-416x240``, ``-flat`` and ``-qp51`` pass. The other tests fail on these cases, which stand in the known issues:
-
-* CTUs over the 6,400-cycle target, in the coder on busy 64x64 CTUs (about 8,000 cycles for 10,000 bins) and in stage 2 under the full decision (up to about 8,400 cycles);
-* the full decision differs from the model (stream, reconstruction and records) on testsrc2, mandelbrot and stripes pictures, while its stream still decodes to its own reconstruction;
-* an assertion of the source store fires at the first clock edge when the run starts from a random state.
+At this landing every top-level test builds and runs in every shipped configuration, and every one passes its functional checks: each stream decodes in ffmpeg to the reconstruction the block wrote back, and equals the model's stream, reconstruction and per-CTU records. Every test reports its per-CTU cycle figures. ``test-top-cycle-targets-rough`` and ``test-top-cycle-targets-decision`` also hold every CTU to the 6,400-cycle target and fail, on the coder (about 8,000 cycles for 10,000 bins on a busy 64x64 CTU) and on stage 2 under the full decision (up to 8,893 cycles). Both stand in the known issues and in ``dv/known_failures.txt``.
