@@ -142,10 +142,14 @@ def run_one(row):
     shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git", "*.hevc"))
     target = os.path.join(work, row["file"])
     lines = open(target).read().split("\n")
-    line = lines[int(row["line"]) - 1]
-    if line.strip() != row["old"]:
-        return row["id"], "gone"
-    lines[int(row["line"]) - 1] = line.replace(row["old"], row["new"])
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        # The file has changed since the draw: follow the line to the nearest place it moved to
+        matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if not matches:
+            return row["id"], "gone"
+        number = min(matches, key=lambda index: abs(index - number))
+    lines[number] = lines[number].replace(row["old"], row["new"])
     open(target, "w").write("\n".join(lines))
     unit_build = os.path.join(work, "build", "unit", row["test"].replace("test-unit-", ""))
     try:
