@@ -140,6 +140,13 @@ def run_one(row):
     work = os.path.join("build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git", "*.hevc"))
+    try:
+        return row["id"], apply_and_test(row, work)
+    finally:
+        shutil.rmtree(work, ignore_errors=True)
+
+
+def apply_and_test(row, work):
     target = os.path.join(work, row["file"])
     lines = open(target).read().split("\n")
     number = int(row["line"]) - 1
@@ -147,7 +154,7 @@ def run_one(row):
         # The file has changed since the draw: follow the line to the nearest place it moved to
         matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
         if not matches:
-            return row["id"], "gone"
+            return "gone"
         number = min(matches, key=lambda index: abs(index - number))
     lines[number] = lines[number].replace(row["old"], row["new"])
     open(target, "w").write("\n".join(lines))
@@ -156,12 +163,10 @@ def run_one(row):
         result = subprocess.run(["make", "-C", work, "--no-print-directory", row["test"], "BUILD=build"],
                                 capture_output=True, text=True, timeout=1800)
     except subprocess.TimeoutExpired:
-        return row["id"], "timeout"
-    built = os.path.exists(os.path.join(unit_build, "sim"))
-    shutil.rmtree(work, ignore_errors=True)
-    if not built:
-        return row["id"], "no build"
-    return row["id"], "killed" if result.returncode != 0 else "survived"
+        return "timeout"
+    if not os.path.exists(os.path.join(unit_build, "sim")):
+        return "no build"
+    return "killed" if result.returncode != 0 else "survived"
 
 
 def known_survivors():
