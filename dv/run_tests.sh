@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Runs every test target in parallel and prints one summary line.
-# Tests named in dv/known_failures.txt may fail without failing the run.
+# Tests named in dv/known_failures.txt are counted as known failures and do not fail the run.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 build="${BUILD:-build}"
@@ -32,7 +32,7 @@ for target in "$@"; do
     passed=$((passed + 1))
   elif grep -qx "$target" dv/known_failures.txt 2>/dev/null; then
     known=$((known + 1))
-    echo "known issue, not counted as a failure: $target"
+    echo "known failure: $target"
     tail -5 "$build/results/$target.log" | sed 's/^/    /'
   else
     failed=$((failed + 1))
@@ -40,5 +40,5 @@ for target in "$@"; do
     tail -30 "$build/results/$target.log" | sed 's/^/    /'
   fi
 done
-echo "$passed passed, $failed failed, $known skipped"
+echo "$passed passed, $failed failed, $known known failures"
 [ "$failed" -eq 0 ]

@@ -204,7 +204,7 @@ def run(units):
         else:
             failed += 1
         print(f"mutant {row['id']} ({row['unit']}, {row['test']}): {outcome}{note}")
-    print(f"{killed} passed, {failed} failed, {known} skipped")
+    print(f"mutants: {killed} killed, {failed + known} survived, of which {known} are known survivors")
     return 0 if failed == 0 else 1
 
 
