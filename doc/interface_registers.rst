@@ -6,7 +6,7 @@ The block has one APB4 slave with 32-bit registers on a 12-bit address. Software
 APB behaviour
 -------------
 
-Every access completes without wait states (PREADY is high in every access phase). Read data is sampled in the setup phase, so a read returns the register as it was at the end of the setup cycle. A write takes effect at the end of its access phase.
+Every access completes without wait states (PREADY is high in every access phase). Read data is driven in the access phase from the register as it stands in that cycle, so a value that changes between setup and access is returned with its new value. A write takes effect at the end of its access phase.
 
 PSLVERR is raised in the access phase, and the write is then ignored, in these cases:
 

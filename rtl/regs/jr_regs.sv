@@ -153,7 +153,7 @@ module jr_regs
   logic setup;
   logic access;
   logic wr_access;
-  logic rd_setup;
+  logic rd_access;
 
   // Registers
   logic [NUM_JOB_REGS-1:0][31:0] job_r;
@@ -166,13 +166,12 @@ module jr_regs
   logic [AXI_ADDR_W-1:0] ring_rptr_r;
   logic [AXI_ADDR_W-1:0] ring_thresh_r;
 
-  // Decoded access, captured in the setup phase
+  // Address decoded in the setup phase
   logic [WORD_W-1:0] word_r;
   logic mapped_r;
-  logic [APB_DATA_W-1:0] rd_data_r;
   logic [WORD_W-1:0] setup_word;
   logic setup_mapped;
-  logic [APB_DATA_W-1:0] setup_rd_data;
+  logic [APB_DATA_W-1:0] rd_data;
 
   // Write strobes
   logic [31:0] wr_mask;
@@ -225,7 +224,7 @@ module jr_regs
   assign setup = i_psel && !i_penable;
   assign access = i_psel && i_penable;
   assign wr_access = access && i_pwrite && mapped_r;
-  assign rd_setup = setup && !i_pwrite;
+  assign rd_access = access && !i_pwrite;
 
   // Byte strobes to bit mask
   always_comb begin
@@ -251,55 +250,53 @@ module jr_regs
     end
   end
 
-  // Read data
+  // Read data, taken from the registers as they stand in the access phase
   always_comb begin
-    setup_rd_data = '0;
-    unique case (setup_word)
-      W_ID: setup_rd_data = ID_VALUE;
-      W_BUILD: setup_rd_data = BUILD_VALUE;
+    rd_data = '0;
+    unique case (word_r)
+      W_ID: rd_data = ID_VALUE;
+      W_BUILD: rd_data = BUILD_VALUE;
       W_STATUS: begin
-        setup_rd_data[0] = frame_active_r;
-        setup_rd_data[1] = aborting_r;
-        setup_rd_data[6:4] = queue_count_r;
-        setup_rd_data[10:8] = result_count;
+        rd_data[0] = frame_active_r;
+        rd_data[1] = aborting_r;
+        rd_data[6:4] = queue_count_r;
+        rd_data[10:8] = result_count;
       end
-      W_IRQ_STATUS: setup_rd_data[IRQ_W-1:0] = irq_status_r;
-      W_IRQ_ENABLE: setup_rd_data[IRQ_W-1:0] = irq_enable_r;
-      W_JOB_REFUSE: setup_rd_data[REFUSE_W-1:0] = refuse_r;
-      W_RESULT_BYTES: setup_rd_data = result_empty ? '0 : result_head.bytes;
-      W_RESULT_QP_SUM: setup_rd_data = result_empty ? '0 : result_head.qp_sum;
+      W_IRQ_STATUS: rd_data[IRQ_W-1:0] = irq_status_r;
+      W_IRQ_ENABLE: rd_data[IRQ_W-1:0] = irq_enable_r;
+      W_JOB_REFUSE: rd_data[REFUSE_W-1:0] = refuse_r;
+      W_RESULT_BYTES: rd_data = result_empty ? '0 : result_head.bytes;
+      W_RESULT_QP_SUM: rd_data = result_empty ? '0 : result_head.qp_sum;
       W_RESULT_FLAGS:
       if (!result_empty) begin
-        setup_rd_data[0] = 1'b1;
-        setup_rd_data[1] = result_head.err_read;
-        setup_rd_data[2] = result_head.err_write;
-        setup_rd_data[3] = result_head.aborted;
-        setup_rd_data[4] = result_head.oversize_seg;
-        setup_rd_data[9:8] = result_head.tag;
-        setup_rd_data[16+:CTU_ADDR_W+1] = result_head.ctus;
+        rd_data[0] = 1'b1;
+        rd_data[1] = result_head.err_read;
+        rd_data[2] = result_head.err_write;
+        rd_data[3] = result_head.aborted;
+        rd_data[4] = result_head.oversize_seg;
+        rd_data[9:8] = result_head.tag;
+        rd_data[16+:CTU_ADDR_W+1] = result_head.ctus;
       end
-      W_RESULT_OFFSET: setup_rd_data = result_empty ? '0 : result_head.abort_offset;
-      W_RING_BASE: setup_rd_data = ring_base_r;
-      W_RING_SIZE: setup_rd_data = ring_size_r;
-      W_RING_WPTR: setup_rd_data = i_ring_wptr;
-      W_RING_RPTR: setup_rd_data = ring_rptr_r;
-      W_RING_THRESH: setup_rd_data = ring_thresh_r;
+      W_RESULT_OFFSET: rd_data = result_empty ? '0 : result_head.abort_offset;
+      W_RING_BASE: rd_data = ring_base_r;
+      W_RING_SIZE: rd_data = ring_size_r;
+      W_RING_WPTR: rd_data = i_ring_wptr;
+      W_RING_RPTR: rd_data = ring_rptr_r;
+      W_RING_THRESH: rd_data = ring_thresh_r;
       default:
-      if (setup_mapped && setup_word >= W_JOB_FIRST) begin
-        setup_rd_data = job_r[4'(setup_word-W_JOB_FIRST)];
+      if (mapped_r && word_r >= W_JOB_FIRST) begin
+        rd_data = job_r[4'(word_r-W_JOB_FIRST)];
       end
     endcase
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      word_r    <= '0;
-      mapped_r  <= 1'b0;
-      rd_data_r <= '0;
+      word_r   <= '0;
+      mapped_r <= 1'b0;
     end else if (setup) begin
-      word_r    <= setup_word;
-      mapped_r  <= setup_mapped;
-      rd_data_r <= rd_setup ? setup_rd_data : '0;
+      word_r   <= setup_word;
+      mapped_r <= setup_mapped;
     end
   end
 
@@ -319,7 +316,7 @@ module jr_regs
   assign push_ok   = wr_push && (push_reasons == '0);
 
   assign o_pready  = 1'b1;
-  assign o_prdata  = rd_data_r;
+  assign o_prdata  = rd_access ? rd_data : '0;
   assign o_pslverr = access && (!mapped_r || (wr_push && !push_ok) || wr_ring_locked);
 
   // Staging and control registers

@@ -935,6 +935,33 @@ module tb_regs;
     while (exp_results.size() > 0) pop_and_check();
   endtask
 
+  // A read returns the register as it stands in the access phase: the write
+  // pointer moves at the edge between setup and access
+  task automatic test_read_in_access();
+    logic [31:0] data;
+    ring_wptr = 32'h0000_1000;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = APB_ADDR_W'(h("JR_REG_RING_WPTR"));
+    pstrb = 4'b0000;
+    @(posedge clk);
+    #1;
+    ring_wptr = 32'h0000_2340;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    data = prdata;
+    check(pready && !pslverr && data == 32'h0000_2340, $sformatf(
+          "RING_WPTR read in the access phase: 0x%08x, expected 0x00002340", data));
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    ring_wptr = '0;
+  endtask
+
   task automatic test_reset_in_traffic();
     hold_busy = 1'b1;
     for (int i = 0; i < 3; i++) push_job(random_job(), 1'b1);
@@ -976,6 +1003,7 @@ module tb_regs;
     check_reset_values("after power-on reset:");
     test_access_types();
     test_unmapped();
+    test_read_in_access();
     test_refusals();
     test_queue_and_results();
     test_interrupts();
