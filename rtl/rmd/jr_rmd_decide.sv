@@ -342,7 +342,7 @@ module jr_rmd_decide
   logic    [TOP-1:0] best_other_r;
   satd_t             best_satd_r;
   mode_t             best_list_mode_r[TOP];
-  satd_t             best_list_satd_r[TOP];
+  cost_t             best_list_cost_r[TOP];
   mode_t             best_mpm_r      [  3];
   cost_t             best_mpm_cost_r [  3];
 
@@ -397,9 +397,13 @@ module jr_rmd_decide
       best_other_r     <= other;
       best_satd_r      <= best_satd;
       best_list_mode_r <= list_mode_r;
-      best_list_satd_r <= list_satd_r;
-      best_mpm_r       <= list_mpm_r;
-      best_mpm_cost_r  <= list_mpm_cost_r;
+      // The list costs are summed here, a stage ahead of the rank, because the
+      // adder and the pairwise compares do not fit one cycle together
+      for (int p = 0; p < TOP; p++) begin
+        best_list_cost_r[p] <= cost_t'(list_satd_r[p]) + cost_t'(i_cost_other);
+      end
+      best_mpm_r      <= list_mpm_r;
+      best_mpm_cost_r <= list_mpm_cost_r;
     end
   end
 
@@ -454,7 +458,7 @@ module jr_rmd_decide
   always_comb begin
     for (int p = 0; p < TOP; p++) begin
       item_mode[p] = best_list_mode_r[p];
-      item_cost[p] = cost_t'(best_list_satd_r[p]) + cost_t'(i_cost_other);
+      item_cost[p] = best_list_cost_r[p];
       item_use[p]  = best_other_r[p];
     end
     for (int i = 0; i < 3; i++) begin
