@@ -230,7 +230,9 @@ module jr_venc
   assign unit_wake[UNIT_REGS]  = 1'b1;
   assign unit_wake[UNIT_FETCH] = rmd_src_rd_en | s2_src_rd_en | lf_src_rd_en | src_slot_release |
       i_rvalid;
-  assign unit_wake[UNIT_RMD]   = fetch_desc_valid | cand_rd_en | cand_release;
+  // Stage 2 reads candidates only while jr_rdo is busy, so its registered idle
+  // wakes the rough decision in place of the late candidate read enable.
+  assign unit_wake[UNIT_RMD]   = fetch_desc_valid | ~unit_idle[UNIT_RDO];
   assign unit_wake[UNIT_RC]    = rmd_desc_valid | fb_valid;
   assign unit_wake[UNIT_PRED]  = cmd_valid | s2_ctu_start;
   assign unit_wake[UNIT_XFM]   = blk_valid;
@@ -680,6 +682,146 @@ module jr_venc
   // Every read carries the fetch ID, so read data returns in request order
   a_read_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rvalid |-> i_rid == AXI_ID_FETCH);
+
+  // Unit idle within 16 cycles of running out of work. A unit has work while a
+  // handshake or request is on its ports, or while a CTU, block or burst it has
+  // taken is not yet handed on. The checks run with +unit_idle_checks.
+  localparam int IDLE_LIMIT = 16;
+
+  bit idle_checks;
+  initial idle_checks = $test$plusargs("unit_idle_checks");
+
+  int fetch_slots;
+  int fetch_reads;
+  bit fetch_last_out;
+  int rmd_ctus;
+  int rc_ctus;
+  int rdo_ctus;
+  int pred_blocks;
+  int xfm_blocks;
+  int recon_blocks;
+  int lf_ctus;
+  int lf_writes;
+  int cabac_ctus;
+  int nal_writes;
+  logic [NUM_UNITS-1:0] unit_work;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || abort || frame_start) begin
+      fetch_slots    <= 0;
+      fetch_reads    <= 0;
+      fetch_last_out <= 1'b0;
+      rmd_ctus       <= 0;
+      rc_ctus        <= 0;
+      rdo_ctus       <= 0;
+      pred_blocks    <= 0;
+      xfm_blocks     <= 0;
+      recon_blocks   <= 0;
+      lf_ctus        <= 0;
+      lf_writes      <= 0;
+      cabac_ctus     <= 0;
+      nal_writes     <= 0;
+    end else begin
+      fetch_slots <= fetch_slots + int'(fetch_desc_valid && fetch_desc_ready) -
+          int'(src_slot_release);
+      fetch_reads <= fetch_reads + int'(o_arvalid && i_arready) -
+          int'(i_rvalid && o_rready && i_rlast);
+      if (fetch_desc_valid && fetch_desc_ready && fetch_desc.last_in_frame) begin
+        fetch_last_out <= 1'b1;
+      end
+      rmd_ctus <= rmd_ctus + int'(fetch_desc_valid && fetch_desc_ready) - int'(cand_release);
+      rc_ctus <= rc_ctus + int'(rmd_desc_valid && rmd_desc_ready) -
+          int'(rc_desc_valid && rc_desc_ready);
+      rdo_ctus <= rdo_ctus + int'(rc_desc_valid && rc_desc_ready) -
+          int'(s2_desc_valid && s2_desc_ready);
+      pred_blocks <= pred_blocks + int'(cmd_valid) - int'(blk_valid);
+      xfm_blocks <= xfm_blocks + int'(blk_valid) - int'(cg_valid);
+      recon_blocks <= recon_blocks + int'(blk_valid) - int'(blk_done_valid);
+      lf_ctus <= lf_ctus + int'(s2_desc_valid && s2_desc_ready) - int'(src_slot_release);
+      lf_writes <= lf_writes + int'(lf_aw_valid && lf_aw_ready) - int'(lf_b_valid && lf_b_ready);
+      cabac_ctus <= cabac_ctus + int'(sao_valid && sao_ready) - int'(fb_valid);
+      nal_writes <= nal_writes + int'(nal_aw_valid && nal_aw_ready) -
+          int'(nal_b_valid && nal_b_ready);
+    end
+  end
+
+  always_comb begin
+    unit_work = '0;
+    unit_work[UNIT_FETCH] = (frame_active && !fetch_last_out) || fetch_slots != 0 ||
+        fetch_reads != 0 || o_arvalid || fetch_desc_valid || unit_wake[UNIT_FETCH];
+    unit_work[UNIT_RMD] = rmd_ctus != 0 || fetch_desc_valid || rmd_desc_valid || rmd_src_rd_en ||
+        cand_rd_en;
+    unit_work[UNIT_RC] = rc_ctus != 0 || rmd_desc_valid || rc_desc_valid || fb_valid;
+    unit_work[UNIT_RDO] = rdo_ctus != 0 || rc_desc_valid || s2_desc_valid || fb_valid;
+    unit_work[UNIT_PRED] = pred_blocks != 0 || cmd_valid || s2_ctu_start || blk_valid ||
+        nb_rd_en || s2_src_rd_en;
+    unit_work[UNIT_XFM] = xfm_blocks != 0 || blk_valid || cg_valid;
+    unit_work[UNIT_RECON] = recon_blocks != 0 || unit_wake[UNIT_RECON] || tu_done_valid ||
+        blk_done_valid;
+    unit_work[UNIT_LF] = lf_ctus != 0 || lf_writes != 0 || s2_desc_valid || sao_valid ||
+        lf_aw_valid || lf_w_valid || lf_rec_rd_en || lf_src_rd_en || lf_b_valid;
+    unit_work[UNIT_CABAC] = cabac_ctus != 0 || ring_commit_ptr != ring_rd_ptr || ring_wr_en ||
+        ring_commit || sao_valid || tok_valid || fb_valid;
+    unit_work[UNIT_NAL] = nal_writes != 0 || tok_valid || nal_aw_valid || nal_w_valid ||
+        nal_b_valid;
+  end
+
+  for (genvar u = 1; u < NUM_UNITS; u++) begin : g_idle_check
+    int quiet;
+    int misses;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || abort || unit_work[u]) begin
+        quiet <= 0;
+      end else if (quiet < IDLE_LIMIT) begin
+        quiet <= quiet + 1;
+      end
+    end
+
+    a_unit_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !idle_checks)
+        quiet >= IDLE_LIMIT |-> unit_idle[u])
+    else begin
+      misses <= misses + 1;
+      if (misses < 3) begin
+        $error("unit %0d not idle %0d cycles after running out of work", u, IDLE_LIMIT);
+      end
+    end
+  end
+
+  // Clock-enable counts for the power figures, written with +clock_enable_report=FILE.
+  // The testbench leaves without running final blocks, so the file is rewritten
+  // at every frame end and every 4,096 cycles.
+  string enable_report;
+  bit enable_report_on;
+  longint enable_cycles;
+  longint enable_count[NUM_UNITS];
+  logic frame_active_d;
+
+  initial enable_report_on = $value$plusargs("clock_enable_report=%s", enable_report);
+
+  always_ff @(posedge i_clk) begin
+    frame_active_d <= frame_active;
+    if (i_rst_n) begin
+      enable_cycles <= enable_cycles + 1;
+      for (int u = 0; u < NUM_UNITS; u++) begin
+        enable_count[u] <= enable_count[u] + longint'(unit_clk_en[u]);
+      end
+    end
+    if (enable_report_on && ((frame_active_d && !frame_active) || enable_cycles % 4096 == 0)) begin
+      write_enable_report();
+    end
+  end
+
+  function automatic void write_enable_report();
+    int handle;
+    handle = $fopen(enable_report, "w");
+    $fdisplay(handle, "cycles %0d", enable_cycles);
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      $fdisplay(handle, "unit %0d %0d", u, enable_count[u]);
+    end
+    $fclose(handle);
+  endfunction
 `endif
 
 endmodule
