@@ -53,5 +53,20 @@ MUTANT_UNITS ?=
 mutants:
 	python3 scripts/mutants.py run $(MUTANT_UNITS)
 
+# Clock-enable share and power over a set of top-level tests, after make synth
+POWER_DIR := $(BUILD)/power
+POWER_TESTS := frame-basic="+test=frame +case=basic" \
+               frame-416x240="+test=frame +case=416x240 +timeout=1500000" \
+               b2b="+test=b2b +timeout=1000000" \
+               decision-64="+test=decision +case=64"
+.PHONY: clock-enable power
+
+clock-enable: tb-prepare-b10w4096c3
+	python3 scripts/clock_enable.py --sim $(BUILD)/tb/b10w4096c3/sim --units $(BUILD)/synth/units.csv \
+	  --cases build/cases --out $(POWER_DIR) --jobs 2 $(POWER_TESTS)
+
+power: clock-enable
+	python3 scripts/power.py $(BUILD)/synth/$(TOP).v $(POWER_DIR)/enable_share.csv $(POWER_DIR)/units
+
 clean:
 	rm -rf $(BUILD)

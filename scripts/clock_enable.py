@@ -1,0 +1,116 @@
+#!/usr/bin/env python3
+"""Share of register-cycles with their clock enabled over a set of top-level tests."""
+
+import argparse
+import csv
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+# Unit order of the package (UNIT_REGS = 0 .. UNIT_NAL = 10)
+UNIT_MODULES = [
+    "jr_regs", "jr_fetch", "jr_rmd", "jr_rc", "jr_pred", "jr_xfm", "jr_recon", "jr_rdo",
+    "jr_lf", "jr_cabac", "jr_nal",
+]
+# Registers on the free-running clock
+UNGATED_MODULES = ["jr_axi_wr_arb", "jr_venc"]
+TARGET = 0.40
+
+
+def fail(message):
+    print(f"clock enable: {message}", file=sys.stderr)
+    sys.exit(1)
+
+
+def read_registers(path):
+    if not path.is_file():
+        fail(f"{path} is missing; run make synth first")
+    registers = {}
+    with path.open() as handle:
+        for row in csv.DictReader(handle):
+            registers[row["unit"]] = int(row["registers"])
+    for module in UNIT_MODULES + UNGATED_MODULES:
+        if module not in registers:
+            fail(f"{path} has no register count for {module}")
+    return registers
+
+
+def run_test(sim, out_dir, name, args, cases):
+    test_dir = out_dir / name
+    test_dir.mkdir(parents=True, exist_ok=True)
+    report = test_dir / "enables.txt"
+    report.unlink(missing_ok=True)
+    command = [str(sim), "+seed=1", *args.split(), f"+out={test_dir}", f"+cases={cases}",
+               f"+report={test_dir}/report.txt", f"+clock_enable_report={report}"]
+    with (test_dir / "sim.log").open("w") as log:
+        status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode
+    if status != 0:
+        fail(f"test {name} failed (see {test_dir}/sim.log)")
+    return read_enables(report)
+
+
+def read_enables(path):
+    if not path.is_file():
+        fail(f"{path} was not written")
+    cycles = None
+    counts = {}
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if len(words) == 2 and words[0] == "cycles":
+            cycles = int(words[1])
+        elif len(words) == 3 and words[0] == "unit":
+            counts[int(words[1])] = int(words[2])
+        else:
+            fail(f"{path}: cannot parse '{line}'")
+    if cycles is None or sorted(counts) != list(range(len(UNIT_MODULES))):
+        fail(f"{path} is incomplete")
+    return cycles, counts
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", required=True, type=Path)
+    parser.add_argument("--units", required=True, type=Path)
+    parser.add_argument("--cases", required=True)
+    parser.add_argument("--out", required=True, type=Path)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("tests", nargs="+", help="NAME=PLUSARGS")
+    options = parser.parse_args()
+
+    registers = read_registers(options.units)
+    tests = [test.split("=", 1) for test in options.tests]
+    with ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        results = list(pool.map(
+            lambda test: run_test(options.sim, options.out, test[0], test[1], options.cases),
+            tests))
+
+    total_cycles = sum(cycles for cycles, _ in results)
+    enabled = [sum(counts[u] for _, counts in results) for u in range(len(UNIT_MODULES))]
+    ungated = sum(registers[m] for m in UNGATED_MODULES)
+    all_registers = sum(registers[m] for m in UNIT_MODULES) + ungated
+    register_cycles = all_registers * total_cycles
+    enabled_cycles = ungated * total_cycles
+    lines = [f"{'unit':<15}{'registers':>11}{'enabled':>9}"]
+    shares = ["unit,enabled"]
+    for u, module in enumerate(UNIT_MODULES):
+        share = enabled[u] / total_cycles
+        enabled_cycles += registers[module] * enabled[u]
+        lines.append(f"{module:<15}{registers[module]:>11}{share:>9.1%}")
+        shares.append(f"{module},{share:.6f}")
+    figure = enabled_cycles / register_cycles
+    lines.append(f"{'free clock':<15}{ungated:>11}{1:>9.1%}")
+    lines.append("")
+    lines.append(f"Tests: {', '.join(name for name, _ in tests)} ({total_cycles} cycles)")
+    lines.append(f"Register-cycles with the clock enabled: {figure:.1%} "
+                 f"(target at most {TARGET:.0%}, {'met' if figure <= TARGET else 'missed'})")
+
+    text = "\n".join(lines) + "\n"
+    options.out.mkdir(parents=True, exist_ok=True)
+    (options.out / "clock_enable.txt").write_text(text)
+    (options.out / "enable_share.csv").write_text("\n".join(shares) + "\n")
+    print(text, end="")
+
+
+if __name__ == "__main__":
+    main()
