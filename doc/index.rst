@@ -11,5 +11,6 @@ Jarosite-VENC
    model
    verification
    formal
+   implementation
    design_review
    known_issues
