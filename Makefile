@@ -40,8 +40,13 @@ test:
 # A unit test lives in dv/unit/NAME: files.f lists its sources, tb_NAME is its top
 test-unit-%:
 	@mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) $(VLT_SIM) -f dv/unit/$*/files.f --top-module tb_$* -Mdir $(BUILD)/unit/$* -o sim >$(BUILD)/unit/$*/build.log 2>&1 || (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
+	$(VERILATOR) $(VLT_SIM) $(UNIT_VFLAGS_$*) -f dv/unit/$*/files.f --top-module tb_$* -Mdir $(BUILD)/unit/$* -o sim >$(BUILD)/unit/$*/build.log 2>&1 || (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
 	cd $(BUILD)/unit/$* && ./sim +seed=1
+
+# Unit tests that take their expected values from the reference model link its library
+UNIT_MODEL_FLAGS = -CFLAGS -I$(CURDIR)/dv/model -LDFLAGS "$(CURDIR)/$(MODEL_BUILD)/libjr_model.a -lm -lpthread"
+UNIT_VFLAGS_xfm = $(UNIT_MODEL_FLAGS)
+test-unit-xfm: model
 
 include tools/tools.mk
 -include dv/model/model.mk

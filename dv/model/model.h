@@ -262,6 +262,10 @@ void forward_transform(const int32_t *residual, int log2_size, int use_dst,
                        int bit_depth, int64_t *coefficients);
 void inverse_transform(const int32_t *coefficients, int log2_size, int use_dst,
                        int bit_depth, int32_t *residual);
+void forward_transform_skip(const int32_t *residual, int log2_size, int bit_depth,
+                            int64_t *coefficients);
+void inverse_transform_skip(const int32_t *coefficients, int log2_size, int bit_depth,
+                            int32_t *residual);
 int quantize(const int64_t *coefficients, int log2_size, int qp, int bit_depth,
              int quant_offset, int sign_hiding, int scan_index, int16_t *levels);
 void dequantize(const int16_t *levels, int log2_size, int qp, int bit_depth,

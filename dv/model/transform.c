@@ -93,6 +93,21 @@ void inverse_transform(const int32_t *coefficients, int log2_size, int use_dst,
         }
 }
 
+/* Transform skip of a 4x4 block, both directions */
+void forward_transform_skip(const int32_t *residual, int log2_size, int bit_depth,
+                            int64_t *coefficients)
+{
+    for (int i = 0; i < 1 << (2 * log2_size); i++)
+        coefficients[i] = (int64_t)residual[i] << (13 - bit_depth);
+}
+
+void inverse_transform_skip(const int32_t *coefficients, int log2_size, int bit_depth,
+                            int32_t *residual)
+{
+    for (int i = 0; i < 1 << (2 * log2_size); i++)
+        residual[i] = (int32_t)round_shift((int64_t)coefficients[i] << 7, 20 - bit_depth);
+}
+
 /* Sign data hiding on one coefficient group */
 static void hide_sign(const int64_t *coefficients, int16_t *levels, const int32_t *delta,
                       const int *positions, int start)

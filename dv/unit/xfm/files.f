@@ -9,4 +9,4 @@ rtl/xfm/jr_xfm_fast4.sv
 rtl/xfm/jr_xfm.sv
 rtl/xfm/jr_itx.sv
 dv/unit/xfm/tb_xfm.sv
-dv/unit/xfm/xfm_ref.c
+dv/unit/xfm/xfm_model.c

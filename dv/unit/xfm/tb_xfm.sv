@@ -1,9 +1,9 @@
-// Unit testbench for jr_xfm followed by jr_itx, checked against a C reference
+// Unit testbench for jr_xfm followed by jr_itx, checked against the reference model
 module tb_xfm;
   import jr_pkg::*;
   import jr_xfm_pkg::*;
 
-  import "DPI-C" function int xfm_ref_fwd(
+  import "DPI-C" function int xfm_model_fwd(
     input int log2n,
     input int comp,
     input int mode,
@@ -17,7 +17,7 @@ module tb_xfm;
     input int res[1024],
     output int lvl[1024]
   );
-  import "DPI-C" function void xfm_ref_inv(
+  import "DPI-C" function void xfm_model_inv(
     input int log2n,
     input int comp,
     input int qpy,
@@ -42,6 +42,7 @@ module tb_xfm;
     longint      sent;
     longint      xfm_first;
     int          itx_ahead;
+    int          alone;
   } tu_t;
 
   logic clk = 1'b0;
@@ -255,6 +256,11 @@ module tb_xfm;
     end
   end
 
+  // Longest TU latency, first block in to last residual out, of TUs sent
+  // to an empty path
+  int tu_lat[4] = '{0, 0, 0, 0};
+  localparam int TU_LAT_TARGET[4] = '{16, 28, 70, 230};
+
   // jr_itx output check
   int itx_blk = 0;
   longint itx_prev = 0;
@@ -314,6 +320,11 @@ module tb_xfm;
           end
         end
         itx_blk++;
+        if (itx_blk == n4 * n4 && tu.alone) begin
+          int lat;
+          lat = int'(cycle - tu.sent);
+          if (lat > tu_lat[tu.cmd.log2_size-2]) tu_lat[tu.cmd.log2_size-2] = lat;
+        end
         if (itx_blk == n4 * n4) begin
           if (itx_bad != 0) begin
             fail($sformatf("jr_itx residual of a %0dx%0d TU differs", 4 * n4, 4 * n4));
@@ -427,7 +438,7 @@ module tb_xfm;
     tag++;
     tu.bd = bd;
     tu.zero = zero;
-    flips = xfm_ref_fwd(
+    flips = xfm_model_fwd(
         log2n,
         comp,
         mode,
@@ -447,8 +458,8 @@ module tb_xfm;
     if (zero) begin
       for (int i = 0; i < n * n; i++) lvl[i] = 0;
     end
-    xfm_ref_inv(log2n, comp, qpy, ts, bd, int'(cfg.cb_qp_offset), int'(cfg.cr_qp_offset), lvl,
-                tu.resid);
+    xfm_model_inv(log2n, comp, qpy, ts, bd, int'(cfg.cb_qp_offset), int'(cfg.cr_qp_offset), lvl,
+                  tu.resid);
     for (int b = 0; b < n4 * n4; b++) begin
       jr_blk_cmd_t cmd;
       cmd = tu.cmd;
@@ -465,8 +476,9 @@ module tb_xfm;
       end
       if (b == 0) begin
         int ahead;
-        ahead   = xfm_queue.size();
-        tu.sent = cycle;
+        ahead    = xfm_queue.size();
+        tu.sent  = cycle;
+        tu.alone = ahead == 0 && itx_queue.size() == 0 && xfm_idle && itx_idle;
         xfm_queue.push_back(tu);
         xfm_max_ahead_at_send.push_back(ahead);
       end
@@ -626,6 +638,15 @@ module tb_xfm;
       drain();
     end
 
+    for (int s = 0; s < 4; s++) begin
+      if (tu_lat[s] > TU_LAT_TARGET[s]) begin
+        $display("TU latency %0dx%0d: %0d cycles, target %0d missed", 4 << s, 4 << s, tu_lat[s],
+                 TU_LAT_TARGET[s]);
+      end else begin
+        $display("TU latency %0dx%0d: %0d cycles, target %0d met", 4 << s, 4 << s, tu_lat[s],
+                 TU_LAT_TARGET[s]);
+      end
+    end
     $display("sign hiding changes: %0d at QP 0, %0d at QP 51", flips_qp0, flips_qp51);
     $display("ring peaks: jr_xfm rows %0d, columns %0d; jr_itx columns %0d, rows %0d", peak[0],
              peak[1], peak[2], peak[3]);
