@@ -57,6 +57,7 @@ rtl/xfm/jr_itx.sv
 rtl/xfm/jr_xfm.sv
 rtl/xfm/jr_xfm_fast4.sv
 rtl/xfm/jr_xfm_mat.sv
+rtl/xfm/jr_xfm_tstore.sv
 rtl/xfm/jr_xfm_pass.sv
 rtl/xfm/jr_xfm_quant.sv
 rtl/xfm/jr_xfm_sdh.sv

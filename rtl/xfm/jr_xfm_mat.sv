@@ -2,17 +2,19 @@
 // partial sums that the caller adds up with its rounding offset. Each output
 // slot has its own tap count, so the forward passes can feed a slot just the
 // butterfly part its frequency needs; with SHARED all slots take the lane's
-// 32 operands. Operands are registered on entry and held while idle.
+// 32 operands. Operands are registered on entry and held while idle, unless
+// OPERAND_REG is cleared for a caller whose operands come from a RAM.
 module jr_xfm_mat
   import jr_xfm_pkg::*;
 #(
-    parameter int IN_W   = 16,
+    parameter int IN_W = 16,
     parameter int SIDE_W = 1,
     parameter bit SHARED = 1'b1,
-    parameter int TAPS0  = 32,
-    parameter int TAPS1  = 32,
-    parameter int TAPS2  = 32,
-    parameter int TAPS3  = 32
+    parameter bit OPERAND_REG = 1'b1,
+    parameter int TAPS0 = 32,
+    parameter int TAPS1 = 32,
+    parameter int TAPS2 = 32,
+    parameter int TAPS3 = 32
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -40,31 +42,51 @@ module jr_xfm_mat
     endcase
   endfunction
 
-  logic              op_valid_r;
-  logic [SIDE_W-1:0] op_side_r;
+  logic              op_valid;
+  logic [SIDE_W-1:0] op_side;
   logic              prod_valid_r;
   logic [SIDE_W-1:0] prod_side_r;
   logic              part_valid_r;
   logic [SIDE_W-1:0] part_side_r;
 
+  if (OPERAND_REG) begin : g_op_reg
+    logic              op_valid_r;
+    logic [SIDE_W-1:0] op_side_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        op_valid_r <= 1'b0;
+      end else begin
+        op_valid_r <= i_valid;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_valid) begin
+        op_side_r <= i_side;
+      end
+    end
+
+    assign op_valid = op_valid_r;
+    assign op_side  = op_side_r;
+  end else begin : g_op_wire
+    assign op_valid = i_valid;
+    assign op_side  = i_side;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      op_valid_r   <= 1'b0;
       prod_valid_r <= 1'b0;
       part_valid_r <= 1'b0;
     end else begin
-      op_valid_r   <= i_valid;
-      prod_valid_r <= op_valid_r;
+      prod_valid_r <= op_valid;
       part_valid_r <= prod_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      op_side_r <= i_side;
-    end
-    if (op_valid_r) begin
-      prod_side_r <= op_side_r;
+    if (op_valid) begin
+      prod_side_r <= op_side;
     end
     if (prod_valid_r) begin
       part_side_r <= prod_side_r;
@@ -73,12 +95,24 @@ module jr_xfm_mat
 
   // Operands shared by the four slots
   if (SHARED) begin : g_shared
-    logic signed [3:0][XFM_TAPS-1:0][IN_W-1:0] shared_r;
+    logic signed [3:0][XFM_TAPS-1:0][IN_W-1:0] shared;
 
-    always_ff @(posedge i_clk) begin
-      if (i_valid) begin
+    if (OPERAND_REG) begin : g_reg
+      logic signed [3:0][XFM_TAPS-1:0][IN_W-1:0] shared_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_valid) begin
+          for (int lane = 0; lane < 4; lane++) begin
+            shared_r[lane] <= i_data[lane][0];
+          end
+        end
+      end
+
+      assign shared = shared_r;
+    end else begin : g_wire
+      always_comb begin
         for (int lane = 0; lane < 4; lane++) begin
-          shared_r[lane] <= i_data[lane][0];
+          shared[lane] = i_data[lane][0];
         end
       end
     end
@@ -89,17 +123,29 @@ module jr_xfm_mat
     localparam int NPART = (TAPS + 7) / 8;
 
     logic signed [     3:0][      TAPS-1:0][  IN_W-1:0] data;
-    logic signed [TAPS-1:0][XFM_COEF_W-1:0]             coef_r;
+    logic signed [TAPS-1:0][XFM_COEF_W-1:0]             coef;
     logic signed [     3:0][      TAPS-1:0][PROD_W-1:0] prod_nxt;
     logic signed [     3:0][      TAPS-1:0][PROD_W-1:0] prod_r;
     logic signed [     3:0][     NPART-1:0][PART_W-1:0] part_nxt;
     logic signed [     3:0][     NPART-1:0][PART_W-1:0] part_r;
 
     // Operand registers
-    always_ff @(posedge i_clk) begin
-      if (i_valid) begin
+    if (OPERAND_REG) begin : g_coef
+      logic signed [TAPS-1:0][XFM_COEF_W-1:0] coef_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_valid) begin
+          for (int tap = 0; tap < TAPS; tap++) begin
+            coef_r[tap] <= i_coef[out][tap];
+          end
+        end
+      end
+
+      assign coef = coef_r;
+    end else begin : g_coef
+      always_comb begin
         for (int tap = 0; tap < TAPS; tap++) begin
-          coef_r[tap] <= i_coef[out][tap];
+          coef[tap] = i_coef[out][tap];
         end
       end
     end
@@ -108,11 +154,11 @@ module jr_xfm_mat
       always_comb begin
         for (int lane = 0; lane < 4; lane++) begin
           for (int tap = 0; tap < TAPS; tap++) begin
-            data[lane][tap] = g_shared.shared_r[lane][tap];
+            data[lane][tap] = g_shared.shared[lane][tap];
           end
         end
       end
-    end else begin : g_data
+    end else if (OPERAND_REG) begin : g_data
       logic signed [3:0][TAPS-1:0][IN_W-1:0] data_r;
 
       always_ff @(posedge i_clk) begin
@@ -126,19 +172,27 @@ module jr_xfm_mat
       end
 
       assign data = data_r;
+    end else begin : g_data
+      always_comb begin
+        for (int lane = 0; lane < 4; lane++) begin
+          for (int tap = 0; tap < TAPS; tap++) begin
+            data[lane][tap] = i_data[lane][out][tap];
+          end
+        end
+      end
     end
 
     // Products
     always_comb begin
       for (int lane = 0; lane < 4; lane++) begin
         for (int tap = 0; tap < TAPS; tap++) begin
-          prod_nxt[lane][tap] = PROD_W'($signed(data[lane][tap])) * PROD_W'($signed(coef_r[tap]));
+          prod_nxt[lane][tap] = PROD_W'($signed(data[lane][tap])) * PROD_W'($signed(coef[tap]));
         end
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (op_valid_r) begin
+      if (op_valid) begin
         prod_r <= prod_nxt;
       end
     end
@@ -172,7 +226,7 @@ module jr_xfm_mat
 
   assign o_valid = part_valid_r;
   assign o_side  = part_side_r;
-  assign o_busy  = op_valid_r || prod_valid_r || part_valid_r;
+  assign o_busy  = (OPERAND_REG && op_valid) || prod_valid_r || part_valid_r;
 
   // Slots read only their own taps
   logic unused_operands;

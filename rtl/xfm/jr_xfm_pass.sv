@@ -2,7 +2,8 @@
 // the blocks of each TU in a ring; a row pass works strip by strip, and a
 // column pass starts once the TU's first column group is complete, so the
 // blocks of a TU must arrive on consecutive cycles. The ring absorbs the
-// backlog when a smaller TU follows a larger one, which keeps TU order.
+// backlog when a smaller TU follows a larger one, which keeps TU order. A row
+// pass keeps its ring in flops, a column pass in the banked RAM store.
 module jr_xfm_pass
   import jr_pkg::*;
   import jr_xfm_pkg::*;
@@ -38,8 +39,7 @@ module jr_xfm_pass
   localparam int VALUE_W = XFM_ACC_W + 9;
 
   // Ring of queued blocks
-  logic signed [ DEPTH-1:0][        15:0][      IN_W-1:0]             ring_data_r;
-  jr_blk_cmd_t [ DEPTH-1:0]                                           ring_cmd_r;
+  logic        [ DEPTH-1:0][         2:0]                             ring_log2n_r;
   logic        [    AW-1:0]                                           wr_ptr_r;
   logic        [    AW-1:0]                                           rd_ptr_r;
   logic        [      AW:0]                                           count_r;
@@ -70,9 +70,6 @@ module jr_xfm_pass
   logic        [       2:0]                                           step_j;
   logic        [       2:0]                                           group;
   logic                                                               dst;
-  jr_blk_cmd_t                                                        rd_cmd;
-  logic signed [       3:0][XFM_TAPS-1:0][      IN_W-1:0]             lane_data;
-  logic signed [      15:0][    IN_W-1:0]                             gath_raw;
   logic                                                               op_valid;
   logic signed [       3:0][XFM_TAPS-1:0][      IN_W-1:0]             op_data;
   jr_blk_cmd_t                                                        op_cmd;
@@ -99,18 +96,10 @@ module jr_xfm_pass
   jr_blk_cmd_t                                                        out_cmd_r;
   logic signed [      15:0][   OUT_W-1:0]                             out_data_r;
 
-  function automatic logic signed [15:0][IN_W-1:0] entry_data(input logic [AW-1:0] index);
-    if (i_valid && index == wr_ptr_r) begin
-      return i_data;
-    end
-    return ring_data_r[index];
-  endfunction
-
-  // Ring write
+  // TU sizes of the queued blocks
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      ring_data_r[wr_ptr_r] <= i_data;
-      ring_cmd_r[wr_ptr_r]  <= i_cmd;
+      ring_log2n_r[wr_ptr_r] <= i_cmd.log2_size;
     end
   end
 
@@ -123,7 +112,7 @@ module jr_xfm_pass
     if (count_r == (AW + 1)'(prev_pop)) begin
       head_log2n = i_cmd.log2_size;
     end else begin
-      head_log2n = ring_cmd_r[head].log2_size;
+      head_log2n = ring_log2n_r[head];
     end
     if (COLUMN) begin
       head_len = 7'd1 << (2 * (head_log2n - 3'd2));
@@ -175,7 +164,7 @@ module jr_xfm_pass
     end
   end
 
-  // Operand gather
+  // Issue position
   always_comb begin
     issue     = active_r || immediate;
     cur_ptr   = active_r ? rd_ptr_r : head;
@@ -184,21 +173,109 @@ module jr_xfm_pass
     step_i    = 3'((cur_step >> (cur_log2n - 3'd2)));
     step_j    = 3'(cur_step & ((6'd1 << (cur_log2n - 3'd2)) - 6'd1));
     group     = COLUMN ? step_i : cur_step[2:0];
-    if (i_valid && cur_ptr + AW'(cur_step) == wr_ptr_r) begin
-      rd_cmd = i_cmd;
-    end else begin
-      rd_cmd = ring_cmd_r[cur_ptr+AW'(cur_step)];
+  end
+
+  if (COLUMN) begin : g_store
+    // A column pass reads the up to eight blocks of one block column from
+    // the banked store. The store's read register stands in for the operand
+    // stage, so the forward butterfly and the inverse products follow it.
+    localparam int WORD_W = CMD_W + 16 * IN_W;
+
+    logic [7:0]             rd_lanes;
+    logic [7:0][    AW-1:0] rd_index;
+    logic [7:0][WORD_W-1:0] rd_word;
+    logic                   store_valid_r;
+    logic [2:0]             store_group_r;
+    logic [2:0]             store_log2n_r;
+    logic [5:0]             store_step_r;
+
+    always_comb begin
+      for (int e = 0; e < 8; e++) begin
+        rd_lanes[e] = e < (1 << (cur_log2n - 3'd2));
+        rd_index[e] = cur_ptr + AW'(e << (cur_log2n - 3'd2)) + AW'(step_j);
+      end
     end
-    for (int e = 0; e < 8; e++) begin
+
+    jr_xfm_tstore #(
+        .DEPTH(DEPTH),
+        .WIDTH(WORD_W)
+    ) u_store (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_wr_en   (i_valid),
+        .i_wr_index(wr_ptr_r),
+        .i_wr_data ({i_cmd, i_data}),
+        .i_rd_en   (issue),
+        .i_rd_lanes(rd_lanes),
+        .i_rd_index(rd_index),
+        .o_rd_data (rd_word)
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        store_valid_r <= 1'b0;
+      end else begin
+        store_valid_r <= issue;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (issue) begin
+        store_group_r <= group;
+        store_log2n_r <= cur_log2n;
+        store_step_r  <= cur_step;
+      end
+    end
+
+    // Lane 0 holds the TU's block at the top of the column, whose command
+    // only needs the block index of this step
+    always_comb begin
       logic signed [15:0][IN_W-1:0] block;
-      if (COLUMN) begin
-        block = entry_data(cur_ptr + AW'(e << (cur_log2n - 3'd2)) + AW'(step_j));
+      op_valid   = store_valid_r;
+      op_group   = store_group_r;
+      op_log2n   = store_log2n_r;
+      op_cmd     = jr_blk_cmd_t'(rd_word[0][WORD_W-1-:CMD_W]);
+      op_cmd.blk = store_step_r;
+      op_raw     = rd_word[0][16*IN_W-1:0];
+      for (int e = 0; e < 8; e++) begin
+        block = rd_word[e][16*IN_W-1:0];
         for (int r = 0; r < 4; r++) begin
           for (int c = 0; c < 4; c++) begin
-            lane_data[c][e*4+r] = block[r*4+c];
+            op_data[c][e*4+r] = block[r*4+c];
           end
         end
+      end
+    end
+  end else begin : g_ring
+    logic signed [DEPTH-1:0][        15:0][IN_W-1:0] ring_data_r;
+    jr_blk_cmd_t [DEPTH-1:0]                         ring_cmd_r;
+    jr_blk_cmd_t                                     rd_cmd;
+    logic signed [      3:0][XFM_TAPS-1:0][IN_W-1:0] lane_data;
+    logic signed [     15:0][    IN_W-1:0]           gath_raw;
+
+    function automatic logic signed [15:0][IN_W-1:0] entry_data(input logic [AW-1:0] index);
+      if (i_valid && index == wr_ptr_r) begin
+        return i_data;
+      end
+      return ring_data_r[index];
+    endfunction
+
+    always_ff @(posedge i_clk) begin
+      if (i_valid) begin
+        ring_data_r[wr_ptr_r] <= i_data;
+        ring_cmd_r[wr_ptr_r]  <= i_cmd;
+      end
+    end
+
+    // Operand gather of one strip
+    always_comb begin
+      if (i_valid && cur_ptr + AW'(cur_step) == wr_ptr_r) begin
+        rd_cmd = i_cmd;
       end else begin
+        rd_cmd = ring_cmd_r[cur_ptr+AW'(cur_step)];
+      end
+      for (int e = 0; e < 8; e++) begin
+        logic signed [15:0][IN_W-1:0] block;
         block = entry_data(cur_ptr + AW'(e));
         for (int r = 0; r < 4; r++) begin
           for (int c = 0; c < 4; c++) begin
@@ -206,51 +283,52 @@ module jr_xfm_pass
           end
         end
       end
+      gath_raw = entry_data(cur_ptr);
     end
-    gath_raw = entry_data(cur_ptr);
-  end
 
-  // The forward passes register the gathered operands before the butterfly,
-  // because the ring read and the butterfly adders do not fit one cycle
-  if (INVERSE) begin : g_direct
-    assign op_valid = issue;
-    assign op_data  = lane_data;
-    assign op_cmd   = rd_cmd;
-    assign op_group = group;
-    assign op_log2n = cur_log2n;
-    assign op_raw   = gath_raw;
-  end else begin : g_staged
-    logic                                       staged_valid_r;
-    logic signed [ 3:0][XFM_TAPS-1:0][IN_W-1:0] staged_data_r;
-    jr_blk_cmd_t                                staged_cmd_r;
-    logic        [ 2:0]                         staged_group_r;
-    logic        [ 2:0]                         staged_log2n_r;
-    logic signed [15:0][    IN_W-1:0]           staged_raw_r;
+    // The forward pass registers the gathered operands before the
+    // butterfly, because the ring read and the butterfly adders do not fit
+    // one cycle
+    if (INVERSE) begin : g_direct
+      assign op_valid = issue;
+      assign op_data  = lane_data;
+      assign op_cmd   = rd_cmd;
+      assign op_group = group;
+      assign op_log2n = cur_log2n;
+      assign op_raw   = gath_raw;
+    end else begin : g_staged
+      logic                                       staged_valid_r;
+      logic signed [ 3:0][XFM_TAPS-1:0][IN_W-1:0] staged_data_r;
+      jr_blk_cmd_t                                staged_cmd_r;
+      logic        [ 2:0]                         staged_group_r;
+      logic        [ 2:0]                         staged_log2n_r;
+      logic signed [15:0][    IN_W-1:0]           staged_raw_r;
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        staged_valid_r <= 1'b0;
-      end else begin
-        staged_valid_r <= issue;
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          staged_valid_r <= 1'b0;
+        end else begin
+          staged_valid_r <= issue;
+        end
       end
-    end
 
-    always_ff @(posedge i_clk) begin
-      if (issue) begin
-        staged_data_r  <= lane_data;
-        staged_cmd_r   <= rd_cmd;
-        staged_group_r <= group;
-        staged_log2n_r <= cur_log2n;
-        staged_raw_r   <= gath_raw;
+      always_ff @(posedge i_clk) begin
+        if (issue) begin
+          staged_data_r  <= lane_data;
+          staged_cmd_r   <= rd_cmd;
+          staged_group_r <= group;
+          staged_log2n_r <= cur_log2n;
+          staged_raw_r   <= gath_raw;
+        end
       end
-    end
 
-    assign op_valid = staged_valid_r;
-    assign op_data  = staged_data_r;
-    assign op_cmd   = staged_cmd_r;
-    assign op_group = staged_group_r;
-    assign op_log2n = staged_log2n_r;
-    assign op_raw   = staged_raw_r;
+      assign op_valid = staged_valid_r;
+      assign op_data  = staged_data_r;
+      assign op_cmd   = staged_cmd_r;
+      assign op_group = staged_group_r;
+      assign op_log2n = staged_log2n_r;
+      assign op_raw   = staged_raw_r;
+    end
   end
 
   // Butterfly and coefficient selection
@@ -405,13 +483,14 @@ module jr_xfm_pass
   end
 
   jr_xfm_mat #(
-      .IN_W  (MAT_W),
+      .IN_W(MAT_W),
       .SIDE_W(SIDE_W),
       .SHARED(INVERSE),
-      .TAPS0 (INVERSE ? 32 : 4),
-      .TAPS1 (INVERSE ? 32 : 16),
-      .TAPS2 (INVERSE ? 32 : 8),
-      .TAPS3 (INVERSE ? 32 : 16)
+      .OPERAND_REG(!(INVERSE && COLUMN)),
+      .TAPS0(INVERSE ? 32 : 4),
+      .TAPS1(INVERSE ? 32 : 16),
+      .TAPS2(INVERSE ? 32 : 8),
+      .TAPS3(INVERSE ? 32 : 16)
   ) u_mat (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -504,7 +583,8 @@ module jr_xfm_pass
   assign o_valid = out_valid_r;
   assign o_cmd = out_cmd_r;
   assign o_data = out_data_r;
-  assign o_idle = count_r == '0 && !active_r && (INVERSE || !op_valid) && !mat_busy && !out_valid_r;
+  assign o_idle = count_r == '0 && !active_r && ((INVERSE && !COLUMN) || !op_valid) && !mat_busy &&
+      !out_valid_r;
 
   // Only a few job fields are used here
   logic unused_cfg;

@@ -4,6 +4,7 @@ rtl/common/jr_ram_1r1w.sv
 rtl/common/jr_ram_sp.sv
 rtl/common/jr_fifo.sv
 rtl/xfm/jr_xfm_mat.sv
+rtl/xfm/jr_xfm_tstore.sv
 rtl/xfm/jr_xfm_pass.sv
 rtl/xfm/jr_xfm_fast4.sv
 rtl/xfm/jr_itx.sv

@@ -2,6 +2,7 @@ rtl/pkg/jr_pkg.sv
 rtl/common/jr_ram_1r1w.sv
 rtl/xfm/jr_xfm_pkg.sv
 rtl/xfm/jr_xfm_mat.sv
+rtl/xfm/jr_xfm_tstore.sv
 rtl/xfm/jr_xfm_pass.sv
 rtl/xfm/jr_xfm_quant.sv
 rtl/xfm/jr_xfm_sdh.sv
