@@ -25,9 +25,7 @@ module jr_xfm
 );
   localparam int RES_W = BIT_DEPTH + 1;
 
-  logic                                res_valid_r;
-  jr_blk_cmd_t                         res_cmd_r;
-  logic signed [15:0][      RES_W-1:0] res_r;
+  logic                                row_in_valid;
 
   logic                                row_valid;
   jr_blk_cmd_t                         row_cmd;
@@ -66,17 +64,15 @@ module jr_xfm
   // Residual. A 4x4 TU that will find both passes empty takes the direct
   // path, which has its own register so that each path's multipliers only
   // see their own blocks. Nothing is ahead of it there, and any TU behind it
-  // reaches the quantizer later.
-  assign fast_in = i_blk_valid && i_blk_cmd.log2_size == 3'd2 && row_idle && col_idle &&
-      !res_valid_r;
+  // reaches the quantizer later. The row pass registers the residual itself.
+  assign fast_in = i_blk_valid && i_blk_cmd.log2_size == 3'd2 && row_idle && col_idle;
+  assign row_in_valid = i_blk_valid && !fast_in;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      res_valid_r <= 1'b0;
-      fast_in_r   <= 1'b0;
+      fast_in_r <= 1'b0;
     end else begin
-      res_valid_r <= i_blk_valid && !fast_in;
-      fast_in_r   <= fast_in;
+      fast_in_r <= fast_in;
     end
   end
 
@@ -87,10 +83,6 @@ module jr_xfm
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_blk_valid && !fast_in) begin
-      res_cmd_r <= i_blk_cmd;
-      res_r     <= res_nxt;
-    end
     if (fast_in) begin
       fast_cmd_r <= i_blk_cmd;
       fast_res_r <= res_nxt;
@@ -107,9 +99,9 @@ module jr_xfm
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_cfg  (i_cfg),
-      .i_valid(res_valid_r),
-      .i_cmd  (res_cmd_r),
-      .i_data (res_r),
+      .i_valid(row_in_valid),
+      .i_cmd  (i_blk_cmd),
+      .i_data (res_nxt),
       .o_valid(row_valid),
       .o_cmd  (row_cmd),
       .o_data (row_data),
@@ -220,14 +212,31 @@ module jr_xfm
       .o_idle (sdh_idle)
   );
 
-  assign o_idle = !res_valid_r && !fast_in_r && row_idle && col_idle && fast_idle && quant_idle && sdh_idle;
+  assign o_idle = !fast_in_r && row_idle && col_idle && fast_idle && quant_idle && sdh_idle;
 
 `ifndef SYNTHESIS
+  logic       blk_valid_r;
+  logic [5:0] blk_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blk_valid_r <= 1'b0;
+    end else begin
+      blk_valid_r <= i_blk_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_blk_valid) begin
+      blk_r <= i_blk_cmd.blk;
+    end
+  end
+
   a_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(col_valid && fast_valid));
   a_blk_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_blk_valid && i_blk_cmd.blk != '0 |-> res_valid_r && res_cmd_r.blk == i_blk_cmd.blk - 6'd1);
+      i_blk_valid && i_blk_cmd.blk != '0 |-> blk_valid_r && blk_r == i_blk_cmd.blk - 6'd1);
   a_ts_4x4 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_blk_valid && i_blk_cmd.ts |-> i_blk_cmd.log2_size == 3'd2);

@@ -122,7 +122,7 @@ module tb_xfm;
   int slow4_itx = 0;
   always @(posedge clk) begin
     if (rst_n && u_xfm.fast_in_r) fast_xfm++;
-    if (rst_n && u_xfm.res_valid_r && u_xfm.res_cmd_r.log2_size == 3'd2) slow4_xfm++;
+    if (rst_n && u_xfm.row_in_valid && u_xfm.i_blk_cmd.log2_size == 3'd2) slow4_xfm++;
     if (rst_n && u_itx.fast_in_r) fast_itx++;
     if (rst_n && u_itx.scale_valid_r && u_itx.scale_cmd_r.log2_size == 3'd2) slow4_itx++;
   end
