@@ -132,6 +132,14 @@ module jr_ram_1r1w #(
     end
   end
 
-  assign o_rd_data = rdata[rd_row_r][WIDTH-1:0];
+  // Only rows that exist are selected, since the row index can reach past them
+  always_comb begin
+    o_rd_data = rdata[0][WIDTH-1:0];
+    for (int r = 1; r < ROWS; r++) begin
+      if (rd_row_r == ROW_W'(r)) begin
+        o_rd_data = rdata[r][WIDTH-1:0];
+      end
+    end
+  end
 `endif
 endmodule

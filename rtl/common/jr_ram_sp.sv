@@ -172,6 +172,14 @@ module jr_ram_sp #(
     end
   end
 
-  assign o_rdata = rdata[row_r][WIDTH-1:0];
+  // Only rows that exist are selected, since the row index can reach past them
+  always_comb begin
+    o_rdata = rdata[0][WIDTH-1:0];
+    for (int r = 1; r < ROWS; r++) begin
+      if (row_r == ROW_W'(r)) begin
+        o_rdata = rdata[r][WIDTH-1:0];
+      end
+    end
+  end
 `endif
 endmodule
