@@ -144,7 +144,8 @@ module jr_itx
       .BIT_DEPTH(10),
       .IN_W     (16),
       .OUT_W    (16),
-      .DEPTH    (128)
+      .DEPTH    (128),
+      .OUT_REG  (1'b0)
   ) u_col (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

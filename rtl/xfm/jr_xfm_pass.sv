@@ -12,7 +12,8 @@ module jr_xfm_pass
     parameter int BIT_DEPTH = 10,
     parameter int IN_W = 16,
     parameter int OUT_W = 16,
-    parameter int DEPTH = 32
+    parameter int DEPTH = 32,
+    parameter bit OUT_REG = 1'b1
 ) (
     input logic    i_clk,
     input logic    i_rst_n,
@@ -92,9 +93,6 @@ module jr_xfm_pass
   logic signed [      15:0][    IN_W-1:0]                             fin_raw;
   logic        [       3:0]                                           bd;
   logic signed [      15:0][   OUT_W-1:0]                             out_nxt;
-  logic                                                               out_valid_r;
-  jr_blk_cmd_t                                                        out_cmd_r;
-  logic signed [      15:0][   OUT_W-1:0]                             out_data_r;
 
   // TU sizes of the queued blocks
   always_ff @(posedge i_clk) begin
@@ -565,26 +563,39 @@ module jr_xfm_pass
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-    end else begin
-      out_valid_r <= part_valid;
+  // Without OUT_REG the final sum goes straight to the next pass, which
+  // registers it on entry
+  if (OUT_REG) begin : g_out_reg
+    logic                          out_valid_r;
+    jr_blk_cmd_t                   out_cmd_r;
+    logic signed [15:0][OUT_W-1:0] out_data_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        out_valid_r <= 1'b0;
+      end else begin
+        out_valid_r <= part_valid;
+      end
     end
+
+    always_ff @(posedge i_clk) begin
+      if (part_valid) begin
+        out_cmd_r  <= fin_cmd;
+        out_data_r <= out_nxt;
+      end
+    end
+
+    assign o_valid = out_valid_r;
+    assign o_cmd   = out_cmd_r;
+    assign o_data  = out_data_r;
+  end else begin : g_out_wire
+    assign o_valid = part_valid;
+    assign o_cmd   = fin_cmd;
+    assign o_data  = out_nxt;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (part_valid) begin
-      out_cmd_r  <= fin_cmd;
-      out_data_r <= out_nxt;
-    end
-  end
-
-  assign o_valid = out_valid_r;
-  assign o_cmd = out_cmd_r;
-  assign o_data = out_data_r;
   assign o_idle = count_r == '0 && !active_r && ((INVERSE && !COLUMN) || !op_valid) && !mat_busy &&
-      !out_valid_r;
+      !(OUT_REG && o_valid);
 
   // Only a few job fields are used here
   logic unused_cfg;

@@ -13,9 +13,9 @@ package jr_xfm_pkg;
   localparam int XFM_LAT_32 = 142;
 
   localparam int ITX_LAT_4 = 4;
-  localparam int ITX_LAT_8 = 13;
-  localparam int ITX_LAT_16 = 25;
-  localparam int ITX_LAT_32 = 73;
+  localparam int ITX_LAT_8 = 12;
+  localparam int ITX_LAT_16 = 24;
+  localparam int ITX_LAT_32 = 72;
 
   // Datapath widths
   localparam int XFM_COEF_W = 8;
