@@ -94,7 +94,8 @@ module jr_xfm
       .BIT_DEPTH(BIT_DEPTH),
       .IN_W     (RES_W),
       .OUT_W    (XFM_MID_W),
-      .DEPTH    (16)
+      .DEPTH    (16),
+      .OUT_REG  (1'b0)
   ) u_row (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

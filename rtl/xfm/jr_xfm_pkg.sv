@@ -8,9 +8,9 @@ package jr_xfm_pkg;
   // at all, since only then does it take the direct path. Otherwise the TU
   // leaves right behind the one ahead of it, so order is always kept.
   localparam int XFM_LAT_4 = 9;
-  localparam int XFM_LAT_8 = 22;
-  localparam int XFM_LAT_16 = 46;
-  localparam int XFM_LAT_32 = 142;
+  localparam int XFM_LAT_8 = 21;
+  localparam int XFM_LAT_16 = 45;
+  localparam int XFM_LAT_32 = 141;
 
   localparam int ITX_LAT_4 = 4;
   localparam int ITX_LAT_8 = 12;
