@@ -188,6 +188,102 @@ Lambda tables
 
 ``lambda(qp) = 0.57 * 2^((qp - 12) / 3) * 4^(BD - 8)`` for the SSE cost of stage 2, and ``sqrt_lambda(qp) = sqrt(0.57 * 2^((qp - 12) / 3)) * 2^(BD - 8)`` for the rough cost. Both are stored in Q8, rounded to nearest, for qp from -12 to 51, in a generated constant table. The BD scaling is applied as a left shift after the table look-up, so the table holds the BD 8 values.
 
+Rate control
+------------
+
+With ``JOB_QP.RC_ENABLE`` clear, every QG of the frame gets the job QP. With it set, jr_rc picks each QG's QP from three parts: a frame offset that steers the frame towards its bit target, a local offset from the rough SATD, and a floor that keeps the coder within its cycle budget. The slice QP stays the job QP in both cases, so software should set the job QP near the QP it expects the frame to need (for example the previous frame's average, ``RESULT_QP_SUM`` over the CTU count). Rate control can move a QG at most 13 below and 12 above it.
+
+All the ratios are taken in the log domain, as differences of ``LG`` values, so the block needs no divider. The only multiplies are the slope and the virtual-bit scaling below.
+
+Fixed-point helpers
+~~~~~~~~~~~~~~~~~~~
+
+``LG(x)`` is log2 of an unsigned integer in Q7. ``LG(0) = LG(1) = 0``. For ``x >= 2`` let ``e`` be the position of the leading one and ``m`` the seven bits below it (``(x >> (e - 7)) & 127`` for ``e >= 7``, ``(x << (7 - e)) & 127`` otherwise). Then ``LG(x) = 128 * e + LOG_TAB[m]``. A 32-bit input gives at most 4,095. ``EXP_TAB`` goes the other way. ``>>>`` below is an arithmetic shift of a signed value, which rounds towards minus infinity.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Entries
+     - Value
+   * - ``LOG_TAB[m]``
+     - m = 0 to 127
+     - ``round(128 * log2(1 + m / 128))``, 0 to 127
+   * - ``EXP_TAB[f]``
+     - f = 0 to 127
+     - ``round(256 * 2^(f / 128))``, 256 to 509
+   * - ``DITHER[i]``
+     - i = 0 to 15
+     - 15, 7, 11, 3, 13, 5, 9, 1, 14, 6, 10, 2, 12, 4, 8, 0
+   * - ``SLOPE(qp)``
+     - job QP
+     - 288 below 12, 256 for 12 to 21, 208 for 22 to 31, 176 for 32 to 36, 144 for 37 to 41, 96 from 42
+
+``SLOPE`` is the QP change, in 1/16 QP, that halves the frame size. We measured it with the model on noise, testsrc2 and mandelbrot pictures, where the size halves every 20 QP or so at low QPs and every 6 near 51.
+
+Coded bits and feedback
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``b(j)`` is the coded size of CTU ``j`` that the coder reports with its lag-3 snapshot: the number of renormalization shifts of the arithmetic coder over the CTU's bins, its ``end_of_slice_segment_flag`` included (7 for a terminating bin of 1, one per bypass bin). Rate control saturates it to 20 bits, ``b'(j) = min(b(j), 2^20 - 1)``, before any use.
+
+CTUs are counted from 0 in raster order within each pass. For CTU ``k`` rate control uses the reports of CTUs 0 to ``n - 1`` of the same pass, where ``n = max(0, k - 2)``, and waits for them. This lag runs over the whole frame and ignores slice starts. Reports of later CTUs may already have arrived, and they are not used for CTU ``k``. In the second pass of a two-pass frame, CTU 0 also waits for every report of the first pass.
+
+Frame quantities
+~~~~~~~~~~~~~~~~
+
+``N`` is the CTU count of the picture. ``T`` is ``JOB_TARGET_BITS`` and ``C`` is ``JOB_CAP_BITS``, where a cap of 0 means no cap. ``S`` is the number of slices, counted as the CTUs with a slice start: in the second pass of a two-pass frame over the whole first pass, otherwise over CTUs 0 to ``k``. Dependent segments are not counted. The headers are charged as ``HDR = 560 + 72 * S`` bits. All sums are unsigned and saturate at 2^32 - 1.
+
+- ``TC = T`` when ``C`` is 0, otherwise ``min(T, C - (C >> 4))``, so the target stays 1/16 below the cap.
+- ``TE = TC - HDR`` when ``TC > HDR``, otherwise 1.
+- ``F(k)`` is the sum of ``b'(j)`` over CTUs 0 to ``n - 1`` of the pass, and ``R(k) = TE - F(k)`` when ``TE > F(k)``, otherwise 1.
+
+A frame is coded in two passes when ``RC_ENABLE`` is set, ``JOB_QP.TWO_PASS`` is not 0 and ``N <= TWO_PASS``. Software will normally set ``TWO_PASS`` to 64. Otherwise the frame has a single pass. The first pass runs the whole pipeline with the recon and stream writes suppressed, and the second codes the frame.
+
+Frame offset
+~~~~~~~~~~~~
+
+The frame offset of CTU ``k`` is ``D(k)``, a log2 rate ratio in Q7, clipped to -512 to 511:
+
+- In the first pass of a two-pass frame, and for CTUs with ``n = 0`` in a single pass, ``D(k) = 0``.
+- In the second pass, ``D(k) = LG(P(k)) - LG(R(k))``, where ``P(k) = B1 - (sum of b1'(j) for j < n)``, ``b1'(j)`` is the first pass's ``b'(j)`` and ``B1`` the sum of all of them. ``P(k)`` is what the first pass spent on the CTUs that the second has not seen reported yet.
+- In a single pass with ``n >= 1``, ``D(k) = LG(V(k)) + LG(N - n) - LG(n) - LG(R(k))``. ``V(k)`` is the sum over CTUs 0 to ``n - 1`` of the virtual bits ``v(j)``, the bits CTU ``j`` would have spent at offset 0. With ``t = b'(j) * EXP_TAB[D(j) & 127]`` and ``I = D(j) >>> 7`` (-4 to 3), ``v(j) = (t << I) >> 8`` when ``I >= 0`` and ``v(j) = t >> (8 - I)`` otherwise.
+
+The offset in QP is ``DQ(k) = (D(k) * SLOPE(job QP)) >>> 7``, in 1/16 QP.
+
+For example, take a 416x240 frame (28 CTUs, one slice) with ``T`` = 70,000, no cap and job QP 32, whose first pass reports ``B1`` = 100,000. At CTU 0 of the second pass ``TE`` = 69,368, ``D = LG(100000) - LG(69368) = 2126 - 2058 = 68`` and ``DQ = (68 * 176) >>> 7 = 93``, which is 5 13/16 QP above the first pass.
+
+Local offsets from the SATD
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``satd_ctu(k)`` and ``satd_qg[i]`` are the rough decision's sums for CTU ``k`` (see Rough decision). The CTU offset compares the CTU with the running average of the pass, where ``A(k)`` is the sum of ``satd_ctu(j)`` for ``j`` from 0 to ``k``:
+
+``AC(k) = Clip3(-64, 64, (LG(satd_ctu(k)) - LG(A(k)) + LG(k + 1)) >>> 2)``
+
+A QG covers ``G = 4^QG_DEPTH`` QGs per CTU, numbered ``g`` in z-order. Its SATD ``sqg(g)`` is ``satd_qg[g]`` at depth 2, the sum of ``satd_qg[4g]`` to ``satd_qg[4g + 3]`` at depth 1, and it is not used at depth 0. The QG offset is 0 at depth 0 or when ``satd_ctu(k)`` is 0, and otherwise
+
+``AG(g) = Clip3(-48, 48, (LG(sqg(g)) + 256 * QG_DEPTH - LG(satd_ctu(k))) >>> 2)``
+
+Both offsets are in 1/16 QP, so a CTU or QG with twice the average SATD gets 2 QP more.
+
+Coder floor
+~~~~~~~~~~~
+
+A CTU with a large SATD would give the coder more bins than its cycle budget allows, so its QGs get a floor. With ``s = satd_ctu(k) >> (2 * (BD - 8))``, the floor is ``QF(k) = 0`` when ``LG(s) <= 1434`` and otherwise ``min(51, (7 * (LG(s) - 1434) + 127) >> 7)``. We fitted it to the model's worst CTUs for a budget of about 4,800 cycles. It also keeps every CTU well under H.265's per-CTU limit, whose nearest approach in the model's test pictures is 74 kbit (8-bit noise at QP 0). The floor only lowers the number of CTUs that the coder allowance of jr_rdo has to cut.
+
+QG QPs
+~~~~~~
+
+For QG ``g`` of CTU ``k``:
+
+1. ``x = 16 * QP + AC(k) + AG(g) + DQ(k)``, where ``QP`` is the job QP.
+2. ``q = (x + DITHER[(k * G + g) & 15]) >>> 4``. The dither spreads the fractional part over consecutive QGs, so 16 QGs in a row average it exactly.
+3. ``q = max(q, QF(k))``.
+4. ``q = Clip3(max(0, QP - 13), min(51, QP + 12), q)``.
+
+Every 16x16 block of the QG carries ``q``. The window of step 4 keeps every ``cu_qp_delta`` within -26 to 25, which H.265 allows at any bit depth. The CTU QP is the QP of QG 0, and ``RESULT_QP_SUM`` adds it up over the coded pass. The dither is applied in both passes, so the first pass measures the same QP map as the second at ``DQ = 0``.
+
+jr_rc also passes each CTU H.265's per-CTU limit as its allowance, 5 x RawCtuBits / 3 (81,920 bits at 8 bits and 102,400 at 10). The hard cap and the coder budget are applied in stage 2 (see Hard bit allowance).
+
 Fine decision
 -------------
 
