@@ -268,7 +268,7 @@ Both offsets are in 1/16 QP, so a CTU or QG with twice the average SATD gets 2 Q
 Coder floor
 ~~~~~~~~~~~
 
-A CTU with a large SATD would give the coder more bins than its cycle budget allows, so its QGs get a floor. With ``s = satd_ctu(k) >> (2 * (BD - 8))``, the floor is ``QF(k) = 0`` when ``LG(s) <= 1434`` and otherwise ``min(51, (7 * (LG(s) - 1434) + 127) >> 7)``. We fitted it to the model's worst CTUs for a budget of about 4,800 cycles. It also keeps every CTU well under H.265's per-CTU limit, whose nearest approach in the model's test pictures is 74 kbit (8-bit noise at QP 0). The floor only lowers the number of CTUs that the coder allowance of jr_rdo has to cut.
+A CTU with a large SATD would give the coder more bins than its cycle budget allows, so its QGs get a floor. With ``s = satd_ctu(k) >> (BD - 8)``, the floor is ``QF(k) = 0`` when ``LG(s) <= 1434`` and otherwise ``min(51, (7 * (LG(s) - 1434) + 127) >> 7)``. We fitted it to the model's worst CTUs for a budget of about 4,800 cycles. It also keeps every CTU well under H.265's per-CTU limit, whose nearest approach in the model's test pictures is 74 kbit (8-bit noise at QP 0). The floor only lowers the number of CTUs that the coder allowance of jr_rdo has to cut.
 
 QG QPs
 ~~~~~~
