@@ -4,7 +4,7 @@ module tb_rc;
 
   import jr_pkg::*;
 
-  localparam int WATCHDOG = 200_000;
+  localparam int WATCHDOG = 2_000_000;
   localparam int MAX_CTUS = 64;
 
   logic                                clk;
@@ -30,6 +30,7 @@ module tb_rc;
   int                                  failed = 0;
   int                                  seed = 1;
   longint                              cycle = 0;
+  int                                  trace;
 
   jr_rc dut (
       .i_clk        (clk),
@@ -79,9 +80,9 @@ module tb_rc;
   int fb_due[$];
   int fb_hold;
   int out_count;
-  int out_pass1_count;
   int ready_pct;
-  bit out_seen_pass1[$];
+  int bits_lo;
+  int bits_hi;
   longint frame_qp_sum;
 
   always @(posedge clk) begin
@@ -97,16 +98,20 @@ module tb_rc;
       if (fb_due.size() > 0 && fb_hold == 0) begin
         if (fb_due[0] <= cycle) begin
           void'(fb_due.pop_front());
-          fb_valid  <= 1'b1;
-          fb.tag    <= cfg.tag;
-          fb.addr   <= CTU_ADDR_W'(fb_sent);
-          fb.bits   <= 32'($urandom_range(100, 5000));
+          fb_valid     <= 1'b1;
+          fb.tag       <= cfg.tag;
+          fb.addr      <= CTU_ADDR_W'(fb_sent);
+          fb.bits      <= 32'($urandom_range(bits_lo, bits_hi));
           fb.bin_count <= '0;
-          fb.cycles <= '0;
+          fb.cycles    <= '0;
           fb_sent++;
         end
       end
     end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && fb_valid && cfg.rc_en) $fdisplay(trace, "report %0d", fb.bits);
   end
 
   // Output side: random ready, checks on each CTU
@@ -116,50 +121,84 @@ module tb_rc;
 
   always @(posedge clk) begin
     if (rst_n && out_valid && out_ready && !abort) begin
-      check(qp_set.ctu_qp == cfg.qp, "ctu_qp");
-      check(qp_set.qg_qp == {QG_PER_CTU{cfg.qp}}, "qg_qp");
-      check(qp_set.allowance == 32'hFFFF_FFFF && !qp_set.minimal, "allowance");
+      if (cfg.rc_en) begin
+        $fwrite(trace, "out %0d %0d", out_desc.pass1, out_desc.addr);
+        for (int b = 0; b < QG_PER_CTU; b++) $fwrite(trace, " %0d", qp_set.qg_qp[b]);
+        $fwrite(trace, "\n");
+        check(qp_set.ctu_qp == qp_set.qg_qp[0], "ctu_qp is QG 0's QP");
+      end else begin
+        check(qp_set.ctu_qp == cfg.qp, "ctu_qp");
+        check(qp_set.qg_qp == {QG_PER_CTU{cfg.qp}}, "qg_qp");
+      end
+      check(qp_set.allowance == (cfg.fmt_p010 ? 32'd102400 : 32'd81920) && !qp_set.minimal,
+            "allowance");
       check(!idle, "idle while a CTU is valid");
-      if (!out_desc.pass1) frame_qp_sum += cfg.qp;
+      if (!out_desc.pass1) frame_qp_sum += qp_set.ctu_qp;
       out_count++;
       fb_due.push_back(int'(cycle) + $urandom_range(1, 40));
     end
   end
 
-  // Lag-3 rule, checked on every accepted descriptor
+  // Lag-3 rule with rate control off, checked on every accepted descriptor
   int pass1_len;
   bit stop_by_reset;
   always @(posedge clk) begin
     int base;
     int pos;
-    if (rst_n && in_valid && in_ready && !abort && !frame_start) begin
+    if (rst_n && in_valid && in_ready && !abort && !frame_start && !cfg.rc_en) begin
       base = in_desc.pass1 ? 0 : pass1_len;
       pos  = int'(in_desc.addr) - int'(in_desc.slice_addr);
       check(pos < 3 || fb_seen >= base + int'(in_desc.addr) - 2, $sformatf(
-            "descriptor %0d slice %0d pass1 %0d taken with %0d reports, dut %0d",
+            "descriptor %0d slice %0d pass1 %0d taken with %0d reports",
             in_desc.addr,
             in_desc.slice_addr,
             in_desc.pass1,
-            fb_seen,
-            dut.fb_count_r
+            fb_seen
             ));
     end
   end
 
-  // A CTU that may go must not be held for long
+  // With rate control on, a CTU leaves only once the frame's reports up to
+  // three places back are in
+  always @(posedge clk) begin
+    int need;
+    if (rst_n && out_valid && out_ready && !abort && cfg.rc_en) begin
+      need = (int'(out_desc.addr) >= 3) ? int'(out_desc.addr) - 2 : 0;
+      if (!out_desc.pass1) need += pass1_len;
+      check(fb_seen >= need, $sformatf(
+            "CTU %0d pass1 %0d left with %0d reports", out_desc.addr, out_desc.pass1, fb_seen));
+    end
+  end
+
+  // A descriptor that may go must not wait more than two cycles
   int stall;
   always @(posedge clk) begin
     int base;
-    if (!rst_n || !in_valid || in_ready || out_valid) begin
+    if (!rst_n || !in_valid || in_ready || out_valid || cfg.rc_en) begin
       stall <= 0;
     end else begin
       base = in_desc.pass1 ? 0 : pass1_len;
-      if (int'(in_desc.addr) - int'(in_desc.slice_addr) < 3 || fb_seen >= base + int'(in_desc.addr) - 1) begin
+      if (int'(in_desc.addr) - int'(in_desc.slice_addr) < 3 ||
+          fb_seen >= base + int'(in_desc.addr) - 1) begin
         stall <= stall + 1;
         if (stall == 2) check(1'b0, "descriptor held with its feedback in");
       end
     end
   end
+
+  // SATD of one CTU: QG sums of very different sizes, now and then all zero
+  task automatic make_satd();
+    int scale;
+    longint total;
+    scale = $urandom_range(0, 20);
+    total = 0;
+    for (int i = 0; i < QG_PER_CTU; i++) begin
+      if ($urandom_range(0, 15) == 0 || scale == 0) satd_qg[i] = '0;
+      else satd_qg[i] = 24'($urandom_range(0, (1 << scale) - 1) + (1 << (scale - 1)));
+      total += longint'(satd_qg[i]);
+    end
+    satd_ctu = 32'(total);
+  endtask
 
   // Inputs change only at the falling edge
   task automatic send_ctu(input int addr, input int slice_addr, input bit pass1, input bit last);
@@ -171,7 +210,7 @@ module tb_rc;
     in_desc.first_in_slice = (addr == slice_addr);
     in_desc.last_in_frame = last;
     in_desc.pass1 = pass1;
-    satd_ctu = $urandom;
+    make_satd();
     in_valid = 1'b1;
     forever begin
       #1;
@@ -179,15 +218,37 @@ module tb_rc;
       @(negedge clk);
       if (taken) break;
     end
+    if (cfg.rc_en) begin
+      $fwrite(trace, "ctu %0d %0d %0d %0d", pass1, addr, addr == slice_addr, satd_ctu);
+      for (int i = 0; i < QG_PER_CTU; i++) $fwrite(trace, " %0d", satd_qg[i]);
+      $fwrite(trace, "\n");
+    end
     in_valid = 1'b0;
     repeat ($urandom_range(0, 3)) @(negedge clk);
   endtask
 
-  task automatic run_frame(input int ctus, input int slice_ctus, input int qp, input bit two_pass,
-                           input int abort_at);
+  // One frame of cols x rows CTUs. Two passes follow the job's register rule.
+  task automatic run_frame(input int cols, input int rows, input int slice_ctus, input int qp,
+                           input bit rc, input int abort_at);
     int passes;
+    int ctus;
+    bit two_pass;
+    ctus = cols * rows;
     cfg.qp = QP_W'(qp);
     cfg.tag = cfg.tag + 1'b1;
+    cfg.rc_en = rc;
+    cfg.pic_w = PIC_DIM_W'(cols * 64 - 2 * $urandom_range(0, 31));
+    cfg.pic_h = PIC_DIM_W'(rows * 64 - 2 * $urandom_range(0, 31));
+    cfg.qg_depth = 2'($urandom_range(0, 2));
+    cfg.fmt_p010 = 1'($urandom_range(0, 1));
+    cfg.two_pass_ctus = 7'($urandom_range(0, 3) == 0 ? $urandom_range(0, 127) : 64);
+    cfg.target_bits = 32'($urandom_range(100, 400_000));
+    cfg.cap_bits = ($urandom_range(0, 2) == 0) ? '0 :
+        cfg.target_bits + 32'($urandom_range(0, 100_000)) - 32'($urandom_range(0, 50));
+    bits_lo = $urandom_range(0, 2000);
+    bits_hi = bits_lo + $urandom_range(0, 60_000);
+    if ($urandom_range(0, 15) == 0) bits_hi = 1_500_000;
+    two_pass = rc && cfg.two_pass_ctus != 0 && ctus <= int'(cfg.two_pass_ctus);
     frame_qp_sum = 0;
     fb_sent = 0;
     fb_due.delete();
@@ -196,6 +257,10 @@ module tb_rc;
     frame_start = 1'b1;
     @(negedge clk);
     frame_start = 1'b0;
+    if (rc) begin
+      $fdisplay(trace, "frame %0d %0d %0d %0d %0d %0d %0d %0d", ctus, qp, cfg.qg_depth, rc,
+                two_pass, cfg.target_bits, cfg.cap_bits, cfg.fmt_p010);
+    end
     check(!idle, "idle after frame start");
     passes = two_pass ? 2 : 1;
     for (int p = 0; p < passes; p++) begin
@@ -207,6 +272,7 @@ module tb_rc;
           rst_n = 1'b1;
           abort = 1'b0;
           check(idle && !in_ready && !out_valid, "idle after abort or reset");
+          if (rc) $fdisplay(trace, "abort");
           return;
         end
         // Hold feedback now and then to make CTUs wait
@@ -228,11 +294,13 @@ module tb_rc;
     while (fb_due.size() > 0) @(posedge clk);
     repeat (2) @(posedge clk);
     check(idle, "idle at frame end");
+    if (rc) $fdisplay(trace, "end");
   endtask
 
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
+    trace = $fopen("rc_trace.txt", "w");
     rst_n = 1'b0;
     cfg = '0;
     frame_start = 1'b0;
@@ -248,24 +316,31 @@ module tb_rc;
     @(negedge clk);
     check(idle && !out_valid && !in_ready, "idle after reset");
 
-    run_frame(28, 0, 32, 1'b0, -1);
+    // Fixed QP
+    run_frame(7, 4, 0, 32, 1'b0, -1);
     ready_pct = 60;
-    run_frame(40, 7, 22, 1'b0, -1);
-    run_frame(2, 0, 51, 1'b0, -1);
-    run_frame(28, 10, 27, 1'b1, -1);
+    run_frame(8, 5, 7, 22, 1'b0, -1);
+    run_frame(2, 1, 0, 51, 1'b0, -1);
     ready_pct = 30;
-    run_frame(20, 4, 0, 1'b0, 13);
-    stop_by_reset = 1'b1;
-    run_frame(30, 0, 33, 1'b1, 21);
-    stop_by_reset = 1'b0;
+    run_frame(5, 4, 4, 0, 1'b0, 13);
+
+    // Rate control, one and two passes, with an abort and a reset mid-frame
     ready_pct = 80;
-    run_frame(12, 5, 37, 1'b1, -1);
-    for (int f = 0; f < 6; f++) begin
+    run_frame(7, 4, 0, 32, 1'b1, -1);
+    run_frame(4, 3, 5, 37, 1'b1, -1);
+    run_frame(1, 1, 0, 27, 1'b1, -1);
+    run_frame(8, 9, 10, 22, 1'b1, -1);
+    run_frame(6, 5, 0, 33, 1'b1, 21);
+    stop_by_reset = 1'b1;
+    run_frame(6, 5, 0, 33, 1'b1, 17);
+    stop_by_reset = 1'b0;
+    for (int f = 0; f < 24; f++) begin
       ready_pct = $urandom_range(20, 100);
-      run_frame($urandom_range(1, MAX_CTUS), $urandom_range(0, 8), $urandom_range(0, 51),
-                1'($urandom_range(0, 1)), -1);
+      run_frame($urandom_range(1, 12), $urandom_range(1, 8), $urandom_range(0, 8), $urandom_range(
+                0, 51), 1'($urandom_range(0, 3) != 0), -1);
     end
 
+    $fclose(trace);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
