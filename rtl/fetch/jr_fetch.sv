@@ -430,7 +430,7 @@ module jr_fetch
     o_desc.first_in_slice = slot_info_r[desc_slot_r].first_in_slice;
     o_desc.last_in_slice  = slot_info_r[desc_slot_r].last_in_slice;
     o_desc.last_in_frame  = slot_info_r[desc_slot_r].last_in_frame;
-    o_desc.pass1          = 1'b0;
+    o_desc.pass1          = i_cfg.first_pass;
     o_desc.src_slot       = desc_slot_r;
     o_desc.cand_slot      = slot_info_r[desc_slot_r].addr[0];
     o_desc.recon_slot     = slot_info_r[desc_slot_r].addr[0];

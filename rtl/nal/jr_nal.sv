@@ -304,7 +304,7 @@ module jr_nal
     end else begin
       case (seq_r)
         SQ_IDLE: begin
-          if (i_frame_start) begin
+          if (i_frame_start && !i_cfg.first_pass) begin
             seq_r <= SQ_START_CODE;
             kind_r <= NAL_VPS;
             start_byte_r <= '0;
@@ -393,7 +393,8 @@ module jr_nal
     end
   end
 
-  assign o_tok_ready = (seq_r == SQ_WAIT_TOK) ||
+  // The first pass of a two-pass frame writes nothing, so its tokens are dropped here
+  assign o_tok_ready = i_cfg.first_pass || (seq_r == SQ_WAIT_TOK) ||
                        (seq_r == SQ_DATA && (i_tok.kind != TOK_BYTE || tok_take));
 
   // ------------------------------------------------------------------
@@ -641,7 +642,7 @@ module jr_nal
       end else if (byte_in) begin
         frame_bytes_r <= frame_bytes_r + 32'd1;
       end
-      if (seq_r == SQ_WAIT_TOK && i_tok_valid && i_tok.kind == TOK_SEG_START) begin
+      if (i_frame_start || (seq_r == SQ_WAIT_TOK && i_tok_valid && i_tok.kind == TOK_SEG_START)) begin
         seg_bytes_r <= '0;
       end else if (byte_in) begin
         seg_bytes_r <= seg_bytes_r + 32'd1;

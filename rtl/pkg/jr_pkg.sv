@@ -136,6 +136,7 @@ package jr_pkg;
     logic [31:0]            target_bits;
     logic [31:0]            cap_bits;
     logic [6:0]             two_pass_ctus;
+    logic                   first_pass;
     logic [CTU_ADDR_W-1:0]  slice_ctus;
     logic [15:0]            slice_bytes;
     logic                   deblock_dis;

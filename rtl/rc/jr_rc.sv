@@ -87,10 +87,11 @@ module jr_rc
   logic                                         frame_active_r;
   logic                                         frame_active_nxt;
   logic         [FB_COUNT_W-1:0]                fb_count_r;
-  logic         [FB_COUNT_W-1:0]                pass1_ctus_r;
   logic         [          31:0]                qp_sum_r;
   logic         [FB_COUNT_W-1:0]                ctus_total_r;
-  logic                                         two_pass_r;
+  logic                                         second_r;
+  logic                                         first_done_r;
+  logic                                         drain_r;
   logic         [FB_COUNT_W-1:0]                slices_r;
   logic         [FB_COUNT_W-1:0]                consumed_r;
   logic         [     SUM_W-1:0]                satd_sum_r;
@@ -164,14 +165,15 @@ module jr_rc
 
   logic                                         rc_on;
   logic                                         lag_met;
-  logic         [FB_COUNT_W-1:0]                pass_base;
   logic         [FB_COUNT_W-1:0]                ctu_in_slice;
   logic         [FB_COUNT_W-1:0]                fb_needed;
   logic                                         in_fire;
   logic                                         out_fire;
   logic                                         fb_take;
   logic                                         seq_load;
-  logic                                         second_pass;
+  logic                                         first_pass;
+  logic                                         single_pass;
+  logic                                         keep_first;
   logic         [FB_COUNT_W-1:0]                in_seen;
   logic         [           6:0]                ctu_cols;
   logic         [           6:0]                ctu_rows;
@@ -181,11 +183,10 @@ module jr_rc
 
   assign rc_on = i_cfg.rc_en;
 
-  // Lag-3 check. Feedback arrives in CTU order over the whole frame, pass 1
-  // first, so CTU a of a pass needs base + a - 2 reports.
-  assign pass_base = i_desc.pass1 ? '0 : pass1_ctus_r;
+  // Lag-3 check with rate control off. Feedback arrives in CTU order, so CTU a
+  // needs a - 2 reports unless it is among the first three of its slice.
   assign ctu_in_slice = FB_COUNT_W'(i_desc.addr) - FB_COUNT_W'(i_desc.slice_addr);
-  assign fb_needed = pass_base + FB_COUNT_W'(i_desc.addr) - FB_COUNT_W'(FB_LAG - 1);
+  assign fb_needed = FB_COUNT_W'(i_desc.addr) - FB_COUNT_W'(FB_LAG - 1);
   assign lag_met = (ctu_in_slice < FB_COUNT_W'(FB_LAG)) || (fb_count_r >= fb_needed);
 
   // With rate control on, the sequencer does its own frame-wide wait
@@ -198,7 +199,7 @@ module jr_rc
     end
   end
   assign in_fire  = i_desc_valid && o_desc_ready;
-  assign fb_take  = i_fb_valid && frame_active_r;
+  assign fb_take  = i_fb_valid && (frame_active_r || drain_r);
   assign seq_load = (state_r == S_DONE) && (!out_valid_r || i_desc_ready);
 
   // Picture size in CTUs
@@ -236,7 +237,7 @@ module jr_rc
       frame_active_nxt = 1'b0;
     end else if (i_frame_start) begin
       frame_active_nxt = 1'b1;
-    end else if (out_fire && o_desc.last_in_frame && !o_desc.pass1) begin
+    end else if (out_fire && o_desc.last_in_frame) begin
       frame_active_nxt = 1'b0;
     end
   end
@@ -283,17 +284,6 @@ module jr_rc
     end
   end
 
-  // Pass 1 length, known when its last CTU goes through
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pass1_ctus_r <= '0;
-    end else if (i_frame_start || i_abort) begin
-      pass1_ctus_r <= '0;
-    end else if (in_fire && i_desc.pass1 && i_desc.last_in_frame) begin
-      pass1_ctus_r <= FB_COUNT_W'(i_desc.addr) + 1'b1;
-    end
-  end
-
   // Frame QP sum over the coded pass
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -314,8 +304,8 @@ module jr_rc
   assign report_in   = (|i_fb.bits[31:BITS_W]) ? BITS_MAX : i_fb.bits[BITS_W-1:0];
   assign report_push = fb_take && rc_on;
   assign report_pop  = (state_r == S_REPORT) && (phase_r == 2'd0);
-  assign offset_push = seq_load && !two_pass_r;
-  assign offset_pop  = report_pop && !two_pass_r;
+  assign offset_push = seq_load && single_pass;
+  assign offset_pop  = report_pop && single_pass;
 
   jr_fifo #(
       .DEPTH(REPORT_DEPTH),
@@ -351,7 +341,9 @@ module jr_rc
   // ------------------------------------------------------------------
   // Sequencer control
   // ------------------------------------------------------------------
-  assign second_pass = two_pass_r && !desc_r.pass1;
+  assign first_pass = i_cfg.first_pass;
+  assign single_pass = !first_pass && !second_r;
+  assign keep_first = i_frame_start && !i_cfg.first_pass && first_done_r;
   assign in_seen = (FB_COUNT_W'(i_desc.addr) >= FB_COUNT_W'(FB_LAG)) ?
       FB_COUNT_W'(i_desc.addr) - FB_COUNT_W'(FB_LAG - 1) : '0;
 
@@ -378,6 +370,8 @@ module jr_rc
             if (!report_empty) begin
               state_r <= S_REPORT;
             end
+          end else if (drain_r) begin
+            state_r <= S_IDLE;
           end else begin
             state_r <= S_STEP;
           end
@@ -401,7 +395,7 @@ module jr_rc
         end
         S_DONE: begin
           if (seq_load) begin
-            state_r <= S_IDLE;
+            state_r <= (first_pass && desc_r.last_in_frame) ? S_WAIT : S_IDLE;
           end
         end
         default: state_r <= S_IDLE;
@@ -416,25 +410,53 @@ module jr_rc
       satd_r    <= i_satd_ctu;
       satd_qg_r <= i_satd_qg;
       seen_r    <= in_seen;
-      need_r    <= in_seen + ((two_pass_r && !i_desc.pass1) ? ctus_total_r : '0);
     end
   end
 
-  // Frame-wide sums of the pass
+  // A CTU waits for the reports of its pass up to three places back. At the end
+  // of a first pass we wait for all of them, because the coded pass needs the
+  // whole first-pass sum at its first CTU.
+  always_ff @(posedge i_clk) begin
+    if (in_fire && rc_on) begin
+      need_r <= in_seen;
+    end else if (seq_load && first_pass && desc_r.last_in_frame) begin
+      need_r <= ctus_total_r;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      two_pass_r <= 1'b0;
+      drain_r      <= 1'b0;
+      first_done_r <= 1'b0;
+      second_r     <= 1'b0;
+    end else if (i_abort) begin
+      drain_r      <= 1'b0;
+      first_done_r <= 1'b0;
+      second_r     <= 1'b0;
+    end else if (i_frame_start) begin
+      drain_r      <= 1'b0;
+      first_done_r <= 1'b0;
+      second_r     <= keep_first;
+    end else if (seq_load && first_pass && desc_r.last_in_frame) begin
+      drain_r <= 1'b1;
+    end else if (drain_r && state_r == S_WAIT && consumed_r == need_r) begin
+      drain_r      <= 1'b0;
+      first_done_r <= 1'b1;
+    end
+  end
+
+  // Frame-wide sums of the pass. The coded pass keeps the first pass's slice count.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       slices_r   <= '0;
       satd_sum_r <= '0;
-    end else if (i_frame_start || i_abort) begin
-      two_pass_r <= 1'b0;
+    end else if (i_abort || (i_frame_start && !keep_first)) begin
       slices_r   <= '0;
+      satd_sum_r <= '0;
+    end else if (i_frame_start) begin
       satd_sum_r <= '0;
     end else if (in_fire && rc_on) begin
-      if (i_desc.pass1) begin
-        two_pass_r <= 1'b1;
-      end
-      if (i_desc.first_in_slice && (i_desc.pass1 || !two_pass_r)) begin
+      if (i_desc.first_in_slice && !second_r) begin
         slices_r <= slices_r + 1'b1;
       end
       if (i_desc.addr == '0) begin
@@ -453,9 +475,9 @@ module jr_rc
       case (phase_r)
         2'd0: begin
           rpt_bits_r     <= report_head;
-          rpt_offset_r   <= two_pass_r ? '0 : offset_head;
-          rpt_is_first_r <= two_pass_r && (consumed_r < ctus_total_r);
-          rpt_first_r    <= first_bits_r[FIRST_PASS_AW'(consumed_r-ctus_total_r)];
+          rpt_offset_r   <= single_pass ? offset_head : '0;
+          rpt_is_first_r <= first_pass;
+          rpt_first_r    <= first_bits_r[FIRST_PASS_AW'(consumed_r)];
         end
         2'd1: begin
           rpt_product_r <= PRODUCT_W'(rpt_bits_r * exp_tab(rpt_offset_r[6:0]));
@@ -476,18 +498,20 @@ module jr_rc
       first_total_r <= '0;
       first_seen_r  <= '0;
     end else if (i_frame_start || i_abort) begin
-      consumed_r    <= '0;
-      spent_r       <= '0;
-      virtual_r     <= '0;
-      first_total_r <= '0;
-      first_seen_r  <= '0;
+      consumed_r   <= '0;
+      spent_r      <= '0;
+      virtual_r    <= '0;
+      first_seen_r <= '0;
+      if (!keep_first || i_abort) begin
+        first_total_r <= '0;
+      end
     end else if (state_r == S_REPORT && phase_r == 2'd3) begin
       consumed_r <= consumed_r + 1'b1;
       if (rpt_is_first_r) begin
         first_total_r <= add_sat(first_total_r, SUM_W'(rpt_bits_r));
       end else begin
         spent_r <= add_sat(spent_r, SUM_W'(rpt_bits_r));
-        if (two_pass_r) begin
+        if (second_r) begin
           first_seen_r <= add_sat(first_seen_r, SUM_W'(rpt_first_r));
         end else begin
           virtual_r <= add_sat(virtual_r, rpt_virtual_r);
@@ -561,9 +585,9 @@ module jr_rc
     if (state_r == S_STEP && step_r == STEP_OFFSET) begin
       case (phase_r)
         2'd0: begin
-          if (second_pass) begin
+          if (second_r) begin
             offset_raw_r <= lg_diff(lg_value_r[LG_SPENT], lg_value_r[LG_REMAIN]);
-          end else if (!two_pass_r && seen_r != '0) begin
+          end else if (single_pass && seen_r != '0) begin
             offset_raw_r <= lg_diff(lg_value_r[LG_SPENT], lg_value_r[LG_REMAIN]) +
                 lg_diff(lg_value_r[LG_LEFT], lg_value_r[LG_SEEN]);
           end else begin
@@ -654,7 +678,7 @@ module jr_rc
       STEP_W'(LG_AVERAGE): operand = satd_sum_r;
       STEP_W'(LG_COUNT): operand = SUM_W'(desc_r.addr) + 1'b1;
       STEP_W'(LG_REMAIN): operand = remain_r;
-      STEP_W'(LG_SPENT): operand = two_pass_r ? first_total_r - first_seen_r : virtual_r;
+      STEP_W'(LG_SPENT): operand = second_r ? first_total_r - first_seen_r : virtual_r;
       STEP_W'(LG_LEFT): operand = SUM_W'(ctus_total_r - seen_r);
       STEP_W'(LG_SEEN): operand = SUM_W'(seen_r);
       STEP_W'(LG_SCALED): operand = i_cfg.fmt_p010 ? satd_r >> 2 : satd_r;
@@ -705,7 +729,8 @@ module jr_rc
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_frame_start || i_abort)
     offset_pop |-> !offset_empty);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_fire && rc_on && i_desc.pass1 |-> FB_COUNT_W'(i_desc.addr) < FB_COUNT_W'(FIRST_PASS_MAX));
+    in_fire && rc_on && first_pass |-> FB_COUNT_W'(i_desc.addr) < FB_COUNT_W'(FIRST_PASS_MAX));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_fire |-> i_desc.pass1 == first_pass);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     seq_load |-> qg_qp_r[0] <= QP_W'(QP_MAX));
 `endif

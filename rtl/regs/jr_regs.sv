@@ -201,6 +201,11 @@ module jr_regs
   logic [CTU_ADDR_W:0] frame_ctus_r;
   logic start_now;
   logic frame_end;
+  logic pass_end;
+  logic rec_en_job_r;
+  logic [PIC_DIM_W-CTB_LOG2-1:0] staged_ctus_w;
+  logic [PIC_DIM_W-CTB_LOG2-1:0] staged_ctus_h;
+  logic [CTU_COUNT_W-1:0] staged_ctus;
   logic abort_done;
 
   // Result FIFO
@@ -357,7 +362,14 @@ module jr_regs
     end
   end
 
-  // Staged job as a shadow set
+  // Staged job as a shadow set. A job of at most TWO_PASS CTUs with rate
+  // control on runs a first pass before the coded one.
+  assign staged_ctus_w = job_r[J_PIC_SIZE][PIC_DIM_W-1:CTB_LOG2] +
+                         (PIC_DIM_W-CTB_LOG2)'(job_r[J_PIC_SIZE][CTB_LOG2-1:0] != '0);
+  assign staged_ctus_h = job_r[J_PIC_SIZE][16+CTB_LOG2+:PIC_DIM_W-CTB_LOG2] +
+                         (PIC_DIM_W-CTB_LOG2)'(job_r[J_PIC_SIZE][16+:CTB_LOG2] != '0);
+  assign staged_ctus = CTU_COUNT_W'(staged_ctus_w) * CTU_COUNT_W'(staged_ctus_h);
+
   always_comb begin
     staged_cfg                  = '0;
     staged_cfg.src_luma_base    = job_r[J_SRC_LUMA];
@@ -374,6 +386,8 @@ module jr_regs
     staged_cfg.qg_depth         = job_r[J_QP][9:8];
     staged_cfg.rc_en            = job_r[J_QP][16];
     staged_cfg.two_pass_ctus    = job_r[J_QP][30:24];
+    staged_cfg.first_pass       = staged_cfg.rc_en && staged_cfg.two_pass_ctus != '0 &&
+                                  staged_ctus <= CTU_COUNT_W'(staged_cfg.two_pass_ctus);
     staged_cfg.target_bits      = job_r[J_TARGET_BITS];
     staged_cfg.cap_bits         = job_r[J_CAP_BITS];
     staged_cfg.slice_ctus       = job_r[J_SLICE][CTU_ADDR_W-1:0];
@@ -472,6 +486,10 @@ module jr_regs
                      ((age_r == AGE_W'(MIN_FRAME_CYCLES)) || (aborting_r && !abort_r));
   assign abort_done = aborting_r && !abort_r && i_frame_idle;
 
+  // The first pass of a two-pass frame ends without a result, and the same job
+  // starts again at once as the coded pass
+  assign pass_end = frame_end && cfg_r.first_pass && !aborting_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       frame_start_r  <= 1'b0;
@@ -481,15 +499,15 @@ module jr_regs
       age_r          <= '0;
       tag_r          <= '0;
     end else begin
-      frame_start_r <= start_now;
+      frame_start_r <= start_now || pass_end;
       abort_r       <= wr_ctrl_abort;
       if (start_now) begin
         frame_active_r <= 1'b1;
         tag_r          <= tag_r + 1'b1;
-      end else if (frame_end) begin
+      end else if (frame_end && !pass_end) begin
         frame_active_r <= 1'b0;
       end
-      if (start_now) begin
+      if (start_now || pass_end) begin
         age_r <= '0;
       end else if (frame_active_r && age_r != AGE_W'(MIN_FRAME_CYCLES)) begin
         age_r <= age_r + 1'b1;
@@ -508,8 +526,18 @@ module jr_regs
       cfg_r         <= '0;
       cfg_r.unit_en <= '1;
     end else if (start_now) begin
-      cfg_r     <= queue_r[queue_rd_r];
-      cfg_r.tag <= tag_r;
+      cfg_r        <= queue_r[queue_rd_r];
+      cfg_r.tag    <= tag_r;
+      cfg_r.rec_en <= queue_r[queue_rd_r].rec_en && !queue_r[queue_rd_r].first_pass;
+    end else if (pass_end) begin
+      cfg_r.first_pass <= 1'b0;
+      cfg_r.rec_en     <= rec_en_job_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start_now) begin
+      rec_en_job_r <= queue_r[queue_rd_r].rec_en;
     end
   end
 
@@ -557,7 +585,7 @@ module jr_regs
   ) u_results (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (frame_end),
+      .i_push (frame_end && !pass_end),
       .i_data (result_in),
       .o_full (result_full),
       .i_pop  (result_pop),
@@ -589,11 +617,11 @@ module jr_regs
   // Interrupts
   always_comb begin
     irq_set = '0;
-    irq_set[IRQ_FRAME_DONE] = frame_end;
+    irq_set[IRQ_FRAME_DONE] = frame_end && !pass_end;
     irq_set[IRQ_QUEUE_SPACE] = start_now || (wr_ctrl_abort && queue_count_r != '0);
     irq_set[IRQ_RING_SPACE] = ring_free_valid_r && ring_above_valid_r && !ring_above_r &&
                               (ring_free_r >= ring_thresh_r);
-    irq_set[IRQ_ERROR] = frame_end && (i_err_read || i_err_write || i_oversize_seg);
+    irq_set[IRQ_ERROR] = frame_end && !pass_end && (i_err_read || i_err_write || i_oversize_seg);
     irq_set[IRQ_ABORT_DONE] = abort_done;
   end
 

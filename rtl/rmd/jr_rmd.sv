@@ -109,7 +109,7 @@ module jr_rmd
       frame_active_r <= 1'b0;
     end else if (i_frame_start) begin
       frame_active_r <= 1'b1;
-    end else if (out_pop && out_desc.last_in_frame && !out_desc.pass1) begin
+    end else if (out_pop && out_desc.last_in_frame) begin
       frame_active_r <= 1'b0;
     end
   end

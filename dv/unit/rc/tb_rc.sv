@@ -140,15 +140,12 @@ module tb_rc;
   end
 
   // Lag-3 rule with rate control off, checked on every accepted descriptor
-  int pass1_len;
   bit stop_by_reset;
   always @(posedge clk) begin
-    int base;
     int pos;
     if (rst_n && in_valid && in_ready && !abort && !frame_start && !cfg.rc_en) begin
-      base = in_desc.pass1 ? 0 : pass1_len;
-      pos  = int'(in_desc.addr) - int'(in_desc.slice_addr);
-      check(pos < 3 || fb_seen >= base + int'(in_desc.addr) - 2, $sformatf(
+      pos = int'(in_desc.addr) - int'(in_desc.slice_addr);
+      check(pos < 3 || fb_seen >= int'(in_desc.addr) - 2, $sformatf(
             "descriptor %0d slice %0d pass1 %0d taken with %0d reports",
             in_desc.addr,
             in_desc.slice_addr,
@@ -158,13 +155,13 @@ module tb_rc;
     end
   end
 
-  // With rate control on, a CTU leaves only once the frame's reports up to
+  // With rate control on, a CTU leaves only once the reports of its pass up to
   // three places back are in
   always @(posedge clk) begin
     int need;
     if (rst_n && out_valid && out_ready && !abort && cfg.rc_en) begin
       need = (int'(out_desc.addr) >= 3) ? int'(out_desc.addr) - 2 : 0;
-      if (!out_desc.pass1) need += pass1_len;
+      check(out_desc.pass1 == cfg.first_pass, "pass flag");
       check(fb_seen >= need, $sformatf(
             "CTU %0d pass1 %0d left with %0d reports", out_desc.addr, out_desc.pass1, fb_seen));
     end
@@ -173,13 +170,11 @@ module tb_rc;
   // A descriptor that may go must not wait more than two cycles
   int stall;
   always @(posedge clk) begin
-    int base;
     if (!rst_n || !in_valid || in_ready || out_valid || cfg.rc_en) begin
       stall <= 0;
     end else begin
-      base = in_desc.pass1 ? 0 : pass1_len;
       if (int'(in_desc.addr) - int'(in_desc.slice_addr) < 3 ||
-          fb_seen >= base + int'(in_desc.addr) - 1) begin
+          fb_seen >= int'(in_desc.addr) - 1) begin
         stall <= stall + 1;
         if (stall == 2) check(1'b0, "descriptor held with its feedback in");
       end
@@ -227,7 +222,8 @@ module tb_rc;
     repeat ($urandom_range(0, 3)) @(negedge clk);
   endtask
 
-  // One frame of cols x rows CTUs. Two passes follow the job's register rule.
+  // One job of cols x rows CTUs. With two passes the job runs as two frames,
+  // the first with first_pass set, as the register block starts them.
   task automatic run_frame(input int cols, input int rows, input int slice_ctus, input int qp,
                            input bit rc, input int abort_at);
     int passes;
@@ -249,21 +245,21 @@ module tb_rc;
     bits_hi = bits_lo + $urandom_range(0, 60_000);
     if ($urandom_range(0, 15) == 0) bits_hi = 1_500_000;
     two_pass = rc && cfg.two_pass_ctus != 0 && ctus <= int'(cfg.two_pass_ctus);
-    frame_qp_sum = 0;
-    fb_sent = 0;
-    fb_due.delete();
-    pass1_len = two_pass ? ctus : 0;
-    @(negedge clk);
-    frame_start = 1'b1;
-    @(negedge clk);
-    frame_start = 1'b0;
+    passes   = two_pass ? 2 : 1;
     if (rc) begin
       $fdisplay(trace, "frame %0d %0d %0d %0d %0d %0d %0d %0d", ctus, qp, cfg.qg_depth, rc,
                 two_pass, cfg.target_bits, cfg.cap_bits, cfg.fmt_p010);
     end
-    check(!idle, "idle after frame start");
-    passes = two_pass ? 2 : 1;
     for (int p = 0; p < passes; p++) begin
+      cfg.first_pass = two_pass && p == 0;
+      frame_qp_sum = 0;
+      fb_sent = 0;
+      fb_due.delete();
+      @(negedge clk);
+      frame_start = 1'b1;
+      @(negedge clk);
+      frame_start = 1'b0;
+      check(!idle, "idle after frame start");
       for (int a = 0; a < ctus; a++) begin
         if (a == abort_at && p == passes - 1) begin
           if (stop_by_reset) rst_n = 1'b0;
@@ -285,15 +281,18 @@ module tb_rc;
             end
           join_none
         end
-        send_ctu(a, slice_ctus == 0 ? 0 : (a / slice_ctus) * slice_ctus, p == 0 && two_pass,
+        send_ctu(a, slice_ctus == 0 ? 0 : (a / slice_ctus) * slice_ctus, cfg.first_pass,
                  a == ctus - 1);
       end
+      // A first pass stays busy until the last of its reports is in
+      while (!idle) @(posedge clk);
+      check(fb_due.size() == 0 || !cfg.first_pass, "first pass idle with reports to come");
+      check(qp_sum == 32'(frame_qp_sum), "qp_sum");
+      while (fb_due.size() > 0) @(posedge clk);
+      repeat (2) @(posedge clk);
+      check(idle, "idle at frame end");
     end
-    while (!idle) @(posedge clk);
-    check(qp_sum == 32'(frame_qp_sum), "qp_sum");
-    while (fb_due.size() > 0) @(posedge clk);
-    repeat (2) @(posedge clk);
-    check(idle, "idle at frame end");
+    cfg.first_pass = 1'b0;
     if (rc) $fdisplay(trace, "end");
   endtask
 

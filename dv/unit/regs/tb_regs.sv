@@ -192,6 +192,11 @@ module tb_regs;
     p010 = (BIT_DEPTH == 10) ? rnd(0, 1) : 0;
     w = 2 * rnd(4, MAX_PIC_WIDTH / 2);
     ht = 2 * rnd(4, 2048);
+    // Small pictures now and then, so that two-pass jobs come up
+    if (rnd(0, 2) == 0) begin
+      w  = 2 * rnd(4, 256);
+      ht = 2 * rnd(4, 256);
+    end
     j.src_luma = rnd(0, 32'h0FFF_FFFF) << 4;
     j.src_chroma = rnd(0, 32'h0FFF_FFFF) << 4;
     j.src_stride = ((w * (p010 + 1) + 15) / 16 + rnd(0, 8)) * 16;
@@ -265,8 +270,10 @@ module tb_regs;
   endtask
 
   // Expected shadow-set fields, decoded from the header masks and shifts
-  function automatic string cfg_diff(input job_t j, input jr_cfg_t c);
+  // first: the frame is the first pass of a two-pass job, which runs with recon writes off
+  function automatic string cfg_diff(input job_t j, input jr_cfg_t c, input bit first);
     string s = "";
+    if (c.first_pass != first) s = {s, " first_pass"};
     if (c.src_luma_base != j.src_luma) s = {s, " src_luma"};
     if (c.src_chroma_base != j.src_chroma) s = {s, " src_chroma"};
     if (c.src_stride != 16'(j.src_stride)) s = {s, " src_stride"};
@@ -277,7 +284,7 @@ module tb_regs;
     if (c.rec_luma_base != j.rec_luma) s = {s, " rec_luma"};
     if (c.rec_chroma_base != j.rec_chroma) s = {s, " rec_chroma"};
     if (c.rec_stride != 16'(j.rec_stride & h("JR_REC_STRIDE_MASK"))) s = {s, " rec_stride"};
-    if (c.rec_en != ((j.rec_stride & h("JR_REC_ENABLE")) != 0)) s = {s, " rec_en"};
+    if (c.rec_en != (((j.rec_stride & h("JR_REC_ENABLE")) != 0) && !first)) s = {s, " rec_en"};
     if (c.qp != QP_W'(j.qp & h("JR_QP_QP_MASK"))) s = {s, " qp"};
     if (c.qg_depth != 2'((j.qp & h("JR_QP_QG_DEPTH_MASK")) >> h("JR_QP_QG_DEPTH_SHIFT")))
       s = {s, " qg_depth"};
@@ -327,6 +334,11 @@ module tb_regs;
     return ((w + 63) / 64) * ((ht + 63) / 64);
   endfunction
 
+  function automatic bit two_pass_of(input job_t j);
+    int unsigned limit = (j.qp & h("JR_QP_TWO_PASS_MASK")) >> h("JR_QP_TWO_PASS_SHIFT");
+    return (j.qp & h("JR_QP_RC_ENABLE")) != 0 && limit != 0 && ctus_of(j) <= limit;
+  endfunction
+
   typedef struct {
     int unsigned bytes;
     int unsigned qp_sum;
@@ -348,6 +360,9 @@ module tb_regs;
   longint abort_cycle = -100;
   bit model_active = 1'b0;
   bit model_aborting = 1'b0;
+  bit model_first = 1'b0;
+  bit model_second_due = 1'b0;
+  int coded_passes = 0;
   int unsigned next_tag = 0;
   int frames_started = 0;
   int frames_ended = 0;
@@ -358,7 +373,18 @@ module tb_regs;
   always @(negedge clk) begin
     if (rst_n && monitor_on) begin
       // Outputs of this cycle
-      if (frame_start) begin
+      if (frame_start && model_second_due) begin
+        // The coded pass of a two-pass job follows its first pass at once
+        check(!model_active, "frame start while a frame runs");
+        check(frame_active, "o_frame_active with o_frame_start");
+        check(cycle == end_cycle + 1, "coded pass one cycle after the first pass");
+        check(cfg_diff(running_job, cfg, 1'b0) == "", $sformatf(
+              "coded pass shadow set fields differ:%s", cfg_diff(running_job, cfg, 1'b0)));
+        check(cfg.tag == FRAME_TAG_W'(next_tag + 3), "coded pass keeps the frame tag");
+        model_second_due = 1'b0;
+        model_first = 1'b0;
+        coded_passes++;
+      end else if (frame_start) begin
         check(!model_active, "frame start while a frame runs");
         check(frame_active, "o_frame_active with o_frame_start");
         check(cycle - end_cycle >= 1, "next frame at least one cycle after frame end");
@@ -367,16 +393,19 @@ module tb_regs;
         check(exp_jobs.size() > 0, "frame start with an empty job queue");
         if (exp_jobs.size() > 0) begin
           running_job = exp_jobs.pop_front();
-          check(cfg_diff(running_job, cfg) == "", $sformatf(
-                "shadow set fields differ:%s", cfg_diff(running_job, cfg)));
+          model_first = two_pass_of(running_job);
+          check(cfg_diff(running_job, cfg, model_first) == "", $sformatf(
+                "shadow set fields differ:%s", cfg_diff(running_job, cfg, model_first)));
         end
         check(cfg.tag == FRAME_TAG_W'(next_tag), "frame tag");
         check(unit_en == cfg.unit_en, "unit enables follow the job");
         next_tag = (next_tag + 1) % 4;
+        frames_started++;
+      end
+      if (frame_start) begin
         cfg_at_start = cfg;
         start_cycle = cycle;
         model_active = 1'b1;
-        frames_started++;
         busy_left = rnd(busy_min, busy_max);
         frame_bytes = $urandom();
         qp_sum = $urandom();
@@ -398,7 +427,12 @@ module tb_regs;
       frame_idle = (busy_left == 0) && !hold_busy;
 
       // Predicted frame end in this cycle
-      if (model_active && frame_idle &&
+      if (model_active && frame_idle && model_first && !(model_aborting && cycle > abort_cycle) &&
+          (cycle - start_cycle >= 4)) begin
+        model_active = 1'b0;
+        end_cycle = cycle;
+        model_second_due = 1'b1;
+      end else if (model_active && frame_idle &&
           ((cycle - start_cycle >= 4) || (model_aborting && cycle > abort_cycle + 1))) begin
         model_active = 1'b0;
         end_cycle = cycle;
@@ -460,7 +494,8 @@ module tb_regs;
 
   task automatic wait_idle(input int limit);
     int n = 0;
-    while ((model_active || exp_jobs.size() > 0 || model_aborting) && n < limit) begin
+    while ((model_active || model_second_due || exp_jobs.size() > 0 || model_aborting) &&
+           n < limit) begin
       if (exp_results.size() == 4) pop_and_check();
       @(negedge clk);
       n++;
@@ -622,6 +657,8 @@ module tb_regs;
     exp_results.delete();
     model_active = 1'b0;
     model_aborting = 1'b0;
+    model_first = 1'b0;
+    model_second_due = 1'b0;
     next_tag = 0;
     results_model = 0;
     busy_left = 0;
@@ -983,6 +1020,7 @@ module tb_regs;
     test_abort();
     test_reset_in_traffic();
     check(frames_started == frames_ended, "every started frame ended");
+    check(coded_passes > 0, "two-pass jobs ran");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_regs failed");
     $finish;
