@@ -237,7 +237,7 @@ Frame quantities
 - ``TE = TC - HDR`` when ``TC > HDR``, otherwise 1.
 - ``F(k)`` is the sum of ``b'(j)`` over CTUs 0 to ``n - 1`` of the pass, and ``R(k) = TE - F(k)`` when ``TE > F(k)``, otherwise 1.
 
-A frame is coded in two passes when ``RC_ENABLE`` is set, ``JOB_QP.TWO_PASS`` is not 0 and ``N <= TWO_PASS``. Software will normally set ``TWO_PASS`` to 64. Otherwise the frame has a single pass. The first pass runs the whole pipeline with the recon and stream writes suppressed, and the second codes the frame.
+A frame is coded in two passes when ``RC_ENABLE`` is set, ``JOB_QP.TWO_PASS`` is not 0 and ``N <= TWO_PASS``. Otherwise the frame has a single pass. The first pass runs the whole pipeline with the recon and stream writes suppressed, and the second codes the frame. Because the first pass writes no stream, the coder sees a segment size of 0 whenever it decides a dependent segment break in that pass.
 
 Frame offset
 ~~~~~~~~~~~~

@@ -64,7 +64,7 @@ Frames never overlap. The head job of the queue becomes the shadow set at frame 
 Feedback
 --------
 
-The coder is the only source of real bit counts and adapted context states, and it runs up to three CTUs behind stage 2. To keep the RTL and the reference model in lockstep, all feedback has a fixed lag of three CTUs. Stage 2 and rate control for CTU k use the states and bit counts after CTU k-3 of the same slice, and wait if those have not arrived. The first three CTUs of a slice use the states initialised for the slice QP. Nothing the block decides may depend on how far the coder has got.
+The coder is the only source of real bit counts and adapted context states, and it runs up to three CTUs behind stage 2. To keep the RTL and the reference model in lockstep, all feedback has a fixed lag of three CTUs. Stage 2 for CTU k uses the states after CTU k-3 of the same slice, and waits if they have not arrived. The first three CTUs of a slice use the states initialised for the slice QP. Rate control for CTU k uses the bit counts of CTUs 0 to k-3 of the frame, across slice starts, and waits for them in the same way. Nothing the block decides may depend on how far the coder has got.
 
 Stage 1
 -------
@@ -73,7 +73,7 @@ jr_fetch reads NV12 or P010 with one INCR burst per CTU row segment, splitting a
 
 jr_rmd is the nine-lane rough-decision engine of "Parallel Pipeline Hardware Design of Intra Rate-Distortion Optimization Prediction Mode in HEVC" (sections 2.1 to 2.4). It predicts from source samples, walks the 256 4x4 blocks of the CTU in z-order for each PU size from 4x4 to 32x32, and runs the 35 modes as four batches of nine lanes. Each size takes 1,024 cycles and the CTU 4,096. Costs are SATD plus sqrt(lambda) times the MPM-based mode bits. The 64x64 cost of a mode is the sum of the four 32x32 SATDs of that mode, which is exact because a 64x64 intra CU is predicted as four 32x32 TUs. The best RDO_CAND modes of each of the 341 PUs go into a two-slot RAM, and the SATD sums go to jr_rc.
 
-jr_rc gives every quantization group a QP and every CTU a bit allowance before the CTU enters stage 2. The QP that the decoder derives for a CU is computed in stage 2.
+jr_rc gives every quantization group a QP before the CTU enters stage 2, and passes H.265's per-CTU limit on as the CTU's bit allowance. With rate control off every QG takes the job QP. With it on, a small sequencer sets each CTU's QPs from the coded sizes of the CTUs up to three places back in the same pass, from the rough SATD, and from a floor that keeps busy CTUs within the coder's cycle budget. Every ratio is a difference of log2 values read from a 128-entry table, so there is no divider, and the two multiplies (the QP slope and the virtual bits of a single pass) each get a sequencer step of their own. The sequencer takes about 140 cycles per CTU. A small frame (up to ``TWO_PASS`` CTUs) runs through the pipeline twice: the first run measures every CTU's size with the stream and recon writes off, and the second corrects the QPs from it. The QP that the decoder derives for a CU is computed in stage 2.
 
 Stage 2
 -------

@@ -304,7 +304,7 @@ Fields
      - 5:0, 9:8, 16, 30:24
      - RW
      - 0
-     - Frame QP, quantization group depth, rate control, two-pass CTU limit.
+     - Frame QP (also the slice QP), quantization group depth, rate control, two-pass CTU limit.
    * - JOB_TARGET_BITS, JOB_CAP_BITS
      - bits
      - 31:0
@@ -383,6 +383,8 @@ Frames
 A frame starts when no frame runs, the queue is not empty, the result FIFO has room and no abort is in progress. In the first cycle of the frame the shadow set holds the new job, and the units see a one-cycle frame-start pulse. The shadow set stays unchanged until the frame ends. Unit clock enables follow the running job and are all on between frames.
 
 The frame ends in the first cycle, at least four cycles after the start, in which every unit is idle and every write response has arrived. In that cycle the result entry is pushed and FRAME_DONE is set. The next frame can start at the earliest two cycles later. If the result FIFO is full, no frame starts until software pops an entry.
+
+A job with ``RC_ENABLE`` set, ``TWO_PASS`` not 0 and at most ``TWO_PASS`` CTUs in its picture runs twice. The first run measures the frame for rate control: it writes no stream and no reconstruction, and its end pushes no result and sets no interrupt. The second run starts in the cycle after the first one ends, with the same shadow set and tag, and codes the frame. An abort during either run ends the job with one aborted result entry. We recommend ``TWO_PASS`` = 64 for every job with rate control on.
 
 Abort
 -----
