@@ -10,6 +10,16 @@ static int pu_index(int log2_size, int column, int row)
     return level_base[log2_size - 2] + z_index(column, row);
 }
 
+static void z_position(int z, int *column, int *row)
+{
+    *column = 0;
+    *row = 0;
+    for (int bit = 0; bit < 4; bit++) {
+        *column |= ((z >> (2 * bit)) & 1) << bit;
+        *row |= ((z >> (2 * bit + 1)) & 1) << bit;
+    }
+}
+
 static uint32_t hadamard4(const int32_t *difference, int stride)
 {
     int32_t m[16], t[16];
@@ -171,11 +181,8 @@ void rough_decide(encoder *enc)
     for (int log2_size = 2; log2_size <= 5; log2_size++) {
         int grid = CTB_SIZE >> log2_size;
         for (int z = 0; z < grid * grid; z++) {
-            int column = 0, row = 0;
-            for (int bit = 0; bit < 4; bit++) {
-                column |= ((z >> (2 * bit)) & 1) << bit;
-                row |= ((z >> (2 * bit + 1)) & 1) << bit;
-            }
+            int column, row;
+            z_position(z, &column, &row);
             rough_pu(enc, log2_size, column, row, satd32);
         }
     }
@@ -189,8 +196,14 @@ void rough_decide(encoder *enc)
     }
     keep_candidates(rough, PU_64, cost, enc->job.rdo_candidates);
 
-    /* SATD for rate control */
+    /* SATD for rate control, 8x8 PUs inside the picture only */
     for (int z = 0; z < 64; z++) {
+        int column, row;
+        z_position(z, &column, &row);
+        int x = (enc->ctu_x << CTB_LOG2) + 8 * column;
+        int y = (enc->ctu_y << CTB_LOG2) + 8 * row;
+        if (x >= enc->width8 || y >= enc->height8)
+            continue;
         uint32_t satd = enc->rough_satd8[z][rough->best[256 + z]];
         rough->satd_ctu += satd;
         rough->satd_qg[z >> 2] += satd;
