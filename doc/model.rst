@@ -21,6 +21,8 @@ The model follows the block's stages, one CTU at a time in raster order.
      - Decision pass (source references inside the CTU), split and NxN decisions, the 64x64 union, chroma decision
    * - ``encode.c``
      - Picture loop, reconstruction pass and QpY, parameter sets, slice headers, records, the library entry
+   * - ``ratectl.c``
+     - Rate control: frame offset, SATD offsets, coder floor, QG QPs, and the flat entry for the unit testbench of jr_rc
    * - ``predict.c``
      - Availability (H.265 clause 6.4.1), reference substitution and filtering, intra prediction
    * - ``transform.c``
@@ -88,12 +90,20 @@ Command line
    * - ``--qp-spread``
      - test hook in place of rate control: QG QPs spread by up to this many steps around the frame QP, in a fixed pattern per CTU and QG
      - 0
+   * - ``--rc-enable``, ``--two-pass``
+     - ``JOB_QP`` RC_ENABLE and TWO_PASS
+     - 0, 0
+   * - ``--target-bits``, ``--cap-bits``
+     - ``JOB_TARGET_BITS`` and ``JOB_CAP_BITS``
+     - 0, 0
    * - ``--exhaustive``
      - model only: 1 for the exhaustive decision described below, 2 for the same search over the rough candidates only
      - 0
    * - ``--recon``, ``--records``, ``--candidates``
      - output files
      - none
+
+For every frame the command line prints ``frame N: B bytes, QP sum S`` on its standard output, where ``B`` is the frame's size in the stream and ``S`` is what ``RESULT_QP_SUM`` must read.
 
 Library
 -------
@@ -191,6 +201,37 @@ The last run of ``make model-bdrate`` (RDO_CAND 3, the other job fields at their
      - 7.72%
 
 
+Rate control
+------------
+
+Rate control follows the algorithm document's section of that name, and ``ratectl.c`` keeps the state of one frame across its passes. A two-pass frame is encoded twice from a clean encoder. The first pass runs every stage, hands each CTU's coded size to rate control and drops its stream, reconstruction and records. The second pass then codes the frame with the first pass's sizes. The records hold only the second pass, as the block publishes no records in a first pass.
+
+A CTU's coded size ``b(j)`` is the number of renormalization shifts of the arithmetic coder from the CTU's first bin to its ``end_of_slice_segment_flag``. The coder leaves one byte in its output or its carry buffer for every eight shifts, so the model reads the count from the output size, the carry count and the free bits of the low register and leaves the coder unchanged.
+
+The model codes one CTU at a time, so every earlier report is in when a CTU asks for its QPs, and it uses only those of CTUs 0 to k - 3, as the block must. The ``qp`` field of a record and the QP sum use the CTU QP, which is the QP of QG 0.
+
+The unit testbench of jr_rc gets its expected QPs from the same code through a flat entry with a single global state, so one testbench drives one frame at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Use
+   * - ``jr_model_rc_frame(rc_enable, qp, qg_depth, p010, ctu_count, two_pass_ctus, target_bits, cap_bits)``
+     - At frame start, from the job. Returns the pass count, 1 or 2.
+   * - ``jr_model_rc_ctu(pass1, address, slice_start, satd_ctu, satd_qg[16], qg_qp[16])``
+     - For each CTU of each pass, in order. Fills the QP of each 16x16 block in z-order and returns the CTU QP, or -2 while a report the CTU needs has not been given.
+   * - ``jr_model_rc_feedback(pass1, address, bits)``
+     - For each coder report, in any order.
+   * - ``jr_model_rc_allowance(p010)``
+     - The allowance that jr_rc passes on, H.265's per-CTU limit.
+
+.. code-block:: systemverilog
+
+   import "DPI-C" function int jr_model_rc_ctu(
+     input int pass1, input int address, input int slice_start, input int unsigned satd_ctu,
+     input int unsigned satd_qg[16], output int qg_qp[16]);
+
 Model choices
 -------------
 
@@ -203,6 +244,7 @@ The algorithm document leaves some details to the implementation. The model sett
 * In the decision pass, availability follows H.265 clause 6.4.1 with slices, like the reconstruction pass. The split_cu_flag and MPM contexts of the rate estimate use the same availability.
 * The quantizer's ``qp`` is the component's QP with QpBdOffset added (``Qp'Y`` or ``Qp'C``), as in the scaling of H.265 clause 8.6.3.
 * The chroma deblocking index ``qPi`` is limited to 0 to 57 before the mapping of H.265 table 8-10, as for the residual's chroma QP. H.265 clause 8.7.2.5.5 states no limit, but common decoders apply it, and the two differ at QP 51 with a chroma QP offset above 6.
+* Rate control applies its formulas with no special cases beyond those the algorithm document states. A CTU with ``satd_ctu`` and the running sum both 0 gets ``AC = LG(k + 1) >>> 2`` (clipped to 64), and the QP window of step 4 is applied after the coder floor, so the window wins where they disagree.
 * SAO is coded as off with ``sao_merge_left_flag`` and ``sao_merge_up_flag`` 0 where they are present, then ``sao_type_idx_luma`` and ``sao_type_idx_chroma`` 0 as the slice flags ask.
 
 Tests
@@ -210,6 +252,6 @@ Tests
 
 ``make sources`` writes the test pictures into ``build/cases/`` with ffmpeg's lavfi sources (testsrc2, mandelbrot and a 10-bit noise picture, in NV12 and P010). The sizes are 64x64, 72x40, 100x58, 200x120, 64x200 (one CTU wide), 416x56 (one CTU high), 416x240 (two frames of testsrc2) and 4096x128. ``dv/tests/cases/make_cases.py`` adds four directed pictures of its own, in both formats: an almost flat picture (64x64 CUs, CUs without residual at QG starts), diagonal stripes that change direction every CTU (modes 11 to 25 at CTU starts), a 4x4 checkerboard, and full-swing samples alternating every pixel (NxN CUs, the largest levels at QP 0, long escape codes). Nothing generated is committed.
 
-``make test-model`` encodes every picture under nine jobs: full and rough-only decision, QP 0, 17, 22, 27, 32, 37 and 51, sign hiding, transform skip, one to three CTUs per slice, deblocking on and off with offsets, SAO flags on and off, chroma QP offsets, QG depths 0 to 2 with spread QG QPs (so ``cu_qp_delta`` takes nonzero values and the 64x64 candidates run at QG 0's QP), rounding offset 85 and RDO_CAND 2 to 4. The 4096x128 pictures run four of the nine. Each stream is decoded with ``ffmpeg -i stream.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``), and the test fails when the decoder prints anything or its picture differs from the model's reconstruction in any byte. The small pictures also run the exhaustive decision. It also runs ``build/model/test_library``, which encodes four pictures in sequence and again in four concurrent threads and requires identical outputs, compares the flat entry with the structured one, and checks that a short buffer and a job with QP 52 are refused. The last line is ``N passed, M failed``.
+``make test-model`` encodes every picture under eleven jobs: full and rough-only decision, QP 0, 17, 22, 27, 32, 37 and 51, sign hiding, transform skip, one to three CTUs per slice, deblocking on and off with offsets, SAO flags on and off, chroma QP offsets, QG depths 0 to 2 with spread QG QPs (so ``cu_qp_delta`` takes nonzero values and the 64x64 candidates run at QG 0's QP), rounding offset 85, RDO_CAND 2 to 4, and rate control in one and two passes. The 4096x128 pictures run four of the eleven. Each stream is decoded with ``ffmpeg -i stream.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``), and the test fails when the decoder prints anything or its picture differs from the model's reconstruction in any byte. The small pictures also run the exhaustive decision. It also runs ``build/model/test_library``, which encodes four pictures in sequence and again in four concurrent threads and requires identical outputs, compares the flat entry with the structured one, checks rate control against the worked example of the algorithm document, and checks that a short buffer and a job with QP 52 are refused. One of the four threaded encodes runs rate control in two passes. The last line is ``N passed, M failed``.
 
 The decode check covers the stream syntax and every sample the model writes. It cannot show that a decision follows the algorithm document; that is shown only by the RTL matching the records.

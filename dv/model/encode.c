@@ -383,7 +383,7 @@ static void record_ctu(encoder *enc)
     const ctu_syntax *syntax = &enc->syntax;
 
     buffer_printf(&enc->records, "ctu %d x %d y %d qp %d cus %d", enc->ctu_address, enc->ctu_x,
-                  enc->ctu_y, enc->job.qp, syntax->cu_count);
+                  enc->ctu_y, enc->qg_qp[0], syntax->cu_count);
     for (int i = 0; i < syntax->cu_count; i++) {
         const coding_unit *cu = &syntax->cu[i];
         buffer_printf(&enc->records, " | cu %d %d %d %s", cu->x & 63, cu->y & 63,
@@ -594,7 +594,6 @@ static void encode_picture(encoder *enc)
         }
         if (enc->ctu_x == 0)
             enc->rough_left.valid = 0;
-        set_group_qps(enc);
 
         /* Decision with the context states three CTUs back in the slice */
         if (address - 3 >= first)
@@ -602,6 +601,11 @@ static void encode_picture(encoder *enc)
         else
             contexts_init(enc->estimate_contexts, enc->job.qp);
         rough_decide(enc);
+        if (enc->rc && enc->rc->enabled)
+            ratectl_ctu(enc->rc, address, address == first, enc->rough.satd_ctu,
+                        enc->rough.satd_qg, enc->qg_qp);
+        else
+            set_group_qps(enc);
         if (enc->job.exhaustive) {
             /* The software reference sees the coder's current states */
             memcpy(enc->estimate_contexts, enc->contexts, NUM_CTX);
@@ -613,6 +617,7 @@ static void encode_picture(encoder *enc)
         }
         reconstruct_ctu(enc);
 
+        uint64_t shifts = cabac_shifts(&enc->coder);
         code_ctu(enc, &sink);
         memcpy(enc->snapshots[address], enc->contexts, NUM_CTX);
         record_ctu(enc);
@@ -620,6 +625,10 @@ static void encode_picture(encoder *enc)
 
         int last = address + 1 == enc->ctb_count || enc->slice_start[address + 1] == address + 1;
         cabac_terminate(&enc->coder, last);
+        if (enc->rc)
+            ratectl_report(enc->rc, enc->rc->pass == 1, address,
+                           cabac_shifts(&enc->coder) - shifts);
+        enc->qp_sum += (uint32_t)enc->qg_qp[0];
         if (last) {
             cabac_flush(&enc->coder, &slice);
             write_nal(&enc->stream, 20, &slice.bytes);
@@ -660,7 +669,8 @@ int jr_model_check(const jr_model_job *job)
     if (job->quant_offset < 0 || job->quant_offset > 511 || job->rdo_candidates < 1 ||
         job->rdo_candidates > MAX_CANDIDATES || job->slice_ctus < 0 || job->qp_spread < 0 ||
         job->qp_spread > 12 ||
-        job->exhaustive < 0 || job->exhaustive > 2)
+        job->exhaustive < 0 || job->exhaustive > 2 || job->rc_enable < 0 || job->rc_enable > 1 ||
+        job->two_pass_ctus < 0 || job->two_pass_ctus > 127)
         return -5;
     return 0;
 }
@@ -674,11 +684,29 @@ int jr_model_encode(const jr_model_job *job, const jr_model_source *source,
     if (status)
         return status;
 
+    /* A two-pass frame codes the picture once for its bit counts and drops the outputs */
     encoder *enc = malloc(sizeof(encoder));
+    rate_control rc;
+    int columns = (job->width + 63) >> 6, rows = (job->height + 63) >> 6;
+    ratectl_init(&rc, job, columns * rows);
+    if (rc.two_pass) {
+        ratectl_start_pass(&rc, 1);
+        encoder_init(enc, job, source);
+        enc->rc = &rc;
+        encode_picture(enc);
+        buffer_free(&enc->stream);
+        buffer_free(&enc->records);
+        buffer_free(&enc->candidates);
+        encoder_free(enc);
+    }
+    ratectl_start_pass(&rc, rc.two_pass ? 2 : 0);
     encoder_init(enc, job, source);
+    enc->rc = &rc;
     encode_picture(enc);
+    ratectl_free(&rc);
 
     write_recon(enc, result);
+    result->qp_sum = enc->qp_sum;
     result->stream = enc->stream.data;
     result->stream_size = enc->stream.size;
     result->records = (char *)enc->records.data;

@@ -36,6 +36,11 @@ typedef struct jr_model_job {
        neighbours, the reference for rate comparisons; 2 tries only the
        rough candidates that way */
     int exhaustive;
+    /* Rate control: JOB_QP RC_ENABLE and TWO_PASS, JOB_TARGET_BITS, JOB_CAP_BITS */
+    int rc_enable;
+    int two_pass_ctus;
+    uint32_t target_bits;
+    uint32_t cap_bits;
 } jr_model_job;
 
 /* Source planes in the layout the block reads (NV12 or P010) */
@@ -58,6 +63,7 @@ typedef struct jr_model_result {
     size_t records_size;
     char *candidates;
     size_t candidates_size;
+    uint32_t qp_sum;
 } jr_model_result;
 
 void jr_model_defaults(jr_model_job *job);
@@ -79,6 +85,17 @@ int jr_model_encode_flat(const int *job_fields, int field_count, const uint8_t *
                          uint8_t *stream, int stream_capacity, int *stream_size,
                          uint8_t *recon, int recon_capacity, int *recon_size,
                          char *records, int records_capacity, int *records_size);
+
+/* Rate control alone, for the unit testbench of jr_rc. One frame at a time in one global
+   state, so not for concurrent use. jr_model_rc_frame starts a frame and returns its pass
+   count. jr_model_rc_ctu gives the QP of each 16x16 block in z-order and returns the CTU QP,
+   or -2 while a report it needs is missing. Reports may come in any order. */
+int jr_model_rc_frame(int rc_enable, int qp, int qg_depth, int p010, int ctu_count,
+                      int two_pass_ctus, uint32_t target_bits, uint32_t cap_bits);
+int jr_model_rc_ctu(int pass1, int address, int slice_start, uint32_t satd_ctu,
+                    const uint32_t *satd_qg, int *qg_qp);
+void jr_model_rc_feedback(int pass1, int address, uint32_t bits);
+int jr_model_rc_allowance(int p010);
 
 #ifdef __cplusplus
 }

@@ -29,6 +29,10 @@ static const option_entry job_options[] = {
     {"--rdo-candidates", offsetof(jr_model_job, rdo_candidates)},
     {"--qp-spread", offsetof(jr_model_job, qp_spread)},
     {"--exhaustive", offsetof(jr_model_job, exhaustive)},
+    {"--rc-enable", offsetof(jr_model_job, rc_enable)},
+    {"--two-pass", offsetof(jr_model_job, two_pass_ctus)},
+    {"--target-bits", offsetof(jr_model_job, target_bits)},
+    {"--cap-bits", offsetof(jr_model_job, cap_bits)},
 };
 
 static void usage(void)
@@ -76,7 +80,8 @@ int main(int argc, char **argv)
         } else {
             for (size_t k = 0; k < sizeof(job_options) / sizeof(job_options[0]); k++)
                 if (!strcmp(name, job_options[k].name)) {
-                    *(int *)((char *)&job + job_options[k].offset) = atoi(value);
+                    *(int *)((char *)&job + job_options[k].offset) =
+                        (int)(uint32_t)strtoll(value, NULL, 0);
                     matched = 1;
                 }
             if (!matched) {
@@ -126,6 +131,7 @@ int main(int argc, char **argv)
         const void *data[4] = {result.stream, result.recon, result.records, result.candidates};
         size_t sizes[4] = {result.stream_size, result.recon_size, result.records_size,
                            result.candidates_size};
+        printf("frame %d: %zu bytes, QP sum %u\n", frames, result.stream_size, result.qp_sum);
         if (outputs[2])
             fprintf(outputs[2], "frame %d\n", frames);
         if (outputs[3])

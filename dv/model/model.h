@@ -197,6 +197,38 @@ typedef struct plane {
     int height;
 } plane;
 
+/* Rate control of one frame, kept across its two passes */
+typedef struct rate_control {
+    int enabled;
+    int qp;
+    int qg_depth;
+    int bit_depth;
+    int ctu_count;
+    uint32_t target;
+    uint32_t cap;
+    int two_pass;
+    int pass;
+    int slices;
+    int first_slices;
+    uint32_t satd_total;
+    uint32_t first_total;
+    uint32_t *bits;
+    uint32_t *first_bits;
+    int *offset;
+    uint8_t *reported;
+    uint8_t *first_reported;
+} rate_control;
+
+int rc_log2(uint32_t x);
+uint64_t cabac_shifts(const cabac_coder *coder);
+void ratectl_init(rate_control *rc, const jr_model_job *job, int ctu_count);
+void ratectl_free(rate_control *rc);
+void ratectl_start_pass(rate_control *rc, int pass);
+void ratectl_report(rate_control *rc, int first_pass, int address, uint64_t bits);
+int ratectl_waiting(const rate_control *rc, int address);
+int ratectl_ctu(rate_control *rc, int address, int slice_start, uint32_t satd_ctu,
+                const uint32_t *satd_qg, int *qg_qp);
+
 /* Whole encoder state for one job */
 typedef struct encoder {
     jr_model_job job;
@@ -223,6 +255,8 @@ typedef struct encoder {
     ctu_decision decision;
     ctu_syntax syntax;
     int qg_qp[16];
+    rate_control *rc;
+    uint32_t qp_sum;
 
     cabac_coder coder;
     uint8_t contexts[NUM_CTX];

@@ -65,6 +65,12 @@ int main(void)
         task->job.qp = 20 + 6 * t;
         task->job.rough_only = t == 3;
         task->job.sign_hiding = 1;
+        if (t == 2) {
+            task->job.rc_enable = 1;
+            task->job.two_pass_ctus = 64;
+            task->job.qg_depth = 1;
+            task->job.target_bits = 40000;
+        }
         size_t bytes = task->job.p010 ? 2 : 1;
         size_t stride = (size_t)task->job.width * bytes;
         pictures[t] = malloc(stride * (size_t)task->job.height * 3 / 2);
@@ -125,6 +131,20 @@ int main(void)
         small ? passed++ : failed++;
         jr_model_release(&result);
         free(picture);
+    }
+
+    /* Worked example of the algorithm document: 28 CTUs, target 70,000, first pass 100,000 */
+    {
+        uint32_t satd_qg[16] = {0};
+        int qg_qp[16];
+        int passes = jr_model_rc_frame(1, 32, 0, 0, 28, 64, 70000, 0);
+        for (int k = 0; k < 28; k++) {
+            jr_model_rc_ctu(1, k, k == 0, 1000, satd_qg, qg_qp);
+            jr_model_rc_feedback(1, k, k < 27 ? 3571 : 100000 - 27 * 3571);
+        }
+        int ok = passes == 2 && jr_model_rc_ctu(0, 0, 1, 1000, satd_qg, qg_qp) == 38;
+        printf("%s library-rc-example\n", ok ? "PASS" : "FAIL");
+        ok ? passed++ : failed++;
     }
 
     /* A job the block refuses */

@@ -63,6 +63,8 @@ configs=(
     "rough-q51-slices|--rough-only 1 --qp 51 --slice-ctus 1 --sign-hiding 1"
     "full-q27-cand2-spread|--qp 27 --rdo-candidates 2 --quant-offset 85 --qg-depth 1 --qp-spread 3"
     "full-q17-cand4|--qp 17 --rdo-candidates 4 --sao-chroma 0 --sign-hiding 1"
+    "rc-two-pass-q32|--rc-enable 1 --two-pass 64 --qp 32 --qg-depth 1 --target-bits 30000 --cap-bits 40000"
+    "rc-one-pass-q27|--rc-enable 1 --qp 27 --qg-depth 2 --slice-ctus 3 --target-bits 60000"
     "exhaustive-q27|--exhaustive 1 --qp 27 --qg-depth 1 --qp-spread 2 --slice-ctus 2"
     "exhaustive-limited-q37|--exhaustive 2 --qp 37 --sign-hiding 1 --deblock-disable 1"
 )
@@ -96,7 +98,7 @@ xargs -P "$jobs" -L 1 "$0" --one "$model" "$work" <"$list" >"$results"
 
 # Library entry: repeated and concurrent encodes in one process
 library="$(dirname "$model")/test_library"
-expected_library=7
+expected_library=8
 if [ -x "$library" ]; then
     "$library" | grep -E '^(PASS|FAIL) ' >>"$results"
 fi
