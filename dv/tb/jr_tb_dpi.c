@@ -210,7 +210,8 @@ int jr_tb_source_load(int slot, const char *path, int frame, int width, int heig
 int jr_tb_model_run(int slot, int qp, int qg_depth, int slice_ctus, int deblock_disable,
                     int beta, int tc, int sao_luma, int sao_chroma, int sign_hiding,
                     int transform_skip, int cb_offset, int cr_offset, int quant_offset,
-                    int rough_only, int rdo_candidates)
+                    int rough_only, int rdo_candidates, int rc_enable, int two_pass_ctus,
+                    uint32_t target_bits, uint32_t cap_bits)
 {
     picture *pic = &sources[slot % SLOTS];
     model_slot *model = &models[slot % SLOTS];
@@ -242,6 +243,10 @@ int jr_tb_model_run(int slot, int qp, int qg_depth, int slice_ctus, int deblock_
     job.rough_only = rough_only;
     job.rdo_candidates = rdo_candidates;
     job.qp_spread = 0;
+    job.rc_enable = rc_enable;
+    job.two_pass_ctus = two_pass_ctus;
+    job.target_bits = target_bits;
+    job.cap_bits = cap_bits;
     if (jr_model_check(&job) != 0) {
         printf("the model refuses the job\n");
         return -1;
@@ -283,6 +288,28 @@ const char *jr_tb_model_record(int slot, int index)
     if (!model->valid || index < 0 || index >= model->line_count)
         return "";
     return model->lines[index];
+}
+
+/* Stream bytes and the sum of the CTU QPs of the model's frame, or -1 */
+int jr_tb_model_stream_bytes(int slot)
+{
+    model_slot *model = &models[slot % SLOTS];
+    return model->valid ? (int)model->result.stream_size : -1;
+}
+
+int jr_tb_model_qp_sum(int slot)
+{
+    model_slot *model = &models[slot % SLOTS];
+    int sum = 0;
+    if (!model->valid)
+        return -1;
+    for (int i = 0; i < model->line_count; i++) {
+        int address, x, y, qp;
+        if (sscanf(model->lines[i], "ctu %d x %d y %d qp %d", &address, &x, &y, &qp) != 4)
+            return -1;
+        sum += qp;
+    }
+    return sum;
 }
 
 /* Byte offset of the n-th start code (n from 0) in the model stream, or -1 */

@@ -48,6 +48,7 @@ module jr_tb_monitor
     int bin_total;
     int cycles;
     int qp;
+    logic [QG_PER_CTU-1:0][QP_W-1:0] qg_qp;
     bit seen;
   } ctu_fb_t;
 
@@ -156,8 +157,10 @@ module jr_tb_monitor
       if (i_rc_valid) stage_out(STAGE_RC, key(i_rc_desc.tag, i_rc_desc.addr), i_rc_desc.pass1);
       if (i_rc_valid && i_rc_ready) begin
         stage_in(STAGE_S2, key(i_rc_desc.tag, i_rc_desc.addr));
-        if (!i_rc_desc.pass1)
+        if (!i_rc_desc.pass1) begin
           feedback[key(i_rc_desc.tag, i_rc_desc.addr)].qp = int'(i_rc_qp_set.ctu_qp);
+          feedback[key(i_rc_desc.tag, i_rc_desc.addr)].qg_qp = i_rc_qp_set.qg_qp;
+        end
       end
       if (i_s2_valid) stage_out(STAGE_S2, key(i_s2_desc.tag, i_s2_desc.addr), i_s2_desc.pass1);
 

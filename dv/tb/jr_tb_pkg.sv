@@ -25,6 +25,10 @@ package jr_tb_pkg;
     int          cr_offset;
     int          quant_offset;
     bit          rough_only;
+    bit          rc_enable;
+    int          two_pass_ctus;
+    logic [31:0] target_bits;
+    logic [31:0] cap_bits;
     logic [31:0] src_luma;
     logic [31:0] src_chroma;
     logic [31:0] src_stride;
@@ -57,6 +61,10 @@ package jr_tb_pkg;
     job.cr_offset = 0;
     job.quant_offset = 171;
     job.rough_only = 1'b1;
+    job.rc_enable = 1'b0;
+    job.two_pass_ctus = 0;
+    job.target_bits = 32'd1_000_000;
+    job.cap_bits = 32'hFFFF_FFFF;
     // Strides carry a pad so that the guard bytes show stray writes
     job.src_stride = 32'((row + 15) / 16 * 16 + 32);
     job.rec_stride = 32'((row + 15) / 16 * 16 + 48);
@@ -172,9 +180,10 @@ package jr_tb_pkg;
       wr(jr_tb_reg("JR_REG_JOB_REC_CHROMA"), job.rec_chroma);
       wr(jr_tb_reg("JR_REG_JOB_REC_STRIDE"), job.rec_stride | jr_tb_reg("JR_REC_ENABLE"));
       wr(jr_tb_reg("JR_REG_JOB_QP"), 32'(job.qp) | (32'(job.qg_depth) << jr_tb_reg(
-         "JR_QP_QG_DEPTH_SHIFT")));
-      wr(jr_tb_reg("JR_REG_JOB_TARGET_BITS"), 32'd1_000_000);
-      wr(jr_tb_reg("JR_REG_JOB_CAP_BITS"), 32'hFFFF_FFFF);
+         "JR_QP_QG_DEPTH_SHIFT")) | (job.rc_enable ? jr_tb_reg("JR_QP_RC_ENABLE") : 0) | ((32'(
+         job.two_pass_ctus) << jr_tb_reg("JR_QP_TWO_PASS_SHIFT")) & jr_tb_reg("JR_QP_TWO_PASS_MASK")));
+      wr(jr_tb_reg("JR_REG_JOB_TARGET_BITS"), job.target_bits);
+      wr(jr_tb_reg("JR_REG_JOB_CAP_BITS"), job.cap_bits);
       wr(jr_tb_reg("JR_REG_JOB_SLICE"), 32'(job.slice_ctus));
       wr(jr_tb_reg("JR_REG_JOB_LF"), (job.deblock_disable ? jr_tb_reg("JR_LF_DEBLOCK_DISABLE"
          ) : 0) | ((32'(job.beta) & 32'hF) << jr_tb_reg("JR_LF_BETA_SHIFT"

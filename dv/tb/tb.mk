@@ -4,7 +4,8 @@ TB_OUT := $(BUILD)/tb
 TB_SV := $(TB_DIR)/jr_tb_pkg.sv $(TB_DIR)/jr_tb_apb_if.sv $(TB_DIR)/jr_tb_axi_mem.sv $(TB_DIR)/jr_tb_monitor.sv \
          $(TB_DIR)/tb_jr_venc.sv
 TB_CSRC := $(TB_DIR)/jr_tb_dpi.c $(TB_DIR)/jr_tb_errors.cpp
-TB_DEPS := $(TB_SV) $(TB_CSRC) $(TB_DIR)/tb_jr_venc_tests.svh sw/include/jr_venc_regs.h \
+TB_DEPS := $(TB_SV) $(TB_CSRC) $(TB_DIR)/tb_jr_venc_tests.svh $(TB_DIR)/tb_jr_venc_rc_tests.svh \
+           sw/include/jr_venc_regs.h \
            $(shell cat rtl/jr_venc.f 2>/dev/null) rtl/jr_venc.f
 TB_VFLAGS := --binary --timing --assert -O2 -j $(JOBS) --x-initial unique \
              -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
@@ -67,3 +68,41 @@ $(eval $(call top_test,apb-b8w1920c2,b8w1920c2,+test=apb))
 $(eval $(call top_test,axi-errors,b10w4096c3,+test=axi-errors))
 $(eval $(call top_test,cycle-targets-rough,b10w4096c3,+test=frame +case=basic +cycle_targets))
 $(eval $(call top_test,cycle-targets-decision,b10w4096c3,+test=decision +case=64 +cycle_targets))
+
+# Frame sizes against their targets: one part per picture and format, each running every
+# test size at two targets, then a summary that fails on any frame over its cap
+FRAME_SIZE_PARTS := $(foreach source,testsrc2 mandelbrot noise,$(foreach format,nv12 p010,$(source)-$(format)))
+FRAME_SIZE_JOBS ?= 2
+
+define frame_size_part
+.PHONY: test-top-frame-sizes-$(1)
+test-top-frame-sizes-$(1): tb-prepare-b10w4096c3
+	@mkdir -p $(TB_OUT)/b10w4096c3/frame-sizes-$(1)
+	$(TB_OUT)/b10w4096c3/sim +seed=$(or $(SEED),1) +test=sizes +source=$(word 1,$(subst -, ,$(1))) \
+	  +format=$(word 2,$(subst -, ,$(1))) +out=$(TB_OUT)/b10w4096c3/frame-sizes-$(1) \
+	  +cases=$(TB_CASES) +report=$(TB_OUT)/report-frame-sizes-$(1).txt \
+	  +sizes=$(TB_OUT)/sizes-$(1).txt +timeout=40000000 +verilator+error+limit+100000 \
+	  2>&1 | tee $(TB_OUT)/b10w4096c3/frame-sizes-$(1).log; exit $$$${PIPESTATUS[0]}
+endef
+$(foreach part,$(FRAME_SIZE_PARTS),$(eval $(call frame_size_part,$(part))))
+
+TOP_TESTS += test-top-frame-sizes
+.PHONY: test-top-frame-sizes
+test-top-frame-sizes: tb-prepare-b10w4096c3
+	@rm -f $(addprefix $(TB_OUT)/sizes-,$(addsuffix .txt,$(FRAME_SIZE_PARTS))) \
+	  $(addprefix $(TB_OUT)/b10w4096c3/frame-sizes-,$(addsuffix .log,$(FRAME_SIZE_PARTS)))
+	-@$(MAKE) --no-print-directory -k -j $(FRAME_SIZE_JOBS) \
+	  $(addprefix test-top-frame-sizes-,$(FRAME_SIZE_PARTS)) >$(TB_OUT)/frame-sizes.log 2>&1
+	python3 $(TB_DIR)/frame_sizes.py --frames 8 $(foreach part,$(FRAME_SIZE_PARTS), \
+	  $(part)=$(TB_OUT)/sizes-$(part).txt,$(TB_OUT)/b10w4096c3/frame-sizes-$(part).log) \
+	  | tee $(TB_OUT)/report-frame-sizes.txt; exit $${PIPESTATUS[0]}
+
+# Rate control against the decoder and the model
+$(eval $(call top_test,rc-tight-416x240,b10w4096c3,+test=rc +case=tight-416x240 +timeout=4000000))
+$(eval $(call top_test,rc-tight-200x120,b10w4096c3,+test=rc +case=tight-200x120 +timeout=2000000))
+$(eval $(call top_test,rc-tight-nxn,b10w4096c3,+test=rc +case=tight-nxn +timeout=4000000))
+$(eval $(call top_test,rc-noise-qp0,b10w4096c3,+test=rc +case=noise-qp0 +timeout=6000000))
+$(eval $(call top_test,rc-one-pass,b10w4096c3,+test=rc +case=one-pass +timeout=3000000))
+$(eval $(call top_test,rc-slices,b10w4096c3,+test=rc +case=slices +timeout=2000000))
+$(eval $(call top_test,rc-qg1,b10w4096c3,+test=rc +case=qg1 +timeout=1000000))
+$(eval $(call top_test,rc-qg2,b10w4096c3,+test=rc +case=qg2 +timeout=1000000))

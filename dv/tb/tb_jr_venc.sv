@@ -49,9 +49,15 @@ module tb_jr_venc;
     input int cr_offset,
     input int quant_offset,
     input int rough_only,
-    input int rdo_candidates
+    input int rdo_candidates,
+    input int rc_enable,
+    input int two_pass_ctus,
+    input int unsigned target_bits,
+    input int unsigned cap_bits
   );
   import "DPI-C" function int jr_tb_model_records(input int slot);
+  import "DPI-C" function int jr_tb_model_stream_bytes(input int slot);
+  import "DPI-C" function int jr_tb_model_qp_sum(input int slot);
   import "DPI-C" function string jr_tb_model_record(
     input int slot,
     input int index
@@ -328,6 +334,8 @@ module tb_jr_venc;
   string cases_dir;
   string report_path;
   int report;
+  string sizes_path;
+  int sizes;
 
   function automatic void check(bit ok, string what);
     host.check(ok, what);
@@ -340,6 +348,7 @@ module tb_jr_venc;
       host.failed++;
     end
     if (report) $fclose(report);
+    if (sizes) $fclose(sizes);
     $display("%0d passed, %0d failed", host.passed, host.failed);
     jr_tb_finish(host.failed > 0 ? 1 : 0);
   endtask
@@ -487,7 +496,11 @@ module tb_jr_venc;
         job.cr_offset,
         job.quant_offset,
         int'(job.rough_only),
-        RDO_CAND
+        RDO_CAND,
+        int'(job.rc_enable),
+        job.two_pass_ctus,
+        job.target_bits,
+        job.cap_bits
     );
     model_ok = (status == 0);
     check(model_ok, $sformatf("%s: reference model ran", job.name));
@@ -568,6 +581,7 @@ module tb_jr_venc;
     int misses = 0;
     int unmeasured = 0;
     int status;
+    int expected_qp_sum;
     longint wait_start = cycle;
 
     check((result.flags & RESULT_VALID) != 0, $sformatf("%s: result entry valid", job.name));
@@ -585,8 +599,9 @@ module tb_jr_venc;
           ),
           ctus
           ));
-    check(result.qp_sum == 32'(ctus * job.qp), $sformatf(
-          "%s: QP sum %0d, expected %0d", job.name, result.qp_sum, ctus * job.qp));
+    expected_qp_sum = model_ok ? jr_tb_model_qp_sum(job.slot) : ctus * job.qp;
+    check(result.qp_sum == 32'(expected_qp_sum), $sformatf(
+          "%s: QP sum %0d, expected %0d", job.name, result.qp_sum, expected_qp_sum));
 
     start = frame_start(result.offset);
     check(start == stream_search, $sformatf(
@@ -703,6 +718,7 @@ module tb_jr_venc;
     end
     check(unmeasured == 0, $sformatf(
           "%s: %0d CTUs have a stage figure missing", job.name, unmeasured));
+    if (job.rc_enable) check_frame_size(job, result);
 
     // Cycle targets are measured on every CTU. Only the cycle-target test fails on a miss,
     // so that the functional checks of the other tests keep failing on their own.
@@ -712,6 +728,25 @@ module tb_jr_venc;
             ));
     else if (misses != 0)
       $display("  %s: %0d CTUs miss a cycle target, reported in the report file", job.name, misses);
+  endtask
+
+  // Frame size against the job's target and cap (0 is no cap), headers included. Only the
+  // cap fails the test. The deviation goes to the report and, with +sizes, to the summary.
+  task automatic check_frame_size(job_t job, result_t result);
+    longint bits = longint'(result.bytes) * 8;
+    real deviation = 100.0 * (real'(bits) - real'(job.target_bits)) / real'(job.target_bits);
+    bit over_cap = job.cap_bits != 0 && bits > longint'(job.cap_bits);
+    string miss = "";
+    if (over_cap) miss = "  MISS cap";
+    else if (deviation > 5.0 || deviation < -5.0) miss = "  MISS target";
+    $fdisplay(report, "  frame %0d bits, target %0d (%0.2f%%), cap %0d%s", bits, job.target_bits,
+              deviation, job.cap_bits, miss);
+    if (sizes != 0)
+      $fdisplay(sizes, "%s %s %0dx%0d %s %0d %0d %0d %0.2f", job.name, job.source, job.width,
+                job.height, job.p010 ? "p010" : "nv12", job.target_bits, job.cap_bits, bits,
+                deviation);
+    check(!over_cap, $sformatf(
+          "%s: frame of %0d bits within its cap of %0d", job.name, bits, job.cap_bits));
   endtask
 
   // Runs one job from start to checks
@@ -745,6 +780,7 @@ module tb_jr_venc;
   // Tests
 
   `include "tb_jr_venc_tests.svh"
+  `include "tb_jr_venc_rc_tests.svh"
 
   initial begin
     int seed = 1;
@@ -761,10 +797,11 @@ module tb_jr_venc;
     report_path = {out_dir, "/report.txt"};
     void'($value$plusargs("report=%s", report_path));
     void'($urandom(seed));
-    test_name = (name == "frame" || name == "decision" || name == "config") ?
+    test_name = (name == "frame" || name == "decision" || name == "config" || name == "rc") ?
         {name, "-", case_name} : name;
     void'(jr_tb_mkdir(out_dir));
     report = $fopen(report_path, "w");
+    if ($value$plusargs("sizes=%s", sizes_path)) sizes = $fopen(sizes_path, "w");
     load_register_map();
     host = new(u_apb);
     $display("test %s, seed %0d, build BIT_DEPTH %0d MAX_PIC_WIDTH %0d RDO_CAND %0d", test_name,
@@ -790,6 +827,8 @@ module tb_jr_venc;
       "reset": test_reset();
       "abort": test_abort();
       "axi-errors": test_axi_errors();
+      "sizes": test_frame_sizes();
+      "rc": test_rc(case_name);
       "idle": wait_cycles(50_000);
       default: check(1'b0, $sformatf("unknown test %s", name));
     endcase

@@ -49,6 +49,25 @@ def extreme(x, y):
     return 1023 if (x + y) % 2 else 0
 
 
+def nxn_last(x, y):
+    # A smooth ramp, except full-swing samples in the last CTU of a 416x240 picture, which
+    # then decides NxN in every CU
+    if x >= 384 and y >= 192:
+        return extreme(x, y)
+    return 300 + x // 2 + y // 3
+
+
+def qg_mix(x, y):
+    # Faint texture that grows from the flat first quadrant of each CTU to the last, and is
+    # left out of the first 16x16 block of each quadrant. The QG QPs of a CTU then differ,
+    # the CTU can still be one 64x64 CU, and QGs start with flat CUs.
+    quadrant = (x % 64) // 32 + 2 * ((y % 64) // 32)
+    block = (x % 32) // 16 + 2 * ((y % 32) // 16)
+    if block == 0:
+        return 512
+    return 512 + 4 * quadrant * ((x + 2 * y) % 3 - 1)
+
+
 def chroma_plain(x, y, component):
     return 512
 
@@ -66,6 +85,8 @@ CASES = [
     ("stripes", 200, 120, stripes, chroma_ramp),
     ("checker", 136, 72, checker, chroma_ramp),
     ("extreme", 72, 40, extreme, chroma_extreme),
+    ("nxnlast", 416, 240, nxn_last, chroma_plain),
+    ("qgmix", 136, 72, qg_mix, chroma_plain),
 ]
 
 

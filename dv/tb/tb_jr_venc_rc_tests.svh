@@ -1,0 +1,210 @@
+// Rate-control test sequences of tb_jr_venc, included into the testbench module
+
+// Frame bits of the model at a fixed QP, with rate control off
+task automatic model_bits_at_qp(job_t job, int qp, output longint bits);
+  int status;
+  status = jr_tb_source_load(job.slot, source_path(job), job.frame, job.width, job.height,
+                             int'(job.p010), job.src_luma, job.src_chroma, job.src_stride);
+  if (status == 0)
+    status = jr_tb_model_run(
+        job.slot,
+        qp,
+        job.qg_depth,
+        job.slice_ctus,
+        int'(job.deblock_disable),
+        job.beta,
+        job.tc,
+        int'(job.sao_luma),
+        int'(job.sao_chroma),
+        int'(job.sign_hiding),
+        int'(job.transform_skip),
+        job.cb_offset,
+        job.cr_offset,
+        job.quant_offset,
+        int'(job.rough_only),
+        RDO_CAND,
+        0,
+        0,
+        job.target_bits,
+        job.cap_bits
+    );
+  bits = (status == 0) ? 8 * longint'(jr_tb_model_stream_bytes(job.slot)) : -1;
+  check(bits > 0, $sformatf("%s: model size at QP %0d for the target", job.name, qp));
+endtask
+
+// Target halfway between the model's sizes at two neighbouring QPs, so that no single frame
+// QP meets it
+task automatic set_target(ref job_t job, input int qp);
+  longint bits_low;
+  longint bits_high;
+  model_bits_at_qp(job, qp, bits_high);
+  model_bits_at_qp(job, qp + 1, bits_low);
+  job.target_bits = 32'((bits_high + bits_low) / 2);
+endtask
+
+function automatic job_t rc_job(string name, string source, int width, int height, bit p010);
+  job_t job = default_job(name, source, width, height, p010);
+  job.rough_only = 1'b0;
+  job.deblock_disable = 1'b0;
+  job.rc_enable = 1'b1;
+  job.two_pass_ctus = 64;
+  return job;
+endfunction
+
+task automatic rc_setup();
+  wr(REG_IRQ_ENABLE, IRQ_FRAME_DONE | IRQ_ABORT_DONE | IRQ_ERROR);
+  ring_setup(32'h4000_0000, 1 << 20);
+  reader_on = 1'b1;
+endtask
+
+// Every test size of one picture and format at a high and a low target, cap 12.5% above
+task automatic test_frame_sizes();
+  string source = "testsrc2";
+  string format = "nv12";
+  int widths[4] = '{64, 100, 200, 416};
+  int heights[4] = '{64, 58, 120, 240};
+  int target_qps[2] = '{26, 36};
+  bit p010;
+  void'($value$plusargs("source=%s", source));
+  void'($value$plusargs("format=%s", format));
+  p010 = (format == "p010");
+  if (p010 && BIT_DEPTH == 8) begin
+    check(1'b0, "sizes: P010 needs a 10-bit build");
+    return;
+  end
+  rc_setup();
+  foreach (widths[i]) begin
+    foreach (target_qps[t]) begin
+      job_t job = rc_job($sformatf("%s-%0dx%0d-%s-q%0d", source, widths[i], heights[i], format,
+                                   target_qps[t]), source, widths[i], heights[i], p010);
+      set_target(job, target_qps[t]);
+      job.cap_bits = job.target_bits + job.target_bits / 8;
+      run_frame(job);
+    end
+  end
+endtask
+
+// Cap below the model's size at the highest QP that rate control may use (job QP + 12), so
+// that only the hard bit allowance of stage 2 can keep the frame within it
+task automatic set_tight_cap(ref job_t job);
+  longint bits;
+  model_bits_at_qp(job, job.qp + 12 > 51 ? 51 : job.qp + 12, bits);
+  job.cap_bits = 32'(bits * 9 / 10);
+  job.target_bits = 2 * job.cap_bits;
+endtask
+
+// z-order index of the 16x16 block at (x, y) inside its CTU
+function automatic int block16(int x, int y);
+  int z = 0;
+  for (int bit_index = 0; bit_index < 2; bit_index++) begin
+    z |= ((x / 16 >> bit_index) & 1) << (2 * bit_index);
+    z |= ((y / 16 >> bit_index) & 1) << (2 * bit_index + 1);
+  end
+  return z;
+endfunction
+
+// Counts, in the RTL's records and QG QPs, the 64x64 CUs of CTUs whose QG QPs differ and
+// the CUs at a QG start without cu_qp_delta whose QpY is not their QG's QP
+task automatic check_qg_coverage(job_t job);
+  int group_size = 64 >> job.qg_depth;
+  int wide_hits = 0;
+  int flat_hits = 0;
+  foreach (u_mon.records[tag]) begin
+    foreach (u_mon.records[tag][i]) begin
+      string line = u_mon.records[tag][i];
+      int address;
+      int key;
+      bit differ = 1'b0;
+      logic [QG_PER_CTU-1:0][QP_W-1:0] qg_qp;
+      void'($sscanf(line, "ctu %d", address));
+      key = tag * 8192 + address;
+      if (!u_mon.feedback.exists(key)) continue;
+      qg_qp = u_mon.feedback[key].qg_qp;
+      for (int q = 1; q < QG_PER_CTU; q++) if (qg_qp[q] != qg_qp[0]) differ = 1'b1;
+      for (int at = 0; at + 5 <= line.len(); at++) begin
+        if (line.substr(at, at + 4) == "| cu ") begin
+          int x;
+          int y;
+          int size;
+          int qpy;
+          string delta;
+          int next = at + 5;
+          while (next + 5 <= line.len() && line.substr(next, next + 4) != "| cu ") next++;
+          void'($sscanf(line.substr(at, next - 1), "| cu %d %d %d", x, y, size));
+          for (int field = at; field + 5 <= next; field++)
+          if (line.substr(field, field + 4) == " qpy ")
+            void'($sscanf(line.substr(field, next - 1), " qpy %d dqp %s", qpy, delta));
+          if (size == 64 && differ) wide_hits++;
+          if (x % group_size == 0 && y % group_size == 0 && delta == "-" &&
+              int'(qg_qp[block16(x, y)]) != qpy)
+            flat_hits++;
+        end
+      end
+    end
+  end
+  check(wide_hits > 0, $sformatf("coverage: %0d 64x64 CUs in CTUs with differing QG QPs",
+                                 wide_hits));
+  check(flat_hits > 0, $sformatf(
+        "coverage: %0d CUs without cu_qp_delta at a QG start, off their QG's QP", flat_hits));
+endtask
+
+// Rate-control cases, each against the decoder and the model
+task automatic test_rc(string name);
+  job_t job;
+  case (name)
+    "tight-416x240": begin
+      job = rc_job("rc-tight-416x240", "testsrc2", 416, 240, 1'b0);
+      job.sao_luma = 1'b1;
+      job.sao_chroma = 1'b1;
+      set_tight_cap(job);
+    end
+    "tight-200x120": begin
+      job = rc_job("rc-tight-200x120", "mandelbrot", 200, 120, BIT_DEPTH == 10);
+      job.sao_luma = 1'b1;
+      job.sao_chroma = 1'b1;
+      set_tight_cap(job);
+    end
+    "tight-nxn": begin
+      job = rc_job("rc-tight-nxn", "nxnlast", 416, 240, 1'b0);
+      job.sao_luma = 1'b1;
+      job.sao_chroma = 1'b1;
+      set_tight_cap(job);
+    end
+    "noise-qp0": begin
+      job = rc_job("rc-noise-qp0", "noise", 200, 120, BIT_DEPTH == 10);
+      job.qp = 0;
+      job.target_bits = 32'hFFFF_0000;
+      job.cap_bits = 0;
+    end
+    "one-pass": begin
+      job = rc_job("rc-one-pass", "testsrc2", 416, 240, 1'b0);
+      job.two_pass_ctus = 0;
+      set_target(job, 30);
+      job.cap_bits = job.target_bits * 2;
+    end
+    "slices": begin
+      job = rc_job("rc-slices", "mandelbrot", 200, 120, 1'b0);
+      job.slice_ctus = 3;
+      job.qg_depth = 1;
+      set_target(job, 30);
+      job.cap_bits = job.target_bits + job.target_bits / 8;
+    end
+    // A single pass, so that the first three CTUs carry no frame offset and the SATD
+    // offsets alone set the QG QPs
+    "qg1", "qg2": begin
+      job = rc_job({"rc-", name}, "qgmix", 136, 72, name == "qg2" && BIT_DEPTH == 10);
+      job.qg_depth = (name == "qg1") ? 1 : 2;
+      job.qp = (name == "qg1") ? 32 : 37;
+      job.two_pass_ctus = 0;
+      job.target_bits = 2000;
+      job.cap_bits = 0;
+    end
+    default: begin
+      check(1'b0, {"unknown rate-control case ", name});
+      return;
+    end
+  endcase
+  rc_setup();
+  run_frame(job);
+  if (name == "qg1" || name == "qg2") check_qg_coverage(job);
+endtask
