@@ -287,7 +287,7 @@ module jr_tb_monitor
       field = {field, $sformatf(" qpy %0d", cu.qpy)};
 
       // The delta rides in the first TU with any cbf. Chroma of an NxN CU counts for TU 0.
-      qp_delta = cu.qp_delta[6] ? int'(cu.qp_delta) - 128 : int'(cu.qp_delta);
+      qp_delta = int'($signed(cu.qp_delta));
       qp_tu = -1;
       for (int t = 0; t < luma_count && qp_tu < 0; t++) begin
         int c = (log2_size == 6) ? t : 0;
