@@ -40,8 +40,12 @@ test:
 # A unit test lives in dv/unit/NAME: files.f lists its sources, tb_NAME is its top
 test-unit-%:
 	@mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) $(VLT_SIM) -f dv/unit/$*/files.f --top-module tb_$* -Mdir $(BUILD)/unit/$* -o sim >$(BUILD)/unit/$*/build.log 2>&1 || (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
+	$(VERILATOR) $(VLT_SIM) -f dv/unit/$*/files.f $(UNIT_LDFLAGS_$*) --top-module tb_$* -Mdir $(BUILD)/unit/$* -o sim >$(BUILD)/unit/$*/build.log 2>&1 || (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
 	cd $(BUILD)/unit/$* && ./sim +seed=1
+
+# The rate-control unit test takes its expected QPs from the reference model
+test-unit-rc: model
+UNIT_LDFLAGS_rc = -LDFLAGS "$(CURDIR)/$(MODEL_BUILD)/libjr_model.a -lm -lpthread"
 
 include tools/tools.mk
 -include dv/model/model.mk

@@ -4,8 +4,34 @@ module tb_rc;
 
   import jr_pkg::*;
 
+  // Expected QPs come from the reference model's rate control
+  import "DPI-C" function int jr_model_rc_frame(
+    input int rc_enable,
+    input int qp,
+    input int qg_depth,
+    input int p010,
+    input int ctu_count,
+    input int two_pass_ctus,
+    input int unsigned target_bits,
+    input int unsigned cap_bits
+  );
+  import "DPI-C" function int jr_model_rc_ctu(
+    input int pass1,
+    input int address,
+    input int slice_start,
+    input int unsigned satd_ctu,
+    input int unsigned satd_qg[16],
+    output int qg_qp[16]
+  );
+  import "DPI-C" function void jr_model_rc_feedback(
+    input int pass1,
+    input int address,
+    input int unsigned bits
+  );
+  import "DPI-C" function int jr_model_rc_allowance(input int p010);
+
   localparam int WATCHDOG = 2_000_000;
-  localparam int MAX_CTUS = 64;
+  localparam int MAX_CTUS = 128;
 
   logic                                clk;
   logic                                rst_n;
@@ -30,7 +56,6 @@ module tb_rc;
   int                                  failed = 0;
   int                                  seed = 1;
   longint                              cycle = 0;
-  int                                  trace;
 
   jr_rc dut (
       .i_clk        (clk),
@@ -111,8 +136,14 @@ module tb_rc;
   end
 
   always @(posedge clk) begin
-    if (rst_n && fb_valid && cfg.rc_en) $fdisplay(trace, "report %0d", fb.bits);
+    if (rst_n && fb_valid && !abort) begin
+      jr_model_rc_feedback(int'(cfg.first_pass), int'(fb.addr), fb.bits);
+    end
   end
+
+  // SATD given with each CTU of the pass, for the model
+  int unsigned sent_satd[MAX_CTUS];
+  int unsigned sent_satd_qg[MAX_CTUS][16];
 
   // Output side: random ready, checks on each CTU
   always @(posedge clk) begin
@@ -122,15 +153,40 @@ module tb_rc;
   always @(posedge clk) begin
     if (rst_n && out_valid && out_ready && !abort) begin
       if (cfg.rc_en) begin
-        $fwrite(trace, "out %0d %0d", out_desc.pass1, out_desc.addr);
-        for (int b = 0; b < QG_PER_CTU; b++) $fwrite(trace, " %0d", qp_set.qg_qp[b]);
-        $fwrite(trace, "\n");
-        check(qp_set.ctu_qp == qp_set.qg_qp[0], "ctu_qp is QG 0's QP");
+        int expected_qp;
+        int expected_qg [16];
+        expected_qp = jr_model_rc_ctu(
+          int'(out_desc.pass1),
+          int'(out_desc.addr),
+          int'(out_desc.first_in_slice),
+          sent_satd[out_desc.addr],
+          sent_satd_qg[out_desc.addr],
+          expected_qg
+        );
+        check(expected_qp >= 0, $sformatf(
+              "model refuses CTU %0d pass1 %0d (%0d)", out_desc.addr, out_desc.pass1, expected_qp));
+        check(int'(qp_set.ctu_qp) == expected_qp, $sformatf(
+              "CTU %0d pass1 %0d: ctu_qp %0d, model %0d",
+              out_desc.addr,
+              out_desc.pass1,
+              qp_set.ctu_qp,
+              expected_qp
+              ));
+        for (int b = 0; b < QG_PER_CTU; b++) begin
+          check(int'(qp_set.qg_qp[b]) == expected_qg[b], $sformatf(
+                "CTU %0d pass1 %0d: QP of 16x16 block %0d is %0d, model %0d",
+                out_desc.addr,
+                out_desc.pass1,
+                b,
+                qp_set.qg_qp[b],
+                expected_qg[b]
+                ));
+        end
       end else begin
         check(qp_set.ctu_qp == cfg.qp, "ctu_qp");
         check(qp_set.qg_qp == {QG_PER_CTU{cfg.qp}}, "qg_qp");
       end
-      check(qp_set.allowance == (cfg.fmt_p010 ? 32'd102400 : 32'd81920) && !qp_set.minimal,
+      check(qp_set.allowance == 32'(jr_model_rc_allowance(int'(cfg.fmt_p010))) && !qp_set.minimal,
             "allowance");
       check(!idle, "idle while a CTU is valid");
       if (!out_desc.pass1) frame_qp_sum += qp_set.ctu_qp;
@@ -213,11 +269,8 @@ module tb_rc;
       @(negedge clk);
       if (taken) break;
     end
-    if (cfg.rc_en) begin
-      $fwrite(trace, "ctu %0d %0d %0d %0d", pass1, addr, addr == slice_addr, satd_ctu);
-      for (int i = 0; i < QG_PER_CTU; i++) $fwrite(trace, " %0d", satd_qg[i]);
-      $fwrite(trace, "\n");
-    end
+    sent_satd[addr] = satd_ctu;
+    for (int i = 0; i < QG_PER_CTU; i++) sent_satd_qg[addr][i] = 32'(satd_qg[i]);
     in_valid = 1'b0;
     repeat ($urandom_range(0, 3)) @(negedge clk);
   endtask
@@ -245,11 +298,17 @@ module tb_rc;
     bits_hi = bits_lo + $urandom_range(0, 60_000);
     if ($urandom_range(0, 15) == 0) bits_hi = 1_500_000;
     two_pass = rc && cfg.two_pass_ctus != 0 && ctus <= int'(cfg.two_pass_ctus);
-    passes   = two_pass ? 2 : 1;
-    if (rc) begin
-      $fdisplay(trace, "frame %0d %0d %0d %0d %0d %0d %0d %0d", ctus, qp, cfg.qg_depth, rc,
-                two_pass, cfg.target_bits, cfg.cap_bits, cfg.fmt_p010);
-    end
+    passes = jr_model_rc_frame(
+        int'(rc),
+        qp,
+        int'(cfg.qg_depth),
+        int'(cfg.fmt_p010),
+        ctus,
+        int'(cfg.two_pass_ctus),
+        cfg.target_bits,
+        cfg.cap_bits
+    );
+    check(passes == (two_pass ? 2 : 1), "pass count agrees with the model");
     for (int p = 0; p < passes; p++) begin
       cfg.first_pass = two_pass && p == 0;
       frame_qp_sum = 0;
@@ -268,7 +327,6 @@ module tb_rc;
           rst_n = 1'b1;
           abort = 1'b0;
           check(idle && !in_ready && !out_valid, "idle after abort or reset");
-          if (rc) $fdisplay(trace, "abort");
           return;
         end
         // Hold feedback now and then to make CTUs wait
@@ -293,13 +351,11 @@ module tb_rc;
       check(idle, "idle at frame end");
     end
     cfg.first_pass = 1'b0;
-    if (rc) $fdisplay(trace, "end");
   endtask
 
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
-    trace = $fopen("rc_trace.txt", "w");
     rst_n = 1'b0;
     cfg = '0;
     frame_start = 1'b0;
@@ -339,7 +395,6 @@ module tb_rc;
                 0, 51), 1'($urandom_range(0, 3) != 0), -1);
     end
 
-    $fclose(trace);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
