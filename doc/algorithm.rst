@@ -257,7 +257,7 @@ Local offsets from the SATD
 
 ``satd_ctu(k)`` and ``satd_qg[i]`` are the rough decision's sums for CTU ``k`` (see Rough decision). The CTU offset compares the CTU with the running average of the pass, where ``A(k)`` is the sum of ``satd_ctu(j)`` for ``j`` from 0 to ``k``:
 
-``AC(k) = Clip3(-64, 64, (LG(satd_ctu(k)) - LG(A(k)) + LG(k + 1)) >>> 2)``
+``AC(k) = Clip3(-64, 64, (LG(satd_ctu(k)) - LG(A(k)) + LG(k + 1)) >>> 2)``, and ``AC(k) = 0`` while ``A(k)`` is 0 (flat CTUs at the start of a pass)
 
 A QG covers ``G = 4^QG_DEPTH`` QGs per CTU, numbered ``g`` in z-order. Its SATD ``sqg(g)`` is ``satd_qg[g]`` at depth 2, the sum of ``satd_qg[4g]`` to ``satd_qg[4g + 3]`` at depth 1, and it is not used at depth 0. The QG offset is 0 at depth 0 or when ``satd_ctu(k)`` is 0, and otherwise
 
@@ -268,7 +268,7 @@ Both offsets are in 1/16 QP, so a CTU or QG with twice the average SATD gets 2 Q
 Coder floor
 ~~~~~~~~~~~
 
-A CTU with a large SATD would give the coder more bins than its cycle budget allows, so its QGs get a floor. With ``s = satd_ctu(k) >> (BD - 8)``, the floor is ``QF(k) = 0`` when ``LG(s) <= 1434`` and otherwise ``min(51, (7 * (LG(s) - 1434) + 127) >> 7)``. We fitted it to the model's worst CTUs for a budget of about 4,800 cycles. It also keeps every CTU well under H.265's per-CTU limit, whose nearest approach in the model's test pictures is 74 kbit (8-bit noise at QP 0). The floor only lowers the number of CTUs that the coder allowance of jr_rdo has to cut.
+A CTU with a large SATD would give the coder more bins than its cycle budget allows, so its QGs get a floor. With ``s = satd_ctu(k) >> (BD - 8)``, the floor is ``QF(k) = 0`` when ``LG(s) <= 1724`` and otherwise ``min(51, (10 * (LG(s) - 1724) + 127) >> 7)``. We fitted it to the model's CTUs for a budget of about 4,800 cycles, where it puts noise at QP 51 and leaves most testsrc2 and mandelbrot CTUs alone. Detailed content at low QPs can still pass the budget, because its SATD understates its bins, so the floor only lowers the number of CTUs that the coder allowance of jr_rdo has to cut. The window of step 4 below wins over the floor, because it keeps the stream legal. The floor also keeps every CTU well under H.265's per-CTU limit, whose nearest approach in the model's test pictures is 74 kbit (8-bit noise at QP 0).
 
 QG QPs
 ~~~~~~

@@ -50,7 +50,7 @@ module jr_rc
   localparam logic signed [DIFF_W-1:0] OFFSET_MAX = 14'sd511;
   localparam logic signed [DIFF_W-1:0] CTU_ADJ_LIMIT = 14'sd64;
   localparam logic signed [DIFF_W-1:0] QG_ADJ_LIMIT = 14'sd48;
-  localparam logic signed [DIFF_W-1:0] FLOOR_KNEE = 14'sd1434;
+  localparam logic signed [DIFF_W-1:0] FLOOR_KNEE = 14'sd1724;
   localparam int WINDOW_BELOW = 13;
   localparam int WINDOW_ABOVE = 12;
   localparam logic [31:0] CTU_LIMIT_8 = 32'd81920;
@@ -599,9 +599,11 @@ module jr_rc
           floor_raw_r <= DIFF_W'(lg_value_r[LG_SCALED]) - FLOOR_KNEE;
         end
         2'd1: begin
-          offset_r  <= OFFSET_W'(clip_s(offset_raw_r, OFFSET_MIN, OFFSET_MAX));
-          ctu_adj_r <= clip_s(ctu_adj_raw_r >>> 2, -CTU_ADJ_LIMIT, CTU_ADJ_LIMIT);
-          floor_r   <= coder_floor(floor_raw_r);
+          offset_r <= OFFSET_W'(clip_s(offset_raw_r, OFFSET_MIN, OFFSET_MAX));
+          ctu_adj_r <= (satd_sum_r == '0) ? '0 : clip_s(
+              ctu_adj_raw_r >>> 2, -CTU_ADJ_LIMIT, CTU_ADJ_LIMIT
+          );
+          floor_r <= coder_floor(floor_raw_r);
         end
         default: begin
           offset_q4_r <= Q4_W'((32'(offset_r) * $signed({1'b0, slope_q4(i_cfg.qp)})) >>> 7);

@@ -78,7 +78,7 @@ package jr_rc_pkg;
   function automatic logic [QP_W-1:0] coder_floor(input logic signed [DIFF_W-1:0] excess);
     logic [DIFF_W+3:0] scaled;
     if (excess <= 0) return '0;
-    scaled = (DIFF_W + 4)'(excess) * 7 + 127;
+    scaled = (DIFF_W + 4)'(excess) * 10 + 127;
     scaled = scaled >> 7;
     return (scaled > (DIFF_W + 4)'(QP_MAX)) ? QP_W'(QP_MAX) : QP_W'(scaled);
   endfunction
