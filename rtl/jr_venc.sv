@@ -673,9 +673,11 @@ module jr_venc
   );
 
 `ifndef SYNTHESIS
-  // Frames never overlap
+  // Frames never overlap. The coded pass of a two-pass job starts right after its first pass,
+  // once every unit is idle.
   a_frame_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_start |-> $past(!frame_active));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_start |-> $past(!frame_active || (cfg.first_pass && frame_idle)));
 
   // Every read carries the fetch ID, so read data returns in request order
   a_read_id :
