@@ -224,7 +224,7 @@ Fixed-point helpers
 Coded bits and feedback
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``b(j)`` is the coded size of CTU ``j`` that the coder reports with its lag-3 snapshot: the number of renormalization shifts of the arithmetic coder over the CTU's bins, its ``end_of_slice_segment_flag`` included (7 for a terminating bin of 1, one per bypass bin). Rate control saturates it to 20 bits, ``b'(j) = min(b(j), 2^20 - 1)``, before any use.
+``b(j)`` is the coded size of CTU ``j`` that the coder reports with its lag-3 snapshot: the number of renormalization shifts of the arithmetic coder over the CTU's bins, its ``end_of_slice_segment_flag`` included (7 for a terminating bin of 1, one per bypass bin). The last CTU of a slice segment also counts the 3 bits that the flush writes after that bin, so it reports 10 bits for the terminating bin. Rate control saturates it to 20 bits, ``b'(j) = min(b(j), 2^20 - 1)``, before any use.
 
 CTUs are counted from 0 in raster order within each pass. For CTU ``k`` rate control uses the reports of CTUs 0 to ``n - 1`` of the same pass, where ``n = max(0, k - 2)``, and waits for them. This lag runs over the whole frame and ignores slice starts. Reports of later CTUs may already have arrived, and they are not used for CTU ``k``. In the second pass of a two-pass frame, CTU 0 also waits for every report of the first pass.
 
