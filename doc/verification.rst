@@ -40,11 +40,12 @@ Checks on every frame
 
 When a frame's result entry arrives, the testbench checks:
 
-* the result entry: VALID, the expected error flags, the CTU count and the QP sum, and that ``RESULT_OFFSET`` follows the previous frame's last byte in the ring;
+* the result entry: VALID, the expected error flags, the CTU count, the QP sum (the sum of the CTU QPs in the model's records), and that ``RESULT_OFFSET`` follows the previous frame's last byte in the ring;
 * the decode: the frame's bytes from the ring are written to a file and decoded with ``ffmpeg -v error -i frame.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``). The test fails when ffmpeg prints anything, and the decoded picture must equal the reconstruction that the block wrote back, bit for bit;
 * the reconstruction area: the pad between the picture rows and the stride, filled with a guard pattern beforehand, must be untouched;
 * the model: the stream must equal the model's byte for byte, the reconstruction must equal the model's, and every CTU record must equal the model's line. When the model cannot run, these comparisons count as failures;
 * the per-CTU size: every CTU's coded bits from the coder feedback must be at most 5 x RawCtuBits / 3 (81,920 bits at 8 bits and 102,400 at 10 bits);
+* the frame size, when rate control is on: ``RESULT_BYTES`` times 8 must be at most ``JOB_CAP_BITS`` (a cap of 0 is no cap). Its deviation from ``JOB_TARGET_BITS`` goes into the report file and is marked ``MISS`` beyond 5%, without failing the test;
 * the stage cycles (below).
 
 Stage cycles
@@ -148,6 +149,21 @@ Each test is a make target, and ``make test`` runs them all. Tests of the defaul
    * - ``test-top-apb-b8w1920c2``
      - The APB test in an 8-bit build, including the FORMAT refusal of P010
      - Build parameters
+   * - ``test-top-frame-sizes``
+     - Rate control in two passes (``TWO_PASS`` 64, job QP 32) on testsrc2, mandelbrot and noise at 64x64, 100x58, 200x120 and 416x240, in NV12 and P010, at two targets each: halfway between the model's fixed-QP sizes at QP 26 and 27, and at QP 36 and 37. The cap is 1/8 above the target. The six parts (``test-top-frame-sizes-testsrc2-nv12`` and so on) run two at a time, then ``dv/tb/frame_sizes.py`` prints every frame's deviation and the worst one into ``build/tb/report-frame-sizes.txt``. It fails when a part fails or a frame passes its cap.
+     - Frame sizes against target and cap, two-pass frames (review case 9)
+   * - ``test-top-rc-one-pass``, ``-slices``
+     - Testsrc2 416x240 with ``TWO_PASS`` 0, and mandelbrot 200x120 in slices of three CTUs with QG depth 1 in two passes
+     - The single-pass frame offset with its virtual bits, header bits per slice
+   * - ``test-top-rc-qg1``, ``-qg2``
+     - A flat 136x72 picture with faint texture that grows from the first quadrant of each CTU to the last and leaves the first 16x16 block of each quadrant flat, in one pass at QG depth 1 (NV12, QP 32) and 2 (P010, QP 37). The test fails unless the RTL's records hold a 64x64 CU in a CTU whose QG QPs differ, and a CU at a QG start without ``cu_qp_delta`` whose QpY is not its QG's QP.
+     - Differing QG QPs, QpY and the 64x64 QP rule (review case 1)
+   * - ``test-top-rc-noise-qp0``
+     - 10-bit noise 200x120 with job QP 0 and the largest target, so rate control gives the lowest QPs it may
+     - H.265's per-CTU limit under rate control (review case 4)
+   * - ``test-top-rc-tight-416x240``, ``-200x120``, ``-nxn``
+     - Testsrc2 416x240 NV12, mandelbrot 200x120 P010, and a smooth 416x240 picture whose last CTU holds full-swing samples and decides NxN in every CU, all with SAO on. The cap is 9/10 of the model's size at the highest QP rate control may give (job QP + 12), so only the hard bit allowance can keep the frame within it.
+     - The hard cap (review cases 3 and 16)
 
 Review cases
 ------------
@@ -175,15 +191,21 @@ The table gives the top-level coverage of the review cases that need a running b
      - ``test-top-reset``
    * - Back-to-back jobs that change format, size and recon address
      - ``test-top-b2b``
+   * - Differing QG QPs with a 64x64 CU and with flat CUs at QG starts
+     - ``test-top-rc-qg1`` and ``-qg2``, which fail when either case is missing from the RTL's records
+   * - 10-bit noise at QP 0 within H.265's per-CTU limit
+     - ``test-top-frame-qp0`` (fixed QP) and ``test-top-rc-noise-qp0`` (rate control)
+   * - The hard frame cap, also with a last CTU that decides NxN everywhere
+     - ``test-top-rc-tight-416x240``, ``-200x120`` and ``-nxn``
+   * - Small frames within 5% of their target in two passes
+     - ``test-top-frame-sizes``
 
 Not written yet
 ---------------
 
 * A directed all-4x4 CTU for the stage-2 work limit.
-* Differing QG QPs (review case 1). They need rate control, and the model only spreads QG QPs through a test hook that has no register.
-* Rate control, the frame cap and two-pass frames, byte-limited dependent segments, SAO, unit clock-enable changes under traffic, and the RING_SPACE interrupt with RING_THRESH. The testbench sets a wide-open work budget because the model has no work limit yet.
+* Byte-limited dependent segments, SAO, unit clock-enable changes under traffic, and the RING_SPACE interrupt with RING_THRESH. The testbench sets a wide-open work budget because the model has no work limit yet.
 * The bit allowance, once it is built: 8-bit noise at QP 22 inside H.265's per-CTU limit must keep its residuals, and a 64x64 picture with a target of 8,000 bits and a cap of 10,000 must stay within 5% of its target (charging each regular bin its adapted state's largest cost, not 6 bits).
-* The frame cap, once it is built: a frame whose last CTU has an allowance between its reserve and its worst-case non-residual syntax (NxN everywhere, 256 non-MPM modes, SAO on) must stay at or below its cap.
 * Early termination, once it is built: quadrants in which 64x64 candidates would be stopped just above the best 32x32 cost must still give the 64x64 decision of the model without stop rules.
 * Frames of more than one picture per source file beyond the first frame, and the 4096x128 pictures, which take too long in simulation for CI.
 
@@ -191,3 +213,5 @@ Status
 ------
 
 At this landing every top-level test builds and runs in every shipped configuration, and every one passes its functional checks: each stream decodes in ffmpeg to the reconstruction the block wrote back, and equals the model's stream, reconstruction and per-CTU records. Every test reports its per-CTU cycle figures. ``test-top-cycle-targets-rough`` and ``test-top-cycle-targets-decision`` also hold every CTU to the 6,400-cycle target and fail, on the coder (about 8,000 cycles for 10,000 bins on a busy 64x64 CTU) and on stage 2 under the full decision (up to 8,893 cycles). Both stand in the known issues and in ``dv/known_failures.txt``.
+
+The rate-control tests compare the RTL with the model, whose rate control follows the algorithm document. The model, run from its command line on the jobs of the frame-size set, misses the 5% target on 35 of 48 frames. The worst is noise at -63%, because the coder floor holds its CTUs at the top of the QP window, and two small mandelbrot frames end 13.4% and 13.6% over their targets, past their caps, because the second pass's correction is lost under the coder floor. ``test-top-frame-sizes`` and the three tight-cap tests therefore fail until the hard bit allowance is built, and they stand in ``dv/known_failures.txt``.
