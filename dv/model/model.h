@@ -211,7 +211,6 @@ typedef struct rate_control {
     int slices;
     int first_slices;
     uint32_t satd_total;
-    uint32_t first_total;
     uint32_t *bits;
     uint32_t *first_bits;
     int *offset;

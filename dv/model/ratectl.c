@@ -118,12 +118,8 @@ void ratectl_free(rate_control *rc)
 /* Pass 1 is the first of two, pass 2 the second, pass 0 a single pass */
 void ratectl_start_pass(rate_control *rc, int pass)
 {
-    if (rc->pass == 1 && pass == 2) {
-        rc->first_total = 0;
-        for (int j = 0; j < rc->ctu_count; j++)
-            rc->first_total = add_saturated(rc->first_total, rc->first_bits[j]);
+    if (rc->pass == 1 && pass == 2)
         rc->first_slices = rc->slices;
-    }
     rc->pass = pass;
     rc->slices = 0;
     rc->satd_total = 0;
@@ -185,10 +181,12 @@ static int frame_offset(rate_control *rc, int address)
 
     int offset;
     if (rc->pass == 2) {
-        uint32_t first_spent = 0;
+        uint32_t first_total = 0, first_spent = 0;
+        for (int j = 0; j < rc->ctu_count; j++)
+            first_total = add_saturated(first_total, rc->first_bits[j]);
         for (int j = 0; j < used; j++)
             first_spent = add_saturated(first_spent, rc->first_bits[j]);
-        offset = rc_log2(rc->first_total - first_spent) - rc_log2(remaining);
+        offset = rc_log2(first_total - first_spent) - rc_log2(remaining);
     } else {
         uint32_t virtual_total = 0;
         for (int j = 0; j < used; j++)

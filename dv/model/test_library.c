@@ -140,9 +140,12 @@ int main(void)
         int passes = jr_model_rc_frame(1, 32, 0, 0, 28, 64, 70000, 0);
         for (int k = 0; k < 28; k++) {
             jr_model_rc_ctu(1, k, k == 0, 1000, satd_qg, qg_qp);
-            jr_model_rc_feedback(1, k, k < 27 ? 3571 : 100000 - 27 * 3571);
+            if (k < 27)
+                jr_model_rc_feedback(1, k, 3571);
         }
-        int ok = passes == 2 && jr_model_rc_ctu(0, 0, 1, 1000, satd_qg, qg_qp) == 38;
+        int early = jr_model_rc_ctu(0, 0, 1, 1000, satd_qg, qg_qp);
+        jr_model_rc_feedback(1, 27, 100000 - 27 * 3571);
+        int ok = passes == 2 && early == -2 && jr_model_rc_ctu(0, 0, 1, 1000, satd_qg, qg_qp) == 38;
         printf("%s library-rc-example\n", ok ? "PASS" : "FAIL");
         ok ? passed++ : failed++;
     }
