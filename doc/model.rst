@@ -244,7 +244,6 @@ The algorithm document leaves some details to the implementation. The model sett
 * In the decision pass, availability follows H.265 clause 6.4.1 with slices, like the reconstruction pass. The split_cu_flag and MPM contexts of the rate estimate use the same availability.
 * The quantizer's ``qp`` is the component's QP with QpBdOffset added (``Qp'Y`` or ``Qp'C``), as in the scaling of H.265 clause 8.6.3.
 * The chroma deblocking index ``qPi`` is limited to 0 to 57 before the mapping of H.265 table 8-10, as for the residual's chroma QP. H.265 clause 8.7.2.5.5 states no limit, but common decoders apply it, and the two differ at QP 51 with a chroma QP offset above 6.
-* Rate control applies its formulas with no special cases beyond those the algorithm document states. A CTU with ``satd_ctu`` and the running sum both 0 gets ``AC = LG(k + 1) >>> 2`` (clipped to 64), and the QP window of step 4 is applied after the coder floor, so the window wins where they disagree.
 * SAO is coded as off with ``sao_merge_left_flag`` and ``sao_merge_up_flag`` 0 where they are present, then ``sao_type_idx_luma`` and ``sao_type_idx_chroma`` 0 as the slice flags ask.
 
 Tests

@@ -11,7 +11,7 @@ enum {
     OFFSET_MAX = 511,
     HEADER_BITS = 560,
     SLICE_HEADER_BITS = 72,
-    FLOOR_KNEE = 1434
+    FLOOR_KNEE = 1724
 };
 
 static const int dither[16] = {15, 7, 11, 3, 13, 5, 9, 1, 14, 6, 10, 2, 12, 4, 8, 0};
@@ -218,13 +218,15 @@ int ratectl_ctu(rate_control *rc, int address, int slice_start, uint32_t satd_ct
     rc->offset[address] = offset;
     int frame_dq = asr(offset * slope(rc->qp), 7);
 
-    int ctu_offset = clip3(-64, 64, asr(rc_log2(satd_ctu) - rc_log2(rc->satd_total) +
+    int ctu_offset = 0;
+    if (rc->satd_total != 0)
+        ctu_offset = clip3(-64, 64, asr(rc_log2(satd_ctu) - rc_log2(rc->satd_total) +
                                         rc_log2((uint32_t)address + 1), 2));
 
     int floor_qp = 0;
     int floor_log = rc_log2(satd_ctu >> (rc->bit_depth - 8));
     if (floor_log > FLOOR_KNEE) {
-        floor_qp = (7 * (floor_log - FLOOR_KNEE) + 127) >> 7;
+        floor_qp = (10 * (floor_log - FLOOR_KNEE) + 127) >> 7;
         floor_qp = floor_qp > 51 ? 51 : floor_qp;
     }
 
