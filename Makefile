@@ -40,8 +40,13 @@ test:
 # A unit test lives in dv/unit/NAME: files.f lists its sources, tb_NAME is its top
 test-unit-%:
 	@mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) $(VLT_SIM) -f dv/unit/$*/files.f --top-module tb_$* -Mdir $(BUILD)/unit/$* -o sim >$(BUILD)/unit/$*/build.log 2>&1 || (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
+	$(VERILATOR) $(VLT_SIM) $(UNIT_VFLAGS_$*) -f dv/unit/$*/files.f --top-module tb_$* -Mdir $(BUILD)/unit/$* -o sim >$(BUILD)/unit/$*/build.log 2>&1 || (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
 	cd $(BUILD)/unit/$* && ./sim +seed=1
+
+# Unit tests that take their expected values from the reference model link its library
+UNIT_MODEL_FLAGS = -CFLAGS -I$(CURDIR)/dv/model -LDFLAGS "$(CURDIR)/$(MODEL_BUILD)/libjr_model.a -lm -lpthread"
+UNIT_VFLAGS_xfm = $(UNIT_MODEL_FLAGS)
+test-unit-xfm: model
 
 include tools/tools.mk
 -include dv/model/model.mk
@@ -52,6 +57,21 @@ include formal/formal.mk
 MUTANT_UNITS ?=
 mutants:
 	python3 scripts/mutants.py run $(MUTANT_UNITS)
+
+# Clock-enable share and power over a set of top-level tests, after make synth
+POWER_DIR := $(BUILD)/power
+POWER_TESTS := frame-basic="+test=frame +case=basic" \
+               frame-416x240="+test=frame +case=416x240 +timeout=1500000" \
+               b2b="+test=b2b +timeout=1000000" \
+               decision-64="+test=decision +case=64"
+.PHONY: clock-enable power
+
+clock-enable: tb-prepare-b10w4096c3
+	python3 scripts/clock_enable.py --sim $(BUILD)/tb/b10w4096c3/sim --units $(BUILD)/synth/units.csv \
+	  --cases build/cases --out $(POWER_DIR) --jobs 2 $(POWER_TESTS)
+
+power: clock-enable
+	python3 scripts/power.py $(BUILD)/synth/$(TOP).v $(POWER_DIR)/enable_share.csv $(POWER_DIR)/units
 
 clean:
 	rm -rf $(BUILD)

@@ -68,6 +68,7 @@ $(eval $(call top_test,apb-b8w1920c2,b8w1920c2,+test=apb))
 $(eval $(call top_test,axi-errors,b10w4096c3,+test=axi-errors))
 $(eval $(call top_test,cycle-targets-rough,b10w4096c3,+test=frame +case=basic +cycle_targets))
 $(eval $(call top_test,cycle-targets-decision,b10w4096c3,+test=decision +case=64 +cycle_targets))
+$(eval $(call top_test,unit-idle,b10w4096c3,+test=frame +case=basic +unit_idle_checks))
 
 # Frame sizes against their targets: one part per picture and format, each running every
 # test size at two targets, then a summary that fails on any frame over its cap
