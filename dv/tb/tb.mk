@@ -73,7 +73,7 @@ $(eval $(call top_test,unit-idle,b10w4096c3,+test=frame +case=basic +unit_idle_c
 # Frame sizes against their targets: one part per picture and format, each running every
 # test size at two targets, then a summary that fails on any frame over its cap
 FRAME_SIZE_PARTS := $(foreach source,testsrc2 mandelbrot noise,$(foreach format,nv12 p010,$(source)-$(format)))
-FRAME_SIZE_JOBS ?= 2
+FRAME_SIZE_JOBS ?= $(JOBS)
 
 define frame_size_part
 .PHONY: test-top-frame-sizes-$(1)
