@@ -17,6 +17,8 @@ enum {
 static const int dither[16] = {15, 7, 11, 3, 13, 5, 9, 1, 14, 6, 10, 2, 12, 4, 8, 0};
 
 /* Fixed-point helpers */
+
+/* C leaves >> of a negative value to the compiler, so the floor is taken by hand */
 static int asr(int value, int shift)
 {
     return value >= 0 ? value >> shift : -((-value + (1 << shift) - 1) >> shift);
