@@ -70,11 +70,11 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - The allowance charges 6 bits per regular bin, so an 8-bit noise CTU at QP 22 loses residuals at half its real size, and small frames miss their target by far at every QP.
      - serious
      - The reconstruction pass adapts contexts in coding order and charges each regular bin the largest fractional cost its adapted state allows, keeping the emulation-prevention margin (:doc:`algorithm`, Hard bit allowance).
-     - Not yet (allowance not built): the frame-size measurement.
+     - Not yet (allowance not built). ``test-top-frame-sizes`` measures the frame sizes, and 8-bit noise at QP 22 keeping its residuals is not written.
    * - An allowance between the reserve and the CTU's non-residual syntax overshoots the frame cap, because dropping residuals leaves 256 non-MPM modes, split and cbf flags and SAO.
      - serious
      - The worst-case non-residual syntax and SAO are charged before any residual, and a CTU whose allowance is below that is coded minimally with SAO off.
-     - Not yet (allowance not built): tight-cap run whose last CTU decides NxN everywhere.
+     - ``test-top-rc-tight-nxn``, which fails until the hard bit allowance is built.
    * - Early termination stops a 64x64 candidate's quadrant evaluation early, so the summed 64x64 cost is too low and the 64x64 CU wins wrongly. Discarding stopped candidates loses good ones instead.
      - serious
      - 64x64 candidates are exempt from the stop rules inside a quadrant and are dropped only between quadrants, for the whole CTU. The work limit treats them the same way.
