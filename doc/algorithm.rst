@@ -242,7 +242,102 @@ In the reconstruction pass the contexts are adapted in coding order, exactly as 
 Loop filter
 -----------
 
-Deblocking follows H.265 clause 8.7.2. The chroma index ``qPi`` of clause 8.7.2.5.5 is limited to 0..57 before table 8-10 is applied, as the reference decoder does. When a slice's SAO flags are set and SAO is off for a CTU, the CTU codes sao_merge_left_flag and sao_merge_up_flag as 0 where they are present and both sao_type_idx values as 0.
+Deblocking
+~~~~~~~~~~
+
+Deblocking follows H.265 clause 8.7.2. The chroma index ``qPi`` of clause 8.7.2.5.5 is limited to 0..57 before table 8-10 is applied, as the reference decoder does.
+
+jr_lf filters the picture one CTU at a time, in raster order. The pass of a CTU filters the edges in the table below, all its vertical edges before its horizontal ones. Which of these edges are actually filtered is decided by clause 8.7.2 (TU and CU edges inside the W8 x H8 picture, never at the picture's left or top boundary). The table only says in which pass an edge is filtered. Coordinates are in the component's own samples, with ``(x0, y0)`` the CTB's top-left sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - edges of the pass
+     - luma
+     - chroma
+   * - vertical
+     - x0, x0+8, ..., x0+56, rows y0 to y0+63
+     - x0, x0+8, x0+16, x0+24, rows y0 to y0+31
+   * - horizontal
+     - y0, y0+8, ..., y0+56, columns x0-4 to x0+59
+     - y0, y0+8, y0+16, y0+24, columns x0-4 to x0+27
+
+In the last CTU of a CTU row the horizontal edges also cover the CTB's last four columns (x0+60 to x0+63, chroma x0+28 to x0+31). The vertical edge at a CTB's right boundary is filtered in the pass of the next CTU, and the horizontal edge at its bottom boundary in the passes of the CTUs below.
+
+SAO
+~~~
+
+jr_lf decides each CTU's SAO parameters from statistics of its deblocked samples against the source, hands them to the coder, and applies them to the samples it writes back. The parameters follow the syntax of H.265 clause 7.3.8.3, and SAO is applied as clause 8.7.3 applies it. This section fixes everything the encoder chooses. In it, ``S`` is the CTB size of the component (64 for luma, 32 for chroma), ``Wc`` x ``Hc`` the coded picture size of the component (W8 x H8 for luma, half of that for chroma), and ``omax = (1 << (Min(BD, 10) - 5)) - 1`` the largest offset magnitude (7 at 8 bits, 31 at 10 bits). A component takes part only when its slice SAO flag is set.
+
+Samples seen by the statistics
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The statistics of CTU n compare the deblocked samples ``d`` with the source samples ``s`` of the same positions in the CTU's source slot (edge-replicated beyond W and H). They are taken right after the deblocking pass of CTU n, before any later pass. At that time the CTB's last three columns and last three rows have not yet met the edges at its right and bottom boundary, and its last four columns have not yet met its own horizontal edges unless the CTU ends its row. The statistics use these samples as they stand. Neighbours outside the CTB are read in the same state. The model reproduces this by deblocking CTU by CTU with the edge sets above and taking the statistics of CTU n after pass n. With deblocking disabled, ``d`` is the reconstruction.
+
+For band offset, every sample of the CTB inside the coded picture is counted in band ``d >> (BD - 5)``.
+
+For edge offset class ``c``, a sample of the CTB inside the coded picture is counted when both of its class-c neighbours (``hPos`` and ``vPos`` of clause 8.7.3) lie inside the coded picture, neither to the right of the CTB's last column nor below its last row. Its category is the ``edgeIdx`` of clause 8.7.3, and category 0 is not counted. Neighbours in the CTUs to the left and above are allowed, also across slice and segment edges.
+
+As an example, take the luma CTB at (64, 0) of a 416x240 picture. Class 0 (horizontal) counts columns 64 to 126 of rows 0 to 63, because the right neighbour of column 127 lies in the next CTU. Class 1 (vertical) counts rows 1 to 62, because row 0 has no upper neighbour in the picture and the lower neighbour of row 63 lies in the CTU below. Classes 2 and 3 count columns 64 to 126 of rows 1 to 62.
+
+For every band and for every class and category 1 to 4, the statistics hold the count ``N`` (13 bits) and the error sum ``E``, the sum of ``s - d`` over the counted samples (signed, 23 bits).
+
+Offsets and distortion
+^^^^^^^^^^^^^^^^^^^^^^
+
+The offset of a band or category is the mean error ``E / N`` rounded to the nearest integer, halves toward zero, and clipped to ``omax``. We compute its magnitude without a divider as ``m``, the number of values ``j`` in 1..omax for which ``(2j - 1) * N < 2 * |E|``. A band's offset is ``m`` with the sign of ``E``. Edge categories 1 and 2 take ``m`` when ``E > 0`` and 0 otherwise, categories 3 and 4 take ``-m`` when ``E < 0`` and 0 otherwise, because the syntax fixes those signs.
+
+Adding an offset ``o`` to every sample of a band or category changes the SSE by ``dD = N * o * o - 2 * o * E``. This ignores the clipping of the output to the sample range. The distortion change of a choice is the sum of ``dD`` over its four bands or four categories, and of a CTU the sum over its components.
+
+For example, a category with ``N = 100`` and ``E = -250`` at 10 bits has a mean of -2.5. The condition holds for ``j`` = 1 and 2 (100 and 300 against 500) but not for 3 (500), so ``m = 2``. As category 3 or 4 it takes ``o = -2`` with ``dD = 400 - 1000 = -600``. As category 1 or 2 it takes 0.
+
+Cost
+^^^^
+
+A choice costs ``J = (dD << 8) + lambda * R``, exactly, in signed 40-bit arithmetic. ``lambda`` is ``lambda_q8`` of the Lambda tables at the QpY of the CTU's top-left 8x8 block, shifted left by ``2 * (BD - 8)``. ``R`` counts the bins of the SAO syntax that the choice codes, every bin as one bit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - syntax element
+     - bins
+   * - ``sao_merge_left_flag``, ``sao_merge_up_flag``
+     - 1 each, where present
+   * - ``sao_type_idx_luma``, ``sao_type_idx_chroma``
+     - 1 for off, 2 for band or edge offset
+   * - ``sao_offset_abs`` of magnitude ``v``
+     - ``v + 1``, or ``omax`` when ``v = omax``
+   * - ``sao_offset_sign``
+     - 1 per nonzero band offset
+   * - ``sao_band_position``
+     - 5
+   * - ``sao_eo_class_luma``, ``sao_eo_class_chroma``
+     - 2
+
+The CTU's SAO syntax is therefore at most 405 bins at 10 bits and 117 bins at 8 bits, of which four are regular (the two merge flags and the first bin of each type).
+
+Decision
+^^^^^^^^
+
+The decision follows the syntax. Luma is decided first, then the joint chroma type and class, and then the merge flags on the cost of all three components.
+
+1. Band position. For each component and each position ``p`` from 0 to 31, the band choice covers bands ``p`` to ``p + 3``, taken modulo 32 as the syntax does, so position 30 covers bands 30, 31, 0 and 1. Its cost is ``J`` with the ``dD`` of its four bands and ``R`` the bins of their offsets, their signs and the band position. The lowest cost wins, the lower position on a tie.
+2. Luma. The candidates are off, band offset at the luma band position, and edge offset in classes 0, 1, 2 and 3, each with the luma type bins. The lowest cost wins. A tie goes to the candidate earlier in that order.
+3. Chroma. Cb and Cr share the type and the edge class but each has its own offsets and band position. The candidates are off, band offset (each component at its own band position) and edge offset in classes 0 to 3. The cost of band or edge offset is the sum of the Cb and Cr costs plus the chroma type bins, and for edge offset the class bins once. The lowest cost wins, with ties as for luma.
+4. Merge. The new parameters cost the luma and chroma choices plus one bin for each merge flag that is present. Merge-left, where present, costs the ``dD`` of the left CTU's parameters on this CTU's statistics plus one bin. Merge-up, where present, costs the ``dD`` of the upper CTU's parameters plus its own bin and the merge-left bin if that is present. The lowest cost wins. A tie goes to merge-left, then merge-up, then the new parameters.
+
+The merge flags are present as clause 7.3.8.3 gives them: merge-left when the CTU is not in the first column and its left neighbour is in the same slice, merge-up when it is not in the first row and the CTU above is in the same slice. A dependent segment edge does not stop a merge, an independent slice edge does. A merged CTU takes the neighbour's parameters for all three components, and these become its own parameters for later merges.
+
+A CTU coded at its reserve has SAO off and does not merge. Whenever SAO is off for a CTU while a slice SAO flag is set, the CTU codes ``sao_merge_left_flag`` and ``sao_merge_up_flag`` as 0 where they are present and each present ``sao_type_idx`` as 0.
+
+jr_lf hands the parameters to the coder at most ``D_max = 1,200`` cycles after it accepts the CTU's descriptor, counted from the cycle after the handshake.
+
+Application
+^^^^^^^^^^^
+
+The written-back reconstruction is the output of clause 8.7.3 applied to the completely deblocked picture with each CTU's parameters. Because both ``pps_loop_filter_across_slices_enabled_flag`` and ``slice_loop_filter_across_slices_enabled_flag`` are 1, edge offset reads its neighbours across CTU, slice and segment edges. Only a sample whose class neighbour lies outside the coded picture is left unchanged. The coded picture is W8 x H8, so the samples between W and W8 are filtered with the rest but are not written back.
+
+Note that the statistics saw some samples before their last deblocking, while the application uses the final ones. The distortion at a CTB's right and bottom boundary can therefore differ slightly from what the decision counted.
 
 Slices
 ------
