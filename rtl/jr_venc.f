@@ -29,6 +29,7 @@ rtl/lf/jr_lf.sv
 rtl/lf/jr_lf_edge.sv
 rtl/lf/jr_lf_seq.sv
 rtl/lf/jr_lf_wb.sv
+rtl/lf/jr_lf_out.sv
 rtl/nal/jr_nal.sv
 rtl/nal/jr_nal_fields.sv
 rtl/pred/jr_pred.sv

@@ -86,13 +86,6 @@ module jr_lf
     ST_ABORT
   } state_e;
 
-  typedef enum logic [1:0] {
-    WB_FILL,
-    WB_WAIT,
-    WB_ROWS,
-    WB_EMIT
-  } wb_state_e;
-
   typedef logic [15:0][BIT_DEPTH-1:0] blk_t;
 
   // Frame settings
@@ -198,38 +191,14 @@ module jr_lf
   blk_t edge_q_blk;
 
   // Write-back sequencing
-  wb_state_e wb_state_r;
-  logic wb_chroma_r;
-  logic [BLK_IDX_W-1:0] wb_by_r;
-  logic [BLK_IDX_W-1:0] wb_bx_r;
-  logic wb_cr_r;
-  logic [1:0] wb_wait_r;
-  logic [AXI_ADDR_W-1:0] wb_addr_r;
-  logic [PIC_DIM_W-1:0] wb_row_r;
-  logic [PIC_DIM_W-1:0] luma_y_start;
-  logic [PIC_DIM_W-1:0] chroma_y_start;
-  logic [PIC_DIM_W-1:0] luma_y_end_r;
-  logic [PIC_DIM_W-1:0] chroma_y_end_r;
-  logic [BLK_IDX_W-1:0] luma_bx_end_r;
-  logic [BLK_IDX_W-1:0] chroma_bx_end_r;
-  logic [BLK_IDX_W-1:0] luma_by_end_r;
-  logic [BLK_IDX_W-1:0] chroma_by_end_r;
-  logic [7:0] luma_bytes_r;
-  logic [7:0] chroma_bytes_r;
-  logic [PIC_DIM_W+15:0] luma_offset_r;
-  logic [PIC_DIM_W+15:0] chroma_offset_r;
-  logic [PIC_DIM_W+15:0] product_r;
-  logic wb_blk_valid;
-  logic [BLK_IDX_W-1:0] wb_blk_pos_r;
-  logic [1:0] wb_blk_comp_r;
-  logic wb_rows_valid;
+  logic wb_run;
+  logic wb_done;
   logic wb_rows_ready;
-  logic [3:0] wb_rows_en;
+  logic wb_rd_en;
+  logic [1:0] wb_rd_comp;
+  logic [BLK_IDX_W-1:0] wb_rd_bx;
+  logic [BLK_IDX_W-1:0] wb_rd_by;
   logic wb_idle;
-  logic [BLK_IDX_W-1:0] wb_bx_start;
-  logic [BLK_IDX_W-1:0] wb_by_start;
-  logic wb_fill_last;
-  logic wb_plane_last;
 
 
   // Frame settings, latched at frame start
@@ -345,7 +314,7 @@ module jr_lf
         end
       end
       ST_WRITE: begin
-        if (wb_state_r == WB_EMIT && wb_rows_ready && wb_plane_last && wb_chroma_r) begin
+        if (wb_done) begin
           state_nxt  = last_row_r ? ST_COPY : ST_STORE;
           step_clear = 1'b1;
         end
@@ -524,10 +493,10 @@ module jr_lf
     index = step_r;
     case (state_r)
       ST_WRITE: begin
-        work_single_rd = (wb_state_r == WB_FILL);
-        single_comp = !wb_chroma_r ? COMP_Y : (wb_cr_r ? COMP_CR : COMP_CB);
-        single_bx = wb_bx_r;
-        single_by = wb_by_r;
+        work_single_rd = wb_rd_en;
+        single_comp = wb_rd_comp;
+        single_bx = wb_rd_bx;
+        single_by = wb_rd_by;
       end
       ST_STORE: begin
         if (index < 9'(WIN_LUMA)) begin
@@ -720,153 +689,37 @@ module jr_lf
     );
   end
 
-  // Write-back window of the CTU
-  assign luma_y_start   = first_row_r ? '0 : y0_r - PIC_DIM_W'(4);
-  assign chroma_y_start = first_row_r ? '0 : (y0_r >> 1) - PIC_DIM_W'(4);
+  // Write-back
+  assign wb_run = state_r == ST_WRITE;
 
-  always_ff @(posedge i_clk) begin
-    logic [PIC_DIM_W-1:0] x_start;
-    logic [PIC_DIM_W-1:0] x_end;
-    logic [PIC_DIM_W-1:0] xc_start;
-    logic [PIC_DIM_W-1:0] xc_end;
-    if (state_r == ST_LOAD && step_r == '0) begin
-      x_start = first_col_r ? '0 : x0_r - PIC_DIM_W'(4);
-      x_end = last_col_r ? pic_w_r - PIC_DIM_W'(1) : x0_r + PIC_DIM_W'(59);
-      xc_start = first_col_r ? '0 : (x0_r >> 1) - PIC_DIM_W'(4);
-      xc_end = last_col_r ? (pic_w_r >> 1) - PIC_DIM_W'(1) : (x0_r >> 1) + PIC_DIM_W'(27);
-      luma_bx_end_r <= BLK_IDX_W'((x_end + PIC_DIM_W'(4) - x0_r) >> 2);
-      chroma_bx_end_r <= BLK_IDX_W'((xc_end + PIC_DIM_W'(4) - (x0_r >> 1)) >> 2);
-      luma_bytes_r <= 8'(x_end - x_start + PIC_DIM_W'(1)) << p010_r;
-      chroma_bytes_r <= 8'(xc_end - xc_start + PIC_DIM_W'(1)) << (2'(p010_r) + 2'd1);
-      luma_y_end_r <= last_row_r ? pic_h_r - PIC_DIM_W'(1) : y0_r + PIC_DIM_W'(59);
-      chroma_y_end_r <= last_row_r ? (pic_h_r >> 1) - PIC_DIM_W'(1) : (y0_r >> 1) + PIC_DIM_W'(27);
-      luma_offset_r <= (PIC_DIM_W + 16)'(x_start) << p010_r;
-      chroma_offset_r <= (PIC_DIM_W + 16)'(xc_start) << (2'(p010_r) + 2'd1);
-    end else if (state_r == ST_LOAD && step_r == 9'd1) begin
-      luma_by_end_r   <= BLK_IDX_W'((luma_y_end_r + PIC_DIM_W'(4) - y0_r) >> 2);
-      chroma_by_end_r <= BLK_IDX_W'((chroma_y_end_r + PIC_DIM_W'(4) - (y0_r >> 1)) >> 2);
-      luma_offset_r   <= luma_offset_r + product_r;
-    end else if (state_r == ST_LOAD && step_r == 9'd2) begin
-      chroma_offset_r <= chroma_offset_r + product_r;
-    end
-  end
-
-  // Row offsets of the window, one multiply per plane and CTU
-  always_ff @(posedge i_clk) begin
-    if (state_r == ST_LOAD && step_r == '0) begin
-      product_r <= luma_y_start * stride_r;
-    end else if (state_r == ST_LOAD && step_r == 9'd1) begin
-      product_r <= chroma_y_start * stride_r;
-    end
-  end
-
-  assign wb_bx_start = first_col_r ? BLK_IDX_W'(1) : '0;
-  assign wb_by_start = first_row_r ? BLK_IDX_W'(1) : '0;
-  assign wb_fill_last = (wb_bx_r == (wb_chroma_r ? chroma_bx_end_r : luma_bx_end_r)) &&
-      (!wb_chroma_r || wb_cr_r);
-  assign wb_plane_last = wb_by_r == (wb_chroma_r ? chroma_by_end_r : luma_by_end_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wb_state_r <= WB_FILL;
-      wb_chroma_r <= 1'b0;
-      wb_cr_r <= 1'b0;
-      wb_bx_r <= '0;
-      wb_by_r <= '0;
-      wb_wait_r <= '0;
-    end else if (state_r != ST_WRITE) begin
-      wb_state_r <= WB_FILL;
-      wb_chroma_r <= 1'b0;
-      wb_cr_r <= 1'b0;
-      wb_bx_r <= wb_bx_start;
-      wb_by_r <= wb_by_start;
-    end else begin
-      case (wb_state_r)
-        WB_FILL: begin
-          wb_cr_r <= wb_chroma_r && !wb_cr_r;
-          if (!wb_chroma_r || wb_cr_r) begin
-            wb_bx_r <= wb_bx_r + 1'b1;
-          end
-          if (wb_fill_last) begin
-            wb_state_r <= WB_WAIT;
-            wb_wait_r  <= '0;
-          end
-        end
-        WB_WAIT: begin
-          wb_wait_r <= wb_wait_r + 2'd1;
-          if (wb_wait_r == 2'd1) begin
-            wb_state_r <= WB_ROWS;
-          end
-        end
-        WB_ROWS: begin
-          if (wb_rows_ready) begin
-            wb_state_r <= WB_EMIT;
-          end
-        end
-        default: begin
-          if (wb_rows_ready) begin
-            wb_state_r <= WB_FILL;
-            wb_bx_r <= wb_bx_start;
-            wb_by_r <= wb_by_r + 1'b1;
-            if (wb_plane_last) begin
-              wb_chroma_r <= 1'b1;
-              wb_by_r <= wb_by_start;
-            end
-          end
-        end
-      endcase
-    end
-  end
-
-  // Row address of the block row being written
-  always_ff @(posedge i_clk) begin
-    if (state_r != ST_WRITE) begin
-      wb_addr_r <= luma_base_r + AXI_ADDR_W'(luma_offset_r);
-      wb_row_r  <= luma_y_start;
-    end else if (wb_state_r == WB_EMIT && wb_rows_ready) begin
-      if (wb_plane_last && !wb_chroma_r) begin
-        wb_addr_r <= chroma_base_r + AXI_ADDR_W'(chroma_offset_r);
-        wb_row_r  <= chroma_y_start;
-      end else begin
-        wb_addr_r <= wb_addr_r + (AXI_ADDR_W'(stride_r) << 2);
-        wb_row_r  <= wb_row_r + PIC_DIM_W'(4);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int r = 0; r < 4; r++) begin
-      wb_rows_en[r] = (wb_row_r + PIC_DIM_W'(r)) <= (wb_chroma_r ? chroma_y_end_r : luma_y_end_r);
-    end
-  end
-
-  assign wb_blk_valid  = rd_valid_r && state_r == ST_WRITE;
-  assign wb_rows_valid = (state_r == ST_WRITE) && (wb_state_r == WB_ROWS);
-
-  always_ff @(posedge i_clk) begin
-    if (work_single_rd && state_r == ST_WRITE) begin
-      wb_blk_pos_r  <= wb_bx_r - wb_bx_start;
-      wb_blk_comp_r <= single_comp;
-    end
-  end
-
-  jr_lf_wb #(
+  jr_lf_out #(
       .BIT_DEPTH(BIT_DEPTH)
-  ) u_wb (
+  ) u_out (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_frame_start(i_frame_start),
       .i_p010       (p010_r),
-      .i_blk_valid  (wb_blk_valid),
-      .i_blk_pos    (wb_blk_pos_r),
-      .i_blk_comp   (wb_blk_comp_r),
-      .i_blk        (blk_t'(work_rd_data[rd_bank_r])),
-      .i_rows_valid (wb_rows_valid),
+      .i_pic_w      (pic_w_r),
+      .i_pic_h      (pic_h_r),
+      .i_luma_base  (luma_base_r),
+      .i_chroma_base(chroma_base_r),
+      .i_stride     (stride_r),
+      .i_x0         (x0_r),
+      .i_y0         (y0_r),
+      .i_first_col  (first_col_r),
+      .i_first_row  (first_row_r),
+      .i_last_col   (last_col_r),
+      .i_last_row   (last_row_r),
+      .i_setup      (state_r == ST_LOAD && step_r == '0),
+      .i_run        (wb_run),
+      .o_done       (wb_done),
       .o_rows_ready (wb_rows_ready),
-      .i_rows_en    (wb_rows_en),
-      .i_rows_addr  (wb_addr_r),
-      .i_rows_stride(stride_r),
-      .i_rows_bytes (wb_chroma_r ? chroma_bytes_r : luma_bytes_r),
+      .o_rd_en      (wb_rd_en),
+      .o_rd_comp    (wb_rd_comp),
+      .o_rd_bx      (wb_rd_bx),
+      .o_rd_by      (wb_rd_by),
+      .i_blk_valid  (rd_valid_r && wb_run),
+      .i_blk        (blk_t'(work_rd_data[rd_bank_r])),
       .o_aw_valid   (o_aw_valid),
       .i_aw_ready   (i_aw_ready),
       .o_aw         (o_aw),

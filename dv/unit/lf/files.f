@@ -6,6 +6,7 @@ rtl/lf/jr_lf_pkg.sv
 rtl/lf/jr_lf_edge.sv
 rtl/lf/jr_lf_seq.sv
 rtl/lf/jr_lf_wb.sv
+rtl/lf/jr_lf_out.sv
 rtl/lf/jr_lf.sv
 dv/unit/lf/tb_lf.sv
 dv/unit/lf/lf_ref.c
