@@ -30,6 +30,10 @@ rtl/lf/jr_lf_edge.sv
 rtl/lf/jr_lf_seq.sv
 rtl/lf/jr_lf_wb.sv
 rtl/lf/jr_lf_out.sv
+rtl/lf/jr_lf_sao_stat.sv
+rtl/lf/jr_lf_sao_dec.sv
+rtl/lf/jr_lf_sao_walk.sv
+rtl/lf/jr_lf_sao.sv
 rtl/nal/jr_nal.sv
 rtl/nal/jr_nal_fields.sv
 rtl/pred/jr_pred.sv

@@ -23,3 +23,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rate.sv" -match "*'s1_desc_r'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_dec.sv" -match "*'z4'*"
 // Stage 2: the last CTU's cycle count is read by the testbenches
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo.sv" -match "*'last_ctu_cycles_r'*"
+// Loop filter: descriptors and SAO parameter sets of which each block reads some fields
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lf/jr_lf.sv" -match "*'desc_r'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lf/jr_lf_sao.sv" -match "*'i_desc'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lf/jr_lf_sao_dec.sv" -match "*'params'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lf/jr_lf_sao_walk.sv" -match "*'ahead'*"

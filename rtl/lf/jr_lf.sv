@@ -79,6 +79,7 @@ module jr_lf
     ST_LOAD,
     ST_FILTER,
     ST_DRAIN,
+    ST_STATS,
     ST_WRITE,
     ST_STORE,
     ST_COPY,
@@ -122,7 +123,11 @@ module jr_lf
   logic [PIC_DIM_W-1:0] rem_h_r;
   logic [8:0] step_r;
   logic step_clear;
-  logic sao_valid_r;
+  logic sao_on;
+  logic sao_busy;
+  logic sao_walk_done;
+  logic [1:0] sao_rd_en;
+  logic [1:0][WORK_AW-1:0] sao_rd_addr;
 
 
   // Work buffer banks
@@ -230,7 +235,7 @@ module jr_lf
       if (i_frame_start) begin
         frame_active_r <= 1'b1;
         frame_done_r   <= 1'b0;
-      end else if ((frame_done_r || abort_r) && state_r == ST_IDLE && wb_idle && !sao_valid_r) begin
+      end else if ((frame_done_r || abort_r) && state_r == ST_IDLE && wb_idle && !o_sao_valid) begin
         frame_active_r <= 1'b0;
         frame_done_r   <= 1'b0;
       end else if (state_r == ST_FINISH && desc_r.last_in_frame) begin
@@ -246,7 +251,7 @@ module jr_lf
 
   // CTU handshake
   assign o_desc_ready = frame_active_r && !frame_done_r && !abort_r &&
-      state_r == ST_IDLE && !sao_valid_r;
+      state_r == ST_IDLE && !o_sao_valid && !sao_busy;
   assign accept = i_desc_valid && o_desc_ready;
 
   always_ff @(posedge i_clk) begin
@@ -263,27 +268,6 @@ module jr_lf
     end
   end
 
-  // SAO parameters, one all-off set per CTU in order
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sao_valid_r <= 1'b0;
-    end else if (i_abort) begin
-      sao_valid_r <= 1'b0;
-    end else if (accept) begin
-      sao_valid_r <= 1'b1;
-    end else if (i_sao_ready) begin
-      sao_valid_r <= 1'b0;
-    end
-  end
-
-  assign o_sao_valid = sao_valid_r;
-  assign o_sao = '0;
-
-  // Source store, read once SAO statistics exist
-  assign o_src_rd_en = 1'b0;
-  assign o_src_rd_slot = desc_r.src_slot;
-  assign o_src_rd_addr = '0;
-
   // Main sequence
   always_comb begin
     state_nxt  = state_r;
@@ -297,18 +281,25 @@ module jr_lf
       end
       ST_LOAD: begin
         if (step_r == 9'(LOAD_STEPS - 1)) begin
-          state_nxt  = deblock_dis_r ? ST_DRAIN : ST_FILTER;
+          state_nxt  = !deblock_dis_r ? ST_FILTER : (sao_on ? ST_STATS : ST_DRAIN);
           step_clear = 1'b1;
         end
       end
       ST_FILTER: begin
         if (seg_last) begin
-          state_nxt  = ST_DRAIN;
+          state_nxt  = sao_on ? ST_STATS : ST_DRAIN;
           step_clear = 1'b1;
         end
       end
       ST_DRAIN: begin
         if (step_r == 9'(DRAIN_CYCLES - 1)) begin
+          state_nxt  = rec_en_r ? ST_WRITE : (last_row_r ? ST_COPY : ST_STORE);
+          step_clear = 1'b1;
+        end
+      end
+      // The statistics walk outlasts the edge pipeline's drain
+      ST_STATS: begin
+        if (sao_walk_done) begin
           state_nxt  = rec_en_r ? ST_WRITE : (last_row_r ? ST_COPY : ST_STORE);
           step_clear = 1'b1;
         end
@@ -362,15 +353,17 @@ module jr_lf
       step_r <= '0;
     end else if (step_clear) begin
       step_r <= '0;
-    end else if (state_r == ST_LOAD || state_r == ST_DRAIN || state_r == ST_STORE ||
+    end else if (state_r == ST_LOAD || state_r == ST_DRAIN || state_r == ST_STATS ||
+                 state_r == ST_STORE ||
                  state_r == ST_COPY ||
                  (state_r == ST_ABORT && step_r != 9'(DRAIN_CYCLES))) begin
       step_r <= step_r + 9'd1;
     end
   end
 
-  assign o_recon_release = (state_r == ST_DRAIN) && (step_r == '0);
-  assign o_slot_release = (state_r == ST_DRAIN) && (step_r == '0);
+  assign o_recon_release = (state_r == ST_DRAIN || state_r == ST_STATS) && (step_r == '0);
+  assign o_slot_release = (state_r == ST_DRAIN && step_r == '0) ||
+      (state_r == ST_STATS && sao_walk_done);
   assign o_rec_rd_slot = desc_r.recon_slot;
 
   // Load: recon words, then the line buffer blocks above the CTU
@@ -651,6 +644,9 @@ module jr_lf
       work_rd_en = 2'b11;
       work_rd_addr[p_bank] = p_addr;
       work_rd_addr[!p_bank] = q_addr;
+    end else if (state_r == ST_STATS) begin
+      work_rd_en   = sao_rd_en;
+      work_rd_addr = sao_rd_addr;
     end else if (work_single_rd) begin
       work_rd_en[single_loc[WORK_AW]]   = 1'b1;
       work_rd_addr[single_loc[WORK_AW]] = single_loc[WORK_AW-1:0];
@@ -688,6 +684,40 @@ module jr_lf
         .o_rd_data(work_rd_data[bank])
     );
   end
+
+  // SAO
+  jr_lf_sao #(
+      .BIT_DEPTH    (BIT_DEPTH),
+      .MAX_PIC_WIDTH(MAX_PIC_WIDTH)
+  ) u_sao (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_abort      (i_abort),
+      .i_frame_start(i_frame_start),
+      .i_cfg        (i_cfg),
+      .i_accept     (accept),
+      .i_desc       (i_desc),
+      .i_first_col  (first_col_r),
+      .i_first_row  (first_row_r),
+      .i_rem_w      (rem_w_r),
+      .i_rem_h      (rem_h_r),
+      .i_start      (state_r == ST_STATS && step_r == '0),
+      .i_qp         (i_qpy_map[0]),
+      .o_on         (sao_on),
+      .o_walk_done  (sao_walk_done),
+      .o_busy       (sao_busy),
+      .o_rd_en      (sao_rd_en),
+      .o_rd_addr    (sao_rd_addr),
+      .i_rd_data    (work_rd_data),
+      .o_src_rd_en  (o_src_rd_en),
+      .o_src_rd_addr(o_src_rd_addr),
+      .i_src_rd_data(i_src_rd_data),
+      .o_sao_valid  (o_sao_valid),
+      .i_sao_ready  (i_sao_ready),
+      .o_sao        (o_sao)
+  );
+
+  assign o_src_rd_slot = desc_r.src_slot;
 
   // Write-back
   assign wb_run = state_r == ST_WRITE;
@@ -735,14 +765,10 @@ module jr_lf
 
   assign o_idle = !frame_active_r && state_r == ST_IDLE && wb_idle;
 
-  // Inputs that only the SAO statistics will read
-  logic unused_inputs;
-  assign unused_inputs = ^{i_src_rd_data, i_cfg, i_desc, desc_r};
-
 `ifndef SYNTHESIS
-  a_sao_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-                   o_sao_valid && !i_sao_ready |=> o_sao_valid);
+  a_stats_read_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   sao_rd_en != '0 |-> state_r == ST_STATS && !seg_enable);
   a_desc_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> frame_active_r);
   a_work_write_once :

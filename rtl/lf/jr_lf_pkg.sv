@@ -18,6 +18,14 @@ package jr_lf_pkg;
   // Samples of one staged window row, interleaved for chroma
   localparam int STAGE_SAMPLES = 72;
 
+  // SAO statistics entries: 32 bands, then four edge categories of each class
+  localparam int SAO_BANDS = 32;
+  localparam int SAO_ENTRIES = SAO_BANDS + 16;
+  localparam int SAO_ENTRY_W = 6;
+  localparam int SAO_COUNT_W = 13;
+  localparam int SAO_SUM_W = 23;
+  localparam int SAO_LAMBDA_W = 25;
+
   typedef enum logic [1:0] {
     PASS_LUMA_V   = 2'd0,
     PASS_CHROMA_V = 2'd1,

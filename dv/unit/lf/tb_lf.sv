@@ -45,6 +45,7 @@ module tb_lf;
   localparam int WATCHDOG_CYCLES = 3000000;
   localparam int CTU_BUDGET = 3500;
   localparam int ABORT_IDLE_CYCLES = 600;
+  localparam int SAO_DECISION_MAX = 1200;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -66,7 +67,7 @@ module tb_lf;
   logic src_rd_en;
   logic [SRC_SLOT_W-1:0] src_rd_slot;
   logic [SRC_ADDR_W-1:0] src_rd_addr;
-  logic [SRC_TILE_SAMPLES-1:0][BIT_DEPTH-1:0] src_rd_data = '0;
+  logic [SRC_TILE_SAMPLES-1:0][BIT_DEPTH-1:0] src_rd_data;
   logic slot_release;
   logic sao_valid;
   logic sao_ready = 1'b0;
@@ -290,16 +291,127 @@ module tb_lf;
     end
   end
 
-  // SAO consumer: every CTU gets one all-off parameter set
+  // Source store model: the reconstruction, edge-replicated beyond the
+  // picture, plus a small pattern when the SAO cases ask for one
+  bit sao_luma_on = 0;
+  bit sao_chroma_on = 0;
+  bit src_pattern = 0;
+  int src_width;
+  int src_height;
+  int src_depth;
+  int src_ctu_x[4];
+  int src_ctu_y[4];
+
+  function automatic int src_sample(input int comp, input int y, input int x);
+    int pw = comp ? src_width / 2 : src_width;
+    int ph = comp ? src_height / 2 : src_height;
+    int value;
+    if (x >= pw) x = pw - 1;
+    if (y >= ph) y = ph - 1;
+    value = lfr_rec(comp, y, x);
+    if (src_pattern) value += ((x * 7 + y * 13 + comp * 5) % 9) - 4 + ((x / 16 + y / 16) % 3);
+    if (value < 0) value = 0;
+    if (value > (1 << src_depth) - 1) value = (1 << src_depth) - 1;
+    return value;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    int address;
+    int cx;
+    int cy;
+    int tile;
+    if (src_rd_en) begin
+      address = int'(src_rd_addr);
+      cx = src_ctu_x[src_rd_slot];
+      cy = src_ctu_y[src_rd_slot];
+      tile = (address - 128) % 32;
+      for (int i = 0; i < SRC_TILE_SAMPLES; i++) begin
+        if (address < 128) begin
+          src_rd_data[i] <= BIT_DEPTH'(src_sample(0, cy * 64 + (address / 8) * 4 + i / 8,
+                                                  cx * 64 + (address % 8) * 8 + i % 8));
+        end else begin
+          src_rd_data[i] <= BIT_DEPTH'(src_sample(
+              address < 160 ? 1 : 2,
+              cy * 32 + (tile / 4) * 4 + i / 8,
+              cx * 32 + (tile % 4) * 8 + i % 8
+          ));
+        end
+      end
+    end
+  end
+
+  // SAO consumer. With the slice flags clear every set is all off. With them
+  // set, each set must be one the syntax can carry, and when the source equals
+  // the reconstruction (deblocking off) every CTU merges where it can.
   int sao_count = 0;
+  int sao_ctu_x[$];
+  int sao_ctu_y[$];
+  longint sao_accept_cycle[$];
+  longint sao_valid_cycle = -1;
+  int sao_decision_max = 0;
+  bit sao_exact_zero = 0;
+
+  task automatic check_sao(input jr_sao_t params, input int cx, input int cy);
+    int omax = (src_depth == 10) ? 31 : 7;
+    if (!sao_luma_on && !sao_chroma_on) begin
+      if (params != '0) fail("SAO parameters not all off");
+      return;
+    end
+    if (params.merge_left && cx == 0) fail("merge-left in the first column");
+    if (params.merge_up && cy == 0) fail("merge-up in the first row");
+    if (params.merge_left && params.merge_up) fail("both merge flags set");
+    if (sao_exact_zero) begin
+      if ((cx == 0 && cy == 0 && params != '0) || (cx != 0 && !params.merge_left) ||
+          (cx == 0 && cy != 0 && !params.merge_up)) begin
+        fail($sformatf(
+             "CTU (%0d,%0d): zero-error SAO set %h is not the merge or off", cx, cy, params));
+      end
+    end
+    if (params.merge_left || params.merge_up) return;
+    for (int c = 0; c < 3; c++) begin
+      logic [1:0] sao_type = c ? params.type_chroma : params.type_luma;
+      bit on = c ? sao_chroma_on : sao_luma_on;
+      if (sao_type == 2'd3 || (!on && sao_type != 2'd0)) fail("SAO type not allowed");
+      for (int i = 0; i < 4; i++) begin
+        int value = int'($signed(params.offset[c][i]));
+        if (sao_type == 2'd0 && value != 0) fail("offset of a component that is off");
+        if (value > omax || value < -omax) fail("SAO offset past its limit");
+        if (sao_type == 2'd2 && ((i < 2 && value < 0) || (i >= 2 && value > 0))) begin
+          fail("edge offset sign against its category");
+        end
+      end
+    end
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
       sao_ready <= 1'b0;
+      sao_valid_cycle = -1;
+      sao_ctu_x.delete();
+      sao_ctu_y.delete();
+      sao_accept_cycle.delete();
     end else begin
+      if (desc_valid && desc_ready) begin
+        sao_ctu_x.push_back(int'(desc.x));
+        sao_ctu_y.push_back(int'(desc.y));
+        sao_accept_cycle.push_back(cycle);
+      end
+      if (sao_valid && sao_valid_cycle < 0) sao_valid_cycle = cycle;
       sao_ready <= sao_stall ? ($urandom_range(0, 7) == 0) : 1'b1;
       if (sao_valid && sao_ready) begin
         sao_count++;
-        if (sao != '0) fail("SAO parameters not all off");
+        if (sao_ctu_x.size() == 0) begin
+          fail("SAO set without a CTU");
+        end else begin
+          if (int'(sao_valid_cycle - sao_accept_cycle[0]) > sao_decision_max) begin
+            sao_decision_max = int'(sao_valid_cycle - sao_accept_cycle[0]);
+          end
+          check_sao(sao, sao_ctu_x[0], sao_ctu_y[0]);
+          void'(sao_ctu_x.pop_front());
+          void'(sao_ctu_y.pop_front());
+          void'(sao_accept_cycle.pop_front());
+        end
+        sao_valid_cycle = -1;
       end
     end
   end
@@ -409,6 +521,12 @@ module tb_lf;
     cfg.cb_qp_offset = 5'(cb_offset);
     cfg.cr_qp_offset = 5'(cr_offset);
     cfg.qp = 6'd32;
+    cfg.sao_luma = sao_luma_on;
+    cfg.sao_chroma = sao_chroma_on;
+    src_width = width;
+    src_height = height;
+    src_depth = depth;
+    sao_decision_max = 0;
 
     sao_before = sao_count;
     recon_before = recon_releases;
@@ -443,6 +561,8 @@ module tb_lf;
         next_desc.last_in_frame = (k == rows * cols - 1);
         next_desc.src_slot = SRC_SLOT_W'(k % 4);
         next_desc.recon_slot = s[0];
+        src_ctu_x[k%4] = cx;
+        src_ctu_y[k%4] = cy;
         desc_queue.push_back(next_desc);
         while (desc_queue.size() != 0) @(posedge clk);
       end
@@ -505,6 +625,11 @@ module tb_lf;
       fail("write with recon writes disabled");
     end
 
+    if (sao_luma_on || sao_chroma_on) begin
+      $display("%s: latest SAO decision %0d cycles after the CTU (at most %0d)", name,
+               sao_decision_max, SAO_DECISION_MAX);
+      if (sao_decision_max > SAO_DECISION_MAX) fail($sformatf("%s: SAO decision too late", name));
+    end
     if (check_budget) begin
       $display("%s: longest CTU %0d cycles (budget %0d)", name, ctu_max, CTU_BUDGET);
       if (ctu_over != 0) fail($sformatf("%s: %0d CTUs over budget", name, ctu_over));
@@ -678,6 +803,28 @@ module tb_lf;
               MAX_PIC_WIDTH, 1, 0, 0, 0);
     run_frame("wide", 1920, 72, ten, 0, 0, 0, 0, 0, 30, 51, 32'h1000000, 32'h1100000, 4096, 1, 0, 0,
               1);
+
+    // SAO decisions; their application is checked at the top level
+    sao_luma_on = 1;
+    sao_chroma_on = 1;
+    sao_exact_zero = 1;
+    run_frame("sao_zero", 192, 128, ten, 1, 0, 0, 0, 0, 20, 51, 32'h7000000, 32'h7100000, 512, 1, 1,
+              0, 0);
+    sao_exact_zero = 0;
+    src_pattern = 1;
+    run_frame("sao_cif", 416, 240, ten, 0, 0, 0, 0, 0, 20, 51, 32'h7200000, 32'h7300000, 1024, 1, 0,
+              0, 1);
+    run_frame("sao_odd", 130, 66, 0, 0, 1, -1, 5, -5, 25, 51, 32'h7400004, 32'h7410008, 280, 1, 1,
+              0, 0);
+    sao_chroma_on = 0;
+    run_frame("sao_luma", 200, 120, ten, 0, 0, 0, 0, 0, 20, 51, 32'h7500000, 32'h7520000, 512, 1, 1,
+              0, 0);
+    sao_luma_on   = 0;
+    sao_chroma_on = 1;
+    run_frame("sao_chroma", 200, 120, 0, 0, 0, 0, 0, 0, 20, 51, 32'h7600000, 32'h7620000, 512, 1, 1,
+              0, 0);
+    sao_chroma_on = 0;
+    src_pattern   = 0;
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_lf failed");
