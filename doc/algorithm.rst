@@ -330,7 +330,7 @@ The merge flags are present as clause 7.3.8.3 gives them: merge-left when the CT
 
 A CTU coded at its reserve has SAO off and does not merge. Whenever SAO is off for a CTU while a slice SAO flag is set, the CTU codes ``sao_merge_left_flag`` and ``sao_merge_up_flag`` as 0 where they are present and each present ``sao_type_idx`` as 0.
 
-jr_lf hands the parameters to the coder at most ``D_max = 1,200`` cycles after it accepts the CTU's descriptor, counted from the cycle after the handshake.
+jr_lf raises ``sao_valid`` for a CTU at most ``D_max = 1,200`` cycles after the handshake of its descriptor. With the handshake in cycle h and ``sao_valid`` first high in cycle v, v - h is at most 1,200.
 
 Application
 ^^^^^^^^^^^

@@ -160,3 +160,23 @@ The testbench measures stage cycles and reads the syntax records through these s
      - Coder feedback per CTU, with its bit, bin and cycle counts
    * - ``sao_valid``, ``sao_ready``, ``sao``
      - SAO parameters per CTU
+
+The loop filter hands over one ``sao`` set per CTU, in the order of the ``s2_desc`` handshakes and also when both slice SAO flags are clear. The fields of ``jr_sao_t`` carry the parameters as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``merge_left``, ``merge_up``
+     - The merge flags. When one is set, the other fields hold the neighbour's parameters.
+   * - ``type_luma``, ``type_chroma``
+     - 0 off, 1 band offset, 2 edge offset. Cb and Cr share ``type_chroma``.
+   * - ``eo_luma``, ``eo_chroma``
+     - Edge class of luma, and the class shared by Cb and Cr
+   * - ``band_pos[c]``
+     - Band position of component c (0 luma, 1 Cb, 2 Cr)
+   * - ``offset[c][i]``
+     - SaoOffsetVal[c][i+1] as a signed 6-bit value, so edge categories 3 and 4 carry negative values
+
+A component whose slice flag is clear, or whose type is off, has all its fields zero.
