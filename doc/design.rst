@@ -92,6 +92,26 @@ Stage 3
 
 jr_lf deblocks the CTU on the 8x8 grid. Edges whose far side is not reconstructed yet are deferred: the right four columns until the next CTU, the bottom four luma lines until the CTU below. The four-line buffer holds the bottom lines of the CTU row above. jr_lf decides SAO, passes the parameters to the coder at once, applies SAO and writes the final samples back in the source's format.
 
+When the job sets an SAO flag, the pass continues with a statistics walk before the write-back. The walk reads the deblocked window one block row at a time, two blocks a cycle, into three rotating row buffers, and classifies the block row above the one being read, one 4x8 group a cycle, against its source tile. The statistics hold a count and an error sum for each of the 32 bands and for each category of the four edge classes, per component. The decision streams these 48 entries of the three components side by side through one offset and distortion pipeline each, keeps the best band position in a sliding window and costs the candidates in the order the SAO section of the algorithm specification gives. The left CTU's parameters are kept in registers and those of the CTU row above in the SAO parameter line. With both flags clear the walk is skipped and every CTU gets all-off parameters at once.
+
+Edge offset needs final neighbours on every side, so with SAO on the written window moves one more sample up and to the left (x0-5 to x0+58 in luma, x0-5 to x0+26 in chroma). Each written 4x4 block then straddles four window blocks. We assemble it from the block just read, the previous block and the last two rows of the block row above, and filter it on its way into the staging rows. At the CTU's top those two rows come from the SAO line, and at its left edge the left CTU's last two columns come from flops kept since that CTU's write-back.
+
+The SAO decision is reached at a fixed point of the pass, which the algorithm specification bounds by D_max (1,200 cycles):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step of the pass
+     - Cycles
+   * - Load of the recon words and the line buffer blocks
+     - 419
+   * - Deblocking, four passes over the edge segments
+     - 400
+   * - Statistics walk (luma, then Cb and Cr) and decision
+     - 360
+   * - SAO parameters valid, after the descriptor handshake
+     - 1,180 (780 with deblocking disabled)
+
 jr_cabac reads CTU records from the coefficient ring and SAO parameters from jr_lf, binarizes every syntax element and codes one regular bin and up to four bypass bins per cycle. After each CTU it publishes its context states and bit count. jr_nal writes the parameter sets and slice headers, applies emulation prevention and writes the byte stream into a ring in memory.
 
 Storage
@@ -118,9 +138,15 @@ Storage
    * - Top-line recon, luma and interleaved chroma
      - jr_recon
      - 81,920 bits
-   * - Deblocking four-line buffer and SAO line
+   * - Deblocking four-line buffer
      - jr_lf
      - 327,680 bits
+   * - SAO line, two rows of each component
+     - jr_lf
+     - 163,840 bits
+   * - SAO parameter line, one entry per CTU column
+     - jr_lf
+     - 6,208 bits
    * - Coefficient ring, 1,024 words of 296 bits
      - jr_cabac
      - 303,104 bits

@@ -27,4 +27,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo.sv" -match "*'last_ctu_cycles
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lf/jr_lf.sv" -match "*'desc_r'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lf/jr_lf_sao.sv" -match "*'i_desc'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lf/jr_lf_sao_dec.sv" -match "*'params'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lf/jr_lf_out.sv" -match "*'params'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lf/jr_lf_sao_walk.sv" -match "*'ahead'*"

@@ -128,6 +128,10 @@ module jr_lf
   logic sao_walk_done;
   logic [1:0] sao_rd_en;
   logic [1:0][WORK_AW-1:0] sao_rd_addr;
+  jr_sao_t [3:0] sao_apply;
+  logic sao_line_en;
+  logic [7:0][BIT_DEPTH-1:0] sao_line_rdata;
+  logic [7:0][BIT_DEPTH-1:0] sao_line_wdata;
 
 
   // Work buffer banks
@@ -299,7 +303,7 @@ module jr_lf
       end
       // The statistics walk outlasts the edge pipeline's drain
       ST_STATS: begin
-        if (sao_walk_done) begin
+        if (step_r != '0 && !sao_busy) begin
           state_nxt  = rec_en_r ? ST_WRITE : (last_row_r ? ST_COPY : ST_STORE);
           step_clear = 1'b1;
         end
@@ -712,9 +716,25 @@ module jr_lf
       .o_src_rd_en  (o_src_rd_en),
       .o_src_rd_addr(o_src_rd_addr),
       .i_src_rd_data(i_src_rd_data),
+      .o_apply      (sao_apply),
       .o_sao_valid  (o_sao_valid),
       .i_sao_ready  (i_sao_ready),
       .o_sao        (o_sao)
+  );
+
+  // SAO line: the last two rows of the CTB row above, beside the four lines
+  assign sao_line_en = sao_on && line_en;
+
+  jr_ram_sp #(
+      .DEPTH(LINE_DEPTH),
+      .WIDTH(8 * BIT_DEPTH)
+  ) u_sao_line (
+      .i_clk  (i_clk),
+      .i_en   (sao_line_en),
+      .i_we   (line_we),
+      .i_addr (line_addr),
+      .i_wdata(sao_line_wdata),
+      .o_rdata(sao_line_rdata)
   );
 
   assign o_src_rd_slot = desc_r.src_slot;
@@ -731,6 +751,8 @@ module jr_lf
       .i_p010       (p010_r),
       .i_pic_w      (pic_w_r),
       .i_pic_h      (pic_h_r),
+      .i_pic_w8     (pic_w8_r),
+      .i_pic_h8     (pic_h8_r),
       .i_luma_base  (luma_base_r),
       .i_chroma_base(chroma_base_r),
       .i_stride     (stride_r),
@@ -740,6 +762,16 @@ module jr_lf
       .i_first_row  (first_row_r),
       .i_last_col   (last_col_r),
       .i_last_row   (last_row_r),
+      .i_sao_on     (sao_on),
+      .i_ten_bit    (p010_r),
+      .i_params     (sao_apply),
+      .i_line_valid (rd_load_r && rd_from_line_r && sao_on),
+      .i_line_comp  (rd_comp_r),
+      .i_line_bx    (rd_bx_r),
+      .i_line_data  (sao_line_rdata),
+      .i_store_comp (rd_comp_r),
+      .i_store_bx   (rd_bx_r),
+      .o_store_data (sao_line_wdata),
       .i_setup      (state_r == ST_LOAD && step_r == '0),
       .i_run        (wb_run),
       .o_done       (wb_done),

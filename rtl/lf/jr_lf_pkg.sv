@@ -15,8 +15,9 @@ package jr_lf_pkg;
   localparam logic [WORK_AW-1:0] WORK_BASE_CB = 8'd145;
   localparam logic [WORK_AW-1:0] WORK_BASE_CR = 8'd186;
 
-  // Samples of one staged window row, interleaved for chroma
-  localparam int STAGE_SAMPLES = 72;
+  // Samples of one staged window row, interleaved for chroma. With SAO the
+  // last CTU of a row stages ten chroma blocks.
+  localparam int STAGE_SAMPLES = 80;
 
   // SAO statistics entries: 32 bands, then four edge categories of each class
   localparam int SAO_BANDS = 32;

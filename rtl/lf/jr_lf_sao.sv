@@ -41,6 +41,10 @@ module jr_lf_sao
     output logic [      SRC_ADDR_W-1:0]                o_src_rd_addr,
     input  logic [SRC_TILE_SAMPLES-1:0][BIT_DEPTH-1:0] i_src_rd_data,
 
+    // Parameters of this CTB and its left, upper and upper-left neighbours,
+    // for the write-back once the decision is made
+    output jr_sao_t [3:0] o_apply,
+
     // Parameters to the coder
     output logic    o_sao_valid,
     input  logic    i_sao_ready,
@@ -68,6 +72,8 @@ module jr_lf_sao
   logic up_load_r;
   jr_sao_t left_r;
   jr_sao_t up_r;
+  jr_sao_t left_apply_r;
+  jr_sao_t up_left_r;
   jr_sao_t line_rdata;
   logic [SAO_LAMBDA_W-1:0] lambda_r;
   logic sao_valid_r;
@@ -123,13 +129,19 @@ module jr_lf_sao
   end
 
   always_ff @(posedge i_clk) begin
+    if (i_accept) begin
+      up_left_r <= up_r;
+    end
     if (up_load_r) begin
       up_r <= line_rdata;
     end
     if (decide_done) begin
       left_r <= decision;
+      left_apply_r <= left_r;
     end
   end
+
+  assign o_apply = {up_left_r, up_r, left_apply_r, left_r};
 
   jr_ram_1r1w #(
       .DEPTH(LINE_DEPTH),

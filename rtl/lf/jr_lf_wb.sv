@@ -29,6 +29,7 @@ module jr_lf_wb
     input  logic [AXI_ADDR_W-1:0] i_rows_addr,
     input  logic [          15:0] i_rows_stride,
     input  logic [           7:0] i_rows_bytes,
+    input  logic [           1:0] i_rows_skip,
 
     // AXI4 write channels
     output logic         o_aw_valid,
@@ -69,6 +70,7 @@ module jr_lf_wb
   logic [AXI_ADDR_W-1:0] row_addr_r;
   logic [15:0] stride_r;
   logic [7:0] bytes_r;
+  logic [1:0] skip_r;
   logic [AXI_ADDR_W-1:4] last_addr_r;
   logic [3:0] beat_count_r;
   logic [3:0] first_len_r;
@@ -164,6 +166,7 @@ module jr_lf_wb
       row_addr_r <= i_rows_addr;
       stride_r <= i_rows_stride;
       bytes_r <= i_rows_bytes;
+      skip_r <= i_rows_skip;
     end else if (state_r == EMIT_ROW && !rows_en_r[row_r]) begin
       row_addr_r <= row_addr_r + AXI_ADDR_W'(stride_r);
     end else if (state_r == EMIT_BEATS && state_nxt != EMIT_BEATS) begin
@@ -261,12 +264,16 @@ module jr_lf_wb
     logic signed [9:0] lane_hi;
     if (gen_fire) begin
       padded = '0;
+      // The row starts skip_r staged samples in, past the sample left of
+      // the picture that SAO's shifted window stages at the first column
       for (int j = 0; j < STAGE_SAMPLES; j++) begin
+        logic [BIT_DEPTH-1:0] sample;
+        sample = (j + int'(skip_r) < STAGE_SAMPLES) ? stage_r[row_r][j+int'(skip_r)] : '0;
         if (i_p010) begin
-          padded[16+2*j]   = {stage_r[row_r][j][1:0], 6'b000000};
-          padded[16+2*j+1] = 8'(stage_r[row_r][j] >> 2);
+          padded[16+2*j]   = {sample[1:0], 6'b000000};
+          padded[16+2*j+1] = 8'(sample >> 2);
         end else begin
-          padded[16+j] = stage_r[row_r][j][7:0];
+          padded[16+j] = sample[7:0];
         end
       end
       for (int b = 0; b < 32; b++) begin

@@ -594,7 +594,9 @@ module tb_lf;
             end
             got = p010 ? ((int'(mem[a+1]) << 8 | int'(mem[a])) >> 6) : int'(mem[a]);
             if (p010 && mem[a][5:0] != 0) fail("P010 low bits not zero");
-            if (got != expected) begin
+            // With SAO the values are checked at the top level against the
+            // decoder, except in the zero-error case where SAO changes nothing
+            if (got != expected && (!(sao_luma_on || sao_chroma_on) || sao_exact_zero)) begin
               fail($sformatf(
                    "%s: comp %0d (%0d,%0d) got %0d expected %0d (recon %0d)",
                    name,
@@ -766,43 +768,50 @@ module tb_lf;
     @(posedge clk);
     if (!idle) fail("not idle after reset");
 
-    run_frame("small", 64, 64, 0, 0, 0, 0, 0, 0, 24, 51, 32'h1000, 32'h8000, 64, 1, 0, 0, 0);
-    run_frame("partial", 200, 120, ten, 0, 2, 3, 2, -3, 20, 51, 32'h10000, 32'h40000, 512, 1, 1, 0,
-              0);
-    run_frame("cif", 416, 240, 0, 0, -1, 1, 0, 0, 15, 51, 32'h100000, 32'h200000, 416, 1, 1, 0, 0);
-    run_frame("nodbk", 416, 240, ten, 1, 0, 0, 0, 0, 15, 51, 32'h300000, 32'h380000, 1024, 1, 1, 0,
-              0);
-    run_frame("offsets", 200, 120, 0, 0, -6, 6, -12, 12, 0, 51, 32'h500000, 32'h520000, 208, 1, 1,
-              0, 0);
-    run_frame("budget", 416, 240, ten, 0, 0, 0, 0, 0, 20, 51, 32'h600000, 32'h680000, 1024, 1, 0, 0,
-              1);
-    run_frame("odd", 130, 66, ten, 0, 1, -1, 5, -5, 25, 51, 32'h700004, 32'h710008, 280, 1, 1, 0,
-              0);
-    run_frame("errors", 200, 120, 0, 0, 0, 0, 0, 0, 20, 51, 32'h800000, 32'h820000, 256, 1, 1, 20,
-              0);
-    run_frame("after_err", 64, 64, ten, 0, 6, 6, 0, 0, 30, 51, 32'h900000, 32'h910000, 256, 1, 1, 0,
-              0);
-    run_frame("norec", 200, 120, 0, 0, 0, 0, 0, 0, 20, 51, 32'ha00000, 32'ha20000, 256, 0, 1, 0, 0);
-    run_interrupted("abort", 0, 5, "");
-    run_frame("post_abort", 200, 120, ten, 0, 1, 1, 0, 0, 20, 51, 32'h3000000, 32'h3100000, 512, 1,
-              1, 0, 0);
-    run_interrupted("abort_early", 0, 0, "");
-    run_interrupted("abort_load", 0, 3, "ST_LOAD");
-    run_interrupted("abort_filter", 0, 2, "ST_FILTER");
-    run_interrupted("abort_write", 0, 4, "ST_WRITE");
-    run_frame("post_abort2", 200, 120, 0, 0, 0, 0, 0, 0, 20, 51, 32'h3200000, 32'h3300000, 256, 1,
-              1, 0, 0);
-    run_interrupted("reset", 1, 9, "");
-    run_frame("post_reset1", 64, 64, ten, 0, 0, 0, 0, 0, 20, 51, 32'h3800000, 32'h3900000, 256, 1,
-              0, 0, 0);
-    run_interrupted("reset_write", 1, 3, "ST_WRITE");
-    run_frame("post_reset", 416, 240, 0, 0, 0, 2, 0, 0, 20, 51, 32'h4000000, 32'h4100000, 512, 1, 1,
-              0, 0);
-    run_frame("tiny", 24, 16, ten, 0, 0, 0, 0, 0, 30, 51, 32'h5000000, 32'h5000400, 64, 1, 1, 0, 0);
-    run_frame("maxwidth", MAX_PIC_WIDTH, 72, 0, 0, 0, 0, 0, 0, 25, 51, 32'h6000000, 32'h6100000,
-              MAX_PIC_WIDTH, 1, 0, 0, 0);
-    run_frame("wide", 1920, 72, ten, 0, 0, 0, 0, 0, 30, 51, 32'h1000000, 32'h1100000, 4096, 1, 0, 0,
-              1);
+    // +sao_only runs the SAO cases alone
+    if (!$test$plusargs("sao_only")) begin
+      run_frame("small", 64, 64, 0, 0, 0, 0, 0, 0, 24, 51, 32'h1000, 32'h8000, 64, 1, 0, 0, 0);
+      run_frame("partial", 200, 120, ten, 0, 2, 3, 2, -3, 20, 51, 32'h10000, 32'h40000, 512, 1, 1,
+                0, 0);
+      run_frame("cif", 416, 240, 0, 0, -1, 1, 0, 0, 15, 51, 32'h100000, 32'h200000, 416, 1, 1, 0,
+                0);
+      run_frame("nodbk", 416, 240, ten, 1, 0, 0, 0, 0, 15, 51, 32'h300000, 32'h380000, 1024, 1, 1,
+                0, 0);
+      run_frame("offsets", 200, 120, 0, 0, -6, 6, -12, 12, 0, 51, 32'h500000, 32'h520000, 208, 1, 1,
+                0, 0);
+      run_frame("budget", 416, 240, ten, 0, 0, 0, 0, 0, 20, 51, 32'h600000, 32'h680000, 1024, 1, 0,
+                0, 1);
+      run_frame("odd", 130, 66, ten, 0, 1, -1, 5, -5, 25, 51, 32'h700004, 32'h710008, 280, 1, 1, 0,
+                0);
+      run_frame("errors", 200, 120, 0, 0, 0, 0, 0, 0, 20, 51, 32'h800000, 32'h820000, 256, 1, 1, 20,
+                0);
+      run_frame("after_err", 64, 64, ten, 0, 6, 6, 0, 0, 30, 51, 32'h900000, 32'h910000, 256, 1, 1,
+                0, 0);
+      run_frame("norec", 200, 120, 0, 0, 0, 0, 0, 0, 20, 51, 32'ha00000, 32'ha20000, 256, 0, 1, 0,
+                0);
+      run_interrupted("abort", 0, 5, "");
+      run_frame("post_abort", 200, 120, ten, 0, 1, 1, 0, 0, 20, 51, 32'h3000000, 32'h3100000, 512,
+                1, 1, 0, 0);
+      run_interrupted("abort_early", 0, 0, "");
+      run_interrupted("abort_load", 0, 3, "ST_LOAD");
+      run_interrupted("abort_filter", 0, 2, "ST_FILTER");
+      run_interrupted("abort_write", 0, 4, "ST_WRITE");
+      run_frame("post_abort2", 200, 120, 0, 0, 0, 0, 0, 0, 20, 51, 32'h3200000, 32'h3300000, 256, 1,
+                1, 0, 0);
+      run_interrupted("reset", 1, 9, "");
+      run_frame("post_reset1", 64, 64, ten, 0, 0, 0, 0, 0, 20, 51, 32'h3800000, 32'h3900000, 256, 1,
+                0, 0, 0);
+      run_interrupted("reset_write", 1, 3, "ST_WRITE");
+      run_frame("post_reset", 416, 240, 0, 0, 0, 2, 0, 0, 20, 51, 32'h4000000, 32'h4100000, 512, 1,
+                1, 0, 0);
+      run_frame("tiny", 24, 16, ten, 0, 0, 0, 0, 0, 30, 51, 32'h5000000, 32'h5000400, 64, 1, 1, 0,
+                0);
+      run_frame("maxwidth", MAX_PIC_WIDTH, 72, 0, 0, 0, 0, 0, 0, 25, 51, 32'h6000000, 32'h6100000,
+                MAX_PIC_WIDTH, 1, 0, 0, 0);
+      run_frame("wide", 1920, 72, ten, 0, 0, 0, 0, 0, 30, 51, 32'h1000000, 32'h1100000, 4096, 1, 0,
+                0, 1);
+
+    end
 
     // SAO decisions; their application is checked at the top level
     sao_luma_on = 1;
