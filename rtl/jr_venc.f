@@ -28,6 +28,8 @@ rtl/fetch/jr_fetch_store.sv
 rtl/lf/jr_lf.sv
 rtl/lf/jr_lf_edge.sv
 rtl/lf/jr_lf_seq.sv
+rtl/lf/jr_lf_filter.sv
+rtl/lf/jr_lf_line.sv
 rtl/lf/jr_lf_wb.sv
 rtl/lf/jr_lf_out.sv
 rtl/lf/jr_lf_sao_stat.sv

@@ -61,9 +61,7 @@ module jr_lf
 );
 
   localparam int BLK_W = 16 * BIT_DEPTH;
-  // Rounded up to a power of two, so no address passes the end
   localparam int LINE_AW = $clog2(MAX_PIC_WIDTH / 2);
-  localparam int LINE_DEPTH = 1 << LINE_AW;
   localparam logic [LINE_AW-1:0] LINE_BASE_CB = LINE_AW'(MAX_PIC_WIDTH / 4);
   localparam logic [LINE_AW-1:0] LINE_BASE_CR = LINE_AW'(MAX_PIC_WIDTH / 4 + MAX_PIC_WIDTH / 8);
   localparam int QLINE_IDX_W = $clog2(MAX_PIC_WIDTH / CTB_SIZE);
@@ -72,7 +70,6 @@ module jr_lf
   localparam int STORE_STEPS = WIN_LUMA + 2 * WIN_CHROMA;
   localparam int COPY_STEPS = 32;
   localparam int DRAIN_CYCLES = 12;
-  localparam int EDGE_TAG_W = 2 + 2 * WORK_AW;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -129,7 +126,6 @@ module jr_lf
   logic [1:0] sao_rd_en;
   logic [1:0][WORK_AW-1:0] sao_rd_addr;
   jr_sao_t [3:0] sao_apply;
-  logic sao_line_en;
   logic [7:0][BIT_DEPTH-1:0] sao_line_rdata;
   logic [7:0][BIT_DEPTH-1:0] sao_line_wdata;
 
@@ -143,9 +139,8 @@ module jr_lf
   logic [1:0][BLK_W-1:0] work_wr_data;
 
   // Line buffer
-  logic line_en;
-  logic line_we;
-  logic [LINE_AW-1:0] line_addr;
+  logic line_read;
+  logic line_store;
   logic [BLK_W-1:0] line_rdata;
 
   // Single-block read pipeline (load, write-back, store, copy)
@@ -170,32 +165,17 @@ module jr_lf
   logic rd_load_r;
   logic [WORK_AW:0] copy_dest;
 
-  // Filter sequencing
+  // Filter
   logic seg_last;
   logic seg_enable;
-  logic seg_vertical;
-  logic seg_chroma;
-  logic seg_cr;
   logic p_bank;
   logic [WORK_AW-1:0] p_addr;
   logic [WORK_AW-1:0] q_addr;
-  logic [QP_W-1:0] seg_qp_p;
-  logic [QP_W-1:0] seg_qp_q;
-  logic s1_valid_r;
-  logic s1_vertical_r;
-  logic s1_chroma_r;
-  logic s1_comp_r;
-  logic s1_p_bank_r;
-  logic [WORK_AW-1:0] s1_p_addr_r;
-  logic [WORK_AW-1:0] s1_q_addr_r;
-  logic [QP_W-1:0] s1_qp_p_r;
-  logic [QP_W-1:0] s1_qp_q_r;
-  blk_t s1_p_blk;
-  blk_t s1_q_blk;
-  logic [3:0][7:0][BIT_DEPTH-1:0] edge_in;
+  logic filter_busy;
   logic edge_out_valid;
-  logic [3:0][7:0][BIT_DEPTH-1:0] edge_out;
-  logic [EDGE_TAG_W-1:0] edge_out_tag;
+  logic out_p_bank;
+  logic [WORK_AW-1:0] out_p_addr;
+  logic [WORK_AW-1:0] out_q_addr;
   blk_t edge_p_blk;
   blk_t edge_q_blk;
 
@@ -374,43 +354,26 @@ module jr_lf
   assign o_rec_rd_en = (state_r == ST_LOAD) && (step_r < 9'(LOAD_RECON));
   assign o_rec_rd_addr = REC_ADDR_W'(step_r);
 
-  always_comb begin
-    logic [8:0] index;
-    index = step_r - 9'(LOAD_RECON);
-    line_en = 1'b0;
-    line_we = 1'b0;
-    line_addr = '0;
-    if (state_r == ST_LOAD && step_r >= 9'(LOAD_RECON)) begin
-      line_en = !first_row_r;
-      if (index < 9'(WIN_LUMA)) begin
-        line_addr = LINE_AW'(x0_r >> 2) + LINE_AW'(index) - LINE_AW'(1);
-        line_en   = !first_row_r && !(first_col_r && index == '0);
-      end else if (index < 9'(WIN_LUMA + WIN_CHROMA)) begin
-        line_addr = LINE_BASE_CB + LINE_AW'(x0_r >> 3) + LINE_AW'(index - 9'(WIN_LUMA)) -
-            LINE_AW'(1);
-        line_en = !first_row_r && !(first_col_r && index == 9'(WIN_LUMA));
-      end else begin
-        line_addr = LINE_BASE_CR + LINE_AW'(x0_r >> 3) +
-            LINE_AW'(index - 9'(WIN_LUMA + WIN_CHROMA)) - LINE_AW'(1);
-        line_en = !first_row_r && !(first_col_r && index == 9'(WIN_LUMA + WIN_CHROMA));
-      end
-    end else if (state_r == ST_STORE && rd_valid_r) begin
-      line_en   = 1'b1;
-      line_we   = 1'b1;
-      line_addr = rd_line_addr_r;
-    end
-  end
+  assign line_store = state_r == ST_STORE && rd_valid_r;
 
-  jr_ram_sp #(
-      .DEPTH(LINE_DEPTH),
-      .WIDTH(BLK_W)
+  jr_lf_line #(
+      .BIT_DEPTH    (BIT_DEPTH),
+      .MAX_PIC_WIDTH(MAX_PIC_WIDTH)
   ) u_line (
-      .i_clk  (i_clk),
-      .i_en   (line_en),
-      .i_we   (line_we),
-      .i_addr (line_addr),
-      .i_wdata(work_rd_data[rd_bank_r]),
-      .o_rdata(line_rdata)
+      .i_clk       (i_clk),
+      .i_sao_on    (sao_on),
+      .i_load      (state_r == ST_LOAD && step_r >= 9'(LOAD_RECON)),
+      .i_load_index(step_r - 9'(LOAD_RECON)),
+      .i_x0        (x0_r),
+      .i_first_col (first_col_r),
+      .i_first_row (first_row_r),
+      .o_read      (line_read),
+      .o_blk       (line_rdata),
+      .o_sao       (sao_line_rdata),
+      .i_store     (line_store),
+      .i_store_addr(rd_line_addr_r),
+      .i_store_blk (work_rd_data[rd_bank_r]),
+      .i_store_sao (sao_line_wdata)
   );
 
   // Single-block reads: which block, and where it goes one cycle later
@@ -436,7 +399,7 @@ module jr_lf
           rd_bx_r   <= BLK_IDX_W'(step_r[2:0]) + 1'b1;
           rd_by_r   <= BLK_IDX_W'(step_r[5:3]) + 1'b1;
         end
-      end else if (state_r == ST_LOAD && line_en) begin
+      end else if (state_r == ST_LOAD && line_read) begin
         rd_valid_r <= 1'b1;
         rd_load_r <= 1'b1;
         rd_from_line_r <= 1'b1;
@@ -530,120 +493,53 @@ module jr_lf
     single_loc = work_loc(single_comp, single_bx, single_by);
   end
 
-  // Edge segments of the window
-  jr_lf_seq #(
+  // Deblocking
+  jr_lf_filter #(
+      .BIT_DEPTH    (BIT_DEPTH),
       .MAX_PIC_WIDTH(MAX_PIC_WIDTH)
-  ) u_seq (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_accept   (accept),
-      .i_accept_x (QLINE_IDX_W'(i_desc.x)),
-      .i_ctu_x    (QLINE_IDX_W'(desc_r.x)),
-      .i_restart  (state_r == ST_LOAD),
-      .i_run      (state_r == ST_FILTER),
-      .i_capture  (o_recon_release),
-      .i_first_col(first_col_r),
-      .i_first_row(first_row_r),
-      .i_last_col (last_col_r),
-      .i_rem_w    (rem_w_r),
-      .i_rem_h    (rem_h_r),
-      .i_qpy_map  (i_qpy_map),
-      .i_edge_map (i_edge_map),
-      .o_enable   (seg_enable),
-      .o_last     (seg_last),
-      .o_vertical (seg_vertical),
-      .o_chroma   (seg_chroma),
-      .o_cr       (seg_cr),
-      .o_p_bank   (p_bank),
-      .o_p_addr   (p_addr),
-      .o_q_addr   (q_addr),
-      .o_qp_p     (seg_qp_p),
-      .o_qp_q     (seg_qp_q)
+  ) u_filter (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ten_bit     (p010_r),
+      .i_beta_offset (beta_offset_r),
+      .i_tc_offset   (tc_offset_r),
+      .i_cb_qp_offset(cb_qp_offset_r),
+      .i_cr_qp_offset(cr_qp_offset_r),
+      .i_accept      (accept),
+      .i_accept_x    (QLINE_IDX_W'(i_desc.x)),
+      .i_ctu_x       (QLINE_IDX_W'(desc_r.x)),
+      .i_restart     (state_r == ST_LOAD),
+      .i_run         (state_r == ST_FILTER),
+      .i_capture     (o_recon_release),
+      .i_first_col   (first_col_r),
+      .i_first_row   (first_row_r),
+      .i_last_col    (last_col_r),
+      .i_rem_w       (rem_w_r),
+      .i_rem_h       (rem_h_r),
+      .i_qpy_map     (i_qpy_map),
+      .i_edge_map    (i_edge_map),
+      .o_last        (seg_last),
+      .o_busy        (filter_busy),
+      .o_rd_en       (seg_enable),
+      .o_rd_p_bank   (p_bank),
+      .o_rd_p_addr   (p_addr),
+      .o_rd_q_addr   (q_addr),
+      .i_rd_data     (work_rd_data),
+      .o_wr_en       (edge_out_valid),
+      .o_wr_p_bank   (out_p_bank),
+      .o_wr_p_addr   (out_p_addr),
+      .o_wr_q_addr   (out_q_addr),
+      .o_wr_p_blk    (edge_p_blk),
+      .o_wr_q_blk    (edge_q_blk)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s1_valid_r <= 1'b0;
-    end else begin
-      s1_valid_r <= seg_enable;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (seg_enable) begin
-      s1_vertical_r <= seg_vertical;
-      s1_chroma_r <= seg_chroma;
-      s1_comp_r <= seg_cr;
-      s1_p_bank_r <= p_bank;
-      s1_p_addr_r <= p_addr;
-      s1_q_addr_r <= q_addr;
-      s1_qp_p_r <= seg_qp_p;
-      s1_qp_q_r <= seg_qp_q;
-    end
-  end
-
-  // Edge lines across the segment, p3 to q3
-  assign s1_p_blk = blk_t'(work_rd_data[s1_p_bank_r]);
-  assign s1_q_blk = blk_t'(work_rd_data[!s1_p_bank_r]);
-
-  always_comb begin
-    for (int k = 0; k < 4; k++) begin
-      for (int i = 0; i < 4; i++) begin
-        if (s1_vertical_r) begin
-          edge_in[k][i]   = s1_p_blk[k*4+i];
-          edge_in[k][4+i] = s1_q_blk[k*4+i];
-        end else begin
-          edge_in[k][i]   = s1_p_blk[i*4+k];
-          edge_in[k][4+i] = s1_q_blk[i*4+k];
-        end
-      end
-    end
-  end
-
-  jr_lf_edge #(
-      .BIT_DEPTH(BIT_DEPTH),
-      .TAG_W    (EDGE_TAG_W)
-  ) u_edge (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_valid      (s1_valid_r),
-      .i_chroma     (s1_chroma_r),
-      .i_qp_p       (s1_qp_p_r),
-      .i_qp_q       (s1_qp_q_r),
-      .i_qp_offset  (s1_comp_r ? cr_qp_offset_r : cb_qp_offset_r),
-      .i_beta_offset(beta_offset_r),
-      .i_tc_offset  (tc_offset_r),
-      .i_ten_bit    (p010_r),
-      .i_line       (edge_in),
-      .i_tag        ({s1_vertical_r, s1_p_bank_r, s1_p_addr_r, s1_q_addr_r}),
-      .o_valid      (edge_out_valid),
-      .o_line       (edge_out),
-      .o_tag        (edge_out_tag)
-  );
-
-  always_comb begin
-    for (int k = 0; k < 4; k++) begin
-      for (int i = 0; i < 4; i++) begin
-        if (edge_out_tag[EDGE_TAG_W-1]) begin
-          edge_p_blk[k*4+i] = edge_out[k][i];
-          edge_q_blk[k*4+i] = edge_out[k][4+i];
-        end else begin
-          edge_p_blk[i*4+k] = edge_out[k][i];
-          edge_q_blk[i*4+k] = edge_out[k][4+i];
-        end
-      end
-    end
-  end
 
   // Work buffer ports
   always_comb begin
-    logic out_p_bank;
     work_rd_en   = '0;
     work_rd_addr = '0;
     work_wr_en   = '0;
     work_wr_addr = '0;
     work_wr_data = '0;
-    out_p_bank   = edge_out_tag[EDGE_TAG_W-2];
     if (seg_enable) begin
       work_rd_en = 2'b11;
       work_rd_addr[p_bank] = p_addr;
@@ -657,8 +553,8 @@ module jr_lf
     end
     if (edge_out_valid) begin
       work_wr_en = 2'b11;
-      work_wr_addr[out_p_bank] = edge_out_tag[2*WORK_AW-1:WORK_AW];
-      work_wr_addr[!out_p_bank] = edge_out_tag[WORK_AW-1:0];
+      work_wr_addr[out_p_bank] = out_p_addr;
+      work_wr_addr[!out_p_bank] = out_q_addr;
       work_wr_data[out_p_bank] = edge_p_blk;
       work_wr_data[!out_p_bank] = edge_q_blk;
     end else if (load_wr_valid_r) begin
@@ -722,20 +618,6 @@ module jr_lf
       .o_sao        (o_sao)
   );
 
-  // SAO line: the last two rows of the CTB row above, beside the four lines
-  assign sao_line_en = sao_on && line_en;
-
-  jr_ram_sp #(
-      .DEPTH(LINE_DEPTH),
-      .WIDTH(8 * BIT_DEPTH)
-  ) u_sao_line (
-      .i_clk  (i_clk),
-      .i_en   (sao_line_en),
-      .i_we   (line_we),
-      .i_addr (line_addr),
-      .i_wdata(sao_line_wdata),
-      .o_rdata(sao_line_rdata)
-  );
 
   assign o_src_rd_slot = desc_r.src_slot;
 
@@ -808,11 +690,11 @@ module jr_lf
                    edge_out_valid |-> !load_wr_valid_r && state_r != ST_COPY);
   a_quiet_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   state_r == ST_IDLE |-> !edge_out_valid && !load_wr_valid_r && !s1_valid_r);
+                   state_r == ST_IDLE |-> !edge_out_valid && !load_wr_valid_r && !filter_busy);
   a_work_read_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(seg_enable && work_single_rd));
   a_line_read_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) line_we |-> state_r == ST_STORE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) line_store |-> !o_rec_rd_en);
   a_copy_same_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    state_r == ST_COPY && rd_valid_r |-> copy_dest[WORK_AW] == rd_bank_r);

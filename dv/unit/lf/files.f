@@ -6,6 +6,8 @@ rtl/common/jr_ram_1r1w.sv
 rtl/lf/jr_lf_pkg.sv
 rtl/lf/jr_lf_edge.sv
 rtl/lf/jr_lf_seq.sv
+rtl/lf/jr_lf_filter.sv
+rtl/lf/jr_lf_line.sv
 rtl/lf/jr_lf_wb.sv
 rtl/lf/jr_lf_out.sv
 rtl/lf/jr_lf_sao_stat.sv
