@@ -154,6 +154,8 @@ The testbench measures stage cycles and reads the syntax records through these s
      - CTU handoff into stage 2
    * - ``s2_desc_valid``, ``s2_desc_ready``, ``s2_desc``
      - CTU handoff from stage 2 to the loop filter
+   * - ``lf_ctu_done``, ``lf_ctu_desc``
+     - The loop filter has finished the CTU of ``lf_ctu_desc`` (one cycle per CTU)
    * - ``ring_wr_en``, ``ring_wr_addr``, ``ring_wr_data``, ``ring_commit``, ``ring_commit_ptr``
      - Syntax records written into the coefficient ring, published per CTU at commit (format in ``jr_pkg``)
    * - ``fb_valid``, ``fb``

@@ -75,12 +75,16 @@ A stage starts CTU k when the descriptor of k has been handed to it and it has p
      - ``rc_desc``
      - ``s2_desc_valid``
      - at most 6,400
+   * - loop filter
+     - ``s2_desc``
+     - ``lf_ctu_done`` naming the CTU
+     - at most 6,400
    * - coder
      - from ``fb.cycles``
      -
      - at most 6,400
 
-When a CTU finds the rough decision idle (the first CTU of a frame, or after the stage waited for input, or waited more than 32 cycles for its previous output to be taken), its rough figure is the latency from the handover, and it is reported with a ``*`` and without the 4,096 target, only with the 6,400 limit. Back to back, the figure is the initiation interval and must be 4,096 cycles. Every CTU's figures go into ``build/tb/report-<test>.txt`` with its bits and bins, and a CTU that misses a target is marked ``MISS`` there and counts as a failure of the test. The loop filter has no observation point at its output, so its own cycles are not measured.
+When a CTU finds the rough decision idle (the first CTU of a frame, or after the stage waited for input, or waited more than 32 cycles for its previous output to be taken), its rough figure is the latency from the handover, and it is reported with a ``*`` and without the 4,096 target, only with the 6,400 limit. Back to back, the figure is the initiation interval and must be 4,096 cycles. Every CTU's figures go into ``build/tb/report-<test>.txt`` with its bits and bins, and a CTU that misses a target is marked ``MISS`` there and counts as a failure of the test. The loop filter's figure runs from the CTU's handoff to the cycle in which ``lf_ctu_done`` names it, so it includes the SAO decision and the write-back with any AXI stalls. The stage-3 figure of the architecture, from the loop filter's start to the coder's last bin of the CTU, is not formed yet.
 
 Tests
 -----

@@ -179,6 +179,10 @@ module jr_venc
   logic                                 sao_ready;
   jr_sao_t                              sao;
 
+  // Loop filter CTU ends, read only by the testbench
+  logic                                 lf_ctu_done;
+  jr_ctu_desc_t                         lf_ctu_desc;
+
   // Coder to NAL packer
   logic                                 tok_valid;
   logic                                 tok_ready;
@@ -571,7 +575,9 @@ module jr_venc
     .o_b_ready       (lf_b_ready),
     .i_b_resp        (lf_b_resp),
     .o_err_write     (err_write_lf),
-    .o_idle          (unit_idle[UNIT_LF])
+    .o_idle          (unit_idle[UNIT_LF]),
+    .o_ctu_done      (lf_ctu_done),
+    .o_ctu_desc      (lf_ctu_desc)
   );
 
   jr_cabac #(

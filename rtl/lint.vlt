@@ -29,3 +29,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lf/jr_lf_sao.sv" -match "*'i_desc'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lf/jr_lf_sao_dec.sv" -match "*'params'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lf/jr_lf_out.sv" -match "*'params'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lf/jr_lf_sao_walk.sv" -match "*'ahead'*"
+// Observation-point signals that only the testbench reads
+lint_off -rule UNUSEDSIGNAL -file "*rtl/jr_venc.sv" -match "*'lf_ctu_*'*"

@@ -18,6 +18,8 @@ module jr_tb_monitor
     input logic         i_s2_valid,
     input logic         i_s2_ready,
     input jr_ctu_desc_t i_s2_desc,
+    input logic         i_lf_done,
+    input jr_ctu_desc_t i_lf_desc,
 
     input logic               i_ring_wr_en,
     input logic [RING_AW-1:0] i_ring_wr_addr,
@@ -29,11 +31,12 @@ module jr_tb_monitor
     input jr_fb_t i_fb
 );
 
-  localparam int NUM_STAGES = 4;
+  localparam int NUM_STAGES = 5;
   localparam int STAGE_FETCH = 0;
   localparam int STAGE_RMD = 1;
   localparam int STAGE_RC = 2;
   localparam int STAGE_S2 = 3;
+  localparam int STAGE_LF = 4;
 
   typedef struct {
     longint in_time;
@@ -160,6 +163,10 @@ module jr_tb_monitor
           feedback[key(i_rc_desc.tag, i_rc_desc.addr)].qp = int'(i_rc_qp_set.ctu_qp);
       end
       if (i_s2_valid) stage_out(STAGE_S2, key(i_s2_desc.tag, i_s2_desc.addr), i_s2_desc.pass1);
+
+      // The loop filter starts a CTU at its handoff and names it when it finishes
+      if (i_s2_valid && i_s2_ready) stage_in(STAGE_LF, key(i_s2_desc.tag, i_s2_desc.addr));
+      if (i_lf_done) stage_out(STAGE_LF, key(i_lf_desc.tag, i_lf_desc.addr), i_lf_desc.pass1);
 
       if (i_fb_valid) begin
         int k;

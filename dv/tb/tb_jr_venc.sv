@@ -255,6 +255,8 @@ module tb_jr_venc;
       .i_s2_valid       (u_dut.s2_desc_valid),
       .i_s2_ready       (u_dut.s2_desc_ready),
       .i_s2_desc        (u_dut.s2_desc),
+      .i_lf_done        (u_dut.lf_ctu_done),
+      .i_lf_desc        (u_dut.lf_ctu_desc),
       .i_ring_wr_en     (u_dut.ring_wr_en),
       .i_ring_wr_addr   (u_dut.ring_wr_addr),
       .i_ring_wr_data   (u_dut.ring_wr_data),
@@ -664,16 +666,18 @@ module tb_jr_venc;
     // Per-CTU size and stage cycles
     $fdisplay(report, "%s: %0dx%0d %s QP %0d, %0d bytes", job.name, job.width, job.height,
               job.p010 ? "P010" : "NV12", job.qp, result.bytes);
-    $fdisplay(report, "  ctu    fetch    rough       rc   stage2    coder     bits     bin_total");
+    $fdisplay(
+        report,
+        "  ctu    fetch    rough       rc   stage2   loop filter    coder     bits     bin_total");
     for (int addr = 0; addr < ctus; addr++) begin
       int k = tag * 8192 + addr;
-      longint cycles[4];
+      longint cycles[5];
       int bits = -1;
       int bin_total = -1;
       int coder = -1;
       string miss = "";
       bit idle_start;
-      for (int s = 0; s < 4; s++)
+      for (int s = 0; s < 5; s++)
       cycles[s] = (u_mon.stages[s].exists(k) && u_mon.stages[s][k].seen) ?
           u_mon.stages[s][k].cycles : -1;
       if (u_mon.feedback.exists(k) && u_mon.feedback[k].seen) begin
@@ -690,13 +694,15 @@ module tb_jr_venc;
       if (idle_start && cycles[1] > 6400) miss = {miss, " rough"};
       if (cycles[2] < 0 || cycles[2] > 6400) miss = {miss, " rc"};
       if (cycles[3] < 0 || cycles[3] > 6400) miss = {miss, " stage2"};
+      if (cycles[4] < 0 || cycles[4] > 6400) miss = {miss, " lf"};
       if (coder < 0 || coder > 6400) miss = {miss, " coder"};
       if (bits < 0 || bits > limit_bits) miss = {miss, " size"};
-      $fdisplay(report, "  %3d %8d %8d%s %8d %8d %8d %8d %8d%s", addr, cycles[0], cycles[1],
-                idle_start ? "*" : " ", cycles[2], cycles[3], coder, bits, bin_total,
+      $fdisplay(report, "  %3d %8d %8d%s %8d %8d %13d %8d %8d %8d%s", addr, cycles[0], cycles[1],
+                idle_start ? "*" : " ", cycles[2], cycles[3], cycles[4], coder, bits, bin_total,
                 miss == "" ? "" : {"  MISS", miss});
       if (miss != "") misses++;
-      if (cycles[0] < 0 || cycles[1] < 0 || cycles[2] < 0 || cycles[3] < 0 || coder < 0)
+      if (cycles[0] < 0 || cycles[1] < 0 || cycles[2] < 0 || cycles[3] < 0 || cycles[4] < 0 ||
+          coder < 0)
         unmeasured++;
       check(bits >= 0 && bits <= limit_bits, $sformatf(
             "%s: CTU %0d coded in %0d bits, limit %0d", job.name, addr, bits, limit_bits));

@@ -57,7 +57,11 @@ module jr_lf
     input  logic   [1:0] i_b_resp,
 
     output logic o_err_write,
-    output logic o_idle
+    output logic o_idle,
+
+    // Observation point: the CTU just finished
+    output logic         o_ctu_done,
+    output jr_ctu_desc_t o_ctu_desc
 );
 
   localparam int BLK_W = 16 * BIT_DEPTH;
@@ -678,6 +682,8 @@ module jr_lf
   );
 
   assign o_idle = !frame_active_r && state_r == ST_IDLE && wb_idle;
+  assign o_ctu_done = state_r == ST_FINISH;
+  assign o_ctu_desc = desc_r;
 
 `ifndef SYNTHESIS
   a_stats_read_alone :

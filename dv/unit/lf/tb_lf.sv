@@ -122,7 +122,9 @@ module tb_lf;
       .o_b_ready      (b_ready),
       .i_b_resp       (b_resp),
       .o_err_write    (err_write),
-      .o_idle         (idle)
+      .o_idle         (idle),
+      .o_ctu_done     (),
+      .o_ctu_desc     ()
   );
 
   // Test control
