@@ -7,6 +7,8 @@
 // of the window back to memory, keep the bottom block row in the line buffer
 // and move the right block column to the left for the next CTU. The window
 // trails the CTU by four samples up and to the left, except at picture edges.
+// With a slice SAO flag set, jr_lf_sao walks the filtered window and decides
+// before the write-back, which then applies SAO.
 module jr_lf
   import jr_pkg::*;
   import jr_lf_pkg::*;

@@ -1,13 +1,12 @@
 // Write-back sequencing of the loop filter window, with SAO applied
 //
 // We walk the finished part of the window one block row at a time, luma
-// first, then Cb and Cr interleaved. Each block of the row is read from the
-// work buffer into the staging rows of jr_lf_wb, and the row addresses then
-// go out as bursts. With SAO on, the written window moves one sample further
-// up and left, because edge offset needs final neighbours on every side. Each
-// written 4x4 block then straddles four window blocks, which we assemble from
-// the block just read, the previous one and the last two rows of the block
-// row above, and filter on its way into staging.
+// first, then Cb and Cr interleaved, staging each block in jr_lf_wb and then
+// sending its rows as bursts. With SAO on, the written window moves one sample
+// further up and left, because edge offset needs final neighbours on every
+// side. Each written 4x4 block is then assembled from the block just read, the
+// previous one and the last two rows of the block row above, and filtered on
+// its way into staging.
 module jr_lf_out
   import jr_pkg::*;
   import jr_lf_pkg::*;
