@@ -154,9 +154,31 @@ The testbench measures stage cycles and reads the syntax records through these s
      - CTU handoff into stage 2
    * - ``s2_desc_valid``, ``s2_desc_ready``, ``s2_desc``
      - CTU handoff from stage 2 to the loop filter
+   * - ``lf_ctu_done``, ``lf_ctu_desc``
+     - The loop filter has finished the CTU of ``lf_ctu_desc`` (one cycle per CTU)
    * - ``ring_wr_en``, ``ring_wr_addr``, ``ring_wr_data``, ``ring_commit``, ``ring_commit_ptr``
      - Syntax records written into the coefficient ring, published per CTU at commit (format in ``jr_pkg``)
    * - ``fb_valid``, ``fb``
      - Coder feedback per CTU, with its bit, bin and cycle counts
    * - ``sao_valid``, ``sao_ready``, ``sao``
      - SAO parameters per CTU
+
+The loop filter hands over one ``sao`` set per CTU, in the order of the ``s2_desc`` handshakes and also when both slice SAO flags are clear. The fields of ``jr_sao_t`` carry the parameters as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``merge_left``, ``merge_up``
+     - The merge flags. When one is set, the other fields hold the neighbour's parameters.
+   * - ``type_luma``, ``type_chroma``
+     - 0 off, 1 band offset, 2 edge offset. Cb and Cr share ``type_chroma``.
+   * - ``eo_luma``, ``eo_chroma``
+     - Edge class of luma, and the class shared by Cb and Cr
+   * - ``band_pos[c]``
+     - Band position of component c (0 luma, 1 Cb, 2 Cr)
+   * - ``offset[c][i]``
+     - SaoOffsetVal[c][i+1] as a signed 6-bit value, so edge categories 3 and 4 carry negative values
+
+A component whose slice flag is clear, or whose type is off, has all its fields zero.
