@@ -496,6 +496,7 @@ static void encoder_init(encoder *enc, const jr_model_job *job, const jr_model_s
     enc->tu_map = calloc(blocks, sizeof(int32_t));
     enc->slice_start = calloc((size_t)enc->ctb_count, sizeof(int));
     enc->snapshots = calloc((size_t)enc->ctb_count, NUM_CTX);
+    enc->sao = calloc((size_t)enc->ctb_count, sizeof(sao_params));
     for (int i = 0; i < enc->ctb_count; i++)
         enc->slice_start[i] = job->slice_ctus ? (i / job->slice_ctus) * job->slice_ctus : 0;
 }
@@ -512,6 +513,7 @@ static void encoder_free(encoder *enc)
     free(enc->tu_map);
     free(enc->slice_start);
     free(enc->snapshots);
+    free(enc->sao);
     buffer_free(&enc->coder.out);
 }
 
@@ -612,11 +614,13 @@ static void encode_picture(encoder *enc)
             fine_decide(enc);
         }
         reconstruct_ctu(enc);
+        sao_decide_ctu(enc);
 
         code_ctu(enc, &sink);
         memcpy(enc->snapshots[address], enc->contexts, NUM_CTX);
         record_ctu(enc);
         record_candidates(enc);
+        record_sao(enc);
 
         int last = address + 1 == enc->ctb_count || enc->slice_start[address + 1] == address + 1;
         cabac_terminate(&enc->coder, last);
@@ -630,6 +634,7 @@ static void encode_picture(encoder *enc)
 
     if (!enc->job.deblock_disable)
         deblock_picture(enc);
+    sao_apply_picture(enc);
 }
 
 void jr_model_defaults(jr_model_job *job)
@@ -660,7 +665,7 @@ int jr_model_check(const jr_model_job *job)
     if (job->quant_offset < 0 || job->quant_offset > 511 || job->rdo_candidates < 1 ||
         job->rdo_candidates > MAX_CANDIDATES || job->slice_ctus < 0 || job->qp_spread < 0 ||
         job->qp_spread > 12 ||
-        job->exhaustive < 0 || job->exhaustive > 2)
+        job->exhaustive < 0 || job->exhaustive > 2 || job->sao_pattern < 0)
         return -5;
     return 0;
 }
@@ -685,6 +690,8 @@ int jr_model_encode(const jr_model_job *job, const jr_model_source *source,
     result->records_size = enc->records.size;
     result->candidates = (char *)enc->candidates.data;
     result->candidates_size = enc->candidates.size;
+    result->sao = (char *)enc->sao_records.data;
+    result->sao_size = enc->sao_records.size;
     encoder_free(enc);
     free(enc);
     return 0;
@@ -696,6 +703,7 @@ void jr_model_release(jr_model_result *result)
     free(result->recon);
     free(result->records);
     free(result->candidates);
+    free(result->sao);
     memset(result, 0, sizeof(*result));
 }
 

@@ -36,6 +36,9 @@ typedef struct jr_model_job {
        neighbours, the reference for rate comparisons; 2 tries only the
        rough candidates that way */
     int exhaustive;
+    /* Test hook in place of the SAO decision: N > 0 gives each CTU parameters from a
+       fixed table of cases, starting at case N */
+    int sao_pattern;
 } jr_model_job;
 
 /* Source planes in the layout the block reads (NV12 or P010) */
@@ -58,6 +61,8 @@ typedef struct jr_model_result {
     size_t records_size;
     char *candidates;
     size_t candidates_size;
+    char *sao;
+    size_t sao_size;
 } jr_model_result;
 
 void jr_model_defaults(jr_model_job *job);

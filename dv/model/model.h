@@ -197,6 +197,27 @@ typedef struct plane {
     int height;
 } plane;
 
+/* SAO parameters of one CTU, with the merges resolved. Offsets are SaoOffsetVal[1..4]
+   before the bit-depth shift. */
+enum {
+    SAO_OFF = 0,
+    SAO_BAND = 1,
+    SAO_EDGE = 2
+};
+
+typedef struct sao_component {
+    int type;
+    int eo_class;
+    int band_position;
+    int offset[4];
+} sao_component;
+
+typedef struct sao_params {
+    int merge_left;
+    int merge_up;
+    sao_component component[3];
+} sao_params;
+
 /* Whole encoder state for one job */
 typedef struct encoder {
     jr_model_job job;
@@ -216,6 +237,7 @@ typedef struct encoder {
     int32_t *tu_map;
     int *slice_start;
     uint8_t (*snapshots)[NUM_CTX];
+    sao_params *sao;
 
     rough_result rough;
     rough_result rough_left;
@@ -236,6 +258,7 @@ typedef struct encoder {
     byte_buffer stream;
     byte_buffer records;
     byte_buffer candidates;
+    byte_buffer sao_records;
 } encoder;
 
 /* Geometry helpers */
@@ -313,5 +336,19 @@ void reconstruct_ctu(encoder *enc);
 
 /* Loop filter */
 void deblock_picture(encoder *enc);
+
+/* SAO */
+int sao_offset_limit(int bit_depth);
+int sao_component_enabled(const encoder *enc, int component);
+int sao_merge_left_allowed(const encoder *enc, int address);
+int sao_merge_up_allowed(const encoder *enc, int address);
+void sao_resolve(const encoder *enc, int address, sao_params *params);
+void code_sao_params(const encoder *enc, bin_sink *sink, int address, const sao_params *params);
+void code_sao(const encoder *enc, bin_sink *sink);
+void record_sao(encoder *enc);
+void sao_decide_ctu(encoder *enc);
+int sao_edge_category(int sample, int first, int second);
+int sao_band_category(const sao_component *component, int sample, int bit_depth);
+void sao_apply_picture(encoder *enc);
 
 #endif

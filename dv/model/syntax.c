@@ -460,25 +460,6 @@ static void code_quadtree(const encoder *enc, bin_sink *sink, int x, int y, int 
     (*next)++;
 }
 
-/* SAO is coded as off in every CTU for now */
-static void code_sao(const encoder *enc, bin_sink *sink)
-{
-    int address = enc->ctu_address;
-    int slice = enc->slice_start[address];
-    int merge_left = 0;
-
-    if (!enc->job.sao_luma && !enc->job.sao_chroma)
-        return;
-    if (enc->ctu_x > 0 && address - 1 >= slice)
-        sink_bin(sink, CTX_SAO_MERGE, merge_left);
-    if (enc->ctu_y > 0 && !merge_left && address - enc->ctb_columns >= slice)
-        sink_bin(sink, CTX_SAO_MERGE, 0);
-    if (enc->job.sao_luma)
-        sink_bin(sink, CTX_SAO_TYPE, 0);
-    if (enc->job.sao_chroma)
-        sink_bin(sink, CTX_SAO_TYPE, 0);
-}
-
 void code_ctu(encoder *enc, bin_sink *sink)
 {
     int next = 0;

@@ -65,6 +65,9 @@ configs=(
     "full-q17-cand4|--qp 17 --rdo-candidates 4 --sao-chroma 0 --sign-hiding 1"
     "exhaustive-q27|--exhaustive 1 --qp 27 --qg-depth 1 --qp-spread 2 --slice-ctus 2"
     "exhaustive-limited-q37|--exhaustive 2 --qp 37 --sign-hiding 1 --deblock-disable 1"
+    "sao-pattern-q37-slices|--rough-only 1 --qp 37 --sao-pattern 1 --slice-ctus 4 --qg-depth 1 --qp-spread 3"
+    "sao-pattern-q22-luma|--qp 22 --sao-pattern 4 --sao-chroma 0 --deblock-disable 1"
+    "sao-pattern-q27-chroma|--rough-only 1 --qp 27 --sao-pattern 7 --sao-luma 0 --cb-qp-offset 5"
 )
 
 list="$work/cases.txt"
