@@ -1,7 +1,7 @@
 Reference model
 ===============
 
-The reference model is a transaction-level C model of the whole encoder. It takes one source picture and one job, and it produces the byte stream, the reconstruction that the block writes back, and per-CTU records of the coded syntax. It is written from H.265 and from the encoding algorithm document, and it makes every decision the way the block does: the rough decision on source samples, the fine decision with the lag-3 context snapshot, the reconstruction pass with the QpY derivation of H.265 clause 8.6.1, CABAC, deblocking and NAL packing. Where the RTL and the model disagree, the algorithm document decides which one is fixed.
+The reference model is a transaction-level C model of the whole encoder. It takes one source picture and one job, and it produces the byte stream, the reconstruction that the block writes back, and per-CTU records of the coded syntax. It is written from H.265 and from the encoding algorithm document, and it makes every decision the way the block does: the rough decision on source samples, the fine decision with the lag-3 context snapshot, the reconstruction pass with the QpY derivation of H.265 clause 8.6.1, CABAC, deblocking, the SAO decision and its application, and NAL packing. Where the RTL and the model disagree, the algorithm document decides which one is fixed.
 
 The model works on one picture at a time and keeps no state between pictures, so a testbench can run several encodes in one process. It is plain C11 and builds with ``make model`` into ``build/model/``.
 
@@ -30,13 +30,15 @@ The model follows the block's stages, one CTU at a time in raster order.
    * - ``cabac.c``
      - Arithmetic coder, context initialization, bit writers
    * - ``deblock.c``
-     - Deblocking of the whole picture after the last CTU
+     - Deblocking pass of one CTU with the edge sets of the algorithm document
+   * - ``sao.c``
+     - SAO statistics, offsets, decision and syntax, the parameter records, the test pattern, and SAO applied to the whole picture
    * - ``tables.c``
      - Tables of H.265 and the lambda and bit-cost tables of the algorithm document
 
 The rate estimator and the coder call the same binarization code through a bin sink. A sink either codes a bin with the arithmetic coder and adapts its context, or adds the bin's fractional cost from a frozen set of context states. Context selection and Rice parameter updates are therefore the same in both by construction.
 
-Each CTU is coded right after its reconstruction, and the context states after it are kept. The decision for CTU k reads the states kept after CTU k-3 when that CTU is in the same slice, and the initial states at the slice QP otherwise. Deblocking runs on the whole picture after the last CTU, because nothing in the stream depends on it while SAO is coded as off.
+Each CTU is coded right after its reconstruction, and the context states after it are kept. The decision for CTU k reads the states kept after CTU k-3 when that CTU is in the same slice, and the initial states at the slice QP otherwise. The loop filter also runs CTU by CTU, right after the reconstruction, on a copy of the reconstruction, because intra prediction of later CTUs reads unfiltered samples. The deblocking pass of CTU k filters exactly the edges that the algorithm document assigns to that pass, and the SAO statistics of CTU k are taken right after it, so samples near the CTB's right and bottom boundary are counted in the state that jr_lf sees. The SAO parameters of CTU k are therefore known before CTU k is coded, as in the block. SAO is applied once the last CTU has passed, to the completely deblocked picture, with H.265 clause 8.7.3.
 
 Command line
 ------------
@@ -91,14 +93,17 @@ Command line
    * - ``--exhaustive``
      - model only: 1 for the exhaustive decision described below, 2 for the same search over the rough candidates only
      - 0
-   * - ``--recon``, ``--records``, ``--candidates``
+   * - ``--sao-pattern``
+     - model only: SAO parameters from a fixed table of cases in place of the decision, starting at case N (see SAO records)
+     - 0
+   * - ``--recon``, ``--records``, ``--candidates``, ``--sao``
      - output files
      - none
 
 Library
 -------
 
-``dv/model/jr_model.h`` declares the library that ``make model`` builds as ``build/model/libjr_model.a``. A testbench fills a ``jr_model_job`` (``jr_model_defaults`` gives the values above), points a ``jr_model_source`` at the two planes with their strides in bytes, and calls ``jr_model_encode``. The result holds the stream, the reconstruction and the two text files of one picture, allocated by the model and freed by ``jr_model_release``. ``jr_model_check`` returns nonzero for a job the model refuses. For DPI-C there is also ``jr_model_encode_flat``, which takes the job as an array of ints in the field order of ``jr_model_job``, the source as one packed frame, and caller buffers with their capacities, so the testbench can import it with fixed-size arrays and no handles:
+``dv/model/jr_model.h`` declares the library that ``make model`` builds as ``build/model/libjr_model.a``. A testbench fills a ``jr_model_job`` (``jr_model_defaults`` gives the values above), points a ``jr_model_source`` at the two planes with their strides in bytes, and calls ``jr_model_encode``. The result holds the stream, the reconstruction and the three text files of one picture (records, candidates and SAO records), allocated by the model and freed by ``jr_model_release``. ``jr_model_check`` returns nonzero for a job the model refuses. For DPI-C there is also ``jr_model_encode_flat``, which takes the job as an array of ints in the field order of ``jr_model_job``, the source as one packed frame, and caller buffers with their capacities, so the testbench can import it with fixed-size arrays and no handles:
 
 .. code-block:: systemverilog
 
@@ -154,6 +159,22 @@ where ``ADDR`` is the CTU address in raster order, ``CX`` and ``CY`` the CTU col
 
 A TB field names the component and the TB index in the CU (``y0`` to ``y3``, ``cb0`` to ``cb3``, ``cr0`` to ``cr3``). Coding order is luma, Cb, Cr per TU, except that the chroma TBs of an NxN CU follow its fourth luma TB, which is also the order of the coefficient ring. ``COUNT`` is the number of nonzero levels after sign hiding. ``HASH`` is the 32-bit FNV-1a hash, printed as eight hexadecimal digits, of the TB's levels in raster order (row by row, each row left to right), each level taken as a 16-bit two's complement value and fed low byte first. The hash starts from 2166136261 and each byte is XORed in and multiplied by 16777619. For example, a 4x4 TB whose only nonzero level is 1 at the top-left hashes the bytes ``01 00`` followed by 30 zero bytes. The testbench rebuilds the raster order of a TB from its coefficient ring words, which hold one CG each in raster CG order.
 
+SAO records
+-----------
+
+The SAO file has one line per CTU in coding order, with only the values that the CTU's syntax carries. The command line again puts ``frame N`` in front of each frame.
+
+.. code-block:: text
+
+   sao 0 y band 0 -1,0,3,0 cb edge 1 3,1,-2,-4 cr edge 1 2,1,-2,-4
+   sao 1 merge left
+   sao 2 y off cb off cr off
+   sao 3 none
+
+A CTU that merges shows only ``merge left`` or ``merge up``. Otherwise each component whose slice flag is set follows as ``off``, ``band P`` with the band position, or ``edge C`` with the edge class, and the four offsets ``SaoOffsetVal[1]`` to ``SaoOffsetVal[4]`` (signed, so edge categories 3 and 4 show negative values). ``none`` stands for a picture with both slice flags clear. The testbench prints the parameters at the ``sao`` observation point in the same form, so a field that the syntax does not carry can never cause a mismatch.
+
+``--sao-pattern N`` replaces the decision by a table of ten cases, CTU k taking case ``(k + N) mod 10``: band positions 0, 15, 28 to 31 (positions above 28 wrap around to band 0), every edge class in luma and chroma, offsets at ``+omax`` and ``-omax``, luma or chroma alone, merge-left and merge-up. Where a merge is not allowed the CTU takes random parameters of its own. The pattern checks the model's SAO syntax and application against the decoder on parameters that the decision seldom picks.
+
 Rough candidates
 ----------------
 
@@ -203,13 +224,14 @@ The algorithm document leaves some details to the implementation. The model sett
 * In the decision pass, availability follows H.265 clause 6.4.1 with slices, like the reconstruction pass. The split_cu_flag and MPM contexts of the rate estimate use the same availability.
 * The quantizer's ``qp`` is the component's QP with QpBdOffset added (``Qp'Y`` or ``Qp'C``), as in the scaling of H.265 clause 8.6.3.
 * The chroma deblocking index ``qPi`` is limited to 0 to 57 before the mapping of H.265 table 8-10, as for the residual's chroma QP. H.265 clause 8.7.2.5.5 states no limit, but common decoders apply it, and the two differ at QP 51 with a chroma QP offset above 6.
-* SAO is coded as off with ``sao_merge_left_flag`` and ``sao_merge_up_flag`` 0 where they are present, then ``sao_type_idx_luma`` and ``sao_type_idx_chroma`` 0 as the slice flags ask.
+* The SAO cost adds ``dD << 8`` and ``lambda * R`` in 64-bit arithmetic. The algorithm document bounds the sum to 40 bits, so the two agree.
+* The hard bit allowance is not modelled yet, so no CTU is coded at its reserve and the SAO decision runs on every CTU whose slice has an SAO flag set.
 
 Tests
 -----
 
-``make sources`` writes the test pictures into ``build/cases/`` with ffmpeg's lavfi sources (testsrc2, mandelbrot and a 10-bit noise picture, in NV12 and P010). The sizes are 64x64, 72x40, 100x58, 200x120, 64x200 (one CTU wide), 416x56 (one CTU high), 416x240 (two frames of testsrc2) and 4096x128. ``dv/tests/cases/make_cases.py`` adds four directed pictures of its own, in both formats: an almost flat picture (64x64 CUs, CUs without residual at QG starts), diagonal stripes that change direction every CTU (modes 11 to 25 at CTU starts), a 4x4 checkerboard, and full-swing samples alternating every pixel (NxN CUs, the largest levels at QP 0, long escape codes). Nothing generated is committed.
+``make sources`` writes the test pictures into ``build/cases/`` with ffmpeg's lavfi sources (testsrc2, mandelbrot and a 10-bit noise picture, in NV12 and P010). The sizes are 64x64, 72x40, 100x58, 200x120, 64x200 (one CTU wide), 416x56 (one CTU high), 416x240 (two frames of testsrc2) and 4096x128. ``dv/tests/cases/make_cases.py`` adds seven directed pictures of its own, in both formats: an almost flat picture (64x64 CUs, CUs without residual at QG starts), diagonal stripes that change direction every CTU (modes 11 to 25 at CTU starts), a 4x4 checkerboard, full-swing samples alternating every pixel (NxN CUs, the largest levels at QP 0, long escape codes), and three SAO pictures. ``saosteps`` (200x120) has flat CTUs near black and near white with 32x32 tiles 100 steps (10-bit) away, which the quantizer leaves as large flat errors, so at QP 32 the decision takes band positions at both ends and offsets at ``+omax`` and ``-omax``. ``saoedges`` (256x128) has square-wave stripes of one orientation per CTU column, which give every luma edge class at QP 27. ``saorepeat`` (320x192) repeats each CTU in the row below and holds the same texture in its last two CTU columns, so that in slices of seven CTUs both merges occur in the left column, under a slice edge and below a slice start in mid-row. Nothing generated is committed.
 
-``make test-model`` encodes every picture under nine jobs: full and rough-only decision, QP 0, 17, 22, 27, 32, 37 and 51, sign hiding, transform skip, one to three CTUs per slice, deblocking on and off with offsets, SAO flags on and off, chroma QP offsets, QG depths 0 to 2 with spread QG QPs (so ``cu_qp_delta`` takes nonzero values and the 64x64 candidates run at QG 0's QP), rounding offset 85 and RDO_CAND 2 to 4. The 4096x128 pictures run four of the nine. Each stream is decoded with ``ffmpeg -i stream.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``), and the test fails when the decoder prints anything or its picture differs from the model's reconstruction in any byte. The small pictures also run the exhaustive decision. It also runs ``build/model/test_library``, which encodes four pictures in sequence and again in four concurrent threads and requires identical outputs, compares the flat entry with the structured one, and checks that a short buffer and a job with QP 52 are refused. The last line is ``N passed, M failed``.
+``make test-model`` encodes every picture under nine jobs: full and rough-only decision, QP 0, 17, 22, 27, 32, 37 and 51, sign hiding, transform skip, one to three CTUs per slice, deblocking on and off with offsets, SAO flags on and off, chroma QP offsets, QG depths 0 to 2 with spread QG QPs (so ``cu_qp_delta`` takes nonzero values and the 64x64 candidates run at QG 0's QP), rounding offset 85 and RDO_CAND 2 to 4. Three more jobs take their SAO parameters from ``--sao-pattern`` (both components in slices of four CTUs, luma alone, chroma alone). SAO flags are on by default, so most jobs also run the SAO decision. The 4096x128 pictures run four of the jobs. Each stream is decoded with ``ffmpeg -i stream.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``), and the test fails when the decoder prints anything or its picture differs from the model's reconstruction in any byte. The small pictures also run the exhaustive decision. It also runs ``build/model/test_library``, which encodes four pictures in sequence and again in four concurrent threads and requires identical outputs, compares the flat entry with the structured one, and checks that a short buffer and a job with QP 52 are refused. The last line is ``N passed, M failed``.
 
 The decode check covers the stream syntax and every sample the model writes. It cannot show that a decision follows the algorithm document; that is shown only by the RTL matching the records.

@@ -1,4 +1,4 @@
-/* Deblocking filter, H.265 clause 8.7.2, on the whole picture */
+/* Deblocking filter, H.265 clause 8.7.2, one CTU at a time */
 #include <stdlib.h>
 #include "model.h"
 
@@ -100,18 +100,19 @@ static int chroma_tc(const encoder *enc, int component, int qp_average)
     return tc_table[q] << (enc->bit_depth - 8);
 }
 
-/* One direction over the whole picture: vertical edges (dir 0) or horizontal (dir 1) */
-static void deblock_direction(encoder *enc, int direction)
+/* Luma edges of one direction whose segments start inside the region, clipped to the
+   picture: vertical edges (direction 0) or horizontal (direction 1) */
+static void deblock_luma(encoder *enc, plane *luma, int direction, int x_start, int x_end,
+                         int y_start, int y_end)
 {
-    int bit_depth = enc->bit_depth;
-
-    /* Luma, in segments of four lines */
-    plane *luma = &enc->recon[0];
-    for (int y = 0; y < enc->height8; y += 4)
-        for (int x = 0; x < enc->width8; x += 4) {
-            if (direction == 0 && (x == 0 || (x & 7) || (y & 3)))
+    x_start = x_start < 0 ? 0 : x_start;
+    x_end = x_end > enc->width8 ? enc->width8 : x_end;
+    y_end = y_end > enc->height8 ? enc->height8 : y_end;
+    for (int y = y_start; y < y_end; y += 4)
+        for (int x = x_start; x < x_end; x += 4) {
+            if (direction == 0 && (x == 0 || (x & 7)))
                 continue;
-            if (direction == 1 && (y == 0 || (y & 7) || (x & 3)))
+            if (direction == 1 && (y == 0 || (y & 7)))
                 continue;
             int xp = direction == 0 ? x - 1 : x, yp = direction == 0 ? y : y - 1;
             if (!tu_edge(enc, xp, yp, x, y))
@@ -119,34 +120,51 @@ static void deblock_direction(encoder *enc, int direction)
             int qp = (enc->qpy_map[map_index(enc, xp, yp)] + enc->qpy_map[map_index(enc, x, y)] + 1) >> 1;
             uint16_t *origin = luma->samples + y * luma->stride + x;
             if (direction == 0)
-                filter_luma_segment(enc, origin, luma->stride, 1, qp, bit_depth);
+                filter_luma_segment(enc, origin, luma->stride, 1, qp, enc->bit_depth);
             else
-                filter_luma_segment(enc, origin, 1, luma->stride, qp, bit_depth);
+                filter_luma_segment(enc, origin, 1, luma->stride, qp, enc->bit_depth);
         }
-
-    /* Chroma, on the 8x8 chroma grid, one line at a time */
-    for (int component = 1; component < 3; component++) {
-        plane *chroma = &enc->recon[component];
-        for (int y = 0; y < enc->height8 / 2; y++)
-            for (int x = 0; x < enc->width8 / 2; x++) {
-                if (direction == 0 && (x == 0 || (x & 7)))
-                    continue;
-                if (direction == 1 && (y == 0 || (y & 7)))
-                    continue;
-                int lx = 2 * x, ly = 2 * y;
-                int xp = direction == 0 ? lx - 1 : lx, yp = direction == 0 ? ly : ly - 1;
-                if (!tu_edge(enc, xp, yp, lx, ly))
-                    continue;
-                int qp = (enc->qpy_map[map_index(enc, xp, yp)] + enc->qpy_map[map_index(enc, lx, ly)] + 1) >> 1;
-                int tc = chroma_tc(enc, component, qp);
-                uint16_t *origin = chroma->samples + y * chroma->stride + x;
-                filter_chroma_line(origin, direction == 0 ? 1 : chroma->stride, tc, bit_depth);
-            }
-    }
 }
 
-void deblock_picture(encoder *enc)
+/* Chroma edges on the 8x8 chroma grid, one line at a time, in chroma samples */
+static void deblock_chroma(encoder *enc, plane *chroma, int component, int direction,
+                           int x_start, int x_end, int y_start, int y_end)
 {
-    deblock_direction(enc, 0);
-    deblock_direction(enc, 1);
+    x_start = x_start < 0 ? 0 : x_start;
+    x_end = x_end > enc->width8 / 2 ? enc->width8 / 2 : x_end;
+    y_end = y_end > enc->height8 / 2 ? enc->height8 / 2 : y_end;
+    for (int y = y_start; y < y_end; y++)
+        for (int x = x_start; x < x_end; x++) {
+            if (direction == 0 && (x == 0 || (x & 7)))
+                continue;
+            if (direction == 1 && (y == 0 || (y & 7)))
+                continue;
+            int lx = 2 * x, ly = 2 * y;
+            int xp = direction == 0 ? lx - 1 : lx, yp = direction == 0 ? ly : ly - 1;
+            if (!tu_edge(enc, xp, yp, lx, ly))
+                continue;
+            int qp = (enc->qpy_map[map_index(enc, xp, yp)] + enc->qpy_map[map_index(enc, lx, ly)] + 1) >> 1;
+            int tc = chroma_tc(enc, component, qp);
+            uint16_t *origin = chroma->samples + y * chroma->stride + x;
+            filter_chroma_line(origin, direction == 0 ? 1 : chroma->stride, tc, enc->bit_depth);
+        }
+}
+
+/* Deblocking pass of one CTU, in the loop filter's order: the CTU's vertical edges, then
+   its horizontal edges from four columns left of the CTB to four columns short of its
+   right boundary. The last CTU of a row also takes those four columns. */
+void deblock_ctu(encoder *enc, plane *planes, int address)
+{
+    int x0 = (address % enc->ctb_columns) << CTB_LOG2;
+    int y0 = (address / enc->ctb_columns) << CTB_LOG2;
+    int row_end = address % enc->ctb_columns == enc->ctb_columns - 1;
+
+    deblock_luma(enc, &planes[0], 0, x0, x0 + 64, y0, y0 + 64);
+    for (int c = 1; c < 3; c++)
+        deblock_chroma(enc, &planes[c], c, 0, x0 / 2, x0 / 2 + 32, y0 / 2, y0 / 2 + 32);
+
+    deblock_luma(enc, &planes[0], 1, x0 - 4, x0 + (row_end ? 64 : 60), y0, y0 + 64);
+    for (int c = 1; c < 3; c++)
+        deblock_chroma(enc, &planes[c], c, 1, x0 / 2 - 4, x0 / 2 + (row_end ? 32 : 28), y0 / 2,
+                       y0 / 2 + 32);
 }

@@ -480,6 +480,7 @@ static void encoder_init(encoder *enc, const jr_model_job *job, const jr_model_s
         int shift = c ? 1 : 0;
         plane_alloc(&enc->source[c], padded_width >> shift, padded_height >> shift);
         plane_alloc(&enc->recon[c], padded_width >> shift, padded_height >> shift);
+        plane_alloc(&enc->filtered[c], padded_width >> shift, padded_height >> shift);
     }
     load_plane(&enc->source[0], source->luma, source->luma_stride, job->width, job->height, 1, 0,
                job->p010);
@@ -506,6 +507,7 @@ static void encoder_free(encoder *enc)
     for (int c = 0; c < 3; c++) {
         free(enc->source[c].samples);
         free(enc->recon[c].samples);
+        free(enc->filtered[c].samples);
     }
     free(enc->mode_map);
     free(enc->depth_map);
@@ -614,7 +616,7 @@ static void encode_picture(encoder *enc)
             fine_decide(enc);
         }
         reconstruct_ctu(enc);
-        sao_decide_ctu(enc);
+        loop_filter_ctu(enc);
 
         code_ctu(enc, &sink);
         memcpy(enc->snapshots[address], enc->contexts, NUM_CTX);
@@ -632,9 +634,7 @@ static void encode_picture(encoder *enc)
     }
     buffer_free(&slice.bytes);
 
-    if (!enc->job.deblock_disable)
-        deblock_picture(enc);
-    sao_apply_picture(enc);
+    loop_filter_finish(enc);
 }
 
 void jr_model_defaults(jr_model_job *job)

@@ -230,6 +230,7 @@ typedef struct encoder {
     int blocks_per_row;
     plane source[3];
     plane recon[3];
+    plane filtered[3];
 
     uint8_t *mode_map;
     uint8_t *depth_map;
@@ -335,7 +336,9 @@ int64_t trial_cost(int lambda, uint64_t sse, uint64_t bits);
 void reconstruct_ctu(encoder *enc);
 
 /* Loop filter */
-void deblock_picture(encoder *enc);
+void deblock_ctu(encoder *enc, plane *planes, int address);
+void loop_filter_ctu(encoder *enc);
+void loop_filter_finish(encoder *enc);
 
 /* SAO */
 int sao_offset_limit(int bit_depth);
@@ -346,9 +349,7 @@ void sao_resolve(const encoder *enc, int address, sao_params *params);
 void code_sao_params(const encoder *enc, bin_sink *sink, int address, const sao_params *params);
 void code_sao(const encoder *enc, bin_sink *sink);
 void record_sao(encoder *enc);
-void sao_decide_ctu(encoder *enc);
 int sao_edge_category(int sample, int first, int second);
 int sao_band_category(const sao_component *component, int sample, int bit_depth);
-void sao_apply_picture(encoder *enc);
 
 #endif

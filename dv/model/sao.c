@@ -263,18 +263,14 @@ static void sao_pattern(const encoder *enc, int address, sao_params *params)
                       limit, cases[index].style == 0 ? 0 : 2, &state);
 }
 
-/* Parameters of the current CTU: the test pattern, or off */
-void sao_decide_ctu(encoder *enc)
-{
-    sao_params *params = &enc->sao[enc->ctu_address];
+/* Statistics of one component of one CTU, taken right after its deblocking pass */
+typedef struct sao_statistics {
+    int64_t band_count[32];
+    int64_t band_error[32];
+    int64_t edge_count[4][5];
+    int64_t edge_error[4][5];
+} sao_statistics;
 
-    memset(params, 0, sizeof(*params));
-    if (enc->job.sao_pattern)
-        sao_pattern(enc, enc->ctu_address, params);
-    sao_resolve(enc, enc->ctu_address, params);
-}
-
-/* Application, H.265 clause 8.7.3, on the deblocked picture */
 static const int edge_neighbours[4][2][2] = {
     {{-1, 0}, {1, 0}},
     {{0, -1}, {0, 1}},
@@ -282,6 +278,261 @@ static const int edge_neighbours[4][2][2] = {
     {{1, -1}, {-1, 1}},
 };
 
+static void gather_statistics(const encoder *enc, int component, int address,
+                              sao_statistics *statistics)
+{
+    const plane *deblocked = &enc->filtered[component];
+    const plane *source = &enc->source[component];
+    int shift = component ? 1 : 0;
+    int x0 = ((address % enc->ctb_columns) << CTB_LOG2) >> shift;
+    int y0 = ((address / enc->ctb_columns) << CTB_LOG2) >> shift;
+    int x_end = x0 + (CTB_SIZE >> shift), y_end = y0 + (CTB_SIZE >> shift);
+
+    if (x_end > enc->width8 >> shift)
+        x_end = enc->width8 >> shift;
+    if (y_end > enc->height8 >> shift)
+        y_end = enc->height8 >> shift;
+    memset(statistics, 0, sizeof(*statistics));
+
+    for (int y = y0; y < y_end; y++)
+        for (int x = x0; x < x_end; x++) {
+            int sample = deblocked->samples[y * deblocked->stride + x];
+            int error = source->samples[y * source->stride + x] - sample;
+            int band = sample >> (enc->bit_depth - 5);
+
+            statistics->band_count[band]++;
+            statistics->band_error[band] += error;
+
+            /* Neighbours to the right of or below the CTB are not deblocked yet, so such
+               samples stay out of the edge statistics */
+            for (int class = 0; class < 4; class++) {
+                int xa = x + edge_neighbours[class][0][0], ya = y + edge_neighbours[class][0][1];
+                int xb = x + edge_neighbours[class][1][0], yb = y + edge_neighbours[class][1][1];
+                if (xa < 0 || ya < 0 || xb < 0 || yb < 0 || xa >= x_end || xb >= x_end ||
+                    ya >= y_end || yb >= y_end)
+                    continue;
+                int category = sao_edge_category(sample,
+                                                 deblocked->samples[ya * deblocked->stride + xa],
+                                                 deblocked->samples[yb * deblocked->stride + xb]);
+                if (!category)
+                    continue;
+                statistics->edge_count[class][category]++;
+                statistics->edge_error[class][category] += error;
+            }
+        }
+}
+
+/* Rounded mean error, halves toward zero, limited to the largest offset */
+static int offset_magnitude(int64_t count, int64_t error, int limit)
+{
+    int magnitude = 0;
+
+    for (int j = 1; j <= limit; j++)
+        if ((2 * j - 1) * count < 2 * (error < 0 ? -error : error))
+            magnitude++;
+    return magnitude;
+}
+
+static int64_t distortion_change(int64_t count, int64_t error, int offset)
+{
+    return count * offset * offset - 2 * offset * error;
+}
+
+static int offset_bins(int offset, int limit)
+{
+    int magnitude = abs(offset);
+
+    return magnitude == limit ? limit : magnitude + 1;
+}
+
+static int64_t choice_cost(int64_t distortion, int64_t lambda, int bins)
+{
+    return distortion * 256 + lambda * bins;
+}
+
+/* Distortion change of given parameters on one component's statistics */
+static int64_t params_distortion(const sao_statistics *statistics, const sao_component *component)
+{
+    int64_t distortion = 0;
+
+    for (int k = 0; k < 4; k++) {
+        if (component->type == SAO_BAND) {
+            int band = (component->band_position + k) & 31;
+            distortion += distortion_change(statistics->band_count[band],
+                                            statistics->band_error[band], component->offset[k]);
+        } else if (component->type == SAO_EDGE) {
+            distortion += distortion_change(statistics->edge_count[component->eo_class][k + 1],
+                                            statistics->edge_error[component->eo_class][k + 1],
+                                            component->offset[k]);
+        }
+    }
+    return distortion;
+}
+
+/* Best band position of one component, without the type bins */
+static int64_t band_choice(const sao_statistics *statistics, int limit, int64_t lambda,
+                           sao_component *choice)
+{
+    int offsets[32];
+    int64_t best = 0;
+
+    for (int band = 0; band < 32; band++) {
+        int magnitude = offset_magnitude(statistics->band_count[band],
+                                         statistics->band_error[band], limit);
+        offsets[band] = statistics->band_error[band] < 0 ? -magnitude : magnitude;
+    }
+    for (int position = 0; position < 32; position++) {
+        sao_component candidate = {SAO_BAND, 0, position, {0, 0, 0, 0}};
+        int bins = 5;
+        for (int k = 0; k < 4; k++) {
+            candidate.offset[k] = offsets[(position + k) & 31];
+            bins += offset_bins(candidate.offset[k], limit) + (candidate.offset[k] != 0);
+        }
+        int64_t cost = choice_cost(params_distortion(statistics, &candidate), lambda, bins);
+        if (position == 0 || cost < best) {
+            best = cost;
+            *choice = candidate;
+        }
+    }
+    return best;
+}
+
+/* Edge offset of one class for one component, with only the offset bins */
+static int64_t edge_choice(const sao_statistics *statistics, int class, int limit,
+                           int64_t lambda, sao_component *choice)
+{
+    int bins = 0;
+
+    memset(choice, 0, sizeof(*choice));
+    choice->type = SAO_EDGE;
+    choice->eo_class = class;
+    for (int k = 0; k < 4; k++) {
+        int64_t count = statistics->edge_count[class][k + 1];
+        int64_t error = statistics->edge_error[class][k + 1];
+        int magnitude = offset_magnitude(count, error, limit);
+        if (k < 2)
+            choice->offset[k] = error > 0 ? magnitude : 0;
+        else
+            choice->offset[k] = error < 0 ? -magnitude : 0;
+        bins += offset_bins(choice->offset[k], limit);
+    }
+    return choice_cost(params_distortion(statistics, choice), lambda, bins);
+}
+
+/* Luma alone, or Cb and Cr together: off, band offset, then edge classes 0 to 3 */
+static int64_t type_choice(const sao_statistics *statistics, int first, int last, int limit,
+                           int64_t lambda, sao_params *params)
+{
+    sao_component candidate[3];
+    int64_t best = choice_cost(0, lambda, 1);
+    int64_t cost = choice_cost(0, lambda, 2);
+
+    for (int c = first; c <= last; c++)
+        memset(&params->component[c], 0, sizeof(params->component[c]));
+
+    for (int c = first; c <= last; c++)
+        cost += band_choice(&statistics[c], limit, lambda, &candidate[c]);
+    if (cost < best) {
+        best = cost;
+        for (int c = first; c <= last; c++)
+            params->component[c] = candidate[c];
+    }
+
+    for (int class = 0; class < 4; class++) {
+        cost = choice_cost(0, lambda, 2 + 2);
+        for (int c = first; c <= last; c++)
+            cost += edge_choice(&statistics[c], class, limit, lambda, &candidate[c]);
+        if (cost < best) {
+            best = cost;
+            for (int c = first; c <= last; c++)
+                params->component[c] = candidate[c];
+        }
+    }
+    return best;
+}
+
+static int64_t merge_distortion(const encoder *enc, const sao_statistics *statistics,
+                                const sao_params *neighbour)
+{
+    int64_t distortion = 0;
+
+    for (int c = 0; c < 3; c++)
+        if (sao_component_enabled(enc, c))
+            distortion += params_distortion(&statistics[c], &neighbour->component[c]);
+    return distortion;
+}
+
+static void sao_decide(encoder *enc, int address, sao_params *params)
+{
+    sao_statistics statistics[3];
+    int limit = sao_offset_limit(enc->bit_depth);
+    int x0 = (address % enc->ctb_columns) << CTB_LOG2;
+    int y0 = (address / enc->ctb_columns) << CTB_LOG2;
+    int64_t lambda = lambda_q8(enc->qpy_map[map_index(enc, x0, y0)], enc->bit_depth);
+    int left = sao_merge_left_allowed(enc, address);
+    int up = sao_merge_up_allowed(enc, address);
+    int64_t cost = choice_cost(0, lambda, left + up);
+
+    for (int c = 0; c < 3; c++)
+        if (sao_component_enabled(enc, c))
+            gather_statistics(enc, c, address, &statistics[c]);
+
+    memset(params, 0, sizeof(*params));
+    if (enc->job.sao_luma)
+        cost += type_choice(statistics, 0, 0, limit, lambda, params);
+    if (enc->job.sao_chroma)
+        cost += type_choice(statistics, 1, 2, limit, lambda, params);
+
+    /* Ties go to merge-left, then merge-up, then the new parameters */
+    int choice = 0;
+    if (up) {
+        int64_t merge = choice_cost(
+            merge_distortion(enc, statistics, &enc->sao[address - enc->ctb_columns]), lambda,
+            1 + left);
+        if (merge <= cost) {
+            cost = merge;
+            choice = 2;
+        }
+    }
+    if (left) {
+        int64_t merge =
+            choice_cost(merge_distortion(enc, statistics, &enc->sao[address - 1]), lambda, 1);
+        if (merge <= cost)
+            choice = 1;
+    }
+    params->merge_left = choice == 1;
+    params->merge_up = choice == 2;
+}
+
+/* Loop filter of the current CTU: its deblocking pass on a copy of the reconstruction,
+   which intra prediction still reads unfiltered, then its SAO parameters */
+void loop_filter_ctu(encoder *enc)
+{
+    int address = enc->ctu_address;
+    sao_params *params = &enc->sao[address];
+
+    for (int c = 0; c < 3; c++) {
+        int shift = c ? 1 : 0;
+        int size = CTB_SIZE >> shift;
+        int x0 = (enc->ctu_x << CTB_LOG2) >> shift, y0 = (enc->ctu_y << CTB_LOG2) >> shift;
+        const plane *from = &enc->recon[c];
+        plane *to = &enc->filtered[c];
+        for (int y = y0; y < y0 + size; y++)
+            memcpy(to->samples + y * to->stride + x0, from->samples + y * from->stride + x0,
+                   (size_t)size * sizeof(uint16_t));
+    }
+    if (!enc->job.deblock_disable)
+        deblock_ctu(enc, enc->filtered, address);
+
+    memset(params, 0, sizeof(*params));
+    if (enc->job.sao_pattern)
+        sao_pattern(enc, address, params);
+    else if (enc->job.sao_luma || enc->job.sao_chroma)
+        sao_decide(enc, address, params);
+    sao_resolve(enc, address, params);
+}
+
+/* Application, H.265 clause 8.7.3, on the deblocked picture */
 static int sign_of(int value)
 {
     return (value > 0) - (value < 0);
@@ -336,7 +587,7 @@ static void apply_ctb(const encoder *enc, const plane *input, plane *output,
         }
 }
 
-void sao_apply_picture(encoder *enc)
+static void sao_apply_picture(encoder *enc)
 {
     for (int c = 0; c < 3; c++) {
         if (!sao_component_enabled(enc, c))
@@ -359,4 +610,13 @@ void sao_apply_picture(encoder *enc)
         }
         free(input.samples);
     }
+}
+
+/* The whole picture is deblocked once the last CTU has passed */
+void loop_filter_finish(encoder *enc)
+{
+    for (int c = 0; c < 3; c++)
+        memcpy(enc->recon[c].samples, enc->filtered[c].samples,
+               (size_t)enc->recon[c].stride * (size_t)enc->recon[c].height * sizeof(uint16_t));
+    sao_apply_picture(enc);
 }
