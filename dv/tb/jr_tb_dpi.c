@@ -165,7 +165,29 @@ typedef struct {
     int valid;
     int line_count;
     char **lines;
+    int sao_count;
+    char **sao_lines;
 } model_slot;
+
+/* Splits a text in place into one string per line */
+static char **split_lines(char *text, size_t size, int *count)
+{
+    int lines = 0;
+    for (size_t i = 0; i < size; i++)
+        if (text[i] == '\n')
+            lines++;
+    char **out = (char **)calloc(lines + 1, sizeof(char *));
+    int line = 0;
+    char *start = text;
+    for (size_t i = 0; i < size; i++)
+        if (text[i] == '\n') {
+            text[i] = 0;
+            out[line++] = start;
+            start = text + i + 1;
+        }
+    *count = lines;
+    return out;
+}
 
 static picture sources[SLOTS];
 static model_slot models[SLOTS];
@@ -220,6 +242,9 @@ int jr_tb_model_run(int slot, int qp, int qg_depth, int slice_ctus, int deblock_
     free(model->lines);
     model->lines = NULL;
     model->line_count = 0;
+    free(model->sao_lines);
+    model->sao_lines = NULL;
+    model->sao_count = 0;
 
     jr_model_job job;
     jr_model_defaults(&job);
@@ -254,20 +279,9 @@ int jr_tb_model_run(int slot, int qp, int qg_depth, int slice_ctus, int deblock_
     model->valid = 1;
 
     /* one string per CTU line */
-    char *text = model->result.records;
-    size_t size = model->result.records_size;
-    for (size_t i = 0; i < size; i++)
-        if (text[i] == '\n')
-            model->line_count++;
-    model->lines = (char **)calloc(model->line_count + 1, sizeof(char *));
-    int line = 0;
-    char *start = text;
-    for (size_t i = 0; i < size; i++)
-        if (text[i] == '\n') {
-            text[i] = 0;
-            model->lines[line++] = start;
-            start = text + i + 1;
-        }
+    model->lines = split_lines(model->result.records, model->result.records_size,
+                               &model->line_count);
+    model->sao_lines = split_lines(model->result.sao, model->result.sao_size, &model->sao_count);
     return 0;
 }
 
@@ -283,6 +297,20 @@ const char *jr_tb_model_record(int slot, int index)
     if (!model->valid || index < 0 || index >= model->line_count)
         return "";
     return model->lines[index];
+}
+
+int jr_tb_model_sao_count(int slot)
+{
+    model_slot *model = &models[slot % SLOTS];
+    return model->valid ? model->sao_count : -1;
+}
+
+const char *jr_tb_model_sao(int slot, int index)
+{
+    model_slot *model = &models[slot % SLOTS];
+    if (!model->valid || index < 0 || index >= model->sao_count)
+        return "";
+    return model->sao_lines[index];
 }
 
 /* Byte offset of the n-th start code (n from 0) in the model stream, or -1 */

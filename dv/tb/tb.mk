@@ -2,7 +2,7 @@
 TB_DIR := dv/tb
 TB_OUT := $(BUILD)/tb
 TB_SV := $(TB_DIR)/jr_tb_pkg.sv $(TB_DIR)/jr_tb_apb_if.sv $(TB_DIR)/jr_tb_axi_mem.sv $(TB_DIR)/jr_tb_monitor.sv \
-         $(TB_DIR)/tb_jr_venc.sv
+         $(TB_DIR)/jr_tb_sao_monitor.sv $(TB_DIR)/tb_jr_venc.sv
 TB_CSRC := $(TB_DIR)/jr_tb_dpi.c $(TB_DIR)/jr_tb_errors.cpp
 TB_DEPS := $(TB_SV) $(TB_CSRC) $(TB_DIR)/tb_jr_venc_tests.svh sw/include/jr_venc_regs.h \
            $(shell cat rtl/jr_venc.f 2>/dev/null) rtl/jr_venc.f
@@ -67,3 +67,28 @@ $(eval $(call top_test,apb-b8w1920c2,b8w1920c2,+test=apb))
 $(eval $(call top_test,axi-errors,b10w4096c3,+test=axi-errors))
 $(eval $(call top_test,cycle-targets-rough,b10w4096c3,+test=frame +case=basic +cycle_targets))
 $(eval $(call top_test,cycle-targets-decision,b10w4096c3,+test=decision +case=64 +cycle_targets))
+
+# SAO on in both components (one luma-only and one chroma-only run), then the directed SAO cases
+$(eval $(call top_test,sao-frame-basic,b10w4096c3,+test=frame +case=basic +sao=3))
+$(eval $(call top_test,sao-frame-deblock,b10w4096c3,+test=frame +case=deblock +sao=3))
+$(eval $(call top_test,sao-frame-p010,b10w4096c3,+test=frame +case=p010 +sao=3))
+$(eval $(call top_test,sao-frame-200x120,b10w4096c3,+test=frame +case=200x120 +sao=1 +timeout=1000000))
+$(eval $(call top_test,sao-frame-100x58,b10w4096c3,+test=frame +case=100x58 +sao=2))
+$(eval $(call top_test,sao-frame-416x240,b10w4096c3,+test=frame +case=416x240 +sao=3 +timeout=1500000))
+$(eval $(call top_test,sao-frame-narrow,b10w4096c3,+test=frame +case=narrow +sao=3 +timeout=1000000))
+$(eval $(call top_test,sao-frame-flat,b10w4096c3,+test=frame +case=flat +sao=3 +timeout=1000000))
+$(eval $(call top_test,sao-frame-qp0,b10w4096c3,+test=frame +case=qp0 +sao=3))
+$(eval $(call top_test,sao-frame-qp51,b10w4096c3,+test=frame +case=qp51 +sao=3))
+$(eval $(call top_test,sao-frame-extreme,b10w4096c3,+test=frame +case=extreme +sao=3))
+$(eval $(call top_test,sao-decision-64,b10w4096c3,+test=decision +case=64 +sao=3))
+$(eval $(call top_test,sao-decision-slices,b10w4096c3,+test=decision +case=slices +sao=3 +timeout=1000000))
+$(eval $(call top_test,sao-decision-qg2,b10w4096c3,+test=decision +case=qg2 +sao=3 +timeout=1000000))
+$(eval $(call top_test,sao-b8w1920c2,b8w1920c2,+test=frame +case=full +sao=3))
+$(eval $(call top_test,sao-b10w1920c4,b10w1920c4,+test=frame +case=full +sao=3))
+$(eval $(call top_test,sao-b8w4096c3,b8w4096c3,+test=frame +case=full +sao=3))
+$(eval $(call top_test,sao-bands,b10w4096c3,+test=sao +case=bands +timeout=1000000))
+$(eval $(call top_test,sao-edges,b10w4096c3,+test=sao +case=edges +timeout=1000000))
+$(eval $(call top_test,sao-merge,b10w4096c3,+test=sao +case=merge +timeout=1500000))
+$(eval $(call top_test,sao-offsets8,b10w4096c3,+test=sao +case=offsets8 +timeout=1000000))
+$(eval $(call top_test,sao-offsets10,b10w4096c3,+test=sao +case=offsets10 +timeout=1000000))
+$(eval $(call top_test,sao-offsets8-b8w1920c2,b8w1920c2,+test=sao +case=offsets8 +timeout=1000000))

@@ -56,6 +56,11 @@ module tb_jr_venc;
     input int slot,
     input int index
   );
+  import "DPI-C" function int jr_tb_model_sao_count(input int slot);
+  import "DPI-C" function string jr_tb_model_sao(
+    input int slot,
+    input int index
+  );
   import "DPI-C" function int jr_tb_model_nal_offset(
     input int slot,
     input int n
@@ -264,6 +269,17 @@ module tb_jr_venc;
       .i_fb             (u_dut.fb)
   );
 
+  jr_tb_sao_monitor u_sao_mon (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_s2_valid (u_dut.s2_desc_valid),
+      .i_s2_ready (u_dut.s2_desc_ready),
+      .i_s2_desc  (u_dut.s2_desc),
+      .i_sao_valid(u_dut.sao_valid),
+      .i_sao_ready(u_dut.sao_ready),
+      .i_sao      (u_dut.sao)
+  );
+
   // Register map from the software header
   int unsigned REG_ID, REG_BUILD, REG_CTRL, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE;
   int unsigned REG_JOB_PUSH, REG_JOB_REFUSE, REG_RESULT_BYTES, REG_RESULT_QP_SUM;
@@ -334,7 +350,7 @@ module tb_jr_venc;
   endfunction
 
   task automatic finish();
-    int assertion_errors = jr_tb_error_count() + u_mon.record_errors;
+    int assertion_errors = jr_tb_error_count() + u_mon.record_errors + u_sao_mon.orphans;
     if (assertion_errors > 0) begin
       $display("FAIL %0d assertion or monitor errors", assertion_errors);
       host.failed++;
@@ -659,6 +675,7 @@ module tb_jr_venc;
           record_mismatch == 0, $sformatf(
           "%s: %0d of %0d CTU records differ from the model", job.name, record_mismatch, model_lines
           ));
+      if (job.sao_luma || job.sao_chroma) check_sao(job, tag);
     end
 
     // Per-CTU size and stage cycles
@@ -714,10 +731,59 @@ module tb_jr_venc;
       $display("  %s: %0d CTUs miss a cycle target, reported in the report file", job.name, misses);
   endtask
 
+  // SAO parameters seen at the observation point against the model's, CTU by CTU, and
+  // the decision delay of every CTU against D_max
+  localparam int SAO_DELAY_MAX = 1200;
+
+  task automatic check_sao(job_t job, int tag);
+    int model_count = jr_tb_model_sao_count(job.slot);
+    int mismatch = 0;
+    longint worst = 0;
+    int late = 0;
+    check(u_sao_mon.count(tag) == model_count, $sformatf(
+          "%s: %0d SAO parameter sets seen, model has %0d", job.name, u_sao_mon.count(tag),
+          model_count));
+    for (int i = 0; i < model_count; i++) begin
+      string expected = jr_tb_model_sao(job.slot, i);
+      string seen = u_sao_mon.line(tag, i, job.sao_luma, job.sao_chroma);
+      if (seen != expected) begin
+        if (mismatch < 3) begin
+          $display("  SAO of CTU %0d differs", i);
+          $display("    model: %s", expected);
+          $display("    RTL:   %s", seen);
+        end
+        mismatch++;
+      end
+    end
+    check(mismatch == 0, $sformatf(
+          "%s: %0d of %0d SAO parameter sets differ from the model", job.name, mismatch,
+          model_count));
+
+    for (int i = 0; i < u_sao_mon.count(tag); i++) begin
+      longint delay = u_sao_mon.delays[tag][i];
+      if (delay > worst) worst = delay;
+      if (delay > SAO_DELAY_MAX) late++;
+    end
+    $fdisplay(report, "%s: SAO decision delay at most %0d cycles over %0d CTUs", job.name, worst,
+              u_sao_mon.count(tag));
+    check(late == 0, $sformatf(
+          "%s: %0d CTUs hand their SAO parameters over later than %0d cycles (worst %0d)",
+          job.name, late, SAO_DELAY_MAX, worst));
+  endtask
+
+  // +sao=N switches SAO on in the frame and decision tests: bit 0 luma, bit 1 chroma
+  function automatic void sao_plusarg(ref job_t job);
+    int flags;
+    if (!$value$plusargs("sao=%d", flags)) return;
+    job.sao_luma = flags[0];
+    job.sao_chroma = flags[1];
+  endfunction
+
   // Runs one job from start to checks
   task automatic run_frame(job_t job);
     bit model_ok;
     result_t result;
+    sao_plusarg(job);
     prepare_job(job, model_ok);
     push_job(job);
     wait_result(result);
@@ -761,7 +827,7 @@ module tb_jr_venc;
     report_path = {out_dir, "/report.txt"};
     void'($value$plusargs("report=%s", report_path));
     void'($urandom(seed));
-    test_name = (name == "frame" || name == "decision" || name == "config") ?
+    test_name = (name == "frame" || name == "decision" || name == "config" || name == "sao") ?
         {name, "-", case_name} : name;
     void'(jr_tb_mkdir(out_dir));
     report = $fopen(report_path, "w");
@@ -787,6 +853,7 @@ module tb_jr_venc;
       "config": test_frame(case_name);
       "b2b": test_back_to_back();
       "decision": test_decision(case_name);
+      "sao": test_sao(case_name);
       "reset": test_reset();
       "abort": test_abort();
       "axi-errors": test_axi_errors();

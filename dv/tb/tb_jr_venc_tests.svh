@@ -607,6 +607,114 @@ task automatic check_coverage(string wanted);
   check(hits > 0, $sformatf("coverage: %0d CTUs with the %s case", hits, wanted));
 endtask
 
+// Directed SAO cases on pictures made for them, with SAO on in both components
+task automatic test_sao(string name);
+  job_t job;
+  case (name)
+    "bands": begin
+      job = default_job("sao-bands", "saosteps", 200, 120, BIT_DEPTH == 10);
+      job.qp = 32;
+    end
+    "edges": begin
+      job = default_job("sao-edges", "saoedges", 256, 128, 1'b0);
+      job.qp = 27;
+    end
+    "merge": begin
+      job = default_job("sao-merge", "saorepeat", 320, 192, 1'b0);
+      job.qp = 32;
+      job.slice_ctus = 7;
+      job.rough_only = 1'b0;
+    end
+    "offsets8": begin
+      job = default_job("sao-offsets8", "saosteps", 200, 120, 1'b0);
+      job.qp = 32;
+    end
+    "offsets10": begin
+      job = default_job("sao-offsets10", "saosteps", 200, 120, 1'b1);
+      job.qp = 32;
+    end
+    default: begin
+      check(1'b0, {"unknown SAO case ", name});
+      return;
+    end
+  endcase
+  if (job.p010 && BIT_DEPTH == 8) begin
+    check(1'b0, {name, ": P010 needs a 10-bit build"});
+    return;
+  end
+  job.deblock_disable = 1'b0;
+  job.sao_luma = 1'b1;
+  job.sao_chroma = 1'b1;
+  basic_setup();
+  run_frame(job);
+  check_sao_coverage(name, job);
+endtask
+
+// The directed pictures must reach their case in the parameters the RTL decided
+task automatic check_sao_coverage(string name, job_t job);
+  int columns = (job.width + 63) / 64;
+  int limit = job.p010 ? 31 : 7;
+  bit found[string];
+  foreach (u_sao_mon.params[tag]) begin
+    foreach (u_sao_mon.params[tag][i]) begin
+      jr_sao_t sao;
+      int addr;
+      int slice;
+      sao = u_sao_mon.params[tag][i];
+      addr = u_sao_mon.addrs[tag][i];
+      slice = job.slice_ctus ? addr / job.slice_ctus * job.slice_ctus : 0;
+      if (!sao.merge_left && !sao.merge_up) begin
+        for (int c = 0; c < 3; c++) begin
+          logic [1:0] sao_type;
+          sao_type = (c == 0) ? sao.type_luma : sao.type_chroma;
+          if (sao_type == 2'd1 && sao.band_pos[c] == 5'd0) found["band 0"] = 1'b1;
+          if (sao_type == 2'd1 && sao.band_pos[c] >= 5'd28) found["band 28 to 31"] = 1'b1;
+          if (sao_type != 2'd0)
+            for (int k = 0; k < 4; k++) begin
+              if ($signed(sao.offset[c][k]) == limit) found["offset at +limit"] = 1'b1;
+              if ($signed(sao.offset[c][k]) == -limit) found["offset at -limit"] = 1'b1;
+            end
+        end
+        if (sao.type_luma == 2'd2) found[$sformatf("luma edge class %0d", sao.eo_luma)] = 1'b1;
+        if (sao.type_chroma == 2'd2)
+          found[$sformatf("chroma edge class %0d", sao.eo_chroma)] = 1'b1;
+      end
+      if (sao.merge_left) found["merge left"] = 1'b1;
+      if (sao.merge_up) found["merge up"] = 1'b1;
+      if (sao.merge_up && addr % columns == 0) found["merge up at the picture edge"] = 1'b1;
+      if (sao.merge_left && addr - columns < slice) found["merge left under a slice edge"] = 1'b1;
+      if (sao.merge_up && addr - columns == slice && slice % columns != 0)
+        found["merge up below a mid-row slice start"] = 1'b1;
+    end
+  end
+  case (name)
+    "bands": begin
+      check(found.exists("band 0"), "coverage: a band offset at band position 0");
+      check(found.exists("band 28 to 31"), "coverage: a band offset that covers band 31");
+    end
+    "edges": begin
+      for (int k = 0; k < 4; k++)
+      check(found.exists($sformatf("luma edge class %0d", k)), $sformatf(
+            "coverage: luma edge offset of class %0d", k));
+      check(found.exists("chroma edge class 0") || found.exists("chroma edge class 1") ||
+              found.exists("chroma edge class 2") || found.exists("chroma edge class 3"),
+            "coverage: a chroma edge offset");
+    end
+    "merge": begin
+      check(found.exists("merge up at the picture edge"),
+            "coverage: merge up in the left CTU column");
+      check(found.exists("merge left under a slice edge"),
+            "coverage: merge left in the first CTU row of a slice");
+      check(found.exists("merge up below a mid-row slice start"),
+            "coverage: merge up into the first CTU of a slice that starts in mid-row");
+    end
+    default: begin
+      check(found.exists("offset at +limit"), $sformatf("coverage: an offset of +%0d", limit));
+      check(found.exists("offset at -limit"), $sformatf("coverage: an offset of -%0d", limit));
+    end
+  endcase
+endtask
+
 // Random initial state, reset in mid-frame, reset after abort-done
 task automatic test_reset();
   job_t job = default_job("after-reset", "mandelbrot", 200, 120, 1'b0);

@@ -61,11 +61,67 @@ def chroma_extreme(x, y, component):
     return 1023 if (x + y + component) % 2 else 0
 
 
+STEP_BASES = ((0, 1023, 512, 300), (1023, 0, 300, 512))
+
+
+def sao_steps(x, y):
+    # Each CTU is flat at its base level with two 32x32 tiles 100 above or below it. The
+    # quantizer drops such small flat residuals, so large errors remain in few bands, at
+    # both ends of the sample range
+    base = STEP_BASES[(y // 64) % 2][(x // 64) % 4]
+    step = 100 if base < 512 else -100
+    return base + step if ((x // 32) + (y // 32)) % 2 else base
+
+
+def sao_steps_chroma(x, y, component):
+    base = STEP_BASES[(y // 32 + component) % 2][(x // 32) % 4]
+    step = 90 if base < 512 else -90
+    return base + step if ((x // 16) + (y // 16)) % 2 else base
+
+
+def sao_edges(x, y):
+    # Square-wave stripes with one orientation per CTU column, for the four edge classes
+    direction = (x // 64) % 4
+    position = (x, y, x + y, x - y)[direction]
+    return 300 if (position // 4) % 2 else 720
+
+
+def sao_edges_chroma(x, y, component):
+    direction = (x // 32) % 4
+    position = (x, y, x + y, x - y)[direction]
+    return 400 + 160 * component if (position // 3) % 2 else 620
+
+
+REPEAT_TEXTURES = (0, 1, 2, 3, 3)
+
+
+def sao_repeat(x, y):
+    # Every CTU repeats the CTU above it, and the last two CTU columns hold the same
+    # texture, so both merges win somewhere
+    u, v = x % 64, y % 64
+    texture = REPEAT_TEXTURES[(x // 64) % len(REPEAT_TEXTURES)]
+    if texture == 0:
+        return 512 + 260 * math.sin(u / 3.0) * math.cos(v / 5.0)
+    if texture == 1:
+        return 300 if (u // 8 + v // 8) % 2 else 700
+    if texture == 2:
+        return 512 + 300 * math.sin((u + 2 * v) / 4.0)
+    return 200 + 10 * u + (150 if (v // 16) % 2 else 0)
+
+
+def sao_repeat_chroma(x, y, component):
+    texture = REPEAT_TEXTURES[(x // 32) % len(REPEAT_TEXTURES)]
+    return 512 + 200 * math.sin((x % 32) / (2.0 + texture) + component) * math.cos((y % 32) / 4.0)
+
+
 CASES = [
     ("flat", 136, 72, flat, chroma_plain),
     ("stripes", 200, 120, stripes, chroma_ramp),
     ("checker", 136, 72, checker, chroma_ramp),
     ("extreme", 72, 40, extreme, chroma_extreme),
+    ("saosteps", 200, 120, sao_steps, sao_steps_chroma),
+    ("saoedges", 256, 128, sao_edges, sao_edges_chroma),
+    ("saorepeat", 320, 192, sao_repeat, sao_repeat_chroma),
 ]
 
 
