@@ -18,7 +18,7 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - Neighbour data is overwritten before its last reader. The next CTU still reads the above-left corner after the current CTU's bottom row is stored, a speculative quadrant reconstruction writes the top line before the 64x64 CU wins, and the loop filter needs side data of slots that were reused.
      - serious
      - The top line is written only from a committed CTU and the corner samples are kept in registers. Speculative work is rolled back. The loop filter keeps its own QpY line, SAO parameter line and left-column side data.
-     - ``test-top-decision-stripes`` (modes 11 to 25 at CTU starts) and ``test-top-decision-64`` (a 64x64 CU winning after speculative quadrant reconstruction), both against the decoder and the model.
+     - ``test-top-decision-stripes`` (modes 11 to 25 at CTU starts) and ``test-top-decision-64`` (a 64x64 CU winning after speculative quadrant reconstruction), both against the decoder and the model. SAO merge-up across CTU rows in ``test-top-sao-merge``.
    * - The hard frame cap is not a bound when SAO, headers, flush and emulation prevention are left out, and the fallback of one 64x64 CU cannot be coded at the picture edge.
      - serious
      - Bounds include worst-case SAO and a 3/2 factor for emulation prevention. The reserve uses the CTU's implicit partition with SAO off. Header bytes are subtracted at frame start and sizes are counted after emulation prevention.
@@ -62,7 +62,7 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - SAO merge is decided per component, but the merge flags cover all three and Cb and Cr share type and class.
      - minor
      - The decision follows the syntax, with a joint merge and a joint chroma type and class.
-     - Not yet (SAO not built).
+     - ``test-top-sao-merge`` (merge-up in the left CTU column, merge-left under a slice edge, merge-up into a slice start in mid-row), and the parameters of every CTU against the model in every ``test-top-sao-*`` run.
    * - A 64-byte row segment with a 416-byte stride crosses 4 KB, so one burst per segment and no 4 KB crossing cannot both hold.
      - minor
      - Segments are split at 4 KB, and bases and strides must be multiples of 16 bytes.

@@ -44,6 +44,7 @@ When a frame's result entry arrives, the testbench checks:
 * the decode: the frame's bytes from the ring are written to a file and decoded with ``ffmpeg -v error -i frame.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``). The test fails when ffmpeg prints anything, and the decoded picture must equal the reconstruction that the block wrote back, bit for bit;
 * the reconstruction area: the pad between the picture rows and the stride, filled with a guard pattern beforehand, must be untouched;
 * the model: the stream must equal the model's byte for byte, the reconstruction must equal the model's, and every CTU record must equal the model's line. When the model cannot run, these comparisons count as failures;
+* the SAO parameters, in a job with a slice SAO flag set: the parameters of every CTU at the ``sao`` observation point must equal the model's SAO record, and ``sao_valid`` must rise within D_max of the algorithm document after the CTU's ``s2_desc`` handshake (the worst delay goes into the report file);
 * the per-CTU size: every CTU's coded bits from the coder feedback must be at most 5 x RawCtuBits / 3 (81,920 bits at 8 bits and 102,400 at 10 bits);
 * the stage cycles (below).
 
@@ -148,6 +149,18 @@ Each test is a make target, and ``make test`` runs them all. Tests of the defaul
    * - ``test-top-apb-b8w1920c2``
      - The APB test in an 8-bit build, including the FORMAT refusal of P010
      - Build parameters
+   * - ``test-top-sao-frame-*``, ``test-top-sao-decision-*``, ``test-top-sao-b8w1920c2``, ``-b10w1920c4``, ``-b8w4096c3``
+     - The frame and decision tests above, and the full-decision frame of each other build, again with both slice SAO flags set (luma alone in ``-frame-200x120``, chroma alone in ``-frame-100x58``)
+     - SAO decision, syntax and application against the model and the decoder, in every build
+   * - ``test-top-sao-bands``, ``-offsets8``, ``-offsets10``
+     - ``saosteps`` 200x120 at QP 32, in P010 (NV12 in an 8-bit build), NV12 and P010. The RTL's parameters must contain band position 0, a band position from 28 to 31, and offsets of ``+omax`` and ``-omax``. ``-offsets8`` also runs in ``b8w1920c2``.
+     - Band positions at both ends, including the wrap past band 31, and offsets at their 8- and 10-bit limits
+   * - ``test-top-sao-edges``
+     - ``saoedges`` 256x128 at QP 27. The RTL's parameters must contain luma edge offset in each of the four classes and a chroma edge offset.
+     - Every edge class
+   * - ``test-top-sao-merge``
+     - ``saorepeat`` 320x192 with the full decision at QP 32, in slices of seven CTUs. The RTL must merge up in the left CTU column, merge left in the first CTU row of a slice, and merge up into the first CTU of a slice that starts in mid-row.
+     - Joint merges at the picture edge and at slice edges (review case 13)
 
 Review cases
 ------------
@@ -175,13 +188,15 @@ The table gives the top-level coverage of the review cases that need a running b
      - ``test-top-reset``
    * - Back-to-back jobs that change format, size and recon address
      - ``test-top-b2b``
+   * - SAO merges over all three components with a joint chroma type and class
+     - ``test-top-sao-merge``, and every ``test-top-sao-*`` run compares each CTU's parameters with the model
 
 Not written yet
 ---------------
 
 * A directed all-4x4 CTU for the stage-2 work limit.
 * Differing QG QPs (review case 1). They need rate control, and the model only spreads QG QPs through a test hook that has no register.
-* Rate control, the frame cap and two-pass frames, byte-limited dependent segments, SAO, unit clock-enable changes under traffic, and the RING_SPACE interrupt with RING_THRESH. The testbench sets a wide-open work budget because the model has no work limit yet.
+* Rate control, the frame cap and two-pass frames, byte-limited dependent segments (and SAO merges across them), SAO at a CTU coded at its reserve, unit clock-enable changes under traffic, and the RING_SPACE interrupt with RING_THRESH. The testbench sets a wide-open work budget because the model has no work limit yet.
 * The bit allowance, once it is built: 8-bit noise at QP 22 inside H.265's per-CTU limit must keep its residuals, and a 64x64 picture with a target of 8,000 bits and a cap of 10,000 must stay within 5% of its target (charging each regular bin its adapted state's largest cost, not 6 bits).
 * The frame cap, once it is built: a frame whose last CTU has an allowance between its reserve and its worst-case non-residual syntax (NxN everywhere, 256 non-MPM modes, SAO on) must stay at or below its cap.
 * Early termination, once it is built: quadrants in which 64x64 candidates would be stopped just above the best 32x32 cost must still give the 64x64 decision of the model without stop rules.
