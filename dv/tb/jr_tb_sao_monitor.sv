@@ -23,10 +23,10 @@ module jr_tb_sao_monitor
 
   // The loop filter takes CTUs in the order stage 2 hands them over, and gives one
   // parameter set per CTU in the same order
-  ctu_key_t pending[$];
-  jr_sao_t  params   [int][$];
-  int       addrs    [int][$];
-  longint   delays   [int][$];
+  ctu_key_t pending     [$];
+  jr_sao_t  params      [int][$];
+  int       addrs       [int][$];
+  longint   delays      [int][$];
   int       orphans = 0;
   longint   now = 0;
 
@@ -64,6 +64,12 @@ module jr_tb_sao_monitor
     return params.exists(tag) ? params[tag].size() : 0;
   endfunction
 
+  // Offsets are six-bit two's complement values
+  function automatic int offset(jr_sao_t sao, int c, int k);
+    int value = int'(sao.offset[c][k]);
+    return value >= 32 ? value - 64 : value;
+  endfunction
+
   function automatic string component_text(jr_sao_t sao, int c);
     logic [1:0] sao_type = (c == 0) ? sao.type_luma : sao.type_chroma;
     logic [1:0] eo_class = (c == 0) ? sao.eo_luma : sao.eo_chroma;
@@ -75,23 +81,15 @@ module jr_tb_sao_monitor
       2'd2: text = $sformatf(" %s edge %0d", name, eo_class);
       default: return $sformatf(" %s type3", name);
     endcase
-    return {
-      text,
-      $sformatf(
-          " %0d,%0d,%0d,%0d",
-          $signed(sao.offset[c][0]),
-          $signed(sao.offset[c][1]),
-          $signed(sao.offset[c][2]),
-          $signed(sao.offset[c][3])
-      )
-    };
+    for (int k = 0; k < 4; k++) text = {text, $sformatf("%s%0d", k ? "," : " ", offset(sao, c, k))};
+    return text;
   endfunction
 
   // Only what the syntax carries is printed, so fields left over in a merged or
   // switched-off component do not count
   function automatic string line(int tag, int index, bit sao_luma, bit sao_chroma);
     jr_sao_t sao;
-    string text;
+    string   text;
     if (index >= count(tag)) return "(none)";
     sao  = params[tag][index];
     text = $sformatf("sao %0d", addrs[tag][index]);

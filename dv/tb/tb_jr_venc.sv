@@ -741,8 +741,13 @@ module tb_jr_venc;
     longint worst = 0;
     int late = 0;
     check(u_sao_mon.count(tag) == model_count, $sformatf(
-          "%s: %0d SAO parameter sets seen, model has %0d", job.name, u_sao_mon.count(tag),
-          model_count));
+          "%s: %0d SAO parameter sets seen, model has %0d",
+          job.name,
+          u_sao_mon.count(
+              tag
+          ),
+          model_count
+          ));
     for (int i = 0; i < model_count; i++) begin
       string expected = jr_tb_model_sao(job.slot, i);
       string seen = u_sao_mon.line(tag, i, job.sao_luma, job.sao_chroma);
@@ -756,8 +761,8 @@ module tb_jr_venc;
       end
     end
     check(mismatch == 0, $sformatf(
-          "%s: %0d of %0d SAO parameter sets differ from the model", job.name, mismatch,
-          model_count));
+          "%s: %0d of %0d SAO parameter sets differ from the model", job.name, mismatch, model_count
+          ));
 
     for (int i = 0; i < u_sao_mon.count(tag); i++) begin
       longint delay = u_sao_mon.delays[tag][i];
@@ -768,14 +773,18 @@ module tb_jr_venc;
               u_sao_mon.count(tag));
     check(late == 0, $sformatf(
           "%s: %0d CTUs hand their SAO parameters over later than %0d cycles (worst %0d)",
-          job.name, late, SAO_DELAY_MAX, worst));
+          job.name,
+          late,
+          SAO_DELAY_MAX,
+          worst
+          ));
   endtask
 
   // +sao=N switches SAO on in the frame and decision tests: bit 0 luma, bit 1 chroma
   function automatic void sao_plusarg(ref job_t job);
     int flags;
     if (!$value$plusargs("sao=%d", flags)) return;
-    job.sao_luma = flags[0];
+    job.sao_luma   = flags[0];
     job.sao_chroma = flags[1];
   endfunction
 

@@ -660,8 +660,8 @@ task automatic check_sao_coverage(string name, job_t job);
       jr_sao_t sao;
       int addr;
       int slice;
-      sao = u_sao_mon.params[tag][i];
-      addr = u_sao_mon.addrs[tag][i];
+      sao   = u_sao_mon.params[tag][i];
+      addr  = u_sao_mon.addrs[tag][i];
       slice = job.slice_ctus ? addr / job.slice_ctus * job.slice_ctus : 0;
       if (!sao.merge_left && !sao.merge_up) begin
         for (int c = 0; c < 3; c++) begin
@@ -671,8 +671,8 @@ task automatic check_sao_coverage(string name, job_t job);
           if (sao_type == 2'd1 && sao.band_pos[c] >= 5'd28) found["band 28 to 31"] = 1'b1;
           if (sao_type != 2'd0)
             for (int k = 0; k < 4; k++) begin
-              if ($signed(sao.offset[c][k]) == limit) found["offset at +limit"] = 1'b1;
-              if ($signed(sao.offset[c][k]) == -limit) found["offset at -limit"] = 1'b1;
+              if (u_sao_mon.offset(sao, c, k) == limit) found["offset at +limit"] = 1'b1;
+              if (u_sao_mon.offset(sao, c, k) == -limit) found["offset at -limit"] = 1'b1;
             end
         end
         if (sao.type_luma == 2'd2) found[$sformatf("luma edge class %0d", sao.eo_luma)] = 1'b1;
@@ -696,8 +696,8 @@ task automatic check_sao_coverage(string name, job_t job);
       for (int k = 0; k < 4; k++)
       check(found.exists($sformatf("luma edge class %0d", k)), $sformatf(
             "coverage: luma edge offset of class %0d", k));
-      check(found.exists("chroma edge class 0") || found.exists("chroma edge class 1") ||
-              found.exists("chroma edge class 2") || found.exists("chroma edge class 3"),
+      check(found.exists("chroma edge class 0") || found.exists("chroma edge class 1"
+            ) || found.exists("chroma edge class 2") || found.exists("chroma edge class 3"),
             "coverage: a chroma edge offset");
     end
     "merge": begin
