@@ -64,6 +64,40 @@ module jr_tb_sao_monitor
     return params.exists(tag) ? params[tag].size() : 0;
   endfunction
 
+  // Field rules of the observation point: a merged set carries its neighbour's parameters,
+  // and a component that is off or switched off by its slice flag is all zero
+  function automatic string field_error(int tag, int index, bit sao_luma, bit sao_chroma,
+                                        int columns);
+    jr_sao_t sao = params[tag][index];
+    jr_sao_t neighbour;
+    int addr = addrs[tag][index];
+    int from = -1;
+    if (sao.merge_left) from = addr - 1;
+    else if (sao.merge_up) from = addr - columns;
+    if (from >= 0) begin
+      int found = -1;
+      foreach (addrs[tag][i]) if (addrs[tag][i] == from) found = i;
+      if (found < 0)
+        return $sformatf("CTU %0d merges from CTU %0d, which was not seen", addr, from);
+      neighbour = params[tag][found];
+      neighbour.merge_left = sao.merge_left;
+      neighbour.merge_up = sao.merge_up;
+      if (sao != neighbour)
+        return $sformatf(
+            "CTU %0d does not carry the parameters of CTU %0d it merges from", addr, from
+        );
+      return "";
+    end
+    if ((!sao_luma || sao.type_luma == 2'd0) &&
+        (sao.type_luma != 2'd0 || sao.eo_luma != 2'd0 || sao.band_pos[0] != '0 || sao.offset[0] != '0))
+      return $sformatf("CTU %0d luma is off but its fields are not zero", addr);
+    if ((!sao_chroma || sao.type_chroma == 2'd0) &&
+        (sao.type_chroma != 2'd0 || sao.eo_chroma != 2'd0 || sao.band_pos[2:1] != '0 ||
+         sao.offset[2:1] != '0))
+      return $sformatf("CTU %0d chroma is off but its fields are not zero", addr);
+    return "";
+  endfunction
+
   // Offsets are six-bit two's complement values
   function automatic int offset(jr_sao_t sao, int c, int k);
     int value = int'(sao.offset[c][k]);

@@ -740,6 +740,7 @@ module tb_jr_venc;
     int mismatch = 0;
     longint worst = 0;
     int late = 0;
+    int field_errors = 0;
     check(u_sao_mon.count(tag) == model_count, $sformatf(
           "%s: %0d SAO parameter sets seen, model has %0d",
           job.name,
@@ -762,6 +763,21 @@ module tb_jr_venc;
     end
     check(mismatch == 0, $sformatf(
           "%s: %0d of %0d SAO parameter sets differ from the model", job.name, mismatch, model_count
+          ));
+
+    for (int i = 0; i < u_sao_mon.count(tag); i++) begin
+      string error = u_sao_mon.field_error(
+          tag, i, job.sao_luma, job.sao_chroma, (job.width + 63) / 64
+      );
+      if (error != "") begin
+        if (field_errors < 3) $display("  %s", error);
+        field_errors++;
+      end
+    end
+    check(field_errors == 0, $sformatf(
+          "%s: %0d SAO parameter sets break the field rules of the observation point",
+          job.name,
+          field_errors
           ));
 
     for (int i = 0; i < u_sao_mon.count(tag); i++) begin
