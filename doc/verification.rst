@@ -149,8 +149,8 @@ Each test is a make target, and ``make test`` runs them all. Tests of the defaul
    * - ``test-top-apb-b8w1920c2``
      - The APB test in an 8-bit build, including the FORMAT refusal of P010
      - Build parameters
-   * - ``test-top-sao-frame-*``, ``test-top-sao-decision-*``, ``test-top-sao-b8w1920c2``, ``-b10w1920c4``, ``-b8w4096c3``
-     - The frame and decision tests above, and the full-decision frame of each other build, again with both slice SAO flags set (luma alone in ``-frame-200x120``, chroma alone in ``-frame-100x58``)
+   * - ``test-top-sao-frame-*``, ``test-top-sao-decision-*``, ``-b2b``, ``-axi-errors``, ``test-top-sao-b8w1920c2``, ``-b10w1920c4``, ``-b8w4096c3``
+     - The frame, decision, back-to-back and AXI error tests above, and the full-decision frame of each other build, again with both slice SAO flags set (luma alone in ``-frame-200x120``, chroma alone in ``-frame-100x58``)
      - SAO decision, syntax and application against the model and the decoder, in every build
    * - ``test-top-sao-bands``, ``-offsets8``, ``-offsets10``
      - ``saosteps`` 200x120 at QP 32, in P010 (NV12 in an 8-bit build), NV12 and P010. The RTL's parameters must contain band position 0, a band position from 28 to 31, and offsets of ``+omax`` and ``-omax``. ``-offsets8`` also runs in ``b8w1920c2``.

@@ -1,4 +1,4 @@
-/* Sample adaptive offset: parameters, syntax and application */
+/* Sample adaptive offset: statistics, decision, syntax, records and application */
 #include <stdlib.h>
 #include <string.h>
 #include "model.h"

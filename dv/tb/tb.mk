@@ -83,6 +83,8 @@ $(eval $(call top_test,sao-frame-extreme,b10w4096c3,+test=frame +case=extreme +s
 $(eval $(call top_test,sao-decision-64,b10w4096c3,+test=decision +case=64 +sao=3))
 $(eval $(call top_test,sao-decision-slices,b10w4096c3,+test=decision +case=slices +sao=3 +timeout=1000000))
 $(eval $(call top_test,sao-decision-qg2,b10w4096c3,+test=decision +case=qg2 +sao=3 +timeout=1000000))
+$(eval $(call top_test,sao-b2b,b10w4096c3,+test=b2b +sao=3 +timeout=1000000))
+$(eval $(call top_test,sao-axi-errors,b10w4096c3,+test=axi-errors +sao=3))
 $(eval $(call top_test,sao-b8w1920c2,b8w1920c2,+test=frame +case=full +sao=3))
 $(eval $(call top_test,sao-b10w1920c4,b10w1920c4,+test=frame +case=full +sao=3))
 $(eval $(call top_test,sao-b8w4096c3,b8w4096c3,+test=frame +case=full +sao=3))

@@ -497,8 +497,10 @@ task automatic test_back_to_back();
   result_t first_result, second_result;
   int row = first.width * (first.p010 ? 2 : 1);
 
-  first.deblock_disable = 1'b0;
+  first.deblock_disable  = 1'b0;
   second.deblock_disable = 1'b0;
+  sao_plusarg(first);
+  sao_plusarg(second);
   second.slot = 1;
   second.src_luma = 32'h1100_0000;
   second.src_chroma = 32'h1108_0000;
@@ -838,6 +840,7 @@ task automatic test_axi_errors();
   logic [31:0] value;
 
   job.deblock_disable = 1'b0;
+  sao_plusarg(job);
   basic_setup();
   prepare_job(job, model_ok);
   u_mem.set_read_errors(job.src_luma + job.src_stride * 8, job.src_luma + job.src_stride * 8 + 15);
