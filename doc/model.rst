@@ -230,7 +230,7 @@ The algorithm document leaves some details to the implementation. The model sett
 Tests
 -----
 
-``make sources`` writes the test pictures into ``build/cases/`` with ffmpeg's lavfi sources (testsrc2, mandelbrot and a 10-bit noise picture, in NV12 and P010). The sizes are 64x64, 72x40, 100x58, 200x120, 64x200 (one CTU wide), 416x56 (one CTU high), 416x240 (two frames of testsrc2) and 4096x128. ``dv/tests/cases/make_cases.py`` adds seven directed pictures of its own, in both formats: an almost flat picture (64x64 CUs, CUs without residual at QG starts), diagonal stripes that change direction every CTU (modes 11 to 25 at CTU starts), a 4x4 checkerboard, full-swing samples alternating every pixel (NxN CUs, the largest levels at QP 0, long escape codes), and three SAO pictures. ``saosteps`` (200x120) has flat CTUs near black and near white with 32x32 tiles 100 steps (10-bit) away, which the quantizer leaves as large flat errors, so at QP 32 the decision takes band positions at both ends and offsets at ``+omax`` and ``-omax``. ``saoedges`` (256x128) has square-wave stripes of one orientation per CTU column, which give every luma edge class at QP 27. ``saorepeat`` (320x192) repeats each CTU in the row below and holds the same texture in its last two CTU columns, so that in slices of seven CTUs both merges occur in the left column, under a slice edge and below a slice start in mid-row. Nothing generated is committed.
+``make sources`` writes the test pictures into ``build/cases/`` with ffmpeg's lavfi sources (testsrc2, mandelbrot and a 10-bit noise picture, in NV12 and P010). The sizes are 64x64, 72x40, 100x58, 200x120, 64x200 (one CTU wide), 416x56 (one CTU high), 416x240 (two frames of testsrc2) and 4096x128. ``dv/tests/cases/make_cases.py`` adds seven directed pictures of its own, in both formats: an almost flat picture (64x64 CUs, CUs without residual at QG starts), diagonal stripes that change direction every CTU (modes 11 to 25 at CTU starts), a 4x4 checkerboard, full-swing samples alternating every pixel (NxN CUs, the largest levels at QP 0, long escape codes), and three SAO pictures. ``saosteps`` (200x120) has flat CTUs near black and near white with 32x32 tiles 100 steps (10-bit) away, which the quantizer leaves as large flat errors, so at QP 32 the decision takes band positions at both ends and offsets at ``+omax`` and ``-omax``. ``saoedges`` (256x128) has square-wave stripes of one orientation per CTU column, which give every luma edge class at QP 27. ``saorepeat`` (320x192) repeats every CTU row in the row below and holds the same texture in its last two CTU columns. In slices of seven CTUs with the full decision at QP 32, merge-up then occurs in the left CTU column and below a slice start in mid-row, and merge-left in the first CTU row of a slice. Nothing generated is committed.
 
 ``make test-model`` encodes every picture under nine jobs: full and rough-only decision, QP 0, 17, 22, 27, 32, 37 and 51, sign hiding, transform skip, one to three CTUs per slice, deblocking on and off with offsets, SAO flags on and off, chroma QP offsets, QG depths 0 to 2 with spread QG QPs (so ``cu_qp_delta`` takes nonzero values and the 64x64 candidates run at QG 0's QP), rounding offset 85 and RDO_CAND 2 to 4. Three more jobs take their SAO parameters from ``--sao-pattern`` (both components in slices of four CTUs, luma alone, chroma alone). SAO flags are on by default, so most jobs also run the SAO decision. The 4096x128 pictures run four of the jobs. Each stream is decoded with ``ffmpeg -i stream.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``), and the test fails when the decoder prints anything or its picture differs from the model's reconstruction in any byte. The small pictures also run the exhaustive decision. It also runs ``build/model/test_library``, which encodes four pictures in sequence and again in four concurrent threads and requires identical outputs, compares the flat entry with the structured one, and checks that a short buffer and a job with QP 52 are refused. The last line is ``N passed, M failed``.
 
