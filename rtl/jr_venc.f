@@ -35,6 +35,8 @@ rtl/pred/jr_pred.sv
 rtl/pred/jr_pred_blk.sv
 rtl/pred/jr_pred_edge_store.sv
 rtl/pred/jr_pred_ref.sv
+rtl/rc/jr_rc_tab_pkg.sv
+rtl/rc/jr_rc_pkg.sv
 rtl/rc/jr_rc.sv
 rtl/rdo/jr_rate.sv
 rtl/rdo/jr_rdo.sv
@@ -57,6 +59,7 @@ rtl/xfm/jr_itx.sv
 rtl/xfm/jr_xfm.sv
 rtl/xfm/jr_xfm_fast4.sv
 rtl/xfm/jr_xfm_mat.sv
+rtl/xfm/jr_xfm_tstore.sv
 rtl/xfm/jr_xfm_pass.sv
 rtl/xfm/jr_xfm_quant.sv
 rtl/xfm/jr_xfm_sdh.sv

@@ -218,6 +218,37 @@ typedef struct sao_params {
     sao_component component[3];
 } sao_params;
 
+/* Rate control of one frame, kept across its two passes */
+typedef struct rate_control {
+    int enabled;
+    int qp;
+    int qg_depth;
+    int bit_depth;
+    int ctu_count;
+    uint32_t target;
+    uint32_t cap;
+    int two_pass;
+    int pass;
+    int slices;
+    int first_slices;
+    uint32_t satd_total;
+    uint32_t *bits;
+    uint32_t *first_bits;
+    int *offset;
+    uint8_t *reported;
+    uint8_t *first_reported;
+} rate_control;
+
+int rc_log2(uint32_t x);
+uint64_t cabac_shifts(const cabac_coder *coder);
+void ratectl_init(rate_control *rc, const jr_model_job *job, int ctu_count);
+void ratectl_free(rate_control *rc);
+void ratectl_start_pass(rate_control *rc, int pass);
+void ratectl_report(rate_control *rc, int first_pass, int address, uint64_t bits);
+int ratectl_waiting(const rate_control *rc, int address);
+int ratectl_ctu(rate_control *rc, int address, int slice_start, uint32_t satd_ctu,
+                const uint32_t *satd_qg, int *qg_qp);
+
 /* Whole encoder state for one job */
 typedef struct encoder {
     jr_model_job job;
@@ -246,6 +277,8 @@ typedef struct encoder {
     ctu_decision decision;
     ctu_syntax syntax;
     int qg_qp[16];
+    rate_control *rc;
+    uint32_t qp_sum;
 
     cabac_coder coder;
     uint8_t contexts[NUM_CTX];
@@ -286,6 +319,10 @@ void forward_transform(const int32_t *residual, int log2_size, int use_dst,
                        int bit_depth, int64_t *coefficients);
 void inverse_transform(const int32_t *coefficients, int log2_size, int use_dst,
                        int bit_depth, int32_t *residual);
+void forward_transform_skip(const int32_t *residual, int log2_size, int bit_depth,
+                            int64_t *coefficients);
+void inverse_transform_skip(const int32_t *coefficients, int log2_size, int bit_depth,
+                            int32_t *residual);
 int quantize(const int64_t *coefficients, int log2_size, int qp, int bit_depth,
              int quant_offset, int sign_hiding, int scan_index, int16_t *levels);
 void dequantize(const int16_t *levels, int log2_size, int qp, int bit_depth,

@@ -153,7 +153,7 @@ module jr_regs
   logic setup;
   logic access;
   logic wr_access;
-  logic rd_setup;
+  logic rd_access;
 
   // Registers
   logic [NUM_JOB_REGS-1:0][31:0] job_r;
@@ -166,13 +166,12 @@ module jr_regs
   logic [AXI_ADDR_W-1:0] ring_rptr_r;
   logic [AXI_ADDR_W-1:0] ring_thresh_r;
 
-  // Decoded access, captured in the setup phase
+  // Address decoded in the setup phase
   logic [WORD_W-1:0] word_r;
   logic mapped_r;
-  logic [APB_DATA_W-1:0] rd_data_r;
   logic [WORD_W-1:0] setup_word;
   logic setup_mapped;
-  logic [APB_DATA_W-1:0] setup_rd_data;
+  logic [APB_DATA_W-1:0] rd_data;
 
   // Write strobes
   logic [31:0] wr_mask;
@@ -201,6 +200,11 @@ module jr_regs
   logic [CTU_ADDR_W:0] frame_ctus_r;
   logic start_now;
   logic frame_end;
+  logic pass_end;
+  logic rec_en_job_r;
+  logic [PIC_DIM_W-CTB_LOG2-1:0] staged_ctus_w;
+  logic [PIC_DIM_W-CTB_LOG2-1:0] staged_ctus_h;
+  logic [CTU_COUNT_W-1:0] staged_ctus;
   logic abort_done;
 
   // Result FIFO
@@ -225,7 +229,7 @@ module jr_regs
   assign setup = i_psel && !i_penable;
   assign access = i_psel && i_penable;
   assign wr_access = access && i_pwrite && mapped_r;
-  assign rd_setup = setup && !i_pwrite;
+  assign rd_access = access && !i_pwrite;
 
   // Byte strobes to bit mask
   always_comb begin
@@ -251,55 +255,53 @@ module jr_regs
     end
   end
 
-  // Read data
+  // Read data, taken from the registers as they stand in the access phase
   always_comb begin
-    setup_rd_data = '0;
-    unique case (setup_word)
-      W_ID: setup_rd_data = ID_VALUE;
-      W_BUILD: setup_rd_data = BUILD_VALUE;
+    rd_data = '0;
+    unique case (word_r)
+      W_ID: rd_data = ID_VALUE;
+      W_BUILD: rd_data = BUILD_VALUE;
       W_STATUS: begin
-        setup_rd_data[0] = frame_active_r;
-        setup_rd_data[1] = aborting_r;
-        setup_rd_data[6:4] = queue_count_r;
-        setup_rd_data[10:8] = result_count;
+        rd_data[0] = frame_active_r;
+        rd_data[1] = aborting_r;
+        rd_data[6:4] = queue_count_r;
+        rd_data[10:8] = result_count;
       end
-      W_IRQ_STATUS: setup_rd_data[IRQ_W-1:0] = irq_status_r;
-      W_IRQ_ENABLE: setup_rd_data[IRQ_W-1:0] = irq_enable_r;
-      W_JOB_REFUSE: setup_rd_data[REFUSE_W-1:0] = refuse_r;
-      W_RESULT_BYTES: setup_rd_data = result_empty ? '0 : result_head.bytes;
-      W_RESULT_QP_SUM: setup_rd_data = result_empty ? '0 : result_head.qp_sum;
+      W_IRQ_STATUS: rd_data[IRQ_W-1:0] = irq_status_r;
+      W_IRQ_ENABLE: rd_data[IRQ_W-1:0] = irq_enable_r;
+      W_JOB_REFUSE: rd_data[REFUSE_W-1:0] = refuse_r;
+      W_RESULT_BYTES: rd_data = result_empty ? '0 : result_head.bytes;
+      W_RESULT_QP_SUM: rd_data = result_empty ? '0 : result_head.qp_sum;
       W_RESULT_FLAGS:
       if (!result_empty) begin
-        setup_rd_data[0] = 1'b1;
-        setup_rd_data[1] = result_head.err_read;
-        setup_rd_data[2] = result_head.err_write;
-        setup_rd_data[3] = result_head.aborted;
-        setup_rd_data[4] = result_head.oversize_seg;
-        setup_rd_data[9:8] = result_head.tag;
-        setup_rd_data[16+:CTU_ADDR_W+1] = result_head.ctus;
+        rd_data[0] = 1'b1;
+        rd_data[1] = result_head.err_read;
+        rd_data[2] = result_head.err_write;
+        rd_data[3] = result_head.aborted;
+        rd_data[4] = result_head.oversize_seg;
+        rd_data[9:8] = result_head.tag;
+        rd_data[16+:CTU_ADDR_W+1] = result_head.ctus;
       end
-      W_RESULT_OFFSET: setup_rd_data = result_empty ? '0 : result_head.abort_offset;
-      W_RING_BASE: setup_rd_data = ring_base_r;
-      W_RING_SIZE: setup_rd_data = ring_size_r;
-      W_RING_WPTR: setup_rd_data = i_ring_wptr;
-      W_RING_RPTR: setup_rd_data = ring_rptr_r;
-      W_RING_THRESH: setup_rd_data = ring_thresh_r;
+      W_RESULT_OFFSET: rd_data = result_empty ? '0 : result_head.abort_offset;
+      W_RING_BASE: rd_data = ring_base_r;
+      W_RING_SIZE: rd_data = ring_size_r;
+      W_RING_WPTR: rd_data = i_ring_wptr;
+      W_RING_RPTR: rd_data = ring_rptr_r;
+      W_RING_THRESH: rd_data = ring_thresh_r;
       default:
-      if (setup_mapped && setup_word >= W_JOB_FIRST) begin
-        setup_rd_data = job_r[4'(setup_word-W_JOB_FIRST)];
+      if (mapped_r && word_r >= W_JOB_FIRST) begin
+        rd_data = job_r[4'(word_r-W_JOB_FIRST)];
       end
     endcase
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      word_r    <= '0;
-      mapped_r  <= 1'b0;
-      rd_data_r <= '0;
+      word_r   <= '0;
+      mapped_r <= 1'b0;
     end else if (setup) begin
-      word_r    <= setup_word;
-      mapped_r  <= setup_mapped;
-      rd_data_r <= rd_setup ? setup_rd_data : '0;
+      word_r   <= setup_word;
+      mapped_r <= setup_mapped;
     end
   end
 
@@ -319,7 +321,7 @@ module jr_regs
   assign push_ok   = wr_push && (push_reasons == '0);
 
   assign o_pready  = 1'b1;
-  assign o_prdata  = rd_data_r;
+  assign o_prdata  = rd_access ? rd_data : '0;
   assign o_pslverr = access && (!mapped_r || (wr_push && !push_ok) || wr_ring_locked);
 
   // Staging and control registers
@@ -357,7 +359,14 @@ module jr_regs
     end
   end
 
-  // Staged job as a shadow set
+  // Staged job as a shadow set. A job of at most TWO_PASS CTUs with rate
+  // control on runs a first pass before the coded one.
+  assign staged_ctus_w = job_r[J_PIC_SIZE][PIC_DIM_W-1:CTB_LOG2] +
+                         (PIC_DIM_W-CTB_LOG2)'(job_r[J_PIC_SIZE][CTB_LOG2-1:0] != '0);
+  assign staged_ctus_h = job_r[J_PIC_SIZE][16+CTB_LOG2+:PIC_DIM_W-CTB_LOG2] +
+                         (PIC_DIM_W-CTB_LOG2)'(job_r[J_PIC_SIZE][16+:CTB_LOG2] != '0);
+  assign staged_ctus = CTU_COUNT_W'(staged_ctus_w) * CTU_COUNT_W'(staged_ctus_h);
+
   always_comb begin
     staged_cfg                  = '0;
     staged_cfg.src_luma_base    = job_r[J_SRC_LUMA];
@@ -374,6 +383,8 @@ module jr_regs
     staged_cfg.qg_depth         = job_r[J_QP][9:8];
     staged_cfg.rc_en            = job_r[J_QP][16];
     staged_cfg.two_pass_ctus    = job_r[J_QP][30:24];
+    staged_cfg.first_pass       = staged_cfg.rc_en && staged_cfg.two_pass_ctus != '0 &&
+                                  staged_ctus <= CTU_COUNT_W'(staged_cfg.two_pass_ctus);
     staged_cfg.target_bits      = job_r[J_TARGET_BITS];
     staged_cfg.cap_bits         = job_r[J_CAP_BITS];
     staged_cfg.slice_ctus       = job_r[J_SLICE][CTU_ADDR_W-1:0];
@@ -472,6 +483,10 @@ module jr_regs
                      ((age_r == AGE_W'(MIN_FRAME_CYCLES)) || (aborting_r && !abort_r));
   assign abort_done = aborting_r && !abort_r && i_frame_idle;
 
+  // The first pass of a two-pass frame ends without a result, and the same job
+  // starts again at once as the coded pass
+  assign pass_end = frame_end && cfg_r.first_pass && !aborting_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       frame_start_r  <= 1'b0;
@@ -481,15 +496,15 @@ module jr_regs
       age_r          <= '0;
       tag_r          <= '0;
     end else begin
-      frame_start_r <= start_now;
+      frame_start_r <= start_now || pass_end;
       abort_r       <= wr_ctrl_abort;
       if (start_now) begin
         frame_active_r <= 1'b1;
         tag_r          <= tag_r + 1'b1;
-      end else if (frame_end) begin
+      end else if (frame_end && !pass_end) begin
         frame_active_r <= 1'b0;
       end
-      if (start_now) begin
+      if (start_now || pass_end) begin
         age_r <= '0;
       end else if (frame_active_r && age_r != AGE_W'(MIN_FRAME_CYCLES)) begin
         age_r <= age_r + 1'b1;
@@ -508,8 +523,18 @@ module jr_regs
       cfg_r         <= '0;
       cfg_r.unit_en <= '1;
     end else if (start_now) begin
-      cfg_r     <= queue_r[queue_rd_r];
-      cfg_r.tag <= tag_r;
+      cfg_r        <= queue_r[queue_rd_r];
+      cfg_r.tag    <= tag_r;
+      cfg_r.rec_en <= queue_r[queue_rd_r].rec_en && !queue_r[queue_rd_r].first_pass;
+    end else if (pass_end) begin
+      cfg_r.first_pass <= 1'b0;
+      cfg_r.rec_en     <= rec_en_job_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start_now) begin
+      rec_en_job_r <= queue_r[queue_rd_r].rec_en;
     end
   end
 
@@ -557,7 +582,7 @@ module jr_regs
   ) u_results (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (frame_end),
+      .i_push (frame_end && !pass_end),
       .i_data (result_in),
       .o_full (result_full),
       .i_pop  (result_pop),
@@ -589,11 +614,11 @@ module jr_regs
   // Interrupts
   always_comb begin
     irq_set = '0;
-    irq_set[IRQ_FRAME_DONE] = frame_end;
+    irq_set[IRQ_FRAME_DONE] = frame_end && !pass_end;
     irq_set[IRQ_QUEUE_SPACE] = start_now || (wr_ctrl_abort && queue_count_r != '0);
     irq_set[IRQ_RING_SPACE] = ring_free_valid_r && ring_above_valid_r && !ring_above_r &&
                               (ring_free_r >= ring_thresh_r);
-    irq_set[IRQ_ERROR] = frame_end && (i_err_read || i_err_write || i_oversize_seg);
+    irq_set[IRQ_ERROR] = frame_end && !pass_end && (i_err_read || i_err_write || i_oversize_seg);
     irq_set[IRQ_ABORT_DONE] = abort_done;
   end
 
