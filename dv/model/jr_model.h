@@ -41,6 +41,9 @@ typedef struct jr_model_job {
     int two_pass_ctus;
     uint32_t target_bits;
     uint32_t cap_bits;
+    /* Test hook in place of the SAO decision: N > 0 gives each CTU parameters from a
+       fixed table of cases, starting at case N */
+    int sao_pattern;
 } jr_model_job;
 
 /* Source planes in the layout the block reads (NV12 or P010) */
@@ -64,6 +67,8 @@ typedef struct jr_model_result {
     char *candidates;
     size_t candidates_size;
     uint32_t qp_sum;
+    char *sao;
+    size_t sao_size;
 } jr_model_result;
 
 void jr_model_defaults(jr_model_job *job);
