@@ -206,7 +206,7 @@ Rate control
 
 Rate control follows the algorithm document's section of that name, and ``ratectl.c`` keeps the state of one frame across its passes. A two-pass frame is encoded twice from a clean encoder. The first pass runs every stage, hands each CTU's coded size to rate control and drops its stream, reconstruction and records. The second pass then codes the frame with the first pass's sizes. The records hold only the second pass, as the block publishes no records in a first pass.
 
-A CTU's coded size ``b(j)`` is the number of renormalization shifts of the arithmetic coder from the CTU's first bin to its ``end_of_slice_segment_flag``. The coder leaves one byte in its output or its carry buffer for every eight shifts, so the model reads the count from the output size, the carry count and the free bits of the low register and leaves the coder unchanged.
+A CTU's coded size ``b(j)`` is the number of renormalization shifts of the arithmetic coder from the CTU's first bin to its ``end_of_slice_segment_flag``, and 3 more for the flush after the last CTU of a segment. The coder leaves one byte in its output or its carry buffer for every eight shifts, so the model reads the count from the output size, the carry count and the free bits of the low register and leaves the coder unchanged.
 
 The model codes one CTU at a time, so every earlier report is in when a CTU asks for its QPs, and it uses only those of CTUs 0 to k - 3, as the block must. The ``qp`` field of a record and the QP sum use the CTU QP, which is the QP of QG 0.
 

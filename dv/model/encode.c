@@ -625,9 +625,10 @@ static void encode_picture(encoder *enc)
 
         int last = address + 1 == enc->ctb_count || enc->slice_start[address + 1] == address + 1;
         cabac_terminate(&enc->coder, last);
+        /* A segment's last CTU also counts the 3 bits that the flush writes */
         if (enc->rc)
             ratectl_report(enc->rc, enc->rc->pass == 1, address,
-                           cabac_shifts(&enc->coder) - shifts);
+                           cabac_shifts(&enc->coder) - shifts + (last ? 3 : 0));
         enc->qp_sum += (uint32_t)enc->qg_qp[0];
         if (last) {
             cabac_flush(&enc->coder, &slice);
