@@ -14,7 +14,7 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - A flat CU at the start of a QG codes no cu_qp_delta, so the decoder gives it qPY_PRED while a map filled per QG holds the rate-control QP. Deblocking then uses the wrong beta and tc. A 64x64 CU reconstructed with a different QP per quadrant also mismatches, because it has one QpY.
      - serious
      - Stage 2 derives each CU's QpY as H.265 clause 8.6.1 does, after cbf and residual drops are known, and stores it. A CU covering several QGs uses its first QG's QP. The 64x64 reuse holds only where the quadrant QPs equal QG 0's, and elsewhere the 64x64 candidates are evaluated at QG 0's QP.
-     - ``test-top-decision-qg2`` and ``test-top-decision-flat`` (QG depth 2, flat CUs, decoder and model), and ``test-top-rc-qg1`` and ``-qg2`` (differing QG QPs from rate control at QG depth 1 and 2, with a 64x64 CU and with flat CUs at QG starts).
+     - ``test-top-decision-qg2`` and ``test-top-decision-flat`` (QG depth 2, flat CUs, decoder and model), and ``test-top-rc-qg1`` and ``test-top-rc-qg2`` (differing QG QPs from rate control at QG depth 1 and 2, with 64x64 CUs and flat CUs at QG starts, decoder and model).
    * - Neighbour data is overwritten before its last reader. The next CTU still reads the above-left corner after the current CTU's bottom row is stored, a speculative quadrant reconstruction writes the top line before the 64x64 CU wins, and the loop filter needs side data of slots that were reused.
      - serious
      - The top line is written only from a committed CTU and the corner samples are kept in registers. Speculative work is rolled back. The loop filter keeps its own QpY line, SAO parameter line and left-column side data.
@@ -22,11 +22,11 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - The hard frame cap is not a bound when SAO, headers, flush and emulation prevention are left out, and the fallback of one 64x64 CU cannot be coded at the picture edge.
      - serious
      - Bounds include worst-case SAO and a 3/2 factor for emulation prevention. The reserve uses the CTU's implicit partition with SAO off. Header bytes are subtracted at frame start and sizes are counted after emulation prevention.
-     - ``test-top-rc-tight-416x240`` and ``-200x120``, which fail until the hard bit allowance is built.
+     - ``test-top-rc-tight-416x240``, ``test-top-rc-tight-200x120`` and ``test-top-rc-tight-nxn`` (SAO on, caps below the size at the highest QP that rate control may pick, the last one with a last CTU of NxN CUs). They cannot pass until stage 2 has the hard bit allowance.
    * - H.265's per-CTU limit (5 x RawCtuBits / 3) is never enforced, and QP 0 on 10-bit noise passes it.
      - serious
      - The allowance is capped at that limit, and rate control raises the QP where the SATD predicts an overrun.
-     - Every top-level test checks each CTU's size against the limit, among them ``test-top-frame-qp0`` and ``test-top-rc-noise-qp0`` (10-bit noise at QP 0, fixed and under rate control).
+     - Every top-level test checks each CTU's size against the limit, and ``test-top-rc-noise-qp0`` codes 10-bit noise at job QP 0 with rate control on.
    * - A noise CTU at QP 22 needs about 20,000 coder cycles at one regular and four bypass bins per cycle, against the 6,400-cycle target.
      - serious
      - This conflicts with the rated coder throughput and no schedule fixes it. The coder is built to its rating, the pipeline stalls behind such CTUs, and every stage's cycles are measured per CTU. CTUs over 6,400 are reported with their bin counts.
@@ -46,7 +46,7 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - Small frames cannot meet 5% of their target with three CTUs of feedback lag and a 12% QP step.
      - serious
      - Frames of up to a register-set number of CTUs are coded twice, the first pass measuring with writes suppressed.
-     - ``test-top-frame-sizes`` (every frame of the test set in two passes, against its target and cap).
+     - ``test-top-frame-sizes`` (every test size of testsrc2, mandelbrot and noise, NV12 and P010, at two targets each, against the 5% figure and the cap).
    * - The 6-bit-per-bin bound fills byte-limited slices to about a fifth.
      - serious
      - The byte limit uses dependent slice segments decided by the coder from exact sizes plus the next CTU's bound.
