@@ -14,7 +14,8 @@ TB_VFLAGS := --binary --timing --assert -O2 -j $(JOBS) --x-initial unique \
 TB_CASES := build/cases
 
 # Tests start in parallel, so the model, the sources and each configuration's build are
-# made under locks, once
+# made under locks, once. The simulator's own make does not see a new model library, so the
+# old binary is removed to make it link again.
 .PHONY: tb-prepare-% tb-build-%
 tb-prepare-%:
 	@mkdir -p $(TB_OUT)/$*
@@ -24,6 +25,7 @@ tb-prepare-%:
 tb-build-%:
 	@if [ ! -x $(TB_OUT)/$*/sim ] || [ -n "$$(find $(TB_DEPS) $(MODEL_BUILD)/libjr_model.a -newer $(TB_OUT)/$*/sim 2>/dev/null | head -1)" ]; then \
 	  echo "building the testbench for $*"; \
+	  rm -f $(TB_OUT)/$*/sim; \
 	  $(VERILATOR) $(TB_VFLAGS) $(call build_gparams,$*) -f rtl/jr_venc.f $(TB_SV) $(TB_CSRC) \
 	    -I$(TB_DIR) --top-module tb_jr_venc -Mdir $(TB_OUT)/$*/obj -o ../sim \
 	    >$(TB_OUT)/$*/build.log 2>&1 || { tail -40 $(TB_OUT)/$*/build.log; exit 1; }; \
