@@ -14,7 +14,8 @@ TB_VFLAGS := --binary --timing --assert -O2 -j $(JOBS) --x-initial unique \
 TB_CASES := build/cases
 
 # Tests start in parallel, so the model, the sources and each configuration's build are
-# made under locks, once
+# made under locks, once. The simulator's own make does not see a new model library, so the
+# old binary is removed to make it link again.
 .PHONY: tb-prepare-% tb-build-%
 tb-prepare-%:
 	@mkdir -p $(TB_OUT)/$*
@@ -24,6 +25,7 @@ tb-prepare-%:
 tb-build-%:
 	@if [ ! -x $(TB_OUT)/$*/sim ] || [ -n "$$(find $(TB_DEPS) $(MODEL_BUILD)/libjr_model.a -newer $(TB_OUT)/$*/sim 2>/dev/null | head -1)" ]; then \
 	  echo "building the testbench for $*"; \
+	  rm -f $(TB_OUT)/$*/sim; \
 	  $(VERILATOR) $(TB_VFLAGS) $(call build_gparams,$*) -f rtl/jr_venc.f $(TB_SV) $(TB_CSRC) \
 	    -I$(TB_DIR) --top-module tb_jr_venc -Mdir $(TB_OUT)/$*/obj -o ../sim \
 	    >$(TB_OUT)/$*/build.log 2>&1 || { tail -40 $(TB_OUT)/$*/build.log; exit 1; }; \
@@ -68,11 +70,12 @@ $(eval $(call top_test,apb-b8w1920c2,b8w1920c2,+test=apb))
 $(eval $(call top_test,axi-errors,b10w4096c3,+test=axi-errors))
 $(eval $(call top_test,cycle-targets-rough,b10w4096c3,+test=frame +case=basic +cycle_targets))
 $(eval $(call top_test,cycle-targets-decision,b10w4096c3,+test=decision +case=64 +cycle_targets))
+$(eval $(call top_test,unit-idle,b10w4096c3,+test=frame +case=basic +unit_idle_checks))
 
 # Frame sizes against their targets: one part per picture and format, each running every
 # test size at two targets, then a summary that fails on any frame over its cap
 FRAME_SIZE_PARTS := $(foreach source,testsrc2 mandelbrot noise,$(foreach format,nv12 p010,$(source)-$(format)))
-FRAME_SIZE_JOBS ?= 2
+FRAME_SIZE_JOBS ?= $(JOBS)
 
 define frame_size_part
 .PHONY: test-top-frame-sizes-$(1)

@@ -8,14 +8,14 @@ package jr_xfm_pkg;
   // at all, since only then does it take the direct path. Otherwise the TU
   // leaves right behind the one ahead of it, so order is always kept.
   localparam int XFM_LAT_4 = 9;
-  localparam int XFM_LAT_8 = 25;
-  localparam int XFM_LAT_16 = 49;
-  localparam int XFM_LAT_32 = 145;
+  localparam int XFM_LAT_8 = 21;
+  localparam int XFM_LAT_16 = 45;
+  localparam int XFM_LAT_32 = 141;
 
   localparam int ITX_LAT_4 = 4;
-  localparam int ITX_LAT_8 = 13;
-  localparam int ITX_LAT_16 = 25;
-  localparam int ITX_LAT_32 = 73;
+  localparam int ITX_LAT_8 = 12;
+  localparam int ITX_LAT_16 = 24;
+  localparam int ITX_LAT_32 = 72;
 
   // Datapath widths
   localparam int XFM_COEF_W = 8;
