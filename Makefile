@@ -46,7 +46,8 @@ test-unit-%:
 # Unit tests that take their expected values from the reference model link its library
 UNIT_MODEL_FLAGS = -CFLAGS -I$(CURDIR)/dv/model -LDFLAGS "$(CURDIR)/$(MODEL_BUILD)/libjr_model.a -lm -lpthread"
 UNIT_VFLAGS_xfm = $(UNIT_MODEL_FLAGS)
-test-unit-xfm: model
+UNIT_VFLAGS_rc = $(UNIT_MODEL_FLAGS)
+test-unit-xfm test-unit-rc: model
 
 include tools/tools.mk
 -include dv/model/model.mk

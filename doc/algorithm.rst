@@ -188,6 +188,102 @@ Lambda tables
 
 ``lambda(qp) = 0.57 * 2^((qp - 12) / 3) * 4^(BD - 8)`` for the SSE cost of stage 2, and ``sqrt_lambda(qp) = sqrt(0.57 * 2^((qp - 12) / 3)) * 2^(BD - 8)`` for the rough cost. Both are stored in Q8, rounded to nearest, for qp from -12 to 51, in a generated constant table. The BD scaling is applied as a left shift after the table look-up, so the table holds the BD 8 values.
 
+Rate control
+------------
+
+With ``JOB_QP.RC_ENABLE`` clear, every QG of the frame gets the job QP. With it set, jr_rc picks each QG's QP from three parts: a frame offset that steers the frame towards its bit target, a local offset from the rough SATD, and a floor that keeps the coder within its cycle budget. The slice QP stays the job QP in both cases, so software should set the job QP near the QP it expects the frame to need (for example the previous frame's average, ``RESULT_QP_SUM`` over the CTU count). Rate control can move a QG at most 13 below and 12 above it.
+
+All the ratios are taken in the log domain, as differences of ``LG`` values, so the block needs no divider. The only multiplies are the slope and the virtual-bit scaling below.
+
+Fixed-point helpers
+~~~~~~~~~~~~~~~~~~~
+
+``LG(x)`` is log2 of an unsigned integer in Q7. ``LG(0) = LG(1) = 0``. For ``x >= 2`` let ``e`` be the position of the leading one and ``m`` the seven bits below it (``(x >> (e - 7)) & 127`` for ``e >= 7``, ``(x << (7 - e)) & 127`` otherwise). Then ``LG(x) = 128 * e + LOG_TAB[m]``. A 32-bit input gives at most 4,095. ``EXP_TAB`` goes the other way. ``>>>`` below is an arithmetic shift of a signed value, which rounds towards minus infinity.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Entries
+     - Value
+   * - ``LOG_TAB[m]``
+     - m = 0 to 127
+     - ``round(128 * log2(1 + m / 128))``, 0 to 127
+   * - ``EXP_TAB[f]``
+     - f = 0 to 127
+     - ``round(256 * 2^(f / 128))``, 256 to 509
+   * - ``DITHER[i]``
+     - i = 0 to 15
+     - 15, 7, 11, 3, 13, 5, 9, 1, 14, 6, 10, 2, 12, 4, 8, 0
+   * - ``SLOPE(qp)``
+     - job QP
+     - 288 below 12, 256 for 12 to 21, 208 for 22 to 31, 176 for 32 to 36, 144 for 37 to 41, 96 from 42
+
+``SLOPE`` is the QP change, in 1/16 QP, that halves the frame size. We measured it with the model on noise, testsrc2 and mandelbrot pictures, where the size halves every 20 QP or so at low QPs and every 6 near 51.
+
+Coded bits and feedback
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``b(j)`` is the coded size of CTU ``j`` that the coder reports with its lag-3 snapshot: the number of renormalization shifts of the arithmetic coder over the CTU's bins, its ``end_of_slice_segment_flag`` included (7 for a terminating bin of 1, one per bypass bin). The last CTU of a slice segment also counts the 3 bits that the flush writes after that bin, so it reports 10 bits for the terminating bin. Rate control saturates it to 20 bits, ``b'(j) = min(b(j), 2^20 - 1)``, before any use.
+
+CTUs are counted from 0 in raster order within each pass. For CTU ``k`` rate control uses the reports of CTUs 0 to ``n - 1`` of the same pass, where ``n = max(0, k - 2)``, and waits for them. This lag runs over the whole frame and ignores slice starts. Reports of later CTUs may already have arrived, and they are not used for CTU ``k``. In the second pass of a two-pass frame, CTU 0 also waits for every report of the first pass.
+
+Frame quantities
+~~~~~~~~~~~~~~~~
+
+``N`` is the CTU count of the picture. ``T`` is ``JOB_TARGET_BITS`` and ``C`` is ``JOB_CAP_BITS``, where a cap of 0 means no cap. ``S`` is the number of slices, counted as the CTUs with a slice start: in the second pass of a two-pass frame over the whole first pass, otherwise over CTUs 0 to ``k``. Dependent segments are not counted. The headers are charged as ``HDR = 560 + 72 * S`` bits. All sums are unsigned and saturate at 2^32 - 1.
+
+- ``TC = T`` when ``C`` is 0, otherwise ``min(T, C - (C >> 4))``, so the target stays 1/16 below the cap.
+- ``TE = TC - HDR`` when ``TC > HDR``, otherwise 1.
+- ``F(k)`` is the sum of ``b'(j)`` over CTUs 0 to ``n - 1`` of the pass, and ``R(k) = TE - F(k)`` when ``TE > F(k)``, otherwise 1.
+
+A frame is coded in two passes when ``RC_ENABLE`` is set, ``JOB_QP.TWO_PASS`` is not 0 and ``N <= TWO_PASS``. Otherwise the frame has a single pass. The first pass runs the whole pipeline with the recon and stream writes suppressed, and the second codes the frame. Because the first pass writes no stream, the coder sees a segment size of 0 whenever it decides a dependent segment break in that pass.
+
+Frame offset
+~~~~~~~~~~~~
+
+The frame offset of CTU ``k`` is ``D(k)``, a log2 rate ratio in Q7, clipped to -512 to 511:
+
+- In the first pass of a two-pass frame, and for CTUs with ``n = 0`` in a single pass, ``D(k) = 0``.
+- In the second pass, ``D(k) = LG(P(k)) - LG(R(k))``, where ``P(k) = B1 - (sum of b1'(j) for j < n)``, ``b1'(j)`` is the first pass's ``b'(j)`` and ``B1`` the sum of all of them. ``P(k)`` is what the first pass spent on the CTUs that the second has not seen reported yet.
+- In a single pass with ``n >= 1``, ``D(k) = LG(V(k)) + LG(N - n) - LG(n) - LG(R(k))``. ``V(k)`` is the sum over CTUs 0 to ``n - 1`` of the virtual bits ``v(j)``, the bits CTU ``j`` would have spent at offset 0. With ``t = b'(j) * EXP_TAB[D(j) & 127]`` and ``I = D(j) >>> 7`` (-4 to 3), ``v(j) = (t << I) >> 8`` when ``I >= 0`` and ``v(j) = t >> (8 - I)`` otherwise.
+
+The offset in QP is ``DQ(k) = (D(k) * SLOPE(job QP)) >>> 7``, in 1/16 QP.
+
+For example, take a 416x240 frame (28 CTUs, one slice) with ``T`` = 70,000, no cap and job QP 32, whose first pass reports ``B1`` = 100,000. At CTU 0 of the second pass ``TE`` = 69,368, ``D = LG(100000) - LG(69368) = 2126 - 2058 = 68`` and ``DQ = (68 * 176) >>> 7 = 93``, which is 5 13/16 QP above the first pass.
+
+Local offsets from the SATD
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``satd_ctu(k)`` and ``satd_qg[i]`` are the rough decision's sums for CTU ``k`` (see Rough decision). The CTU offset compares the CTU with the running average of the pass, where ``A(k)`` is the sum of ``satd_ctu(j)`` for ``j`` from 0 to ``k``:
+
+``AC(k) = Clip3(-64, 64, (LG(satd_ctu(k)) - LG(A(k)) + LG(k + 1)) >>> 2)``, and ``AC(k) = 0`` while ``A(k)`` is 0 (flat CTUs at the start of a pass)
+
+A QG covers ``G = 4^QG_DEPTH`` QGs per CTU, numbered ``g`` in z-order. Its SATD ``sqg(g)`` is ``satd_qg[g]`` at depth 2, the sum of ``satd_qg[4g]`` to ``satd_qg[4g + 3]`` at depth 1, and it is not used at depth 0. The QG offset is 0 at depth 0 or when ``satd_ctu(k)`` is 0, and otherwise
+
+``AG(g) = Clip3(-48, 48, (LG(sqg(g)) + 256 * QG_DEPTH - LG(satd_ctu(k))) >>> 2)``
+
+Both offsets are in 1/16 QP, so a CTU or QG with twice the average SATD gets 2 QP more.
+
+Coder floor
+~~~~~~~~~~~
+
+A CTU with a large SATD would give the coder more bins than its cycle budget allows, so its QGs get a floor. With ``s = satd_ctu(k) >> (BD - 8)``, the floor is ``QF(k) = 0`` when ``LG(s) <= 1724`` and otherwise ``min(51, (10 * (LG(s) - 1724) + 127) >> 7)``. We fitted it to the model's CTUs for a budget of about 4,800 cycles, where it puts noise at QP 51 and leaves most testsrc2 and mandelbrot CTUs alone. Detailed content at low QPs can still pass the budget, because its SATD understates its bins, so the floor only lowers the number of CTUs that the coder allowance of jr_rdo has to cut. The window of step 4 below wins over the floor, because it keeps the stream legal. The floor also keeps every CTU well under H.265's per-CTU limit, whose nearest approach in the model's test pictures is 74 kbit (8-bit noise at QP 0).
+
+QG QPs
+~~~~~~
+
+For QG ``g`` of CTU ``k``:
+
+1. ``x = 16 * QP + AC(k) + AG(g) + DQ(k)``, where ``QP`` is the job QP.
+2. ``q = (x + DITHER[(k * G + g) & 15]) >>> 4``. The dither spreads the fractional part over consecutive QGs, so 16 QGs in a row average it exactly.
+3. ``q = max(q, QF(k))``.
+4. ``q = Clip3(max(0, QP - 13), min(51, QP + 12), q)``.
+
+Every 16x16 block of the QG carries ``q``. The window of step 4 keeps every ``cu_qp_delta`` within -26 to 25, which H.265 allows at any bit depth. The CTU QP is the QP of QG 0, and ``RESULT_QP_SUM`` adds it up over the coded pass. The dither is applied in both passes, so the first pass measures the same QP map as the second at ``DQ = 0``.
+
+jr_rc also passes each CTU H.265's per-CTU limit as its allowance, 5 x RawCtuBits / 3 (81,920 bits at 8 bits and 102,400 at 10). The hard cap and the coder budget are applied in stage 2 (see Hard bit allowance).
+
 Fine decision
 -------------
 
@@ -242,7 +338,102 @@ In the reconstruction pass the contexts are adapted in coding order, exactly as 
 Loop filter
 -----------
 
-Deblocking follows H.265 clause 8.7.2. The chroma index ``qPi`` of clause 8.7.2.5.5 is limited to 0..57 before table 8-10 is applied, as the reference decoder does. When a slice's SAO flags are set and SAO is off for a CTU, the CTU codes sao_merge_left_flag and sao_merge_up_flag as 0 where they are present and both sao_type_idx values as 0.
+Deblocking
+~~~~~~~~~~
+
+Deblocking follows H.265 clause 8.7.2. The chroma index ``qPi`` of clause 8.7.2.5.5 is limited to 0..57 before table 8-10 is applied, as the reference decoder does.
+
+jr_lf filters the picture one CTU at a time, in raster order. The pass of a CTU filters the edges in the table below, all its vertical edges before its horizontal ones. Which of these edges are actually filtered is decided by clause 8.7.2 (TU and CU edges inside the W8 x H8 picture, never at the picture's left or top boundary). The table only says in which pass an edge is filtered. Coordinates are in the component's own samples, with ``(x0, y0)`` the CTB's top-left sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - edges of the pass
+     - luma
+     - chroma
+   * - vertical
+     - x0, x0+8, ..., x0+56, rows y0 to y0+63
+     - x0, x0+8, x0+16, x0+24, rows y0 to y0+31
+   * - horizontal
+     - y0, y0+8, ..., y0+56, columns x0-4 to x0+59
+     - y0, y0+8, y0+16, y0+24, columns x0-4 to x0+27
+
+In the last CTU of a CTU row the horizontal edges also cover the CTB's last four columns (x0+60 to x0+63, chroma x0+28 to x0+31). The vertical edge at a CTB's right boundary is filtered in the pass of the next CTU, and the horizontal edge at its bottom boundary in the passes of the CTUs below.
+
+SAO
+~~~
+
+jr_lf decides each CTU's SAO parameters from statistics of its deblocked samples against the source, hands them to the coder, and applies them to the samples it writes back. The parameters follow the syntax of H.265 clause 7.3.8.3, and SAO is applied as clause 8.7.3 applies it. This section fixes everything the encoder chooses. In it, ``S`` is the CTB size of the component (64 for luma, 32 for chroma), ``Wc`` x ``Hc`` the coded picture size of the component (W8 x H8 for luma, half of that for chroma), and ``omax = (1 << (Min(BD, 10) - 5)) - 1`` the largest offset magnitude (7 at 8 bits, 31 at 10 bits). A component takes part only when its slice SAO flag is set.
+
+Samples seen by the statistics
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The statistics of CTU n compare the deblocked samples ``d`` with the source samples ``s`` of the same positions in the CTU's source slot (edge-replicated beyond W and H). They are taken right after the deblocking pass of CTU n, before any later pass. At that time the CTB's last three columns and last three rows have not yet met the edges at its right and bottom boundary, and its last four columns have not yet met its own horizontal edges unless the CTU ends its row. The statistics use these samples as they stand. Neighbours outside the CTB are read in the same state. The model reproduces this by deblocking CTU by CTU with the edge sets above and taking the statistics of CTU n after pass n. With deblocking disabled, ``d`` is the reconstruction.
+
+For band offset, every sample of the CTB inside the coded picture is counted in band ``d >> (BD - 5)``.
+
+For edge offset class ``c``, a sample of the CTB inside the coded picture is counted when both of its class-c neighbours (``hPos`` and ``vPos`` of clause 8.7.3) lie inside the coded picture, neither to the right of the CTB's last column nor below its last row. Its category is the ``edgeIdx`` of clause 8.7.3, and category 0 is not counted. Neighbours in the CTUs to the left and above are allowed, also across slice and segment edges.
+
+As an example, take the luma CTB at (64, 0) of a 416x240 picture. Class 0 (horizontal) counts columns 64 to 126 of rows 0 to 63, because the right neighbour of column 127 lies in the next CTU. Class 1 (vertical) counts rows 1 to 62, because row 0 has no upper neighbour in the picture and the lower neighbour of row 63 lies in the CTU below. Classes 2 and 3 count columns 64 to 126 of rows 1 to 62.
+
+For every band and for every class and category 1 to 4, the statistics hold the count ``N`` (13 bits) and the error sum ``E``, the sum of ``s - d`` over the counted samples (signed, 23 bits).
+
+Offsets and distortion
+^^^^^^^^^^^^^^^^^^^^^^
+
+The offset of a band or category is the mean error ``E / N`` rounded to the nearest integer, halves toward zero, and clipped to ``omax``. We compute its magnitude without a divider as ``m``, the number of values ``j`` in 1..omax for which ``(2j - 1) * N < 2 * |E|``. A band's offset is ``m`` with the sign of ``E``. Edge categories 1 and 2 take ``m`` when ``E > 0`` and 0 otherwise, categories 3 and 4 take ``-m`` when ``E < 0`` and 0 otherwise, because the syntax fixes those signs.
+
+Adding an offset ``o`` to every sample of a band or category changes the SSE by ``dD = N * o * o - 2 * o * E``. This ignores the clipping of the output to the sample range. The distortion change of a choice is the sum of ``dD`` over its four bands or four categories, and of a CTU the sum over its components.
+
+For example, a category with ``N = 100`` and ``E = -250`` at 10 bits has a mean of -2.5. The condition holds for ``j`` = 1 and 2 (100 and 300 against 500) but not for 3 (500), so ``m = 2``. As category 3 or 4 it takes ``o = -2`` with ``dD = 400 - 1000 = -600``. As category 1 or 2 it takes 0.
+
+Cost
+^^^^
+
+A choice costs ``J = (dD << 8) + lambda * R``, exactly, in signed 40-bit arithmetic. ``lambda`` is ``lambda_q8`` of the Lambda tables at the QpY of the CTU's top-left 8x8 block, shifted left by ``2 * (BD - 8)``. ``R`` counts the bins of the SAO syntax that the choice codes, every bin as one bit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - syntax element
+     - bins
+   * - ``sao_merge_left_flag``, ``sao_merge_up_flag``
+     - 1 each, where present
+   * - ``sao_type_idx_luma``, ``sao_type_idx_chroma``
+     - 1 for off, 2 for band or edge offset
+   * - ``sao_offset_abs`` of magnitude ``v``
+     - ``v + 1``, or ``omax`` when ``v = omax``
+   * - ``sao_offset_sign``
+     - 1 per nonzero band offset
+   * - ``sao_band_position``
+     - 5
+   * - ``sao_eo_class_luma``, ``sao_eo_class_chroma``
+     - 2
+
+The CTU's SAO syntax is therefore at most 405 bins at 10 bits and 117 bins at 8 bits, of which four are regular (the two merge flags and the first bin of each type).
+
+Decision
+^^^^^^^^
+
+The decision follows the syntax. Luma is decided first, then the joint chroma type and class, and then the merge flags on the cost of all three components.
+
+1. Band position. For each component and each position ``p`` from 0 to 31, the band choice covers bands ``p`` to ``p + 3``, taken modulo 32 as the syntax does, so position 30 covers bands 30, 31, 0 and 1. Its cost is ``J`` with the ``dD`` of its four bands and ``R`` the bins of their offsets, their signs and the band position. The lowest cost wins, the lower position on a tie.
+2. Luma. The candidates are off, band offset at the luma band position, and edge offset in classes 0, 1, 2 and 3, each with the luma type bins. The lowest cost wins. A tie goes to the candidate earlier in that order.
+3. Chroma. Cb and Cr share the type and the edge class but each has its own offsets and band position. The candidates are off, band offset (each component at its own band position) and edge offset in classes 0 to 3. The cost of band or edge offset is the sum of the Cb and Cr costs plus the chroma type bins, and for edge offset the class bins once. The lowest cost wins, with ties as for luma.
+4. Merge. The new parameters cost the luma and chroma choices plus one bin for each merge flag that is present. Merge-left, where present, costs the ``dD`` of the left CTU's parameters on this CTU's statistics plus one bin. Merge-up, where present, costs the ``dD`` of the upper CTU's parameters plus its own bin and the merge-left bin if that is present. The lowest cost wins. A tie goes to merge-left, then merge-up, then the new parameters.
+
+The merge flags are present as clause 7.3.8.3 gives them: merge-left when the CTU is not in the first column and its left neighbour is in the same slice, merge-up when it is not in the first row and the CTU above is in the same slice. A dependent segment edge does not stop a merge, an independent slice edge does. A merged CTU takes the neighbour's parameters for all three components, and these become its own parameters for later merges.
+
+A CTU coded at its reserve has SAO off and does not merge. Whenever SAO is off for a CTU while a slice SAO flag is set, the CTU codes ``sao_merge_left_flag`` and ``sao_merge_up_flag`` as 0 where they are present and each present ``sao_type_idx`` as 0.
+
+jr_lf raises ``sao_valid`` for a CTU at most ``D_max = 1,200`` cycles after the handshake of its descriptor. With the handshake in cycle h and ``sao_valid`` first high in cycle v, v - h is at most 1,200.
+
+Application
+^^^^^^^^^^^
+
+The written-back reconstruction is the output of clause 8.7.3 applied to the completely deblocked picture with each CTU's parameters. Because both ``pps_loop_filter_across_slices_enabled_flag`` and ``slice_loop_filter_across_slices_enabled_flag`` are 1, edge offset reads its neighbours across CTU, slice and segment edges. Only a sample whose class neighbour lies outside the coded picture is left unchanged. The coded picture is W8 x H8, so the samples between W and W8 are filtered with the rest but are not written back.
+
+Note that the statistics saw some samples before their last deblocking, while the application uses the final ones. The distortion at a CTB's right and bottom boundary can therefore differ slightly from what the decision counted.
 
 Slices
 ------

@@ -64,7 +64,7 @@ Frames never overlap. The head job of the queue becomes the shadow set at frame 
 Feedback
 --------
 
-The coder is the only source of real bit counts and adapted context states, and it runs up to three CTUs behind stage 2. To keep the RTL and the reference model in lockstep, all feedback has a fixed lag of three CTUs. Stage 2 and rate control for CTU k use the states and bit counts after CTU k-3 of the same slice, and wait if those have not arrived. The first three CTUs of a slice use the states initialised for the slice QP. Nothing the block decides may depend on how far the coder has got.
+The coder is the only source of real bit counts and adapted context states, and it runs up to three CTUs behind stage 2. To keep the RTL and the reference model in lockstep, all feedback has a fixed lag of three CTUs. Stage 2 for CTU k uses the states after CTU k-3 of the same slice, and waits if they have not arrived. The first three CTUs of a slice use the states initialised for the slice QP. Rate control for CTU k uses the bit counts of CTUs 0 to k-3 of the frame, across slice starts, and waits for them in the same way. Nothing the block decides may depend on how far the coder has got.
 
 Stage 1
 -------
@@ -73,7 +73,7 @@ jr_fetch reads NV12 or P010 with one INCR burst per CTU row segment, splitting a
 
 jr_rmd is the nine-lane rough-decision engine of "Parallel Pipeline Hardware Design of Intra Rate-Distortion Optimization Prediction Mode in HEVC" (sections 2.1 to 2.4). It predicts from source samples, walks the 256 4x4 blocks of the CTU in z-order for each PU size from 4x4 to 32x32, and runs the 35 modes as four batches of nine lanes. Each size takes 1,024 cycles and the CTU 4,096. Costs are SATD plus sqrt(lambda) times the MPM-based mode bits. The 64x64 cost of a mode is the sum of the four 32x32 SATDs of that mode, which is exact because a 64x64 intra CU is predicted as four 32x32 TUs. The best RDO_CAND modes of each of the 341 PUs go into a two-slot RAM, and the SATD sums go to jr_rc.
 
-jr_rc gives every quantization group a QP and every CTU a bit allowance before the CTU enters stage 2. The QP that the decoder derives for a CU is computed in stage 2.
+jr_rc gives every quantization group a QP before the CTU enters stage 2, and passes H.265's per-CTU limit on as the CTU's bit allowance. With rate control off every QG takes the job QP. With it on, a small sequencer sets each CTU's QPs from the coded sizes of the CTUs up to three places back in the same pass, from the rough SATD, and from a floor that keeps busy CTUs within the coder's cycle budget. Every ratio is a difference of log2 values read from a 128-entry table, so there is no divider, and the two multiplies (the QP slope and the virtual bits of a single pass) each get a sequencer step of their own. The sequencer takes about 140 cycles per CTU. A small frame (up to ``TWO_PASS`` CTUs) runs through the pipeline twice: the first run measures every CTU's size with the stream and recon writes off, and the second corrects the QPs from it. The QP that the decoder derives for a CU is computed in stage 2.
 
 Stage 2
 -------
@@ -91,6 +91,26 @@ Stage 3
 -------
 
 jr_lf deblocks the CTU on the 8x8 grid. Edges whose far side is not reconstructed yet are deferred: the right four columns until the next CTU, the bottom four luma lines until the CTU below. The four-line buffer holds the bottom lines of the CTU row above. jr_lf decides SAO, passes the parameters to the coder at once, applies SAO and writes the final samples back in the source's format.
+
+When the job sets an SAO flag, the pass continues with a statistics walk before the write-back. The walk reads the deblocked window one block row at a time, two blocks a cycle, into three rotating row buffers, and classifies the block row above the one being read, one 4x8 group a cycle, against its source tile. The statistics hold a count and an error sum for each of the 32 bands and for each category of the four edge classes, per component. The decision streams these 48 entries of the three components side by side through one offset and distortion pipeline each, keeps the best band position in a sliding window and costs the candidates in the order the SAO section of the algorithm specification gives. The left CTU's parameters are kept in registers and those of the CTU row above in the SAO parameter line. With both flags clear the walk is skipped and every CTU gets all-off parameters at once.
+
+Edge offset needs final neighbours on every side, so with SAO on the written window moves one more sample up and to the left (x0-5 to x0+58 in luma, x0-5 to x0+26 in chroma). Each written 4x4 block then straddles four window blocks. We assemble it from the block just read, the previous block and the last two rows of the block row above, and filter it on its way into the staging rows. At the CTU's top those two rows come from the SAO line, and at its left edge the left CTU's last two columns come from flops kept since that CTU's write-back.
+
+The SAO decision is reached at a fixed point of the pass, which the algorithm specification bounds by D_max (1,200 cycles):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step of the pass
+     - Cycles
+   * - Load of the recon words and the line buffer blocks
+     - 419
+   * - Deblocking, four passes over the edge segments
+     - 400
+   * - Statistics walk (luma, then Cb and Cr) and decision
+     - 360
+   * - SAO parameters valid, after the descriptor handshake
+     - 1,180 (780 with deblocking disabled)
 
 jr_cabac reads CTU records from the coefficient ring and SAO parameters from jr_lf, binarizes every syntax element and codes one regular bin and up to four bypass bins per cycle. After each CTU it publishes its context states and bit count. jr_nal writes the parameter sets and slice headers, applies emulation prevention and writes the byte stream into a ring in memory.
 
@@ -118,9 +138,15 @@ Storage
    * - Top-line recon, luma and interleaved chroma
      - jr_recon
      - 81,920 bits
-   * - Deblocking four-line buffer and SAO line
+   * - Deblocking four-line buffer
      - jr_lf
      - 327,680 bits
+   * - SAO line, two rows of each component
+     - jr_lf
+     - 163,840 bits
+   * - SAO parameter line, one entry per CTU column
+     - jr_lf
+     - 6,208 bits
    * - Coefficient ring, 1,024 words of 296 bits
      - jr_cabac
      - 303,104 bits

@@ -28,13 +28,22 @@ rtl/fetch/jr_fetch_store.sv
 rtl/lf/jr_lf.sv
 rtl/lf/jr_lf_edge.sv
 rtl/lf/jr_lf_seq.sv
+rtl/lf/jr_lf_filter.sv
+rtl/lf/jr_lf_line.sv
 rtl/lf/jr_lf_wb.sv
+rtl/lf/jr_lf_out.sv
+rtl/lf/jr_lf_sao_stat.sv
+rtl/lf/jr_lf_sao_dec.sv
+rtl/lf/jr_lf_sao_walk.sv
+rtl/lf/jr_lf_sao.sv
 rtl/nal/jr_nal.sv
 rtl/nal/jr_nal_fields.sv
 rtl/pred/jr_pred.sv
 rtl/pred/jr_pred_blk.sv
 rtl/pred/jr_pred_edge_store.sv
 rtl/pred/jr_pred_ref.sv
+rtl/rc/jr_rc_tab_pkg.sv
+rtl/rc/jr_rc_pkg.sv
 rtl/rc/jr_rc.sv
 rtl/rdo/jr_rate.sv
 rtl/rdo/jr_rdo.sv

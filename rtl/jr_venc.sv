@@ -179,6 +179,10 @@ module jr_venc
   logic                                 sao_ready;
   jr_sao_t                              sao;
 
+  // Loop filter CTU ends, read only by the testbench
+  logic                                 lf_ctu_done;
+  jr_ctu_desc_t                         lf_ctu_desc;
+
   // Coder to NAL packer
   logic                                 tok_valid;
   logic                                 tok_ready;
@@ -573,7 +577,9 @@ module jr_venc
     .o_b_ready       (lf_b_ready),
     .i_b_resp        (lf_b_resp),
     .o_err_write     (err_write_lf),
-    .o_idle          (unit_idle[UNIT_LF])
+    .o_idle          (unit_idle[UNIT_LF]),
+    .o_ctu_done      (lf_ctu_done),
+    .o_ctu_desc      (lf_ctu_desc)
   );
 
   jr_cabac #(
@@ -675,9 +681,11 @@ module jr_venc
   );
 
 `ifndef SYNTHESIS
-  // Frames never overlap
+  // Frames never overlap. The coded pass of a two-pass job starts right after its first pass,
+  // once every unit is idle.
   a_frame_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_start |-> $past(!frame_active));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_start |-> $past(!frame_active || (cfg.first_pass && frame_idle)));
 
   // Every read carries the fetch ID, so read data returns in request order
   a_read_id :

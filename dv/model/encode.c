@@ -480,6 +480,7 @@ static void encoder_init(encoder *enc, const jr_model_job *job, const jr_model_s
         int shift = c ? 1 : 0;
         plane_alloc(&enc->source[c], padded_width >> shift, padded_height >> shift);
         plane_alloc(&enc->recon[c], padded_width >> shift, padded_height >> shift);
+        plane_alloc(&enc->filtered[c], padded_width >> shift, padded_height >> shift);
     }
     load_plane(&enc->source[0], source->luma, source->luma_stride, job->width, job->height, 1, 0,
                job->p010);
@@ -496,6 +497,7 @@ static void encoder_init(encoder *enc, const jr_model_job *job, const jr_model_s
     enc->tu_map = calloc(blocks, sizeof(int32_t));
     enc->slice_start = calloc((size_t)enc->ctb_count, sizeof(int));
     enc->snapshots = calloc((size_t)enc->ctb_count, NUM_CTX);
+    enc->sao = calloc((size_t)enc->ctb_count, sizeof(sao_params));
     for (int i = 0; i < enc->ctb_count; i++)
         enc->slice_start[i] = job->slice_ctus ? (i / job->slice_ctus) * job->slice_ctus : 0;
 }
@@ -505,6 +507,7 @@ static void encoder_free(encoder *enc)
     for (int c = 0; c < 3; c++) {
         free(enc->source[c].samples);
         free(enc->recon[c].samples);
+        free(enc->filtered[c].samples);
     }
     free(enc->mode_map);
     free(enc->depth_map);
@@ -512,6 +515,7 @@ static void encoder_free(encoder *enc)
     free(enc->tu_map);
     free(enc->slice_start);
     free(enc->snapshots);
+    free(enc->sao);
     buffer_free(&enc->coder.out);
 }
 
@@ -616,12 +620,14 @@ static void encode_picture(encoder *enc)
             fine_decide(enc);
         }
         reconstruct_ctu(enc);
+        loop_filter_ctu(enc);
 
         uint64_t shifts = cabac_shifts(&enc->coder);
         code_ctu(enc, &sink);
         memcpy(enc->snapshots[address], enc->contexts, NUM_CTX);
         record_ctu(enc);
         record_candidates(enc);
+        record_sao(enc);
 
         int last = address + 1 == enc->ctb_count || enc->slice_start[address + 1] == address + 1;
         cabac_terminate(&enc->coder, last);
@@ -638,8 +644,7 @@ static void encode_picture(encoder *enc)
     }
     buffer_free(&slice.bytes);
 
-    if (!enc->job.deblock_disable)
-        deblock_picture(enc);
+    loop_filter_finish(enc);
 }
 
 void jr_model_defaults(jr_model_job *job)
@@ -671,7 +676,7 @@ int jr_model_check(const jr_model_job *job)
         job->rdo_candidates > MAX_CANDIDATES || job->slice_ctus < 0 || job->qp_spread < 0 ||
         job->qp_spread > 12 ||
         job->exhaustive < 0 || job->exhaustive > 2 || job->rc_enable < 0 || job->rc_enable > 1 ||
-        job->two_pass_ctus < 0 || job->two_pass_ctus > 127)
+        job->two_pass_ctus < 0 || job->two_pass_ctus > 127 || job->sao_pattern < 0)
         return -5;
     return 0;
 }
@@ -698,6 +703,7 @@ int jr_model_encode(const jr_model_job *job, const jr_model_source *source,
         buffer_free(&enc->stream);
         buffer_free(&enc->records);
         buffer_free(&enc->candidates);
+        buffer_free(&enc->sao_records);
         encoder_free(enc);
     }
     ratectl_start_pass(&rc, rc.two_pass ? 2 : 0);
@@ -714,6 +720,8 @@ int jr_model_encode(const jr_model_job *job, const jr_model_source *source,
     result->records_size = enc->records.size;
     result->candidates = (char *)enc->candidates.data;
     result->candidates_size = enc->candidates.size;
+    result->sao = (char *)enc->sao_records.data;
+    result->sao_size = enc->sao_records.size;
     encoder_free(enc);
     free(enc);
     return 0;
@@ -725,6 +733,7 @@ void jr_model_release(jr_model_result *result)
     free(result->recon);
     free(result->records);
     free(result->candidates);
+    free(result->sao);
     memset(result, 0, sizeof(*result));
 }
 

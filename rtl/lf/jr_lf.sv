@@ -7,6 +7,8 @@
 // of the window back to memory, keep the bottom block row in the line buffer
 // and move the right block column to the left for the next CTU. The window
 // trails the CTU by four samples up and to the left, except at picture edges.
+// With a slice SAO flag set, jr_lf_sao walks the filtered window and decides
+// before the write-back, which then applies SAO.
 module jr_lf
   import jr_pkg::*;
   import jr_lf_pkg::*;
@@ -57,13 +59,15 @@ module jr_lf
     input  logic   [1:0] i_b_resp,
 
     output logic o_err_write,
-    output logic o_idle
+    output logic o_idle,
+
+    // Observation point: the CTU just finished
+    output logic         o_ctu_done,
+    output jr_ctu_desc_t o_ctu_desc
 );
 
   localparam int BLK_W = 16 * BIT_DEPTH;
-  // Rounded up to a power of two, so no address passes the end
   localparam int LINE_AW = $clog2(MAX_PIC_WIDTH / 2);
-  localparam int LINE_DEPTH = 1 << LINE_AW;
   localparam logic [LINE_AW-1:0] LINE_BASE_CB = LINE_AW'(MAX_PIC_WIDTH / 4);
   localparam logic [LINE_AW-1:0] LINE_BASE_CR = LINE_AW'(MAX_PIC_WIDTH / 4 + MAX_PIC_WIDTH / 8);
   localparam int QLINE_IDX_W = $clog2(MAX_PIC_WIDTH / CTB_SIZE);
@@ -72,26 +76,19 @@ module jr_lf
   localparam int STORE_STEPS = WIN_LUMA + 2 * WIN_CHROMA;
   localparam int COPY_STEPS = 32;
   localparam int DRAIN_CYCLES = 12;
-  localparam int EDGE_TAG_W = 2 + 2 * WORK_AW;
 
   typedef enum logic [3:0] {
     ST_IDLE,
     ST_LOAD,
     ST_FILTER,
     ST_DRAIN,
+    ST_STATS,
     ST_WRITE,
     ST_STORE,
     ST_COPY,
     ST_FINISH,
     ST_ABORT
   } state_e;
-
-  typedef enum logic [1:0] {
-    WB_FILL,
-    WB_WAIT,
-    WB_ROWS,
-    WB_EMIT
-  } wb_state_e;
 
   typedef logic [15:0][BIT_DEPTH-1:0] blk_t;
 
@@ -129,7 +126,14 @@ module jr_lf
   logic [PIC_DIM_W-1:0] rem_h_r;
   logic [8:0] step_r;
   logic step_clear;
-  logic sao_valid_r;
+  logic sao_on;
+  logic sao_busy;
+  logic sao_walk_done;
+  logic [1:0] sao_rd_en;
+  logic [1:0][WORK_AW-1:0] sao_rd_addr;
+  jr_sao_t [3:0] sao_apply;
+  logic [7:0][BIT_DEPTH-1:0] sao_line_rdata;
+  logic [7:0][BIT_DEPTH-1:0] sao_line_wdata;
 
 
   // Work buffer banks
@@ -141,9 +145,8 @@ module jr_lf
   logic [1:0][BLK_W-1:0] work_wr_data;
 
   // Line buffer
-  logic line_en;
-  logic line_we;
-  logic [LINE_AW-1:0] line_addr;
+  logic line_read;
+  logic line_store;
   logic [BLK_W-1:0] line_rdata;
 
   // Single-block read pipeline (load, write-back, store, copy)
@@ -168,68 +171,29 @@ module jr_lf
   logic rd_load_r;
   logic [WORK_AW:0] copy_dest;
 
-  // Filter sequencing
+  // Filter
   logic seg_last;
   logic seg_enable;
-  logic seg_vertical;
-  logic seg_chroma;
-  logic seg_cr;
   logic p_bank;
   logic [WORK_AW-1:0] p_addr;
   logic [WORK_AW-1:0] q_addr;
-  logic [QP_W-1:0] seg_qp_p;
-  logic [QP_W-1:0] seg_qp_q;
-  logic s1_valid_r;
-  logic s1_vertical_r;
-  logic s1_chroma_r;
-  logic s1_comp_r;
-  logic s1_p_bank_r;
-  logic [WORK_AW-1:0] s1_p_addr_r;
-  logic [WORK_AW-1:0] s1_q_addr_r;
-  logic [QP_W-1:0] s1_qp_p_r;
-  logic [QP_W-1:0] s1_qp_q_r;
-  blk_t s1_p_blk;
-  blk_t s1_q_blk;
-  logic [3:0][7:0][BIT_DEPTH-1:0] edge_in;
+  logic filter_busy;
   logic edge_out_valid;
-  logic [3:0][7:0][BIT_DEPTH-1:0] edge_out;
-  logic [EDGE_TAG_W-1:0] edge_out_tag;
+  logic out_p_bank;
+  logic [WORK_AW-1:0] out_p_addr;
+  logic [WORK_AW-1:0] out_q_addr;
   blk_t edge_p_blk;
   blk_t edge_q_blk;
 
   // Write-back sequencing
-  wb_state_e wb_state_r;
-  logic wb_chroma_r;
-  logic [BLK_IDX_W-1:0] wb_by_r;
-  logic [BLK_IDX_W-1:0] wb_bx_r;
-  logic wb_cr_r;
-  logic [1:0] wb_wait_r;
-  logic [AXI_ADDR_W-1:0] wb_addr_r;
-  logic [PIC_DIM_W-1:0] wb_row_r;
-  logic [PIC_DIM_W-1:0] luma_y_start;
-  logic [PIC_DIM_W-1:0] chroma_y_start;
-  logic [PIC_DIM_W-1:0] luma_y_end_r;
-  logic [PIC_DIM_W-1:0] chroma_y_end_r;
-  logic [BLK_IDX_W-1:0] luma_bx_end_r;
-  logic [BLK_IDX_W-1:0] chroma_bx_end_r;
-  logic [BLK_IDX_W-1:0] luma_by_end_r;
-  logic [BLK_IDX_W-1:0] chroma_by_end_r;
-  logic [7:0] luma_bytes_r;
-  logic [7:0] chroma_bytes_r;
-  logic [PIC_DIM_W+15:0] luma_offset_r;
-  logic [PIC_DIM_W+15:0] chroma_offset_r;
-  logic [PIC_DIM_W+15:0] product_r;
-  logic wb_blk_valid;
-  logic [BLK_IDX_W-1:0] wb_blk_pos_r;
-  logic [1:0] wb_blk_comp_r;
-  logic wb_rows_valid;
+  logic wb_run;
+  logic wb_done;
   logic wb_rows_ready;
-  logic [3:0] wb_rows_en;
+  logic wb_rd_en;
+  logic [1:0] wb_rd_comp;
+  logic [BLK_IDX_W-1:0] wb_rd_bx;
+  logic [BLK_IDX_W-1:0] wb_rd_by;
   logic wb_idle;
-  logic [BLK_IDX_W-1:0] wb_bx_start;
-  logic [BLK_IDX_W-1:0] wb_by_start;
-  logic wb_fill_last;
-  logic wb_plane_last;
 
 
   // Frame settings, latched at frame start
@@ -261,7 +225,7 @@ module jr_lf
       if (i_frame_start) begin
         frame_active_r <= 1'b1;
         frame_done_r   <= 1'b0;
-      end else if ((frame_done_r || abort_r) && state_r == ST_IDLE && wb_idle && !sao_valid_r) begin
+      end else if ((frame_done_r || abort_r) && state_r == ST_IDLE && wb_idle && !o_sao_valid) begin
         frame_active_r <= 1'b0;
         frame_done_r   <= 1'b0;
       end else if (state_r == ST_FINISH && desc_r.last_in_frame) begin
@@ -277,7 +241,7 @@ module jr_lf
 
   // CTU handshake
   assign o_desc_ready = frame_active_r && !frame_done_r && !abort_r &&
-      state_r == ST_IDLE && !sao_valid_r;
+      state_r == ST_IDLE && !o_sao_valid && !sao_busy;
   assign accept = i_desc_valid && o_desc_ready;
 
   always_ff @(posedge i_clk) begin
@@ -294,27 +258,6 @@ module jr_lf
     end
   end
 
-  // SAO parameters, one all-off set per CTU in order
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sao_valid_r <= 1'b0;
-    end else if (i_abort) begin
-      sao_valid_r <= 1'b0;
-    end else if (accept) begin
-      sao_valid_r <= 1'b1;
-    end else if (i_sao_ready) begin
-      sao_valid_r <= 1'b0;
-    end
-  end
-
-  assign o_sao_valid = sao_valid_r;
-  assign o_sao = '0;
-
-  // Source store, read once SAO statistics exist
-  assign o_src_rd_en = 1'b0;
-  assign o_src_rd_slot = desc_r.src_slot;
-  assign o_src_rd_addr = '0;
-
   // Main sequence
   always_comb begin
     state_nxt  = state_r;
@@ -328,13 +271,13 @@ module jr_lf
       end
       ST_LOAD: begin
         if (step_r == 9'(LOAD_STEPS - 1)) begin
-          state_nxt  = deblock_dis_r ? ST_DRAIN : ST_FILTER;
+          state_nxt  = !deblock_dis_r ? ST_FILTER : (sao_on ? ST_STATS : ST_DRAIN);
           step_clear = 1'b1;
         end
       end
       ST_FILTER: begin
         if (seg_last) begin
-          state_nxt  = ST_DRAIN;
+          state_nxt  = sao_on ? ST_STATS : ST_DRAIN;
           step_clear = 1'b1;
         end
       end
@@ -344,8 +287,15 @@ module jr_lf
           step_clear = 1'b1;
         end
       end
+      // The statistics walk outlasts the edge pipeline's drain
+      ST_STATS: begin
+        if (step_r != '0 && !sao_busy) begin
+          state_nxt  = rec_en_r ? ST_WRITE : (last_row_r ? ST_COPY : ST_STORE);
+          step_clear = 1'b1;
+        end
+      end
       ST_WRITE: begin
-        if (wb_state_r == WB_EMIT && wb_rows_ready && wb_plane_last && wb_chroma_r) begin
+        if (wb_done) begin
           state_nxt  = last_row_r ? ST_COPY : ST_STORE;
           step_clear = 1'b1;
         end
@@ -393,58 +343,43 @@ module jr_lf
       step_r <= '0;
     end else if (step_clear) begin
       step_r <= '0;
-    end else if (state_r == ST_LOAD || state_r == ST_DRAIN || state_r == ST_STORE ||
+    end else if (state_r == ST_LOAD || state_r == ST_DRAIN || state_r == ST_STATS ||
+                 state_r == ST_STORE ||
                  state_r == ST_COPY ||
                  (state_r == ST_ABORT && step_r != 9'(DRAIN_CYCLES))) begin
       step_r <= step_r + 9'd1;
     end
   end
 
-  assign o_recon_release = (state_r == ST_DRAIN) && (step_r == '0);
-  assign o_slot_release = (state_r == ST_DRAIN) && (step_r == '0);
+  assign o_recon_release = (state_r == ST_DRAIN || state_r == ST_STATS) && (step_r == '0);
+  assign o_slot_release = (state_r == ST_DRAIN && step_r == '0) ||
+      (state_r == ST_STATS && sao_walk_done);
   assign o_rec_rd_slot = desc_r.recon_slot;
 
   // Load: recon words, then the line buffer blocks above the CTU
   assign o_rec_rd_en = (state_r == ST_LOAD) && (step_r < 9'(LOAD_RECON));
   assign o_rec_rd_addr = REC_ADDR_W'(step_r);
 
-  always_comb begin
-    logic [8:0] index;
-    index = step_r - 9'(LOAD_RECON);
-    line_en = 1'b0;
-    line_we = 1'b0;
-    line_addr = '0;
-    if (state_r == ST_LOAD && step_r >= 9'(LOAD_RECON)) begin
-      line_en = !first_row_r;
-      if (index < 9'(WIN_LUMA)) begin
-        line_addr = LINE_AW'(x0_r >> 2) + LINE_AW'(index) - LINE_AW'(1);
-        line_en   = !first_row_r && !(first_col_r && index == '0);
-      end else if (index < 9'(WIN_LUMA + WIN_CHROMA)) begin
-        line_addr = LINE_BASE_CB + LINE_AW'(x0_r >> 3) + LINE_AW'(index - 9'(WIN_LUMA)) -
-            LINE_AW'(1);
-        line_en = !first_row_r && !(first_col_r && index == 9'(WIN_LUMA));
-      end else begin
-        line_addr = LINE_BASE_CR + LINE_AW'(x0_r >> 3) +
-            LINE_AW'(index - 9'(WIN_LUMA + WIN_CHROMA)) - LINE_AW'(1);
-        line_en = !first_row_r && !(first_col_r && index == 9'(WIN_LUMA + WIN_CHROMA));
-      end
-    end else if (state_r == ST_STORE && rd_valid_r) begin
-      line_en   = 1'b1;
-      line_we   = 1'b1;
-      line_addr = rd_line_addr_r;
-    end
-  end
+  assign line_store = state_r == ST_STORE && rd_valid_r;
 
-  jr_ram_sp #(
-      .DEPTH(LINE_DEPTH),
-      .WIDTH(BLK_W)
+  jr_lf_line #(
+      .BIT_DEPTH    (BIT_DEPTH),
+      .MAX_PIC_WIDTH(MAX_PIC_WIDTH)
   ) u_line (
-      .i_clk  (i_clk),
-      .i_en   (line_en),
-      .i_we   (line_we),
-      .i_addr (line_addr),
-      .i_wdata(work_rd_data[rd_bank_r]),
-      .o_rdata(line_rdata)
+      .i_clk       (i_clk),
+      .i_sao_on    (sao_on),
+      .i_load      (state_r == ST_LOAD && step_r >= 9'(LOAD_RECON)),
+      .i_load_index(step_r - 9'(LOAD_RECON)),
+      .i_x0        (x0_r),
+      .i_first_col (first_col_r),
+      .i_first_row (first_row_r),
+      .o_read      (line_read),
+      .o_blk       (line_rdata),
+      .o_sao       (sao_line_rdata),
+      .i_store     (line_store),
+      .i_store_addr(rd_line_addr_r),
+      .i_store_blk (work_rd_data[rd_bank_r]),
+      .i_store_sao (sao_line_wdata)
   );
 
   // Single-block reads: which block, and where it goes one cycle later
@@ -470,7 +405,7 @@ module jr_lf
           rd_bx_r   <= BLK_IDX_W'(step_r[2:0]) + 1'b1;
           rd_by_r   <= BLK_IDX_W'(step_r[5:3]) + 1'b1;
         end
-      end else if (state_r == ST_LOAD && line_en) begin
+      end else if (state_r == ST_LOAD && line_read) begin
         rd_valid_r <= 1'b1;
         rd_load_r <= 1'b1;
         rd_from_line_r <= 1'b1;
@@ -524,10 +459,10 @@ module jr_lf
     index = step_r;
     case (state_r)
       ST_WRITE: begin
-        work_single_rd = (wb_state_r == WB_FILL);
-        single_comp = !wb_chroma_r ? COMP_Y : (wb_cr_r ? COMP_CR : COMP_CB);
-        single_bx = wb_bx_r;
-        single_by = wb_by_r;
+        work_single_rd = wb_rd_en;
+        single_comp = wb_rd_comp;
+        single_bx = wb_rd_bx;
+        single_by = wb_rd_by;
       end
       ST_STORE: begin
         if (index < 9'(WIN_LUMA)) begin
@@ -564,132 +499,68 @@ module jr_lf
     single_loc = work_loc(single_comp, single_bx, single_by);
   end
 
-  // Edge segments of the window
-  jr_lf_seq #(
+  // Deblocking
+  jr_lf_filter #(
+      .BIT_DEPTH    (BIT_DEPTH),
       .MAX_PIC_WIDTH(MAX_PIC_WIDTH)
-  ) u_seq (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_accept   (accept),
-      .i_accept_x (QLINE_IDX_W'(i_desc.x)),
-      .i_ctu_x    (QLINE_IDX_W'(desc_r.x)),
-      .i_restart  (state_r == ST_LOAD),
-      .i_run      (state_r == ST_FILTER),
-      .i_capture  (o_recon_release),
-      .i_first_col(first_col_r),
-      .i_first_row(first_row_r),
-      .i_last_col (last_col_r),
-      .i_rem_w    (rem_w_r),
-      .i_rem_h    (rem_h_r),
-      .i_qpy_map  (i_qpy_map),
-      .i_edge_map (i_edge_map),
-      .o_enable   (seg_enable),
-      .o_last     (seg_last),
-      .o_vertical (seg_vertical),
-      .o_chroma   (seg_chroma),
-      .o_cr       (seg_cr),
-      .o_p_bank   (p_bank),
-      .o_p_addr   (p_addr),
-      .o_q_addr   (q_addr),
-      .o_qp_p     (seg_qp_p),
-      .o_qp_q     (seg_qp_q)
+  ) u_filter (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ten_bit     (p010_r),
+      .i_beta_offset (beta_offset_r),
+      .i_tc_offset   (tc_offset_r),
+      .i_cb_qp_offset(cb_qp_offset_r),
+      .i_cr_qp_offset(cr_qp_offset_r),
+      .i_accept      (accept),
+      .i_accept_x    (QLINE_IDX_W'(i_desc.x)),
+      .i_ctu_x       (QLINE_IDX_W'(desc_r.x)),
+      .i_restart     (state_r == ST_LOAD),
+      .i_run         (state_r == ST_FILTER),
+      .i_capture     (o_recon_release),
+      .i_first_col   (first_col_r),
+      .i_first_row   (first_row_r),
+      .i_last_col    (last_col_r),
+      .i_rem_w       (rem_w_r),
+      .i_rem_h       (rem_h_r),
+      .i_qpy_map     (i_qpy_map),
+      .i_edge_map    (i_edge_map),
+      .o_last        (seg_last),
+      .o_busy        (filter_busy),
+      .o_rd_en       (seg_enable),
+      .o_rd_p_bank   (p_bank),
+      .o_rd_p_addr   (p_addr),
+      .o_rd_q_addr   (q_addr),
+      .i_rd_data     (work_rd_data),
+      .o_wr_en       (edge_out_valid),
+      .o_wr_p_bank   (out_p_bank),
+      .o_wr_p_addr   (out_p_addr),
+      .o_wr_q_addr   (out_q_addr),
+      .o_wr_p_blk    (edge_p_blk),
+      .o_wr_q_blk    (edge_q_blk)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s1_valid_r <= 1'b0;
-    end else begin
-      s1_valid_r <= seg_enable;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (seg_enable) begin
-      s1_vertical_r <= seg_vertical;
-      s1_chroma_r <= seg_chroma;
-      s1_comp_r <= seg_cr;
-      s1_p_bank_r <= p_bank;
-      s1_p_addr_r <= p_addr;
-      s1_q_addr_r <= q_addr;
-      s1_qp_p_r <= seg_qp_p;
-      s1_qp_q_r <= seg_qp_q;
-    end
-  end
-
-  // Edge lines across the segment, p3 to q3
-  assign s1_p_blk = blk_t'(work_rd_data[s1_p_bank_r]);
-  assign s1_q_blk = blk_t'(work_rd_data[!s1_p_bank_r]);
-
-  always_comb begin
-    for (int k = 0; k < 4; k++) begin
-      for (int i = 0; i < 4; i++) begin
-        if (s1_vertical_r) begin
-          edge_in[k][i]   = s1_p_blk[k*4+i];
-          edge_in[k][4+i] = s1_q_blk[k*4+i];
-        end else begin
-          edge_in[k][i]   = s1_p_blk[i*4+k];
-          edge_in[k][4+i] = s1_q_blk[i*4+k];
-        end
-      end
-    end
-  end
-
-  jr_lf_edge #(
-      .BIT_DEPTH(BIT_DEPTH),
-      .TAG_W    (EDGE_TAG_W)
-  ) u_edge (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_valid      (s1_valid_r),
-      .i_chroma     (s1_chroma_r),
-      .i_qp_p       (s1_qp_p_r),
-      .i_qp_q       (s1_qp_q_r),
-      .i_qp_offset  (s1_comp_r ? cr_qp_offset_r : cb_qp_offset_r),
-      .i_beta_offset(beta_offset_r),
-      .i_tc_offset  (tc_offset_r),
-      .i_ten_bit    (p010_r),
-      .i_line       (edge_in),
-      .i_tag        ({s1_vertical_r, s1_p_bank_r, s1_p_addr_r, s1_q_addr_r}),
-      .o_valid      (edge_out_valid),
-      .o_line       (edge_out),
-      .o_tag        (edge_out_tag)
-  );
-
-  always_comb begin
-    for (int k = 0; k < 4; k++) begin
-      for (int i = 0; i < 4; i++) begin
-        if (edge_out_tag[EDGE_TAG_W-1]) begin
-          edge_p_blk[k*4+i] = edge_out[k][i];
-          edge_q_blk[k*4+i] = edge_out[k][4+i];
-        end else begin
-          edge_p_blk[i*4+k] = edge_out[k][i];
-          edge_q_blk[i*4+k] = edge_out[k][4+i];
-        end
-      end
-    end
-  end
 
   // Work buffer ports
   always_comb begin
-    logic out_p_bank;
     work_rd_en   = '0;
     work_rd_addr = '0;
     work_wr_en   = '0;
     work_wr_addr = '0;
     work_wr_data = '0;
-    out_p_bank   = edge_out_tag[EDGE_TAG_W-2];
     if (seg_enable) begin
       work_rd_en = 2'b11;
       work_rd_addr[p_bank] = p_addr;
       work_rd_addr[!p_bank] = q_addr;
+    end else if (state_r == ST_STATS) begin
+      work_rd_en   = sao_rd_en;
+      work_rd_addr = sao_rd_addr;
     end else if (work_single_rd) begin
       work_rd_en[single_loc[WORK_AW]]   = 1'b1;
       work_rd_addr[single_loc[WORK_AW]] = single_loc[WORK_AW-1:0];
     end
     if (edge_out_valid) begin
       work_wr_en = 2'b11;
-      work_wr_addr[out_p_bank] = edge_out_tag[2*WORK_AW-1:WORK_AW];
-      work_wr_addr[!out_p_bank] = edge_out_tag[WORK_AW-1:0];
+      work_wr_addr[out_p_bank] = out_p_addr;
+      work_wr_addr[!out_p_bank] = out_q_addr;
       work_wr_data[out_p_bank] = edge_p_blk;
       work_wr_data[!out_p_bank] = edge_q_blk;
     end else if (load_wr_valid_r) begin
@@ -720,153 +591,85 @@ module jr_lf
     );
   end
 
-  // Write-back window of the CTU
-  assign luma_y_start   = first_row_r ? '0 : y0_r - PIC_DIM_W'(4);
-  assign chroma_y_start = first_row_r ? '0 : (y0_r >> 1) - PIC_DIM_W'(4);
+  // SAO
+  jr_lf_sao #(
+      .BIT_DEPTH    (BIT_DEPTH),
+      .MAX_PIC_WIDTH(MAX_PIC_WIDTH)
+  ) u_sao (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_abort      (i_abort),
+      .i_frame_start(i_frame_start),
+      .i_cfg        (i_cfg),
+      .i_accept     (accept),
+      .i_desc       (i_desc),
+      .i_first_col  (first_col_r),
+      .i_first_row  (first_row_r),
+      .i_rem_w      (rem_w_r),
+      .i_rem_h      (rem_h_r),
+      .i_start      (state_r == ST_STATS && step_r == '0),
+      .i_qp         (i_qpy_map[0]),
+      .o_on         (sao_on),
+      .o_walk_done  (sao_walk_done),
+      .o_busy       (sao_busy),
+      .o_rd_en      (sao_rd_en),
+      .o_rd_addr    (sao_rd_addr),
+      .i_rd_data    (work_rd_data),
+      .o_src_rd_en  (o_src_rd_en),
+      .o_src_rd_addr(o_src_rd_addr),
+      .i_src_rd_data(i_src_rd_data),
+      .o_apply      (sao_apply),
+      .o_sao_valid  (o_sao_valid),
+      .i_sao_ready  (i_sao_ready),
+      .o_sao        (o_sao)
+  );
 
-  always_ff @(posedge i_clk) begin
-    logic [PIC_DIM_W-1:0] x_start;
-    logic [PIC_DIM_W-1:0] x_end;
-    logic [PIC_DIM_W-1:0] xc_start;
-    logic [PIC_DIM_W-1:0] xc_end;
-    if (state_r == ST_LOAD && step_r == '0) begin
-      x_start = first_col_r ? '0 : x0_r - PIC_DIM_W'(4);
-      x_end = last_col_r ? pic_w_r - PIC_DIM_W'(1) : x0_r + PIC_DIM_W'(59);
-      xc_start = first_col_r ? '0 : (x0_r >> 1) - PIC_DIM_W'(4);
-      xc_end = last_col_r ? (pic_w_r >> 1) - PIC_DIM_W'(1) : (x0_r >> 1) + PIC_DIM_W'(27);
-      luma_bx_end_r <= BLK_IDX_W'((x_end + PIC_DIM_W'(4) - x0_r) >> 2);
-      chroma_bx_end_r <= BLK_IDX_W'((xc_end + PIC_DIM_W'(4) - (x0_r >> 1)) >> 2);
-      luma_bytes_r <= 8'(x_end - x_start + PIC_DIM_W'(1)) << p010_r;
-      chroma_bytes_r <= 8'(xc_end - xc_start + PIC_DIM_W'(1)) << (2'(p010_r) + 2'd1);
-      luma_y_end_r <= last_row_r ? pic_h_r - PIC_DIM_W'(1) : y0_r + PIC_DIM_W'(59);
-      chroma_y_end_r <= last_row_r ? (pic_h_r >> 1) - PIC_DIM_W'(1) : (y0_r >> 1) + PIC_DIM_W'(27);
-      luma_offset_r <= (PIC_DIM_W + 16)'(x_start) << p010_r;
-      chroma_offset_r <= (PIC_DIM_W + 16)'(xc_start) << (2'(p010_r) + 2'd1);
-    end else if (state_r == ST_LOAD && step_r == 9'd1) begin
-      luma_by_end_r   <= BLK_IDX_W'((luma_y_end_r + PIC_DIM_W'(4) - y0_r) >> 2);
-      chroma_by_end_r <= BLK_IDX_W'((chroma_y_end_r + PIC_DIM_W'(4) - (y0_r >> 1)) >> 2);
-      luma_offset_r   <= luma_offset_r + product_r;
-    end else if (state_r == ST_LOAD && step_r == 9'd2) begin
-      chroma_offset_r <= chroma_offset_r + product_r;
-    end
-  end
 
-  // Row offsets of the window, one multiply per plane and CTU
-  always_ff @(posedge i_clk) begin
-    if (state_r == ST_LOAD && step_r == '0) begin
-      product_r <= luma_y_start * stride_r;
-    end else if (state_r == ST_LOAD && step_r == 9'd1) begin
-      product_r <= chroma_y_start * stride_r;
-    end
-  end
+  assign o_src_rd_slot = desc_r.src_slot;
 
-  assign wb_bx_start = first_col_r ? BLK_IDX_W'(1) : '0;
-  assign wb_by_start = first_row_r ? BLK_IDX_W'(1) : '0;
-  assign wb_fill_last = (wb_bx_r == (wb_chroma_r ? chroma_bx_end_r : luma_bx_end_r)) &&
-      (!wb_chroma_r || wb_cr_r);
-  assign wb_plane_last = wb_by_r == (wb_chroma_r ? chroma_by_end_r : luma_by_end_r);
+  // Write-back
+  assign wb_run = state_r == ST_WRITE;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wb_state_r <= WB_FILL;
-      wb_chroma_r <= 1'b0;
-      wb_cr_r <= 1'b0;
-      wb_bx_r <= '0;
-      wb_by_r <= '0;
-      wb_wait_r <= '0;
-    end else if (state_r != ST_WRITE) begin
-      wb_state_r <= WB_FILL;
-      wb_chroma_r <= 1'b0;
-      wb_cr_r <= 1'b0;
-      wb_bx_r <= wb_bx_start;
-      wb_by_r <= wb_by_start;
-    end else begin
-      case (wb_state_r)
-        WB_FILL: begin
-          wb_cr_r <= wb_chroma_r && !wb_cr_r;
-          if (!wb_chroma_r || wb_cr_r) begin
-            wb_bx_r <= wb_bx_r + 1'b1;
-          end
-          if (wb_fill_last) begin
-            wb_state_r <= WB_WAIT;
-            wb_wait_r  <= '0;
-          end
-        end
-        WB_WAIT: begin
-          wb_wait_r <= wb_wait_r + 2'd1;
-          if (wb_wait_r == 2'd1) begin
-            wb_state_r <= WB_ROWS;
-          end
-        end
-        WB_ROWS: begin
-          if (wb_rows_ready) begin
-            wb_state_r <= WB_EMIT;
-          end
-        end
-        default: begin
-          if (wb_rows_ready) begin
-            wb_state_r <= WB_FILL;
-            wb_bx_r <= wb_bx_start;
-            wb_by_r <= wb_by_r + 1'b1;
-            if (wb_plane_last) begin
-              wb_chroma_r <= 1'b1;
-              wb_by_r <= wb_by_start;
-            end
-          end
-        end
-      endcase
-    end
-  end
-
-  // Row address of the block row being written
-  always_ff @(posedge i_clk) begin
-    if (state_r != ST_WRITE) begin
-      wb_addr_r <= luma_base_r + AXI_ADDR_W'(luma_offset_r);
-      wb_row_r  <= luma_y_start;
-    end else if (wb_state_r == WB_EMIT && wb_rows_ready) begin
-      if (wb_plane_last && !wb_chroma_r) begin
-        wb_addr_r <= chroma_base_r + AXI_ADDR_W'(chroma_offset_r);
-        wb_row_r  <= chroma_y_start;
-      end else begin
-        wb_addr_r <= wb_addr_r + (AXI_ADDR_W'(stride_r) << 2);
-        wb_row_r  <= wb_row_r + PIC_DIM_W'(4);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int r = 0; r < 4; r++) begin
-      wb_rows_en[r] = (wb_row_r + PIC_DIM_W'(r)) <= (wb_chroma_r ? chroma_y_end_r : luma_y_end_r);
-    end
-  end
-
-  assign wb_blk_valid  = rd_valid_r && state_r == ST_WRITE;
-  assign wb_rows_valid = (state_r == ST_WRITE) && (wb_state_r == WB_ROWS);
-
-  always_ff @(posedge i_clk) begin
-    if (work_single_rd && state_r == ST_WRITE) begin
-      wb_blk_pos_r  <= wb_bx_r - wb_bx_start;
-      wb_blk_comp_r <= single_comp;
-    end
-  end
-
-  jr_lf_wb #(
+  jr_lf_out #(
       .BIT_DEPTH(BIT_DEPTH)
-  ) u_wb (
+  ) u_out (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_frame_start(i_frame_start),
       .i_p010       (p010_r),
-      .i_blk_valid  (wb_blk_valid),
-      .i_blk_pos    (wb_blk_pos_r),
-      .i_blk_comp   (wb_blk_comp_r),
-      .i_blk        (blk_t'(work_rd_data[rd_bank_r])),
-      .i_rows_valid (wb_rows_valid),
+      .i_pic_w      (pic_w_r),
+      .i_pic_h      (pic_h_r),
+      .i_pic_w8     (pic_w8_r),
+      .i_pic_h8     (pic_h8_r),
+      .i_luma_base  (luma_base_r),
+      .i_chroma_base(chroma_base_r),
+      .i_stride     (stride_r),
+      .i_x0         (x0_r),
+      .i_y0         (y0_r),
+      .i_first_col  (first_col_r),
+      .i_first_row  (first_row_r),
+      .i_last_col   (last_col_r),
+      .i_last_row   (last_row_r),
+      .i_sao_on     (sao_on),
+      .i_ten_bit    (p010_r),
+      .i_params     (sao_apply),
+      .i_line_valid (rd_load_r && rd_from_line_r && sao_on),
+      .i_line_comp  (rd_comp_r),
+      .i_line_bx    (rd_bx_r),
+      .i_line_data  (sao_line_rdata),
+      .i_store_comp (rd_comp_r),
+      .i_store_bx   (rd_bx_r),
+      .o_store_data (sao_line_wdata),
+      .i_setup      (state_r == ST_LOAD && step_r == '0),
+      .i_run        (wb_run),
+      .o_done       (wb_done),
       .o_rows_ready (wb_rows_ready),
-      .i_rows_en    (wb_rows_en),
-      .i_rows_addr  (wb_addr_r),
-      .i_rows_stride(stride_r),
-      .i_rows_bytes (wb_chroma_r ? chroma_bytes_r : luma_bytes_r),
+      .o_rd_en      (wb_rd_en),
+      .o_rd_comp    (wb_rd_comp),
+      .o_rd_bx      (wb_rd_bx),
+      .o_rd_by      (wb_rd_by),
+      .i_blk_valid  (rd_valid_r && wb_run),
+      .i_blk        (blk_t'(work_rd_data[rd_bank_r])),
       .o_aw_valid   (o_aw_valid),
       .i_aw_ready   (i_aw_ready),
       .o_aw         (o_aw),
@@ -881,15 +684,13 @@ module jr_lf
   );
 
   assign o_idle = !frame_active_r && state_r == ST_IDLE && wb_idle;
-
-  // Inputs that only the SAO statistics will read
-  logic unused_inputs;
-  assign unused_inputs = ^{i_src_rd_data, i_cfg, i_desc, desc_r};
+  assign o_ctu_done = state_r == ST_FINISH;
+  assign o_ctu_desc = desc_r;
 
 `ifndef SYNTHESIS
-  a_sao_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-                   o_sao_valid && !i_sao_ready |=> o_sao_valid);
+  a_stats_read_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   sao_rd_en != '0 |-> state_r == ST_STATS && !seg_enable);
   a_desc_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> frame_active_r);
   a_work_write_once :
@@ -897,11 +698,11 @@ module jr_lf
                    edge_out_valid |-> !load_wr_valid_r && state_r != ST_COPY);
   a_quiet_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   state_r == ST_IDLE |-> !edge_out_valid && !load_wr_valid_r && !s1_valid_r);
+                   state_r == ST_IDLE |-> !edge_out_valid && !load_wr_valid_r && !filter_busy);
   a_work_read_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(seg_enable && work_single_rd));
   a_line_read_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) line_we |-> state_r == ST_STORE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) line_store |-> !o_rec_rd_en);
   a_copy_same_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    state_r == ST_COPY && rd_valid_r |-> copy_dest[WORK_AW] == rd_bank_r);
