@@ -44,8 +44,6 @@ module jr_itx
   logic                             row_idle;
 
   logic                             fast_in;
-  logic        [15:0][        14:0] unused_fast_abs;
-  logic        [15:0]               unused_fast_neg;
   logic                             fast_in_r;
   jr_blk_cmd_t                      fast_cmd_r;
   logic signed [15:0][SCALED_W-1:0] fast_scaled_r;
@@ -60,6 +58,8 @@ module jr_itx
   logic                             row_valid;
   jr_blk_cmd_t                      row_cmd;
   logic signed [15:0][        15:0] row_data;
+  jr_qstep_t                        unused_col_step;
+  jr_qstep_t                        unused_row_step;
 
   // Step size of the block, H.265 clause 8.6.2 and 8.6.3 with m = 16
   always_comb begin
@@ -156,6 +156,7 @@ module jr_itx
       .o_valid(col_valid),
       .o_cmd  (col_cmd),
       .o_data (col_data),
+      .o_step (unused_col_step),
       .o_idle (col_idle)
   );
 
@@ -175,6 +176,7 @@ module jr_itx
       .o_valid(row_valid),
       .o_cmd  (row_cmd),
       .o_data (row_data),
+      .o_step (unused_row_step),
       .o_idle (row_idle)
   );
 
@@ -194,8 +196,6 @@ module jr_itx
       .o_valid(fast_valid),
       .o_cmd  (fast_cmd),
       .o_data (fast_data),
-      .o_abs  (unused_fast_abs),
-      .o_neg  (unused_fast_neg),
       .o_idle (fast_idle)
   );
 

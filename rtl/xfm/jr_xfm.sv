@@ -30,11 +30,13 @@ module jr_xfm
   logic                                row_valid;
   jr_blk_cmd_t                         row_cmd;
   logic signed [15:0][  XFM_MID_W-1:0] row_data;
+  jr_qstep_t                           unused_row_step;
   logic                                row_idle;
 
   logic                                col_valid;
   jr_blk_cmd_t                         col_cmd;
   logic signed [15:0][ XFM_FULL_W-1:0] col_data;
+  jr_qstep_t                           col_step;
   logic                                col_idle;
 
   logic                                quant_valid;
@@ -52,10 +54,8 @@ module jr_xfm
   logic signed [15:0][      RES_W-1:0] res_nxt;
   logic                                fast_valid;
   jr_blk_cmd_t                         fast_cmd;
-  logic signed [15:0][ XFM_FULL_W-1:0] unused_fast_data;
+  logic signed [15:0][ XFM_FULL_W-1:0] fast_data;
   logic                                fast_idle;
-  logic        [15:0][  XFM_ABS_W-1:0] fast_abs;
-  logic        [15:0]                  fast_neg;
   jr_qstep_t                           fast_step;
   logic                                fast_mid_r;
   jr_qstep_t                           fast_step_mid_r;
@@ -106,6 +106,7 @@ module jr_xfm
       .o_valid(row_valid),
       .o_cmd  (row_cmd),
       .o_data (row_data),
+      .o_step (unused_row_step),
       .o_idle (row_idle)
   );
 
@@ -125,6 +126,7 @@ module jr_xfm
       .o_valid(col_valid),
       .o_cmd  (col_cmd),
       .o_data (col_data),
+      .o_step (col_step),
       .o_idle (col_idle)
   );
 
@@ -143,9 +145,7 @@ module jr_xfm
       .i_data (fast_res_r),
       .o_valid(fast_valid),
       .o_cmd  (fast_cmd),
-      .o_data (unused_fast_data),
-      .o_abs  (fast_abs),
-      .o_neg  (fast_neg),
+      .o_data (fast_data),
       .o_idle (fast_idle)
   );
 
@@ -174,19 +174,17 @@ module jr_xfm
     end
   end
 
-  jr_xfm_quant #(
-      .BIT_DEPTH(BIT_DEPTH)
-  ) u_quant (
+  jr_xfm_quant u_quant (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_cfg      (i_cfg),
       .i_valid    (col_valid),
       .i_cmd      (col_cmd),
       .i_coef     (col_data),
+      .i_step     (col_step),
       .i_pre_valid(fast_valid),
       .i_pre_cmd  (fast_cmd),
-      .i_pre_sign (fast_neg),
-      .i_pre_abs  (fast_abs),
+      .i_pre_coef (fast_data),
       .i_pre_step (fast_step_r),
       .o_valid    (quant_valid),
       .o_cmd      (quant_cmd),

@@ -23,8 +23,6 @@ module jr_xfm_fast4
     output logic                          o_valid,
     output jr_blk_cmd_t                   o_cmd,
     output logic signed [15:0][OUT_W-1:0] o_data,
-    output logic        [15:0][OUT_W-2:0] o_abs,
-    output logic        [15:0]            o_neg,
 
     output logic o_idle
 );
@@ -148,30 +146,6 @@ module jr_xfm_fast4
       out_cmd_r <= mid_cmd_r;
       out_r     <= out_nxt;
     end
-  end
-
-  // The forward flavour also gives magnitudes and signs, so the quantizer
-  // can skip its own magnitude stage
-  if (!INVERSE) begin : g_abs
-    logic [15:0][OUT_W-2:0] abs_r;
-    logic [15:0]            neg_r;
-
-    always_ff @(posedge i_clk) begin
-      if (mid_valid_r) begin
-        for (int e = 0; e < 16; e++) begin
-          neg_r[e] <= out_nxt[e][OUT_W-1];
-          abs_r[e] <= out_nxt[e][OUT_W-1] ? (OUT_W - 1)'(-$signed(
-              out_nxt[e]
-          )) : (OUT_W - 1)'(out_nxt[e]);
-        end
-      end
-    end
-
-    assign o_abs = abs_r;
-    assign o_neg = neg_r;
-  end else begin : g_no_abs
-    assign o_abs = '0;
-    assign o_neg = '0;
   end
 
   assign o_valid = out_valid_r;

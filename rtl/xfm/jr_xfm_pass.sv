@@ -26,6 +26,7 @@ module jr_xfm_pass
     output logic                          o_valid,
     output jr_blk_cmd_t                   o_cmd,
     output logic signed [15:0][OUT_W-1:0] o_data,
+    output jr_qstep_t                     o_step,
 
     output logic o_idle
 );
@@ -92,6 +93,7 @@ module jr_xfm_pass
   jr_blk_cmd_t                                                        fin_cmd;
   logic signed [      15:0][    IN_W-1:0]                             fin_raw;
   logic        [       3:0]                                           bd;
+  jr_qstep_t                                                          fin_step;
   logic signed [      15:0][   OUT_W-1:0]                             out_nxt;
 
   // TU sizes of the queued blocks
@@ -563,12 +565,28 @@ module jr_xfm_pass
     end
   end
 
+  // The forward column pass also gives the quantizer step of its block, so
+  // that the quantizer can multiply in its first stage
+  always_comb begin
+    fin_step = '0;
+    if (PASS == PASS_FWD_COL) begin
+      fin_step = quant_step(
+        qp_prime(
+          fin_cmd.qp, fin_cmd.comp, i_cfg.cb_qp_offset, i_cfg.cr_qp_offset, bd
+        ),
+        fin_cmd.log2_size,
+        bd
+      );
+    end
+  end
+
   // Without OUT_REG the final sum goes straight to the next pass, which
   // registers it on entry
   if (OUT_REG) begin : g_out_reg
     logic                          out_valid_r;
     jr_blk_cmd_t                   out_cmd_r;
     logic signed [15:0][OUT_W-1:0] out_data_r;
+    jr_qstep_t                     out_step_r;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -582,16 +600,19 @@ module jr_xfm_pass
       if (part_valid) begin
         out_cmd_r  <= fin_cmd;
         out_data_r <= out_nxt;
+        out_step_r <= fin_step;
       end
     end
 
     assign o_valid = out_valid_r;
     assign o_cmd   = out_cmd_r;
     assign o_data  = out_data_r;
+    assign o_step  = out_step_r;
   end else begin : g_out_wire
     assign o_valid = part_valid;
     assign o_cmd   = fin_cmd;
     assign o_data  = out_nxt;
+    assign o_step  = fin_step;
   end
 
   assign o_idle = count_r == '0 && !active_r && ((INVERSE && !COLUMN) || !op_valid) && !mat_busy &&

@@ -8,9 +8,9 @@ package jr_xfm_pkg;
   // at all, since only then does it take the direct path. Otherwise the TU
   // leaves right behind the one ahead of it, so order is always kept.
   localparam int XFM_LAT_4 = 9;
-  localparam int XFM_LAT_8 = 21;
-  localparam int XFM_LAT_16 = 45;
-  localparam int XFM_LAT_32 = 141;
+  localparam int XFM_LAT_8 = 20;
+  localparam int XFM_LAT_16 = 44;
+  localparam int XFM_LAT_32 = 140;
 
   localparam int ITX_LAT_4 = 4;
   localparam int ITX_LAT_8 = 12;
@@ -25,7 +25,6 @@ package jr_xfm_pkg;
   localparam int XFM_DELTA_W = 10;
   localparam int XFM_MAG_W = 16;
   localparam int XFM_TAPS = 32;
-  localparam int XFM_ABS_W = XFM_FULL_W - 1;
   localparam int XFM_SCALE_W = 15;
 
   // Quantizer step of a block

@@ -1,12 +1,12 @@
-// Scalar quantization of one coefficient group per cycle. Each coefficient
-// leaves as its clipped magnitude, the sign of the coefficient and the
-// rounding remainder (delta) that sign hiding needs.
+// Scalar quantization of one coefficient group per cycle in two stages. The
+// signed coefficient is scaled first, and the magnitude, rounding and shift
+// follow in one add each for the magnitude and the rounded level. Each
+// coefficient leaves as its clipped magnitude, its sign and the rounding
+// remainder (delta) that sign hiding needs.
 module jr_xfm_quant
   import jr_pkg::*;
   import jr_xfm_pkg::*;
-#(
-    parameter int BIT_DEPTH = 10
-) (
+(
     input logic    i_clk,
     input logic    i_rst_n,
     input jr_cfg_t i_cfg,
@@ -14,12 +14,12 @@ module jr_xfm_quant
     input logic                               i_valid,
     input jr_blk_cmd_t                        i_cmd,
     input logic signed [15:0][XFM_FULL_W-1:0] i_coef,
+    input jr_qstep_t                          i_step,
 
-    input logic                              i_pre_valid,
-    input jr_blk_cmd_t                       i_pre_cmd,
-    input logic        [15:0]                i_pre_sign,
-    input logic        [15:0][XFM_ABS_W-1:0] i_pre_abs,
-    input jr_qstep_t                         i_pre_step,
+    input logic                               i_pre_valid,
+    input jr_blk_cmd_t                        i_pre_cmd,
+    input logic signed [15:0][XFM_FULL_W-1:0] i_pre_coef,
+    input jr_qstep_t                          i_pre_step,
 
     output logic                                o_valid,
     output jr_blk_cmd_t                         o_cmd,
@@ -29,85 +29,37 @@ module jr_xfm_quant
 
     output logic o_idle
 );
-  localparam int ABS_W = XFM_ABS_W;
-  localparam int SCALE_W = XFM_SCALE_W;
-  localparam int PROD_W = ABS_W + SCALE_W;
+  localparam int PROD_W = XFM_FULL_W + XFM_SCALE_W;
   localparam int LEVEL_W = PROD_W - 14;
 
-  logic        [        3:0]                  bd;
-  logic        [        5:0]                  qp;
-  jr_qstep_t                                  step;
-  jr_blk_cmd_t                                mul_cmd;
-  logic        [       15:0]                  mul_sign;
-  logic        [       15:0][      ABS_W-1:0] mul_abs;
-  logic        [SCALE_W-1:0]                  mul_scale;
-  logic        [        4:0]                  mul_qbits;
+  jr_blk_cmd_t                         mul_cmd;
+  logic signed [15:0][ XFM_FULL_W-1:0] mul_coef;
+  jr_qstep_t                           mul_step;
 
-  logic                                       abs_valid_r;
-  jr_blk_cmd_t                                abs_cmd_r;
-  logic        [       15:0]                  abs_sign_r;
-  logic        [       15:0][      ABS_W-1:0] abs_r;
-  logic        [SCALE_W-1:0]                  abs_scale_r;
-  logic        [        4:0]                  abs_qbits_r;
+  logic                                prod_valid_r;
+  jr_blk_cmd_t                         prod_cmd_r;
+  logic        [15:0]                  prod_sign_r;
+  logic signed [15:0][     PROD_W-1:0] prod_r;
+  logic        [ 4:0]                  prod_qbits_r;
 
-  logic                                       prod_valid_r;
-  jr_blk_cmd_t                                prod_cmd_r;
-  logic        [       15:0]                  prod_sign_r;
-  logic        [       15:0][     PROD_W-1:0] prod_r;
-  logic        [        4:0]                  prod_qbits_r;
+  logic                                out_valid_r;
+  jr_blk_cmd_t                         out_cmd_r;
+  logic        [15:0]                  out_sign_r;
+  logic        [15:0][  XFM_MAG_W-1:0] mag_nxt;
+  logic        [15:0][  XFM_MAG_W-1:0] mag_r;
+  logic        [15:0][XFM_DELTA_W-1:0] delta_nxt;
+  logic        [15:0][XFM_DELTA_W-1:0] delta_r;
 
-
-  logic                                       out_valid_r;
-  jr_blk_cmd_t                                out_cmd_r;
-  logic        [       15:0]                  out_sign_r;
-  logic        [       15:0][  XFM_MAG_W-1:0] mag_nxt;
-  logic        [       15:0][  XFM_MAG_W-1:0] mag_r;
-  logic        [       15:0][XFM_DELTA_W-1:0] delta_nxt;
-  logic        [       15:0][XFM_DELTA_W-1:0] delta_r;
-
-  // Step size of the block
-  always_comb begin
-    bd   = bit_depth(i_cfg.fmt_p010, BIT_DEPTH);
-    qp   = qp_prime(i_cmd.qp, i_cmd.comp, i_cfg.cb_qp_offset, i_cfg.cr_qp_offset, bd);
-    step = quant_step(qp, i_cmd.log2_size, bd);
-  end
-
-  // Magnitudes
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      abs_valid_r <= 1'b0;
-    end else begin
-      abs_valid_r <= i_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      abs_cmd_r   <= i_cmd;
-      abs_scale_r <= step.scale;
-      abs_qbits_r <= step.qbits;
-      for (int e = 0; e < 16; e++) begin
-        abs_sign_r[e] <= i_coef[e][XFM_FULL_W-1];
-        abs_r[e] <= i_coef[e][XFM_FULL_W-1] ? ABS_W'(-$signed(i_coef[e])) : ABS_W'(i_coef[e]);
-      end
-    end
-  end
-
-  // Scaled magnitudes. Magnitudes that arrive ready from the direct 4x4
-  // path join here.
+  // Scaled coefficients. Blocks of the direct 4x4 path join here.
   always_comb begin
     if (i_pre_valid) begin
-      mul_cmd   = i_pre_cmd;
-      mul_sign  = i_pre_sign;
-      mul_abs   = i_pre_abs;
-      mul_scale = i_pre_step.scale;
-      mul_qbits = i_pre_step.qbits;
+      mul_cmd  = i_pre_cmd;
+      mul_coef = i_pre_coef;
+      mul_step = i_pre_step;
     end else begin
-      mul_cmd   = abs_cmd_r;
-      mul_sign  = abs_sign_r;
-      mul_abs   = abs_r;
-      mul_scale = abs_scale_r;
-      mul_qbits = abs_qbits_r;
+      mul_cmd  = i_cmd;
+      mul_coef = i_coef;
+      mul_step = i_step;
     end
   end
 
@@ -115,39 +67,46 @@ module jr_xfm_quant
     if (!i_rst_n) begin
       prod_valid_r <= 1'b0;
     end else begin
-      prod_valid_r <= abs_valid_r || i_pre_valid;
+      prod_valid_r <= i_valid || i_pre_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (abs_valid_r || i_pre_valid) begin
+    if (i_valid || i_pre_valid) begin
       prod_cmd_r   <= mul_cmd;
-      prod_sign_r  <= mul_sign;
-      prod_qbits_r <= mul_qbits;
+      prod_qbits_r <= mul_step.qbits;
       for (int e = 0; e < 16; e++) begin
-        prod_r[e] <= PROD_W'(mul_abs[e]) * PROD_W'(mul_scale);
+        prod_sign_r[e] <= mul_coef[e][XFM_FULL_W-1];
+        prod_r[e]      <= PROD_W'($signed(mul_coef[e])) * $signed({1'b0, mul_step.scale});
       end
     end
   end
 
-  // Levels, clipped magnitudes and remainders. The remainder t - (level <<
-  // qbits) is the low part of t, less one step when the rounding carried
-  // into the level, so it needs no second multiply-back.
+  // Levels, clipped magnitudes and remainders. With t = |c| * scale, the
+  // rounded sum t + offset of a negative coefficient is offset - c * scale,
+  // so it takes one add beside the one that forms t. The remainder
+  // t - (level << qbits) is the low part of t, less one step when the
+  // rounding carried into the level.
   always_comb begin
-    logic [PROD_W:0] offset;
-    logic [PROD_W:0] rounded;
-    logic [PROD_W:0] low;
-    logic [PROD_W:0] low_rounded;
+    logic [PROD_W-1:0] offset;
+    logic [PROD_W-1:0] magnitude;
+    logic [PROD_W-1:0] rounded;
     logic [LEVEL_W-1:0] level;
+    logic [LEVEL_W-1:0] floor_level;
     logic carry;
+    offset = PROD_W'(i_cfg.quant_offset) << (prod_qbits_r - 5'd9);
     for (int e = 0; e < 16; e++) begin
-      offset       = (PROD_W + 1)'(i_cfg.quant_offset) << (prod_qbits_r - 5'd9);
-      rounded      = {1'b0, prod_r[e]} + offset;
+      if (prod_sign_r[e]) begin
+        magnitude = PROD_W'(-prod_r[e]);
+        rounded   = offset - PROD_W'(prod_r[e]);
+      end else begin
+        magnitude = PROD_W'(prod_r[e]);
+        rounded   = offset + PROD_W'(prod_r[e]);
+      end
       level        = LEVEL_W'(rounded >> prod_qbits_r);
-      low          = {1'b0, prod_r[e]} & (((PROD_W + 1)'(1) << prod_qbits_r) - (PROD_W + 1)'(1));
-      low_rounded  = low + offset;
-      carry        = (low_rounded >> prod_qbits_r) != '0;
-      delta_nxt[e] = {carry ? 2'b11 : 2'b00, 8'(low >> (prod_qbits_r - 5'd8))};
+      floor_level  = LEVEL_W'(magnitude >> prod_qbits_r);
+      carry        = level != floor_level;
+      delta_nxt[e] = {carry ? 2'b11 : 2'b00, 8'(magnitude >> (prod_qbits_r - 5'd8))};
       if (prod_sign_r[e]) begin
         mag_nxt[e] = (level > LEVEL_W'(32768)) ? 16'd32768 : XFM_MAG_W'(level);
       end else begin
@@ -178,7 +137,7 @@ module jr_xfm_quant
   assign o_sign  = out_sign_r;
   assign o_mag   = mag_r;
   assign o_delta = delta_r;
-  assign o_idle  = !abs_valid_r && !prod_valid_r && !out_valid_r;
+  assign o_idle  = !prod_valid_r && !out_valid_r;
 
   // Only a few job fields are used here
   logic unused_cfg;
@@ -186,7 +145,7 @@ module jr_xfm_quant
 
 `ifndef SYNTHESIS
   a_one_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(abs_valid_r && i_pre_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_valid && i_pre_valid));
 `endif
 
 endmodule
