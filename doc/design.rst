@@ -87,6 +87,36 @@ The stage makes two passes over a CTU that share the datapath.
 
 The top line is written only from a committed CTU, and the above-left corner samples are held in registers, because the next CTU still reads them.
 
+Transform path
+~~~~~~~~~~~~~~
+
+jr_xfm and the inverse transform in jr_recon (``jr_itx``) each run a row pass and a column pass of the separable transform, both built from ``jr_xfm_pass``. A row pass starts when a strip of N/4 blocks is in, and a column pass when the first block of the TU's last strip is in. Both then emit one block per cycle in raster order. A TU that follows a larger one waits in the pass's ring, so TU order is always kept.
+
+A column pass reads a whole block column per step, up to eight blocks. Its ring of 128 blocks is kept in eight one-read one-write RAM banks (``jr_xfm_tstore``), one block and its command per word. Entry i is placed in bank (i + i/8) mod 8 at address i/8, so the blocks of one column never share a bank, whatever the TU size and wherever the TU starts. For example, a 32x32 TU that starts at entry 13 reads entries 13, 21, ..., 69 for its first column, which are in banks 6, 7, 0, ..., 5. A block that is read in the cycle it is written is taken from the write port.
+
+Sign data hiding decides each group's change on the way into its ring, once for a search over the whole group and once for a search that stops at the group's last significant coefficient. Which one applies is known only when every group of the TU is quantized, because only then is the group with the TU's last significant coefficient known. The first group of a TU therefore leaves jr_xfm only after its last group is quantized, and it does so in the same cycle, since the earlier groups are already in the ring.
+
+For a TU of G = (N/4)^2 blocks, the waits alone add up to 4G - 4 cycles from the first block into jr_xfm to the last residual block out of jr_itx (12 for 8x8, 252 for 32x32). The forward column pass cannot finish before the whole TU is in, and it then takes G cycles. Sign hiding holds the TU until its last group, jr_itx needs every group before its first residual block, and jr_itx then emits G blocks. The pipeline adds 23 cycles. A 4x4 TU that finds both passes of a direction empty takes a direct two-stage path instead. ``make test-unit-xfm`` measures the latency of TUs sent to an empty path:
+
+.. list-table::
+   :header-rows: 1
+
+   * - TU
+     - Latency (cycles)
+     - Budget with prediction and reconstruction (cycles)
+   * - 4x4
+     - 13
+     - 16
+   * - 8x8
+     - 35
+     - 28
+   * - 16x16
+     - 83
+     - 70
+   * - 32x32
+     - 275
+     - 230
+
 Stage 3
 -------
 
@@ -124,6 +154,15 @@ Storage
    * - Coefficient ring, 1,024 words of 296 bits
      - jr_cabac
      - 303,104 bits
+   * - Forward column-pass ring, 8 banks of 16 words of 325 bits
+     - jr_xfm
+     - 41,600 bits
+   * - Sign-hiding ring, 128 words of 320 bits
+     - jr_xfm
+     - 40,960 bits
+   * - Inverse column-pass ring, 8 banks of 16 words of 293 bits
+     - jr_recon
+     - 37,504 bits
 
 Every array above 4,096 bits goes through the RAM wrappers (``jr_ram_sp``, ``jr_ram_1r1w``) onto the PDK's SRAM macros, and smaller arrays are flops.
 

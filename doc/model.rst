@@ -24,7 +24,7 @@ The model follows the block's stages, one CTU at a time in raster order.
    * - ``predict.c``
      - Availability (H.265 clause 6.4.1), reference substitution and filtering, intra prediction
    * - ``transform.c``
-     - Forward and inverse transforms, quantization with the rounding offset, sign data hiding, dequantization
+     - Forward and inverse transforms and transform skip, quantization with the rounding offset, sign data hiding, dequantization
    * - ``syntax.c``
      - Binarization and context selection of the CTU syntax, shared by the coder and the rate estimator
    * - ``cabac.c``
