@@ -286,49 +286,12 @@ module jr_xfm_pass
       gath_raw = entry_data(cur_ptr);
     end
 
-    // The forward pass registers the gathered operands before the
-    // butterfly, because the ring read and the butterfly adders do not fit
-    // one cycle
-    if (INVERSE) begin : g_direct
-      assign op_valid = issue;
-      assign op_data  = lane_data;
-      assign op_cmd   = rd_cmd;
-      assign op_group = group;
-      assign op_log2n = cur_log2n;
-      assign op_raw   = gath_raw;
-    end else begin : g_staged
-      logic                                       staged_valid_r;
-      logic signed [ 3:0][XFM_TAPS-1:0][IN_W-1:0] staged_data_r;
-      jr_blk_cmd_t                                staged_cmd_r;
-      logic        [ 2:0]                         staged_group_r;
-      logic        [ 2:0]                         staged_log2n_r;
-      logic signed [15:0][    IN_W-1:0]           staged_raw_r;
-
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          staged_valid_r <= 1'b0;
-        end else begin
-          staged_valid_r <= issue;
-        end
-      end
-
-      always_ff @(posedge i_clk) begin
-        if (issue) begin
-          staged_data_r  <= lane_data;
-          staged_cmd_r   <= rd_cmd;
-          staged_group_r <= group;
-          staged_log2n_r <= cur_log2n;
-          staged_raw_r   <= gath_raw;
-        end
-      end
-
-      assign op_valid = staged_valid_r;
-      assign op_data  = staged_data_r;
-      assign op_cmd   = staged_cmd_r;
-      assign op_group = staged_group_r;
-      assign op_log2n = staged_log2n_r;
-      assign op_raw   = staged_raw_r;
-    end
+    assign op_valid = issue;
+    assign op_data  = lane_data;
+    assign op_cmd   = rd_cmd;
+    assign op_group = group;
+    assign op_log2n = cur_log2n;
+    assign op_raw   = gath_raw;
   end
 
   // Butterfly and coefficient selection
@@ -615,7 +578,7 @@ module jr_xfm_pass
     assign o_step  = fin_step;
   end
 
-  assign o_idle = count_r == '0 && !active_r && ((INVERSE && !COLUMN) || !op_valid) && !mat_busy &&
+  assign o_idle = count_r == '0 && !active_r && (!COLUMN || !op_valid) && !mat_busy &&
       !(OUT_REG && o_valid);
 
   // Only a few job fields are used here

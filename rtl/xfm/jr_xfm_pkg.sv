@@ -8,9 +8,9 @@ package jr_xfm_pkg;
   // at all, since only then does it take the direct path. Otherwise the TU
   // leaves right behind the one ahead of it, so order is always kept.
   localparam int XFM_LAT_4 = 9;
-  localparam int XFM_LAT_8 = 20;
-  localparam int XFM_LAT_16 = 44;
-  localparam int XFM_LAT_32 = 140;
+  localparam int XFM_LAT_8 = 19;
+  localparam int XFM_LAT_16 = 43;
+  localparam int XFM_LAT_32 = 139;
 
   localparam int ITX_LAT_4 = 4;
   localparam int ITX_LAT_8 = 12;
