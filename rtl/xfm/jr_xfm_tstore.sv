@@ -32,7 +32,7 @@ module jr_xfm_tstore #(
   logic [LANES-1:0][WIDTH-1:0] bank_rd_data;
   logic [LANES-1:0] lane_bypass;
 
-  logic [LANES-1:0][BANK_W-1:0] lane_bank_r;
+  logic [LANES-1:0][LANES-1:0] lane_pick_r;
   logic [LANES-1:0] lane_bypass_r;
   logic [WIDTH-1:0] bypass_data_r;
 
@@ -88,17 +88,25 @@ module jr_xfm_tstore #(
 
   always_ff @(posedge i_clk) begin
     if (i_rd_en) begin
-      lane_bank_r <= lane_bank;
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int bank = 0; bank < LANES; bank++) begin
+          lane_pick_r[lane][bank] <= !lane_bypass[lane] && lane_bank[lane] == BANK_W'(bank);
+        end
+      end
     end
     if (i_rd_en && lane_bypass != '0) begin
       bypass_data_r <= i_wr_data;
     end
   end
 
-  // Lane order
+  // Lane order, as an AND-OR of one-hot picks because this read feeds the
+  // forward butterfly in the same cycle
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      o_rd_data[lane] = lane_bypass_r[lane] ? bypass_data_r : bank_rd_data[lane_bank_r[lane]];
+      o_rd_data[lane] = lane_bypass_r[lane] ? bypass_data_r : '0;
+      for (int bank = 0; bank < LANES; bank++) begin
+        o_rd_data[lane] = o_rd_data[lane] | (lane_pick_r[lane][bank] ? bank_rd_data[bank] : '0);
+      end
     end
   end
 
