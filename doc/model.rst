@@ -18,7 +18,7 @@ The model follows the block's stages, one CTU at a time in raster order.
    * - ``rough.c``
      - Rough decision over the 341 PUs, SATD, MPM bits, candidate lists, the 64x64 sums, and the rough-only partition
    * - ``decide.c``
-     - Decision pass (source references inside the CTU), split and NxN decisions, the 64x64 union, chroma decision
+     - Decision pass (source or same-depth references inside the CTU), split and NxN decisions, the 64x64 union, chroma decision, the work counts
    * - ``encode.c``
      - Picture loop, reconstruction pass and QpY, parameter sets, slice headers, records, the library entry
    * - ``predict.c``
@@ -91,14 +91,29 @@ Command line
    * - ``--exhaustive``
      - model only: 1 for the exhaustive decision described below, 2 for the same search over the rough candidates only
      - 0
-   * - ``--recon``, ``--records``, ``--candidates``
+   * - ``--same-depth``
+     - decision pass on same-depth reconstruction inside the CTU
+     - 0
+   * - ``--split-chroma``
+     - DM chroma cost of each level's best luma candidate in the split decisions
+     - 0
+   * - ``--mpm-candidates``
+     - 0 to 3: the first N most probable modes that a candidate list lacks are added to it
+     - 0
+   * - ``--drop64``
+     - 64x64 candidates dropped between quadrants
+     - 0
+   * - ``--work-limit``, ``--work-budget``
+     - the work limit's per-CTU plan, and its budget (``JOB_WORK_BUDGET``, 0 for the default)
+     - 0, 0
+   * - ``--recon``, ``--records``, ``--candidates``, ``--work``
      - output files
      - none
 
 Library
 -------
 
-``dv/model/jr_model.h`` declares the library that ``make model`` builds as ``build/model/libjr_model.a``. A testbench fills a ``jr_model_job`` (``jr_model_defaults`` gives the values above), points a ``jr_model_source`` at the two planes with their strides in bytes, and calls ``jr_model_encode``. The result holds the stream, the reconstruction and the two text files of one picture, allocated by the model and freed by ``jr_model_release``. ``jr_model_check`` returns nonzero for a job the model refuses. For DPI-C there is also ``jr_model_encode_flat``, which takes the job as an array of ints in the field order of ``jr_model_job``, the source as one packed frame, and caller buffers with their capacities, so the testbench can import it with fixed-size arrays and no handles:
+``dv/model/jr_model.h`` declares the library that ``make model`` builds as ``build/model/libjr_model.a``. A testbench fills a ``jr_model_job`` (``jr_model_defaults`` gives the values above), points a ``jr_model_source`` at the two planes with their strides in bytes, and calls ``jr_model_encode``. The result holds the stream, the reconstruction and the three text files of one picture, allocated by the model and freed by ``jr_model_release``. ``jr_model_check`` returns nonzero for a job the model refuses. For DPI-C there is also ``jr_model_encode_flat``, which takes the job as an array of ints in the field order of ``jr_model_job``, the source as one packed frame, and caller buffers with their capacities, so the testbench can import it with fixed-size arrays and no handles:
 
 .. code-block:: systemverilog
 
@@ -154,6 +169,45 @@ where ``ADDR`` is the CTU address in raster order, ``CX`` and ``CY`` the CTU col
 
 A TB field names the component and the TB index in the CU (``y0`` to ``y3``, ``cb0`` to ``cb3``, ``cr0`` to ``cr3``). Coding order is luma, Cb, Cr per TU, except that the chroma TBs of an NxN CU follow its fourth luma TB, which is also the order of the coefficient ring. ``COUNT`` is the number of nonzero levels after sign hiding. ``HASH`` is the 32-bit FNV-1a hash, printed as eight hexadecimal digits, of the TB's levels in raster order (row by row, each row left to right), each level taken as a 16-bit two's complement value and fed low byte first. The hash starts from 2166136261 and each byte is XORed in and multiplied by 16777619. For example, a 4x4 TB whose only nonzero level is 1 at the top-left hashes the bytes ``01 00`` followed by 30 zero bytes. The testbench rebuilds the raster order of a TB from its coefficient ring words, which hold one CG each in raster CG order.
 
+Work report
+-----------
+
+The work file has one line per CTU:
+
+.. code-block:: text
+
+   ctu ADDR candidates N blocks B reuse64 R stopped S dropped64 D changed64 C truncated64 T plan P steps K removed M
+
+All counts are in 4x4 luma blocks of the decision pass and count what the model evaluates, whatever the decision options.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``N``
+     - luma candidate trials, 64x64 candidates evaluated on their own included
+   * - ``B``
+     - blocks of those trials
+   * - ``R``
+     - blocks of 64x64 quadrant costs taken from a 32x32 candidate's trial (the 64x64 reuse)
+   * - ``S``
+     - reconstructed blocks after the point where a candidate stops early (the exact stop of the algorithm document), whose rate and comparison are saved
+   * - ``D``
+     - blocks of 64x64 candidates that the between-quadrant drop would skip
+   * - ``C``
+     - 1 when that drop would change the 64x64 decision
+   * - ``T``
+     - 1 when the 64x64 decision would change if each 64x64 quadrant cost were cut off where the stop would cut the quadrant's own candidates
+   * - ``P``
+     - the work limit's planned cycles after its last step
+   * - ``K``
+     - the number of plan steps taken (0 to 3), always 0 when the work limit is off
+   * - ``M``
+     - the planned cycles that those steps removed
+
+The stop count belongs to the model's issue order. An RTL that issues in another order stops at the same points but may learn the best cost of a PU at another time, so its own count can differ, and it is not compared. Rough-only and exhaustive jobs write zeros.
+
 Rough candidates
 ----------------
 
@@ -164,9 +218,9 @@ Exhaustive decision
 
 For rate comparisons the model has a decision of its own that the block does not make, in the way of a software encoder (``--exhaustive 1``). It walks the coding tree depth first in coding order, with every prediction made from reconstructed samples. Each PU tries all 35 luma modes with the full residual path, and each CU then tries the five chroma modes. A node compares its four children, already reconstructed, against the unsplit CU, and an 8x8 CU compares 2Nx2N with NxN. Costs are ``J`` of the algorithm document, with luma and chroma both counted in the split and NxN decisions, and with the rate estimated from the coder's context states at the start of the CTU rather than the lag-3 snapshot. The region of the losing variant is restored before the search goes on. The reconstruction pass and the coder then run on the result as usual, so the decode check covers this mode too. With ``--exhaustive 2`` the same search tries only each PU's rough candidates, which separates the loss of the rough preselection from that of the decision pass.
 
-``make model-bdrate`` encodes four test pictures at QP 22, 27, 32 and 37 with the block's decision and with the exhaustive one, and prints the Bjontegaard rate difference per picture (cubic fit of log rate over PSNR, for luma PSNR and for the 6:1:1 weighted YUV PSNR) and the mean. It passes when the mean YUV value is at most 3.0%. ``dv/model/bdrate.py --options`` passes extra job options to both encodes, and ``--test-options`` to the tested one only.
+``make model-bdrate`` encodes four test pictures at QP 22, 27, 32 and 37 with the block's decision and with the exhaustive one, and prints the Bjontegaard rate difference per picture (cubic fit of log rate over PSNR, for luma PSNR and for the 6:1:1 weighted YUV PSNR) and the mean. It passes when the mean YUV value is at most 3.0%. ``dv/model/bdrate.py --options`` passes extra job options to both encodes, and ``--test-options`` to the tested one only. The make variable ``MODEL_OPTIONS`` passes job options to the tested encodes (``make model-bdrate MODEL_OPTIONS="--same-depth 1"``), and each set of options has its own work folder under ``build/model/``, so two runs can go at once. One run takes about a minute and a half.
 
-The last run of ``make model-bdrate`` (RDO_CAND 3, the other job fields at their defaults) gave these values, so the block's decision misses the 3.0% target by a wide margin. On testsrc2 (P010) and mandelbrot (NV12) at 200x120, ``--options "--rdo-candidates N"`` gave a mean YUV BD-rate of 10.0% for one candidate, 8.3% for two and 8.3% for four. On the same two pictures ``--test-options "--exhaustive 2"`` gave 2.5% (YUV), which is the cost of keeping three rough candidates, and the block's decision measured against that limited search gave about 5.6%, which is the cost of the decision pass itself (source references inside the CTU and luma-only split decisions). Running the decision pass with the coder's current context states instead of the lag-3 snapshot, in a modified build, changed the mean by less than 0.1%.
+The figures of the decision options are in the algorithm document. The last run of ``make model-bdrate`` without options (RDO_CAND 3, the other job fields at their defaults) gave these values, so the block's decision misses the 3.0% target by a wide margin. On testsrc2 (P010) and mandelbrot (NV12) at 200x120, ``--options "--rdo-candidates N"`` gave a mean YUV BD-rate of 10.0% for one candidate, 8.3% for two and 8.3% for four. On the same two pictures ``--test-options "--exhaustive 2"`` gave 2.5% (YUV), which is the cost of keeping three rough candidates, and the block's decision measured against that limited search gave about 5.6%, which is the cost of the decision pass itself (source references inside the CTU and luma-only split decisions). Running the decision pass with the coder's current context states instead of the lag-3 snapshot, in a modified build, changed the mean by less than 0.1%.
 
 .. list-table::
    :header-rows: 1
@@ -208,8 +262,8 @@ The algorithm document leaves some details to the implementation. The model sett
 Tests
 -----
 
-``make sources`` writes the test pictures into ``build/cases/`` with ffmpeg's lavfi sources (testsrc2, mandelbrot and a 10-bit noise picture, in NV12 and P010). The sizes are 64x64, 72x40, 100x58, 200x120, 64x200 (one CTU wide), 416x56 (one CTU high), 416x240 (two frames of testsrc2) and 4096x128. ``dv/tests/cases/make_cases.py`` adds four directed pictures of its own, in both formats: an almost flat picture (64x64 CUs, CUs without residual at QG starts), diagonal stripes that change direction every CTU (modes 11 to 25 at CTU starts), a 4x4 checkerboard, and full-swing samples alternating every pixel (NxN CUs, the largest levels at QP 0, long escape codes). Nothing generated is committed.
+``make sources`` writes the test pictures into ``build/cases/`` with ffmpeg's lavfi sources (testsrc2, mandelbrot and a 10-bit noise picture, in NV12 and P010). The sizes are 64x64, 72x40, 100x58, 200x120, 64x200 (one CTU wide), 416x56 (one CTU high), 416x240 (two frames of testsrc2) and 4096x128. ``dv/tests/cases/make_cases.py`` adds directed pictures of its own, in both formats: an almost flat picture (64x64 CUs, CUs without residual at QG starts), diagonal stripes that change direction every CTU (modes 11 to 25 at CTU starts), a 4x4 checkerboard, and full-swing samples alternating every pixel (NxN CUs, the largest levels at QP 0, long escape codes). Three more are made for the stage-2 tests and hold at QP 32 in NV12, with and without same-depth references and at RDO_CAND 3 and 4: ``pixels`` (128x64, the second CTU all NxN), ``ramps`` (128x64, every CU 8x8 2Nx2N) and ``cutoff`` (64x128, the second CTU splits into four 32x32 CUs, and a cut-off 64x64 sum would win, which the work report shows as ``truncated64 1``). Nothing generated is committed.
 
-``make test-model`` encodes every picture under nine jobs: full and rough-only decision, QP 0, 17, 22, 27, 32, 37 and 51, sign hiding, transform skip, one to three CTUs per slice, deblocking on and off with offsets, SAO flags on and off, chroma QP offsets, QG depths 0 to 2 with spread QG QPs (so ``cu_qp_delta`` takes nonzero values and the 64x64 candidates run at QG 0's QP), rounding offset 85 and RDO_CAND 2 to 4. The 4096x128 pictures run four of the nine. Each stream is decoded with ``ffmpeg -i stream.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``), and the test fails when the decoder prints anything or its picture differs from the model's reconstruction in any byte. The small pictures also run the exhaustive decision. It also runs ``build/model/test_library``, which encodes four pictures in sequence and again in four concurrent threads and requires identical outputs, compares the flat entry with the structured one, and checks that a short buffer and a job with QP 52 are refused. The last line is ``N passed, M failed``.
+``make test-model`` encodes every picture under eleven jobs: full and rough-only decision, QP 0, 17, 22, 27, 32, 37 and 51, sign hiding, transform skip, one to three CTUs per slice, deblocking on and off with offsets, SAO flags on and off, chroma QP offsets, QG depths 0 to 2 with spread QG QPs (so ``cu_qp_delta`` takes nonzero values and the 64x64 candidates run at QG 0's QP), rounding offset 85, RDO_CAND 2 to 4, and the decision options (same-depth references with one added MPM and spread QG QPs, and all four options at RDO_CAND 4). The 4096x128 pictures run five of the eleven. Each stream is decoded with ``ffmpeg -i stream.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``), and the test fails when the decoder prints anything or its picture differs from the model's reconstruction in any byte. The small pictures also run the exhaustive decision. It also runs ``build/model/test_library``, which encodes four pictures in sequence and again in four concurrent threads and requires identical outputs, compares the flat entry with the structured one, and checks that a short buffer and a job with QP 52 are refused. The last line is ``N passed, M failed``.
 
 The decode check covers the stream syntax and every sample the model writes. It cannot show that a decision follows the algorithm document; that is shown only by the RTL matching the records.

@@ -1,24 +1,43 @@
 /* Fine mode decision: the decision pass and the chroma decision */
+#include <stdlib.h>
 #include <string.h>
 #include "model.h"
+
+enum { MAX_LIST = MAX_CANDIDATES + 3, LEVELS = 4 };
+
+/* Work limit: the schedule's worst-case chain cycles with today's TU latencies, and the
+   budget that a JOB_WORK_BUDGET of 0 selects */
+enum { WORK_CHAIN_CYCLES = 4111, WORK_BUDGET_DEFAULT = 6336 };
 
 typedef struct luma_trial {
     uint64_t sse;
     uint64_t residual_bits;
     int cbf;
+    uint64_t block_sse[64];
+    uint16_t recon[32 * 32];
 } luma_trial;
 
 typedef struct decision_state {
     encoder *enc;
     int x0;
     int y0;
-    int best_mode[4][256];
-    int64_t best_cost[4][256];
-    int split[4][256];
-    int64_t quadrant64[4][MAX_CANDIDATES];
+    int best_mode[LEVELS][256];
+    int64_t best_cost[LEVELS][256];
+    int split[LEVELS][256];
+    int list64[MAX_LIST];
+    int count64;
+    int64_t quadrant64[4][MAX_LIST];
+    int64_t truncated64[4][MAX_LIST];
+    int shared64[4][MAX_LIST];
+    int64_t quadrant_cost[4];
+    int64_t chroma32[4];
     int whole64;
     int choose64;
     int mode64;
+    int rank;
+    int shared64_only;
+    uint16_t level_luma[LEVELS][CTB_SIZE * CTB_SIZE];
+    uint16_t level_chroma[LEVELS][2][32 * 32];
 } decision_state;
 
 static const int level_base[4] = {0, 256, 320, 336};
@@ -49,19 +68,48 @@ uint64_t residual_bits(const encoder *enc, const int16_t *levels, int log2_size,
     return sink.bits_q15;
 }
 
-static luma_trial try_luma(encoder *enc, int x, int y, int log2_size, int mode, int qp)
+/* References of the decision pass: the level's own plane, or source samples inside the CTU */
+static void use_level(decision_state *state, int level, int chroma, int log2_block)
+{
+    encoder *enc = state->enc;
+    int same_depth = enc->job.same_depth;
+
+    enc->level_plane[0] = same_depth && !chroma ? state->level_luma[level] : NULL;
+    enc->level_plane[1] = same_depth && chroma ? state->level_chroma[level][0] : NULL;
+    enc->level_plane[2] = same_depth && chroma ? state->level_chroma[level][1] : NULL;
+    enc->level_log2 = log2_block;
+}
+
+static void try_luma(encoder *enc, int x, int y, int log2_size, int mode, int qp,
+                     luma_trial *trial)
 {
     int16_t levels[1024];
+    int size = 1 << log2_size;
     int scan_index = scan_index_for(log2_size, 0, mode);
-    luma_trial trial = {0, 0, 0};
+    const plane *source = &enc->source[0];
     block_result result = code_block(enc, 0, x, y, log2_size, mode, component_qp(enc, qp, 0),
-                                     REFS_DECISION, x, y, scan_index, levels, NULL, 0);
+                                     REFS_DECISION, x, y, scan_index, levels, trial->recon, size);
 
-    trial.sse = result.sse;
-    trial.cbf = result.nonzero > 0;
-    if (trial.cbf)
-        trial.residual_bits = residual_bits(enc, levels, log2_size, 0, scan_index);
-    return trial;
+    trial->sse = result.sse;
+    trial->cbf = result.nonzero > 0;
+    trial->residual_bits = trial->cbf ? residual_bits(enc, levels, log2_size, 0, scan_index) : 0;
+
+    /* SSE per 4x4 block in z-order, the order in which the blocks leave reconstruction */
+    for (int b = 0; b < (size * size) >> 4; b++) {
+        int bx = 0, by = 0;
+        for (int bit = 0; bit < 3; bit++) {
+            bx |= ((b >> (2 * bit)) & 1) << bit;
+            by |= ((b >> (2 * bit + 1)) & 1) << bit;
+        }
+        uint64_t sse = 0;
+        for (int j = 4 * by; j < 4 * by + 4; j++)
+            for (int i = 4 * bx; i < 4 * bx + 4; i++) {
+                int difference = trial->recon[j * size + i] -
+                                 source->samples[(y + j) * source->stride + x + i];
+                sse += (uint64_t)((int64_t)difference * difference);
+            }
+        trial->block_sse[b] = sse;
+    }
 }
 
 uint64_t mode_bits(const encoder *enc, int mode, const int *list)
@@ -95,6 +143,40 @@ static void decision_mpm(const decision_state *state, int x, int y, int log2_siz
              decision_neighbour(state, x, y, x, y - 1, log2_size), list);
 }
 
+static int kept_count(const decision_state *state, int index)
+{
+    int count = state->enc->rough.count[index];
+    return count < state->rank ? count : state->rank;
+}
+
+static int kept_candidate(const decision_state *state, int index, int mode)
+{
+    for (int k = 0; k < kept_count(state, index); k++)
+        if (state->enc->rough.mode[index][k] == mode)
+            return 1;
+    return 0;
+}
+
+/* The rough candidates that the work limit keeps, then those of the first most probable
+   modes that they lack */
+static int candidate_list(const decision_state *state, int index, const int *mpm, int *modes)
+{
+    const encoder *enc = state->enc;
+    const rough_result *rough = &enc->rough;
+    int count = 0;
+
+    for (int k = 0; k < kept_count(state, index); k++)
+        modes[count++] = rough->mode[index][k];
+    for (int i = 0; i < enc->job.mpm_candidates; i++) {
+        int present = 0;
+        for (int k = 0; k < count; k++)
+            present |= modes[k] == mpm[i];
+        if (!present)
+            modes[count++] = mpm[i];
+    }
+    return count;
+}
+
 /* The split flag context sees only final depths outside the CTU */
 static int split_context(const decision_state *state, int x, int y, int depth)
 {
@@ -121,62 +203,159 @@ static int pu_index(int log2_size, int x, int y)
     return level_base[log2_size - 2] + z_index((x & 63) >> log2_size, (y & 63) >> log2_size);
 }
 
+/* Output blocks of a candidate after the point where it can no longer win, and the
+   partial cost there */
+static int stopped_blocks(const luma_trial *trial, int log2_size, int64_t floor_cost,
+                          int64_t best_cost, int64_t *partial)
+{
+    int blocks = 1 << (2 * log2_size - 4);
+    uint64_t sse = 0;
+
+    for (int b = 0; b < blocks; b++) {
+        sse += trial->block_sse[b];
+        if ((int64_t)(sse << 4) + floor_cost >= best_cost) {
+            *partial = (int64_t)(sse << 4) + floor_cost;
+            return blocks - 1 - b;
+        }
+    }
+    return 0;
+}
+
+/* Cb and Cr of one CU in one intra_chroma_pred_mode, written to the planes when given */
+static int64_t chroma_trial(encoder *enc, int x, int y, int log2_size, int luma_mode,
+                            int chroma_index, uint16_t *const *recon_out)
+{
+    int lambda = lambda_q8(intended_qp(enc, x, y), enc->bit_depth);
+    int qp = intended_qp(enc, x, y);
+    int blocks = log2_size == 6 ? 4 : 1;
+    int log2_chroma = log2_size == 6 ? 4 : log2_size - 1;
+    int chroma_mode = chroma_mode_from(chroma_index, luma_mode);
+    bin_sink sink = {NULL, enc->estimate_contexts, 1, 0};
+    uint64_t sse = 0;
+
+    code_chroma_index(&sink, chroma_index);
+    uint64_t bits = sink.bits_q15;
+    for (int component = 1; component < 3; component++) {
+        int cbf[4] = {0, 0, 0, 0}, any = 0;
+        for (int t = 0; t < blocks; t++) {
+            int lx = x + (blocks == 4 ? (t & 1) * 32 : 0);
+            int ly = y + (blocks == 4 ? (t >> 1) * 32 : 0);
+            int16_t levels[1024];
+            int scan_index = scan_index_for(log2_chroma, component, chroma_mode);
+            uint16_t *out = recon_out ? recon_out[component - 1] + ((ly & 63) / 2) * 32 +
+                                            (lx & 63) / 2
+                                      : NULL;
+            block_result result = code_block(enc, component, lx / 2, ly / 2, log2_chroma,
+                                             chroma_mode, component_qp(enc, qp, component),
+                                             REFS_DECISION, lx, ly, scan_index, levels, out, 32);
+            sse += result.sse;
+            cbf[t] = result.nonzero > 0;
+            any |= cbf[t];
+            if (cbf[t])
+                bits += residual_bits(enc, levels, log2_chroma, component, scan_index);
+        }
+        bits += bin_bits(enc, CTX_CBF_CHROMA + 0, any);
+        if (blocks == 4 && any)
+            for (int t = 0; t < 4; t++)
+                bits += bin_bits(enc, CTX_CBF_CHROMA + 1, cbf[t]);
+    }
+    return trial_cost(lambda, sse, bits);
+}
+
+/* DM on the level's best luma candidate, added to the level's side of a split decision */
+static int64_t level_chroma(decision_state *state, int x, int y, int log2_size, int level,
+                            int luma_mode)
+{
+    uint16_t *planes[2] = {state->level_chroma[level][0], state->level_chroma[level][1]};
+
+    if (!state->enc->job.split_chroma)
+        return 0;
+    use_level(state, level, 1, log2_size);
+    return chroma_trial(state->enc, x, y, log2_size, luma_mode, 4, planes);
+}
+
 /* Candidates of one PU of 4x4 to 16x16, or of a 32x32 PU with the 64x64 candidates */
 static void evaluate_pu(decision_state *state, int x, int y, int log2_size, int cbf_context)
 {
     encoder *enc = state->enc;
-    const rough_result *rough = &enc->rough;
+    work_count *work = &enc->work;
+    int level = log2_size - 2;
+    int size = 1 << log2_size;
+    int blocks = 1 << (2 * log2_size - 4);
     int index = pu_index(log2_size, x, y);
     int qp = intended_qp(enc, x, y);
     int lambda = lambda_q8(qp, enc->bit_depth);
     int z = z_index((x & 63) >> log2_size, (y & 63) >> log2_size);
-    int list[3];
+    int list[3], modes[MAX_LIST];
     int64_t best_cost = INT64_MAX;
-    int best_mode = rough->mode[index][0];
+    int best = 0;
 
     decision_mpm(state, x, y, log2_size, list);
+    int count = candidate_list(state, index, list, modes);
+    luma_trial *trials = malloc(sizeof(luma_trial) * MAX_LIST);
 
-    /* 64x64 candidates share the trial when the quadrant runs at QG 0's QP */
+    /* Own candidates that also serve a 64x64 candidate are never stopped */
     int with64 = log2_size == 5 && state->whole64;
     int qp64 = intended_qp(enc, state->x0, state->y0);
-    int lambda64 = lambda_q8(qp64, enc->bit_depth);
-    int quadrant = z;
-    luma_trial shared[NUM_MODES];
-    uint8_t tried[NUM_MODES] = {0};
+    int exempt[MAX_LIST] = {0};
+    for (int k = 0; k < count && with64 && qp64 == qp; k++)
+        for (int i = 0; i < state->count64; i++)
+            exempt[k] |= modes[k] == state->list64[i];
 
-    for (int k = 0; k < rough->count[index]; k++) {
-        int mode = rough->mode[index][k];
-        luma_trial trial = try_luma(enc, x, y, log2_size, mode, qp);
-        uint64_t bits = trial.residual_bits + bin_bits(enc, cbf_context, trial.cbf) +
-                        mode_bits(enc, mode, list);
-        int64_t cost = trial_cost(lambda, trial.sse, bits);
-        shared[mode] = trial;
-        tried[mode] = 1;
+    use_level(state, level, 0, log2_size);
+    for (int k = 0; k < count; k++) {
+        luma_trial *trial = &trials[k];
+        uint64_t rate_mode = mode_bits(enc, modes[k], list);
+        int64_t partial;
+        try_luma(enc, x, y, log2_size, modes[k], qp, trial);
+        uint64_t bits = trial->residual_bits + bin_bits(enc, cbf_context, trial->cbf) + rate_mode;
+        int64_t cost = trial_cost(lambda, trial->sse, bits);
+        work->candidates++;
+        work->blocks += blocks;
+        if (k > 0 && !exempt[k])
+            work->stopped += stopped_blocks(trial, log2_size, rate_cost(lambda, rate_mode),
+                                            best_cost, &partial);
         if (cost < best_cost) {
             best_cost = cost;
-            best_mode = mode;
+            best = k;
         }
     }
-    state->best_mode[log2_size - 2][z] = best_mode;
-    state->best_cost[log2_size - 2][z] = best_cost;
+    state->best_mode[level][z] = modes[best];
+    state->best_cost[level][z] = best_cost;
+    for (int j = 0; j < size; j++)
+        memcpy(&state->level_luma[level][((y & 63) + j) * CTB_SIZE + (x & 63)],
+               &trials[best].recon[j * size], sizeof(uint16_t) * (size_t)size);
 
-    if (!with64)
-        return;
-    for (int k = 0; k < rough->count[PU_64]; k++) {
-        int mode = rough->mode[PU_64][k];
-        luma_trial trial;
-        if (qp64 == qp && tried[mode]) {
-            trial = shared[mode];
-        } else {
-            trial = try_luma(enc, x, y, 5, mode, qp64);
-            if (qp64 == qp) {
-                shared[mode] = trial;
-                tried[mode] = 1;
+    /* 64x64 candidates share the trial when the quadrant runs at QG 0's QP */
+    if (with64) {
+        int lambda64 = lambda_q8(qp64, enc->bit_depth);
+        luma_trial *trial = malloc(sizeof(luma_trial));
+        for (int k = 0; k < state->count64; k++) {
+            const luma_trial *used = trial;
+            int shared = -1;
+            for (int i = 0; i < count && qp64 == qp; i++)
+                if (modes[i] == state->list64[k])
+                    shared = i;
+            if (shared >= 0) {
+                used = &trials[shared];
+                work->reuse64 += blocks;
+            } else {
+                try_luma(enc, x, y, 5, state->list64[k], qp64, trial);
+                work->candidates++;
+                work->blocks += blocks;
             }
+            uint64_t bits = used->residual_bits + bin_bits(enc, CTX_CBF_LUMA + 0, used->cbf);
+            state->quadrant64[z][k] = trial_cost(lambda64, used->sse, bits);
+            state->shared64[z][k] = shared >= 0;
+
+            /* What the sum would be if the quadrant's stop cut this candidate short */
+            int64_t partial = state->quadrant64[z][k];
+            stopped_blocks(used, 5, 0, best_cost, &partial);
+            state->truncated64[z][k] = partial;
         }
-        uint64_t bits = trial.residual_bits + bin_bits(enc, CTX_CBF_LUMA + 0, trial.cbf);
-        state->quadrant64[quadrant][k] = trial_cost(lambda64, trial.sse, bits);
+        free(trial);
     }
+    free(trials);
 }
 
 /* Bottom-up decision of one node; returns its cost */
@@ -185,6 +364,7 @@ static int64_t decide_node(decision_state *state, int x, int y, int log2_size)
     encoder *enc = state->enc;
     int size = 1 << log2_size;
     int half = size >> 1;
+    int level = log2_size - 2;
     int z = z_index((x & 63) >> log2_size, (y & 63) >> log2_size);
     int lambda = lambda_q8(intended_qp(enc, x, y), enc->bit_depth);
 
@@ -196,8 +376,11 @@ static int64_t decide_node(decision_state *state, int x, int y, int log2_size)
             nxn += state->best_cost[0][z_index((px & 63) >> 2, (py & 63) >> 2)];
         }
         nxn += rate_cost(lambda, bin_bits(enc, CTX_PART_MODE, 0));
+        nxn += level_chroma(state, x, y, 3, 0, state->best_mode[0][z_index((x & 63) >> 2,
+                                                                          (y & 63) >> 2)]);
         evaluate_pu(state, x, y, 3, CTX_CBF_LUMA + 1);
         int64_t whole = state->best_cost[1][z] + rate_cost(lambda, bin_bits(enc, CTX_PART_MODE, 1));
+        whole += level_chroma(state, x, y, 3, 1, state->best_mode[1][z]);
         state->split[1][z] = nxn < whole;
         return nxn < whole ? nxn : whole;
     }
@@ -210,40 +393,85 @@ static int64_t decide_node(decision_state *state, int x, int y, int log2_size)
             children += decide_node(state, cx, cy, log2_size - 1);
     }
     if (!inside) {
-        state->split[log2_size - 2][z] = 1;
+        state->split[level][z] = 1;
         return children;
     }
 
     children += rate_cost(lambda, split_bits(state, x, y, log2_size, 1));
     evaluate_pu(state, x, y, log2_size, CTX_CBF_LUMA + 1);
-    int64_t own = state->best_cost[log2_size - 2][z] +
+    int64_t chroma = level_chroma(state, x, y, log2_size, level, state->best_mode[level][z]);
+    int64_t own = state->best_cost[level][z] + chroma +
                   rate_cost(lambda, split_bits(state, x, y, log2_size, 0));
-    state->split[log2_size - 2][z] = children < own;
+    if (log2_size == 5)
+        state->chroma32[z] = chroma;
+    state->split[level][z] = children < own;
     return children < own ? children : own;
 }
 
-static void decide_ctu64(decision_state *state, int64_t quadrants)
+/* The 64x64 CU against the four quadrants, with the candidates that the
+   between-quadrant drop leaves when asked */
+static void choose_ctu64(decision_state *state, int64_t (*costs)[MAX_LIST], const int *dropped,
+                         int *choose, int *mode)
 {
     encoder *enc = state->enc;
     int x0 = state->x0, y0 = state->y0;
     int lambda = lambda_q8(intended_qp(enc, x0, y0), enc->bit_depth);
     int list[3];
-    int64_t best = INT64_MAX;
+    int64_t best = INT64_MAX, quadrants = 0, chroma = 0;
 
     mpm_list(decision_neighbour(state, x0, y0, x0 - 1, y0, 6), 1, list);
-    for (int k = 0; k < enc->rough.count[PU_64]; k++) {
-        int mode = enc->rough.mode[PU_64][k];
-        int64_t cost = rate_cost(lambda, mode_bits(enc, mode, list));
+    *mode = state->list64[0];
+    for (int k = 0; k < state->count64; k++) {
+        if (dropped && dropped[k])
+            continue;
+        int64_t cost = rate_cost(lambda, mode_bits(enc, state->list64[k], list));
         for (int q = 0; q < 4; q++)
-            cost += state->quadrant64[q][k];
+            cost += costs[q][k];
         if (cost < best) {
             best = cost;
-            state->mode64 = mode;
+            *mode = state->list64[k];
         }
     }
-    int64_t own = best + rate_cost(lambda, split_bits(state, x0, y0, 6, 0));
+    for (int q = 0; q < 4; q++) {
+        quadrants += state->quadrant_cost[q];
+        chroma += state->chroma32[q];
+    }
+    if (best == INT64_MAX) {
+        *choose = 0;
+        return;
+    }
+    int64_t own = best + chroma + rate_cost(lambda, split_bits(state, x0, y0, 6, 0));
     int64_t split = quadrants + rate_cost(lambda, split_bits(state, x0, y0, 6, 1));
-    state->choose64 = !(split < own);
+    *choose = !(split < own);
+}
+
+/* Between quadrants a 64x64 candidate is dropped once its running sum, its mode
+   rate and the unsplit flag pass the quadrants' costs so far and the split flag */
+static void drop_ctu64(decision_state *state, int *dropped)
+{
+    encoder *enc = state->enc;
+    int x0 = state->x0, y0 = state->y0;
+    int lambda = lambda_q8(intended_qp(enc, x0, y0), enc->bit_depth);
+    int list[3];
+    int64_t own_fixed = rate_cost(lambda, split_bits(state, x0, y0, 6, 0));
+    int64_t split_fixed = rate_cost(lambda, split_bits(state, x0, y0, 6, 1));
+
+    mpm_list(decision_neighbour(state, x0, y0, x0 - 1, y0, 6), 1, list);
+    for (int k = 0; k < state->count64; k++) {
+        int64_t running = rate_cost(lambda, mode_bits(enc, state->list64[k], list)) + own_fixed;
+        int64_t alternative = split_fixed;
+        dropped[k] = 0;
+        for (int q = 0; q < 3 && !dropped[k]; q++) {
+            running += state->quadrant64[q][k] + state->chroma32[q];
+            alternative += state->quadrant_cost[q];
+            if (running > alternative) {
+                dropped[k] = 1;
+                for (int later = q + 1; later < 4; later++)
+                    if (!state->shared64[later][k])
+                        enc->work.dropped64 += 64;
+            }
+        }
+    }
 }
 
 static void emit_cu(encoder *enc, int x, int y, int log2_size, int nxn, const int *modes)
@@ -293,45 +521,22 @@ static void emit_node(decision_state *state, int x, int y, int log2_size)
     emit_cu(enc, x, y, log2_size, 0, &state->best_mode[log2_size - 2][z]);
 }
 
-/* Chroma: DM, planar, vertical, horizontal, DC on the decided CU */
-static void decide_chroma(encoder *enc, cu_decision *cu)
+/* Chroma: DM, planar, vertical, horizontal, DC on the decided CU. With the level
+   chroma built, a CU reads the chroma plane of the level it was decided at. */
+static void decide_chroma(decision_state *state, cu_decision *cu)
 {
     static const int order[5] = {4, 0, 1, 2, 3};
-    int lambda = lambda_q8(intended_qp(enc, cu->x, cu->y), enc->bit_depth);
-    int qp = intended_qp(enc, cu->x, cu->y);
-    int blocks = cu->log2_size == 6 ? 4 : 1;
-    int log2_chroma = cu->log2_size == 6 ? 4 : cu->log2_size - 1;
+    encoder *enc = state->enc;
     int64_t best = INT64_MAX;
 
-    for (int k = 0; k < 5; k++) {
-        int chroma_mode = chroma_mode_from(order[k], cu->luma_mode[0]);
-        bin_sink sink = {NULL, enc->estimate_contexts, 1, 0};
-        uint64_t sse = 0;
+    int level = cu->log2_size == 6 ? 3 : cu->nxn ? 0 : cu->log2_size - 2;
 
-        code_chroma_index(&sink, order[k]);
-        uint64_t bits = sink.bits_q15;
-        for (int component = 1; component < 3; component++) {
-            int cbf[4] = {0, 0, 0, 0}, any = 0;
-            for (int t = 0; t < blocks; t++) {
-                int lx = cu->x + (blocks == 4 ? (t & 1) * 32 : 0);
-                int ly = cu->y + (blocks == 4 ? (t >> 1) * 32 : 0);
-                int16_t levels[1024];
-                int scan_index = scan_index_for(log2_chroma, component, chroma_mode);
-                block_result result = code_block(enc, component, lx / 2, ly / 2, log2_chroma,
-                                                 chroma_mode, component_qp(enc, qp, component),
-                                                 REFS_DECISION, lx, ly, scan_index, levels, NULL, 0);
-                sse += result.sse;
-                cbf[t] = result.nonzero > 0;
-                any |= cbf[t];
-                if (cbf[t])
-                    bits += residual_bits(enc, levels, log2_chroma, component, scan_index);
-            }
-            bits += bin_bits(enc, CTX_CBF_CHROMA + 0, any);
-            if (blocks == 4 && any)
-                for (int t = 0; t < 4; t++)
-                    bits += bin_bits(enc, CTX_CBF_CHROMA + 1, cbf[t]);
-        }
-        int64_t cost = trial_cost(lambda, sse, bits);
+    use_level(state, level, 1, cu->log2_size == 6 ? 5 : cu->log2_size);
+    if (!enc->job.split_chroma)
+        enc->level_plane[1] = enc->level_plane[2] = NULL;
+    for (int k = 0; k < 5; k++) {
+        int64_t cost = chroma_trial(enc, cu->x, cu->y, cu->log2_size, cu->luma_mode[0], order[k],
+                                    NULL);
         if (cost < best) {
             best = cost;
             cu->chroma_index = order[k];
@@ -339,29 +544,123 @@ static void decide_chroma(encoder *enc, cu_decision *cu)
     }
 }
 
+/* A 64x64 candidate shares a quadrant's trial when it is a kept candidate of the
+   quadrant's 32x32 PU and the quadrant runs at QG 0's QP */
+static int shared_in_quadrant(const decision_state *state, int quadrant, int mode)
+{
+    const encoder *enc = state->enc;
+    int x = state->x0 + (quadrant & 1) * 32, y = state->y0 + (quadrant >> 1) * 32;
+
+    return intended_qp(enc, x, y) == intended_qp(enc, state->x0, state->y0) &&
+           kept_candidate(state, level_base[3] + quadrant, mode);
+}
+
+/* Worst-case stage-2 cycles of the CTU at the current rank and 64x64 rule */
+static int plan_cycles(const decision_state *state)
+{
+    const encoder *enc = state->enc;
+    int width = enc->width8 - state->x0, height = enc->height8 - state->y0;
+    int blocks = 0;
+
+    width = width < CTB_SIZE ? width : CTB_SIZE;
+    height = height < CTB_SIZE ? height : CTB_SIZE;
+    for (int log2_size = 2; log2_size <= 5; log2_size++) {
+        int size = 1 << log2_size;
+        for (int y = 0; y + size <= height; y += size)
+            for (int x = 0; x + size <= width; x += size)
+                blocks += kept_count(state, pu_index(log2_size, x, y)) << (2 * log2_size - 4);
+    }
+    for (int q = 0; q < 4 && state->whole64 && !state->shared64_only; q++)
+        for (int k = 0; k < kept_count(state, PU_64); k++)
+            if (!shared_in_quadrant(state, q, enc->rough.mode[PU_64][k]))
+                blocks += 64;
+
+    int luma_blocks = (width / 4) * (height / 4);
+    int chroma_blocks = (width / 8) * (height / 8);
+    if (enc->job.transform_skip)
+        blocks += luma_blocks;
+    blocks += 10 * chroma_blocks;
+    blocks += luma_blocks + 2 * chroma_blocks;
+    return blocks + WORK_CHAIN_CYCLES;
+}
+
+/* Drops candidates for the whole CTU until the plan fits the budget, or nothing is left */
+static void plan_work(decision_state *state)
+{
+    encoder *enc = state->enc;
+    int budget = enc->job.work_budget ? enc->job.work_budget : WORK_BUDGET_DEFAULT;
+    int planned = plan_cycles(state);
+    int first = planned;
+
+    enc->work.plan_steps = 0;
+    for (int step = 1; step <= 3 && planned > budget && enc->job.work_limit; step++) {
+        if (step == 1 && state->rank > 2)
+            state->rank = 2;
+        if (step == 2)
+            state->shared64_only = 1;
+        if (step == 3)
+            state->rank = 1;
+        planned = plan_cycles(state);
+        enc->work.plan_steps = step;
+    }
+    enc->work.plan = planned;
+    enc->work.plan_removed = first - planned;
+}
+
 void fine_decide(encoder *enc)
 {
-    decision_state state;
-    int64_t quadrants = 0;
+    decision_state *state = calloc(1, sizeof(decision_state));
+    int mpm64[3];
 
-    memset(&state, 0, sizeof(state));
-    state.enc = enc;
-    state.x0 = enc->ctu_x << CTB_LOG2;
-    state.y0 = enc->ctu_y << CTB_LOG2;
-    state.whole64 = state.x0 + CTB_SIZE <= enc->width8 && state.y0 + CTB_SIZE <= enc->height8;
+    state->enc = enc;
+    state->x0 = enc->ctu_x << CTB_LOG2;
+    state->y0 = enc->ctu_y << CTB_LOG2;
+    state->whole64 = state->x0 + CTB_SIZE <= enc->width8 && state->y0 + CTB_SIZE <= enc->height8;
+    state->rank = MAX_CANDIDATES;
+    plan_work(state);
+    mpm_list(decision_neighbour(state, state->x0, state->y0, state->x0 - 1, state->y0, 6), 1,
+             mpm64);
+    state->count64 = candidate_list(state, PU_64, mpm64, state->list64);
+
+    /* After the plan's second step only the 64x64 candidates that every quadrant shares run */
+    if (state->shared64_only) {
+        int kept = 0;
+        for (int k = 0; k < state->count64; k++) {
+            int everywhere = 1;
+            for (int q = 0; q < 4; q++)
+                everywhere &= shared_in_quadrant(state, q, state->list64[k]);
+            if (everywhere)
+                state->list64[kept++] = state->list64[k];
+        }
+        state->count64 = kept;
+    }
 
     /* Luma, quadrant by quadrant */
     for (int q = 0; q < 4; q++) {
-        int x = state.x0 + (q & 1) * 32, y = state.y0 + (q >> 1) * 32;
+        int x = state->x0 + (q & 1) * 32, y = state->y0 + (q >> 1) * 32;
         if (x < enc->width8 && y < enc->height8)
-            quadrants += decide_node(&state, x, y, 5);
+            state->quadrant_cost[q] = decide_node(state, x, y, 5);
     }
-    if (state.whole64)
-        decide_ctu64(&state, quadrants);
+    if (state->whole64) {
+        int dropped[MAX_LIST], choose, mode;
+        choose_ctu64(state, state->quadrant64, NULL, &state->choose64, &state->mode64);
+        choose_ctu64(state, state->truncated64, NULL, &choose, &mode);
+        enc->work.truncated64 = choose != state->choose64 || (choose && mode != state->mode64);
+        drop_ctu64(state, dropped);
+        choose_ctu64(state, state->quadrant64, dropped, &choose, &mode);
+        enc->work.changed64 = choose != state->choose64 || (choose && mode != state->mode64);
+        if (enc->job.drop64) {
+            state->choose64 = choose;
+            state->mode64 = mode;
+        }
+    }
 
     enc->decision.cu_count = 0;
-    emit_node(&state, state.x0, state.y0, CTB_LOG2);
+    emit_node(state, state->x0, state->y0, CTB_LOG2);
 
     for (int i = 0; i < enc->decision.cu_count; i++)
-        decide_chroma(enc, &enc->decision.cu[i]);
+        decide_chroma(state, &enc->decision.cu[i]);
+    for (int c = 0; c < 3; c++)
+        enc->level_plane[c] = NULL;
+    free(state);
 }

@@ -435,6 +435,18 @@ static void record_candidates(encoder *enc)
     }
 }
 
+static void record_work(encoder *enc)
+{
+    const work_count *work = &enc->work;
+
+    buffer_printf(&enc->work_report,
+                  "ctu %d candidates %d blocks %d reuse64 %d stopped %d dropped64 %d changed64 %d "
+                  "truncated64 %d plan %d steps %d removed %d\n",
+                  enc->ctu_address, work->candidates, work->blocks, work->reuse64, work->stopped,
+                  work->dropped64, work->changed64, work->truncated64, work->plan,
+                  work->plan_steps, work->plan_removed);
+}
+
 /* Set-up and the picture loop */
 static void load_plane(plane *target, const uint8_t *data, size_t stride, int width, int height,
                        int interleave, int offset, int p010)
@@ -602,6 +614,7 @@ static void encode_picture(encoder *enc)
         else
             contexts_init(enc->estimate_contexts, enc->job.qp);
         rough_decide(enc);
+        memset(&enc->work, 0, sizeof(enc->work));
         if (enc->job.exhaustive) {
             /* The software reference sees the coder's current states */
             memcpy(enc->estimate_contexts, enc->contexts, NUM_CTX);
@@ -617,6 +630,7 @@ static void encode_picture(encoder *enc)
         memcpy(enc->snapshots[address], enc->contexts, NUM_CTX);
         record_ctu(enc);
         record_candidates(enc);
+        record_work(enc);
 
         int last = address + 1 == enc->ctb_count || enc->slice_start[address + 1] == address + 1;
         cabac_terminate(&enc->coder, last);
@@ -662,6 +676,11 @@ int jr_model_check(const jr_model_job *job)
         job->qp_spread > 12 ||
         job->exhaustive < 0 || job->exhaustive > 2)
         return -5;
+    if (job->same_depth < 0 || job->same_depth > 1 || job->split_chroma < 0 ||
+        job->split_chroma > 1 || job->mpm_candidates < 0 || job->mpm_candidates > 3 ||
+        job->drop64 < 0 || job->drop64 > 1 || job->work_limit < 0 || job->work_limit > 1 ||
+        job->work_budget < 0 || job->work_budget > 65535)
+        return -6;
     return 0;
 }
 
@@ -685,6 +704,8 @@ int jr_model_encode(const jr_model_job *job, const jr_model_source *source,
     result->records_size = enc->records.size;
     result->candidates = (char *)enc->candidates.data;
     result->candidates_size = enc->candidates.size;
+    result->work = (char *)enc->work_report.data;
+    result->work_size = enc->work_report.size;
     encoder_free(enc);
     free(enc);
     return 0;
@@ -696,6 +717,7 @@ void jr_model_release(jr_model_result *result)
     free(result->recon);
     free(result->records);
     free(result->candidates);
+    free(result->work);
     memset(result, 0, sizeof(*result));
 }
 

@@ -36,6 +36,18 @@ typedef struct jr_model_job {
        neighbours, the reference for rate comparisons; 2 tries only the
        rough candidates that way */
     int exhaustive;
+    /* Decision-pass options, 0 for the decision that the RTL makes today: predict
+       from the reconstruction of the same PU size inside the CTU, add the DM chroma
+       cost to every split decision, add those of the first 0 to 3 most probable
+       modes that a candidate list lacks, and drop 64x64 candidates between quadrants */
+    int same_depth;
+    int split_chroma;
+    int mpm_candidates;
+    int drop64;
+    /* Work limit, planned per CTU before its decision, against JOB_WORK_BUDGET
+       (0 for the default); model only until the RTL follows */
+    int work_limit;
+    int work_budget;
 } jr_model_job;
 
 /* Source planes in the layout the block reads (NV12 or P010) */
@@ -58,6 +70,8 @@ typedef struct jr_model_result {
     size_t records_size;
     char *candidates;
     size_t candidates_size;
+    char *work;
+    size_t work_size;
 } jr_model_result;
 
 void jr_model_defaults(jr_model_job *job);

@@ -29,13 +29,20 @@ static const option_entry job_options[] = {
     {"--rdo-candidates", offsetof(jr_model_job, rdo_candidates)},
     {"--qp-spread", offsetof(jr_model_job, qp_spread)},
     {"--exhaustive", offsetof(jr_model_job, exhaustive)},
+    {"--same-depth", offsetof(jr_model_job, same_depth)},
+    {"--split-chroma", offsetof(jr_model_job, split_chroma)},
+    {"--mpm-candidates", offsetof(jr_model_job, mpm_candidates)},
+    {"--drop64", offsetof(jr_model_job, drop64)},
+    {"--work-limit", offsetof(jr_model_job, work_limit)},
+    {"--work-budget", offsetof(jr_model_job, work_budget)},
 };
 
 static void usage(void)
 {
     fprintf(stderr,
             "usage: jr_model -i source.yuv -o stream.hevc [--recon file] [--records file]\n"
-            "                [--candidates file] [--format nv12|p010] [job options]\n"
+            "                [--candidates file] [--work file] [--format nv12|p010]\n"
+            "                [job options]\n"
             "job options take an integer value:");
     for (size_t i = 0; i < sizeof(job_options) / sizeof(job_options[0]); i++)
         fprintf(stderr, "%s %s", i % 4 ? "" : "\n   ", job_options[i].name);
@@ -46,6 +53,7 @@ int main(int argc, char **argv)
 {
     jr_model_job job;
     const char *input = NULL, *output = NULL, *recon = NULL, *records = NULL, *candidates = NULL;
+    const char *work = NULL;
 
     jr_model_defaults(&job);
     for (int i = 1; i < argc; i++) {
@@ -67,6 +75,8 @@ int main(int argc, char **argv)
             records = value;
         } else if (!strcmp(name, "--candidates")) {
             candidates = value;
+        } else if (!strcmp(name, "--work")) {
+            work = value;
         } else if (!strcmp(name, "--format")) {
             if (strcmp(value, "nv12") && strcmp(value, "p010")) {
                 usage();
@@ -101,15 +111,15 @@ int main(int argc, char **argv)
     size_t frame_size = stride * (size_t)job.height * 3 / 2;
     uint8_t *picture = malloc(frame_size);
     FILE *file = fopen(input, "rb");
-    FILE *outputs[4] = {NULL, NULL, NULL, NULL};
-    const char *paths[4] = {output, recon, records, candidates};
+    FILE *outputs[5] = {NULL, NULL, NULL, NULL, NULL};
+    const char *paths[5] = {output, recon, records, candidates, work};
     int status = 0, frames = 0;
 
     if (!file) {
         fprintf(stderr, "jr_model: cannot open %s\n", input);
         return 1;
     }
-    for (int k = 0; k < 4; k++)
+    for (int k = 0; k < 5; k++)
         if (paths[k] && !(outputs[k] = fopen(paths[k], "wb"))) {
             fprintf(stderr, "jr_model: cannot write %s\n", paths[k]);
             return 1;
@@ -123,21 +133,21 @@ int main(int argc, char **argv)
             fprintf(stderr, "jr_model: encode failed\n");
             return 1;
         }
-        const void *data[4] = {result.stream, result.recon, result.records, result.candidates};
-        size_t sizes[4] = {result.stream_size, result.recon_size, result.records_size,
-                           result.candidates_size};
-        if (outputs[2])
-            fprintf(outputs[2], "frame %d\n", frames);
-        if (outputs[3])
-            fprintf(outputs[3], "frame %d\n", frames);
-        for (int k = 0; k < 4; k++)
+        const void *data[5] = {result.stream, result.recon, result.records, result.candidates,
+                               result.work};
+        size_t sizes[5] = {result.stream_size, result.recon_size, result.records_size,
+                           result.candidates_size, result.work_size};
+        for (int k = 2; k < 5; k++)
+            if (outputs[k])
+                fprintf(outputs[k], "frame %d\n", frames);
+        for (int k = 0; k < 5; k++)
             if (outputs[k] && fwrite(data[k], 1, sizes[k], outputs[k]) != sizes[k])
                 status = 1;
         jr_model_release(&result);
         frames++;
     }
     fclose(file);
-    for (int k = 0; k < 4; k++)
+    for (int k = 0; k < 5; k++)
         if (outputs[k] && fclose(outputs[k]))
             status = 1;
     free(picture);

@@ -197,6 +197,20 @@ typedef struct plane {
     int height;
 } plane;
 
+/* Decision-pass work of one CTU in 4x4 luma blocks, for the work report */
+typedef struct work_count {
+    int candidates;
+    int blocks;
+    int reuse64;
+    int stopped;
+    int dropped64;
+    int changed64;
+    int truncated64;
+    int plan;
+    int plan_steps;
+    int plan_removed;
+} work_count;
+
 /* Whole encoder state for one job */
 typedef struct encoder {
     jr_model_job job;
@@ -217,10 +231,16 @@ typedef struct encoder {
     int *slice_start;
     uint8_t (*snapshots)[NUM_CTX];
 
+    /* Same-depth decision: the CTU's plane of the level being decided per component
+       (64 or 32 samples a row), and the luma size of the blocks written into it */
+    const uint16_t *level_plane[3];
+    int level_log2;
+
     rough_result rough;
     rough_result rough_left;
     uint32_t rough_satd8[64][NUM_MODES];
     ctu_decision decision;
+    work_count work;
     ctu_syntax syntax;
     int qg_qp[16];
 
@@ -236,6 +256,7 @@ typedef struct encoder {
     byte_buffer stream;
     byte_buffer records;
     byte_buffer candidates;
+    byte_buffer work_report;
 } encoder;
 
 /* Geometry helpers */

@@ -39,11 +39,19 @@ sources-files:
 	python3 dv/tests/cases/make_cases.py $(CASES_DIR)
 
 test-model: model sources
-	$(MODEL_DIR)/test_model.sh $(MODEL_BUILD)/jr_model $(CASES_DIR) $(MODEL_BUILD)/test
+	JOBS=$(JOBS) $(MODEL_DIR)/test_model.sh $(MODEL_BUILD)/jr_model $(CASES_DIR) $(MODEL_BUILD)/test
 
-# Rate of the block's decision against the exhaustive decision, QP 22 to 37
+# Rate of the block's decision against the exhaustive decision, QP 22 to 37.
+# MODEL_OPTIONS gives job options to the block's encodes only, for example
+# MODEL_OPTIONS="--same-depth 1"; each set of options works in its own folder, so
+# two runs can go at once.
 BDRATE_PICTURES := testsrc2_416x240_nv12 mandelbrot_416x240_nv12 testsrc2_200x120_p010 noise_200x120_p010
+MODEL_OPTIONS ?=
+model_empty :=
+model_space := $(model_empty) $(model_empty)
+BDRATE_WORK := $(MODEL_BUILD)/bdrate$(subst $(model_space),,$(subst --,-,$(strip $(MODEL_OPTIONS))))
 
 model-bdrate: model sources
-	python3 $(MODEL_DIR)/bdrate.py --model $(MODEL_BUILD)/jr_model --work $(MODEL_BUILD)/bdrate \
+	python3 $(MODEL_DIR)/bdrate.py --model $(MODEL_BUILD)/jr_model --work $(BDRATE_WORK) \
+		--test-options "$(MODEL_OPTIONS)" \
 		$(addprefix $(CASES_DIR)/,$(addsuffix .yuv,$(BDRATE_PICTURES)))

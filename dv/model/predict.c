@@ -39,9 +39,27 @@ static int reference_sample(const encoder *enc, int component, int x, int y,
     if (source == REFS_SOURCE)
         from = &enc->source[component];
     else if (source == REFS_DECISION && (x * scale) >> CTB_LOG2 == enc->ctu_x &&
-             (y * scale) >> CTB_LOG2 == enc->ctu_y)
+             (y * scale) >> CTB_LOG2 == enc->ctu_y) {
+        int mask = (CTB_SIZE / scale) - 1;
+        if (enc->level_plane[component])
+            return enc->level_plane[component][(y & mask) * (mask + 1) + (x & mask)];
         from = &enc->source[component];
+    }
     return from->samples[y * from->stride + x];
+}
+
+/* A level block that crosses the picture edge has no decision at its level, so its
+   samples are not available to the same-depth decision */
+static int level_sample_available(const encoder *enc, int component, int x, int y)
+{
+    if (!enc->level_plane[component])
+        return 1;
+    if (x >> CTB_LOG2 != enc->ctu_x || y >> CTB_LOG2 != enc->ctu_y)
+        return 1;
+
+    int size = 1 << enc->level_log2;
+    int block_x = x & ~(size - 1), block_y = y & ~(size - 1);
+    return block_x + size <= enc->width8 && block_y + size <= enc->height8;
 }
 
 void build_references(const encoder *enc, int component, int x, int y,
@@ -69,6 +87,8 @@ void build_references(const encoder *enc, int component, int x, int y,
         }
         available[i] = (uint8_t)block_available(enc, x_current, y_current, xn * scale,
                                                 yn * scale, use_slices);
+        if (available[i] && source == REFS_DECISION)
+            available[i] = (uint8_t)level_sample_available(enc, component, xn * scale, yn * scale);
         if (available[i]) {
             references[i] = reference_sample(enc, component, xn, yn, source);
             any = 1;

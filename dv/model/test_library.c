@@ -23,6 +23,7 @@ static int same_result(const jr_model_result *a, const jr_model_result *b)
 {
     return a->stream_size == b->stream_size && a->recon_size == b->recon_size &&
            a->records_size == b->records_size && a->candidates_size == b->candidates_size &&
+           a->work_size == b->work_size && !memcmp(a->work, b->work, a->work_size) &&
            !memcmp(a->stream, b->stream, a->stream_size) &&
            !memcmp(a->recon, b->recon, a->recon_size) &&
            !memcmp(a->records, b->records, a->records_size) &&

@@ -36,7 +36,7 @@ fi
 model=${1:-build/model/jr_model}
 cases=${2:-build/cases}
 work=${3:-build/model/test}
-jobs=$(nproc)
+jobs=${JOBS:-$(nproc)}
 
 if ! command -v ffmpeg >/dev/null; then
     echo "test-model: ffmpeg not found"
@@ -63,6 +63,8 @@ configs=(
     "rough-q51-slices|--rough-only 1 --qp 51 --slice-ctus 1 --sign-hiding 1"
     "full-q27-cand2-spread|--qp 27 --rdo-candidates 2 --quant-offset 85 --qg-depth 1 --qp-spread 3"
     "full-q17-cand4|--qp 17 --rdo-candidates 4 --sao-chroma 0 --sign-hiding 1"
+    "same-depth-q27-spread|--qp 27 --same-depth 1 --mpm-candidates 1 --qg-depth 1 --qp-spread 3"
+    "same-depth-q37-chroma|--qp 37 --same-depth 1 --split-chroma 1 --mpm-candidates 3 --drop64 1 --rdo-candidates 4"
     "exhaustive-q27|--exhaustive 1 --qp 27 --qg-depth 1 --qp-spread 2 --slice-ctus 2"
     "exhaustive-limited-q37|--exhaustive 2 --qp 37 --sign-hiding 1 --deblock-disable 1"
 )
@@ -78,7 +80,8 @@ for picture in $pictures; do
     for config in "${configs[@]}"; do
         # The wide picture takes four times as long, so it runs a subset
         case "$width:${config%%|*}" in
-            4096:full-q32 | 4096:full-q0-sdh | 4096:rough-q51-slices | 4096:full-q17-cand4) ;;
+            4096:full-q32 | 4096:full-q0-sdh | 4096:rough-q51-slices | 4096:full-q17-cand4 | \
+                4096:same-depth-q27-spread) ;;
             4096:*) continue ;;
         esac
         # The exhaustive search is slow, so it runs on the small pictures only
