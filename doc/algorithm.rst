@@ -162,7 +162,7 @@ Prediction follows H.265 clause 8.4.4.2, including reference substitution, the [
 Availability uses the z-scan rule of H.265 clause 6.4.1 (positions, picture edges and slices). The two passes of stage 2 differ only in the sample values:
 
 - In the reconstruction pass every reference sample is a reconstructed sample.
-- In the decision pass, a reference sample inside the current CTU is the source sample at that position, and one outside it is the final reconstructed sample (left CTU column, top line).
+- In the decision pass, a reference sample outside the current CTU is the final reconstructed sample (left CTU column, top line). Inside the CTU it is the same-depth reconstruction of the fine decision (see Same-depth references). The first build read the source sample there instead, and the model keeps that as its default (``same_depth`` 0) until the RTL follows.
 
 Chroma prediction modes are DM (``intra_chroma_pred_mode`` 4) and planar, vertical, horizontal and DC (0 to 3), each replaced by mode 34 when it equals the luma mode (H.265 table 8-2). For an NxN CU the chroma DM is the mode of the first 4x4 luma PU.
 
@@ -203,12 +203,29 @@ A rate estimate codes the syntax with the context states of the lag-3 snapshot, 
 
 The estimate of a luma candidate includes its TU's residual syntax (cbf_luma, transform_skip_flag, last position, coded_sub_block_flag, significance, greater-1, greater-2, signs and remainders, with sign hiding's missing sign bins) and its mode syntax (prev_intra_luma_pred_flag and mpm_idx or rem_intra_luma_pred_mode, with the MPM list of the decision pass). part_mode and split_cu_flag are added once, in the comparisons below. cu_qp_delta is not counted.
 
-In the decision pass the MPM list of a PU is built from the best candidates already chosen for the left and above PUs of the same size inside the CTU and from the final modes outside the CTU. The split_cu_flag context uses the final depths outside the CTU and counts a neighbour inside the CTU as not deeper than the current node.
+In the decision pass the MPM list of a PU is built from the best candidates already chosen for the left and above PUs of the same size inside the CTU, from the final modes in the left CTU, and from DC above the CTU. The split_cu_flag context uses the final depths outside the CTU and counts a neighbour inside the CTU as not deeper than the current node.
+
+Same-depth references
+~~~~~~~~~~~~~~~~~~~~~
+
+The decision pass keeps one luma reconstruction of the CTU per level: the 4x4 level (the PUs of NxN CUs), 8x8, 16x16 and 32x32. When a PU's best candidate is chosen, its reconstruction is written into its level's plane at the PU's position. A PU reads its references inside the CTU from its own level's plane and nowhere else, and outside the CTU from the final reconstruction. An 8x8 PU therefore sees the best 8x8 candidates of the 8x8 PUs to its left and above, whether or not those CUs end up coded as 8x8.
+
+Availability is that of H.265 clause 6.4.1 (z-scan order, picture edge, slices) with one addition. A sample inside the CTU is unavailable when the block of the current level that holds it crosses the picture edge, because no PU of that level is decided there. This only happens at 16x16 and 32x32, and only to above-right and below-left samples. For example, in a picture 24 rows high the 16x16 PU at (16, 16) crosses the bottom edge, so the 16x16 PU at (32, 0) finds its below-left samples (x = 31, y = 16 to 23) unavailable and substitutes them, although the 8x8 level has decided samples there. Substitution and filtering are otherwise those of clause 8.4.4.2.
+
+The MPM neighbours of a PU are always decided PUs of its level, because the left and above PUs of its own size lie inside the picture whenever it does.
+
+The 64x64 candidates run in each quadrant's 32x32 evaluation on the 32x32 level's references, so a 64x64 candidate that is also a candidate of the 32x32 PU shares its trial, as described under Decision order. Only the 32x32 PU's own best candidate is written into the 32x32 plane. In the reconstruction pass the second to fourth TUs of a 64x64 CU predict from its first TUs instead, so the 64x64 cost is an estimate.
+
+Chroma is not reconstructed by the decision in the adopted set (``split_chroma`` 0), and the chroma decision on the decided partition reads source samples inside the CTU, as in the first build. With the chroma cost in the split decisions (``split_chroma`` 1, measured but not adopted) every level also keeps a Cb and a Cr plane. Each CU of a level then tries DM on the level's best luma mode (for the NxN alternative of an 8x8 CU, the mode of its first PU), predicted from the level's chroma planes, writes the reconstruction into them and adds the cost to its side of the comparison. The cost is the Cb and Cr SSE plus the rate of both TUs, cbf_cb, cbf_cr and the DM bin of intra_chroma_pred_mode. The 64x64 side adds the chroma costs of the four 32x32 CUs. The chroma decision then reads, for each CU, the chroma planes of the level at which it was decided (the 4x4 level for an NxN CU, the 32x32 level for a 64x64 CU).
+
+The decision of a PU depends only on data that is fixed before stage 2 starts the CTU (the rough candidates, the QG QPs, the lag-3 context snapshot, and the final reconstruction and modes outside the CTU) and on the best candidates of the PUs of its own level that it touches (left, above, above-left, above-right and below-left). The comparisons read only the levels' best costs. Any issue order that decides every PU after those neighbours therefore gives the same candidates, costs, decisions and records, and the RTL can interleave the levels as it likes. The model uses the bottom-up z-order below, which is one such order. To keep this property, nothing that stops or skips work may depend on how far another PU has come when a candidate issues (see Early termination).
 
 Decision order
 ~~~~~~~~~~~~~~
 
-The CTU is decided quadrant by quadrant (32x32, z-order). Inside a quadrant the work goes bottom-up in z-order: every 4x4 PU of each 8x8 CU, then the 8x8 CUs as 2Nx2N, then the 16x16 CUs, then the 32x32 CU. Each PU evaluates its RDO_CAND rough candidates in candidate order. The best candidate of a PU is the one with the lowest J, the earlier one on a tie.
+The model decides the CTU quadrant by quadrant (32x32, z-order). Inside a quadrant the work goes bottom-up in z-order: every 4x4 PU of each 8x8 CU, then the 8x8 CUs as 2Nx2N, then the 16x16 CUs, then the 32x32 CU. Each PU evaluates its candidates in candidate order. The best candidate of a PU is the one with the lowest J, the earlier one on a tie.
+
+A PU's candidates are its RDO_CAND rough candidates. With the job option ``mpm_candidates`` N (0 to 3, model only, 0 in the adopted set) the first N modes of the PU's decision MPM list that the rough list lacks are appended in MPM order. The 64x64 list takes the MPM list built from the left CTU's final mode at (x0 - 1, y0) and DC above.
 
 - An 8x8 CU is NxN when the sum of its four 4x4 PUs' best costs plus the NxN part_mode rate is below its best 2Nx2N cost plus the 2Nx2N part_mode rate.
 - A 16x16 or 32x32 CU is split when the sum of its four children's costs plus the split flag's rate (value 1) is below its own best cost plus the split flag's rate (value 0). Ties go to the unsplit CU.
@@ -222,12 +239,111 @@ Rough-only decision
 
 A job can ask for the rough decision alone (``JOB_CODING.ROUGH_ONLY``), which skips the decision pass to save power. Every CU is then the largest that the picture edge allows (64x64 inside the picture), its luma mode is the rough best mode of its PU (PU 340 for a 64x64 CU), it is 2Nx2N, and chroma uses DM. Only the reconstruction pass runs.
 
-Not yet built: the stop rules (early termination), the transform-skip trial, the work limit and the hard bit allowance. Their rules are fixed in the sections below so that the scheduler and the record format leave room for them.
+Not yet built: the same-depth references, the stop rule (early termination), the transform-skip trial, the work limit and the hard bit allowance. Their rules are fixed in this document so that the scheduler and the record format leave room for them.
+
+Measured choices
+~~~~~~~~~~~~~~~~
+
+Three changes to the first build's decision pass were measured in the model, alone and together, with ``make model-bdrate MODEL_OPTIONS="..."`` (RDO_CAND 3, the other job fields at their defaults, QP 22, 27, 32 and 37 on the four pictures of that target, mean BD-rate against the exhaustive decision). The target is a mean YUV BD-rate of at most 3.0%.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - ``MODEL_OPTIONS``
+     - BD-rate, luma
+     - BD-rate, YUV 6:1:1
+   * - first build
+     - (none)
+     - 8.32%
+     - 7.72%
+   * - same-depth references
+     - ``--same-depth 1``
+     - 5.51%
+     - 5.05%
+   * - chroma cost in the split decisions
+     - ``--split-chroma 1``
+     - 8.68%
+     - 8.03%
+   * - missing MPMs added
+     - ``--mpm-candidates 3``
+     - 7.82%
+     - 7.30%
+   * - same-depth and chroma cost
+     - ``--same-depth 1 --split-chroma 1``
+     - 6.22%
+     - 5.42%
+   * - same-depth and MPMs
+     - ``--same-depth 1 --mpm-candidates 3``
+     - 4.39%
+     - 4.13%
+   * - chroma cost and MPMs
+     - ``--split-chroma 1 --mpm-candidates 3``
+     - 7.72%
+     - 7.10%
+   * - all three
+     - ``--same-depth 1 --split-chroma 1 --mpm-candidates 3``
+     - 4.65%
+     - 4.12%
+   * - same-depth, first MPM
+     - ``--same-depth 1 --mpm-candidates 1``
+     - 5.09%
+     - 4.72%
+   * - same-depth, first two MPMs
+     - ``--same-depth 1 --mpm-candidates 2``
+     - 4.95%
+     - 4.60%
+   * - same-depth, chroma cost, first MPM
+     - ``--same-depth 1 --split-chroma 1 --mpm-candidates 1``
+     - 5.58%
+     - 4.92%
+   * - same-depth at RDO_CAND 4
+     - ``--same-depth 1 --rdo-candidates 4``
+     - 5.51%
+     - 5.12%
+
+No set reaches 3.0%. The chroma cost makes every set worse or leaves it unchanged, so it is not adopted and the level chroma planes are not built. The MPM candidates pay only with the budget broken. Their modes are not known before stage 2 starts the CTU (they come from the decisions of neighbouring PUs), so a work limit planned from data alone has to count each PU at RDO_CAND plus the number of MPMs added, and over the same 400 CTUs the decision pass alone already issues more 4x4 luma blocks than the 3,840 that RDO_CAND 3 plans for the four levels and the 64x64 candidates:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``MODEL_OPTIONS``
+     - mean blocks per CTU
+     - largest
+     - CTUs over 3,840
+   * - ``--same-depth 1``
+     - 2,739
+     - 3,776
+     - none
+   * - ``--same-depth 1 --mpm-candidates 1``
+     - 3,060
+     - 4,716
+     - 30.5%
+   * - ``--same-depth 1 --mpm-candidates 2``
+     - 3,442
+     - 5,319
+     - 47.2%
+   * - ``--same-depth 1 --mpm-candidates 3``
+     - 3,826
+     - 6,242
+     - 52.2%
+
+The adopted set is the same-depth references alone, at 5.05%, which misses the target. The block counts come from the model's work report (see the reference model document) over the BD-rate pictures at the four QPs.
+
+The figures above leave the work limit out. The model plans it per CTU as the Work limit section does (``--work-limit 1``), and with the chain constant of today's TU latencies (4,111 cycles) every CTU wholly inside the picture ends at the third step, one candidate per PU, with a planned 6,159 cycles. With the same-depth references that gives 9.89% (luma 10.83%), worse than the first build. A build of the model with the constant of the latency targets (2,950 cycles) stops most such CTUs at the first step, two candidates per PU, and gives 6.39% (luma 6.99%). The 5.05% of the adopted set therefore holds only once the chains leave room for every candidate under the budget.
 
 Early termination
 ~~~~~~~~~~~~~~~~~
 
-A candidate's evaluation stops once its partial cost exceeds the best cost of its PU so far, and a parent's evaluation stops once its partial cost exceeds the sum of its children. A 64x64 candidate is exempt from both stops inside a quadrant, because its 32x32 costs are summed later. A 64x64 candidate is dropped between quadrants, for the rest of the CTU, when its running 64x64 sum already exceeds the best alternative (the sum of the quadrant best costs so far plus a lower bound of zero for the rest). Dropped work is counted per CTU. The drop is safe only where the 64x64 mode's cost in each remaining quadrant cannot be below that quadrant's best cost, which the rate terms above do not guarantee exactly. The rule will be made exact, or its loss measured, when early termination is built.
+Early termination must never change a decision, so that the RTL saves work without leaving the model. Only one stop is exact.
+
+Within a PU, candidate k (k >= 1) may stop as soon as ``(SSE of its reconstructed 4x4 blocks so far << 4) + (lambda_q8 * R_mode) >> 19`` reaches the best cost of candidates 0 to k - 1, where ``R_mode`` is the candidate's mode rate. Every term still to come is non-negative and the earlier candidate wins a tie, so a stopped candidate would have lost. The blocks are counted in z-order of the TU's 4x4 blocks, the order in which they leave reconstruction. The stop saves the rate estimate and comparison of the remaining blocks, not their issue, because all blocks of a TU are issued before its first block is reconstructed. Two kinds of candidate are exempt: a 32x32 candidate whose trial also gives a 64x64 candidate's quadrant cost, and the 64x64 candidates themselves, because their costs are summed over the quadrants later.
+
+A parent's candidates are not stopped against the sum of its children. With same-depth references the best candidate of every PU is read by later PUs of its level, through its reconstruction and its mode, even when its level loses the comparison. Stopping a parent's candidate because its children are cheaper could change its level's best candidate and with it later decisions. The same holds for the mode alone with source references.
+
+The 64x64 candidates are not dropped between quadrants. The drop that was planned (after quadrant q, drop a 64x64 candidate once its quadrant sum so far, its mode rate and the unsplit flag's rate pass the quadrant costs so far plus the split flag's rate) is not exact, because a 64x64 candidate can cost less than the quadrant's own cost in a later quadrant. It carries no mode rate there and may be a mode that the quadrant's list lacks. The model measures it with ``--drop64 1``: with the same-depth references the mean YUV BD-rate moved from 5.05% to 4.94%, and with the same-depth references and three MPMs from 4.13% to 4.36%. Within the noise of the measurement it costs nothing, but it changes decisions, and it frees no cycles in the worst case that the work limit plans for. Every 64x64 candidate therefore runs in every quadrant, and only the work limit removes them, for the whole CTU.
+
+The model counts per CTU what the stop and the 64x64 reuse save and what the drop would skip (see the work report in the reference model document). A directed test checks the exemption of the 64x64 candidates: a CTU in which the 64x64 CU loses, but would win if its cost in the last quadrant were cut off where the stop above would have stopped it.
 
 Work limit
 ~~~~~~~~~~
