@@ -54,7 +54,7 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - Stage-2 budget: the TU latency floors and the drain after the last 32x32 candidate were missing, and an all-4x4 CTU passes 6,400 cycles at a 4x4 latency of 22.
      - minor
      - Latency targets restated, the budget table completed, and a work limit keeps every build under 6,400 cycles.
-     - Per-CTU stage-2 cycles in every top-level report. A directed all-4x4 CTU is not written yet.
+     - Per-CTU stage-2 cycles in every top-level report. ``test-top-decision-all4x4`` and ``test-top-decision-all8x8``, each also in RDO_CAND 4 (``-c4``), check every CTU against 6,400 stage-2 cycles.
    * - The rough decision's references outside the CTU are in no store, and its candidate lists exceed the flop limit.
      - minor
      - The rough decision keeps its own source line buffer and left column, and its candidate lists are in a RAM.
@@ -77,8 +77,8 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Not yet (allowance not built): tight-cap run whose last CTU decides NxN everywhere.
    * - Early termination stops a 64x64 candidate's quadrant evaluation early, so the summed 64x64 cost is too low and the 64x64 CU wins wrongly. Discarding stopped candidates loses good ones instead.
      - serious
-     - 64x64 candidates are exempt from the stop rules inside a quadrant and are dropped only between quadrants, for the whole CTU. The work limit treats them the same way.
-     - Not yet (early termination not built).
+     - 64x64 candidates, and 32x32 candidates whose trial serves one, are exempt from the stop. The between-quadrant drop was measured and is not exact, so it is not built, and only the work limit removes 64x64 candidates, for the whole CTU (:doc:`algorithm`, Early termination).
+     - ``test-top-decision-cutoff``: a CTU that must split into four 32x32 CUs, where a 64x64 sum cut off at the stop would win.
    * - After an abort during the third of four slices, software drops only the unfinished NAL unit and keeps an IDR picture with half its CTUs.
      - serious
      - RESULT_OFFSET gives the ring offset of the aborted frame's first byte, and software drops everything from there to RING_WPTR (:doc:`interface`, Abort).
@@ -87,3 +87,11 @@ The architecture was reviewed before design work by reviewers who had only the r
      - serious
      - The block is reset together with its AXI interconnect and slaves. A reset of the block alone is supported only after ABORT_DONE (:doc:`interface`, Reset).
      - ``test-top-reset`` (reset after ABORT_DONE under traffic, and reset in mid-frame from a random initial state).
+   * - A work limit that charges the blocks actually issued depends on issue order. A 4x4 PU and a 16x16 rank-3 candidate ready together near the budget give different skip sets depending on which goes first, which depends on latencies and on stalls behind the coder, so results change with the memory seed.
+     - serious
+     - The work limit is planned per CTU before stage 2 starts it, from data alone. The same-depth decision does not depend on issue order, and the early-termination stop only stops candidates that would lose (:doc:`algorithm`, Same-depth references and Early termination).
+     - ``test-top-decision-seeds``: the same picture under three memory latencies and ready rates gives the same records, each equal to the model's. The noise CTUs where the work limit acts are not tested yet, because the work limit is not built.
+   * - A transform-skip trial issued after the comparison adds a second TU latency to every link of the 4x4 chain, about 3,400 cycles over 90 links against the 2,250 the chain allows.
+     - serious
+     - Transform skip issues with the PU's candidates and never after their comparison.
+     - ``test-top-decision-all4x4-ts`` and ``test-top-decision-all4x4-ts-c4``: the all-4x4 CTU with transform skip enabled, within 6,400 stage-2 cycles.

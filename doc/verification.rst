@@ -33,7 +33,7 @@ The testbench instantiates ``jr_venc`` with the parameters of the build and surr
      - ``jr_tb_monitor.sv``
      - Per-CTU stage cycles at the descriptor handshakes, and the bits, bins and cycles from the coder feedback (``fb_valid``, ``fb``).
 
-There is one simulator build per shipped configuration (``b10w4096c3``, ``b8w1920c2``, ``b10w1920c4``, ``b8w4096c3``), made in ``build/tb/<config>/`` and shared by all its tests, which are selected with ``+test=`` and ``+case=``. Every test prints ``N passed, M failed`` as its last line and exits non-zero on any failure, including an assertion that fired anywhere in the design or the testbench. A watchdog ends a test that runs past its cycle limit. The seed is ``+seed=N`` (1 in CI).
+There is one simulator build per shipped configuration (``b10w4096c3``, ``b8w1920c2``, ``b10w1920c4``, ``b8w4096c3``), made in ``build/tb/<config>/`` and shared by all its tests, which are selected with ``+test=`` and ``+case=``. Every test prints ``N passed, M failed`` as its last line and exits non-zero on any failure, including an assertion that fired anywhere in the design or the testbench. A watchdog ends a test that runs past its cycle limit. The seed is ``+seed=N`` (1 in CI, ``SEED=N`` on the make command line). The model's decision options are chosen with ``+same_depth=1``, ``+split_chroma=1``, ``+mpm_candidates=N``, ``+drop64=1`` and ``+work_limit=1``, which ``MODEL_PLUSARGS`` passes to every top-level test (``make test-top-decision-64 MODEL_PLUSARGS=+same_depth=1``). A test run with ``+stage2_target`` fails on any CTU over 6,400 stage-2 cycles, and every report lists the model's work line of each CTU after the cycle table.
 
 Checks on every frame
 ---------------------
@@ -133,6 +133,18 @@ Each test is a make target, and ``make test`` runs them all. Tests of the defaul
    * - ``test-top-decision-nxn``
      - Full decision on mandelbrot 200x120 at QP 22. The records must contain an NxN CU.
      - An 8x8 luma CU split to 4x4 with one 4x4 chroma block
+   * - ``test-top-decision-all4x4``, ``-all8x8``, and each with ``-c4``
+     - Full decision at QP 32 on the 128x64 pictures ``pixels`` and ``ramps``. The RTL's records must contain a CTU of 64 NxN CUs, or of 64 8x8 2Nx2N CUs, and every CTU must take at most 6,400 stage-2 cycles. The ``-c4`` tests run in RDO_CAND 4.
+     - The longest 4x4 and 8x8 chains of the decision pass (review case 11)
+   * - ``test-top-decision-all4x4-ts``, ``-all4x4-ts-c4``
+     - The all-4x4 picture with transform skip enabled, within 6,400 stage-2 cycles
+     - Transform skip on the 4x4 chain (review case 18)
+   * - ``test-top-decision-cutoff``
+     - Full decision on the 64x128 picture ``cutoff`` at QP 32. The second CTU must split into four 32x32 CUs, and the model's work report must show that a 64x64 sum cut off at the early stop would have won there.
+     - 64x64 candidates exempt from the early stop inside a quadrant
+   * - ``test-top-decision-seeds``
+     - The all-4x4 picture three times, with memory latency up to 0, 100 and 60 cycles and ready and valid rates of 100%, 70% and 25%. Every run must equal the model, and the runs' records must be equal.
+     - Decisions and skips that do not depend on issue order (review case 15)
    * - ``test-top-axi-errors``
      - SLVERR on one source read burst and one recon write burst. The result must carry ERR_READ and ERR_WRITE, IRQ_STATUS.ERROR must be set, and the frame must still decode to its recon and match the model (the memory model returns the real data with the error). The next frame must be clean.
      - Error responses

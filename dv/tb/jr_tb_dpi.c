@@ -165,10 +165,45 @@ typedef struct {
     int valid;
     int line_count;
     char **lines;
+    int work_count;
+    char **work_lines;
 } model_slot;
 
 static picture sources[SLOTS];
 static model_slot models[SLOTS];
+
+/* Decision options of the model, set once per test from its plusargs */
+static int option_same_depth, option_split_chroma, option_mpm_candidates, option_drop64;
+static int option_work_limit;
+
+void jr_tb_model_options(int same_depth, int split_chroma, int mpm_candidates, int drop64,
+                         int work_limit)
+{
+    option_same_depth = same_depth;
+    option_split_chroma = split_chroma;
+    option_mpm_candidates = mpm_candidates;
+    option_drop64 = drop64;
+    option_work_limit = work_limit;
+}
+
+/* Cuts a text into its lines in place */
+static char **split_lines(char *text, size_t size, int *count)
+{
+    *count = 0;
+    for (size_t i = 0; i < size; i++)
+        if (text[i] == '\n')
+            (*count)++;
+    char **lines = (char **)calloc(*count + 1, sizeof(char *));
+    int line = 0;
+    char *start = text;
+    for (size_t i = 0; i < size; i++)
+        if (text[i] == '\n') {
+            text[i] = 0;
+            lines[line++] = start;
+            start = text + i + 1;
+        }
+    return lines;
+}
 
 /* Loads frame number `frame` of a raw NV12 or P010 file into the memory model */
 int jr_tb_source_load(int slot, const char *path, int frame, int width, int height, int p010,
@@ -220,6 +255,9 @@ int jr_tb_model_run(int slot, int qp, int qg_depth, int slice_ctus, int deblock_
     free(model->lines);
     model->lines = NULL;
     model->line_count = 0;
+    free(model->work_lines);
+    model->work_lines = NULL;
+    model->work_count = 0;
 
     jr_model_job job;
     jr_model_defaults(&job);
@@ -242,6 +280,11 @@ int jr_tb_model_run(int slot, int qp, int qg_depth, int slice_ctus, int deblock_
     job.rough_only = rough_only;
     job.rdo_candidates = rdo_candidates;
     job.qp_spread = 0;
+    job.same_depth = option_same_depth;
+    job.split_chroma = option_split_chroma;
+    job.mpm_candidates = option_mpm_candidates;
+    job.drop64 = option_drop64;
+    job.work_limit = option_work_limit;
     if (jr_model_check(&job) != 0) {
         printf("the model refuses the job\n");
         return -1;
@@ -254,20 +297,10 @@ int jr_tb_model_run(int slot, int qp, int qg_depth, int slice_ctus, int deblock_
     model->valid = 1;
 
     /* one string per CTU line */
-    char *text = model->result.records;
-    size_t size = model->result.records_size;
-    for (size_t i = 0; i < size; i++)
-        if (text[i] == '\n')
-            model->line_count++;
-    model->lines = (char **)calloc(model->line_count + 1, sizeof(char *));
-    int line = 0;
-    char *start = text;
-    for (size_t i = 0; i < size; i++)
-        if (text[i] == '\n') {
-            text[i] = 0;
-            model->lines[line++] = start;
-            start = text + i + 1;
-        }
+    model->lines = split_lines(model->result.records, model->result.records_size,
+                               &model->line_count);
+    model->work_lines = split_lines(model->result.work, model->result.work_size,
+                                    &model->work_count);
     return 0;
 }
 
@@ -283,6 +316,15 @@ const char *jr_tb_model_record(int slot, int index)
     if (!model->valid || index < 0 || index >= model->line_count)
         return "";
     return model->lines[index];
+}
+
+/* The model's decision-pass work of one CTU, as its work report has it */
+const char *jr_tb_model_work(int slot, int index)
+{
+    model_slot *model = &models[slot % SLOTS];
+    if (!model->valid || index < 0 || index >= model->work_count)
+        return "";
+    return model->work_lines[index];
 }
 
 /* Byte offset of the n-th start code (n from 0) in the model stream, or -1 */

@@ -28,13 +28,15 @@ tb-build-%:
 	    >$(TB_OUT)/$*/build.log 2>&1 || { tail -40 $(TB_OUT)/$*/build.log; exit 1; }; \
 	fi
 
-# test-top-NAME runs in configuration CFG with plusargs ARGS
+# test-top-NAME runs in configuration CFG with plusargs ARGS. MODEL_PLUSARGS selects the
+# model's decision options for every test, for example MODEL_PLUSARGS=+same_depth=1.
+MODEL_PLUSARGS ?=
 define top_test
 TOP_TESTS += test-top-$(1)
 .PHONY: test-top-$(1)
 test-top-$(1): tb-prepare-$(2)
 	@mkdir -p $(TB_OUT)/$(2)/$(1)
-	$(TB_OUT)/$(2)/sim +seed=$(or $(SEED),1) $(3) +out=$(TB_OUT)/$(2)/$(1) \
+	$(TB_OUT)/$(2)/sim +seed=$(or $(SEED),1) $(3) $(MODEL_PLUSARGS) +out=$(TB_OUT)/$(2)/$(1) \
 	  +cases=$(TB_CASES) +report=$(TB_OUT)/report-$(1).txt +verilator+error+limit+100000 \
 	  2>&1 | tee $(TB_OUT)/$(2)/$(1).log; exit $$$${PIPESTATUS[0]}
 endef
@@ -67,3 +69,11 @@ $(eval $(call top_test,apb-b8w1920c2,b8w1920c2,+test=apb))
 $(eval $(call top_test,axi-errors,b10w4096c3,+test=axi-errors))
 $(eval $(call top_test,cycle-targets-rough,b10w4096c3,+test=frame +case=basic +cycle_targets))
 $(eval $(call top_test,cycle-targets-decision,b10w4096c3,+test=decision +case=64 +cycle_targets))
+$(eval $(call top_test,decision-all4x4,b10w4096c3,+test=decision +case=all4x4 +stage2_target))
+$(eval $(call top_test,decision-all4x4-c4,b10w1920c4,+test=decision +case=all4x4 +stage2_target))
+$(eval $(call top_test,decision-all8x8,b10w4096c3,+test=decision +case=all8x8 +stage2_target))
+$(eval $(call top_test,decision-all8x8-c4,b10w1920c4,+test=decision +case=all8x8 +stage2_target))
+$(eval $(call top_test,decision-all4x4-ts,b10w4096c3,+test=decision +case=all4x4-ts +stage2_target))
+$(eval $(call top_test,decision-all4x4-ts-c4,b10w1920c4,+test=decision +case=all4x4-ts +stage2_target))
+$(eval $(call top_test,decision-cutoff,b10w4096c3,+test=decision +case=cutoff +stage2_target))
+$(eval $(call top_test,decision-seeds,b10w4096c3,+test=seeds +stage2_target +timeout=1000000))

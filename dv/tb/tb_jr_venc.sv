@@ -51,6 +51,17 @@ module tb_jr_venc;
     input int rough_only,
     input int rdo_candidates
   );
+  import "DPI-C" function void jr_tb_model_options(
+    input int same_depth,
+    input int split_chroma,
+    input int mpm_candidates,
+    input int drop64,
+    input int work_limit
+  );
+  import "DPI-C" function string jr_tb_model_work(
+    input int slot,
+    input int index
+  );
   import "DPI-C" function int jr_tb_model_records(input int slot);
   import "DPI-C" function string jr_tb_model_record(
     input int slot,
@@ -323,6 +334,7 @@ module tb_jr_venc;
   endfunction
 
   // Results
+  bit stage2_target;
   string test_name;
   string out_dir;
   string cases_dir;
@@ -690,6 +702,9 @@ module tb_jr_venc;
       if (idle_start && cycles[1] > 6400) miss = {miss, " rough"};
       if (cycles[2] < 0 || cycles[2] > 6400) miss = {miss, " rc"};
       if (cycles[3] < 0 || cycles[3] > 6400) miss = {miss, " stage2"};
+      if (stage2_target)
+        check(cycles[3] >= 0 && cycles[3] <= 6400, $sformatf(
+              "%s: CTU %0d takes %0d stage-2 cycles, target 6400", job.name, addr, cycles[3]));
       if (coder < 0 || coder > 6400) miss = {miss, " coder"};
       if (bits < 0 || bits > limit_bits) miss = {miss, " size"};
       $fdisplay(report, "  %3d %8d %8d%s %8d %8d %8d %8d %8d%s", addr, cycles[0], cycles[1],
@@ -703,6 +718,9 @@ module tb_jr_venc;
     end
     check(unmeasured == 0, $sformatf(
           "%s: %0d CTUs have a stage figure missing", job.name, unmeasured));
+    if (model_ok)
+      for (int addr = 0; addr < ctus; addr++)
+        $fdisplay(report, "  model work %s", jr_tb_model_work(job.slot, addr));
 
     // Cycle targets are measured on every CTU. Only the cycle-target test fails on a miss,
     // so that the functional checks of the other tests keep failing on their own.
@@ -761,6 +779,16 @@ module tb_jr_venc;
     report_path = {out_dir, "/report.txt"};
     void'($value$plusargs("report=%s", report_path));
     void'($urandom(seed));
+    begin
+      int same_depth = 0, split_chroma = 0, mpm_candidates = 0, drop64 = 0, work_limit = 0;
+      void'($value$plusargs("same_depth=%d", same_depth));
+      void'($value$plusargs("split_chroma=%d", split_chroma));
+      void'($value$plusargs("mpm_candidates=%d", mpm_candidates));
+      void'($value$plusargs("drop64=%d", drop64));
+      void'($value$plusargs("work_limit=%d", work_limit));
+      jr_tb_model_options(same_depth, split_chroma, mpm_candidates, drop64, work_limit);
+    end
+    stage2_target = $test$plusargs("stage2_target");
     test_name = (name == "frame" || name == "decision" || name == "config") ?
         {name, "-", case_name} : name;
     void'(jr_tb_mkdir(out_dir));
@@ -787,6 +815,7 @@ module tb_jr_venc;
       "config": test_frame(case_name);
       "b2b": test_back_to_back();
       "decision": test_decision(case_name);
+      "seeds": test_seeds();
       "reset": test_reset();
       "abort": test_abort();
       "axi-errors": test_axi_errors();

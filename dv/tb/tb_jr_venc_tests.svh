@@ -565,6 +565,19 @@ task automatic test_decision(string name);
       job.qp = 22;
       wanted = "nxn";
     end
+    "all4x4", "all4x4-ts": begin
+      job = default_job({"decision-", name}, "pixels", 128, 64, 1'b0);
+      job.transform_skip = name == "all4x4-ts";
+      wanted = "all-nxn";
+    end
+    "all8x8": begin
+      job = default_job("decision-all8x8", "ramps", 128, 64, 1'b0);
+      wanted = "all-8x8";
+    end
+    "cutoff": begin
+      job = default_job("decision-cutoff", "cutoff", 64, 128, 1'b0);
+      wanted = "cutoff";
+    end
     default: begin
       check(1'b0, {"unknown decision case ", name});
       return;
@@ -574,7 +587,47 @@ task automatic test_decision(string name);
   job.deblock_disable = 1'b0;
   basic_setup();
   run_frame(job);
+  if (wanted == "cutoff")
+    check(contains(jr_tb_model_work(job.slot, 1), " truncated64 1"),
+          "cutoff: the model finds that a cut-off 64x64 sum would change CTU 1");
   if (wanted != "") check_coverage(wanted);
+endtask
+
+// The same job under three memory latencies and ready rates must give the same records
+task automatic test_seeds();
+  int latency[3] = '{0, 100, 60};
+  int ready[3] = '{100, 70, 25};
+  job_t job = default_job("seeds", "pixels", 128, 64, 1'b0);
+  int first_tag = -1;
+
+  job.rough_only = 1'b0;
+  job.deblock_disable = 1'b0;
+  basic_setup();
+  for (int run = 0; run < 3; run++) begin
+    bit model_ok;
+    result_t result;
+    int tag;
+
+    u_mem.max_latency = latency[run];
+    u_mem.ready_percent = ready[run];
+    u_mem.valid_percent = ready[run];
+    job.name = $sformatf("seeds-%0d", run);
+    prepare_job(job, model_ok);
+    push_job(job);
+    wait_result(result);
+    check_frame(job, result, model_ok);
+    tag = int'((result.flags & jr_tb_reg("JR_RESULT_TAG_MASK")) >> jr_tb_reg("JR_RESULT_TAG_SHIFT"));
+    if (first_tag < 0) begin
+      first_tag = tag;
+    end else begin
+      bit same = u_mon.records.exists(tag) && u_mon.records.exists(first_tag) &&
+          u_mon.records[tag].size() == u_mon.records[first_tag].size();
+      if (same)
+        foreach (u_mon.records[tag][i]) same &= u_mon.records[tag][i] == u_mon.records[first_tag][i];
+      check(same, $sformatf("seeds: run %0d (latency %0d, ready %0d%%) has the records of run 0",
+                            run, latency[run], ready[run]));
+    end
+  end
 endtask
 
 // The directed pictures must reach the case they were made for, in the RTL's own records
@@ -582,6 +635,13 @@ function automatic bit contains(string text, string part);
   for (int i = 0; i + part.len() <= text.len(); i++)
   if (text.substr(i, i + part.len() - 1) == part) return 1'b1;
   return 1'b0;
+endfunction
+
+function automatic int occurrences(string text, string part);
+  int count = 0;
+  for (int i = 0; i + part.len() <= text.len(); i++)
+  if (text.substr(i, i + part.len() - 1) == part) count++;
+  return count;
 endfunction
 
 task automatic check_coverage(string wanted);
@@ -592,6 +652,9 @@ task automatic check_coverage(string wanted);
       case (wanted)
         "nxn": if (contains(line, " nxn ")) hits++;
         "64": if (contains(line, " 64 2nx2n ")) hits++;
+        "all-nxn": if (contains(line, " cus 64 ") && occurrences(line, " 8 nxn ") == 64) hits++;
+        "all-8x8": if (contains(line, " cus 64 ") && occurrences(line, " 8 2nx2n ") == 64) hits++;
+        "cutoff": if (contains(line, " cus 4 ") && occurrences(line, " 32 2nx2n ") == 4) hits++;
         "corner": begin
           // The first CU of a CTU reads the above-left corner with modes 11 to 25
           for (int mode = 11; mode <= 25; mode++) begin

@@ -49,6 +49,37 @@ def extreme(x, y):
     return 1023 if (x + y) % 2 else 0
 
 
+def block_hash(a, b, c):
+    value = (a * 73856093) ^ (b * 19349663) ^ (c * 83492791)
+    value = (value ^ (value >> 13)) * 1274126177
+    return (value ^ (value >> 16)) & 0xFFFF
+
+
+def pixels(x, y):
+    # Full-swing samples alternating every pixel: with a left CTU to predict from, every
+    # 8x8 CU of the second CTU is NxN at QP 32, in every build
+    return 1023 if (x + y) % 2 else 0
+
+
+def ramps(x, y):
+    # A smooth ramp per 8x8 block in a direction and around a level of its own, so every
+    # CU is 8x8 2Nx2N at QP 32
+    bx, by = x // 8, y // 8
+    level = 150 + block_hash(bx, by, 12) % 700
+    angle = (block_hash(bx, by, 22) % 16) * math.pi / 8
+    u, v = x % 8 - 3.5, y % 8 - 3.5
+    return level + 45 * (u * math.cos(angle) + v * math.sin(angle))
+
+
+def cutoff(x, y):
+    # Vertical stripes, except diagonal ones in the last quadrant of the second CTU. Mode 26
+    # as a 64x64 CU is cheap in three quadrants and far too dear in the fourth, so at QP 32
+    # the CTU splits, but a 64x64 sum cut off where the fourth quadrant stops early would win.
+    if y >= 96 and x >= 32:
+        return 512 + 300 * math.sin((x + y) * math.pi / 4)
+    return 512 + 300 * math.sin(x * math.pi / 4)
+
+
 def chroma_plain(x, y, component):
     return 512
 
@@ -66,6 +97,9 @@ CASES = [
     ("stripes", 200, 120, stripes, chroma_ramp),
     ("checker", 136, 72, checker, chroma_ramp),
     ("extreme", 72, 40, extreme, chroma_extreme),
+    ("pixels", 128, 64, pixels, chroma_plain),
+    ("ramps", 128, 64, ramps, chroma_plain),
+    ("cutoff", 64, 128, cutoff, chroma_plain),
 ]
 
 
