@@ -106,6 +106,9 @@ Command line
    * - ``--work-limit``, ``--work-budget``
      - the work limit's per-CTU plan, and its budget (``JOB_WORK_BUDGET``, 0 for the default)
      - 0, 0
+   * - ``--ts-trial``
+     - transform-skip trial of 4x4 PUs when transform skip is enabled: 1 with the rough rank-1 candidate, 2 with every candidate
+     - 0
    * - ``--recon``, ``--records``, ``--candidates``, ``--work``
      - output files
      - none
@@ -216,9 +219,9 @@ The candidates file has, per CTU, a line ``ctu ADDR satd SATD qg S0 ... S15`` wi
 Exhaustive decision
 -------------------
 
-For rate comparisons the model has a decision of its own that the block does not make, in the way of a software encoder (``--exhaustive 1``). It walks the coding tree depth first in coding order, with every prediction made from reconstructed samples. Each PU tries all 35 luma modes with the full residual path, and each CU then tries the five chroma modes. A node compares its four children, already reconstructed, against the unsplit CU, and an 8x8 CU compares 2Nx2N with NxN. Costs are ``J`` of the algorithm document, with luma and chroma both counted in the split and NxN decisions, and with the rate estimated from the coder's context states at the start of the CTU rather than the lag-3 snapshot. The region of the losing variant is restored before the search goes on. The reconstruction pass and the coder then run on the result as usual, so the decode check covers this mode too. With ``--exhaustive 2`` the same search tries only each PU's rough candidates, which separates the loss of the rough preselection from that of the decision pass.
+For rate comparisons the model has a decision of its own that the block does not make, in the way of a software encoder (``--exhaustive 1``). It walks the coding tree depth first in coding order, with every prediction made from reconstructed samples. Each PU tries all 35 luma modes with the full residual path (a 4x4 PU each mode with and without transform skip when the job enables it), and each CU then tries the five chroma modes. A node compares its four children, already reconstructed, against the unsplit CU, and an 8x8 CU compares 2Nx2N with NxN. Costs are ``J`` of the algorithm document, with luma and chroma both counted in the split and NxN decisions, and with the rate estimated from the coder's context states at the start of the CTU rather than the lag-3 snapshot. The region of the losing variant is restored before the search goes on. The reconstruction pass and the coder then run on the result as usual, so the decode check covers this mode too. With ``--exhaustive 2`` the same search tries only each PU's rough candidates, which separates the loss of the rough preselection from that of the decision pass.
 
-``make model-bdrate`` encodes four test pictures at QP 22, 27, 32 and 37 with the block's decision and with the exhaustive one, and prints the Bjontegaard rate difference per picture (cubic fit of log rate over PSNR, for luma PSNR and for the 6:1:1 weighted YUV PSNR) and the mean. It passes when the mean YUV value is at most 3.0%. ``dv/model/bdrate.py --options`` passes extra job options to both encodes, and ``--test-options`` to the tested one only. The make variable ``MODEL_OPTIONS`` passes job options to the tested encodes (``make model-bdrate MODEL_OPTIONS="--same-depth 1"``), and each set of options has its own work folder under ``build/model/``, so two runs can go at once. One run takes about a minute and a half.
+``make model-bdrate`` encodes four test pictures at QP 22, 27, 32 and 37 with the block's decision and with the exhaustive one, and prints the Bjontegaard rate difference per picture (cubic fit of log rate over PSNR, for luma PSNR and for the 6:1:1 weighted YUV PSNR) and the mean. It passes when the mean YUV value is at most 3.0%. ``dv/model/bdrate.py --options`` passes extra job options to both encodes, and ``--test-options`` to the tested one only. The make variable ``MODEL_OPTIONS`` passes job options to the tested encodes (``make model-bdrate MODEL_OPTIONS="--same-depth 1"``) and ``BDRATE_OPTIONS`` to both, and each set of options has its own work folder under ``build/model/``, so two runs can go at once. One run takes about a minute and a half.
 
 The figures of the decision options are in the algorithm document. The last run of ``make model-bdrate`` without options (RDO_CAND 3, the other job fields at their defaults) gave these values, so the block's decision misses the 3.0% target by a wide margin. On testsrc2 (P010) and mandelbrot (NV12) at 200x120, ``--options "--rdo-candidates N"`` gave a mean YUV BD-rate of 10.0% for one candidate, 8.3% for two and 8.3% for four. On the same two pictures ``--test-options "--exhaustive 2"`` gave 2.5% (YUV), which is the cost of keeping three rough candidates, and the block's decision measured against that limited search gave about 5.6%, which is the cost of the decision pass itself (source references inside the CTU and luma-only split decisions). Running the decision pass with the coder's current context states instead of the lag-3 snapshot, in a modified build, changed the mean by less than 0.1%.
 
@@ -264,6 +267,6 @@ Tests
 
 ``make sources`` writes the test pictures into ``build/cases/`` with ffmpeg's lavfi sources (testsrc2, mandelbrot and a 10-bit noise picture, in NV12 and P010). The sizes are 64x64, 72x40, 100x58, 200x120, 64x200 (one CTU wide), 416x56 (one CTU high), 416x240 (two frames of testsrc2) and 4096x128. ``dv/tests/cases/make_cases.py`` adds directed pictures of its own, in both formats: an almost flat picture (64x64 CUs, CUs without residual at QG starts), diagonal stripes that change direction every CTU (modes 11 to 25 at CTU starts), a 4x4 checkerboard, and full-swing samples alternating every pixel (NxN CUs, the largest levels at QP 0, long escape codes). Three more are made for the stage-2 tests and hold at QP 32 in NV12, with and without same-depth references and at RDO_CAND 3 and 4: ``pixels`` (128x64, the second CTU all NxN), ``ramps`` (128x64, every CU 8x8 2Nx2N) and ``cutoff`` (64x128, the second CTU splits into four 32x32 CUs, and a cut-off 64x64 sum would win, which the work report shows as ``truncated64 1``). Nothing generated is committed.
 
-``make test-model`` encodes every picture under eleven jobs: full and rough-only decision, QP 0, 17, 22, 27, 32, 37 and 51, sign hiding, transform skip, one to three CTUs per slice, deblocking on and off with offsets, SAO flags on and off, chroma QP offsets, QG depths 0 to 2 with spread QG QPs (so ``cu_qp_delta`` takes nonzero values and the 64x64 candidates run at QG 0's QP), rounding offset 85, RDO_CAND 2 to 4, and the decision options (same-depth references with one added MPM and spread QG QPs, and all four options at RDO_CAND 4). The 4096x128 pictures run five of the eleven. Each stream is decoded with ``ffmpeg -i stream.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``), and the test fails when the decoder prints anything or its picture differs from the model's reconstruction in any byte. The small pictures also run the exhaustive decision. It also runs ``build/model/test_library``, which encodes four pictures in sequence and again in four concurrent threads and requires identical outputs, compares the flat entry with the structured one, and checks that a short buffer and a job with QP 52 are refused. The last line is ``N passed, M failed``.
+``make test-model`` encodes every picture under twelve jobs: full and rough-only decision, QP 0, 17, 22, 27, 32, 37 and 51, sign hiding, transform skip, one to three CTUs per slice, deblocking on and off with offsets, SAO flags on and off, chroma QP offsets, QG depths 0 to 2 with spread QG QPs (so ``cu_qp_delta`` takes nonzero values and the 64x64 candidates run at QG 0's QP), rounding offset 85, RDO_CAND 2 to 4, and the decision options (same-depth references with one added MPM and spread QG QPs, all four options with transform-skip trials on every candidate at RDO_CAND 4, and the work limit with the rank-1 transform-skip trial and spread QG QPs). The 4096x128 pictures run five of the twelve. Each stream is decoded with ``ffmpeg -i stream.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``), and the test fails when the decoder prints anything or its picture differs from the model's reconstruction in any byte. The small pictures also run the exhaustive decision. It also runs ``build/model/test_library``, which encodes four pictures in sequence and again in four concurrent threads and requires identical outputs, compares the flat entry with the structured one, and checks that a short buffer and a job with QP 52 are refused. The last line is ``N passed, M failed``.
 
 The decode check covers the stream syntax and every sample the model writes. It cannot show that a decision follows the algorithm document; that is shown only by the RTL matching the records.

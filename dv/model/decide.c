@@ -22,6 +22,7 @@ typedef struct decision_state {
     int x0;
     int y0;
     int best_mode[LEVELS][256];
+    int best_skip[256];
     int64_t best_cost[LEVELS][256];
     int split[LEVELS][256];
     int list64[MAX_LIST];
@@ -81,18 +82,23 @@ static void use_level(decision_state *state, int level, int chroma, int log2_blo
 }
 
 static void try_luma(encoder *enc, int x, int y, int log2_size, int mode, int qp,
-                     luma_trial *trial)
+                     int transform_skip, luma_trial *trial)
 {
     int16_t levels[1024];
     int size = 1 << log2_size;
     int scan_index = scan_index_for(log2_size, 0, mode);
     const plane *source = &enc->source[0];
     block_result result = code_block(enc, 0, x, y, log2_size, mode, component_qp(enc, qp, 0),
-                                     REFS_DECISION, x, y, scan_index, levels, trial->recon, size);
+                                     REFS_DECISION, x, y, scan_index, transform_skip, levels,
+                                     trial->recon, size);
+    bin_sink sink = {NULL, enc->estimate_contexts, 1, 0};
 
     trial->sse = result.sse;
     trial->cbf = result.nonzero > 0;
-    trial->residual_bits = trial->cbf ? residual_bits(enc, levels, log2_size, 0, scan_index) : 0;
+    if (trial->cbf)
+        code_residual(&sink, levels, log2_size, 0, scan_index, enc->job.sign_hiding,
+                      enc->job.transform_skip, transform_skip);
+    trial->residual_bits = sink.bits_q15;
 
     /* SSE per 4x4 block in z-order, the order in which the blocks leave reconstruction */
     for (int b = 0; b < (size * size) >> 4; b++) {
@@ -247,7 +253,8 @@ static int64_t chroma_trial(encoder *enc, int x, int y, int log2_size, int luma_
                                       : NULL;
             block_result result = code_block(enc, component, lx / 2, ly / 2, log2_chroma,
                                              chroma_mode, component_qp(enc, qp, component),
-                                             REFS_DECISION, lx, ly, scan_index, levels, out, 32);
+                                             REFS_DECISION, lx, ly, scan_index, 0, levels, out,
+                                             32);
             sse += result.sse;
             cbf[t] = result.nonzero > 0;
             any |= cbf[t];
@@ -289,10 +296,13 @@ static void evaluate_pu(decision_state *state, int x, int y, int log2_size, int 
     int list[3], modes[MAX_LIST];
     int64_t best_cost = INT64_MAX;
     int best = 0;
+    const luma_trial *best_trial = NULL;
+    int skip_trials = log2_size == 2 && enc->job.transform_skip ? enc->job.ts_trial : 0;
 
     decision_mpm(state, x, y, log2_size, list);
     int count = candidate_list(state, index, list, modes);
     luma_trial *trials = malloc(sizeof(luma_trial) * MAX_LIST);
+    luma_trial *skipped = malloc(sizeof(luma_trial) * MAX_LIST);
 
     /* Own candidates that also serve a 64x64 candidate are never stopped */
     int with64 = log2_size == 5 && state->whole64;
@@ -307,7 +317,7 @@ static void evaluate_pu(decision_state *state, int x, int y, int log2_size, int 
         luma_trial *trial = &trials[k];
         uint64_t rate_mode = mode_bits(enc, modes[k], list);
         int64_t partial;
-        try_luma(enc, x, y, log2_size, modes[k], qp, trial);
+        try_luma(enc, x, y, log2_size, modes[k], qp, 0, trial);
         uint64_t bits = trial->residual_bits + bin_bits(enc, cbf_context, trial->cbf) + rate_mode;
         int64_t cost = trial_cost(lambda, trial->sse, bits);
         work->candidates++;
@@ -318,13 +328,32 @@ static void evaluate_pu(decision_state *state, int x, int y, int log2_size, int 
         if (cost < best_cost) {
             best_cost = cost;
             best = k;
+            best_trial = trial;
+            if (level == 0)
+                state->best_skip[z] = 0;
+        }
+
+        /* The transform-skip trial follows its candidate's own trial */
+        if (skip_trials == 2 || (skip_trials == 1 && k == 0)) {
+            trial = &skipped[k];
+            try_luma(enc, x, y, log2_size, modes[k], qp, 1, trial);
+            bits = trial->residual_bits + bin_bits(enc, cbf_context, trial->cbf) + rate_mode;
+            cost = trial_cost(lambda, trial->sse, bits);
+            work->candidates++;
+            work->blocks += blocks;
+            if (cost < best_cost) {
+                best_cost = cost;
+                best = k;
+                best_trial = trial;
+                state->best_skip[z] = 1;
+            }
         }
     }
     state->best_mode[level][z] = modes[best];
     state->best_cost[level][z] = best_cost;
     for (int j = 0; j < size; j++)
         memcpy(&state->level_luma[level][((y & 63) + j) * CTB_SIZE + (x & 63)],
-               &trials[best].recon[j * size], sizeof(uint16_t) * (size_t)size);
+               &best_trial->recon[j * size], sizeof(uint16_t) * (size_t)size);
 
     /* 64x64 candidates share the trial when the quadrant runs at QG 0's QP */
     if (with64) {
@@ -340,7 +369,7 @@ static void evaluate_pu(decision_state *state, int x, int y, int log2_size, int 
                 used = &trials[shared];
                 work->reuse64 += blocks;
             } else {
-                try_luma(enc, x, y, 5, state->list64[k], qp64, trial);
+                try_luma(enc, x, y, 5, state->list64[k], qp64, 0, trial);
                 work->candidates++;
                 work->blocks += blocks;
             }
@@ -356,6 +385,7 @@ static void evaluate_pu(decision_state *state, int x, int y, int log2_size, int 
         free(trial);
     }
     free(trials);
+    free(skipped);
 }
 
 /* Bottom-up decision of one node; returns its cost */
@@ -474,7 +504,8 @@ static void drop_ctu64(decision_state *state, int *dropped)
     }
 }
 
-static void emit_cu(encoder *enc, int x, int y, int log2_size, int nxn, const int *modes)
+static void emit_cu(encoder *enc, int x, int y, int log2_size, int nxn, const int *modes,
+                    const int *skips)
 {
     cu_decision *cu = &enc->decision.cu[enc->decision.cu_count++];
 
@@ -483,8 +514,10 @@ static void emit_cu(encoder *enc, int x, int y, int log2_size, int nxn, const in
     cu->y = y;
     cu->log2_size = log2_size;
     cu->nxn = nxn;
-    for (int p = 0; p < (nxn ? 4 : 1); p++)
+    for (int p = 0; p < (nxn ? 4 : 1); p++) {
         cu->luma_mode[p] = modes[p];
+        cu->transform_skip[p] = nxn ? skips[p] : 0;
+    }
     cu->chroma_index = 4;
 }
 
@@ -497,18 +530,19 @@ static void emit_node(decision_state *state, int x, int y, int log2_size)
     if (x >= enc->width8 || y >= enc->height8)
         return;
     if (log2_size == 6 && state->choose64) {
-        emit_cu(enc, x, y, 6, 0, &state->mode64);
+        emit_cu(enc, x, y, 6, 0, &state->mode64, NULL);
         return;
     }
     if (log2_size == 3) {
-        int modes[4];
+        int modes[4], skips[4];
         int nxn = state->split[1][z];
         for (int p = 0; p < 4; p++) {
             int px = x + (p & 1) * 4, py = y + (p >> 1) * 4;
-            modes[p] = nxn ? state->best_mode[0][z_index((px & 63) >> 2, (py & 63) >> 2)]
-                           : state->best_mode[1][z];
+            int z4 = z_index((px & 63) >> 2, (py & 63) >> 2);
+            modes[p] = nxn ? state->best_mode[0][z4] : state->best_mode[1][z];
+            skips[p] = state->best_skip[z4];
         }
-        emit_cu(enc, x, y, 3, nxn, modes);
+        emit_cu(enc, x, y, 3, nxn, modes, skips);
         return;
     }
     if (log2_size == 6 || state->split[log2_size - 2][z]) {
@@ -518,7 +552,7 @@ static void emit_node(decision_state *state, int x, int y, int log2_size)
         emit_node(state, x + half, y + half, log2_size - 1);
         return;
     }
-    emit_cu(enc, x, y, log2_size, 0, &state->best_mode[log2_size - 2][z]);
+    emit_cu(enc, x, y, log2_size, 0, &state->best_mode[log2_size - 2][z], NULL);
 }
 
 /* Chroma: DM, planar, vertical, horizontal, DC on the decided CU. With the level

@@ -12,17 +12,17 @@ static int16_t *take_levels(ctu_syntax *syntax, int log2_size)
 }
 
 static void reconstruct_block(encoder *enc, transform_block *block, int mode, int qp,
-                              int x_current, int y_current)
+                              int x_current, int y_current, int transform_skip)
 {
     plane *target = &enc->recon[block->component];
 
     block->levels = take_levels(&enc->syntax, block->log2_size);
     block->scan_index = scan_index_for(block->log2_size, block->component, mode);
-    block->transform_skip = 0;
+    block->transform_skip = transform_skip;
     block_result result = code_block(enc, block->component, block->x, block->y,
                                      block->log2_size, mode, component_qp(enc, qp, block->component),
                                      REFS_RECON, x_current, y_current, block->scan_index,
-                                     block->levels,
+                                     transform_skip, block->levels,
                                      target->samples + block->y * target->stride + block->x,
                                      target->stride);
     block->nonzero = result.nonzero;
@@ -110,9 +110,9 @@ static void reconstruct_cu(encoder *enc, const cu_decision *decision, group_stat
             set_block(&cu->luma[t], 0, tx, ty, 5);
             set_block(&cu->cb[t], 1, tx / 2, ty / 2, 4);
             set_block(&cu->cr[t], 2, tx / 2, ty / 2, 4);
-            reconstruct_block(enc, &cu->luma[t], cu->luma_mode[0], cu->qp, tx, ty);
-            reconstruct_block(enc, &cu->cb[t], cu->chroma_mode, cu->qp, tx, ty);
-            reconstruct_block(enc, &cu->cr[t], cu->chroma_mode, cu->qp, tx, ty);
+            reconstruct_block(enc, &cu->luma[t], cu->luma_mode[0], cu->qp, tx, ty, 0);
+            reconstruct_block(enc, &cu->cb[t], cu->chroma_mode, cu->qp, tx, ty, 0);
+            reconstruct_block(enc, &cu->cr[t], cu->chroma_mode, cu->qp, tx, ty, 0);
             mark_delta(cu, group, t, cu->luma[t].cbf || cu->cb[t].cbf || cu->cr[t].cbf);
         }
     } else if (cu->nxn) {
@@ -121,12 +121,13 @@ static void reconstruct_cu(encoder *enc, const cu_decision *decision, group_stat
         for (int t = 0; t < 4; t++) {
             int tx = x + (t & 1) * 4, ty = y + (t >> 1) * 4;
             set_block(&cu->luma[t], 0, tx, ty, 2);
-            reconstruct_block(enc, &cu->luma[t], cu->luma_mode[t], cu->qp, tx, ty);
+            reconstruct_block(enc, &cu->luma[t], cu->luma_mode[t], cu->qp, tx, ty,
+                              decision->transform_skip[t]);
         }
         set_block(&cu->cb[0], 1, x / 2, y / 2, 2);
         set_block(&cu->cr[0], 2, x / 2, y / 2, 2);
-        reconstruct_block(enc, &cu->cb[0], cu->chroma_mode, cu->qp, x, y);
-        reconstruct_block(enc, &cu->cr[0], cu->chroma_mode, cu->qp, x, y);
+        reconstruct_block(enc, &cu->cb[0], cu->chroma_mode, cu->qp, x, y, 0);
+        reconstruct_block(enc, &cu->cr[0], cu->chroma_mode, cu->qp, x, y, 0);
         int chroma = cu->cb[0].cbf || cu->cr[0].cbf;
         for (int t = 0; t < 4; t++)
             mark_delta(cu, group, t, cu->luma[t].cbf || chroma);
@@ -136,9 +137,9 @@ static void reconstruct_cu(encoder *enc, const cu_decision *decision, group_stat
         set_block(&cu->luma[0], 0, x, y, log2_size);
         set_block(&cu->cb[0], 1, x / 2, y / 2, log2_size - 1);
         set_block(&cu->cr[0], 2, x / 2, y / 2, log2_size - 1);
-        reconstruct_block(enc, &cu->luma[0], cu->luma_mode[0], cu->qp, x, y);
-        reconstruct_block(enc, &cu->cb[0], cu->chroma_mode, cu->qp, x, y);
-        reconstruct_block(enc, &cu->cr[0], cu->chroma_mode, cu->qp, x, y);
+        reconstruct_block(enc, &cu->luma[0], cu->luma_mode[0], cu->qp, x, y, 0);
+        reconstruct_block(enc, &cu->cb[0], cu->chroma_mode, cu->qp, x, y, 0);
+        reconstruct_block(enc, &cu->cr[0], cu->chroma_mode, cu->qp, x, y, 0);
         mark_delta(cu, group, 0, cu->luma[0].cbf || cu->cb[0].cbf || cu->cr[0].cbf);
     }
 
@@ -679,6 +680,7 @@ int jr_model_check(const jr_model_job *job)
     if (job->same_depth < 0 || job->same_depth > 1 || job->split_chroma < 0 ||
         job->split_chroma > 1 || job->mpm_candidates < 0 || job->mpm_candidates > 3 ||
         job->drop64 < 0 || job->drop64 > 1 || job->work_limit < 0 || job->work_limit > 1 ||
+        job->ts_trial < 0 || job->ts_trial > 2 ||
         job->work_budget < 0 || job->work_budget > 65535)
         return -6;
     return 0;

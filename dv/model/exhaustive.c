@@ -17,6 +17,7 @@ typedef struct search_state {
     int mode[5][256];
     int chroma[5][256];
     int nxn_modes[64][4];
+    int nxn_skips[64][4];
 } search_state;
 
 static const int chroma_order[5] = {4, 0, 1, 2, 3};
@@ -68,25 +69,28 @@ static void set_maps(encoder *enc, int x, int y, int size, int mode, int depth)
 
 /* One luma TB in one mode; writes the reconstruction when asked */
 static int64_t luma_trial(encoder *enc, int x, int y, int log2_size, int mode, int qp,
-                          int cbf_context, int write)
+                          int cbf_context, int transform_skip, int write)
 {
     plane *target = &enc->recon[0];
     int16_t levels[1024];
     int scan_index = scan_index_for(log2_size, 0, mode);
     block_result result = code_block(enc, 0, x, y, log2_size, mode, component_qp(enc, qp, 0),
-                                     REFS_RECON, x, y, scan_index, levels,
+                                     REFS_RECON, x, y, scan_index, transform_skip, levels,
                                      write ? target->samples + y * target->stride + x : NULL,
                                      target->stride);
-    uint64_t bits = bin_bits(enc, cbf_context, result.nonzero > 0);
+    bin_sink sink = {NULL, enc->estimate_contexts, 1, 0};
 
+    sink_bin(&sink, cbf_context, result.nonzero > 0);
     if (result.nonzero)
-        bits += residual_bits(enc, levels, log2_size, 0, scan_index);
-    return trial_cost(lambda_q8(qp, enc->bit_depth), result.sse, bits);
+        code_residual(&sink, levels, log2_size, 0, scan_index, enc->job.sign_hiding,
+                      enc->job.transform_skip, transform_skip);
+    return trial_cost(lambda_q8(qp, enc->bit_depth), result.sse, sink.bits_q15);
 }
 
 /* Modes of a PU of 4x4 to 32x32, or of the 64x64 CU as four TUs: all 35, or
    the PU's rough candidates when the job asks for the limited search */
-static int64_t search_luma(encoder *enc, int x, int y, int log2_size, int cbf_context, int *chosen)
+static int64_t search_luma(encoder *enc, int x, int y, int log2_size, int cbf_context, int *chosen,
+                           int *skip)
 {
     static const int level_base[5] = {0, 256, 320, 336, 340};
     int pu = level_base[log2_size - 2] + (log2_size == 6 ? 0 : node_index(x, y, log2_size));
@@ -98,21 +102,26 @@ static int64_t search_luma(encoder *enc, int x, int y, int log2_size, int cbf_co
     int64_t best = INT64_MAX;
     int tus = log2_size == 6 ? 4 : 1;
     int tu_log2 = log2_size == 6 ? 5 : log2_size;
+    int skips = log2_size == 2 && enc->job.transform_skip ? 2 : 1;
 
     mpm_list(neighbour_mode(enc, x, y, x - 1, y), neighbour_mode(enc, x, y, x, y - 1), list);
-    for (int k = 0; k < count; k++) {
-        int mode = limited ? enc->rough.mode[pu][k] : k;
-        int64_t cost = rate_cost(lambda, mode_bits(enc, mode, list));
-        for (int t = 0; t < tus; t++)
-            cost += luma_trial(enc, x + (t & 1) * 32, y + (t >> 1) * 32, tu_log2, mode, qp,
-                               cbf_context, tus > 1);
-        if (cost < best) {
-            best = cost;
-            *chosen = mode;
+    *skip = 0;
+    for (int k = 0; k < count; k++)
+        for (int ts = 0; ts < skips; ts++) {
+            int mode = limited ? enc->rough.mode[pu][k] : k;
+            int64_t cost = rate_cost(lambda, mode_bits(enc, mode, list));
+            for (int t = 0; t < tus; t++)
+                cost += luma_trial(enc, x + (t & 1) * 32, y + (t >> 1) * 32, tu_log2, mode, qp,
+                                   cbf_context, ts, tus > 1);
+            if (cost < best) {
+                best = cost;
+                *chosen = mode;
+                *skip = ts;
+            }
         }
-    }
     for (int t = 0; t < tus; t++)
-        luma_trial(enc, x + (t & 1) * 32, y + (t >> 1) * 32, tu_log2, *chosen, qp, cbf_context, 1);
+        luma_trial(enc, x + (t & 1) * 32, y + (t >> 1) * 32, tu_log2, *chosen, qp, cbf_context,
+                   *skip, 1);
     return best;
 }
 
@@ -139,7 +148,7 @@ static int64_t chroma_trial(encoder *enc, int x, int y, int log2_size, int luma_
             int scan_index = scan_index_for(log2_chroma, component, chroma_mode);
             block_result result = code_block(enc, component, lx / 2, ly / 2, log2_chroma,
                                              chroma_mode, component_qp(enc, qp, component),
-                                             REFS_RECON, lx, ly, scan_index, levels,
+                                             REFS_RECON, lx, ly, scan_index, 0, levels,
                                              target->samples + (ly / 2) * target->stride + lx / 2,
                                              target->stride);
             sse += result.sse;
@@ -178,9 +187,9 @@ static int64_t search_cu8(search_state *state, int x, int y)
     int z = node_index(x, y, 3);
     int lambda = lambda_q8(intended_qp(enc, x, y), enc->bit_depth);
     region_state *saved = malloc(sizeof(region_state));
-    int mode, chroma_whole, chroma_split, modes[4];
+    int mode, skip, chroma_whole, chroma_split, modes[4], skips[4];
 
-    int64_t whole = search_luma(enc, x, y, 3, CTX_CBF_LUMA + 1, &mode);
+    int64_t whole = search_luma(enc, x, y, 3, CTX_CBF_LUMA + 1, &mode, &skip);
     set_maps(enc, x, y, 8, mode, 3);
     whole += search_chroma(enc, x, y, 3, mode, &chroma_whole);
     whole += rate_cost(lambda, bin_bits(enc, CTX_PART_MODE, 1));
@@ -189,7 +198,7 @@ static int64_t search_cu8(search_state *state, int x, int y)
     int64_t split = rate_cost(lambda, bin_bits(enc, CTX_PART_MODE, 0));
     for (int p = 0; p < 4; p++) {
         int px = x + (p & 1) * 4, py = y + (p >> 1) * 4;
-        split += search_luma(enc, px, py, 2, CTX_CBF_LUMA + 0, &modes[p]);
+        split += search_luma(enc, px, py, 2, CTX_CBF_LUMA + 0, &modes[p], &skips[p]);
         set_maps(enc, px, py, 4, modes[p], 3);
     }
     split += search_chroma(enc, x, y, 3, modes[0], &chroma_split);
@@ -198,6 +207,7 @@ static int64_t search_cu8(search_state *state, int x, int y)
     state->split[1][z] = split < whole;
     state->chroma[1][z] = split < whole ? chroma_split : chroma_whole;
     memcpy(state->nxn_modes[z], modes, sizeof(modes));
+    memcpy(state->nxn_skips[z], skips, sizeof(skips));
     if (!(split < whole))
         copy_region(enc, x, y, 3, saved, 0);
     free(saved);
@@ -231,8 +241,9 @@ static int64_t search_node(search_state *state, int x, int y, int log2_size)
 
     region_state *saved = malloc(sizeof(region_state));
     copy_region(enc, x, y, log2_size, saved, 1);
-    int mode, chroma;
-    int64_t whole = search_luma(enc, x, y, log2_size, CTX_CBF_LUMA + (log2_size == 6 ? 0 : 1), &mode);
+    int mode, skip, chroma;
+    int64_t whole = search_luma(enc, x, y, log2_size, CTX_CBF_LUMA + (log2_size == 6 ? 0 : 1), &mode,
+                                &skip);
     set_maps(enc, x, y, size, mode, depth);
     whole += search_chroma(enc, x, y, log2_size, mode, &chroma);
     whole += rate_cost(lambda, bin_bits(enc, CTX_SPLIT_CU + split_context, 0));
@@ -274,6 +285,7 @@ static void emit_node(search_state *state, int x, int y, int log2_size)
     if (log2_size == 3 && state->split[1][z]) {
         cu->nxn = 1;
         memcpy(cu->luma_mode, state->nxn_modes[z], sizeof(cu->luma_mode));
+        memcpy(cu->transform_skip, state->nxn_skips[z], sizeof(cu->transform_skip));
     } else {
         cu->luma_mode[0] = state->mode[level][z];
     }

@@ -48,6 +48,9 @@ typedef struct jr_model_job {
        (0 for the default); model only until the RTL follows */
     int work_limit;
     int work_budget;
+    /* Transform-skip trial of a 4x4 PU when the job enables transform skip: 0 none,
+       1 with the rough rank-1 candidate, 2 with every candidate; model only */
+    int ts_trial;
 } jr_model_job;
 
 /* Source planes in the layout the block reads (NV12 or P010) */

@@ -35,6 +35,7 @@ static const option_entry job_options[] = {
     {"--drop64", offsetof(jr_model_job, drop64)},
     {"--work-limit", offsetof(jr_model_job, work_limit)},
     {"--work-budget", offsetof(jr_model_job, work_budget)},
+    {"--ts-trial", offsetof(jr_model_job, ts_trial)},
 };
 
 static void usage(void)

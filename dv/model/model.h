@@ -171,6 +171,7 @@ typedef struct cu_decision {
     int log2_size;
     int nxn;
     int luma_mode[4];
+    int transform_skip[4];
     int chroma_index;
 } cu_decision;
 
@@ -298,8 +299,8 @@ typedef struct block_result {
 block_result code_block(const encoder *enc, int component, int x, int y,
                         int log2_size, int mode, int qp,
                         enum reference_source source, int x_current,
-                        int y_current, int scan_index, int16_t *levels,
-                        uint16_t *recon_out, int recon_stride);
+                        int y_current, int scan_index, int transform_skip,
+                        int16_t *levels, uint16_t *recon_out, int recon_stride);
 
 int scan_index_for(int log2_size, int component, int mode);
 int chroma_mode_from(int chroma_index, int luma_mode);

@@ -43,15 +43,17 @@ test-model: model sources
 
 # Rate of the block's decision against the exhaustive decision, QP 22 to 37.
 # MODEL_OPTIONS gives job options to the block's encodes only, for example
-# MODEL_OPTIONS="--same-depth 1"; each set of options works in its own folder, so
-# two runs can go at once.
+# MODEL_OPTIONS="--same-depth 1", and BDRATE_OPTIONS to both encodes; each set of
+# options works in its own folder, so two runs can go at once.
 BDRATE_PICTURES := testsrc2_416x240_nv12 mandelbrot_416x240_nv12 testsrc2_200x120_p010 noise_200x120_p010
 MODEL_OPTIONS ?=
+BDRATE_OPTIONS ?=
 model_empty :=
 model_space := $(model_empty) $(model_empty)
-BDRATE_WORK := $(MODEL_BUILD)/bdrate$(subst $(model_space),,$(subst --,-,$(strip $(MODEL_OPTIONS))))
+model_tag = $(subst $(model_space),,$(subst --,-,$(strip $(1))))
+BDRATE_WORK := $(MODEL_BUILD)/bdrate$(call model_tag,$(BDRATE_OPTIONS))$(if $(strip $(BDRATE_OPTIONS)),_)$(call model_tag,$(MODEL_OPTIONS))
 
 model-bdrate: model sources
 	python3 $(MODEL_DIR)/bdrate.py --model $(MODEL_BUILD)/jr_model --work $(BDRATE_WORK) \
-		--test-options "$(MODEL_OPTIONS)" \
+		--options "$(BDRATE_OPTIONS)" --test-options "$(MODEL_OPTIONS)" \
 		$(addprefix $(CASES_DIR)/,$(addsuffix .yuv,$(BDRATE_PICTURES)))

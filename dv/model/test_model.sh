@@ -64,7 +64,8 @@ configs=(
     "full-q27-cand2-spread|--qp 27 --rdo-candidates 2 --quant-offset 85 --qg-depth 1 --qp-spread 3"
     "full-q17-cand4|--qp 17 --rdo-candidates 4 --sao-chroma 0 --sign-hiding 1"
     "same-depth-q27-spread|--qp 27 --same-depth 1 --mpm-candidates 1 --qg-depth 1 --qp-spread 3"
-    "same-depth-q37-chroma|--qp 37 --same-depth 1 --split-chroma 1 --mpm-candidates 3 --drop64 1 --rdo-candidates 4"
+    "same-depth-q37-chroma|--qp 37 --same-depth 1 --split-chroma 1 --mpm-candidates 3 --drop64 1 --rdo-candidates 4 --transform-skip 1 --ts-trial 2 --sign-hiding 1"
+    "work-limit-q22-ts|--qp 22 --same-depth 1 --work-limit 1 --transform-skip 1 --ts-trial 1 --qg-depth 2 --qp-spread 4"
     "exhaustive-q27|--exhaustive 1 --qp 27 --qg-depth 1 --qp-spread 2 --slice-ctus 2"
     "exhaustive-limited-q37|--exhaustive 2 --qp 37 --sign-hiding 1 --deblock-disable 1"
 )

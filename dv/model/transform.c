@@ -252,8 +252,8 @@ int chroma_mode_from(int chroma_index, int luma_mode)
 block_result code_block(const encoder *enc, int component, int x, int y,
                         int log2_size, int mode, int qp,
                         enum reference_source source, int x_current,
-                        int y_current, int scan_index, int16_t *levels,
-                        uint16_t *recon_out, int recon_stride)
+                        int y_current, int scan_index, int transform_skip,
+                        int16_t *levels, uint16_t *recon_out, int recon_stride)
 {
     int size = 1 << log2_size;
     int count = size * size;
@@ -272,13 +272,22 @@ block_result code_block(const encoder *enc, int component, int x, int y,
                 source_plane->samples[(y + j) * source_plane->stride + x + i] -
                 prediction[j * size + i];
 
-    forward_transform(residual, log2_size, use_dst, enc->bit_depth, coefficients);
+    if (transform_skip) {
+        for (int i = 0; i < count; i++)
+            coefficients[i] = (int64_t)residual[i] << (15 - enc->bit_depth - log2_size);
+    } else {
+        forward_transform(residual, log2_size, use_dst, enc->bit_depth, coefficients);
+    }
     result.nonzero = quantize(coefficients, log2_size, qp, enc->bit_depth,
                               enc->job.quant_offset, enc->job.sign_hiding, scan_index,
                               levels);
     if (result.nonzero) {
         dequantize(levels, log2_size, qp, enc->bit_depth, scaled);
-        inverse_transform(scaled, log2_size, use_dst, enc->bit_depth, residual);
+        if (transform_skip)
+            for (int i = 0; i < count; i++)
+                residual[i] = (int32_t)round_shift((int64_t)scaled[i] << 7, 20 - enc->bit_depth);
+        else
+            inverse_transform(scaled, log2_size, use_dst, enc->bit_depth, residual);
     } else {
         memset(residual, 0, sizeof(int32_t) * (size_t)count);
     }
