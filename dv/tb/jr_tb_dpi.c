@@ -174,16 +174,17 @@ static model_slot models[SLOTS];
 
 /* Decision options of the model, set once per test from its plusargs */
 static int option_same_depth, option_split_chroma, option_mpm_candidates, option_drop64;
-static int option_work_limit;
+static int option_work_limit, option_ts_trial;
 
 void jr_tb_model_options(int same_depth, int split_chroma, int mpm_candidates, int drop64,
-                         int work_limit)
+                         int work_limit, int ts_trial)
 {
     option_same_depth = same_depth;
     option_split_chroma = split_chroma;
     option_mpm_candidates = mpm_candidates;
     option_drop64 = drop64;
     option_work_limit = work_limit;
+    option_ts_trial = ts_trial;
 }
 
 /* Cuts a text into its lines in place */
@@ -285,6 +286,7 @@ int jr_tb_model_run(int slot, int qp, int qg_depth, int slice_ctus, int deblock_
     job.mpm_candidates = option_mpm_candidates;
     job.drop64 = option_drop64;
     job.work_limit = option_work_limit;
+    job.ts_trial = option_ts_trial;
     if (jr_model_check(&job) != 0) {
         printf("the model refuses the job\n");
         return -1;

@@ -56,7 +56,8 @@ module tb_jr_venc;
     input int split_chroma,
     input int mpm_candidates,
     input int drop64,
-    input int work_limit
+    input int work_limit,
+    input int ts_trial
   );
   import "DPI-C" function string jr_tb_model_work(
     input int slot,
@@ -781,12 +782,14 @@ module tb_jr_venc;
     void'($urandom(seed));
     begin
       int same_depth = 0, split_chroma = 0, mpm_candidates = 0, drop64 = 0, work_limit = 0;
+      int ts_trial = 0;
       void'($value$plusargs("same_depth=%d", same_depth));
       void'($value$plusargs("split_chroma=%d", split_chroma));
       void'($value$plusargs("mpm_candidates=%d", mpm_candidates));
       void'($value$plusargs("drop64=%d", drop64));
       void'($value$plusargs("work_limit=%d", work_limit));
-      jr_tb_model_options(same_depth, split_chroma, mpm_candidates, drop64, work_limit);
+      void'($value$plusargs("ts_trial=%d", ts_trial));
+      jr_tb_model_options(same_depth, split_chroma, mpm_candidates, drop64, work_limit, ts_trial);
     end
     stage2_target = $test$plusargs("stage2_target");
     test_name = (name == "frame" || name == "decision" || name == "config") ?
