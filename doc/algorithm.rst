@@ -227,6 +227,8 @@ The model decides the CTU quadrant by quadrant (32x32, z-order). Inside a quadra
 
 A PU's candidates are its RDO_CAND rough candidates. With the job option ``mpm_candidates`` N (0 to 3, model only, 0 in the adopted set) the first N modes of the PU's decision MPM list that the rough list lacks are appended in MPM order. The 64x64 list takes the MPM list built from the left CTU's final mode at (x0 - 1, y0) and DC above.
 
+When the job enables transform skip, a 4x4 PU can also try candidates with transform skip, in the same issue as its candidates and never after their comparison. The model option ``ts_trial`` selects the trials: 1 gives the rough rank-1 candidate a transform-skip trial, and 2 gives every candidate one. A candidate's transform-skip trial comes right after its own trial in candidate order, its rate includes transform_skip_flag with value 1, and it wins only when it is strictly cheaper than every trial before it. The winner's flag goes to the reconstruction pass with its mode, and that 4x4 luma TB is coded with transform skip. Chroma TBs and larger TBs never use it. With ``ts_trial`` 0, the model's default and what the RTL does today, the PPS enables transform skip but every transform_skip_flag is 0.
+
 - An 8x8 CU is NxN when the sum of its four 4x4 PUs' best costs plus the NxN part_mode rate is below its best 2Nx2N cost plus the 2Nx2N part_mode rate.
 - A 16x16 or 32x32 CU is split when the sum of its four children's costs plus the split flag's rate (value 1) is below its own best cost plus the split flag's rate (value 0). Ties go to the unsplit CU.
 - The 32x32 evaluation of quadrant q runs the union of the 32x32 PU's candidates and the 64x64 PU's candidates, in that order with duplicates removed. When the quadrant's QG QP differs from QG 0's, the 64x64 candidates are run as separate evaluations at QG 0's QP. The 64x64 cost of mode m is the sum of its four quadrant costs plus its mode rate once, and the 64x64 CU is chosen when its best cost plus the split flag's rate (value 0) is at most the sum of the four quadrant costs plus the split flag's rate (value 1), so a tie goes to the unsplit CU. A 64x64 candidate's quadrant evaluation uses the cbf_luma context of transform depth 1 and carries no mode rate, which is added once to the 64x64 sum. A mode that is in both lists is evaluated once and costed both ways.
@@ -328,7 +330,27 @@ No set reaches 3.0%. The chroma cost makes every set worse or leaves it unchange
      - 6,242
      - 52.2%
 
-The adopted set is the same-depth references alone, at 5.05%, which misses the target. The block counts come from the model's work report (see the reference model document) over the BD-rate pictures at the four QPs.
+The adopted set is the same-depth references alone, at 5.05%, which misses the target.
+
+Transform skip was measured with ``BDRATE_OPTIONS="--transform-skip 1"``, which enables it for both encodes, so that the exhaustive decision also tries every 4x4 mode with and without it. Trying it on every candidate is clearly better than on the rank-1 candidate alone, mostly on the synthetic testsrc2 pictures, and we recommend the second quantise and rate lane that it needs. On that lane the trials run beside the candidates' own blocks and issue nothing more, while the rank-1 trial issues 256 more blocks per CTU:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``MODEL_OPTIONS`` (same-depth references)
+     - BD-rate, luma
+     - BD-rate, YUV 6:1:1
+   * - ``--same-depth 1`` (no trial)
+     - 10.71%
+     - 9.59%
+   * - ``--same-depth 1 --ts-trial 1``
+     - 8.93%
+     - 8.14%
+   * - ``--same-depth 1 --ts-trial 2``
+     - 7.47%
+     - 7.00%
+
+Against the exhaustive decision without transform skip, ``--ts-trial 2`` gives 2.96% and ``--ts-trial 1`` 4.02%, but that only shows what transform skip is worth on these pictures. It is not a measure against the target. The block counts come from the model's work report (see the reference model document) over the BD-rate pictures at the four QPs.
 
 The figures above leave the work limit out. The model plans it per CTU as the Work limit section does (``--work-limit 1``), and with the chain constant of today's TU latencies (4,111 cycles) every CTU wholly inside the picture ends at the third step, one candidate per PU, with a planned 6,159 cycles. With the same-depth references that gives 9.89% (luma 10.83%), worse than the first build. A build of the model with the constant of the latency targets (2,950 cycles) stops most such CTUs at the first step, two candidates per PU, and gives 6.39% (luma 6.99%). The 5.05% of the adopted set therefore holds only once the chains leave room for every candidate under the budget.
 
