@@ -77,3 +77,4 @@ $(eval $(call top_test,decision-all4x4-ts,b10w4096c3,+test=decision +case=all4x4
 $(eval $(call top_test,decision-all4x4-ts-c4,b10w1920c4,+test=decision +case=all4x4-ts +stage2_target))
 $(eval $(call top_test,decision-cutoff,b10w4096c3,+test=decision +case=cutoff +stage2_target))
 $(eval $(call top_test,decision-seeds,b10w4096c3,+test=seeds +stage2_target +timeout=1000000))
+$(eval $(call top_test,unit-idle,b10w4096c3,+test=frame +case=basic +unit_idle_checks))
