@@ -287,20 +287,17 @@ block_result code_block(const encoder *enc, int component, int x, int y,
                 source_plane->samples[(y + j) * source_plane->stride + x + i] -
                 prediction[j * size + i];
 
-    if (transform_skip) {
-        for (int i = 0; i < count; i++)
-            coefficients[i] = (int64_t)residual[i] << (15 - enc->bit_depth - log2_size);
-    } else {
+    if (transform_skip)
+        forward_transform_skip(residual, log2_size, enc->bit_depth, coefficients);
+    else
         forward_transform(residual, log2_size, use_dst, enc->bit_depth, coefficients);
-    }
     result.nonzero = quantize(coefficients, log2_size, qp, enc->bit_depth,
                               enc->job.quant_offset, enc->job.sign_hiding, scan_index,
                               levels);
     if (result.nonzero) {
         dequantize(levels, log2_size, qp, enc->bit_depth, scaled);
         if (transform_skip)
-            for (int i = 0; i < count; i++)
-                residual[i] = (int32_t)round_shift((int64_t)scaled[i] << 7, 20 - enc->bit_depth);
+            inverse_transform_skip(scaled, log2_size, enc->bit_depth, residual);
         else
             inverse_transform(scaled, log2_size, use_dst, enc->bit_depth, residual);
     } else {
