@@ -225,14 +225,14 @@ Decision order
 
 The model decides the CTU quadrant by quadrant (32x32, z-order). Inside a quadrant the work goes bottom-up in z-order: every 4x4 PU of each 8x8 CU, then the 8x8 CUs as 2Nx2N, then the 16x16 CUs, then the 32x32 CU. Each PU evaluates its candidates in candidate order. The best candidate of a PU is the one with the lowest J, the earlier one on a tie.
 
-A PU's candidates are its RDO_CAND rough candidates. With the job option ``mpm_candidates`` N (0 to 3, model only, 0 in the adopted set) the first N modes of the PU's decision MPM list that the rough list lacks are appended in MPM order. The 64x64 list takes the MPM list built from the left CTU's final mode at (x0 - 1, y0) and DC above.
-
-When the job enables transform skip, a 4x4 PU can also try candidates with transform skip, in the same issue as its candidates and never after their comparison. The model option ``ts_trial`` selects the trials: 1 gives the rough rank-1 candidate a transform-skip trial, and 2 gives every candidate one. A candidate's transform-skip trial comes right after its own trial in candidate order, its rate includes transform_skip_flag with value 1, and it wins only when it is strictly cheaper than every trial before it. The winner's flag goes to the reconstruction pass with its mode, and that 4x4 luma TB is coded with transform skip. Chroma TBs and larger TBs never use it. With ``ts_trial`` 0, the model's default and what the RTL does today, the PPS enables transform skip but every transform_skip_flag is 0.
-
 - An 8x8 CU is NxN when the sum of its four 4x4 PUs' best costs plus the NxN part_mode rate is below its best 2Nx2N cost plus the 2Nx2N part_mode rate.
 - A 16x16 or 32x32 CU is split when the sum of its four children's costs plus the split flag's rate (value 1) is below its own best cost plus the split flag's rate (value 0). Ties go to the unsplit CU.
 - The 32x32 evaluation of quadrant q runs the union of the 32x32 PU's candidates and the 64x64 PU's candidates, in that order with duplicates removed. When the quadrant's QG QP differs from QG 0's, the 64x64 candidates are run as separate evaluations at QG 0's QP. The 64x64 cost of mode m is the sum of its four quadrant costs plus its mode rate once, and the 64x64 CU is chosen when its best cost plus the split flag's rate (value 0) is at most the sum of the four quadrant costs plus the split flag's rate (value 1), so a tie goes to the unsplit CU. A 64x64 candidate's quadrant evaluation uses the cbf_luma context of transform depth 1 and carries no mode rate, which is added once to the 64x64 sum. A mode that is in both lists is evaluated once and costed both ways.
 - A quadrant or node that crosses the picture edge is split without comparison, and its parts outside the picture are not evaluated.
+
+A PU's candidates are its RDO_CAND rough candidates. With the job option ``mpm_candidates`` N (0 to 3, model only, 0 in the adopted set) the first N modes of the PU's decision MPM list that the rough list lacks are appended in MPM order. The 64x64 list takes the MPM list built from the left CTU's final mode at (x0 - 1, y0) and DC above.
+
+When the job enables transform skip, a 4x4 PU can also try candidates with transform skip, in the same issue as its candidates and never after their comparison. The model option ``ts_trial`` selects the trials: 1 gives the rough rank-1 candidate a transform-skip trial, and 2 gives every candidate one. A candidate's transform-skip trial comes right after its own trial in candidate order, its rate includes transform_skip_flag with value 1, and it wins only when it is strictly cheaper than every trial before it. The winner's flag goes to the reconstruction pass with its mode, and that 4x4 luma TB is coded with transform skip. Chroma TBs and larger TBs never use it. With ``ts_trial`` 0, the model's default and what the RTL does today, the PPS enables transform skip but every transform_skip_flag is 0.
 
 Chroma is decided per CU on the decided partition. The five chroma modes are tried in the order DM, planar, vertical, horizontal, DC, and the cost is the Cb and Cr SSE plus the rate of both TUs and of intra_chroma_pred_mode. The lowest cost wins, the earlier mode on a tie.
 
