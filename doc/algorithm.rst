@@ -304,7 +304,7 @@ Three changes to the first build's decision pass were measured in the model, alo
      - 5.51%
      - 5.12%
 
-No set reaches 3.0%. The chroma cost makes every set worse or leaves it unchanged, so it is not adopted and the level chroma planes are not built. The MPM candidates pay only with the budget broken. Their modes are not known before stage 2 starts the CTU (they come from the decisions of neighbouring PUs), so a work limit planned from data alone has to count each PU at RDO_CAND plus the number of MPMs added, and over the same 400 CTUs the decision pass alone already issues more 4x4 luma blocks than the 3,840 that RDO_CAND 3 plans for the four levels and the 64x64 candidates:
+No set reaches 3.0%. The chroma cost makes every set worse or leaves it unchanged, so it is not adopted and the level chroma planes are not built. The MPM candidates help, but at a cost that the budget cannot carry. Their modes are not known before stage 2 starts the CTU (they come from the decisions of neighbouring PUs), so a work limit planned from data alone has to count each PU at RDO_CAND plus the number of MPMs added, and over the same 400 CTUs the decision pass alone already issues more 4x4 luma blocks than the 3,840 that RDO_CAND 3 plans for the four levels and the 64x64 candidates:
 
 .. list-table::
    :header-rows: 1
@@ -330,7 +330,7 @@ No set reaches 3.0%. The chroma cost makes every set worse or leaves it unchange
      - 6,242
      - 52.2%
 
-The adopted set is the same-depth references alone, at 5.05%, which misses the target.
+The block counts come from the model's work report (see the reference model document) over the BD-rate pictures at the four QPs. The adopted set is the same-depth references alone, at 5.05%, which misses the target.
 
 Transform skip was measured with ``BDRATE_OPTIONS="--transform-skip 1"``, which enables it for both encodes, so that the exhaustive decision also tries every 4x4 mode with and without it. Trying it on every candidate is clearly better than on the rank-1 candidate alone, mostly on the synthetic testsrc2 pictures, and we recommend the second quantise and rate lane that it needs. On that lane the trials run beside the candidates' own blocks and issue nothing more, while the rank-1 trial issues 256 more blocks per CTU:
 
@@ -350,7 +350,7 @@ Transform skip was measured with ``BDRATE_OPTIONS="--transform-skip 1"``, which 
      - 7.47%
      - 7.00%
 
-Against the exhaustive decision without transform skip, ``--ts-trial 2`` gives 2.96% and ``--ts-trial 1`` 4.02%, but that only shows what transform skip is worth on these pictures. It is not a measure against the target. The block counts come from the model's work report (see the reference model document) over the BD-rate pictures at the four QPs.
+Against the exhaustive decision without transform skip, ``--ts-trial 2`` gives 2.96% and ``--ts-trial 1`` 4.02%, but that only shows what transform skip is worth on these pictures. It is not a measure against the target.
 
 The figures above leave the work limit out. The model plans it per CTU as the Work limit section does (``--work-limit 1``), and with the chain constant of today's TU latencies (4,111 cycles) every CTU wholly inside the picture ends at the third step, one candidate per PU, with a planned 6,159 cycles. With the same-depth references that gives 9.89% (luma 10.83%), worse than the first build. A build of the model with the constant of the latency targets (2,950 cycles) stops most such CTUs at the first step, two candidates per PU, and gives 6.39% (luma 6.99%). The 5.05% of the adopted set therefore holds only once the chains leave room for every candidate under the budget.
 
@@ -363,7 +363,7 @@ Within a PU, candidate k (k >= 1) may stop as soon as ``(SSE of its reconstructe
 
 A parent's candidates are not stopped against the sum of its children. With same-depth references the best candidate of every PU is read by later PUs of its level, through its reconstruction and its mode, even when its level loses the comparison. Stopping a parent's candidate because its children are cheaper could change its level's best candidate and with it later decisions. The same holds for the mode alone with source references.
 
-The 64x64 candidates are not dropped between quadrants. The drop that was planned (after quadrant q, drop a 64x64 candidate once its quadrant sum so far, its mode rate and the unsplit flag's rate pass the quadrant costs so far plus the split flag's rate) is not exact, because a 64x64 candidate can cost less than the quadrant's own cost in a later quadrant. It carries no mode rate there and may be a mode that the quadrant's list lacks. The model measures it with ``--drop64 1``: with the same-depth references the mean YUV BD-rate moved from 5.05% to 4.94%, and with the same-depth references and three MPMs from 4.13% to 4.36%. Within the noise of the measurement it costs nothing, but it changes decisions, and it frees no cycles in the worst case that the work limit plans for. Every 64x64 candidate therefore runs in every quadrant, and only the work limit removes them, for the whole CTU.
+The 64x64 candidates are not dropped between quadrants. The drop that was planned (after quadrant q, drop a 64x64 candidate once its quadrant sum so far, its mode rate and the unsplit flag's rate pass the quadrant costs so far plus the split flag's rate) is not exact, because a 64x64 candidate can cost less than the quadrant's own cost in a later quadrant. It carries no mode rate there and may be a mode that the quadrant's list lacks. The model measures it with ``--drop64 1``. With the same-depth references it changes the decision of 28 of the 400 CTUs of the BD-rate pictures at the four QPs, and the mean YUV BD-rate moved from 5.05% to 4.94%, and with the same-depth references and three MPMs from 4.13% to 4.36%. Within the noise of the measurement it costs nothing, but it changes decisions, and it frees no cycles in the worst case that the work limit plans for. Every 64x64 candidate therefore runs in every quadrant, and only the work limit removes them, for the whole CTU.
 
 The model counts per CTU what the stop and the 64x64 reuse save and what the drop would skip (see the work report in the reference model document). A directed test checks the exemption of the 64x64 candidates: a CTU in which the 64x64 CU loses, but would win if its cost in the last quadrant were cut off where the stop above would have stopped it.
 
