@@ -593,6 +593,13 @@ task automatic test_decision(string name);
   if (wanted != "") check_coverage(wanted);
 endtask
 
+function automatic bit same_records(int tag, int other);
+  if (!u_mon.records.exists(tag) || !u_mon.records.exists(other)) return 1'b0;
+  if (u_mon.records[tag].size() != u_mon.records[other].size()) return 1'b0;
+  foreach (u_mon.records[tag][i]) if (u_mon.records[tag][i] != u_mon.records[other][i]) return 1'b0;
+  return 1'b1;
+endfunction
+
 // The same job under three memory latencies and ready rates must give the same records
 task automatic test_seeds();
   int latency[3] = '{0, 100, 60};
@@ -616,17 +623,16 @@ task automatic test_seeds();
     push_job(job);
     wait_result(result);
     check_frame(job, result, model_ok);
-    tag = int'((result.flags & jr_tb_reg("JR_RESULT_TAG_MASK")) >> jr_tb_reg("JR_RESULT_TAG_SHIFT"));
-    if (first_tag < 0) begin
-      first_tag = tag;
-    end else begin
-      bit same = u_mon.records.exists(tag) && u_mon.records.exists(first_tag) &&
-          u_mon.records[tag].size() == u_mon.records[first_tag].size();
-      if (same)
-        foreach (u_mon.records[tag][i]) same &= u_mon.records[tag][i] == u_mon.records[first_tag][i];
-      check(same, $sformatf("seeds: run %0d (latency %0d, ready %0d%%) has the records of run 0",
-                            run, latency[run], ready[run]));
-    end
+    tag =
+        int'((result.flags & jr_tb_reg("JR_RESULT_TAG_MASK")) >> jr_tb_reg("JR_RESULT_TAG_SHIFT"));
+    if (first_tag < 0) first_tag = tag;
+    else
+      check(same_records(tag, first_tag), $sformatf(
+            "seeds: run %0d (latency %0d, ready %0d%%) has the records of run 0",
+            run,
+            latency[run],
+            ready[run]
+            ));
   end
 endtask
 
