@@ -12,17 +12,17 @@ static int16_t *take_levels(ctu_syntax *syntax, int log2_size)
 }
 
 static void reconstruct_block(encoder *enc, transform_block *block, int mode, int qp,
-                              int x_current, int y_current)
+                              int x_current, int y_current, int transform_skip)
 {
     plane *target = &enc->recon[block->component];
 
     block->levels = take_levels(&enc->syntax, block->log2_size);
     block->scan_index = scan_index_for(block->log2_size, block->component, mode);
-    block->transform_skip = 0;
+    block->transform_skip = transform_skip;
     block_result result = code_block(enc, block->component, block->x, block->y,
                                      block->log2_size, mode, component_qp(enc, qp, block->component),
                                      REFS_RECON, x_current, y_current, block->scan_index,
-                                     block->levels,
+                                     transform_skip, block->levels,
                                      target->samples + block->y * target->stride + block->x,
                                      target->stride);
     block->nonzero = result.nonzero;
@@ -110,9 +110,9 @@ static void reconstruct_cu(encoder *enc, const cu_decision *decision, group_stat
             set_block(&cu->luma[t], 0, tx, ty, 5);
             set_block(&cu->cb[t], 1, tx / 2, ty / 2, 4);
             set_block(&cu->cr[t], 2, tx / 2, ty / 2, 4);
-            reconstruct_block(enc, &cu->luma[t], cu->luma_mode[0], cu->qp, tx, ty);
-            reconstruct_block(enc, &cu->cb[t], cu->chroma_mode, cu->qp, tx, ty);
-            reconstruct_block(enc, &cu->cr[t], cu->chroma_mode, cu->qp, tx, ty);
+            reconstruct_block(enc, &cu->luma[t], cu->luma_mode[0], cu->qp, tx, ty, 0);
+            reconstruct_block(enc, &cu->cb[t], cu->chroma_mode, cu->qp, tx, ty, 0);
+            reconstruct_block(enc, &cu->cr[t], cu->chroma_mode, cu->qp, tx, ty, 0);
             mark_delta(cu, group, t, cu->luma[t].cbf || cu->cb[t].cbf || cu->cr[t].cbf);
         }
     } else if (cu->nxn) {
@@ -121,12 +121,13 @@ static void reconstruct_cu(encoder *enc, const cu_decision *decision, group_stat
         for (int t = 0; t < 4; t++) {
             int tx = x + (t & 1) * 4, ty = y + (t >> 1) * 4;
             set_block(&cu->luma[t], 0, tx, ty, 2);
-            reconstruct_block(enc, &cu->luma[t], cu->luma_mode[t], cu->qp, tx, ty);
+            reconstruct_block(enc, &cu->luma[t], cu->luma_mode[t], cu->qp, tx, ty,
+                              decision->transform_skip[t]);
         }
         set_block(&cu->cb[0], 1, x / 2, y / 2, 2);
         set_block(&cu->cr[0], 2, x / 2, y / 2, 2);
-        reconstruct_block(enc, &cu->cb[0], cu->chroma_mode, cu->qp, x, y);
-        reconstruct_block(enc, &cu->cr[0], cu->chroma_mode, cu->qp, x, y);
+        reconstruct_block(enc, &cu->cb[0], cu->chroma_mode, cu->qp, x, y, 0);
+        reconstruct_block(enc, &cu->cr[0], cu->chroma_mode, cu->qp, x, y, 0);
         int chroma = cu->cb[0].cbf || cu->cr[0].cbf;
         for (int t = 0; t < 4; t++)
             mark_delta(cu, group, t, cu->luma[t].cbf || chroma);
@@ -136,9 +137,9 @@ static void reconstruct_cu(encoder *enc, const cu_decision *decision, group_stat
         set_block(&cu->luma[0], 0, x, y, log2_size);
         set_block(&cu->cb[0], 1, x / 2, y / 2, log2_size - 1);
         set_block(&cu->cr[0], 2, x / 2, y / 2, log2_size - 1);
-        reconstruct_block(enc, &cu->luma[0], cu->luma_mode[0], cu->qp, x, y);
-        reconstruct_block(enc, &cu->cb[0], cu->chroma_mode, cu->qp, x, y);
-        reconstruct_block(enc, &cu->cr[0], cu->chroma_mode, cu->qp, x, y);
+        reconstruct_block(enc, &cu->luma[0], cu->luma_mode[0], cu->qp, x, y, 0);
+        reconstruct_block(enc, &cu->cb[0], cu->chroma_mode, cu->qp, x, y, 0);
+        reconstruct_block(enc, &cu->cr[0], cu->chroma_mode, cu->qp, x, y, 0);
         mark_delta(cu, group, 0, cu->luma[0].cbf || cu->cb[0].cbf || cu->cr[0].cbf);
     }
 
@@ -435,6 +436,18 @@ static void record_candidates(encoder *enc)
     }
 }
 
+static void record_work(encoder *enc)
+{
+    const work_count *work = &enc->work;
+
+    buffer_printf(&enc->work_report,
+                  "ctu %d candidates %d blocks %d reuse64 %d stopped %d dropped64 %d changed64 %d "
+                  "truncated64 %d plan %d steps %d removed %d\n",
+                  enc->ctu_address, work->candidates, work->blocks, work->reuse64, work->stopped,
+                  work->dropped64, work->changed64, work->truncated64, work->plan,
+                  work->plan_steps, work->plan_removed);
+}
+
 /* Set-up and the picture loop */
 static void load_plane(plane *target, const uint8_t *data, size_t stride, int width, int height,
                        int interleave, int offset, int p010)
@@ -610,6 +623,7 @@ static void encode_picture(encoder *enc)
                         enc->rough.satd_qg, enc->qg_qp);
         else
             set_group_qps(enc);
+        memset(&enc->work, 0, sizeof(enc->work));
         if (enc->job.exhaustive) {
             /* The software reference sees the coder's current states */
             memcpy(enc->estimate_contexts, enc->contexts, NUM_CTX);
@@ -628,6 +642,7 @@ static void encode_picture(encoder *enc)
         record_ctu(enc);
         record_candidates(enc);
         record_sao(enc);
+        record_work(enc);
 
         int last = address + 1 == enc->ctb_count || enc->slice_start[address + 1] == address + 1;
         cabac_terminate(&enc->coder, last);
@@ -678,6 +693,12 @@ int jr_model_check(const jr_model_job *job)
         job->exhaustive < 0 || job->exhaustive > 2 || job->rc_enable < 0 || job->rc_enable > 1 ||
         job->two_pass_ctus < 0 || job->two_pass_ctus > 127 || job->sao_pattern < 0)
         return -5;
+    if (job->same_depth < 0 || job->same_depth > 1 || job->split_chroma < 0 ||
+        job->split_chroma > 1 || job->mpm_candidates < 0 || job->mpm_candidates > 3 ||
+        job->drop64 < 0 || job->drop64 > 1 || job->work_limit < 0 || job->work_limit > 1 ||
+        job->ts_trial < 0 || job->ts_trial > 2 ||
+        job->work_budget < 0 || job->work_budget > 65535)
+        return -6;
     return 0;
 }
 
@@ -704,6 +725,7 @@ int jr_model_encode(const jr_model_job *job, const jr_model_source *source,
         buffer_free(&enc->records);
         buffer_free(&enc->candidates);
         buffer_free(&enc->sao_records);
+        buffer_free(&enc->work_report);
         encoder_free(enc);
     }
     ratectl_start_pass(&rc, rc.two_pass ? 2 : 0);
@@ -722,6 +744,8 @@ int jr_model_encode(const jr_model_job *job, const jr_model_source *source,
     result->candidates_size = enc->candidates.size;
     result->sao = (char *)enc->sao_records.data;
     result->sao_size = enc->sao_records.size;
+    result->work = (char *)enc->work_report.data;
+    result->work_size = enc->work_report.size;
     encoder_free(enc);
     free(enc);
     return 0;
@@ -734,6 +758,7 @@ void jr_model_release(jr_model_result *result)
     free(result->records);
     free(result->candidates);
     free(result->sao);
+    free(result->work);
     memset(result, 0, sizeof(*result));
 }
 

@@ -44,6 +44,21 @@ typedef struct jr_model_job {
     /* Test hook in place of the SAO decision: N > 0 gives each CTU parameters from a
        fixed table of cases, starting at case N */
     int sao_pattern;
+    /* Decision-pass options, 0 for the decision that the RTL makes today: predict
+       from the reconstruction of the same PU size inside the CTU, add the DM chroma
+       cost to every split decision, add those of the first 0 to 3 most probable
+       modes that a candidate list lacks, and drop 64x64 candidates between quadrants */
+    int same_depth;
+    int split_chroma;
+    int mpm_candidates;
+    int drop64;
+    /* Work limit, planned per CTU before its decision, against JOB_WORK_BUDGET
+       (0 for the default); model only until the RTL follows */
+    int work_limit;
+    int work_budget;
+    /* Transform-skip trial of a 4x4 PU when the job enables transform skip: 0 none,
+       1 with the rough rank-1 candidate, 2 with every candidate; model only */
+    int ts_trial;
 } jr_model_job;
 
 /* Source planes in the layout the block reads (NV12 or P010) */
@@ -69,6 +84,8 @@ typedef struct jr_model_result {
     uint32_t qp_sum;
     char *sao;
     size_t sao_size;
+    char *work;
+    size_t work_size;
 } jr_model_result;
 
 void jr_model_defaults(jr_model_job *job);

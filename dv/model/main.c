@@ -34,13 +34,21 @@ static const option_entry job_options[] = {
     {"--target-bits", offsetof(jr_model_job, target_bits)},
     {"--cap-bits", offsetof(jr_model_job, cap_bits)},
     {"--sao-pattern", offsetof(jr_model_job, sao_pattern)},
+    {"--same-depth", offsetof(jr_model_job, same_depth)},
+    {"--split-chroma", offsetof(jr_model_job, split_chroma)},
+    {"--mpm-candidates", offsetof(jr_model_job, mpm_candidates)},
+    {"--drop64", offsetof(jr_model_job, drop64)},
+    {"--work-limit", offsetof(jr_model_job, work_limit)},
+    {"--work-budget", offsetof(jr_model_job, work_budget)},
+    {"--ts-trial", offsetof(jr_model_job, ts_trial)},
 };
 
 static void usage(void)
 {
     fprintf(stderr,
             "usage: jr_model -i source.yuv -o stream.hevc [--recon file] [--records file]\n"
-            "                [--candidates file] [--sao file] [--format nv12|p010]\n"
+            "                [--candidates file] [--sao file] [--work file]\n"
+            "                [--format nv12|p010]\n"
             "                [job options]\n"
             "job options take an integer value:");
     for (size_t i = 0; i < sizeof(job_options) / sizeof(job_options[0]); i++)
@@ -48,11 +56,14 @@ static void usage(void)
     fprintf(stderr, "\n");
 }
 
+/* Stream, recon, records, candidates, SAO and work files */
+enum { OUTPUTS = 6 };
+
 int main(int argc, char **argv)
 {
     jr_model_job job;
     const char *input = NULL, *output = NULL, *recon = NULL, *records = NULL, *candidates = NULL;
-    const char *sao = NULL;
+    const char *sao = NULL, *work = NULL;
 
     jr_model_defaults(&job);
     for (int i = 1; i < argc; i++) {
@@ -76,6 +87,8 @@ int main(int argc, char **argv)
             candidates = value;
         } else if (!strcmp(name, "--sao")) {
             sao = value;
+        } else if (!strcmp(name, "--work")) {
+            work = value;
         } else if (!strcmp(name, "--format")) {
             if (strcmp(value, "nv12") && strcmp(value, "p010")) {
                 usage();
@@ -111,15 +124,15 @@ int main(int argc, char **argv)
     size_t frame_size = stride * (size_t)job.height * 3 / 2;
     uint8_t *picture = malloc(frame_size);
     FILE *file = fopen(input, "rb");
-    FILE *outputs[5] = {NULL, NULL, NULL, NULL, NULL};
-    const char *paths[5] = {output, recon, records, candidates, sao};
+    FILE *outputs[OUTPUTS] = {NULL};
+    const char *paths[OUTPUTS] = {output, recon, records, candidates, sao, work};
     int status = 0, frames = 0;
 
     if (!file) {
         fprintf(stderr, "jr_model: cannot open %s\n", input);
         return 1;
     }
-    for (int k = 0; k < 5; k++)
+    for (int k = 0; k < OUTPUTS; k++)
         if (paths[k] && !(outputs[k] = fopen(paths[k], "wb"))) {
             fprintf(stderr, "jr_model: cannot write %s\n", paths[k]);
             return 1;
@@ -133,22 +146,22 @@ int main(int argc, char **argv)
             fprintf(stderr, "jr_model: encode failed\n");
             return 1;
         }
-        const void *data[5] = {result.stream, result.recon, result.records, result.candidates,
-                               result.sao};
-        size_t sizes[5] = {result.stream_size, result.recon_size, result.records_size,
-                           result.candidates_size, result.sao_size};
+        const void *data[OUTPUTS] = {result.stream, result.recon, result.records, result.candidates,
+                                     result.sao, result.work};
+        size_t sizes[OUTPUTS] = {result.stream_size, result.recon_size, result.records_size,
+                                 result.candidates_size, result.sao_size, result.work_size};
         printf("frame %d: %zu bytes, QP sum %u\n", frames, result.stream_size, result.qp_sum);
-        for (int k = 2; k < 5; k++)
+        for (int k = 2; k < OUTPUTS; k++)
             if (outputs[k])
                 fprintf(outputs[k], "frame %d\n", frames);
-        for (int k = 0; k < 5; k++)
+        for (int k = 0; k < OUTPUTS; k++)
             if (outputs[k] && fwrite(data[k], 1, sizes[k], outputs[k]) != sizes[k])
                 status = 1;
         jr_model_release(&result);
         frames++;
     }
     fclose(file);
-    for (int k = 0; k < 5; k++)
+    for (int k = 0; k < OUTPUTS; k++)
         if (outputs[k] && fclose(outputs[k]))
             status = 1;
     free(picture);

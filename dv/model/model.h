@@ -171,6 +171,7 @@ typedef struct cu_decision {
     int log2_size;
     int nxn;
     int luma_mode[4];
+    int transform_skip[4];
     int chroma_index;
 } cu_decision;
 
@@ -248,6 +249,19 @@ void ratectl_report(rate_control *rc, int first_pass, int address, uint64_t bits
 int ratectl_waiting(const rate_control *rc, int address);
 int ratectl_ctu(rate_control *rc, int address, int slice_start, uint32_t satd_ctu,
                 const uint32_t *satd_qg, int *qg_qp);
+/* Decision-pass work of one CTU in 4x4 luma blocks, for the work report */
+typedef struct work_count {
+    int candidates;
+    int blocks;
+    int reuse64;
+    int stopped;
+    int dropped64;
+    int changed64;
+    int truncated64;
+    int plan;
+    int plan_steps;
+    int plan_removed;
+} work_count;
 
 /* Whole encoder state for one job */
 typedef struct encoder {
@@ -271,10 +285,16 @@ typedef struct encoder {
     uint8_t (*snapshots)[NUM_CTX];
     sao_params *sao;
 
+    /* Same-depth decision: the CTU's plane of the level being decided per component
+       (64 or 32 samples a row), and the luma size of the blocks written into it */
+    const uint16_t *level_plane[3];
+    int level_log2;
+
     rough_result rough;
     rough_result rough_left;
     uint32_t rough_satd8[64][NUM_MODES];
     ctu_decision decision;
+    work_count work;
     ctu_syntax syntax;
     int qg_qp[16];
     rate_control *rc;
@@ -293,6 +313,7 @@ typedef struct encoder {
     byte_buffer records;
     byte_buffer candidates;
     byte_buffer sao_records;
+    byte_buffer work_report;
 } encoder;
 
 /* Geometry helpers */
@@ -338,8 +359,8 @@ typedef struct block_result {
 block_result code_block(const encoder *enc, int component, int x, int y,
                         int log2_size, int mode, int qp,
                         enum reference_source source, int x_current,
-                        int y_current, int scan_index, int16_t *levels,
-                        uint16_t *recon_out, int recon_stride);
+                        int y_current, int scan_index, int transform_skip,
+                        int16_t *levels, uint16_t *recon_out, int recon_stride);
 
 int scan_index_for(int log2_size, int component, int mode);
 int chroma_mode_from(int chroma_index, int luma_mode);

@@ -36,7 +36,7 @@ fi
 model=${1:-build/model/jr_model}
 cases=${2:-build/cases}
 work=${3:-build/model/test}
-jobs=$(nproc)
+jobs=${JOBS:-$(nproc)}
 
 if ! command -v ffmpeg >/dev/null; then
     echo "test-model: ffmpeg not found"
@@ -65,6 +65,9 @@ configs=(
     "full-q17-cand4|--qp 17 --rdo-candidates 4 --sao-chroma 0 --sign-hiding 1"
     "rc-two-pass-q32|--rc-enable 1 --two-pass 64 --qp 32 --qg-depth 1 --target-bits 30000 --cap-bits 40000"
     "rc-one-pass-q27|--rc-enable 1 --qp 27 --qg-depth 2 --slice-ctus 3 --target-bits 60000"
+    "same-depth-q27-spread|--qp 27 --same-depth 1 --mpm-candidates 1 --qg-depth 1 --qp-spread 3"
+    "same-depth-q37-chroma|--qp 37 --same-depth 1 --split-chroma 1 --mpm-candidates 3 --drop64 1 --rdo-candidates 4 --transform-skip 1 --ts-trial 2 --sign-hiding 1"
+    "work-limit-q22-ts|--qp 22 --same-depth 1 --work-limit 1 --transform-skip 1 --ts-trial 1 --qg-depth 2 --qp-spread 4"
     "exhaustive-q27|--exhaustive 1 --qp 27 --qg-depth 1 --qp-spread 2 --slice-ctus 2"
     "exhaustive-limited-q37|--exhaustive 2 --qp 37 --sign-hiding 1 --deblock-disable 1"
     "sao-pattern-q37-slices|--rough-only 1 --qp 37 --sao-pattern 1 --slice-ctus 4 --qg-depth 1 --qp-spread 3"
@@ -83,7 +86,8 @@ for picture in $pictures; do
     for config in "${configs[@]}"; do
         # The wide picture takes four times as long, so it runs a subset
         case "$width:${config%%|*}" in
-            4096:full-q32 | 4096:full-q0-sdh | 4096:rough-q51-slices | 4096:full-q17-cand4) ;;
+            4096:full-q32 | 4096:full-q0-sdh | 4096:rough-q51-slices | 4096:full-q17-cand4 | \
+                4096:same-depth-q27-spread) ;;
             4096:*) continue ;;
         esac
         # The exhaustive search is slow, so it runs on the small pictures only
