@@ -232,7 +232,103 @@ A candidate's evaluation stops once its partial cost exceeds the best cost of it
 Work limit
 ~~~~~~~~~~
 
-Before each candidate evaluation the scheduler checks that the datapath blocks issued so far in the CTU, plus the worst-case remaining blocks at the reduced candidate count, plus the tail, stay within the job's work budget. When they would not, candidates of rank 3 and above are skipped for the rest of the CTU. The 64x64 candidates follow the same rule for the whole CTU, never for one quadrant alone.
+The work limit is planned once per CTU, when stage 2 accepts it and before any of its work is issued. The plan uses only data that is known at that point: the build's RDO_CAND, the CTU's picture-edge geometry, the rough candidate lists of its 32x32 and 64x64 PUs, its QG QPs and the job's transform-skip and rough-only flags. It never looks at issue order, latencies, memory stalls or how far the coder has run, so the model computes the same plan and the decision is the same under every memory seed. Early termination does not enter the plan. Every candidate is counted at its full count.
+
+The plan charges ``W = D + C``, where ``D`` is the datapath's issue cycles (one cycle per 4x4 block) and ``C`` the schedule's worst-case stall and tail cycles. ``D`` is the sum of these terms, each over the blocks inside the W8 x H8 picture:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Blocks
+     - Full CTU, RDO_CAND n
+   * - Luma candidates of the 4x4, 8x8, 16x16 and 32x32 levels
+     - kept candidates of every evaluated PU times its blocks (1, 4, 16, 64)
+     - 4 x 256 x n
+   * - 64x64 candidates that a quadrant does not share
+     - 64 per quadrant for every kept 64x64 candidate that is not a kept candidate of that quadrant's 32x32 PU, or every kept 64x64 candidate where the quadrant's QP differs from QG 0's
+     - at most 256 x n
+   * - Transform-skip trial, when the job enables it
+     - one per evaluated 4x4 PU
+     - 256
+   * - Chroma decision, five modes, Cb and Cr
+     - 10 x the chroma blocks of one component
+     - 640
+   * - Reconstruction pass
+     - every luma and chroma block once
+     - 384
+
+The 64x64 terms count only when the CTU lies wholly inside the picture. A rough-only job skips the plan.
+
+``C`` is a constant of the datapath, because the chains are fixed by the geometry and the issue of each link is already in ``D``. With one datapath and any schedule that never leaves it idle while a PU is ready, the stage takes at most ``D`` plus the latency part of the longest dependency chain of the CTU's work. That chain is the 4x4 level's 90 links in the decision pass, followed by the chroma decision of the last CU and the reconstruction of quadrant 3 as 64 dependent 4x4 TUs. The latencies measured on the datapath today, from a TU's first block command to its SSE at jr_rdo, are 24, 52, 100 and 292 cycles for 4x4 to 32x32. A decision adds 3 scoring cycles and 2 more before a dependent PU can read the chosen edges, so a link waits 29, 54, 90 and 234 cycles after its PU's last block. A reconstruction-pass 4x4 TU can follow its neighbour 23 cycles after it was issued.
+
+.. list-table:: Latency part of each chain, today's datapath
+   :header-rows: 1
+
+   * - Chain
+     - Links
+     - Wait per link
+     - Cycles
+   * - 4x4 decision
+     - 90
+     - 29
+     - 2,610
+   * - 8x8 decision
+     - 38
+     - 54
+     - 2,052
+   * - 16x16 decision
+     - 14
+     - 90
+     - 1,260
+   * - 32x32 decision, 64x64 union included
+     - 4
+     - 234
+     - 936
+   * - Chroma decision of the last CU
+     - 1
+     - 29
+     - 29
+   * - Quadrant 3 reconstruction, all 4x4
+     - 64
+     - 23
+     - 1,472
+
+So ``C = 2,610 + 29 + 1,472 = 4,111`` cycles. The chains with their issue cycles, which show how far each level alone is from the budget, are these (no transform skip, 32x32 with and without the 64x64 union):
+
+.. list-table:: Chain length with issue, per build
+   :header-rows: 1
+
+   * - Chain
+     - RDO_CAND 2
+     - RDO_CAND 3
+     - RDO_CAND 4
+   * - 4x4, 90 links of n + 29
+     - 2,790
+     - 2,880
+     - 2,970
+   * - 8x8, 38 links of 4n + 54
+     - 2,356
+     - 2,508
+     - 2,660
+   * - 16x16, 14 links of 16n + 90
+     - 1,708
+     - 1,932
+     - 2,156
+   * - 32x32, 4 links of 64n to 128n + 234
+     - 1,448 to 1,960
+     - 1,704 to 2,472
+     - 1,960 to 2,984
+
+Transform skip adds one block to every 4x4 link (90 cycles on the 4x4 chain).
+
+When ``W`` passes the budget, candidates are dropped for the whole CTU in this order, and ``W`` is computed again after each step:
+
+1. Candidates of rank 3 and above are dropped at every level, including the 64x64 list.
+2. Every 64x64 candidate that is not shared by all four quadrants is dropped. The 64x64 CU is then costed from the shared candidates only, and with none left the CTU is split.
+3. Candidates of rank 2 are dropped at every level.
+
+The budget is ``JOB_WORK_BUDGET``, and 0 selects the default of 6,336 (the 6,400 target less 64 cycles for the CTU's fixed control steps). The plan, the steps taken and the blocks they removed are reported per CTU. Note that ``W`` bounds the stage-2 cycles only when it ends at or below the budget. With today's latencies a full CTU cannot get there: after step 2, ``W`` is 7,183 (7,439 with transform skip), and after step 3 it is 6,159 (6,415). The chains must come down to the TU latency targets of prediction to reconstruction (16, 28, 70 and 230 cycles), which give ``C`` of about 2,950 and ``W`` of 6,278 after step 2 with transform skip, before the plan holds the 6,400 target on its own. Until then every CTU's measured stage-2 cycles are checked against 6,400 separately.
 
 Hard bit allowance
 ~~~~~~~~~~~~~~~~~~
