@@ -34,6 +34,15 @@ module jr_rate
   localparam int BITS_W = 32;
   localparam int BYPASS_Q15 = 32768;
   localparam int ABS_W = COEF_W + 1;
+  localparam int CTX_IDX_W = $clog2(NUM_CTX);
+
+  // Greater-1 context: luma sets 0 to 3, chroma sets 0 and 1 after 16 luma contexts
+  function automatic logic [CTX_IDX_W-1:0] gt1_index(input logic chroma, input logic [1:0] set,
+                                                     input logic [1:0] g1_ctx);
+    logic [4:0] offset;
+    offset = chroma ? {2'b10, set[0], g1_ctx} : {1'b0, set, g1_ctx};
+    return CTX_IDX_W'(CTX_GT1) + CTX_IDX_W'(offset);
+  endfunction
 
   localparam jr_scan16_t SCAN_RASTER_DIAG = scan_raster_4x4(SCAN_DIAG);
   localparam jr_scan16_t SCAN_RASTER_HOR = scan_raster_4x4(SCAN_HOR);
@@ -267,45 +276,45 @@ module jr_rate
   end
 
   // Stage 2: syntax of the CG, contexts and states
-  logic       [           15:0][     COEF_W-1:0] s2_lvl;
-  jr_scan16_t                                    s2_raster_of;
-  logic       [           15:0][      ABS_W-1:0] s2_abs;
-  logic       [           15:0]                  s2_sig;
-  logic                                          s2_chroma;
-  logic       [            1:0]                  s2_log2m;
-  logic       [            2:0]                  s2_xs;
-  logic       [            2:0]                  s2_ys;
-  logic       [           63:0]                  csbf_r;
-  logic       [           63:0]                  s2_csbf_prev;
-  logic                                          s2_right;
-  logic                                          s2_below;
-  logic                                          s2_cg_nz;
-  logic                                          s2_csbf_coded;
-  logic       [            3:0]                  s2_last_pos;
-  logic                                          s2_infer_dc;
-  logic       [           15:0]                  s2_sig_coded;
-  logic       [           15:0][CTX_STATE_W-1:0] s2_sig_state;
-  logic                                          prev_gt1_r;
-  logic       [            1:0]                  s2_ctx_set;
-  logic       [            7:0]                  s2_gt1_coded;
-  logic       [            7:0]                  s2_gt1_bin;
-  logic       [            7:0][CTX_STATE_W-1:0] s2_gt1_state;
-  logic                                          s2_gt2_coded;
-  logic                                          s2_gt2_bin;
-  logic       [            4:0]                  s2_signs;
-  logic       [CTX_STATE_W-1:0]                  s2_csbf_state;
-  logic       [CTX_STATE_W-1:0]                  s2_gt2_state;
-  logic       [           15:0][      ABS_W-1:0] s2_rem_value;
-  logic       [           15:0]                  s2_rem_coded;
-  logic       [           15:0][      ABS_W-1:0] s2_rem_abs;
-  logic       [            4:0]                  s2_last_x;
-  logic       [            4:0]                  s2_last_y;
-  logic       [           17:0]                  s2_last_bins;
-  logic       [           17:0]                  s2_last_coded;
-  logic       [           17:0][CTX_STATE_W-1:0] s2_last_state;
-  logic       [            3:0]                  s2_last_suffix;
-  logic                                          s2_ts_coded;
-  logic       [CTX_STATE_W-1:0]                  s2_ts_state;
+  logic       [         15:0][   COEF_W-1:0] s2_lvl;
+  jr_scan16_t                                s2_raster_of;
+  logic       [         15:0][    ABS_W-1:0] s2_abs;
+  logic       [         15:0]                s2_sig;
+  logic                                      s2_chroma;
+  logic       [          1:0]                s2_log2m;
+  logic       [          2:0]                s2_xs;
+  logic       [          2:0]                s2_ys;
+  logic       [         63:0]                csbf_r;
+  logic       [         63:0]                s2_csbf_prev;
+  logic                                      s2_right;
+  logic                                      s2_below;
+  logic                                      s2_cg_nz;
+  logic                                      s2_csbf_coded;
+  logic       [          3:0]                s2_last_pos;
+  logic                                      s2_infer_dc;
+  logic       [         15:0]                s2_sig_coded;
+  logic       [         15:0][CTX_IDX_W-1:0] s2_sig_state;
+  logic                                      prev_gt1_r;
+  logic       [          1:0]                s2_ctx_set;
+  logic       [          7:0]                s2_gt1_coded;
+  logic       [          7:0]                s2_gt1_bin;
+  logic       [          7:0][CTX_IDX_W-1:0] s2_gt1_state;
+  logic                                      s2_gt2_coded;
+  logic                                      s2_gt2_bin;
+  logic       [          4:0]                s2_signs;
+  logic       [CTX_IDX_W-1:0]                s2_csbf_state;
+  logic       [CTX_IDX_W-1:0]                s2_gt2_state;
+  logic       [         15:0][    ABS_W-1:0] s2_rem_value;
+  logic       [         15:0]                s2_rem_coded;
+  logic       [         15:0][    ABS_W-1:0] s2_rem_abs;
+  logic       [          4:0]                s2_last_x;
+  logic       [          4:0]                s2_last_y;
+  logic       [         17:0]                s2_last_bins;
+  logic       [         17:0]                s2_last_coded;
+  logic       [         17:0][CTX_IDX_W-1:0] s2_last_state;
+  logic       [          3:0]                s2_last_suffix;
+  logic                                      s2_ts_coded;
+  logic       [CTX_IDX_W-1:0]                s2_ts_state;
 
   // Last position bins for one coordinate: prefix in context, suffix bypass
   localparam logic [31:0][3:0] GROUP_IDX = {
@@ -370,7 +379,7 @@ module jr_rate
     s2_below = (32'(s2_ys) + 1 < (32'(1) << s2_log2m)) ?
         s2_csbf_prev[s1_raster_r+(6'd1<<s2_log2m)] : 1'b0;
     s2_csbf_coded = !s1_first_r && (s1_pos_r != '0);
-    s2_csbf_state = i_ctx[CTX_CSBF+(s2_right||s2_below?1 : 0)+(s2_chroma?2 : 0)];
+    s2_csbf_state = CTX_IDX_W'(CTX_CSBF + (s2_right || s2_below ? 1 : 0) + (s2_chroma ? 2 : 0));
 
     // Last position inside the first CG
     s2_last_pos = '0;
@@ -391,7 +400,7 @@ module jr_rate
       xc = int'(s2_xs) * 4 + xp;
       yc = int'(s2_ys) * 4 + yp;
       if (s1_desc_r.log2_size == 3'd2) begin
-        sig_ctx = int'(SIG_MAP_4X4[yc*4+xc]);
+        sig_ctx = int'(SIG_MAP_4X4[{s2_raster_of[n][3:2], s2_raster_of[n][1:0]}]);
       end else if (xc + yc == 0) begin
         sig_ctx = 0;
       end else begin
@@ -410,7 +419,7 @@ module jr_rate
           sig_ctx += s2_chroma ? 12 : 21;
         end
       end
-      s2_sig_state[n] = i_ctx[CTX_SIG+(s2_chroma?27 : 0)+sig_ctx];
+      s2_sig_state[n] = CTX_IDX_W'(CTX_SIG + (s2_chroma ? 27 : 0) + sig_ctx);
       s2_sig_coded[n] = s2_cg_nz || !s2_csbf_coded;
       if (s1_first_r && n >= int'(s2_last_pos)) s2_sig_coded[n] = 1'b0;
       if (n == 0 && s2_infer_dc) s2_sig_coded[n] = 1'b0;
@@ -439,7 +448,7 @@ module jr_rate
           if (count < 4'd8) begin
             s2_gt1_coded[count[2:0]] = 1'b1;
             s2_gt1_bin[count[2:0]] = (s2_abs[n] > ABS_W'(1));
-            s2_gt1_state[count[2:0]] = i_ctx[CTX_GT1+(s2_chroma?16 : 0)+4*int'(s2_ctx_set)+g1_ctx];
+            s2_gt1_state[count[2:0]] = gt1_index(s2_chroma, s2_ctx_set, 2'(g1_ctx));
             threshold = 2'd2;
             if (s2_abs[n] > ABS_W'(1) && !seen_one) begin
               s2_gt2_coded = 1'b1;
@@ -463,7 +472,7 @@ module jr_rate
       end
 
     end
-    s2_gt2_state = i_ctx[CTX_GT2+(s2_chroma?4 : 0)+int'(s2_ctx_set)];
+    s2_gt2_state = CTX_IDX_W'(CTX_GT2 + (s2_chroma ? 4 : 0) + int'(s2_ctx_set));
 
     // Signs, less the one sign data hiding leaves out
     s2_signs = '0;
@@ -509,13 +518,13 @@ module jr_rate
       end
       for (int i = 0; i < 9; i++) begin
         s2_last_coded[c*9+i] = s1_first_r && (i < prefix || (i == prefix && prefix < cmax));
-        s2_last_bins[c*9+i]  = (i < prefix);
-        s2_last_state[c*9+i] = i_ctx[((c==0)?CTX_LAST_X : CTX_LAST_Y)+offset+(i>>shift)];
+        s2_last_bins[c*9+i] = (i < prefix);
+        s2_last_state[c*9+i] = CTX_IDX_W'(((c == 0) ? CTX_LAST_X : CTX_LAST_Y) + offset + (i >> shift));
       end
       if (s1_first_r && prefix > 3) s2_last_suffix = s2_last_suffix + 4'((prefix >> 1) - 1);
     end
     s2_ts_coded = s1_first_r && i_ts_en && (s1_desc_r.log2_size == 3'd2);
-    s2_ts_state = i_ctx[CTX_TS_FLAG+(s2_chroma?1 : 0)];
+    s2_ts_state = CTX_IDX_W'(CTX_TS_FLAG + (s2_chroma ? 1 : 0));
   end
 
   always_ff @(posedge i_clk) begin
@@ -554,7 +563,7 @@ module jr_rate
   logic [         9:0]                  s3_bypass_r;
   logic [NUM_BINS-1:0]                  s2_coded;
   logic [NUM_BINS-1:0]                  s2_bin;
-  logic [NUM_BINS-1:0][CTX_STATE_W-1:0] s2_state;
+  logic [NUM_BINS-1:0][  CTX_IDX_W-1:0] s2_state;
 
   // Bin list: transform skip, last position, csbf, significance, greater-1, greater-2
   always_comb begin
@@ -587,28 +596,75 @@ module jr_rate
     s2_state[44] = s2_gt2_state;
   end
 
+  // Stage 2b: context look-ups, apart from the syntax so that neither fills a cycle
+  logic                                       t_valid_r;
+  logic                                       t_first_r;
+  logic                                       t_last_r;
+  logic                                       t_nz_r;
+  logic [               3:0]                  t_tag_r;
+  logic                                       t_recon_r;
+  logic [      NUM_BINS-1:0]                  t_coded_r;
+  logic [      NUM_BINS-1:0]                  t_bin_r;
+  logic [      NUM_BINS-1:0][  CTX_IDX_W-1:0] t_index_r;
+  logic [              15:0]                  t_rem_coded_r;
+  logic [              15:0][      ABS_W-1:0] t_rem_value_r;
+  logic [              15:0][      ABS_W-1:0] t_rem_abs_r;
+  logic [               9:0]                  t_bypass_r;
+
+  // The snapshot padded to the index range, so no look-up can pass its end
+  logic [(1<<CTX_IDX_W)-1:0][CTX_STATE_W-1:0] ctx_padded;
+
+  assign ctx_padded = ((1 << CTX_IDX_W) * CTX_STATE_W)'(i_ctx);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s3_valid_r <= 1'b0;
+      t_valid_r <= 1'b0;
     end else begin
-      s3_valid_r <= s1_valid_r;
+      t_valid_r <= s1_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) begin
-      s3_first_r     <= s1_first_r;
-      s3_last_r      <= s1_last_r;
-      s3_nz_r        <= s1_desc_r.nz;
-      s3_tag_r       <= s1_desc_r.tag;
-      s3_recon_r     <= s1_desc_r.recon;
-      s3_coded_r     <= s1_desc_r.nz ? s2_coded : '0;
-      s3_bin_r       <= s2_bin;
-      s3_state_r     <= s2_state;
-      s3_rem_coded_r <= s1_desc_r.nz ? s2_rem_coded : '0;
-      s3_rem_value_r <= s2_rem_value;
-      s3_rem_abs_r   <= s2_rem_abs;
-      s3_bypass_r    <= s1_desc_r.nz ? 10'(s2_last_suffix) + 10'(s2_signs) : '0;
+      t_first_r     <= s1_first_r;
+      t_last_r      <= s1_last_r;
+      t_nz_r        <= s1_desc_r.nz;
+      t_tag_r       <= s1_desc_r.tag;
+      t_recon_r     <= s1_desc_r.recon;
+      t_coded_r     <= s1_desc_r.nz ? s2_coded : '0;
+      t_bin_r       <= s2_bin;
+      t_index_r     <= s2_state;
+      t_rem_coded_r <= s1_desc_r.nz ? s2_rem_coded : '0;
+      t_rem_value_r <= s2_rem_value;
+      t_rem_abs_r   <= s2_rem_abs;
+      t_bypass_r    <= s1_desc_r.nz ? 10'(s2_last_suffix) + 10'(s2_signs) : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_valid_r <= 1'b0;
+    end else begin
+      s3_valid_r <= t_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (t_valid_r) begin
+      s3_first_r     <= t_first_r;
+      s3_last_r      <= t_last_r;
+      s3_nz_r        <= t_nz_r;
+      s3_tag_r       <= t_tag_r;
+      s3_recon_r     <= t_recon_r;
+      s3_coded_r     <= t_coded_r;
+      s3_bin_r       <= t_bin_r;
+      s3_rem_coded_r <= t_rem_coded_r;
+      s3_rem_value_r <= t_rem_value_r;
+      s3_rem_abs_r   <= t_rem_abs_r;
+      s3_bypass_r    <= t_bypass_r;
+      for (int i = 0; i < NUM_BINS; i++) begin
+        s3_state_r[i] <= ctx_padded[t_index_r[i]];
+      end
     end
   end
 
