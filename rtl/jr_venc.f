@@ -7,6 +7,7 @@ rtl/nal/jr_nal_pkg.sv
 rtl/pred/jr_pred_pkg.sv
 rtl/rdo/jr_rate_pkg.sv
 rtl/rdo/jr_rdo_pkg.sv
+rtl/rdo/jr_rdo_dec_pkg.sv
 rtl/rmd/jr_rmd_pkg.sv
 rtl/xfm/jr_xfm_pkg.sv
 rtl/cabac/jr_cabac_bin_pkg.sv
@@ -40,12 +41,15 @@ rtl/rdo/jr_rate.sv
 rtl/rdo/jr_rdo.sv
 rtl/rdo/jr_rdo_ctx.sv
 rtl/rdo/jr_rdo_dec.sv
+rtl/rdo/jr_rdo_issue.sv
+rtl/rdo/jr_rdo_score.sv
 rtl/rdo/jr_rdo_rec.sv
 rtl/rdo/jr_rdo_walk.sv
 rtl/rdo/jr_sb.sv
 rtl/recon/jr_recon.sv
 rtl/recon/jr_recon_blkq.sv
 rtl/recon/jr_recon_nb.sv
+rtl/recon/jr_recon_sd.sv
 rtl/regs/jr_regs.sv
 rtl/rmd/jr_rmd.sv
 rtl/rmd/jr_rmd_decide.sv

@@ -2,6 +2,7 @@
 module jr_venc
   import jr_pkg::*;
   import jr_pred_pkg::REF_SIDE;
+  import jr_pred_pkg::jr_sd_best_t;
 #(
   parameter int BIT_DEPTH = 10,
   parameter int MAX_PIC_WIDTH = 4096,
@@ -129,7 +130,12 @@ module jr_venc
   logic                                 cmd_valid;
   jr_blk_cmd_t                          cmd;
   logic                                 nb_rd_en;
+  logic                                 nb_rd_sd;
+  logic [1:0]                           nb_rd_level;
   logic [1:0]                           nb_rd_comp;
+  logic                                 sd_best_valid;
+  jr_sd_best_t                          sd_best;
+  logic                                 sd_done;
   logic [3:0]                           nb_rd_x4;
   logic [3:0]                           nb_rd_y4;
   logic [REF_SIDE:0][BIT_DEPTH-1:0]     nb_rd_top;
@@ -430,6 +436,9 @@ module jr_venc
     .o_cu              (cu),
     .o_commit          (recon_commit),
     .o_rollback        (recon_rollback),
+    .o_sd_best_valid   (sd_best_valid),
+    .o_sd_best         (sd_best),
+    .i_sd_done         (sd_done),
     .o_ring_wr_en      (ring_wr_en),
     .o_ring_wr_addr    (ring_wr_addr),
     .o_ring_wr_data    (ring_wr_data),
@@ -460,6 +469,8 @@ module jr_venc
     .o_src_rd_addr (s2_src_rd_addr),
     .i_src_rd_data (s2_src_rd_data),
     .o_nb_rd_en    (nb_rd_en),
+    .o_nb_rd_sd    (nb_rd_sd),
+    .o_nb_rd_level (nb_rd_level),
     .o_nb_rd_comp  (nb_rd_comp),
     .o_nb_rd_x4    (nb_rd_x4),
     .o_nb_rd_y4    (nb_rd_y4),
@@ -513,12 +524,17 @@ module jr_venc
     .i_cu             (cu),
     .i_commit         (recon_commit),
     .i_rollback       (recon_rollback),
+    .i_sd_best_valid  (sd_best_valid),
+    .i_sd_best        (sd_best),
+    .o_sd_done        (sd_done),
     .o_tu_done_valid  (tu_done_valid),
     .o_tu_done_cmd    (tu_done_cmd),
     .o_tu_sse         (tu_sse),
     .o_blk_done_valid (blk_done_valid),
     .o_blk_done_cmd   (blk_done_cmd),
     .i_nb_rd_en       (nb_rd_en),
+    .i_nb_rd_sd       (nb_rd_sd),
+    .i_nb_rd_level    (nb_rd_level),
     .i_nb_rd_comp     (nb_rd_comp),
     .i_nb_rd_x4       (nb_rd_x4),
     .i_nb_rd_y4       (nb_rd_y4),

@@ -16,10 +16,12 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_walk.sv" -match "*'i_blk_done
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_rec.sv" -match "*'s1_cmd_r'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_rec.sv" -match "*'s4_info_r'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_dec.sv" -match "*'i_tu_done_cmd'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_dec.sv" -match "*'c_eval_r'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_score.sv" -match "*'c_eval_r'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rate.sv" -match "*'i_cg_cmd'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/recon/jr_recon_sd.sv" -match "*'i_blk_cmd'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rate.sv" -match "*'s1_desc_r'*"
 // Stage 2: z-order coordinate helpers take the whole index and use alternate bits
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_dec.sv" -match "*'z4'*"
-// Stage 2: the last CTU's cycle count is read by the testbenches
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_dec_pkg.sv" -match "*'z4'*"
+// Stage 2: the last CTU's cycle count and reuse count are read by the testbenches
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo.sv" -match "*'last_ctu_cycles_r'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo.sv" -match "*'last_reuse_blocks_r'*"

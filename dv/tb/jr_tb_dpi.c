@@ -242,6 +242,8 @@ int jr_tb_model_run(int slot, int qp, int qg_depth, int slice_ctus, int deblock_
     job.rough_only = rough_only;
     job.rdo_candidates = rdo_candidates;
     job.qp_spread = 0;
+    /* The decision pass predicts from same-depth reconstruction inside the CTU */
+    job.same_depth = 1;
     if (jr_model_check(&job) != 0) {
         printf("the model refuses the job\n");
         return -1;

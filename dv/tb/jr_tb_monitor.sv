@@ -18,6 +18,7 @@ module jr_tb_monitor
     input logic         i_s2_valid,
     input logic         i_s2_ready,
     input jr_ctu_desc_t i_s2_desc,
+    input int           i_s2_reuse,
 
     input logic               i_ring_wr_en,
     input logic [RING_AW-1:0] i_ring_wr_addr,
@@ -54,6 +55,7 @@ module jr_tb_monitor
   longint                now = 0;
   stage_t                stages            [NUM_STAGES]                 [int];
   ctu_fb_t               feedback          [int];
+  int                    reuse             [int];
   string                 records           [int]                        [$];
   int                    record_errors = 0;
   longint                last_out          [NUM_STAGES];
@@ -84,6 +86,11 @@ module jr_tb_monitor
       int keys[$];
       foreach (feedback[k]) if (k / 8192 == tag) keys.push_back(k);
       foreach (keys[i]) feedback.delete(keys[i]);
+    end
+    begin
+      int keys[$];
+      foreach (reuse[k]) if (k / 8192 == tag) keys.push_back(k);
+      foreach (keys[i]) reuse.delete(keys[i]);
     end
     records.delete(tag);
   endfunction
@@ -160,6 +167,9 @@ module jr_tb_monitor
           feedback[key(i_rc_desc.tag, i_rc_desc.addr)].qp = int'(i_rc_qp_set.ctu_qp);
       end
       if (i_s2_valid) stage_out(STAGE_S2, key(i_s2_desc.tag, i_s2_desc.addr), i_s2_desc.pass1);
+      // Blocks the 64x64 reuse saved, held by stage 2 while its CTU is handed on
+      if (i_s2_valid && i_s2_ready && !i_s2_desc.pass1)
+        reuse[key(i_s2_desc.tag, i_s2_desc.addr)] = i_s2_reuse;
 
       if (i_fb_valid) begin
         int k;

@@ -255,6 +255,7 @@ module tb_jr_venc;
       .i_s2_valid       (u_dut.s2_desc_valid),
       .i_s2_ready       (u_dut.s2_desc_ready),
       .i_s2_desc        (u_dut.s2_desc),
+      .i_s2_reuse       (int'(u_dut.u_rdo.last_reuse_blocks_r)),
       .i_ring_wr_en     (u_dut.ring_wr_en),
       .i_ring_wr_addr   (u_dut.ring_wr_addr),
       .i_ring_wr_data   (u_dut.ring_wr_data),
@@ -664,13 +665,15 @@ module tb_jr_venc;
     // Per-CTU size and stage cycles
     $fdisplay(report, "%s: %0dx%0d %s QP %0d, %0d bytes", job.name, job.width, job.height,
               job.p010 ? "P010" : "NV12", job.qp, result.bytes);
-    $fdisplay(report, "  ctu    fetch    rough       rc   stage2    coder     bits     bin_total");
+    $fdisplay(report,
+              "  ctu    fetch    rough       rc   stage2    coder     bits     bin_total    reuse");
     for (int addr = 0; addr < ctus; addr++) begin
       int k = tag * 8192 + addr;
       longint cycles[4];
       int bits = -1;
       int bin_total = -1;
       int coder = -1;
+      int reuse = u_mon.reuse.exists(k) ? u_mon.reuse[k] : -1;
       string miss = "";
       bit idle_start;
       for (int s = 0; s < 4; s++)
@@ -692,8 +695,8 @@ module tb_jr_venc;
       if (cycles[3] < 0 || cycles[3] > 6400) miss = {miss, " stage2"};
       if (coder < 0 || coder > 6400) miss = {miss, " coder"};
       if (bits < 0 || bits > limit_bits) miss = {miss, " size"};
-      $fdisplay(report, "  %3d %8d %8d%s %8d %8d %8d %8d %8d%s", addr, cycles[0], cycles[1],
-                idle_start ? "*" : " ", cycles[2], cycles[3], coder, bits, bin_total,
+      $fdisplay(report, "  %3d %8d %8d%s %8d %8d %8d %8d %8d %8d%s", addr, cycles[0], cycles[1],
+                idle_start ? "*" : " ", cycles[2], cycles[3], coder, bits, bin_total, reuse,
                 miss == "" ? "" : {"  MISS", miss});
       if (miss != "") misses++;
       if (cycles[0] < 0 || cycles[1] < 0 || cycles[2] < 0 || cycles[3] < 0 || coder < 0)

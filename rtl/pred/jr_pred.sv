@@ -29,6 +29,8 @@ module jr_pred
 
     // Neighbour references from jr_recon, NB_LAT cycles
     output logic                               o_nb_rd_en,
+    output logic                               o_nb_rd_sd,
+    output logic [         1:0]                o_nb_rd_level,
     output logic [         1:0]                o_nb_rd_comp,
     output logic [         3:0]                o_nb_rd_x4,
     output logic [         3:0]                o_nb_rd_y4,
@@ -158,10 +160,14 @@ module jr_pred
     return {by[3], bx[3], by[2], bx[2], by[1], bx[1], by[0], bx[0]};
   endfunction
 
-  // Availability of the 4x4 luma block holding (xn, yn), CTU-relative
-  function automatic logic sample_avail(input coord_t xn, input coord_t yn, input logic [7:0] cur);
+  // Availability of the 4x4 luma block holding (xn, yn), CTU-relative. With same-depth
+  // references (level_log2 above 0) a sample inside the CTU also needs the block of the
+  // current level that holds it to lie inside the picture, since only such a block is decided.
+  function automatic logic sample_avail(input coord_t xn, input coord_t yn, input logic [7:0] cur,
+                                        input logic [2:0] level_log2);
     coord_t gx;
     coord_t gy;
+    coord_t block_mask;
     logic   ok;
     gx = coord_t'({ctu_x_r, 6'd0}) + xn;
     gy = coord_t'({ctu_y_r, 6'd0}) + yn;
@@ -177,6 +183,11 @@ module jr_pred
       ok = above_ok_r;
     end else begin
       ok = morton(xn[5:2], yn[5:2]) < cur;
+      if (level_log2 != '0) begin
+        block_mask = coord_t'((1 << int'(level_log2)) - 1);
+        ok = ok && (gx - (xn & block_mask) + (block_mask + 1) <= coord_t'(pic_w8_r)) &&
+            (gy - (yn & block_mask) + (block_mask + 1) <= coord_t'(pic_h8_r));
+      end
     end
     return ok;
   endfunction
@@ -211,7 +222,9 @@ module jr_pred
     coord_t xn;
     coord_t yn;
     logic [7:0] cur;
+    logic [2:0] level_log2;
     chroma = (cmd_r[1].comp != COMP_Y);
+    level_log2 = (!chroma && !cmd_r[1].recon) ? cmd_r[1].log2_size : 3'd0;
     unit_count = 1 << (int'(cmd_r[1].log2_size) - 1);
     x0 = coord_t'({cmd_r[1].x4, 2'b00}) <<< chroma;
     y0 = coord_t'({cmd_r[1].y4, 2'b00}) <<< chroma;
@@ -220,12 +233,12 @@ module jr_pred
     for (int j = 0; j < REF_UNITS; j++) begin
       xn = x0 - 1;
       yn = (coord_t'({cmd_r[1].y4, 2'b00}) + coord_t'(4 * j)) <<< chroma;
-      avail1[REF_UNITS-1-j] = (j < unit_count) && sample_avail(xn, yn, cur);
+      avail1[REF_UNITS-1-j] = (j < unit_count) && sample_avail(xn, yn, cur, level_log2);
       xn = (coord_t'({cmd_r[1].x4, 2'b00}) + coord_t'(4 * j)) <<< chroma;
       yn = y0 - 1;
-      avail1[REF_UNITS+1+j] = (j < unit_count) && sample_avail(xn, yn, cur);
+      avail1[REF_UNITS+1+j] = (j < unit_count) && sample_avail(xn, yn, cur, level_log2);
     end
-    avail1[REF_UNITS] = sample_avail(x0 - 1, y0 - 1, cur);
+    avail1[REF_UNITS] = sample_avail(x0 - 1, y0 - 1, cur, level_log2);
   end
 
   // Command pipeline
@@ -290,7 +303,7 @@ module jr_pred
       .i_wr_bx  (bx1_r),
       .i_wr_by  (by1_r),
       .i_wr_blk (src1),
-      .i_rd_en  (first_r[1] && !cmd_r[1].recon),
+      .i_rd_en  (first_r[1] && !cmd_r[1].recon && (cmd_r[1].comp != COMP_Y)),
       .i_rd_comp(cmd_r[1].comp),
       .i_rd_bx  (cmd_r[1].x4),
       .i_rd_by  (cmd_r[1].y4),
@@ -298,7 +311,10 @@ module jr_pred
       .o_left   (own_left)
   );
 
-  assign o_nb_rd_en   = first_r[1];
+  // Decision-pass luma reads its references inside the CTU from its own level's edges
+  assign o_nb_rd_en    = first_r[1];
+  assign o_nb_rd_sd    = !cmd_r[1].recon && (cmd_r[1].comp == COMP_Y);
+  assign o_nb_rd_level = 2'(cmd_r[1].log2_size - 3'd2);
   assign o_nb_rd_comp = cmd_r[1].comp;
   assign o_nb_rd_x4   = cmd_r[1].x4;
   assign o_nb_rd_y4   = cmd_r[1].y4;

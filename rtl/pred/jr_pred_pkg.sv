@@ -34,6 +34,19 @@ package jr_pred_pkg;
   // Pending CTU edges and top-line words: 64 luma, 32 Cb, 32 Cr samples
   localparam int EDGE_SAMPLES = 128;
 
+  // Same-depth references: luma edge stores of the 4x4, 8x8, 16x16 and 32x32 levels,
+  // and the candidates of one PU whose edges are held until its best is known
+  localparam int SD_LEVELS = 4;
+  localparam int SD_SLOTS = 4;
+
+  // Best candidate of a decided PU, from jr_rdo to jr_recon
+  typedef struct packed {
+    logic [2:0] log2_size;
+    logic [3:0] x4;
+    logic [3:0] y4;
+    logic [1:0] slot;
+  } jr_sd_best_t;
+
   function automatic logic signed [6:0] intra_angle(input logic [5:0] mode);
     logic signed [6:0] angle;
     case (mode)

@@ -43,8 +43,9 @@ module jr_pred_ref
 
   logic [REF_SIDE:0][BIT_DEPTH-1:0] top3;
   logic [REF_SIDE-1:0][BIT_DEPTH-1:0] left3;
-  logic [REF_ALL_UNITS-1:0][BIT_DEPTH-1:0] unit_first;
-  logic [REF_ALL_UNITS-1:0][BIT_DEPTH-1:0] unit_last;
+  // Padded to the unit index range, so a substitution look-up never passes the end
+  logic [(1<<UNIT_IDX_W)-1:0][BIT_DEPTH-1:0] unit_first;
+  logic [(1<<UNIT_IDX_W)-1:0][BIT_DEPTH-1:0] unit_last;
   logic [REF_ALL_UNITS-1:0][BIT_DEPTH-1:0] unit_fill;
 
   logic [REF_SIDE-1:0][BIT_DEPTH-1:0] top4_r;
@@ -70,7 +71,8 @@ module jr_pred_ref
     logic top_inside;
     logic left_inside;
     sample_t half;
-    decision = !i_cmd3.recon;
+    // Only the chroma decision still reads source samples inside the CTU
+    decision = !i_cmd3.recon && (i_cmd3.comp != COMP_Y);
     top_inside = decision && (i_cmd3.y4 != '0);
     left_inside = decision && (i_cmd3.x4 != '0);
     half = i_bd10 ? sample_t'(512) : sample_t'(128);
@@ -82,6 +84,8 @@ module jr_pred_ref
     end
 
     // Units in substitution order: left from the bottom, corner, top
+    unit_first = '0;
+    unit_last  = '0;
     for (int j = 0; j < REF_UNITS; j++) begin
       unit_first[REF_UNITS-1-j] = left3[4*j+3];
       unit_last[REF_UNITS-1-j]  = left3[4*j];

@@ -9,6 +9,8 @@
 module jr_rdo
   import jr_pkg::*;
   import jr_rdo_pkg::*;
+  import jr_rdo_dec_pkg::REUSE_W;
+  import jr_pred_pkg::jr_sd_best_t;
 #(
     parameter int BIT_DEPTH = 10,
     parameter int MAX_PIC_WIDTH = 4096,
@@ -63,6 +65,11 @@ module jr_rdo
     output jr_rec_cu_t o_cu,
     output logic       o_commit,
     output logic       o_rollback,
+
+    // Best candidate of each decided PU, for the same-depth references in jr_recon
+    output logic        o_sd_best_valid,
+    output jr_sd_best_t o_sd_best,
+    input  logic        i_sd_done,
 
     // Coefficient ring writes
     output logic               o_ring_wr_en,
@@ -328,6 +335,7 @@ module jr_rdo
   logic        [         3:0][MODE_W-1:0] dec_map32;
   logic        [  MODE_W-1:0]             dec_mode64;
   logic        [        63:0][       2:0] dec_chroma_pm;
+  logic        [ REUSE_W-1:0]             dec_reuse_blocks;
   logic        [        15:0][MODE_W-1:0] left_modes;
   logic                                   walk_cand_rd_en;
   logic        [PU_IDX_W-1:0]             walk_cand_rd_pu;
@@ -406,7 +414,11 @@ module jr_rdo
       .o_map16        (dec_map16),
       .o_map32        (dec_map32),
       .o_mode64       (dec_mode64),
-      .o_chroma_pm    (dec_chroma_pm)
+      .o_chroma_pm    (dec_chroma_pm),
+      .o_reuse_blocks (dec_reuse_blocks),
+      .o_sd_best_valid(o_sd_best_valid),
+      .o_sd_best      (o_sd_best),
+      .i_sd_done      (i_sd_done)
   );
 
   assign o_cand_rd_en   = walk_cand_rd_en || dec_cand_rd_en;
@@ -593,9 +605,18 @@ module jr_rdo
 
   assign o_desc_valid = out_valid_r;
 
-  // Stage-2 cycles of the last CTU, from acceptance to commit
+  // Stage-2 cycles of the last CTU, from acceptance to commit, and the blocks its 64x64 reuse saved
   logic [CYCLE_W-1:0] ctu_cycles_r;
   logic [CYCLE_W-1:0] last_ctu_cycles_r;
+  logic [REUSE_W-1:0] last_reuse_blocks_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_reuse_blocks_r <= '0;
+    end else if (commit) begin
+      last_reuse_blocks_r <= decided_r ? dec_reuse_blocks : '0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -38,6 +38,11 @@ module jr_recon
     input logic       i_commit,
     input logic       i_rollback,
 
+    // Best candidate of each decided PU, for the same-depth references
+    input  logic        i_sd_best_valid,
+    input  jr_sd_best_t i_sd_best,
+    output logic        o_sd_done,
+
     // Results to jr_rdo
     output logic               o_tu_done_valid,
     output jr_blk_cmd_t        o_tu_done_cmd,
@@ -47,6 +52,8 @@ module jr_recon
 
     // Neighbour references for jr_pred, NB_LAT cycles
     input  logic                               i_nb_rd_en,
+    input  logic                               i_nb_rd_sd,
+    input  logic [         1:0]                i_nb_rd_level,
     input  logic [         1:0]                i_nb_rd_comp,
     input  logic [         3:0]                i_nb_rd_x4,
     input  logic [         3:0]                i_nb_rd_y4,
@@ -335,27 +342,61 @@ module jr_recon
       .o_rd_data(o_lf_rd_data)
   );
 
+  // Same-depth edges of the decision pass
+  logic                       sd_wr_en;
+  logic [ 1:0]                sd_wr_level;
+  logic [ 3:0]                sd_wr_bx;
+  logic [ 3:0]                sd_wr_by;
+  logic [15:0][BIT_DEPTH-1:0] sd_wr_blk;
+
+  jr_recon_sd #(
+      .BIT_DEPTH(BIT_DEPTH)
+  ) u_sd (
+      .i_clk       (i_clk),
+      .i_rst_n     (work_rst_n),
+      .i_blk_valid (valid1_r && !cmd1_r.recon && (cmd1_r.comp == COMP_Y) && !drop_r),
+      .i_blk_cmd   (cmd1_r),
+      .i_blk_bx    (bx1),
+      .i_blk_by    (by1),
+      .i_blk       (rec1_r),
+      .i_best_valid(i_sd_best_valid && !drop_r),
+      .i_best      (i_sd_best),
+      .o_done      (o_sd_done),
+      .o_wr_en     (sd_wr_en),
+      .o_wr_level  (sd_wr_level),
+      .o_wr_bx     (sd_wr_bx),
+      .o_wr_by     (sd_wr_by),
+      .o_wr_blk    (sd_wr_blk)
+  );
+
   jr_recon_nb #(
       .BIT_DEPTH    (BIT_DEPTH),
       .MAX_PIC_WIDTH(MAX_PIC_WIDTH)
   ) u_nb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_ctu_start(i_ctu_start),
-      .i_ctu_x    (i_ctu.x),
-      .i_commit   (i_commit),
-      .i_wr_en    (valid1_r && cmd1_r.recon && !drop_r),
-      .i_wr_comp  (cmd1_r.comp),
-      .i_wr_bx    (bx1),
-      .i_wr_by    (by1),
-      .i_wr_blk   (rec1_r),
-      .i_rd_en    (i_nb_rd_en),
-      .i_rd_comp  (i_nb_rd_comp),
-      .i_rd_x4    (i_nb_rd_x4),
-      .i_rd_y4    (i_nb_rd_y4),
-      .o_top      (o_nb_rd_top),
-      .o_left     (o_nb_rd_left),
-      .o_busy     (nb_busy)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_ctu_start  (i_ctu_start),
+      .i_ctu_x      (i_ctu.x),
+      .i_commit     (i_commit),
+      .i_wr_en      (valid1_r && cmd1_r.recon && !drop_r),
+      .i_wr_comp    (cmd1_r.comp),
+      .i_wr_bx      (bx1),
+      .i_wr_by      (by1),
+      .i_wr_blk     (rec1_r),
+      .i_sd_wr_en   (sd_wr_en),
+      .i_sd_wr_level(sd_wr_level),
+      .i_sd_wr_bx   (sd_wr_bx),
+      .i_sd_wr_by   (sd_wr_by),
+      .i_sd_wr_blk  (sd_wr_blk),
+      .i_rd_en      (i_nb_rd_en),
+      .i_rd_sd      (i_nb_rd_sd),
+      .i_rd_level   (i_nb_rd_level),
+      .i_rd_comp    (i_nb_rd_comp),
+      .i_rd_x4      (i_nb_rd_x4),
+      .i_rd_y4      (i_nb_rd_y4),
+      .o_top        (o_nb_rd_top),
+      .o_left       (o_nb_rd_left),
+      .o_busy       (nb_busy)
   );
 
   always_ff @(posedge i_clk) begin

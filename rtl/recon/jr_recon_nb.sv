@@ -24,8 +24,17 @@ module jr_recon_nb
     input logic [ 3:0]                i_wr_by,
     input logic [15:0][BIT_DEPTH-1:0] i_wr_blk,
 
-    // Reference read, NB_LAT cycles
+    // Chosen edges of the decision pass, per level
+    input logic                       i_sd_wr_en,
+    input logic [ 1:0]                i_sd_wr_level,
+    input logic [ 3:0]                i_sd_wr_bx,
+    input logic [ 3:0]                i_sd_wr_by,
+    input logic [15:0][BIT_DEPTH-1:0] i_sd_wr_blk,
+
+    // Reference read, NB_LAT cycles; a same-depth read takes the level's store inside the CTU
     input  logic                               i_rd_en,
+    input  logic                               i_rd_sd,
+    input  logic [         1:0]                i_rd_level,
     input  logic [         1:0]                i_rd_comp,
     input  logic [         3:0]                i_rd_x4,
     input  logic [         3:0]                i_rd_y4,
@@ -39,10 +48,23 @@ module jr_recon_nb
   localparam int LINE_ADDR_W = $clog2(LINE_WORDS);
   localparam int LINE_W = EDGE_SAMPLES * BIT_DEPTH;
 
+  localparam int EDGE_INDEX_W = $clog2(EDGE_SAMPLES);
+  localparam int LUMA_EDGE = CTB_SIZE;
+  localparam int CHROMA_EDGE = CTB_SIZE / 2;
+  localparam int CB_BASE = LUMA_EDGE;
+  localparam int CR_BASE = LUMA_EDGE + CHROMA_EDGE;
+
   typedef logic [EDGE_SAMPLES-1:0][BIT_DEPTH-1:0] edge_t;
+  typedef logic [LUMA_EDGE-1:0][BIT_DEPTH-1:0] side_t;
 
   logic [REF_SIDE:0][BIT_DEPTH-1:0] store_top;
   logic [REF_SIDE-1:0][BIT_DEPTH-1:0] store_left;
+  logic [REF_SIDE:0][BIT_DEPTH-1:0] recon_top;
+  logic [REF_SIDE-1:0][BIT_DEPTH-1:0] recon_left;
+  logic [SD_LEVELS-1:0][REF_SIDE:0][BIT_DEPTH-1:0] level_top;
+  logic [SD_LEVELS-1:0][REF_SIDE-1:0][BIT_DEPTH-1:0] level_left;
+  logic rd_sd_r;
+  logic [1:0] rd_level_r;
 
   edge_t pending_bottom_r;
   edge_t pending_right_r;
@@ -71,8 +93,22 @@ module jr_recon_nb
   logic [3:0] rd_x4_r;
   logic [3:0] rd_y4_r;
 
-  function automatic int comp_base(input logic [1:0] comp);
-    return (comp == COMP_Y) ? 0 : ((comp == COMP_CB) ? 64 : 96);
+  // Position of sample k of block b in a packed edge: luma 0 to 63, Cb 64 to 95, Cr 96 to 127
+  function automatic logic [EDGE_INDEX_W-1:0] edge_index(
+      input logic [1:0] comp, input logic [3:0] block, input logic [1:0] k);
+    if (comp == COMP_Y) return {1'b0, block, k};
+    return {1'b1, comp == COMP_CR, block[2:0], k};
+  endfunction
+
+  // One component of a packed edge, from the origin, with zeros past its end
+  function automatic side_t comp_edge(input edge_t packed_edge, input logic [1:0] comp);
+    side_t result;
+    result = '0;
+    for (int i = 0; i < CHROMA_EDGE; i++) begin
+      result[i] = (comp == COMP_CR) ? packed_edge[CR_BASE+i] : packed_edge[CB_BASE+i];
+    end
+    if (comp == COMP_Y) result[LUMA_EDGE-1:0] = packed_edge[LUMA_EDGE-1:0];
+    return result;
   endfunction
 
   // Edges of the blocks inside the CTU
@@ -90,25 +126,49 @@ module jr_recon_nb
       .i_rd_comp(i_rd_comp),
       .i_rd_bx  (i_rd_x4),
       .i_rd_by  (i_rd_y4),
-      .o_top    (store_top),
-      .o_left   (store_left)
+      .o_top    (recon_top),
+      .o_left   (recon_left)
   );
+
+  // Same-depth edges of the decision pass, luma only
+  for (genvar level = 0; level < SD_LEVELS; level++) begin : g_level
+    jr_pred_edge_store #(
+        .BIT_DEPTH(BIT_DEPTH)
+    ) u_level (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_wr_en  (i_sd_wr_en && (i_sd_wr_level == 2'(level))),
+        .i_wr_comp(COMP_Y),
+        .i_wr_bx  (i_sd_wr_bx),
+        .i_wr_by  (i_sd_wr_by),
+        .i_wr_blk (i_sd_wr_blk),
+        .i_rd_en  (i_rd_en && i_rd_sd && (i_rd_level == 2'(level))),
+        .i_rd_comp(COMP_Y),
+        .i_rd_bx  (i_rd_x4),
+        .i_rd_by  (i_rd_y4),
+        .o_top    (level_top[level]),
+        .o_left   (level_left[level])
+    );
+  end
+
+  always_comb begin
+    store_top  = rd_sd_r ? level_top[rd_level_r] : recon_top;
+    store_left = rd_sd_r ? level_left[rd_level_r] : recon_left;
+  end
 
   // Bottom row and right column of the CTU, committed later
   always_ff @(posedge i_clk) begin
     if (i_wr_en) begin
       logic [3:0] last;
-      int base;
       last = (i_wr_comp == COMP_Y) ? 4'd15 : 4'd7;
-      base = comp_base(i_wr_comp);
       if (i_wr_by == last) begin
         for (int c = 0; c < 4; c++) begin
-          pending_bottom_r[base+int'(i_wr_bx)*4+c] <= i_wr_blk[12+c];
+          pending_bottom_r[edge_index(i_wr_comp, i_wr_bx, 2'(c))] <= i_wr_blk[12+c];
         end
       end
       if (i_wr_bx == last) begin
         for (int r = 0; r < 4; r++) begin
-          pending_right_r[base+int'(i_wr_by)*4+r] <= i_wr_blk[r*4+3];
+          pending_right_r[edge_index(i_wr_comp, i_wr_by, 2'(r))] <= i_wr_blk[r*4+3];
         end
       end
     end
@@ -200,53 +260,74 @@ module jr_recon_nb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_valid_r <= 1'b0;
+      rd_sd_r <= 1'b0;
+      rd_level_r <= '0;
       rd_comp_r <= '0;
       rd_x4_r <= '0;
       rd_y4_r <= '0;
     end else begin
       rd_valid_r <= i_rd_en;
       if (i_rd_en) begin
+        rd_sd_r <= i_rd_sd;
+        rd_level_r <= i_rd_level;
         rd_comp_r <= i_rd_comp;
-        rd_x4_r   <= i_rd_x4;
-        rd_y4_r   <= i_rd_y4;
+        rd_x4_r <= i_rd_x4;
+        rd_y4_r <= i_rd_y4;
       end
     end
   end
 
+  // The top line of the CTU and of its right neighbour, and the left column, each
+  // laid out from the component's origin. Every read below indexes a full 128-entry
+  // array with a 7-bit position, so none can pass the end.
+  edge_t top_line;
+  edge_t left_line;
+  logic [BIT_DEPTH-1:0] corner;
+
+  always_comb begin
+    side_t cur;
+    side_t next;
+    cur = comp_edge(line_cur_r, rd_comp_r);
+    next = comp_edge(line_next_r, rd_comp_r);
+    top_line = '0;
+    if (rd_comp_r == COMP_Y) begin
+      top_line[LUMA_EDGE-1:0] = cur[LUMA_EDGE-1:0];
+      top_line[2*LUMA_EDGE-1:LUMA_EDGE] = next[LUMA_EDGE-1:0];
+    end else begin
+      top_line[CHROMA_EDGE-1:0] = cur[CHROMA_EDGE-1:0];
+      top_line[2*CHROMA_EDGE-1:CHROMA_EDGE] = next[CHROMA_EDGE-1:0];
+    end
+    left_line = '0;
+    left_line[LUMA_EDGE-1:0] = comp_edge(left_col_r, rd_comp_r);
+    case (rd_comp_r)
+      COMP_CB: corner = corner_r[1];
+      COMP_CR: corner = corner_r[2];
+      default: corner = corner_r[0];
+    endcase
+  end
+
   always_ff @(posedge i_clk) begin
-    logic [1:0] comp;
-    int base;
-    int width;
-    int x0;
-    int y0;
-    comp = rd_comp_r;
-    base = comp_base(comp);
-    width = (comp == COMP_Y) ? 64 : 32;
-    x0 = int'(rd_x4_r) * 4;
-    y0 = int'(rd_y4_r) * 4;
+    logic [EDGE_INDEX_W-1:0] x0;
+    logic [EDGE_INDEX_W-1:0] y0;
+    x0 = {1'b0, rd_x4_r, 2'b00};
+    y0 = {1'b0, rd_y4_r, 2'b00};
     if (rd_valid_r) begin
       if (rd_y4_r != '0) begin
         o_top <= store_top;
         if (rd_x4_r == '0) begin
-          o_top[0] <= left_col_r[base+y0-1];
+          o_top[0] <= left_line[y0-EDGE_INDEX_W'(1)];
         end
       end else begin
-        o_top[0] <= (rd_x4_r == '0) ? corner_r[comp] : line_cur_r[base+x0-1];
+        o_top[0] <= (rd_x4_r == '0) ? corner : top_line[x0-EDGE_INDEX_W'(1)];
         for (int i = 0; i < REF_SIDE; i++) begin
-          if (x0 + i < width) begin
-            o_top[i+1] <= line_cur_r[base+x0+i];
-          end else if (x0 + i < 2 * width) begin
-            o_top[i+1] <= line_next_r[base+x0+i-width];
-          end else begin
-            o_top[i+1] <= '0;
-          end
+          o_top[i+1] <= top_line[x0+EDGE_INDEX_W'(i)];
         end
       end
       if (rd_x4_r != '0) begin
         o_left <= store_left;
       end else begin
         for (int j = 0; j < REF_SIDE; j++) begin
-          o_left[j] <= (y0 + j < width) ? left_col_r[base+y0+j] : '0;
+          o_left[j] <= left_line[y0+EDGE_INDEX_W'(j)];
         end
       end
     end

@@ -107,6 +107,8 @@ module tb_pred_bench #(
       .o_src_rd_addr(src_rd_addr),
       .i_src_rd_data(src_rd_data),
       .o_nb_rd_en   (nb_rd_en),
+      .o_nb_rd_sd   (),
+      .o_nb_rd_level(),
       .o_nb_rd_comp (nb_rd_comp),
       .o_nb_rd_x4   (nb_rd_x4),
       .o_nb_rd_y4   (nb_rd_y4),

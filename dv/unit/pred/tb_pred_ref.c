@@ -114,13 +114,22 @@ static int available(const struct picture *p, int xcur, int ycur, int xn, int yn
   return zscan(xn, yn, cpr) < zscan(xcur, ycur, cpr);
 }
 
+/* Whether the block of size n holding luma (x, y) lies in the picture, for samples of the
+   current CTU */
+static int level_inside(const struct picture *p, int x, int y, int n, int ctu_x, int ctu_y) {
+  if (x >> 6 != ctu_x || y >> 6 != ctu_y) return 1;
+  int bx = x & ~(n - 1), by = y & ~(n - 1);
+  return bx + n <= p->w8 && by + n <= p->h8;
+}
+
 static const int angle_table[35] = {0,  0,   32,  26,  21,  17,  13,  9,   5,   2,   0,   -2,
                                     -5, -9,  -13, -17, -21, -26, -32, -26, -21, -17, -13, -9,
                                     -5, -2,  0,   2,   5,   9,   13,  17,  21,  26,  32};
 
 /*
  * Predict the TU at component position (x0, y0) within the CTU (ctu_x, ctu_y).
- * recon selects the reference values: 0 uses source inside the CTU.
+ * recon selects the reference values: 0 is the decision pass, which reads source inside the
+ * CTU for chroma and the reconstruction (standing in for the level's edges) for luma.
  */
 void pred_ref(int bench, int comp, int x0, int y0, int log2n, int mode, int recon, int ctu_x,
               int ctu_y, int slice_addr, int *out) {
@@ -136,8 +145,8 @@ void pred_ref(int bench, int comp, int x0, int y0, int log2n, int mode, int reco
   int lav[64], tav[64], cav;
 
 #define SAMPLE(gx, gy)                                                                    \
-  ((!recon && (gx) >= ctu_x * ctb && (gx) < ctu_x * ctb + ctb && (gy) >= ctu_y * ctb &&   \
-    (gy) < ctu_y * ctb + ctb)                                                             \
+  ((!recon && comp != 0 && (gx) >= ctu_x * ctb && (gx) < ctu_x * ctb + ctb &&             \
+    (gy) >= ctu_y * ctb && (gy) < ctu_y * ctb + ctb)                                      \
        ? pred_src(bench, comp, gx, gy)                                                    \
        : pred_rec(bench, comp, gx, gy))
 
@@ -149,6 +158,16 @@ void pred_ref(int bench, int comp, int x0, int y0, int log2n, int mode, int reco
   }
   corner = SAMPLE(gx0 - 1, gy0 - 1);
   cav = available(p, gx0 << sub, gy0 << sub, (gx0 - 1) << sub, (gy0 - 1) << sub, slice_addr);
+
+  /* Same-depth luma decision: a sample inside the CTU needs its block of this size inside
+     the picture */
+  if (!recon && comp == 0) {
+    for (int i = 0; i < 2 * n; i++) {
+      lav[i] = lav[i] && level_inside(p, gx0 - 1, gy0 + i, n, ctu_x, ctu_y);
+      tav[i] = tav[i] && level_inside(p, gx0 + i, gy0 - 1, n, ctu_x, ctu_y);
+    }
+    cav = cav && level_inside(p, gx0 - 1, gy0 - 1, n, ctu_x, ctu_y);
+  }
 
   /* Substitution, clause 8.4.4.2.2, in the order bottom-left up, then right */
   int seq[129], sav[129], len = 4 * n + 1;

@@ -144,6 +144,24 @@ module tb_rdo;
   jr_rec_cu_t cu;
   logic commit;
   logic rollback;
+
+  // Same-depth edge copy: one cycle per edge block of the decided PU, then done
+  logic sd_best_valid;
+  jr_pred_pkg::jr_sd_best_t sd_best;
+  logic sd_done;
+  int sd_count;
+
+  always_ff @(posedge clk) begin
+    sd_done <= 1'b0;
+    if (!rst_n) begin
+      sd_count <= 0;
+    end else if (sd_best_valid) begin
+      sd_count <= 2 * (1 << (int'(sd_best.log2_size) - 2));
+    end else if (sd_count > 0) begin
+      sd_count <= sd_count - 1;
+      if (sd_count == 1) sd_done <= 1'b1;
+    end
+  end
   logic ring_wr_en;
   logic [RING_AW-1:0] ring_wr_addr;
   logic [RING_W-1:0] ring_wr_data;
@@ -196,6 +214,9 @@ module tb_rdo;
       .o_cu             (cu),
       .o_commit         (commit),
       .o_rollback       (rollback),
+      .o_sd_best_valid  (sd_best_valid),
+      .o_sd_best        (sd_best),
+      .i_sd_done        (sd_done),
       .o_ring_wr_en     (ring_wr_en),
       .o_ring_wr_addr   (ring_wr_addr),
       .o_ring_wr_data   (ring_wr_data),

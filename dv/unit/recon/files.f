@@ -11,6 +11,7 @@ rtl/pred/jr_pred_pkg.sv
 rtl/pred/jr_pred_edge_store.sv
 rtl/recon/jr_recon_blkq.sv
 rtl/recon/jr_recon_nb.sv
+rtl/recon/jr_recon_sd.sv
 rtl/recon/jr_recon.sv
 dv/unit/recon/tb_recon_bench.sv
 dv/unit/recon/tb_recon.sv
