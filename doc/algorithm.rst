@@ -239,7 +239,7 @@ Rough-only decision
 
 A job can ask for the rough decision alone (``JOB_CODING.ROUGH_ONLY``), which skips the decision pass to save power. Every CU is then the largest that the picture edge allows (64x64 inside the picture), its luma mode is the rough best mode of its PU (PU 340 for a 64x64 CU), it is 2Nx2N, and chroma uses DM. Only the reconstruction pass runs.
 
-Not yet built: the same-depth references, the stop rule (early termination), the transform-skip trial, the work limit and the hard bit allowance. Their rules are fixed in this document so that the scheduler and the record format leave room for them.
+Not yet built: the stop rule (early termination), the transform-skip trial, the work limit and the hard bit allowance. Their rules are fixed in this document so that the scheduler and the record format leave room for them.
 
 Measured choices
 ~~~~~~~~~~~~~~~~

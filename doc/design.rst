@@ -82,7 +82,7 @@ Stage 2 has one datapath of one 4x4 block (16 samples) per cycle. jr_pred predic
 
 The stage makes two passes over a CTU that share the datapath.
 
-- The decision pass goes quadrant by quadrant and, inside a quadrant, bottom-up. Its predictions read source samples inside the CTU and final reconstructed samples outside it, so it never waits for a reconstruction. Every PU tries its rough candidates, and each CU level is compared with the sum of its children. The 32x32 evaluation of a quadrant also runs the 64x64 candidates, and the 64x64 cost is summed from those results.
+- The decision pass goes quadrant by quadrant and, inside a quadrant, bottom-up. Every PU tries its rough candidates, and each CU level is compared with the sum of its children. The 32x32 evaluation of a quadrant also runs the 64x64 candidates, and the 64x64 cost is summed from those results. Luma predictions read same-depth references inside the CTU and final reconstructed samples outside it. jr_recon keeps the bottom row and right column of every candidate of the PU in flight, and when jr_rdo names the PU's best candidate it copies that candidate's edge blocks into the edge store of the PU's level (4x4, 8x8, 16x16 or 32x32), where later PUs of the same level find them. A PU's first candidate therefore waits until the PU before it is decided and its edges are copied. The chroma decision still reads source samples inside the CTU.
 - The reconstruction pass codes the decided CUs in z-order from reconstructed samples only. A TU may start only when the neighbour-availability scoreboard shows every sample it reads is reconstructed. The pass derives each CU's QpY as the decoder will, writes the recon buffer and its QpY and TU-edge maps for jr_lf, and writes the CTU's syntax into the coefficient ring. The reconstruction of quadrant q runs under the decision of quadrant q+1, assuming the 64x64 CU loses. When it wins, the speculative work is rolled back.
 
 The top line is written only from a committed CTU, and the above-left corner samples are held in registers, because the next CTU still reads them.
@@ -118,6 +118,9 @@ Storage
    * - Top-line recon, luma and interleaved chroma
      - jr_recon
      - 81,920 bits
+   * - Same-depth luma edge stores, 4 levels, and the edges of one PU's candidates
+     - jr_recon
+     - 112,640 bits in 128 small arrays, plus 2,560 bits
    * - Deblocking four-line buffer and SAO line
      - jr_lf
      - 327,680 bits

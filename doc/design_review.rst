@@ -79,6 +79,14 @@ The architecture was reviewed before design work by reviewers who had only the r
      - serious
      - 64x64 candidates are exempt from the stop rules inside a quadrant and are dropped only between quadrants, for the whole CTU. The work limit treats them the same way.
      - Not yet (early termination not built).
+   * - A work limit that charges the blocks actually issued depends on issue order. A 4x4 PU and a 16x16 rank-3 candidate that are both ready near the budget give different skip sets depending on which goes first, which depends on latencies and on ring stalls behind the coder, so the RTL cannot match the model and the stream changes with the memory seed.
+     - serious
+     - The limit is planned per CTU before stage 2 starts it, from data alone, with every candidate at its full count and the schedule's worst-case stalls (:doc:`algorithm`, Work limit). Early termination only stops candidates that would lose.
+     - Not yet (work limit not built): the same pictures under several memory-latency and ready seeds, and RDO_CAND 4 noise CTUs at QP 0 and 22 where the limit acts, against the model.
+   * - Transform skip tried after a 4x4 PU's comparison adds a second TU latency to every link of the 4x4 chain, about 90 links of 38 cycles against the 2,250 cycles the chain allows.
+     - serious
+     - Transform skip is issued with the PU's candidates, for the rank-1 mode or for every candidate on a second lane, as the model chooses. The specification states how long a ready PU can wait behind a large TU.
+     - Not yet (transform-skip trial not built): the all-4x4 CTU with transform skip enabled, within 6,400 stage-2 cycles in the default build and in RDO_CAND 4.
    * - After an abort during the third of four slices, software drops only the unfinished NAL unit and keeps an IDR picture with half its CTUs.
      - serious
      - RESULT_OFFSET gives the ring offset of the aborted frame's first byte, and software drops everything from there to RING_WPTR (:doc:`interface`, Abort).

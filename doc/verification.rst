@@ -43,7 +43,7 @@ When a frame's result entry arrives, the testbench checks:
 * the result entry: VALID, the expected error flags, the CTU count and the QP sum, and that ``RESULT_OFFSET`` follows the previous frame's last byte in the ring;
 * the decode: the frame's bytes from the ring are written to a file and decoded with ``ffmpeg -v error -i frame.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``). The test fails when ffmpeg prints anything, and the decoded picture must equal the reconstruction that the block wrote back, bit for bit;
 * the reconstruction area: the pad between the picture rows and the stride, filled with a guard pattern beforehand, must be untouched;
-* the model: the stream must equal the model's byte for byte, the reconstruction must equal the model's, and every CTU record must equal the model's line. When the model cannot run, these comparisons count as failures;
+* the model: the stream must equal the model's byte for byte, the reconstruction must equal the model's, and every CTU record must equal the model's line. The model runs with same-depth references in the decision pass (job option ``same_depth`` 1), as the block decides. When the model cannot run, these comparisons count as failures;
 * the per-CTU size: every CTU's coded bits from the coder feedback must be at most 5 x RawCtuBits / 3 (81,920 bits at 8 bits and 102,400 at 10 bits);
 * the stage cycles (below).
 
@@ -80,7 +80,7 @@ A stage starts CTU k when the descriptor of k has been handed to it and it has p
      -
      - at most 6,400
 
-When a CTU finds the rough decision idle (the first CTU of a frame, or after the stage waited for input, or waited more than 32 cycles for its previous output to be taken), its rough figure is the latency from the handover, and it is reported with a ``*`` and without the 4,096 target, only with the 6,400 limit. Back to back, the figure is the initiation interval and must be 4,096 cycles. Every CTU's figures go into ``build/tb/report-<test>.txt`` with its bits and bins, and a CTU that misses a target is marked ``MISS`` there and counts as a failure of the test. The loop filter has no observation point at its output, so its own cycles are not measured.
+When a CTU finds the rough decision idle (the first CTU of a frame, or after the stage waited for input, or waited more than 32 cycles for its previous output to be taken), its rough figure is the latency from the handover, and it is reported with a ``*`` and without the 4,096 target, only with the 6,400 limit. Back to back, the figure is the initiation interval and must be 4,096 cycles. Every CTU's figures go into ``build/tb/report-<test>.txt`` with its bits and bins and the datapath blocks that the 64x64 reuse saved it (``reuse``, 64 for every 64x64 candidate that a quadrant shares with its 32x32 list, 0 for a rough-only CTU), and a CTU that misses a target is marked ``MISS`` there and counts as a failure of the test. The loop filter has no observation point at its output, so its own cycles are not measured.
 
 Tests
 -----
