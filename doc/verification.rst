@@ -80,7 +80,7 @@ A stage starts CTU k when the descriptor of k has been handed to it and it has p
      -
      - at most 6,400
 
-When a CTU finds the rough decision idle (the first CTU of a frame, or after the stage waited for input, or waited more than 32 cycles for its previous output to be taken), its rough figure is the latency from the handover, and it is reported with a ``*`` and without the 4,096 target, only with the 6,400 limit. Back to back, the figure is the initiation interval and must be 4,096 cycles. Every CTU's figures go into ``build/tb/report-<test>.txt`` with its bits and bins and the datapath blocks that the 64x64 reuse saved it (``reuse``, 64 for every 64x64 candidate that a quadrant shares with its 32x32 list, 0 for a rough-only CTU), and a CTU that misses a target is marked ``MISS`` there and counts as a failure of the test. The loop filter has no observation point at its output, so its own cycles are not measured.
+When a CTU finds the rough decision idle (the first CTU of a frame, or after the stage waited for input, or waited more than 32 cycles for its previous output to be taken), its rough figure is the latency from the handover, and it is reported with a ``*`` and without the 4,096 target, only with the 6,400 limit. Back to back, the figure is the initiation interval and must be 4,096 cycles. Every CTU's figures go into ``build/tb/report-<test>.txt`` with its bits and bins and the datapath blocks that the 64x64 reuse saved it (``reuse``, 64 for every 64x64 candidate that a quadrant shares with its 32x32 list, 0 for a rough-only CTU), which must equal ``reuse64`` in the model's work report, and a CTU that misses a target is marked ``MISS`` there and counts as a failure of the test. The loop filter has no observation point at its output, so its own cycles are not measured.
 
 Tests
 -----

@@ -287,6 +287,33 @@ const char *jr_tb_model_record(int slot, int index)
     return model->lines[index];
 }
 
+/* Blocks the model's 64x64 reuse saved in CTU ctu (its work report), or -1 */
+int jr_tb_model_reuse(int slot, int ctu)
+{
+    model_slot *model = &models[slot % SLOTS];
+    if (!model->valid || !model->result.work)
+        return -1;
+    const char *text = model->result.work;
+    size_t size = model->result.work_size;
+    int found = -1;
+    size_t start = 0;
+    for (size_t i = 0; i <= size; i++) {
+        if (i < size && text[i] != '\n')
+            continue;
+        char line[256];
+        size_t length = i - start < sizeof(line) - 1 ? i - start : sizeof(line) - 1;
+        memcpy(line, text + start, length);
+        line[length] = '\0';
+        int address, candidates, blocks, reuse;
+        if (sscanf(line, "ctu %d candidates %d blocks %d reuse64 %d", &address, &candidates,
+                   &blocks, &reuse) == 4 &&
+            address == ctu)
+            found = reuse;
+        start = i + 1;
+    }
+    return found;
+}
+
 /* Byte offset of the n-th start code (n from 0) in the model stream, or -1 */
 int jr_tb_model_nal_offset(int slot, int n)
 {

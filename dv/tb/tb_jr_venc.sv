@@ -52,6 +52,10 @@ module tb_jr_venc;
     input int rdo_candidates
   );
   import "DPI-C" function int jr_tb_model_records(input int slot);
+  import "DPI-C" function int jr_tb_model_reuse(
+    input int slot,
+    input int ctu
+  );
   import "DPI-C" function string jr_tb_model_record(
     input int slot,
     input int index
@@ -699,6 +703,16 @@ module tb_jr_venc;
                 idle_start ? "*" : " ", cycles[2], cycles[3], coder, bits, bin_total, reuse,
                 miss == "" ? "" : {"  MISS", miss});
       if (miss != "") misses++;
+      if (model_ok)
+        check(reuse == jr_tb_model_reuse(job.slot, addr), $sformatf(
+              "%s: CTU %0d reuse saved %0d blocks, model %0d",
+              job.name,
+              addr,
+              reuse,
+              jr_tb_model_reuse(
+                  job.slot, addr
+              )
+              ));
       if (cycles[0] < 0 || cycles[1] < 0 || cycles[2] < 0 || cycles[3] < 0 || coder < 0)
         unmeasured++;
       check(bits >= 0 && bits <= limit_bits, $sformatf(
