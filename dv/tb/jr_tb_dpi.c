@@ -165,10 +165,46 @@ typedef struct {
     int valid;
     int line_count;
     char **lines;
+    int work_count;
+    char **work_lines;
 } model_slot;
 
 static picture sources[SLOTS];
 static model_slot models[SLOTS];
+
+/* Decision options of the model, set once per test from its plusargs */
+static int option_same_depth, option_split_chroma, option_mpm_candidates, option_drop64;
+static int option_work_limit, option_ts_trial;
+
+void jr_tb_model_options(int same_depth, int split_chroma, int mpm_candidates, int drop64,
+                         int work_limit, int ts_trial)
+{
+    option_same_depth = same_depth;
+    option_split_chroma = split_chroma;
+    option_mpm_candidates = mpm_candidates;
+    option_drop64 = drop64;
+    option_work_limit = work_limit;
+    option_ts_trial = ts_trial;
+}
+
+/* Cuts a text into its lines in place */
+static char **split_lines(char *text, size_t size, int *count)
+{
+    *count = 0;
+    for (size_t i = 0; i < size; i++)
+        if (text[i] == '\n')
+            (*count)++;
+    char **lines = (char **)calloc(*count + 1, sizeof(char *));
+    int line = 0;
+    char *start = text;
+    for (size_t i = 0; i < size; i++)
+        if (text[i] == '\n') {
+            text[i] = 0;
+            lines[line++] = start;
+            start = text + i + 1;
+        }
+    return lines;
+}
 
 /* Loads frame number `frame` of a raw NV12 or P010 file into the memory model */
 int jr_tb_source_load(int slot, const char *path, int frame, int width, int height, int p010,
@@ -220,6 +256,9 @@ int jr_tb_model_run(int slot, int qp, int qg_depth, int slice_ctus, int deblock_
     free(model->lines);
     model->lines = NULL;
     model->line_count = 0;
+    free(model->work_lines);
+    model->work_lines = NULL;
+    model->work_count = 0;
 
     jr_model_job job;
     jr_model_defaults(&job);
@@ -242,8 +281,12 @@ int jr_tb_model_run(int slot, int qp, int qg_depth, int slice_ctus, int deblock_
     job.rough_only = rough_only;
     job.rdo_candidates = rdo_candidates;
     job.qp_spread = 0;
-    /* The decision pass predicts from same-depth reconstruction inside the CTU */
-    job.same_depth = 1;
+    job.same_depth = option_same_depth;
+    job.split_chroma = option_split_chroma;
+    job.mpm_candidates = option_mpm_candidates;
+    job.drop64 = option_drop64;
+    job.work_limit = option_work_limit;
+    job.ts_trial = option_ts_trial;
     if (jr_model_check(&job) != 0) {
         printf("the model refuses the job\n");
         return -1;
@@ -256,20 +299,10 @@ int jr_tb_model_run(int slot, int qp, int qg_depth, int slice_ctus, int deblock_
     model->valid = 1;
 
     /* one string per CTU line */
-    char *text = model->result.records;
-    size_t size = model->result.records_size;
-    for (size_t i = 0; i < size; i++)
-        if (text[i] == '\n')
-            model->line_count++;
-    model->lines = (char **)calloc(model->line_count + 1, sizeof(char *));
-    int line = 0;
-    char *start = text;
-    for (size_t i = 0; i < size; i++)
-        if (text[i] == '\n') {
-            text[i] = 0;
-            model->lines[line++] = start;
-            start = text + i + 1;
-        }
+    model->lines = split_lines(model->result.records, model->result.records_size,
+                               &model->line_count);
+    model->work_lines = split_lines(model->result.work, model->result.work_size,
+                                    &model->work_count);
     return 0;
 }
 
@@ -291,27 +324,26 @@ const char *jr_tb_model_record(int slot, int index)
 int jr_tb_model_reuse(int slot, int ctu)
 {
     model_slot *model = &models[slot % SLOTS];
-    if (!model->valid || !model->result.work)
+    if (!model->valid)
         return -1;
-    const char *text = model->result.work;
-    size_t size = model->result.work_size;
     int found = -1;
-    size_t start = 0;
-    for (size_t i = 0; i <= size; i++) {
-        if (i < size && text[i] != '\n')
-            continue;
-        char line[256];
-        size_t length = i - start < sizeof(line) - 1 ? i - start : sizeof(line) - 1;
-        memcpy(line, text + start, length);
-        line[length] = '\0';
+    for (int i = 0; i < model->work_count; i++) {
         int address, candidates, blocks, reuse;
-        if (sscanf(line, "ctu %d candidates %d blocks %d reuse64 %d", &address, &candidates,
-                   &blocks, &reuse) == 4 &&
+        if (sscanf(model->work_lines[i], "ctu %d candidates %d blocks %d reuse64 %d", &address,
+                   &candidates, &blocks, &reuse) == 4 &&
             address == ctu)
             found = reuse;
-        start = i + 1;
     }
     return found;
+}
+
+/* The model's decision-pass work of one CTU, as its work report has it */
+const char *jr_tb_model_work(int slot, int index)
+{
+    model_slot *model = &models[slot % SLOTS];
+    if (!model->valid || index < 0 || index >= model->work_count)
+        return "";
+    return model->work_lines[index];
 }
 
 /* Byte offset of the n-th start code (n from 0) in the model stream, or -1 */
