@@ -387,6 +387,23 @@ int jr_tb_model_qp_sum(int slot)
     return sum;
 }
 
+/* Blocks the model's 64x64 reuse saved in CTU ctu (its work report), or -1 */
+int jr_tb_model_reuse(int slot, int ctu)
+{
+    model_slot *model = &models[slot % SLOTS];
+    if (!model->valid)
+        return -1;
+    int found = -1;
+    for (int i = 0; i < model->work_count; i++) {
+        int address, candidates, blocks, reuse;
+        if (sscanf(model->work_lines[i], "ctu %d candidates %d blocks %d reuse64 %d", &address,
+                   &candidates, &blocks, &reuse) == 4 &&
+            address == ctu)
+            found = reuse;
+    }
+    return found;
+}
+
 /* The model's decision-pass work of one CTU, as its work report has it */
 const char *jr_tb_model_work(int slot, int index)
 {

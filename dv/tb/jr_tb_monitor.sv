@@ -20,6 +20,7 @@ module jr_tb_monitor
     input jr_ctu_desc_t i_s2_desc,
     input logic         i_lf_done,
     input jr_ctu_desc_t i_lf_desc,
+    input int           i_s2_reuse,
 
     input logic               i_ring_wr_en,
     input logic [RING_AW-1:0] i_ring_wr_addr,
@@ -58,6 +59,7 @@ module jr_tb_monitor
   longint                now = 0;
   stage_t                stages            [NUM_STAGES]                 [int];
   ctu_fb_t               feedback          [int];
+  int                    reuse             [int];
   string                 records           [int]                        [$];
   int                    record_errors = 0;
   longint                last_out          [NUM_STAGES];
@@ -88,6 +90,11 @@ module jr_tb_monitor
       int keys[$];
       foreach (feedback[k]) if (k / 8192 == tag) keys.push_back(k);
       foreach (keys[i]) feedback.delete(keys[i]);
+    end
+    begin
+      int keys[$];
+      foreach (reuse[k]) if (k / 8192 == tag) keys.push_back(k);
+      foreach (keys[i]) reuse.delete(keys[i]);
     end
     records.delete(tag);
   endfunction
@@ -166,6 +173,9 @@ module jr_tb_monitor
         end
       end
       if (i_s2_valid) stage_out(STAGE_S2, key(i_s2_desc.tag, i_s2_desc.addr), i_s2_desc.pass1);
+      // Blocks the 64x64 reuse saved, held by stage 2 while its CTU is handed on
+      if (i_s2_valid && i_s2_ready && !i_s2_desc.pass1)
+        reuse[key(i_s2_desc.tag, i_s2_desc.addr)] = i_s2_reuse;
 
       // The loop filter starts a CTU at its handoff and names it when it finishes
       if (i_s2_valid && i_s2_ready) stage_in(STAGE_LF, key(i_s2_desc.tag, i_s2_desc.addr));

@@ -70,6 +70,10 @@ module tb_jr_venc;
   import "DPI-C" function int jr_tb_model_records(input int slot);
   import "DPI-C" function int jr_tb_model_stream_bytes(input int slot);
   import "DPI-C" function int jr_tb_model_qp_sum(input int slot);
+  import "DPI-C" function int jr_tb_model_reuse(
+    input int slot,
+    input int ctu
+  );
   import "DPI-C" function string jr_tb_model_record(
     input int slot,
     input int index
@@ -280,6 +284,7 @@ module tb_jr_venc;
       .i_s2_desc        (u_dut.s2_desc),
       .i_lf_done        (u_dut.lf_ctu_done),
       .i_lf_desc        (u_dut.lf_ctu_desc),
+      .i_s2_reuse       (int'(u_dut.u_rdo.last_reuse_blocks_r)),
       .i_ring_wr_en     (u_dut.ring_wr_en),
       .i_ring_wr_addr   (u_dut.ring_wr_addr),
       .i_ring_wr_data   (u_dut.ring_wr_data),
@@ -711,15 +716,15 @@ module tb_jr_venc;
     // Per-CTU size and stage cycles
     $fdisplay(report, "%s: %0dx%0d %s QP %0d, %0d bytes", job.name, job.width, job.height,
               job.p010 ? "P010" : "NV12", job.qp, result.bytes);
-    $fdisplay(
-        report,
-        "  ctu    fetch    rough       rc   stage2   loop filter    coder     bits     bin_total");
+    $fdisplay(report,
+              "  ctu    fetch    rough       rc   stage2   loop filter    coder     bits     bin_total    reuse");
     for (int addr = 0; addr < ctus; addr++) begin
       int k = tag * 8192 + addr;
       longint cycles[5];
       int bits = -1;
       int bin_total = -1;
       int coder = -1;
+      int reuse = u_mon.reuse.exists(k) ? u_mon.reuse[k] : -1;
       string miss = "";
       bit idle_start;
       for (int s = 0; s < 5; s++)
@@ -745,10 +750,14 @@ module tb_jr_venc;
               "%s: CTU %0d takes %0d stage-2 cycles, target 6400", job.name, addr, cycles[3]));
       if (coder < 0 || coder > 6400) miss = {miss, " coder"};
       if (bits < 0 || bits > limit_bits) miss = {miss, " size"};
-      $fdisplay(report, "  %3d %8d %8d%s %8d %8d %13d %8d %8d %8d%s", addr, cycles[0], cycles[1],
-                idle_start ? "*" : " ", cycles[2], cycles[3], cycles[4], coder, bits, bin_total,
-                miss == "" ? "" : {"  MISS", miss});
+      $fdisplay(report, "  %3d %8d %8d%s %8d %8d %13d %8d %8d %8d %8d%s", addr, cycles[0],
+                cycles[1], idle_start ? "*" : " ", cycles[2], cycles[3], cycles[4], coder, bits,
+                bin_total, reuse, miss == "" ? "" : {"  MISS", miss});
       if (miss != "") misses++;
+      if (model_ok)
+        check(reuse == jr_tb_model_reuse(job.slot, addr), $sformatf(
+              "%s: CTU %0d reuse saved %0d blocks, model %0d", job.name, addr, reuse,
+              jr_tb_model_reuse(job.slot, addr)));
       if (cycles[0] < 0 || cycles[1] < 0 || cycles[2] < 0 || cycles[3] < 0 || cycles[4] < 0 ||
           coder < 0)
         unmeasured++;
@@ -914,7 +923,9 @@ module tb_jr_venc;
     void'($value$plusargs("report=%s", report_path));
     void'($urandom(seed));
     begin
-      int same_depth = 0, split_chroma = 0, mpm_candidates = 0, drop64 = 0, work_limit = 0;
+      // The block decides on same-depth references, so the model does too unless a test
+      // asks for the first build's source references
+      int same_depth = 1, split_chroma = 0, mpm_candidates = 0, drop64 = 0, work_limit = 0;
       int ts_trial = 0;
       void'($value$plusargs("same_depth=%d", same_depth));
       void'($value$plusargs("split_chroma=%d", split_chroma));
