@@ -162,7 +162,7 @@ Prediction follows H.265 clause 8.4.4.2, including reference substitution, the [
 Availability uses the z-scan rule of H.265 clause 6.4.1 (positions, picture edges and slices). The two passes of stage 2 differ only in the sample values:
 
 - In the reconstruction pass every reference sample is a reconstructed sample.
-- In the decision pass, a reference sample outside the current CTU is the final reconstructed sample (left CTU column, top line). Inside the CTU it is the same-depth reconstruction of the fine decision (see Same-depth references). The first build read the source sample there instead, and the model keeps that as its default (``same_depth`` 0) until the RTL follows.
+- In the decision pass, a reference sample outside the current CTU is the final reconstructed sample (left CTU column, top line). Inside the CTU it is the same-depth reconstruction of the fine decision (see Same-depth references). The first build read the source sample there instead, which the model still offers as ``same_depth`` 0 for measurements.
 
 Chroma prediction modes are DM (``intra_chroma_pred_mode`` 4) and planar, vertical, horizontal and DC (0 to 3), each replaced by mode 34 when it equals the luma mode (H.265 table 8-2). For an NxN CU the chroma DM is the mode of the first 4x4 luma PU.
 
@@ -342,7 +342,7 @@ Not yet built: the stop rule (early termination), the transform-skip trial, the 
 Measured choices
 ~~~~~~~~~~~~~~~~
 
-Three changes to the first build's decision pass were measured in the model, alone and together, with ``make model-bdrate MODEL_OPTIONS="..."`` (RDO_CAND 3, the other job fields at their defaults, QP 22, 27, 32 and 37 on the four pictures of that target, mean BD-rate against the exhaustive decision). The target is a mean YUV BD-rate of at most 3.0%.
+Three changes to the first build's decision pass were measured in the model, alone and together, with ``make model-bdrate MODEL_OPTIONS="..."`` (RDO_CAND 3, the other job fields at their defaults, QP 22, 27, 32 and 37 on the four pictures of that target, mean BD-rate against the exhaustive decision). They were measured before SAO was built, when every CTU coded SAO as off. The target is a mean YUV BD-rate of at most 3.0%.
 
 .. list-table::
    :header-rows: 1
@@ -352,7 +352,7 @@ Three changes to the first build's decision pass were measured in the model, alo
      - BD-rate, luma
      - BD-rate, YUV 6:1:1
    * - first build
-     - (none)
+     - ``--same-depth 0``
      - 8.32%
      - 7.72%
    * - same-depth references
@@ -360,11 +360,11 @@ Three changes to the first build's decision pass were measured in the model, alo
      - 5.51%
      - 5.05%
    * - chroma cost in the split decisions
-     - ``--split-chroma 1``
+     - ``--same-depth 0 --split-chroma 1``
      - 8.68%
      - 8.03%
    * - missing MPMs added
-     - ``--mpm-candidates 3``
+     - ``--same-depth 0 --mpm-candidates 3``
      - 7.82%
      - 7.30%
    * - same-depth and chroma cost
@@ -376,7 +376,7 @@ Three changes to the first build's decision pass were measured in the model, alo
      - 4.39%
      - 4.13%
    * - chroma cost and MPMs
-     - ``--split-chroma 1 --mpm-candidates 3``
+     - ``--same-depth 0 --split-chroma 1 --mpm-candidates 3``
      - 7.72%
      - 7.10%
    * - all three

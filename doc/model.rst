@@ -105,8 +105,8 @@ Command line
      - model only: SAO parameters from a fixed table of cases in place of the decision, starting at case N (see SAO records)
      - 0
    * - ``--same-depth``
-     - decision pass on same-depth reconstruction inside the CTU
-     - 0
+     - decision pass on same-depth reconstruction inside the CTU (0 for the first build's source references)
+     - 1
    * - ``--split-chroma``
      - DM chroma cost of each level's best luma candidate in the split decisions
      - 0

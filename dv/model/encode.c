@@ -672,6 +672,7 @@ void jr_model_defaults(jr_model_job *job)
     job->sao_chroma = 1;
     job->quant_offset = 171;
     job->rdo_candidates = 3;
+    job->same_depth = 1;
 }
 
 int jr_model_check(const jr_model_job *job)
