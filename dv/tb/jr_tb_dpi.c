@@ -209,25 +209,6 @@ void jr_tb_model_options(int same_depth, int split_chroma, int mpm_candidates, i
     option_ts_trial = ts_trial;
 }
 
-/* Cuts a text into its lines in place */
-static char **split_lines(char *text, size_t size, int *count)
-{
-    *count = 0;
-    for (size_t i = 0; i < size; i++)
-        if (text[i] == '\n')
-            (*count)++;
-    char **lines = (char **)calloc(*count + 1, sizeof(char *));
-    int line = 0;
-    char *start = text;
-    for (size_t i = 0; i < size; i++)
-        if (text[i] == '\n') {
-            text[i] = 0;
-            lines[line++] = start;
-            start = text + i + 1;
-        }
-    return lines;
-}
-
 /* Loads frame number `frame` of a raw NV12 or P010 file into the memory model */
 int jr_tb_source_load(int slot, const char *path, int frame, int width, int height, int p010,
                       uint32_t luma_addr, uint32_t chroma_addr, uint32_t stride)
