@@ -99,7 +99,9 @@ test-top-frame-sizes-$(1): tb-prepare-b10w4096c3
 endef
 $(foreach part,$(FRAME_SIZE_PARTS),$(eval $(call frame_size_part,$(part))))
 
-TOP_TESTS += test-top-frame-sizes
+# The parts run as tests of their own, so each gets the test runner's time limit. The
+# summary runs them again and prints the deviations.
+TOP_TESTS += $(addprefix test-top-frame-sizes-,$(FRAME_SIZE_PARTS))
 .PHONY: test-top-frame-sizes
 test-top-frame-sizes: tb-prepare-b10w4096c3
 	@rm -f $(addprefix $(TB_OUT)/sizes-,$(addsuffix .txt,$(FRAME_SIZE_PARTS))) \
