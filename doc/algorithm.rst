@@ -426,7 +426,7 @@ No set reaches 3.0%. The chroma cost makes every set worse or leaves it unchange
      - 6,242
      - 52.2%
 
-The block counts come from the model's work report (see the reference model document) over the BD-rate pictures at the four QPs. The adopted set is the same-depth references alone, at 5.05%, which misses the target.
+The block counts come from the model's work report (see the reference model document) over the BD-rate pictures at the four QPs. The adopted set is the same-depth references alone, at 5.05%, which misses the target. With SAO built and the adopted set as the model's default, ``make model-bdrate`` measures 4.89% (luma 5.32%).
 
 Transform skip was measured with ``BDRATE_OPTIONS="--transform-skip 1"``, which enables it for both encodes, so that the exhaustive decision also tries every 4x4 mode with and without it. Trying it on every candidate is clearly better than on the rank-1 candidate alone, mostly on the synthetic testsrc2 pictures, and we recommend the second quantise and rate lane that it needs. On that lane the trials run beside the candidates' own blocks and issue nothing more, while the rank-1 trial issues 256 more blocks per CTU:
 

@@ -20,8 +20,10 @@ jr_rc            jr_pred             |  SAO parameters                          
 ## Features
 
 - 64x64 CTUs, CUs from 64x64 to 8x8 with the 4x4 NxN partition, TBs from 32x32 to 4x4.
-- Rough mode decision on source samples in a nine-lane engine, and a fine rate-distortion decision in stage 2.
-- CABAC coding of every CTU syntax element, deblocking, SAO syntax (coded as off), fixed-QP operation with quantization groups and cu_qp_delta.
+- Rough mode decision on source samples in a nine-lane engine.
+- A fine decision in stage 2 on same-depth reconstructed references, from the rough candidates of every PU from 4x4 to 32x32, with the 64x64 CU costed from the quadrants' 32x32 evaluations.
+- CABAC coding of every CTU syntax element, deblocking, and SAO with its own decision (band offset, four edge classes, merge left and up).
+- Rate control: QG QPs from the rough SATD and the coded sizes, with cu_qp_delta, and small frames coded in two passes. Fixed-QP operation is kept.
 - A rough-only mode that skips the fine decision.
 - APB4 registers with a four-deep job queue, a result FIFO, level interrupts and abort.
 - Build parameters BIT_DEPTH (8, 10), MAX_PIC_WIDTH (1920, 4096) and RDO_CAND (2 to 4). The default build is 10, 4096 and 3.
@@ -49,7 +51,7 @@ The test command, which CI runs through `.ci/run`, is:
 make ci
 ```
 
-It runs `make lint` (Verilator and slang on every shipped build), `make elab` (synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets), `make formal` (the proofs), `make mutants` (the planted faults, each against its unit test) and `make test` (every unit and top-level test, in parallel, ending with a `N passed, M failed` line). Tests named in `dv/known_failures.txt` run but do not fail the check, and each stands in the known issues. ffmpeg comes from Debian's package and `.ci/run` installs it. The tools and their versions are listed in [tools/README.rst](tools/README.rst).
+It runs `make lint` (Verilator and slang on every shipped build), `make elab` (synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets), `make formal` (the proofs), `make mutants` (the planted faults, each against its unit test) and `make test` (every unit and top-level test, in parallel, ending with a `N passed, M failed, K known failures` line). `make synth`, `make clock-enable` and `make power` run outside CI. Tests named in `dv/known_failures.txt` run but do not fail the check, and each stands in the known issues. ffmpeg comes from Debian's package and `.ci/run` installs it. The tools and their versions are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -58,16 +60,20 @@ Each figure was measured by the make target named beside it. The targets are the
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
 | Streams that ffmpeg decodes to the RTL's written-back reconstruction, bit for bit | every stream of the top-level tests | every stream | `make test` (test-top-*) |
-| Streams, reconstructions and per-CTU records equal to the reference model | every frame of the top-level tests | every frame | `make test` (test-top-*) |
+| Streams, reconstructions, per-CTU records and SAO parameters equal to the reference model | every frame of the top-level tests | every frame | `make test` (test-top-*) |
 | Rough decision per CTU | 4,096 cycles initiation interval | 4,096 | `make test-unit-rmd` |
 | Prefetch per CTU at 100-cycle read latency | at most 1,334 (NV12) and 1,394 (P010) cycles | 1,600 | `make test-unit-fetch` |
 | Stage 2 per CTU, rough-only decision | 1,213 cycles for a 64x64 CU | 6,400 | `make test-top-frame-416x240` |
-| Stage 2 per CTU, full decision | up to 8,893 cycles | 6,400 (missed) | `make test-top-cycle-targets-decision` |
+| Stage 2 per CTU, full decision | 19,400 to 22,500 cycles | 6,400 (missed) | `make test-top-decision-64` |
 | Coder per CTU | up to 7,972 cycles (10,359 bins) | 6,400 (missed) | `make test-top-cycle-targets-rough` |
-| Loop filter per CTU | at most 1,661 cycles | 3,500 | `make test-unit-lf` |
-| Transform path latency, 4x4 / 8x8 / 16x16 / 32x32 | 13 / 41 / 89 / 281 cycles | 16 / 28 / 70 / 230 with prediction and reconstruction (missed from 8x8) | `make test-unit-xfm` |
-| BD-rate against the exhaustive 35-mode RDO, on the reference model | 7.7% | 3.0% (missed) | `make model-bdrate` |
+| Loop filter per CTU, SAO included | 1,600 to 2,600 cycles, write-back stalls included | 3,500 | `make test` (test-top-* report files) |
+| SAO decision after the loop filter takes a CTU | at most 1,180 cycles | 1,200 | `make test-top-sao-merge` |
+| Transform path latency, 4x4 / 8x8 / 16x16 / 32x32 | 13 / 34 / 82 / 274 cycles | 16 / 28 / 70 / 230 with prediction and reconstruction (missed from 8x8) | `make test-unit-xfm` |
+| BD-rate against the exhaustive 35-mode RDO, on the reference model | 4.89% (YUV 6:1:1) | 3.0% (missed) | `make model-bdrate` |
+| Frame size against target, two passes | within 5% from four CTUs up, up to 15.9% off for one- and two-CTU frames, noise 34% to 63% under | within 5%, never over the cap | `make test-top-frame-sizes-*` (the six parts) |
+| Clock enables asserted, share of register-cycles | 70.3% | at most 40% (missed) | `make clock-enable` |
+| Synthesis of the default build at 400 MHz, slow corner | 2,266,574 cells, worst slack -216 ps | no negative slack (missed) | `make synth` |
 | Formal proofs (scoreboard, slot FIFO order, coder range) | 3 of 3 proved, unbounded | all | `make formal` |
 | Planted faults caught | 24 of 30 | 30, at most two waived | `make mutants` |
 
-Not measured yet: frame sizes against their targets (rate control is not built), the clock-enable share of register-cycles, power, line and branch coverage, synthesis timing and layout. The misses and their reasons are in [doc/known_issues.rst](doc/known_issues.rst).
+Not measured yet: power (the `make power` figure has no clock tree), line and branch coverage, and layout. The synthesis figures were taken before the same-depth decision and SAO were merged. The misses and their reasons are in [doc/known_issues.rst](doc/known_issues.rst).
