@@ -95,3 +95,15 @@ The architecture was reviewed before design work by reviewers who had only the r
      - serious
      - Transform skip issues with the PU's candidates and never after their comparison.
      - ``test-top-decision-all4x4-ts`` and ``test-top-decision-all4x4-ts-c4``: the all-4x4 CTU with transform skip enabled, within 6,400 stage-2 cycles.
+   * - With the coder lagging the loop filter by a CTU and counted from the SAO point, a noise CTU that fills a 6,400-cycle coder allowance leaves stage 3 about 6,800 cycles after entering it, while every reported count passes.
+     - serious
+     - Stage 3 works on one CTU and is counted from the loop filter's start to the coder's last bin. The specification states D_max (1,200 cycles), and the coder budget is 6,400 less D_max, the fixed cost and the worst-case SAO syntax.
+     - Not yet: stage 3 on one CTU and the stage-3 count are not built. The SAO decision point is checked against D_max in every SAO test.
+   * - The coder allowance reserves nothing for syntax still to come. 10-bit noise at QP 0, all 4x4, fills the budget after about 12 CUs, and the other 52 CUs' modes, part modes and cbf flags add about 1,000 cycles.
+     - serious
+     - Worst-case non-residual coder cycles are charged before any residual, with the decided partition where known and all-4x4 CUs with five-bin modes for quadrants not yet decided, released as quadrants are decided and rolled back when the 64x64 CU wins.
+     - Not yet: the coder allowance is not built. ``test-top-rc-noise-qp0`` codes 10-bit noise at QP 0 and is the case to check once it is.
+   * - The coder count leaves out segment breaks that only the coder decides. With a 1,400-byte limit and noise at QP 22 a break falls before every CTU, and each CTU takes 6,400 cycles plus the break. Slice starts and ends are also uncharged.
+     - serious
+     - With a byte limit set, every CTU is charged one dependent-segment break, and CTUs that start or end a slice are charged the flush and context initialisation.
+     - Not yet: byte-limited segments and the coder allowance are not built.
