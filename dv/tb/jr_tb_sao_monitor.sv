@@ -19,6 +19,7 @@ module jr_tb_sao_monitor
     int     addr;
     longint accepted;
     longint offered;
+    bit     pass1;
   } ctu_key_t;
 
   // The loop filter takes CTUs in the order stage 2 hands them over, and gives one
@@ -39,12 +40,15 @@ module jr_tb_sao_monitor
       pending.delete();
     end else begin
       if (i_sao_valid && pending.size() != 0 && pending[0].offered < 0) pending[0].offered = now;
-      if (i_s2_valid && i_s2_ready && !i_s2_desc.pass1)
-        pending.push_back('{int'(i_s2_desc.tag), int'(i_s2_desc.addr), now, -1});
+      // First-pass CTUs also get parameters, which are dropped when they come out
+      if (i_s2_valid && i_s2_ready)
+        pending.push_back('{int'(i_s2_desc.tag), int'(i_s2_desc.addr), now, -1, i_s2_desc.pass1});
       if (i_sao_valid && i_sao_ready) begin
         if (pending.size() == 0) begin
           $display("sao monitor: parameters without a CTU handed to the loop filter");
           orphans++;
+        end else if (pending[0].pass1) begin
+          void'(pending.pop_front());
         end else begin
           ctu = pending.pop_front();
           if (ctu.addr == 0) begin
