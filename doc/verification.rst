@@ -155,7 +155,7 @@ Each test is a make target, and ``make test`` runs them all. Tests of the defaul
      - The APB test in an 8-bit build, including the FORMAT refusal of P010
      - Build parameters
    * - ``test-top-frame-sizes``
-     - Rate control in two passes (``TWO_PASS`` 64, job QP 32) on testsrc2, mandelbrot and noise at 64x64, 100x58, 200x120 and 416x240, in NV12 and P010, at two targets each: halfway between the model's fixed-QP sizes at QP 26 and 27, and at QP 36 and 37. The cap is 1/8 above the target. The six parts (``test-top-frame-sizes-testsrc2-nv12`` and so on) run ``JOBS`` at a time and take about 11 minutes two at a time, then ``dv/tb/frame_sizes.py`` prints every frame's deviation and the worst one into ``build/tb/report-frame-sizes.txt``. It fails when a part fails or a frame passes its cap.
+     - Rate control in two passes (``TWO_PASS`` 64, job QP 32) on testsrc2, mandelbrot and noise at 64x64, 100x58, 200x120 and 416x240, in NV12 and P010, at two targets each: halfway between the model's fixed-QP sizes at QP 26 and 27, and at QP 36 and 37. The cap is 1/8 above the target. The six parts (``test-top-frame-sizes-testsrc2-nv12`` and so on) run ``JOBS`` at a time and take 6 to 11 minutes two at a time, then ``dv/tb/frame_sizes.py`` prints every frame's deviation and the worst one into ``build/tb/report-frame-sizes.txt``. It fails when a part fails or a frame passes its cap.
      - Frame sizes against target and cap, two-pass frames (review case 9)
    * - ``test-top-rc-one-pass``, ``-slices``
      - Testsrc2 416x240 with ``TWO_PASS`` 0, and mandelbrot 200x120 in slices of three CTUs with QG depth 1 in two passes
