@@ -6,9 +6,10 @@ import os
 import re
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-TOTAL = re.compile(r"^Total\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)")
+GROUP = re.compile(r"^(Sequential|Combinational|Clock|Macro|Pad|Total)\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)")
 MODULE_START = re.compile(r"^module\s+(\S+)\s*\(")
 FREE_CLOCK = ["jr_axi_wr_arb"]
 
@@ -47,12 +48,17 @@ def unit_power(module, files, out_dir):
                                 stdout=handle, stderr=subprocess.STDOUT, env=environment).returncode
     if status != 0:
         fail(f"the timer failed on {module} (see {log})")
+    groups = {}
     for line in log.read_text().splitlines():
-        total = TOTAL.match(line)
-        if total:
-            internal, switching, leakage, whole = (float(v) for v in total.groups())
-            return internal + switching, leakage
-    fail(f"{log} has no power total")
+        group = GROUP.match(line)
+        if group:
+            groups[group.group(1)] = [float(v) for v in group.groups()[1:]]
+    if sorted(groups) != sorted(["Sequential", "Combinational", "Clock", "Macro", "Pad", "Total"]):
+        fail(f"{log} lacks part of the power report")
+    # Internal and switching power of cells and of macros, and all leakage
+    macro = groups["Macro"][0] + groups["Macro"][1]
+    cells = groups["Total"][0] + groups["Total"][1] - macro
+    return cells, macro, groups["Total"][2]
 
 
 def main():
@@ -70,19 +76,27 @@ def main():
 
     out_dir.mkdir(parents=True, exist_ok=True)
     files = split_netlist(netlist, out_dir)
-    lines = [f"{'unit':<15}{'enabled':>9}{'dynamic mW':>12}{'leakage mW':>12}{'total mW':>10}"]
-    sums = [0.0, 0.0]
-    for module, share in shares.items():
+    for module in shares:
         if module not in files:
             fail(f"the netlist has no module {module}")
-        dynamic, leakage = unit_power(module, files, out_dir)
-        dynamic *= share
-        sums[0] += dynamic
-        sums[1] += leakage
-        lines.append(f"{module:<15}{share:>9.1%}{dynamic * 1e3:>12.3f}{leakage * 1e3:>12.3f}"
-                     f"{(dynamic + leakage) * 1e3:>10.3f}")
-    lines.append(f"{'total':<15}{'':>9}{sums[0] * 1e3:>12.3f}{sums[1] * 1e3:>12.3f}"
-                 f"{(sums[0] + sums[1]) * 1e3:>10.3f}")
+
+    # Two timers at once, the largest units first, to keep within memory
+    order = sorted(shares, key=lambda module: -files[module].stat().st_size)
+    with ThreadPoolExecutor(max_workers=2) as pool:
+        results = dict(zip(order, pool.map(lambda module: unit_power(module, files, out_dir),
+                                           order)))
+
+    lines = [f"{'unit':<15}{'enabled':>9}{'cells mW':>10}{'macros mW':>11}{'leakage mW':>12}"
+             f"{'total mW':>10}"]
+    sums = [0.0, 0.0, 0.0]
+    for module, share in shares.items():
+        cells, macro, leakage = results[module]
+        parts = [cells * share, macro * share, leakage]
+        sums = [a + b for a, b in zip(sums, parts)]
+        lines.append(f"{module:<15}{share:>9.1%}{parts[0] * 1e3:>10.2f}{parts[1] * 1e3:>11.2f}"
+                     f"{parts[2] * 1e3:>12.2f}{sum(parts) * 1e3:>10.2f}")
+    lines.append(f"{'total':<15}{'':>9}{sums[0] * 1e3:>10.2f}{sums[1] * 1e3:>11.2f}"
+                 f"{sums[2] * 1e3:>12.2f}{sum(sums) * 1e3:>10.2f}")
     for path in files.values():
         path.unlink()
     text = "\n".join(lines) + "\n"
