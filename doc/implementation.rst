@@ -187,3 +187,87 @@ Power
 -----
 
 ``make power`` times each unit of the synthesized netlist for power with OpenSTA (``syn/power.tcl``) at the slow corner, with the unit's clock running in every cycle and its inputs toggling at 0.1 per cycle. A gated unit does not switch while its clock is stopped, so the unit's internal and switching power is scaled by the share of cycles its clock was enabled in ``make clock-enable``, and its leakage is taken whole. There is no clock tree yet, so the figure holds the clock pins of the flops but not the tree's buffers.
+
+``make power`` prints the table below (``build/power/units/power.txt``). It took about 96 minutes on a loaded machine, most of it in the three largest units. The design draws 1,204 mW at the slow corner: 192 mW of cell switching and internal power, 927 mW of macro internal power and 85 mW of leakage. The macro figure is an upper bound, because the fakeram libraries charge internal power on every clock edge whether or not the macro is selected, so selecting a macro only on access does not show in it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Clock enabled
+     - Cells (mW)
+     - Macros (mW)
+     - Leakage (mW)
+     - Total (mW)
+   * - jr_regs
+     - 100.0%
+     - 1.17
+     - 0.00
+     - 0.02
+     - 1.19
+   * - jr_fetch
+     - 89.1%
+     - 2.56
+     - 149.56
+     - 20.15
+     - 172.26
+   * - jr_rmd
+     - 87.2%
+     - 16.43
+     - 63.83
+     - 6.86
+     - 87.12
+   * - jr_rc
+     - 81.3%
+     - 0.04
+     - 0.00
+     - 0.00
+     - 0.04
+   * - jr_pred
+     - 87.2%
+     - 3.49
+     - 60.08
+     - 4.31
+     - 67.88
+   * - jr_xfm
+     - 18.8%
+     - 15.25
+     - 17.79
+     - 6.66
+     - 39.70
+   * - jr_recon
+     - 88.2%
+     - 129.17
+     - 369.24
+     - 26.84
+     - 525.25
+   * - jr_rdo
+     - 87.2%
+     - 15.10
+     - 15.03
+     - 1.33
+     - 31.47
+   * - jr_lf
+     - 91.9%
+     - 4.82
+     - 166.19
+     - 13.49
+     - 184.50
+   * - jr_cabac
+     - 98.7%
+     - 2.30
+     - 85.01
+     - 5.20
+     - 92.52
+   * - jr_nal
+     - 98.9%
+     - 1.57
+     - 0.00
+     - 0.02
+     - 1.59
+   * - jr_axi_wr_arb
+     - 100.0%
+     - 0.06
+     - 0.00
+     - 0.00
+     - 0.07
