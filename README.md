@@ -73,7 +73,8 @@ Each figure was measured by the make target named beside it. The targets are the
 | Frame size against target, two passes | within 5% from four CTUs up, up to 15.9% off for one- and two-CTU frames, noise 34% to 63% under | within 5%, never over the cap | `make test-top-frame-sizes-*` (the six parts) |
 | Clock enables asserted, share of register-cycles | 70.3% | at most 40% (missed) | `make clock-enable` |
 | Synthesis of the default build at 400 MHz, slow corner | 2,266,574 cells, worst slack -216 ps | no negative slack (missed) | `make synth` |
+| Power at the slow corner, from the unit timings scaled by the clock-enable shares | 1,204 mW (927 mW of it macros, an upper bound) | none stated | `make power` |
 | Formal proofs (scoreboard, slot FIFO order, coder range) | 3 of 3 proved, unbounded | all | `make formal` |
 | Planted faults caught | 24 of 30 | 30, at most two waived | `make mutants` |
 
-Not measured yet: power (the `make power` figure has no clock tree), line and branch coverage, and layout. The synthesis figures were taken before the same-depth decision and SAO were merged. The misses and their reasons are in [doc/known_issues.rst](doc/known_issues.rst).
+Not measured yet: line and branch coverage, and layout. The power figure has no clock tree, and the macro libraries charge every clock edge whether or not a macro is selected. The synthesis figures were taken before the same-depth decision and SAO were merged. The misses and their reasons are in [doc/known_issues.rst](doc/known_issues.rst).
