@@ -17,7 +17,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - Their caps lie below the size at the highest QP that rate control may pick, so only the hard bit allowance can hold them.
    * - Frame sizes within 5% of target
      - target missed
-     - Over the six parts of ``make test-top-frame-sizes`` (``make test-top-frame-sizes-testsrc2-nv12`` and so on, two passes, job QP 32), frames of four CTUs or more are within 5% (416x240 within 1.4%), but frames of one or two CTUs miss by up to 16% (mandelbrot 100x58 P010 at the QP 36 target, -15.9%), because one correction with a fixed slope cannot follow content whose size changes at another rate per QP. Noise frames come out 34% to 63% under target, because the coder floor holds them at the job QP plus 12. A single-pass frame (more CTUs than ``JOB_QP.TWO_PASS``) missed by 17.4% in ``test-top-rc-one-pass``.
+     - Over the 48 frames of ``make test-top-frame-sizes`` (two passes, job QP 32, measured before the same-depth decision was merged), 26 miss 5% and none passes its cap. Frames of four CTUs or more are within 5% (416x240 within 1.4%), but frames of one or two CTUs miss by up to 16% (mandelbrot 100x58 P010 at the QP 36 target, -15.9%), because one correction with a fixed slope cannot follow content whose size changes at another rate per QP. Noise frames come out 34% to 63% under target, because the coder floor holds them at the job QP plus 12. A single-pass frame (more CTUs than ``JOB_QP.TWO_PASS``) missed by 17.4% in ``test-top-rc-one-pass``.
    * - Rate-control ratios
      - differs from the architecture
      - The architecture names a reciprocal table for the ratios. jr_rc takes every ratio as a difference of log2 values from a table instead, which also needs no divider (algorithm document, Rate control).

@@ -70,7 +70,7 @@ Each figure was measured by the make target named beside it. The targets are the
 | SAO decision after the loop filter takes a CTU | at most 1,180 cycles | 1,200 | `make test-top-sao-merge` |
 | Transform path latency, 4x4 / 8x8 / 16x16 / 32x32 | 13 / 34 / 82 / 274 cycles | 16 / 28 / 70 / 230 with prediction and reconstruction (missed from 8x8) | `make test-unit-xfm` |
 | BD-rate against the exhaustive 35-mode RDO, on the reference model | 4.89% (YUV 6:1:1) | 3.0% (missed) | `make model-bdrate` |
-| Frame size against target, two passes | within 5% from four CTUs up, up to 15.9% off for one- and two-CTU frames, noise 34% to 63% under | within 5%, never over the cap | `make test-top-frame-sizes-*` (the six parts) |
+| Frame size against target, two passes | 22 of 48 frames within 5% and none over the cap, measured before the same-depth decision was merged. Frames of four CTUs or more are within 5% except noise, which ends 34% to 63% under, and one- and two-CTU frames are up to 15.9% off | within 5%, never over the cap | `make test-top-frame-sizes` |
 | Clock enables asserted, share of register-cycles | 70.3% | at most 40% (missed) | `make clock-enable` |
 | Synthesis of the default build at 400 MHz, slow corner | 2,266,574 cells, worst slack -216 ps | no negative slack (missed) | `make synth` |
 | Power at the slow corner, from the unit timings scaled by the clock-enable shares | 1,204 mW (927 mW of it macros, an upper bound) | none stated | `make power` |
