@@ -113,7 +113,7 @@ def draw(count):
                 if (path, str(number)) not in taken:
                     pool[kind].append(f"{unit}\t{path}\t{number}\t{kind}")
     wanted = {"control": count // 2, "data": count - count // 2}
-    next_id = len(rows) + 1
+    next_id = max((int(row["id"]) for row in rows), default=0) + 1
     for kind in ("control", "data"):
         picked = 0
         for entry in shuffled(pool[kind], "jr_venc-" + kind):
