@@ -52,7 +52,7 @@ When a frame's result entry arrives, the testbench checks:
 Stage cycles
 ------------
 
-A stage starts CTU k when the descriptor of k has been handed to it and it has produced the previous CTU, and it ends when its output descriptor for k first shows valid. The fetch time runs from the previous fetch handover. The coder time is the cycle count in the coder feedback.
+A stage starts CTU k when the descriptor of k has been handed to it and it has produced the previous CTU, and it ends when its output descriptor for k first shows valid. The fetch has no input handshake and reads ahead of the rough decision, so its time runs from the first source read request (AR of ID 0) inside the CTU's luma or chroma rows to the last read response of those requests, or to ``fetch_desc_valid`` if that comes first. Only requests made after the previous run's last CTU was fetched count, so that a picture coded twice is told apart. The coder time is the cycle count in the coder feedback.
 
 .. list-table::
    :header-rows: 1
@@ -62,8 +62,8 @@ A stage starts CTU k when the descriptor of k has been handed to it and it has p
      - Output valid
      - Target
    * - fetch
-     - previous ``fetch_desc`` handshake
-     - ``fetch_desc_valid``
+     - first source read of the CTU
+     - last read response of the CTU
      - at most 6,400
    * - rough
      - ``fetch_desc``

@@ -28,7 +28,16 @@ module jr_tb_monitor
     input logic [  RING_AW:0] i_ring_commit_ptr,
 
     input logic   i_fb_valid,
-    input jr_fb_t i_fb
+    input jr_fb_t i_fb,
+
+    input logic        i_ar_valid,
+    input logic        i_ar_ready,
+    input logic [ 3:0] i_ar_id,
+    input logic [31:0] i_ar_addr,
+    input logic        i_r_valid,
+    input logic        i_r_ready,
+    input logic        i_r_last,
+    input logic [ 3:0] i_r_id
 );
 
   localparam int NUM_STAGES = 5;
@@ -69,6 +78,10 @@ module jr_tb_monitor
   int                    handovers         [NUM_STAGES] = '{default: 0};
   int                    commits = 0;
   int                    feedbacks = 0;
+  longint                read_times        [         $];
+  logic    [       31:0] read_addrs        [         $];
+  longint                read_ends         [         $];
+  longint                pass_ends         [         $];
 
   logic    [ RING_W-1:0] ring              [RING_DEPTH];
   logic    [RING_AW-1:0] read_ptr;
@@ -126,6 +139,7 @@ module jr_tb_monitor
     now <= now + 1;
     if (!i_rst_n) begin
       read_ptr <= '0;
+      while (read_ends.size() < read_times.size()) read_ends.push_back(-1);
       for (int s = 0; s < NUM_STAGES; s++) out_seen[s] = 1'b0;
       fetch_seen = 1'b0;
       fetch_key  = -1;
@@ -133,6 +147,7 @@ module jr_tb_monitor
       // Tags repeat every four frames, so a frame's first CTU clears what its tag held
       if (i_fetch_valid && key(i_fetch_desc.tag, i_fetch_desc.addr) != fetch_key) begin
         fetch_key = key(i_fetch_desc.tag, i_fetch_desc.addr);
+        if (i_fetch_desc.last_in_frame) pass_ends.push_back(now);
         if (i_fetch_desc.addr == 0 && !i_fetch_desc.pass1) clear_tag(int'(i_fetch_desc.tag));
       end
 
@@ -180,6 +195,12 @@ module jr_tb_monitor
         feedback[k].seen = 1'b1;
       end
 
+      if (i_ar_valid && i_ar_ready && i_ar_id == 4'd0) begin
+        read_times.push_back(now);
+        read_addrs.push_back(i_ar_addr);
+      end
+      if (i_r_valid && i_r_ready && i_r_last && i_r_id == 4'd0) read_ends.push_back(now);
+
       if (i_ring_wr_en) ring[i_ring_wr_addr] = i_ring_wr_data;
       if (i_ring_commit) begin
         decode_ctu(read_ptr, i_ring_commit_ptr[RING_AW-1:0]);
@@ -187,6 +208,46 @@ module jr_tb_monitor
       end
     end
   end
+
+  // Source reads of one CTU. A frame's reads come after the last CTU of the run before it
+  // was fetched, so that a picture coded twice is told apart by time. The fetch works ahead,
+  // so its time for a CTU runs from the CTU's first read request to its last read response.
+  function automatic longint run_start(longint first_out);
+    longint start = -1;
+    foreach (pass_ends[i])
+    if (pass_ends[i] < first_out && pass_ends[i] > start) start = pass_ends[i];
+    return start;
+  endfunction
+
+  function automatic longint fetch_cycles(longint from_time, longint to_time, longint luma,
+                                          longint chroma, longint stride, int height, int x, int y,
+                                          int sample_bytes);
+    int low = 0;
+    int high = read_times.size();
+    longint first = -1;
+    longint last = -1;
+    while (low < high) begin
+      int middle = (low + high) / 2;
+      if (read_times[middle] <= from_time) low = middle + 1;
+      else high = middle;
+    end
+    for (int i = low; i < read_times.size() && read_times[i] <= to_time; i++) begin
+      longint addr = longint'(read_addrs[i]);
+      bit mine = 1'b0;
+      if (addr >= luma && addr < luma + stride * height)
+        mine = (addr - luma) / stride / 64 == y && (addr - luma) % stride / (64 * sample_bytes) == x;
+      if (addr >= chroma && addr < chroma + stride * (height / 2))
+        mine = (addr - chroma) / stride / 32 == y &&
+            (addr - chroma) % stride / (64 * sample_bytes) == x;
+      if (mine) begin
+        if (first < 0) first = read_times[i];
+        last = (i < read_ends.size()) ? read_ends[i] : to_time;
+      end
+    end
+    if (first < 0) return -1;
+    if (last > to_time || last < 0) last = to_time;
+    return last - first;
+  endfunction
 
   function automatic string progress();
     return $sformatf(

@@ -274,7 +274,15 @@ module tb_jr_venc;
       .i_ring_commit    (u_dut.ring_commit),
       .i_ring_commit_ptr(u_dut.ring_commit_ptr),
       .i_fb_valid       (u_dut.fb_valid),
-      .i_fb             (u_dut.fb)
+      .i_fb             (u_dut.fb),
+      .i_ar_valid       (arvalid),
+      .i_ar_ready       (arready),
+      .i_ar_id          (arid),
+      .i_ar_addr        (araddr),
+      .i_r_valid        (rvalid),
+      .i_r_ready        (rready),
+      .i_r_last         (rlast),
+      .i_r_id           (rid)
   );
 
   jr_tb_sao_monitor u_sao_mon (
@@ -601,6 +609,8 @@ module tb_jr_venc;
     int status;
     int expected_qp_sum;
     longint wait_start = cycle;
+    int columns;
+    longint run_after;
 
     check((result.flags & RESULT_VALID) != 0, $sformatf("%s: result entry valid", job.name));
     check((result.flags & (RESULT_ERR_READ | RESULT_ERR_WRITE | RESULT_ABORTED)) == error_flags,
@@ -701,6 +711,9 @@ module tb_jr_venc;
     $fdisplay(
         report,
         "  ctu    fetch    rough       rc   stage2   loop filter    coder     bits     bin_total");
+    columns = (job.width + 63) / 64;
+    run_after = (u_mon.stages[0].exists(tag * 8192) && u_mon.stages[0][tag*8192].seen) ?
+        u_mon.run_start(u_mon.stages[0][tag*8192].out_time) : -1;
     for (int addr = 0; addr < ctus; addr++) begin
       int k = tag * 8192 + addr;
       longint cycles[5];
@@ -712,6 +725,20 @@ module tb_jr_venc;
       for (int s = 0; s < 5; s++)
       cycles[s] = (u_mon.stages[s].exists(k) && u_mon.stages[s][k].seen) ?
           u_mon.stages[s][k].cycles : -1;
+      cycles[0] = -1;
+      if (u_mon.stages[0].exists(k) && u_mon.stages[0][k].seen) begin
+        cycles[0] = u_mon.fetch_cycles(
+            run_after,
+            u_mon.stages[0][k].out_time,
+            job.src_luma,
+            job.src_chroma,
+            job.src_stride,
+            job.height,
+            addr % columns,
+            addr / columns,
+            job.p010 ? 2 : 1
+        );
+      end
       if (u_mon.feedback.exists(k) && u_mon.feedback[k].seen) begin
         bits = u_mon.feedback[k].bits;
         bin_total = u_mon.feedback[k].bin_total;
