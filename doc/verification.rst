@@ -148,6 +148,18 @@ Each test is a make target, and ``make test`` runs them all. Tests of the defaul
    * - ``test-top-abort``
      - A 4 KB ring and a slow host (up to 600 cycles between polls, 512 bytes per poll), so the ring wraps. A 416x240 job in four slices of seven CTUs, with a second job queued behind it, is aborted once the coder has finished CTU 15 (in the third slice). The result entry must be ABORTED, ``RESULT_OFFSET`` must point at the aborted frame's first byte, the frame's bytes up to its third slice must equal the model's, the queued job must be gone, and the next job must start after the dropped bytes and pass every frame check.
      - Review case 7, abort under traffic
+   * - ``test-top-jobs``
+     - Five jobs of different pictures, sizes, formats, slices and recon addresses, one running and four queued. A sixth push must be refused with PSLVERR and FULL in ``JOB_REFUSE``. Once four results fill the FIFO the fifth job must wait in the queue until a pop. The results must come out in push order with tags 0 to 3 and then 0 again, every frame must pass the frame checks, and every recon must still equal the model's at the end.
+     - The job queue under traffic, review case 6
+   * - ``test-top-abort-states``
+     - A 4 KB ring read by a slow host. Aborts while idle, at the first source read, mid-frame with four jobs queued, with the staged unit enables cleared while only fetch and the rough decision have work, and while a stream write burst of ID 2 has beats left. For the last case the memory model takes only one beat in ten, so that the burst is still open at the access phase, and the test fails unless one of four tries lands inside a burst. After each abort there must be no AXI transaction outstanding and no new request, the block must be idle, a running frame must leave exactly one ABORTED entry whose ``RESULT_OFFSET`` is the frame's first byte, QUEUE_SPACE must be set only when queued jobs were dropped, ``RING_WPTR`` must stay put, and the next job must pass every frame check.
+     - Abort in every state, abort with units gated (review case 8)
+   * - ``test-top-irq``
+     - Each of FRAME_DONE, QUEUE_SPACE, RING_SPACE, ERROR and ABORT_DONE is made pending and then checked against ``o_irq`` with no enable, with every other enable, and with its own enable, and cleared by write-one-to-clear (a W1C of other bits or without byte 0 must leave it). QUEUE_SPACE must rise when a job starts and not while one waits in the queue. RING_SPACE, with the threshold at the ring size, must stay clear while the ring fills and with half the bytes read, and rise once the ring is empty.
+     - Every interrupt source
+   * - ``test-top-unit-en``
+     - While a 200x120 frame codes and a second job waits in the queue, each unit enable in turn is cleared in the staging set and the push refused with UNIT_EN. Both frames and a later job must pass every frame check.
+     - Software clock enables under traffic (review case 8)
    * - ``test-top-b8w1920c2``, ``-b10w1920c4``, ``-b8w4096c3``
      - A 64x64 frame with the full decision in each other shipped build
      - Build parameters

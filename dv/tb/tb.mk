@@ -5,6 +5,7 @@ TB_SV := $(TB_DIR)/jr_tb_pkg.sv $(TB_DIR)/jr_tb_apb_if.sv $(TB_DIR)/jr_tb_axi_me
          $(TB_DIR)/jr_tb_sao_monitor.sv $(TB_DIR)/tb_jr_venc.sv
 TB_CSRC := $(TB_DIR)/jr_tb_dpi.c $(TB_DIR)/jr_tb_errors.cpp
 TB_DEPS := $(TB_SV) $(TB_CSRC) $(TB_DIR)/tb_jr_venc_tests.svh $(TB_DIR)/tb_jr_venc_rc_tests.svh \
+           $(TB_DIR)/tb_jr_venc_jobs.svh \
            sw/include/jr_venc_regs.h \
            $(shell cat rtl/jr_venc.f 2>/dev/null) rtl/jr_venc.f
 TB_VFLAGS := --binary --timing --assert -O2 -j $(JOBS) --x-initial unique \
@@ -134,3 +135,9 @@ $(eval $(call top_test,sao-merge,b10w4096c3,+test=sao +case=merge +timeout=15000
 $(eval $(call top_test,sao-offsets8,b10w4096c3,+test=sao +case=offsets8 +timeout=1000000))
 $(eval $(call top_test,sao-offsets10,b10w4096c3,+test=sao +case=offsets10 +timeout=1000000))
 $(eval $(call top_test,sao-offsets8-b8w1920c2,b8w1920c2,+test=sao +case=offsets8 +timeout=1000000))
+
+# Job queue, abort in each state, interrupts and unit enables
+$(eval $(call top_test,jobs,b10w4096c3,+test=jobs +timeout=2000000))
+$(eval $(call top_test,abort-states,b10w4096c3,+test=abort-states +timeout=4000000))
+$(eval $(call top_test,irq,b10w4096c3,+test=irq +timeout=1000000))
+$(eval $(call top_test,unit-en,b10w4096c3,+test=unit-en +timeout=1500000))

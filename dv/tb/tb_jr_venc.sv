@@ -905,6 +905,7 @@ module tb_jr_venc;
 
   `include "tb_jr_venc_tests.svh"
   `include "tb_jr_venc_rc_tests.svh"
+  `include "tb_jr_venc_jobs.svh"
 
   initial begin
     int seed = 1;
@@ -954,6 +955,10 @@ module tb_jr_venc;
       "axi-errors": test_axi_errors();
       "sizes": test_frame_sizes();
       "rc": test_rc(case_name);
+      "jobs": test_job_queue();
+      "abort-states": test_abort_states();
+      "irq": test_interrupts();
+      "unit-en": test_unit_enables();
       "idle": wait_cycles(50_000);
       default: check(1'b0, $sformatf("unknown test %s", name));
     endcase
