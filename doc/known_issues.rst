@@ -84,6 +84,9 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - Rough-decision interval at the top level
      - not held
      - The rough decision's 4,096-cycle interval is reported per CTU, but in the top-level tests stage 2 and the coder are slower, so no CTU runs back to back and the interval is held only in ``make test-unit-rmd``.
-   * - Top-level tests of the job queue, abort in every state, every interrupt and the clock enables under traffic
-     - not tested at the top level
-     - The tests for a full queue, abort during prefetch and write bursts, RING_SPACE and unit enables changed under traffic are not written yet (see the test plan).
+   * - Job, abort, interrupt and unit-enable tests in the other builds
+     - not tested
+     - ``test-top-jobs``, ``test-top-abort-states``, ``test-top-irq`` and ``test-top-unit-en`` run only in the default build. A job with any unit enable clear is refused, so an enable change never reaches a running frame, and the tests check that staged changes reach neither the running frame nor queued jobs.
+   * - RING_SPACE after a write to RING_THRESH alone
+     - specification gap
+     - The register document does not say whether a write to RING_THRESH alone can raise RING_SPACE, so no test covers it.
