@@ -10,6 +10,7 @@ module jr_rdo
   import jr_pkg::*;
   import jr_rdo_pkg::*;
   import jr_rdo_dec_pkg::REUSE_W;
+  import jr_rdo_dec_pkg::work_plan_t;
   import jr_pred_pkg::jr_sd_best_t;
 #(
     parameter int BIT_DEPTH = 10,
@@ -372,6 +373,10 @@ module jr_rdo
     end
   end
 
+  // No work limit yet, every candidate at its full count
+  work_plan_t full_plan;
+  assign full_plan = '{cand_keep: 3'(RDO_CAND), drop64_unshared: 1'b0};
+
   jr_rdo_dec #(
       .RDO_CAND(RDO_CAND)
   ) u_dec (
@@ -386,6 +391,7 @@ module jr_rdo
       .i_lim8_y       (lim8_y_r),
       .i_qg_depth     (qg_depth_r),
       .i_qg_qp        (qg_qp_r),
+      .i_plan         (full_plan),
       .i_left_avail   (left_avail_r),
       .i_above_avail  (above_avail_r),
       .i_left_modes   (left_modes),

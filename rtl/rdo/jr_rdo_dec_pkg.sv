@@ -16,6 +16,12 @@ package jr_rdo_dec_pkg;
   // Up to four 64x64 candidates shared in each of four quadrants, 64 blocks each
   localparam int REUSE_W = 11;
 
+  // Work limit of one CTU, planned before its decision pass starts
+  typedef struct packed {
+    logic [2:0] cand_keep;
+    logic       drop64_unshared;
+  } work_plan_t;
+
   typedef enum logic [2:0] {
     LVL_4,
     LVL_8,

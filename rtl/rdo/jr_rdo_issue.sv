@@ -14,11 +14,12 @@ module jr_rdo_issue
     input logic i_rst_n,
 
     // CTU setup
-    input logic                            i_start,
-    input logic [           3:0]           i_lim8_x,
-    input logic [           3:0]           i_lim8_y,
-    input logic [           1:0]           i_qg_depth,
-    input logic [QG_PER_CTU-1:0][QP_W-1:0] i_qg_qp,
+    input logic                                  i_start,
+    input logic       [           3:0]           i_lim8_x,
+    input logic       [           3:0]           i_lim8_y,
+    input logic       [           1:0]           i_qg_depth,
+    input logic       [QG_PER_CTU-1:0][QP_W-1:0] i_qg_qp,
+    input work_plan_t                            i_plan,
 
     // Rough candidates
     output logic                            o_cand_rd_en,
@@ -592,4 +593,8 @@ module jr_rdo_issue
   assign o_chroma_q        = chroma_q_r;
   assign o_quad32_end      = pu_advance && pu_wrap && level_r == 3'(LVL_32);
   assign o_quad            = quad_r;
+
+  // The plan is not applied yet, every candidate runs at its full count
+  logic unused_plan;
+  assign unused_plan = ^i_plan;
 endmodule
