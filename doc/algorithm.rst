@@ -669,6 +669,77 @@ The written-back reconstruction is the output of clause 8.7.3 applied to the com
 
 Note that the statistics saw some samples before their last deblocking, while the application uses the final ones. The distortion at a CTB's right and bottom boundary can therefore differ slightly from what the decision counted.
 
+Entropy coding
+--------------
+
+Coder cycle costs
+~~~~~~~~~~~~~~~~~
+
+The coder hands the arithmetic coder one step a cycle. A step is one regular bin followed by up to four bypass bins, a run of up to four bypass bins, or one of the control steps below. We cost the syntax by the steps it takes, so the coder allowance of stage 2 can count every CTU exactly, and jr_cabac asserts that no CTU takes a cycle more or less.
+
+A bypass string that follows a regular bin of the same element rides with it. That cycle carries the regular bin and the first four bypass bins, and the rest of the string goes four bins a cycle. A bypass string that follows no regular bin starts a cycle of its own. Strings of two different elements never share a cycle, except where the table joins them into one string. In the table, ``ceil4(n)`` is ``(n + 3) >> 2`` and ``rest(n)`` is ``ceil4(max(0, n - 4))``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Syntax
+     - Cycles
+   * - CTU start (CTU word read and taken, SAO parameters taken)
+     - 3 per CTU
+   * - ``sao_merge_left_flag``, ``sao_merge_up_flag``
+     - 1 each where coded
+   * - ``sao_type_idx_luma``, ``sao_type_idx_chroma``, both bins
+     - 1 each where coded
+   * - ``sao_offset_abs``, a string of ``n`` bins
+     - ``ceil4(n)`` for each of the four offsets
+   * - ``sao_offset_sign`` and ``sao_band_position`` of a band-offset component, one string
+     - ``ceil4(s + 5)`` with ``s`` nonzero offsets
+   * - ``sao_eo_class_luma``, ``sao_eo_class_chroma``
+     - 1 each where coded (Cr codes none)
+   * - ``split_cu_flag``
+     - 1 each
+   * - ``part_mode``
+     - 1 (8x8 CUs)
+   * - ``prev_intra_luma_pred_flag``, then the ``mpm_idx`` and ``rem_intra_luma_pred_mode`` of all PUs as one string of ``m`` bins
+     - 1 per PU, plus ``rest(m)``
+   * - ``intra_chroma_pred_mode``
+     - 1
+   * - ``cbf_cb``, ``cbf_cr``
+     - 1 each where coded
+   * - ``cbf_luma``
+     - 1 each
+   * - ``cu_qp_delta_abs`` prefix, then its suffix and ``cu_qp_delta_sign_flag`` as one string of ``q`` bins
+     - 1 per prefix bin, plus ``rest(q)``
+   * - ``transform_skip_flag``
+     - 1
+   * - ``last_sig_coeff_x_prefix``
+     - 1 per bin
+   * - ``last_sig_coeff_y_prefix``, then both suffixes as one string of ``l`` bins
+     - 1 per prefix bin, plus ``rest(l)``
+   * - ``coded_sub_block_flag``
+     - 1 where coded
+   * - ``sig_coeff_flag``
+     - 1 where coded, an inferred flag costs nothing
+   * - ``coeff_abs_level_greater1_flag``, ``coeff_abs_level_greater2_flag``
+     - 1 each
+   * - ``coeff_sign_flag`` of a CG, one string of ``g`` bins
+     - ``rest(g)``, riding with the greater-2 bin, or with the last greater-1 bin when the CG codes no greater-2 bin
+   * - ``coeff_abs_level_remaining``, a string of ``n`` bins
+     - ``ceil4(n)`` each
+   * - ``end_of_slice_segment_flag``, with the flush when it is 1
+     - 1
+   * - Slice start (segment start and context load)
+     - 2
+   * - Slice segment end
+     - 1, and 1 more at the end of the frame
+
+CUs, TUs, TBs and coded sub-blocks have no fixed cost of their own. The contexts are initialised once per frame from the slice QP, which every slice of the frame shares, while the pipeline fills. A slice start then only loads the prepared set. A dependent segment break costs the segment end and a segment start, 2 cycles, and loads no contexts. The cycles of a segment or slice end belong to the CTU that ends it, and those of a slice start to the CTU that starts it.
+
+For example, an 8x8 NxN CU in the middle of its CTU, with luma modes coded as ``mpm_idx`` 0, ``mpm_idx`` 2 and two ``rem_intra_luma_pred_mode`` values, no residual and ``intra_chroma_pred_mode`` 4, takes 1 (``split_cu_flag`` at depth 3 is not coded, so this is ``part_mode``) plus 4 flags, plus ``rest(1 + 2 + 5 + 5) = 3``, plus 1 for the chroma mode, plus 2 for the chroma cbf and 4 for ``cbf_luma``. That is 15 cycles, besides the split flags of the depths above it that fall on the CU.
+
+A CTU's coder cycles run from the cycle in which the coder reads its CTU word to the cycle in which its last step is taken. Cycles in which the coder waits are not counted: for the CTU's records in the ring, for its SAO parameters, for stream space (the arithmetic coder's packet FIFO full), and for the context set at the start of a frame. The coder reports the count in its feedback, and it must equal the sum of the table over the CTU's syntax.
+
 Slices
 ------
 
