@@ -160,6 +160,8 @@ The testbench measures stage cycles and reads the syntax records through these s
      - Syntax records written into the coefficient ring, published per CTU at commit (format in ``jr_pkg``)
    * - ``fb_valid``, ``fb``
      - Coder feedback per CTU, with its bit, bin and cycle counts
+   * - ``coder_obs``
+     - Where the coder's cycles of the CTU in ``fb`` went (``jr_coder_obs_t`` in ``jr_cabac_pkg``), valid with ``fb_valid``
    * - ``sao_valid``, ``sao_ready``, ``sao``
      - SAO parameters per CTU
 

@@ -123,6 +123,7 @@ module jr_venc
   logic                                 fb_valid;
   jr_fb_t                               fb;
   jr_ctx_set_t                          fb_ctx;
+  jr_cabac_pkg::jr_coder_obs_t          coder_obs;
 
   // Stage-2 datapath
   logic                                 s2_ctu_start;
@@ -623,6 +624,7 @@ module jr_venc
     .i_tok_ready       (tok_ready),
     .o_tok             (tok),
     .i_seg_bytes       (seg_bytes),
+    .o_obs             (coder_obs),
     .o_idle            (unit_idle[UNIT_CABAC])
   );
 

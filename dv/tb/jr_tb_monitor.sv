@@ -28,8 +28,9 @@ module jr_tb_monitor
     input logic               i_ring_commit,
     input logic [  RING_AW:0] i_ring_commit_ptr,
 
-    input logic   i_fb_valid,
-    input jr_fb_t i_fb,
+    input logic                        i_fb_valid,
+    input jr_fb_t                      i_fb,
+    input jr_cabac_pkg::jr_coder_obs_t i_coder_obs,
 
     input logic        i_ar_valid,
     input logic        i_ar_ready,
@@ -60,6 +61,7 @@ module jr_tb_monitor
     int bits;
     int bin_total;
     int cycles;
+    jr_cabac_pkg::jr_coder_obs_t obs;
     int qp;
     logic [QG_PER_CTU-1:0][QP_W-1:0] qg_qp;
     bit seen;
@@ -202,6 +204,7 @@ module jr_tb_monitor
         feedback[k].bits = int'(i_fb.bits);
         feedback[k].bin_total = int'(i_fb.bin_count);
         feedback[k].cycles = int'(i_fb.cycles);
+        feedback[k].obs = i_coder_obs;
         feedback[k].seen = 1'b1;
       end
 

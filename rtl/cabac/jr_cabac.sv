@@ -43,7 +43,8 @@ module jr_cabac
     output jr_tok_t        o_tok,
     input  logic    [31:0] i_seg_bytes,
 
-    output logic o_idle
+    output jr_coder_obs_t o_obs,
+    output logic          o_idle
 );
 
   // Abort resets the coder, the residual binarizer and the context init
@@ -94,10 +95,26 @@ module jr_cabac
       .o_rd_data(ring_rd_data)
   );
 
-  // Context initialisation
+  // Context initialisation. Every slice of a frame starts from the job QP, so
+  // we compute the set once at frame start and each slice start only loads it.
+  // The start waits for the abort reset to end: our clock is gated off after an
+  // abort, so abort_r can still hold the core in reset when the next frame starts.
+  logic init_pending_r;
   logic init_start;
   logic init_busy;
   jr_ctx_set_t init_ctx;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_pending_r <= 1'b0;
+    end else if (i_frame_start) begin
+      init_pending_r <= 1'b1;
+    end else if (core_rst_n) begin
+      init_pending_r <= 1'b0;
+    end
+  end
+
+  assign init_start = init_pending_r && core_rst_n;
 
   jr_ctx_init u_ctx_init (
       .i_clk  (i_clk),
@@ -119,7 +136,11 @@ module jr_cabac
   logic [RING_AW-1:0] tb_base;
   logic tb_done;
   logic port_free;
-  logic [15:0] ctu_cycles;
+  logic resid_busy;
+  logic ctu_open;
+  logic ctu_close;
+  logic sao_wait;
+  logic init_wait;
   logic walk_busy;
   logic sao_start;
   logic left_ok;
@@ -146,7 +167,6 @@ module jr_cabac
       .o_left_ok     (left_ok),
       .o_up_ok       (up_ok),
       .i_sao_done    (sao_done),
-      .o_init_start  (init_start),
       .i_init_busy   (init_busy),
       .o_tb_start    (tb_start),
       .o_tb_hdr      (tb_hdr),
@@ -156,7 +176,10 @@ module jr_cabac
       .o_op_valid    (walk_op_valid),
       .i_op_ready    (op_take),
       .o_op          (walk_op),
-      .o_cycles      (ctu_cycles),
+      .o_ctu_open    (ctu_open),
+      .o_ctu_close   (ctu_close),
+      .o_sao_wait    (sao_wait),
+      .o_init_wait   (init_wait),
       .o_busy        (walk_busy)
   );
 
@@ -169,6 +192,7 @@ module jr_cabac
       .i_hdr      (tb_hdr),
       .i_base     (tb_base),
       .o_done     (tb_done),
+      .o_busy     (resid_busy),
       .o_port_free(port_free),
       .o_rd_en    (resid_rd_en),
       .o_rd_addr  (resid_rd_addr),
@@ -244,13 +268,56 @@ module jr_cabac
       .o_empty    (bac_empty)
   );
 
+  // Where each CTU's cycles go. A counted cycle either hands an op to the
+  // coder or is a bubble of the walker or the residual binarizer. The waits
+  // for the ring, the SAO parameters, the context set and stream space are
+  // kept apart and left out of the CTU's count.
+  logic op_offer;
+  logic count_cycle;
+  jr_coder_obs_t run_r;
+  jr_coder_obs_t obs_r;
+
+  assign op_offer = walk_op_valid || resid_op_valid || sao_op_valid;
+  assign count_cycle = ctu_open && !sao_wait && !init_wait && !(op_offer && !op_take);
+
+  always_ff @(posedge i_clk) begin
+    if (!core_rst_n) begin
+      run_r <= '0;
+    end else if (ctu_close) begin
+      run_r <= '0;
+    end else begin
+      if (count_cycle && run_r.cycles != '1) run_r.cycles <= run_r.cycles + 1'b1;
+      if (op_offer && op_take && run_r.op_cycles != '1) run_r.op_cycles <= run_r.op_cycles + 1'b1;
+      if (count_cycle && !op_offer && resid_busy && run_r.resid_bubbles != '1)
+        run_r.resid_bubbles <= run_r.resid_bubbles + 1'b1;
+      if (count_cycle && !op_offer && !resid_busy && run_r.walk_bubbles != '1)
+        run_r.walk_bubbles <= run_r.walk_bubbles + 1'b1;
+      if ((sao_wait || init_wait) && run_r.sao_wait != '1) run_r.sao_wait <= run_r.sao_wait + 1'b1;
+      if (op_offer && !op_take && run_r.stream_wait != '1)
+        run_r.stream_wait <= run_r.stream_wait + 1'b1;
+      if (!ctu_open && run_r.ring_wait != '1) run_r.ring_wait <= run_r.ring_wait + 1'b1;
+    end
+  end
+
+  // The counts of a CTU include its closing op, which ctu_close marks
+  always_ff @(posedge i_clk) begin
+    if (!core_rst_n) begin
+      obs_r <= '0;
+    end else if (ctu_close) begin
+      obs_r <= run_r;
+      obs_r.cycles <= run_r.cycles + 1'b1;
+      obs_r.op_cycles <= run_r.op_cycles + 1'b1;
+    end
+  end
+
   // Feedback
   assign o_fb_valid = ctu_done;
   assign o_fb.tag = ctu_tag;
   assign o_fb.addr = ctu_addr;
   assign o_fb.bits = ctu_bits;
   assign o_fb.bin_count = ctu_bins;
-  assign o_fb.cycles = ctu_cycles;
+  assign o_fb.cycles = obs_r.cycles;
+  assign o_obs = obs_r;
 
   // Frame activity, until the frame end token is taken
   logic frame_busy_r;
@@ -278,6 +345,20 @@ module jr_cabac
   assert property (@(posedge i_clk) disable iff (!core_rst_n) $onehot0(
       {walk_op_valid, resid_op_valid, sao_op_valid}
   ));
+
+  // Every counted cycle past the CTU start carries an op
+  a_ctu_cycles :
+  assert property (@(posedge i_clk) disable iff (!core_rst_n)
+    o_fb_valid |-> o_obs.cycles == o_obs.op_cycles + 16'(CTU_FIXED_CYCLES))
+  else
+    $error(
+        "CTU %0d: %0d cycles, %0d ops, %0d walker and %0d residual bubbles",
+        o_fb.addr,
+        o_obs.cycles,
+        o_obs.op_cycles,
+        o_obs.walk_bubbles,
+        o_obs.resid_bubbles
+    );
 
   a_ring_not_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -72,15 +72,7 @@ module jr_cabac_bac
   logic [CTX_STATE_W-1:0] a_state_next;
   logic a_lps;
 
-  // Input holds while a CTU end is in flight, so the context set is still the
-  // one after that CTU when o_ctu_done is pulsed
-  logic ctu_end_busy;
-
-  assign ctu_end_busy = (a_valid_r && a_op_r.op == OP_CTU_END) ||
-                        (b_valid_r && b_op_r.op == OP_CTU_END) ||
-                        (c_valid_r && c_op_r.op == OP_CTU_END) ||
-                        (d_valid_r && d_op_r.op == OP_CTU_END);
-  assign o_ready = (fifo_count <= FIFO_COUNT_W'(FIFO_DEPTH - PIPE_SLOTS)) && !ctu_end_busy;
+  assign o_ready = fifo_count <= FIFO_COUNT_W'(FIFO_DEPTH - PIPE_SLOTS);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -230,12 +222,53 @@ module jr_cabac_bac
 
   assign o_ctx = ctx_r;
 
+  // Per-CTU counts, closed by the op that ends the CTU. The context set is
+  // still the one after that CTU in the cycle o_ctu_done is high, because the
+  // op behind it reaches ctx_r one cycle later.
+  logic b_codes;
+  logic [31:0] ctu_bits_r;
+  logic [23:0] ctu_bins_r;
+
+  assign b_codes = b_op_r.op == OP_BINS || b_op_r.op == OP_TERM;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctu_bits_r <= '0;
+      ctu_bins_r <= '0;
+      o_ctu_done <= 1'b0;
+    end else begin
+      o_ctu_done <= b_valid_r && b_op_r.ctu_end;
+      if (b_valid_r && b_op_r.ctu_end) begin
+        ctu_bits_r <= '0;
+        ctu_bins_r <= '0;
+      end else if (b_valid_r && b_codes) begin
+        ctu_bits_r <= ctu_bits_r + 32'(b_shift);
+        ctu_bins_r <= ctu_bins_r + 24'(b_bin_count);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (b_valid_r && b_op_r.ctu_end) begin
+      o_ctu_bits <= ctu_bits_r + (b_codes ? 32'(b_shift) : 32'd0);
+      o_ctu_bins <= ctu_bins_r + (b_codes ? 24'(b_bin_count) : 24'd0);
+    end
+  end
+
+  // The segment and frame end markers carry no CTU address, so the CTU is named
+  // by its end_of_slice_segment_flag, which comes before its closing op
+  always_ff @(posedge i_clk) begin
+    if (b_valid_r && b_op_r.op == OP_TERM) begin
+      o_ctu_tag  <= b_op_r.tag;
+      o_ctu_addr <= b_op_r.addr;
+    end
+  end
+
   logic [RANGE_W-1:0] c_addend_r;
   logic [RANGE_W-1:0] c_range_r;
   logic [3:0] c_bypass_value_r;
   logic [SHIFT_W-1:0] c_shift_r;
   logic c_flush_r;
-  logic [2:0] c_bin_count_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -247,13 +280,12 @@ module jr_cabac_bac
 
   always_ff @(posedge i_clk) begin
     if (b_valid_r) begin
-      c_op_r           <= '{b_op_r.op, b_op_r.dependent, b_op_r.addr, b_op_r.tag};
+      c_op_r           <= '{b_op_r.op, b_op_r.dependent, b_op_r.addr};
       c_addend_r       <= b_addend;
       c_range_r        <= b_range_next;
       c_bypass_value_r <= b_bypass_value;
       c_shift_r        <= b_shift;
       c_flush_r        <= b_flush;
-      c_bin_count_r    <= b_bin_count;
     end
   end
 
@@ -269,7 +301,6 @@ module jr_cabac_bac
   logic [Q_W-1:0] d_q_r;
   logic [SHIFT_W-1:0] d_shift_r;
   logic d_flush_r;
-  logic [2:0] d_bin_count_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -281,22 +312,19 @@ module jr_cabac_bac
 
   always_ff @(posedge i_clk) begin
     if (c_valid_r) begin
-      d_op_r        <= c_op_r;
-      d_q_r         <= c_q;
-      d_shift_r     <= c_shift_r;
-      d_flush_r     <= c_flush_r;
-      d_bin_count_r <= c_bin_count_r;
+      d_op_r    <= c_op_r;
+      d_q_r     <= c_q;
+      d_shift_r <= c_shift_r;
+      d_flush_r <= c_flush_r;
     end
   end
 
   // ------------------------------------------------------------------
-  // Stage D: low loop and per-CTU counts
+  // Stage D: low loop
   // ------------------------------------------------------------------
   logic [LOW_W-1:0] low_r;
   logic [FULL_W-1:0] d_full;
   logic d_codes;
-  logic [31:0] ctu_bits_r;
-  logic [23:0] ctu_bins_r;
 
   assign d_codes = d_op_r.op == OP_BINS || d_op_r.op == OP_TERM;
 
@@ -312,32 +340,6 @@ module jr_cabac_bac
       low_r <= '0;
     end else if (d_valid_r && d_codes) begin
       low_r <= d_full[LOW_W-1:0];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ctu_bits_r <= '0;
-      ctu_bins_r <= '0;
-      o_ctu_done <= 1'b0;
-    end else begin
-      o_ctu_done <= d_valid_r && d_op_r.op == OP_CTU_END;
-      if (d_valid_r && d_op_r.op == OP_CTU_END) begin
-        ctu_bits_r <= '0;
-        ctu_bins_r <= '0;
-      end else if (d_valid_r && d_codes) begin
-        ctu_bits_r <= ctu_bits_r + 32'(d_shift_r);
-        ctu_bins_r <= ctu_bins_r + 24'(d_bin_count_r);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (d_valid_r && d_op_r.op == OP_CTU_END) begin
-      o_ctu_bits <= ctu_bits_r;
-      o_ctu_bins <= ctu_bins_r;
-      o_ctu_tag  <= d_op_r.tag;
-      o_ctu_addr <= d_op_r.addr;
     end
   end
 

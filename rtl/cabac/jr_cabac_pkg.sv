@@ -18,7 +18,6 @@ package jr_cabac_pkg;
     OP_BINS      = 3'd0,
     OP_TERM      = 3'd1,
     OP_CTX_LOAD  = 3'd2,
-    OP_CTU_END   = 3'd3,
     OP_SEG_START = 3'd4,
     OP_SEG_END   = 3'd5,
     OP_FRAME_END = 3'd6
@@ -34,16 +33,33 @@ package jr_cabac_pkg;
     logic [BYPASS_CNT_W-1:0] byp_count;
     logic [BYPASS_MAX-1:0]   byp_bits;
     logic                    dependent;
+    logic                    ctu_end;
     logic [CTU_ADDR_W-1:0]   addr;
     logic [FRAME_TAG_W-1:0]  tag;
   } jr_bin_op_t;
 
+  // Cycles of a CTU before its first syntax op: the CTU word read and taken,
+  // and the SAO parameters taken
+  localparam int CTU_FIXED_CYCLES = 3;
+
+  // Where the cycles of one CTU went. cycles is the coder's count, op_cycles
+  // plus both bubble counts, and the CTU start is among the walker bubbles.
+  // The waits are outside it, ring_wait running from the previous CTU's close.
+  typedef struct packed {
+    logic [15:0] cycles;
+    logic [15:0] op_cycles;
+    logic [15:0] walk_bubbles;
+    logic [15:0] resid_bubbles;
+    logic [15:0] sao_wait;
+    logic [15:0] stream_wait;
+    logic [15:0] ring_wait;
+  } jr_coder_obs_t;
+
   // What stays of an op once its bins are in the range loop
   typedef struct packed {
-    jr_bin_op_e             op;
-    logic                   dependent;
-    logic [CTU_ADDR_W-1:0]  addr;
-    logic [FRAME_TAG_W-1:0] tag;
+    jr_bin_op_e            op;
+    logic                  dependent;
+    logic [CTU_ADDR_W-1:0] addr;
   } jr_op_mark_t;
 
   typedef enum logic [1:0] {

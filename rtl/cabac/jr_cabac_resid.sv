@@ -20,6 +20,7 @@ module jr_cabac_resid
     input  jr_rec_tu_t               i_hdr,
     input  logic       [RING_AW-1:0] i_base,
     output logic                     o_done,
+    output logic                     o_busy,
     output logic                     o_port_free,
 
     // Ring reads
@@ -86,6 +87,7 @@ module jr_cabac_resid
   logic start;
   resid_state_e start_state;
   logic load_cg;
+  logic take_last;
   logic finish_cg;
   logic enter_rem;
   jr_bin_op_t op;
@@ -211,44 +213,69 @@ module jr_cabac_resid
     sign_bits = sign_bits << (BS_W - int'(sign_len));
   end
 
-  // Significance context of scan position step_r
-  logic [3:0] sig_yx;
-  logic [4:0] sig_x;
-  logic [4:0] sig_y;
-  logic [5:0] sig_ctx;
-
-  always_comb begin
+  // Significance context of a position, from its CG and the CSBF of the CGs right and below
+  function automatic logic [5:0] sig_context(
+      input logic [3:0] yx, input logic [2:0] xs, input logic [2:0] ys, input logic right,
+      input logic below, input logic [2:0] size_log2, input logic [1:0] scan, input logic luma);
     logic [1:0] pattern;
     logic [2:0] local_sum;
-    sig_yx = coef_pos(hdr_r.scan_idx, step_r);
-    sig_x = {xs_r[2:0], sig_yx[1:0]};
-    sig_y = {ys_r[2:0], sig_yx[3:2]};
-    pattern = {below_r, right_r};
-    local_sum = 3'(sig_yx[1:0]) + 3'(sig_yx[3:2]);
-    if (log2_size == 3'd2) begin
-      sig_ctx = 6'(SIG_MAP_4X4[sig_yx]);
-    end else if (sig_x == '0 && sig_y == '0) begin
-      sig_ctx = '0;
+    logic [5:0] ctx;
+    pattern   = {below, right};
+    local_sum = 3'(yx[1:0]) + 3'(yx[3:2]);
+    if (size_log2 == 3'd2) begin
+      ctx = 6'(SIG_MAP_4X4[yx]);
+    end else if (xs == '0 && ys == '0 && yx == '0) begin
+      ctx = '0;
     end else begin
       case (pattern)
-        2'd0: sig_ctx = (local_sum == '0) ? 6'd2 : (local_sum < 3'd3) ? 6'd1 : 6'd0;
-        2'd1: sig_ctx = (sig_yx[3:2] == '0) ? 6'd2 : (sig_yx[3:2] == 2'd1) ? 6'd1 : 6'd0;
-        2'd2: sig_ctx = (sig_yx[1:0] == '0) ? 6'd2 : (sig_yx[1:0] == 2'd1) ? 6'd1 : 6'd0;
-        default: sig_ctx = 6'd2;
+        2'd0: ctx = (local_sum == '0) ? 6'd2 : (local_sum < 3'd3) ? 6'd1 : 6'd0;
+        2'd1: ctx = (yx[3:2] == '0) ? 6'd2 : (yx[3:2] == 2'd1) ? 6'd1 : 6'd0;
+        2'd2: ctx = (yx[1:0] == '0) ? 6'd2 : (yx[1:0] == 2'd1) ? 6'd1 : 6'd0;
+        default: ctx = 6'd2;
       endcase
-      if (is_luma) begin
-        if (xs_r != '0 || ys_r != '0) sig_ctx = sig_ctx + 6'd3;
-        if (log2_size == 3'd3) begin
-          sig_ctx = sig_ctx + ((hdr_r.scan_idx == 2'd0) ? 6'd9 : 6'd15);
+      if (luma) begin
+        if (xs != '0 || ys != '0) ctx = ctx + 6'd3;
+        if (size_log2 == 3'd3) begin
+          ctx = ctx + ((scan == 2'd0) ? 6'd9 : 6'd15);
         end else begin
-          sig_ctx = sig_ctx + 6'd21;
+          ctx = ctx + 6'd21;
         end
       end else begin
-        sig_ctx = sig_ctx + ((log2_size == 3'd3) ? 6'd9 : 6'd12);
+        ctx = ctx + ((size_log2 == 3'd3) ? 6'd9 : 6'd12);
       end
     end
-    if (!is_luma) sig_ctx = sig_ctx + 6'd27;
-  end
+    if (!luma) ctx = ctx + 6'd27;
+    return ctx;
+  endfunction
+
+  // Position step_r of the current CG, and position 15 of the held CG as it is loaded
+  logic [5:0] sig_ctx;
+  logic [5:0] load_sig_ctx;
+
+  assign sig_ctx = sig_context(
+      coef_pos(
+          hdr_r.scan_idx, step_r
+      ),
+      xs_r,
+      ys_r,
+      right_r,
+      below_r,
+      log2_size,
+      hdr_r.scan_idx,
+      is_luma
+  );
+  assign load_sig_ctx = sig_context(
+      coef_pos(
+          hdr_r.scan_idx, 4'd15
+      ),
+      held_yx[2:0],
+      held_yx[5:3],
+      load_right,
+      load_below,
+      log2_size,
+      hdr_r.scan_idx,
+      is_luma
+  );
 
   // ctxSet of a CG from its index and the last greater1Ctx of the previous coded CG
   function automatic logic [1:0] first_ctx_set(input logic cg_zero, input logic luma,
@@ -358,6 +385,7 @@ module jr_cabac_resid
     op_valid = 1'b0;
     o_done = 1'b0;
     load_cg = 1'b0;
+    take_last = 1'b0;
     finish_cg = 1'b0;
     gt1_last = 1'b0;
 
@@ -398,21 +426,7 @@ module jr_cabac_resid
               bs_ret_nxt  = R_CG_LOAD;
               state_nxt   = R_BYPASS;
             end else if (held_valid_r) begin
-              // The last CG is loaded with the last prefix bin when its word is in
-              load_cg = 1'b1;
-              infer_dc_nxt = 1'b0;
-              step_nxt = last_pos_r - 1'b1;
-              if (last_pos_r == '0) begin
-                state_nxt = R_GT1;
-                ctx_set_nxt = first_ctx_set(held_cg_r == '0, is_luma, first_set_r, c1_r);
-                first_set_nxt = 1'b0;
-                c1_nxt = 2'd1;
-                pending_nxt = load_sig;
-                g1_found_nxt = 1'b0;
-                count_nxt = '0;
-              end else begin
-                state_nxt = R_SIG;
-              end
+              take_last = 1'b1;
             end else begin
               state_nxt = R_CG_LOAD;
             end
@@ -457,25 +471,31 @@ module jr_cabac_resid
               state_nxt = R_SIG;
             end
           end else begin
-            load_cg = 1'b1;
-            step_nxt = 4'd15;
-            infer_dc_nxt = 1'b0;
-            state_nxt = R_SIG;
+            // CG 0 has no coded_sub_block_flag, so its first significance bin goes now
+            op_valid = 1'b1;
+            op.regular = 1'b1;
+            op.ctx = CTX_IDX_W'(CTX_SIG) + CTX_IDX_W'(load_sig_ctx);
+            op.bin = load_sig[15];
+            if (i_op_ready) begin
+              load_cg = 1'b1;
+              step_nxt = 4'd14;
+              infer_dc_nxt = 1'b0;
+              state_nxt = R_SIG;
+            end
           end
         end
       end
 
+      // A DC that will be inferred ends the CG with the bin at position 1
       R_SIG: begin
-        if (!(step_r == '0 && infer_dc_r)) begin
-          op_valid = 1'b1;
-          op.regular = 1'b1;
-          op.ctx = CTX_IDX_W'(CTX_SIG) + CTX_IDX_W'(sig_ctx);
-          op.bin = sig_r[step_r];
-        end
-        if (i_op_ready || !op_valid) begin
+        op_valid = 1'b1;
+        op.regular = 1'b1;
+        op.ctx = CTX_IDX_W'(CTX_SIG) + CTX_IDX_W'(sig_ctx);
+        op.bin = sig_r[step_r];
+        if (i_op_ready) begin
           if (sig_r[step_r]) infer_dc_nxt = 1'b0;
           step_nxt = step_r - 1'b1;
-          if (step_r == '0) begin
+          if (step_r == '0 || (step_r == 4'd1 && infer_dc_r && !sig_r[1])) begin
             if (sig_r == '0) begin
               finish_cg = 1'b1;
             end else begin
@@ -567,6 +587,8 @@ module jr_cabac_resid
           if (bs_len_r <= BS_LEN_W'(BYPASS_MAX)) begin
             if (bs_ret_r == R_CG_END) begin
               finish_cg = 1'b1;
+            end else if (bs_ret_r == R_CG_LOAD && held_valid_r && held_cg_r == last_cg_r) begin
+              take_last = 1'b1;
             end else begin
               state_nxt = bs_ret_r;
             end
@@ -576,6 +598,24 @@ module jr_cabac_resid
 
       default: state_nxt = R_IDLE;
     endcase
+
+    // The last CG is loaded with the last bin before it when its word is in
+    if (take_last) begin
+      load_cg = 1'b1;
+      infer_dc_nxt = 1'b0;
+      step_nxt = last_pos_r - 1'b1;
+      if (last_pos_r == '0) begin
+        state_nxt = R_GT1;
+        ctx_set_nxt = first_ctx_set(held_cg_r == '0, is_luma, first_set_r, c1_r);
+        first_set_nxt = 1'b0;
+        c1_nxt = 2'd1;
+        pending_nxt = load_sig;
+        g1_found_nxt = 1'b0;
+        count_nxt = '0;
+      end else begin
+        state_nxt = R_SIG;
+      end
+    end
 
     // Signs beyond the first four, escape positions and rice reset on entering R_REM
     // Only the greater-1 and greater-2 states lead into R_REM
@@ -677,7 +717,9 @@ module jr_cabac_resid
   // CG word reads, one ahead of the CG being coded
   assign read_issue = read_more_r && (!held_valid_r || load_cg);
   assign o_rd_en = read_issue;
-  assign o_port_free = state_r == R_IDLE || (!read_more_r && !held_valid_r);
+  // The walker may read in the cycle the last CG word is taken
+  assign o_port_free = state_r == R_IDLE || (!read_more_r && (!held_valid_r || load_cg));
+  assign o_busy = state_r != R_IDLE;
   assign o_rd_addr = base_r + (RING_AW'(read_yx[5:3]) << cg_log2) + RING_AW'(read_yx[2:0]);
 
   always_ff @(posedge i_clk) begin

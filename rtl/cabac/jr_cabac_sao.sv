@@ -3,7 +3,8 @@
 // The walker starts us with the CTU's SAO parameters and the availability of
 // the left and upper CTUs in the slice. The merge flags and type bins go out
 // as regular bins, and each offset and each component's tail (signs and band
-// position, or edge class) as a bypass string, four bins a cycle.
+// position, or edge class) as a bypass string, four bins a cycle. Items that
+// are not coded are skipped, so every cycle from start to done carries an op.
 module jr_cabac_sao
   import jr_pkg::*;
   import jr_cabac_pkg::*;
@@ -43,7 +44,6 @@ module jr_cabac_sao
   sao_state_e state_r, state_nxt;
   sao_state_e bs_ret_r, bs_ret_nxt;
   jr_sao_t sao_r;
-  logic left_ok_r;
   logic up_ok_r;
   logic [1:0] comp_r, comp_nxt;
   logic [1:0] index_r, index_nxt;
@@ -115,10 +115,69 @@ module jr_cabac_sao
     tail_bits = {tail_short << (TAIL_W - int'(tail_len)), {(BS_W - TAIL_W) {1'b0}}};
   end
 
-  // Next state and ops
-  logic comp_on;
+  // Item after the current one, skipping what is not coded, so that every cycle
+  // from start to done carries an op
+  sao_state_e type_first;
+  logic [1:0] type_first_comp;
+  sao_state_e after_state;
+  logic [1:0] after_comp;
+  logic [1:0] after_index;
+  logic after_done;
 
-  assign comp_on = (comp_r == 2'd0) ? i_sao_luma : i_sao_chroma;
+  always_comb begin
+    type_first = S_TYPE;
+    type_first_comp = i_sao_luma ? 2'd0 : 2'd1;
+    after_state = S_IDLE;
+    after_comp = comp_r;
+    after_index = '0;
+    after_done = 1'b0;
+    case (state_r)
+      S_LEFT: begin
+        after_state = up_ok_r ? S_UP : type_first;
+        after_comp  = type_first_comp;
+      end
+      S_UP: begin
+        after_state = type_first;
+        after_comp  = type_first_comp;
+      end
+      S_TYPE: begin
+        if (sao_type != 2'd0) begin
+          after_state = S_OFFSET;
+        end else if (comp_r == 2'd0 && i_sao_chroma) begin
+          after_state = S_TYPE;
+          after_comp  = 2'd1;
+        end else begin
+          after_done = 1'b1;
+        end
+      end
+      S_OFFSET: begin
+        after_index = index_r + 1'b1;
+        if (index_r != 2'd3) begin
+          after_state = S_OFFSET;
+        end else if (tail_len != '0) begin
+          after_state = S_TAIL;
+        end else begin
+          after_done = 1'b1;
+        end
+      end
+      S_TAIL: begin
+        if (comp_r == 2'd0 && i_sao_chroma) begin
+          after_state = S_TYPE;
+          after_comp  = 2'd1;
+        end else if (comp_r == 2'd1) begin
+          after_state = S_OFFSET;
+          after_comp  = 2'd2;
+        end else begin
+          after_done = 1'b1;
+        end
+      end
+      default: after_done = 1'b1;
+    endcase
+  end
+
+  // Next state and ops
+  logic [BS_W-1:0] item_bits;
+  logic [BS_LEN_W-1:0] item_len;
 
   always_comb begin
     state_nxt = state_r;
@@ -131,119 +190,45 @@ module jr_cabac_sao
     op.op = OP_BINS;
     op_valid = 1'b0;
     o_done = 1'b0;
+    item_bits = '0;
+    item_len = '0;
 
     case (state_r)
       S_IDLE: begin
-        comp_nxt = '0;
-        if (i_start) state_nxt = S_LEFT;
-      end
-
-      S_LEFT: begin
-        if (left_ok_r) begin
-          op_valid = 1'b1;
-          op.regular = 1'b1;
-          op.ctx = CTX_IDX_W'(CTX_SAO_MERGE);
-          op.bin = sao_r.merge_left;
-          if (i_op_ready) begin
-            if (sao_r.merge_left) begin
-              o_done = 1'b1;
-              state_nxt = S_IDLE;
-            end else begin
-              state_nxt = S_UP;
-            end
-          end
-        end else begin
-          state_nxt = S_UP;
+        if (i_start) begin
+          comp_nxt  = i_sao_luma ? 2'd0 : 2'd1;
+          index_nxt = '0;
+          state_nxt = i_left_ok ? S_LEFT : i_up_ok ? S_UP : S_TYPE;
         end
       end
 
-      S_UP: begin
-        if (up_ok_r) begin
-          op_valid = 1'b1;
-          op.regular = 1'b1;
-          op.ctx = CTX_IDX_W'(CTX_SAO_MERGE);
-          op.bin = sao_r.merge_up;
-          if (i_op_ready) begin
-            if (sao_r.merge_up) begin
-              o_done = 1'b1;
-              state_nxt = S_IDLE;
-            end else begin
-              state_nxt = S_TYPE;
-            end
-          end
-        end else begin
-          state_nxt = S_TYPE;
-        end
+      S_LEFT, S_UP: begin
+        op_valid = 1'b1;
+        op.regular = 1'b1;
+        op.ctx = CTX_IDX_W'(CTX_SAO_MERGE);
+        op.bin = (state_r == S_LEFT) ? sao_r.merge_left : sao_r.merge_up;
       end
 
       // Cr shares the chroma type and class, so only luma and Cb code a type
       S_TYPE: begin
-        index_nxt = '0;
-        if (!comp_on || (comp_r == 2'd2 && sao_type == 2'd0)) begin
-          comp_nxt = comp_r + 1'b1;
-          if (comp_r == 2'd2) begin
-            o_done = 1'b1;
-            state_nxt = S_IDLE;
-          end
-        end else if (comp_r == 2'd2) begin
-          state_nxt = S_OFFSET;
-        end else begin
-          op_valid = 1'b1;
-          op.regular = 1'b1;
-          op.ctx = CTX_IDX_W'(CTX_SAO_TYPE);
-          op.bin = sao_type != 2'd0;
-          op.byp_count = BYPASS_CNT_W'(sao_type != 2'd0);
-          op.byp_bits = BYPASS_MAX'(sao_type == 2'd2);
-          if (i_op_ready) begin
-            if (sao_type != 2'd0) begin
-              state_nxt = S_OFFSET;
-            end else begin
-              comp_nxt = comp_r + 1'b1;
-            end
-          end
-        end
+        op_valid = 1'b1;
+        op.regular = 1'b1;
+        op.ctx = CTX_IDX_W'(CTX_SAO_TYPE);
+        op.bin = sao_type != 2'd0;
+        op.byp_count = BYPASS_CNT_W'(sao_type != 2'd0);
+        op.byp_bits = BYPASS_MAX'(sao_type == 2'd2);
       end
 
       S_OFFSET: begin
-        op_valid = 1'b1;
-        op.byp_count = chunk_count(offset_len);
-        op.byp_bits = chunk_bits(offset_bits[BS_W-1-:BYPASS_MAX], op.byp_count);
-        if (i_op_ready) begin
-          index_nxt  = index_r + 1'b1;
-          bs_ret_nxt = (index_r == 2'd3) ? S_TAIL : S_OFFSET;
-          if (offset_len > BS_LEN_W'(BYPASS_MAX)) begin
-            bs_bits_nxt = offset_bits << BYPASS_MAX;
-            bs_len_nxt  = offset_len - BS_LEN_W'(BYPASS_MAX);
-            state_nxt   = S_BYPASS;
-          end else begin
-            state_nxt = bs_ret_nxt;
-          end
-        end
+        op_valid  = 1'b1;
+        item_bits = offset_bits;
+        item_len  = offset_len;
       end
 
       S_TAIL: begin
-        if (tail_len != '0) begin
-          op_valid = 1'b1;
-          op.byp_count = chunk_count(tail_len);
-          op.byp_bits = chunk_bits(tail_bits[BS_W-1-:BYPASS_MAX], op.byp_count);
-        end
-        if (i_op_ready || !op_valid) begin
-          comp_nxt   = comp_r + 1'b1;
-          bs_ret_nxt = S_TYPE;
-          if (tail_len > BS_LEN_W'(BYPASS_MAX)) begin
-            bs_bits_nxt = tail_bits << BYPASS_MAX;
-            bs_len_nxt  = tail_len - BS_LEN_W'(BYPASS_MAX);
-            state_nxt   = S_BYPASS;
-          end else begin
-            state_nxt = S_TYPE;
-          end
-          if (comp_r == 2'd2 && state_nxt == S_TYPE) begin
-            o_done = 1'b1;
-            state_nxt = S_IDLE;
-          end else if (comp_r == 2'd2) begin
-            bs_ret_nxt = S_IDLE;
-          end
-        end
+        op_valid  = 1'b1;
+        item_bits = tail_bits;
+        item_len  = tail_len;
       end
 
       S_BYPASS: begin
@@ -262,6 +247,30 @@ module jr_cabac_sao
 
       default: state_nxt = S_IDLE;
     endcase
+
+    // Bypass strings start in their own cycle, four bins at a time
+    if (state_r == S_OFFSET || state_r == S_TAIL) begin
+      op.byp_count = chunk_count(item_len);
+      op.byp_bits  = chunk_bits(item_bits[BS_W-1-:BYPASS_MAX], op.byp_count);
+    end
+
+    // A merge flag of 1 ends the syntax, as does the last coded item
+    if (op_valid && i_op_ready && state_r != S_BYPASS) begin
+      comp_nxt  = after_comp;
+      index_nxt = after_index;
+      if ((state_r == S_LEFT && sao_r.merge_left) || (state_r == S_UP && sao_r.merge_up)) begin
+        o_done = 1'b1;
+        state_nxt = S_IDLE;
+      end else if (item_len > BS_LEN_W'(BYPASS_MAX)) begin
+        bs_bits_nxt = item_bits << BYPASS_MAX;
+        bs_len_nxt  = item_len - BS_LEN_W'(BYPASS_MAX);
+        bs_ret_nxt  = after_done ? S_IDLE : after_state;
+        state_nxt   = S_BYPASS;
+      end else begin
+        o_done = after_done;
+        state_nxt = after_done ? S_IDLE : after_state;
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -288,9 +297,8 @@ module jr_cabac_sao
 
   always_ff @(posedge i_clk) begin
     if (state_r == S_IDLE && i_start) begin
-      sao_r     <= i_sao;
-      left_ok_r <= i_left_ok;
-      up_ok_r   <= i_up_ok;
+      sao_r   <= i_sao;
+      up_ok_r <= i_up_ok;
     end
   end
 

@@ -34,9 +34,8 @@ module jr_cabac_walk
     output logic o_up_ok,
     input  logic i_sao_done,
 
-    // Context initialisation
-    output logic o_init_start,
-    input  logic i_init_busy,
+    // Context set of the frame
+    input logic i_init_busy,
 
     // Residual coder
     output logic                     o_tb_start,
@@ -50,8 +49,12 @@ module jr_cabac_walk
     input  logic       i_op_ready,
     output jr_bin_op_t o_op,
 
-    output logic [15:0] o_cycles,
-    output logic        o_busy
+    // Cycle accounting
+    output logic o_ctu_open,
+    output logic o_ctu_close,
+    output logic o_sao_wait,
+    output logic o_init_wait,
+    output logic o_busy
 );
 
   localparam int PTR_W = RING_AW + 1;
@@ -62,8 +65,6 @@ module jr_cabac_walk
     W_IDLE,
     W_CTU_RD,
     W_SEG_START,
-    W_INIT,
-    W_INIT_WAIT,
     W_CTX_LOAD,
     W_SAO_WAIT,
     W_SAO_RUN,
@@ -71,7 +72,6 @@ module jr_cabac_walk
     W_CU,
     W_TB_RUN,
     W_TERM,
-    W_CTU_END,
     W_SEG_END,
     W_FRAME_END,
     W_BYPASS
@@ -95,13 +95,11 @@ module jr_cabac_walk
   logic [7:0][1:0] above_r;
   logic [LINE_CTUS-1:0][7:0][1:0] line_r;
   logic word_ready_r;
-  logic [15:0] cycles_r;
-  logic [15:0] fb_cycles_r;
 
   logic load_ctu;
   logic load_cu;
   logic ctu_done;
-  logic cu_end;
+  logic next_cu;
 
   jr_bin_op_t op;
   logic op_valid;
@@ -336,10 +334,9 @@ module jr_cabac_walk
     op_valid = 1'b0;
     o_ring_rd_en = 1'b0;
     o_ring_rd_addr = cursor_r[RING_AW-1:0];
-    o_init_start = 1'b0;
     o_sao_ready = 1'b0;
     o_sao_start = 1'b0;
-    cu_end = 1'b0;
+    next_cu = 1'b0;
     o_tb_start = 1'b0;
     load_ctu = 1'b0;
     load_cu = 1'b0;
@@ -354,32 +351,27 @@ module jr_cabac_walk
         end
       end
 
+      // The first CU word is read while the CTU word is taken. A CTU always has one.
       W_CTU_RD: begin
         load_ctu = 1'b1;
+        o_ring_rd_en = 1'b1;
         ctu_end_nxt = cursor_r - 1'b1 + PTR_W'(rd_ctu.words);
         state_nxt = rd_ctu.first_in_slice ? W_SEG_START : W_SAO_WAIT;
       end
 
-      // Segment start and context initialisation
+      // Segment start and the frame's context set
       W_SEG_START: begin
         op_valid = 1'b1;
         op.op = OP_SEG_START;
-        if (i_op_ready) state_nxt = W_INIT;
-      end
-
-      W_INIT: begin
-        o_init_start = 1'b1;
-        state_nxt = W_INIT_WAIT;
-      end
-
-      W_INIT_WAIT: begin
-        if (!i_init_busy) state_nxt = W_CTX_LOAD;
+        if (i_op_ready) state_nxt = W_CTX_LOAD;
       end
 
       W_CTX_LOAD: begin
-        op_valid = 1'b1;
-        op.op = OP_CTX_LOAD;
-        if (i_op_ready) state_nxt = W_SAO_WAIT;
+        if (!i_init_busy) begin
+          op_valid = 1'b1;
+          op.op = OP_CTX_LOAD;
+          if (i_op_ready) state_nxt = W_SAO_WAIT;
+        end
       end
 
       // SAO syntax
@@ -387,12 +379,16 @@ module jr_cabac_walk
         if (i_sao_valid) begin
           o_sao_ready = 1'b1;
           o_sao_start = i_cfg.sao_luma || i_cfg.sao_chroma;
-          state_nxt   = (i_cfg.sao_luma || i_cfg.sao_chroma) ? W_SAO_RUN : W_CU_CHECK;
+          if (i_cfg.sao_luma || i_cfg.sao_chroma) begin
+            state_nxt = W_SAO_RUN;
+          end else begin
+            next_cu = 1'b1;
+          end
         end
       end
 
       W_SAO_RUN: begin
-        if (i_sao_done) state_nxt = W_CU_CHECK;
+        if (i_sao_done) next_cu = 1'b1;
       end
 
       // Coding units
@@ -413,7 +409,7 @@ module jr_cabac_walk
       W_CU: begin
         if (todo == '0) begin
           if (last_tu) begin
-            cu_end = 1'b1;
+            next_cu = 1'b1;
           end else begin
             tu_nxt   = tu_r + 1'b1;
             done_nxt = done_r & ~TU_ITEMS;
@@ -516,7 +512,7 @@ module jr_cabac_walk
             // The last item of a TU moves on to the next TU or CU at once
             if (done_nxt[item] && state_nxt == W_CU && todo_after == '0) begin
               if (last_tu) begin
-                cu_end = 1'b1;
+                next_cu = 1'b1;
               end else begin
                 tu_nxt   = tu_r + 1'b1;
                 done_nxt = done_nxt & ~TU_ITEMS;
@@ -534,7 +530,7 @@ module jr_cabac_walk
             cursor_nxt = cursor_r + PTR_W'(rd_tu.num_cg);
             done_nxt[item] = 1'b1;
           end else if (todo == '0 && last_tu) begin
-            cu_end = 1'b1;
+            next_cu = 1'b1;
           end else if (todo == '0) begin
             tu_nxt = tu_r + 1'b1;
             done_nxt = done_r & ~TU_ITEMS;
@@ -545,19 +541,14 @@ module jr_cabac_walk
         end
       end
 
-      // CTU end, segment end and frame end
+      // CTU end, segment end and frame end. The last op of the CTU closes it.
       W_TERM: begin
         op_valid = 1'b1;
         op.op = OP_TERM;
         op.bin = seg_last;
-        if (i_op_ready) state_nxt = W_CTU_END;
-      end
-
-      W_CTU_END: begin
-        op_valid = 1'b1;
-        op.op = OP_CTU_END;
+        op.ctu_end = !seg_last;
         if (i_op_ready) begin
-          ctu_done  = 1'b1;
+          ctu_done  = !seg_last;
           state_nxt = seg_last ? W_SEG_END : W_IDLE;
         end
       end
@@ -566,14 +557,22 @@ module jr_cabac_walk
         op_valid = 1'b1;
         op.op = OP_SEG_END;
         op.addr = '0;
-        if (i_op_ready) state_nxt = ctu_r.last_in_frame ? W_FRAME_END : W_IDLE;
+        op.ctu_end = !ctu_r.last_in_frame;
+        if (i_op_ready) begin
+          ctu_done  = !ctu_r.last_in_frame;
+          state_nxt = ctu_r.last_in_frame ? W_FRAME_END : W_IDLE;
+        end
       end
 
       W_FRAME_END: begin
         op_valid = 1'b1;
         op.op = OP_FRAME_END;
         op.addr = '0;
-        if (i_op_ready) state_nxt = W_IDLE;
+        op.ctu_end = 1'b1;
+        if (i_op_ready) begin
+          ctu_done  = 1'b1;
+          state_nxt = W_IDLE;
+        end
       end
 
       W_BYPASS: begin
@@ -584,7 +583,22 @@ module jr_cabac_walk
         if (i_op_ready) begin
           bs_bits_nxt = bs_bits_r << BYPASS_MAX;
           bs_len_nxt  = bs_len_r - BS_LEN_W'(op.byp_count);
-          if (bs_len_r <= BS_LEN_W'(BYPASS_MAX)) state_nxt = bs_ret_r;
+          if (bs_len_r <= BS_LEN_W'(BYPASS_MAX)) begin
+            state_nxt = bs_ret_r;
+
+            // The item behind the string goes on without a gap, as after a regular bin
+            if (todo == '0 && last_tu) begin
+              next_cu = 1'b1;
+            end else if (todo == '0) begin
+              tu_nxt   = tu_r + 1'b1;
+              done_nxt = done_r & ~TU_ITEMS;
+            end else if (item_is_tb && word_ready_r) begin
+              o_tb_start = 1'b1;
+              cursor_nxt = cursor_r + PTR_W'(rd_tu.num_cg);
+              done_nxt[item] = 1'b1;
+              state_nxt = W_TB_RUN;
+            end
+          end
         end
       end
 
@@ -592,7 +606,7 @@ module jr_cabac_walk
     endcase
 
     // The next CU word is taken in the cycle the CU ends when it has been read
-    if (cu_end) begin
+    if (next_cu) begin
       step_nxt = '0;
       tu_nxt = '0;
       qp_done_nxt = 1'b0;
@@ -687,19 +701,6 @@ module jr_cabac_walk
     end
   end
 
-  // Coder cycles per CTU, from its CTU word to its end op
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cycles_r <= '0;
-      fb_cycles_r <= '0;
-    end else if (load_ctu) begin
-      cycles_r <= 16'd1;
-    end else if (state_r != W_IDLE) begin
-      if (cycles_r != '1) cycles_r <= cycles_r + 1'b1;
-      if (ctu_done) fb_cycles_r <= cycles_r;
-    end
-  end
-
   logic unused_fields;
   assign unused_fields = ^{i_cfg, i_ring_rd_data, ctu_r, cu_r};
 
@@ -710,7 +711,10 @@ module jr_cabac_walk
   assign o_rd_ptr = rd_ptr_r;
   assign o_tb_hdr = rd_tu;
   assign o_tb_base = cursor_r[RING_AW-1:0];
-  assign o_cycles = fb_cycles_r;
+  assign o_ctu_open = state_r != W_IDLE || o_ring_rd_en;
+  assign o_ctu_close = ctu_done;
+  assign o_sao_wait = state_r == W_SAO_WAIT && !i_sao_valid;
+  assign o_init_wait = state_r == W_CTX_LOAD && i_init_busy;
   assign o_busy = state_r != W_IDLE;
 
 `ifndef SYNTHESIS

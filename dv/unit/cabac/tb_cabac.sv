@@ -172,15 +172,14 @@ module tb_cabac;
       for (int i = 0; i < nbins; i++) begin
         ops.push_back(random_bins(mode, mps_percent));
       end
+      // The CTU closes with its terminating bin, or with the segment end that follows it
       o = '0;
       o.op = OP_TERM;
       o.bin = (c == ctus - 1);
-      ops.push_back(o);
-      ref_terminate(int'(o.bin));
-      o = '0;
-      o.op = OP_CTU_END;
+      o.ctu_end = (c != ctus - 1);
       o.addr = CTU_ADDR_W'(addr + c);
       ops.push_back(o);
+      ref_terminate(int'(o.bin));
       exp_bits.push_back(ref_take_bits());
       exp_bins.push_back(-1);
       begin
@@ -194,6 +193,7 @@ module tb_cabac;
     end
     o = '0;
     o.op = OP_SEG_END;
+    o.ctu_end = 1'b1;
     ops.push_back(o);
     exp_tok.push_back(make_tok(TOK_SEG_END, 0, 0, 0));
   endtask

@@ -165,8 +165,24 @@ static void seg_start(int addr) {
   first_bit = 1;
 }
 
+// Coder cycles by the cost table of the algorithm document. A regular bin takes a
+// cycle and lets up to four bypass bins of the string right behind it ride along.
+static uint32_t ctu_cycles;
+static uint32_t bypass_count;
+static int ride;
+
+static void cost_string(uint32_t from) {
+  int n = (int)(bypass_count - from);
+  int riding = n < ride ? n : ride;
+  if (n == 0) return;
+  ctu_cycles += (uint32_t)(n - riding + 3) / 4;
+  ride = 0;
+}
+
 static void encode_bin(int ctx, int bin) {
   int s = ctx_state[ctx];
+  ctu_cycles++;
+  ride = 4;
   uint32_t lps = lps_table[s][(range_ >> 6) & 3];
   range_ -= lps;
   if (bin != ctx_mps[ctx]) {
@@ -196,6 +212,7 @@ static void encode_bypass(int bin) {
   }
   ctu_bits++;
   ctu_bins++;
+  bypass_count++;
   trace_bin(1, 0, bin);
 }
 
@@ -204,6 +221,8 @@ static void encode_bypass_bits(uint32_t value, int len) {
 }
 
 static void encode_terminate(int bin) {
+  ctu_cycles++;
+  ride = 0;
   range_ -= 2;
   ctu_bins++;
   trace_bin(2, 0, bin);
@@ -272,7 +291,7 @@ static tb_t *tbs;
 static word_t *words;
 static int n_ctus, n_cus, n_tbs, n_words;
 
-static uint32_t fb_bits[MAX_CTUS], fb_bins[MAX_CTUS];
+static uint32_t fb_bits[MAX_CTUS], fb_bins[MAX_CTUS], fb_cycles[MAX_CTUS];
 static uint8_t fb_ctx[MAX_CTUS][N_CTX];
 
 // Job
@@ -605,22 +624,31 @@ static void code_sao(ctu_t *u) {
     if (!((sao_luma && c == 0) || (sao_chroma && c > 0))) continue;
     type = c ? s->type_chroma : s->type_luma;
     if (c < 2) {
+      uint32_t from;
       encode_bin(C_SAO_TYPE, type != 0);
+      from = bypass_count;
       if (type != 0) encode_bypass(type == 2);
+      cost_string(from);
     }
     if (type == 0) continue;
     for (int i = 0; i < 4; i++) {
       int a = abs(s->offset[c][i]);
+      uint32_t from = bypass_count;
       for (int k = 0; k < a; k++) encode_bypass(1);
       if (a < cmax) encode_bypass(0);
+      cost_string(from);
     }
-    if (type == 1) {
-      for (int i = 0; i < 4; i++)
-        if (s->offset[c][i] != 0) encode_bypass(s->offset[c][i] < 0);
-      encode_bypass_bits((uint32_t)s->band_pos[c], 5);
-    } else {
-      if (c == 0) encode_bypass_bits((uint32_t)s->eo_luma, 2);
-      if (c == 1) encode_bypass_bits((uint32_t)s->eo_chroma, 2);
+    {
+      uint32_t from = bypass_count;
+      if (type == 1) {
+        for (int i = 0; i < 4; i++)
+          if (s->offset[c][i] != 0) encode_bypass(s->offset[c][i] < 0);
+        encode_bypass_bits((uint32_t)s->band_pos[c], 5);
+      } else {
+        if (c == 0) encode_bypass_bits((uint32_t)s->eo_luma, 2);
+        if (c == 1) encode_bypass_bits((uint32_t)s->eo_chroma, 2);
+      }
+      cost_string(from);
     }
   }
 }
@@ -682,15 +710,21 @@ static void code_residual(tb_t *t) {
   if (ts_en && log2 == 2) encode_bin(C_TS + (comp ? 1 : 0), t->ts);
 
   if (scan == 2) {
+    uint32_t from;
     code_last_prefix(C_LAST_X, last_y, log2, comp);
     code_last_prefix(C_LAST_Y, last_x, log2, comp);
+    from = bypass_count;
     code_last_suffix(last_y);
     code_last_suffix(last_x);
+    cost_string(from);
   } else {
+    uint32_t from;
     code_last_prefix(C_LAST_X, last_x, log2, comp);
     code_last_prefix(C_LAST_Y, last_y, log2, comp);
+    from = bypass_count;
     code_last_suffix(last_x);
     code_last_suffix(last_y);
+    cost_string(from);
   }
 
   for (int i = 0; i < (1 << (2 * cg_log2)); i++)
@@ -789,8 +823,10 @@ static void code_residual(tb_t *t) {
       }
       {
         int hidden = sdh_en && (last_sig - first_sig > 3);
+        uint32_t from = bypass_count;
         for (int n = 15; n >= 0; n--)
           if (sig[n] && !(hidden && n == first_sig)) encode_bypass(neg[n]);
+        cost_string(from);
       }
       {
         int num_sig = 0, rice = 0;
@@ -799,7 +835,9 @@ static void code_residual(tb_t *t) {
           if (!sig[n]) continue;
           base = 1 + g1[n] + g2[n];
           if (base == ((num_sig < 8) ? ((n == last_g1_pos) ? 3 : 2) : 1)) {
+            uint32_t from = bypass_count;
             code_remaining(absv[n] - base, rice);
+            cost_string(from);
             if (absv[n] > 3 * (1 << rice) && rice < 4) rice++;
           }
           num_sig++;
@@ -814,8 +852,10 @@ static void code_tb(int index) { code_residual(&tbs[index]); }
 static void code_qp_delta(cu_t *c) {
   int a = abs(c->qpd);
   int prefix = a < 5 ? a : 5;
+  uint32_t from;
   for (int b = 0; b < prefix; b++) encode_bin(C_QP_DELTA + (b > 0), 1);
   if (prefix < 5) encode_bin(C_QP_DELTA + (prefix > 0), 0);
+  from = bypass_count;
   if (a >= 5) {
     int v = a - 5, k = 0;
     while (v >= (1 << k)) {
@@ -827,6 +867,7 @@ static void code_qp_delta(cu_t *c) {
     encode_bypass_bits((uint32_t)v, k);
   }
   if (a > 0) encode_bypass(c->qpd < 0);
+  cost_string(from);
 }
 
 // transform_tree of a CU as H.265 clause 7.3.8.8 walks it, with the CU's fixed shape
@@ -886,8 +927,10 @@ static void code_transform_tree(cu_t *c) {
 
 static void code_cu(cu_t *c) {
   int npu = c->nxn ? 4 : 1;
+  uint32_t from;
   if (c->log2m3 == 0) encode_bin(C_PART, !c->nxn);
   for (int p = 0; p < npu; p++) encode_bin(C_PREV, c->prev[p]);
+  from = bypass_count;
   for (int p = 0; p < npu; p++) {
     if (c->prev[p]) {
       encode_bypass(c->mpm[p] > 0);
@@ -896,8 +939,11 @@ static void code_cu(cu_t *c) {
       encode_bypass_bits((uint32_t)c->rem[p], 5);
     }
   }
+  cost_string(from);
   encode_bin(C_CHROMA, c->cpm != 4);
+  from = bypass_count;
   if (c->cpm != 4) encode_bypass_bits((uint32_t)c->cpm, 2);
+  cost_string(from);
   code_transform_tree(c);
 }
 
@@ -1068,9 +1114,11 @@ int ref_frame_new(int seed, int w, int h, int p010_job, int sao_l, int sao_c, in
   for (int a = 0; a < n_ctus; a++) {
     ctu_t *u = &ctus[a];
     cur_slice_addr = u->slice_addr;
+    ctu_cycles = 3;
     if (u->first) {
       seg_start(a);
       init_contexts(slice_qp);
+      ctu_cycles += 2;
     }
     ctu_bits = 0;
     ctu_bins = 0;
@@ -1082,7 +1130,11 @@ int ref_frame_new(int seed, int w, int h, int p010_job, int sao_l, int sao_c, in
     fb_bins[a] = ctu_bins;
     memcpy(fb_ctx[a], ctx_state, N_CTX);
     for (int k = 0; k < N_CTX; k++) fb_ctx[a][k] = (uint8_t)((ctx_mps[k] << 6) | ctx_state[k]);
-    if (u->last_slice || u->last_frame) seg_end();
+    if (u->last_slice || u->last_frame) {
+      seg_end();
+      ctu_cycles += u->last_frame ? 2 : 1;
+    }
+    fb_cycles[a] = ctu_cycles;
   }
   push_token(3, 0, 0);
   return n_ctus;
@@ -1115,6 +1167,7 @@ int ref_token_count(void) { return token_count; }
 int ref_token(int i) { return tokens[i]; }
 int ref_fb_bits(int c) { return (int)fb_bits[c]; }
 int ref_fb_bins(int c) { return (int)fb_bins[c]; }
+int ref_fb_cycles(int c) { return (int)fb_cycles[c]; }
 int ref_fb_ctx(int c, int k) { return fb_ctx[c][k]; }
 int ref_init_value(int k) { return init_value[k]; }
 int ref_lps(int s, int q) { return lps_table[s][q]; }

@@ -45,6 +45,7 @@ module tb_cabac_top;
   import "DPI-C" function int ref_token(input int i);
   import "DPI-C" function int ref_fb_bits(input int c);
   import "DPI-C" function int ref_fb_bins(input int c);
+  import "DPI-C" function int ref_fb_cycles(input int c);
   import "DPI-C" function int ref_fb_ctx(
     input int c,
     input int k
@@ -333,6 +334,7 @@ module tb_cabac_top;
   jr_tok_t exp_tok[$];
   int exp_bits[$];
   int exp_bins[$];
+  int exp_cycles[$];
   int exp_ctu[$];
   int exp_tag;
   int fb_cycles_max;
@@ -466,7 +468,9 @@ module tb_cabac_top;
           check(int'(fb.bits) == exp_bits.pop_front(), $sformatf("CTU %0d bits %0d", c, fb.bits));
           check(int'(fb.bin_count) == exp_bins.pop_front(), $sformatf(
                 "CTU %0d bins %0d", c, fb.bin_count));
-          check(fb.cycles != 0, $sformatf("CTU %0d cycles counted", c));
+          check(int'(fb.cycles) == exp_cycles.pop_front(), $sformatf(
+                "CTU %0d takes %0d coder cycles, %0d by the cost table", c, fb.cycles,
+                ref_fb_cycles(c)));
           if (int'(fb.cycles) > fb_cycles_max) fb_cycles_max = int'(fb.cycles);
           ctx_ok = 1'b1;
           for (int k = 0; k < NUM_CTX; k++) begin
@@ -488,8 +492,13 @@ module tb_cabac_top;
         ops_taken++;
       end else if (u_dut.u_walk.state_r.name() != "W_IDLE" &&
                    u_dut.u_walk.state_r.name() != "W_SAO_WAIT" &&
-                   u_dut.u_walk.state_r.name() != "W_INIT_WAIT") begin
+                   u_dut.u_walk.state_r.name() != "W_CTX_LOAD") begin
         bubbles++;
+        if ($test$plusargs("trace_bubbles"))
+          $display("bubble at %0t: walker %s item %0d word %0d, binarizer %s, SAO %s", $time,
+                   u_dut.u_walk.state_r.name(), u_dut.u_walk.item, u_dut.u_walk.word_ready_r,
+                   u_dut.u_resid.state_r.name(),
+                   u_dut.u_sao.state_r.name());
       end
     end
   end
@@ -539,6 +548,7 @@ module tb_cabac_top;
       exp_ctu.push_back(c);
       exp_bits.push_back(ref_fb_bits(c));
       exp_bins.push_back(ref_fb_bins(c));
+      exp_cycles.push_back(ref_fb_cycles(c));
       bins_total += ref_fb_bins(c);
     end
 
@@ -625,6 +635,7 @@ module tb_cabac_top;
     exp_ctu.delete();
     exp_bits.delete();
     exp_bins.delete();
+    exp_cycles.delete();
     wr_ptr = ring_commit_ptr;
     repeat (4) @(posedge clk);
     check(idle, "idle after abort");
