@@ -144,6 +144,8 @@ The SAO decision is reached at a fixed point of the pass, which the algorithm sp
 
 jr_cabac reads CTU records from the coefficient ring and SAO parameters from jr_lf, binarizes every syntax element and codes one regular bin and up to four bypass bins per cycle. After each CTU it publishes its context states and bit count. jr_nal writes the parameter sets and slice headers, applies emulation prevention and writes the byte stream into a ring in memory.
 
+Stage 3 holds one CTU at a time. jr_lf takes the next CTU only once the coder has coded the previous one, so the coder is idle when the SAO parameters of a CTU arrive and starts on it at once. A CTU's stage-3 time is then the SAO decision point plus the coder's cycles for it, and the loop filter's write-back runs under the coding.
+
 The coder hands the arithmetic coder one step every cycle from the CTU start to its last bin. The record walker, the SAO binarizer and the residual binarizer each pick their next coded element while the current step goes out, skipping elements that are not coded, and a residual TB starts in the cycle of the step before it. The walker reads the next ring word as soon as the residual binarizer has taken its last CG word, and the residual binarizer codes the first significance bin of CG 0 straight from the ring output. A CTU therefore costs exactly what the cost table of the algorithm specification gives, and jr_cabac asserts it. The context set is computed once per frame at frame start, because every slice of the frame has the job QP, and a slice start only loads it (one cycle).
 
 Storage

@@ -31,7 +31,7 @@ The testbench instantiates ``jr_venc`` with the parameters of the build and surr
      - Keeps a copy of the coefficient ring from ``ring_wr_*`` and decodes the words published by each ``ring_commit`` into the text of the model's records file, one line per CTU. Speculative words that are written again before the commit are never seen. CTUs of a first pass are skipped.
    * - Cycle monitor
      - ``jr_tb_monitor.sv``
-     - Per-CTU stage cycles at the descriptor handshakes, the bits, bins and cycles from the coder feedback (``fb_valid``, ``fb``) and where the coder's cycles went (``coder_obs``, read with ``fb_valid``).
+     - Per-CTU stage cycles at the descriptor handshakes, the bits, bins and cycles from the coder feedback (``fb_valid``, ``fb``), where the coder's cycles went (``coder_obs``) and the stage-3 cycles (``s3_cycles``), both read with ``fb_valid``.
 
 There is one simulator build per shipped configuration (``b10w4096c3``, ``b8w1920c2``, ``b10w1920c4``, ``b8w4096c3``), made in ``build/tb/<config>/`` and shared by all its tests, which are selected with ``+test=`` and ``+case=``. Every test prints ``N passed, M failed`` as its last line and exits non-zero on any failure, including an assertion that fired anywhere in the design or the testbench. A watchdog ends a test that runs past its cycle limit. The seed is ``+seed=N`` (1 in CI, ``SEED=N`` on the make command line). The model's decision options are chosen with ``+same_depth=N`` (1 unless a test says 0, because the block decides on same-depth references), ``+split_chroma=1``, ``+mpm_candidates=N``, ``+drop64=1``, ``+work_limit=1`` and ``+ts_trial=N``, which ``MODEL_PLUSARGS`` passes to every top-level test (``make test-top-decision-64 MODEL_PLUSARGS=+mpm_candidates=1``). A test run with ``+stage2_target`` fails on any CTU over 6,400 stage-2 cycles, and every report lists the model's work line of each CTU after the cycle table.
 
@@ -85,8 +85,12 @@ A stage starts CTU k when the descriptor of k has been handed to it and it has p
      - from ``fb.cycles``
      -
      - at most 6,400
+   * - stage3
+     - ``s2_desc``
+     - from ``s3_cycles`` at ``fb_valid``
+     - at most 6,400
 
-When a CTU finds the rough decision idle (the first CTU of a frame, or after the stage waited for input, or waited more than 32 cycles for its previous output to be taken), its rough figure is the latency from the handover, and it is reported with a ``*`` and without the 4,096 target, only with the 6,400 limit. Back to back, the figure is the initiation interval and must be 4,096 cycles. Every CTU's figures go into ``build/tb/report-<test>.txt`` with its bits and bins and the datapath blocks that the 64x64 reuse saved it (``reuse``, 64 for every 64x64 candidate that a quadrant shares with its 32x32 list, 0 for a rough-only CTU), which must equal ``reuse64`` in the model's work report, and a CTU that misses a target is marked ``MISS`` there and counts as a failure of the test. The loop filter's figure runs from the CTU's handoff to the cycle in which ``lf_ctu_done`` names it, so it includes the SAO decision and the write-back with any AXI stalls. The stage-3 figure of the architecture, from the loop filter's start to the coder's last bin of the CTU, is not formed yet.
+When a CTU finds the rough decision idle (the first CTU of a frame, or after the stage waited for input, or waited more than 32 cycles for its previous output to be taken), its rough figure is the latency from the handover, and it is reported with a ``*`` and without the 4,096 target, only with the 6,400 limit. Back to back, the figure is the initiation interval and must be 4,096 cycles. Every CTU's figures go into ``build/tb/report-<test>.txt`` with its bits and bins and the datapath blocks that the 64x64 reuse saved it (``reuse``, 64 for every 64x64 candidate that a quadrant shares with its 32x32 list, 0 for a rough-only CTU), which must equal ``reuse64`` in the model's work report, and a CTU that misses a target is marked ``MISS`` there and counts as a failure of the test. The loop filter's figure runs from the CTU's handoff to the cycle in which ``lf_ctu_done`` names it, so it includes the SAO decision and the write-back with any AXI stalls. The stage-3 figure runs from the same handoff to the coder's feedback for the CTU, which follows its last bin, less the cycles in which the coder waited for stream space. The loop filter takes a CTU only once the coder has coded the one before, so the figure holds one CTU and includes the coder's wait for the SAO parameters.
 
 The coder's figure is its own count, which must equal the cost table of the algorithm document (the coder asserts that every counted cycle after the CTU start carries a step). The report gives the split of each CTU's coder cycles that ``coder_obs`` carries:
 

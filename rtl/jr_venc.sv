@@ -124,6 +124,7 @@ module jr_venc
   jr_fb_t                               fb;
   jr_ctx_set_t                          fb_ctx;
   jr_cabac_pkg::jr_coder_obs_t          coder_obs;
+  logic                                 coder_stream_wait;
 
   // Stage-2 datapath
   logic                                 s2_ctu_start;
@@ -185,6 +186,9 @@ module jr_venc
   logic                                 sao_valid;
   logic                                 sao_ready;
   jr_sao_t                              sao;
+  logic                                 lf_desc_valid;
+  logic                                 lf_desc_ready;
+  logic                                 s3_busy_r;
 
   // Loop filter CTU ends, read only by the testbench
   logic                                 lf_ctu_done;
@@ -566,8 +570,8 @@ module jr_venc
     .i_cfg           (cfg),
     .i_frame_start   (frame_start),
     .i_abort         (abort),
-    .i_desc_valid    (s2_desc_valid),
-    .o_desc_ready    (s2_desc_ready),
+    .i_desc_valid    (lf_desc_valid),
+    .o_desc_ready    (lf_desc_ready),
     .i_desc          (s2_desc),
     .o_rec_rd_en     (lf_rec_rd_en),
     .o_rec_rd_slot   (lf_rec_rd_slot),
@@ -599,6 +603,21 @@ module jr_venc
     .o_ctu_desc      (lf_ctu_desc)
   );
 
+  // Stage 3 holds one CTU. The loop filter takes the next CTU only once the coder
+  // has coded the last one, so the coder is free when the SAO parameters arrive.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || abort || frame_start) begin
+      s3_busy_r <= 1'b0;
+    end else if (s2_desc_valid && s2_desc_ready) begin
+      s3_busy_r <= 1'b1;
+    end else if (fb_valid) begin
+      s3_busy_r <= 1'b0;
+    end
+  end
+
+  assign lf_desc_valid = s2_desc_valid && !s3_busy_r;
+  assign s2_desc_ready = lf_desc_ready && !s3_busy_r;
+
   jr_cabac #(
     .BIT_DEPTH     (BIT_DEPTH),
     .MAX_PIC_WIDTH (MAX_PIC_WIDTH)
@@ -625,6 +644,7 @@ module jr_venc
     .o_tok             (tok),
     .i_seg_bytes       (seg_bytes),
     .o_obs             (coder_obs),
+    .o_stream_wait     (coder_stream_wait),
     .o_idle            (unit_idle[UNIT_CABAC])
   );
 
@@ -848,6 +868,49 @@ module jr_venc
     end
     $fclose(handle);
   endfunction
+
+  // Stage-3 cycles of the CTU named by fb, valid with fb_valid. They run from the
+  // loop filter's handoff of the CTU to the coder's last bin of it, on a clock that
+  // stops while the coder waits for stream space.
+  localparam int S3_DEPTH = 4;
+
+  logic [15:0] s3_clock_r;
+  logic [S3_DEPTH-1:0][15:0] s3_start_r;
+  logic [1:0] s3_wr_r;
+  logic [1:0] s3_rd_r;
+  logic [2:0] s3_count_r;
+  logic [15:0] s3_cycles;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || abort || frame_start) begin
+      s3_clock_r <= '0;
+      s3_wr_r    <= '0;
+      s3_rd_r    <= '0;
+      s3_count_r <= '0;
+    end else begin
+      s3_clock_r <= s3_clock_r + 16'(!coder_stream_wait);
+      if (s2_desc_valid && s2_desc_ready) begin
+        s3_start_r[s3_wr_r] <= s3_clock_r;
+        s3_wr_r <= s3_wr_r + 1'b1;
+      end
+      if (fb_valid) s3_rd_r <= s3_rd_r + 1'b1;
+      s3_count_r <= s3_count_r + 3'(s2_desc_valid && s2_desc_ready) - 3'(fb_valid);
+    end
+  end
+
+  assign s3_cycles = s3_clock_r - s3_start_r[s3_rd_r];
+
+  a_s3_one_ctu :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || abort)
+    s2_desc_valid && s2_desc_ready |-> s3_count_r == '0);
+
+  a_s3_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || abort)
+    fb_valid |-> s3_count_r != '0);
+
+  a_s3_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || abort)
+    s2_desc_valid && s2_desc_ready |-> s3_count_r < 3'(S3_DEPTH));
 `endif
 
 endmodule

@@ -31,6 +31,7 @@ module jr_tb_monitor
     input logic                        i_fb_valid,
     input jr_fb_t                      i_fb,
     input jr_cabac_pkg::jr_coder_obs_t i_coder_obs,
+    input logic                 [15:0] i_s3_cycles,
 
     input logic        i_ar_valid,
     input logic        i_ar_ready,
@@ -61,6 +62,7 @@ module jr_tb_monitor
     int bits;
     int bin_total;
     int cycles;
+    int stage3;
     jr_cabac_pkg::jr_coder_obs_t obs;
     int qp;
     logic [QG_PER_CTU-1:0][QP_W-1:0] qg_qp;
@@ -204,6 +206,7 @@ module jr_tb_monitor
         feedback[k].bits = int'(i_fb.bits);
         feedback[k].bin_total = int'(i_fb.bin_count);
         feedback[k].cycles = int'(i_fb.cycles);
+        feedback[k].stage3 = int'(i_s3_cycles);
         feedback[k].obs = i_coder_obs;
         feedback[k].seen = 1'b1;
       end

@@ -293,6 +293,7 @@ module tb_jr_venc;
       .i_fb_valid       (u_dut.fb_valid),
       .i_fb             (u_dut.fb),
       .i_coder_obs      (u_dut.coder_obs),
+      .i_s3_cycles      (u_dut.s3_cycles),
       .i_ar_valid       (arvalid),
       .i_ar_ready       (arready),
       .i_ar_id          (arid),
@@ -728,7 +729,7 @@ module tb_jr_venc;
     $fdisplay(report, "%s: %0dx%0d %s QP %0d, %0d bytes", job.name, job.width, job.height,
               job.p010 ? "P010" : "NV12", job.qp, result.bytes);
     $fdisplay(report,
-              "  ctu    fetch    rough       rc   stage2   loop filter    coder     bits     bin_total    reuse      ops   walker  residual  sao wait   stream     ring");
+              "  ctu    fetch    rough       rc   stage2   loop filter    coder   stage3     bits     bin_total    reuse      ops   walker  residual  sao wait   stream     ring");
     columns = (job.width + 63) / 64;
     run_after = (u_mon.stages[0].exists(tag * 8192) && u_mon.stages[0][tag*8192].seen) ?
         u_mon.run_start(u_mon.stages[0][tag*8192].out_time) : -1;
@@ -738,6 +739,7 @@ module tb_jr_venc;
       int bits = -1;
       int bin_total = -1;
       int coder = -1;
+      int stage3 = -1;
       jr_cabac_pkg::jr_coder_obs_t obs = '0;
       int reuse = u_mon.reuse.exists(k) ? u_mon.reuse[k] : -1;
       string miss = "";
@@ -763,6 +765,7 @@ module tb_jr_venc;
         bits = u_mon.feedback[k].bits;
         bin_total = u_mon.feedback[k].bin_total;
         coder = u_mon.feedback[k].cycles;
+        stage3 = u_mon.feedback[k].stage3;
         obs = u_mon.feedback[k].obs;
       end
       // A CTU that found the rough decision idle measures its latency, which has no target.
@@ -779,10 +782,11 @@ module tb_jr_venc;
         check(cycles[3] >= 0 && cycles[3] <= 6400, $sformatf(
               "%s: CTU %0d takes %0d stage-2 cycles, target 6400", job.name, addr, cycles[3]));
       if (coder < 0 || coder > 6400) miss = {miss, " coder"};
+      if (stage3 < 0 || stage3 > 6400) miss = {miss, " stage3"};
       if (bits < 0 || bits > limit_bits) miss = {miss, " size"};
-      $fdisplay(report, "  %3d %8d %8d%s %8d %8d %13d %8d %8d %13d %8d %8d %8d %9d %9d %8d %8d%s",
+      $fdisplay(report, "  %3d %8d %8d%s %8d %8d %13d %8d %8d %8d %13d %8d %8d %8d %9d %9d %8d %8d%s",
                 addr, cycles[0], cycles[1], idle_start ? "*" : " ", cycles[2], cycles[3], cycles[4],
-                coder, bits, bin_total, reuse, obs.op_cycles, obs.walk_bubbles,
+                coder, stage3, bits, bin_total, reuse, obs.op_cycles, obs.walk_bubbles,
                 obs.resid_bubbles, obs.sao_wait, obs.stream_wait, obs.ring_wait,
                 miss == "" ? "" : {"  MISS", miss});
       if (miss != "") misses++;
@@ -791,7 +795,7 @@ module tb_jr_venc;
               "%s: CTU %0d reuse saved %0d blocks, model %0d", job.name, addr, reuse,
               jr_tb_model_reuse(job.slot, addr)));
       if (cycles[0] < 0 || cycles[1] < 0 || cycles[2] < 0 || cycles[3] < 0 || cycles[4] < 0 ||
-          coder < 0)
+          coder < 0 || stage3 < 0)
         unmeasured++;
       check(bits >= 0 && bits <= limit_bits, $sformatf(
             "%s: CTU %0d coded in %0d bits, limit %0d", job.name, addr, bits, limit_bits));

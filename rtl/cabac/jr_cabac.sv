@@ -44,6 +44,7 @@ module jr_cabac
     input  logic    [31:0] i_seg_bytes,
 
     output jr_coder_obs_t o_obs,
+    output logic          o_stream_wait,
     output logic          o_idle
 );
 
@@ -318,6 +319,7 @@ module jr_cabac
   assign o_fb.bin_count = ctu_bins;
   assign o_fb.cycles = obs_r.cycles;
   assign o_obs = obs_r;
+  assign o_stream_wait = op_offer && !op_take;
 
   // Frame activity, until the frame end token is taken
   logic frame_busy_r;
