@@ -144,9 +144,9 @@ Each test is a make target, and ``make test`` runs them all. Tests of the defaul
    * - ``test-top-frame-narrow``, ``-flat``
      - 64x200 (one CTU wide) and 416x56 (one CTU high)
      - Picture edges on both sides of one CTU
-   * - ``test-top-frame-qp0``, ``-qp51``
-     - 64x64 10-bit noise at QP 0 and QP 51, sign hiding on
-     - Sign hiding at the QP extremes, the per-CTU size limit at QP 0 (review case 4)
+   * - ``test-top-frame-qp0``, ``-qp22``, ``-qp51``
+     - 64x64 10-bit noise at QP 0, 22 and 51, sign hiding on
+     - Sign hiding at the QP extremes, the per-CTU size limit at QP 0 (review case 4), the coder and stage-3 cycles of a busy CTU
    * - ``test-top-frame-extreme``
      - 72x40 full-swing picture (0 and 1023 alternating) at QP 0 with sign hiding, 10 bits
      - The largest levels, escape codes and level clipping

@@ -55,6 +55,7 @@ $(eval $(call top_test,frame-416x240,b10w4096c3,+test=frame +case=416x240 +timeo
 $(eval $(call top_test,frame-narrow,b10w4096c3,+test=frame +case=narrow +timeout=1000000))
 $(eval $(call top_test,frame-flat,b10w4096c3,+test=frame +case=flat +timeout=1000000))
 $(eval $(call top_test,frame-qp0,b10w4096c3,+test=frame +case=qp0))
+$(eval $(call top_test,frame-qp22,b10w4096c3,+test=frame +case=qp22))
 $(eval $(call top_test,frame-qp51,b10w4096c3,+test=frame +case=qp51))
 $(eval $(call top_test,b2b,b10w4096c3,+test=b2b +timeout=1000000))
 $(eval $(call top_test,decision-64,b10w4096c3,+test=decision +case=64))

@@ -459,9 +459,9 @@ task automatic test_frame(string name);
       job = default_job(name, "testsrc2", 416, 56, 1'b0);
       job.deblock_disable = 1'b0;
     end
-    "qp0", "qp51": begin
+    "qp0", "qp22", "qp51": begin
       job = default_job(name, "noise", 64, 64, BIT_DEPTH == 10);
-      job.qp = (name == "qp0") ? 0 : 51;
+      job.qp = (name == "qp0") ? 0 : (name == "qp22") ? 22 : 51;
       job.sign_hiding = 1'b1;
       job.deblock_disable = 1'b0;
     end
