@@ -733,12 +733,14 @@ A bypass string that follows a regular bin of the same element rides with it. Th
      - 2
    * - Slice segment end
      - 1, and 1 more at the end of the frame
+   * - Segment check before ``end_of_slice_segment_flag``, with a byte limit set, in a CTU that does not end its slice
+     - 5
 
-CUs, TUs, TBs and coded sub-blocks have no fixed cost of their own. The contexts are initialised once per frame from the slice QP, which every slice of the frame shares, while the pipeline fills. A slice start then only loads the prepared set. A dependent segment break costs the segment end and a segment start, 2 cycles, and loads no contexts. The cycles of a segment or slice end belong to the CTU that ends it, and those of a slice start to the CTU that starts it.
+CUs, TUs, TBs and coded sub-blocks have no fixed cost of their own. The contexts are initialised once per frame from the slice QP, which every slice of the frame shares, while the pipeline fills. A slice start then only loads the prepared set. A dependent segment break costs the segment end and a segment start, 2 cycles, and loads no contexts. The segment check waits for the next CTU's records and for the coder to put out every bit of the CTU before it compares sizes, and both waits are left out of the count. The cycles of a segment or slice end belong to the CTU that ends it, and those of a slice start to the CTU that starts it.
 
 For example, an 8x8 NxN CU in the middle of its CTU, with luma modes coded as ``mpm_idx`` 0, ``mpm_idx`` 2 and two ``rem_intra_luma_pred_mode`` values, no residual and ``intra_chroma_pred_mode`` 4, takes 1 (``split_cu_flag`` at depth 3 is not coded, so this is ``part_mode``) plus 4 flags, plus ``rest(1 + 2 + 5 + 5) = 3``, plus 1 for the chroma mode, plus 2 for the chroma cbf and 4 for ``cbf_luma``. That is 15 cycles, besides the split flags of the depths above it that fall on the CU.
 
-A CTU's coder cycles run from the cycle in which the coder reads its CTU word to the cycle in which its last step is taken. Cycles in which the coder waits are not counted: for the CTU's records in the ring, for its SAO parameters, for stream space (the arithmetic coder's packet FIFO full), and for the context set at the start of a frame. The coder reports the count in its feedback, and it must equal the sum of the table over the CTU's syntax.
+A CTU's coder cycles run from the cycle in which the coder reads its CTU word to the cycle in which its last step is taken. Cycles in which the coder waits are not counted: for the CTU's records in the ring, for its SAO parameters, for stream space (the arithmetic coder's packet FIFO full), for the context set at the start of a frame, and the two waits of the segment check. The coder reports the count in its feedback, and it must equal the sum of the table over the CTU's syntax.
 
 Slices
 ------
