@@ -282,7 +282,7 @@ For QG ``g`` of CTU ``k``:
 
 Every 16x16 block of the QG carries ``q``. The window of step 4 keeps every ``cu_qp_delta`` within -26 to 25, which H.265 allows at any bit depth. The CTU QP is the QP of QG 0, and ``RESULT_QP_SUM`` adds it up over the coded pass. The dither is applied in both passes, so the first pass measures the same QP map as the second at ``DQ = 0``.
 
-jr_rc also passes each CTU H.265's per-CTU limit as its allowance, 5 x RawCtuBits / 3 (81,920 bits at 8 bits and 102,400 at 10). The hard cap and the coder budget are applied in stage 2 (see Hard bit allowance).
+jr_rc also gives each CTU the frame room of the hard bit allowance, and stage 2 holds every CTU within H.265's per-CTU limit, 5 x RawCtuBits / 3 (81,920 bits at 8 bits and 102,400 at 10), and the coder budget (see Hard bit allowance and Coder allowance).
 
 Fine decision
 -------------
@@ -567,7 +567,174 @@ The budget is ``JOB_WORK_BUDGET``, and 0 selects the default of 6,336 (the 6,400
 Hard bit allowance
 ~~~~~~~~~~~~~~~~~~
 
-In the reconstruction pass the contexts are adapted in coding order, exactly as the coder will adapt them, and every regular bin is charged the largest fractional cost that its adapted state allows (``bits_q15[pStateIdx][1]`` rounded up to whole bits), bypass bins one bit. Before any residual of a CTU is admitted, its worst-case non-residual syntax (split flags, part modes, luma and chroma modes, cbf flags, cu_qp_delta) and its worst-case SAO syntax are charged. A CTU whose allowance is below that charge is coded minimally, as the picture edge's implicit partition with the largest CUs, the best rough modes, no residual and SAO off. Every bound is scaled by 3/2 for emulation prevention.
+The hard bit allowance keeps every CTU within H.265's per-CTU limit and every frame within its cap. It acts in the reconstruction pass, before a TB is reconstructed. A TB whose residual does not fit is coded with cbf 0 and its reconstruction is the prediction, so the stream stays conformant and the decoder sees exactly what the RTL reconstructs. The pass keeps a running bound ``B`` of the CTU's coded size and admits each residual only while ``B`` stays within both the CTU's limit and the room left in the frame.
+
+Every bound is in bits of the arithmetic coder, counted as renormalization shifts like ``b(j)`` in Rate control. Emulation prevention is applied only where CTU bounds meet stream bytes, in the frame room ``V(k)`` below.
+
+Bin charges
+^^^^^^^^^^^
+
+A regular bin in state ``pStateIdx`` is charged ``MAXSHIFT[pStateIdx]``, the number of shifts of an LPS at the smallest range, ``9 - bitlength(rangeTabLps[pStateIdx][0])``. No bin value and no range can make the coder shift more for that bin. A bypass bin is charged 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``pStateIdx``
+     - 0 to 2
+     - 3 to 15
+     - 16 to 29
+     - 30 to 42
+     - 43 to 56
+     - 57 to 62
+   * - ``MAXSHIFT``
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+
+The residual bins are charged at their adapted states. The pass keeps the context states of residual_coding (transform_skip_flag, the last position prefixes, coded_sub_block_flag, sig_coeff_flag and the greater-1 and greater-2 flags) in coding order, exactly as the coder will adapt them. They take the initial states of the slice QP at the start of every independent slice and run on across CTUs and dependent segment breaks. A dropped TB codes no bins, so it leaves the states as they were. These states are not the lag-3 snapshot of the rate estimates, which the allowance never reads.
+
+All other syntax is charged without a state, 6 bits per regular bin (the largest ``MAXSHIFT``) and 1 per bypass bin. That covers the non-residual syntax, which is charged before it is coded, and the SAO syntax, whose two contexts the pass cannot follow because jr_lf decides a CTU's SAO after stage 2 has moved on.
+
+CTU charges
+^^^^^^^^^^^
+
+The fixed charges of a CTU are these, in bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Charge
+     - Regular bins
+     - Bypass bins
+     - Bits
+   * - 64x64 CU (mode, chroma mode, cbf_cb and cbf_cr at both depths, four cbf_luma)
+     - 16
+     - 7
+     - 103
+   * - 32x32 or 16x16 CU, 2Nx2N
+     - 5
+     - 7
+     - 37
+   * - 8x8 CU, 2Nx2N (part_mode included)
+     - 6
+     - 7
+     - 43
+   * - 8x8 CU, NxN (four modes of five bins)
+     - 12
+     - 22
+     - 94
+   * - split_cu_flag, for every node of the partition (a CU or a split node) of 16x16 to 64x64 that lies wholly inside the W8 x H8 picture
+     - 1
+     - 0
+     - 6
+   * - cu_qp_delta, per QG (magnitude up to 25)
+     - 5
+     - 10
+     - 40
+   * - end_of_slice_segment_flag with a segment's flush, stop bit, alignment and one emulation-prevention byte
+     -
+     -
+     - 24
+   * - dependent segment header, only when a byte limit is set
+     -
+     -
+     - 96
+
+Every mode is charged as rem_intra_luma_pred_mode (five bypass bins), whatever it is. The cu_qp_delta charge counts every QG whose top-left sample lies inside the picture, and a CTU coded as one 64x64 CU counts it once. Note that a CTU charges the 24 bits of the terminating bin whether or not it ends a segment, because under a byte limit only the coder knows.
+
+The SAO charge depends on the slice's SAO flags and the bit depth. With ``omax`` as in SAO, a set luma flag charges 1 regular and ``4 * omax + 10`` bypass bins, a set chroma flag 1 regular and ``8 * omax + 19`` bypass bins, and either flag adds the two merge flags as regular bins:
+
+.. list-table::
+   :header-rows: 1
+
+   * - SAO flags
+     - 8 bits
+     - 10 bits
+   * - luma only
+     - 56
+     - 152
+   * - chroma only
+     - 93
+     - 285
+   * - both
+     - 137
+     - 425
+   * - neither
+     - 0
+     - 0
+
+The non-residual charge of a quadrant (32x32, z-order) uses its decided partition once it is known, and otherwise assumes that every 8x8 CU inside the picture is NxN. A full quadrant charged that way costs 16 x 94 + 5 x 6 = 1,534 bits, and a full CTU at QG depth 0 with both SAO flags at 8 bits starts at 137 + 24 + 6 + 4 x 1,534 + 40 = 6,343 bits.
+
+The reserve ``R(k)`` of CTU ``k`` is the bound of its minimal coding, also charged without states. It counts 6 regular bins for each CU of the minimal partition (9 for a 64x64 CU) and 5 bypass bins, the SAO flags coded as off (2 merge flags and one type bin per set flag, 6 bits each), the 24 bits of the terminating bin, and the 96 bits of a segment header when a byte limit is set. A CTU wholly inside the picture with both SAO flags set reserves 9 x 6 + 5 + 4 x 6 + 24 = 107 bits.
+
+Minimal coding
+^^^^^^^^^^^^^^
+
+A CTU coded minimally has the partition that the picture edge forces, each node split only where it crosses the W8 x H8 edge, so every CU is the largest node wholly inside the picture (one 64x64 CU inside the picture). Every CU is 2Nx2N with the rough best mode of its PU (PU 340 for 64x64), chroma index 4 (DM), and every cbf 0. No cu_qp_delta is coded, so each CU's QpY is its qPY_PRED. SAO is off. jr_rdo tells jr_lf, which then codes the merge flags and type indices as 0 and applies no SAO to the CTU. The CTU QP of the record and of ``RESULT_QP_SUM`` stays QG 0's QP from rate control.
+
+Frame room
+^^^^^^^^^^
+
+jr_rc forms the room ``V(k)`` of CTU ``k`` when it gives the CTU its QPs, from the reports that rate control already waits for (CTUs 0 to ``n - 1``, ``n = max(0, k - 2)``) and from the final bounds that stage 2 reports for CTUs ``n`` to ``k - 1``. With ``C`` the cap, in signed arithmetic:
+
+``V(k) = C - 8 * PS - 96 * S(n) - Q(n) - sum over j = n .. k-1 of ceil(3 * Bd(j) / 2) - sum over j = k+1 .. N-1 of ceil(3 * R(j) / 2)``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Meaning
+   * - ``PS``
+     - the bytes of the VPS, SPS and PPS NAL units as written, start codes included
+   * - ``S(n)``
+     - the independent slices whose first CTU is ``n`` or later, each charged for its start code, NAL header and slice header
+   * - ``Q(n)``
+     - the frame's bits after the parameter sets once CTU ``n - 1`` is coded (defined below), 0 for ``n = 0``
+   * - ``Bd(j)``
+     - the final bound of CTU ``j``, its ``B`` after its last TB, or ``R(j)`` for a minimal CTU
+   * - ``R(j)``
+     - the reserve of CTU ``j``
+
+``Q(n)`` counts, after emulation prevention, every stream byte of the frame after the parameter sets that is final when the coder has coded the terminating bin of CTU ``n - 1`` (start codes, NAL and slice headers, and slice data). The bits the coder holds back at that point (the bits of the low register and the outstanding bytes that a carry can still change, ``u`` bits in all) are counted as ``ceil(3 * u / 2)``. In the terms of Rate control, ``u = b - 8F`` for a segment of ``b`` shifts so far of which ``F`` whole bytes are final.
+
+The 3/2 factor is the most that emulation prevention can add, one byte for every two. It applies to the bounds of CTUs in flight, to the reserves, to the pending bits and to the CTU's own bound, and never to the per-CTU limit, which H.265 sets on the coded CTU before emulation prevention. Each ceiling is taken on its own term. With a cap of 0 the frame room is not checked and only the per-CTU limit acts.
+
+Order in the reconstruction pass
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``L`` is H.265's per-CTU limit, 81,920 bits at 8 bits and 102,400 at 10. A bound ``B`` fits when ``B <= L`` and, with a cap set, ``3 * B <= 2 * V(k)``.
+
+1. At the start of the CTU every quadrant is charged as undecided, whatever the decision has already done. The start charge ``B0`` is the SAO charge, 24 bits for the terminating bin, the segment header when a byte limit is set, the 64x64 split flag when the CTU lies wholly inside the picture, the four quadrant charges and the cu_qp_delta charge. When ``B0`` does not fit, or the coder allowance's start charge passes its budget, the CTU is coded minimally and nothing below applies.
+2. When the pass starts quadrant ``q``, its undecided charge is replaced by the charge of its decided partition.
+3. The TBs are taken in coding order (luma, Cb, Cr per TU, with an NxN CU's chroma after its fourth luma TB). A TB whose levels after sign hiding are all zero has nothing to admit. Otherwise its bound ``r`` is the charge of its residual_coding bins, transform_skip_flag included, at the adapted states. The TB is admitted when ``B + r`` fits and the coder allowance admits it too. Then ``B`` grows by ``r`` and the states advance. Otherwise the TB is dropped.
+4. The cu_qp_delta of a QG is coded in the first TU whose cbf is still set after these drops, as Quantization parameters describes.
+
+The reconstruction pass runs the quadrants on the assumption that the 64x64 CU loses. When it wins, everything the pass did for the CTU is rolled back: ``B``, the residual states and the coder count return to their values at the start of the CTU, and the pass codes the 64x64 CU from a start charge with the 64x64 partition (the split flag, 103 bits for the CU and one cu_qp_delta) in place of the quadrant charges. The minimal decision of step 1 is not taken again.
+
+Drops are counted per CTU, separately for the limit that refused the TB. The per-CTU limit is checked first, then the frame room, then the coder budget, and a drop is counted under the first check that fails.
+
+For example, take an 8-bit CTU wholly inside the picture with a cap set, both SAO flags and QG depth 0, whose ``V(k)`` is 9,000 bits. Its start charge is 6,343 bits and ``3 x 6,343 = 19,029`` passes ``2 x 9,000 = 18,000``, so it is coded minimally. With ``V(k)`` of 12,000 it is not. If quadrant 0 then turns out to hold four 16x16 CUs, the pass replaces 1,534 bits with ``5 x 6 + 4 x 37 = 178`` and its TBs can use the difference.
+
+Coder allowance
+~~~~~~~~~~~~~~~
+
+The coder allowance keeps every CTU's coder cycles within the coder budget, so that stage 3 holds its 6,400 cycles whatever the residual. jr_rdo counts the coder cycles of the CTU's syntax in the reconstruction pass beside the bit bound, in the same steps, from the coder's cost of each syntax element and bin group. jr_cabac asserts that it spends exactly the counted cycles on every CTU.
+
+The budget is ``JOB_CODER_BUDGET``. Its default (register value 0) is 6,400 less ``D_max`` (1,200 cycles, see SAO), less the CTU's fixed cost in the coder, less the worst-case SAO cycles for the slice's SAO flags and the bit depth. The SAO syntax and the fixed cost are therefore never counted against the budget, only the syntax of the coding tree.
+
+The steps follow the bit allowance:
+
+1. At the start of the CTU the count is charged with the worst-case cycles of all non-residual syntax. An undecided quadrant is counted as all its 8x8 CUs NxN with every mode as five-bin rem_intra_luma_pred_mode, and every QG with a cu_qp_delta of 25. The terminating bin is charged, and a CTU that starts an independent slice is charged the context initialization and one that ends it the flush. When a byte limit is set, every CTU is also charged one dependent-segment break (a flush and the restart of the coder), because only the coder knows where breaks fall. When this start charge passes the budget, the CTU is coded minimally.
+2. When the pass starts quadrant ``q``, its undecided charge is replaced by the exact cycles of its decided partition and modes, with its cu_qp_delta still at the worst case and the 64x64 CU's second-level chroma cbf flags counted.
+3. For each TB with a nonzero level, the exact cycles of its residual_coding are computed. The TB is admitted when the count plus these cycles stays within the budget and the bit allowance admits it. Otherwise it is dropped as above.
+4. A 64x64 win rolls the count back with the bit bound.
+
+When the CTU is done, the count is corrected to the exact cycles of the cu_qp_delta values and cbf flags actually coded, and that exact figure is reported with the CTU. It must equal the coder's own count.
+
+The cycle costs themselves belong to the coder's cost table. Until that table is in this document, the model counts one cycle for every regular bin and for the terminating bin, and ``ceil(n / 4)`` cycles for every run of ``n`` consecutive bypass bins, with no fixed costs and nothing for slice starts, slice ends or segment breaks. The worst-case SAO syntax then takes 33 cycles at 8 bits and 105 at 10 bits with both flags set, so the default budget is 5,167 and 5,095 cycles. In the start charge the bypass bins of every syntax element count as a run of their own, which can only overstate the exact count. An NxN CU charged as undecided then takes 18 cycles, a full undecided quadrant 293 and a worst-case cu_qp_delta 8.
 
 Loop filter
 -----------
