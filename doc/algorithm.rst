@@ -574,29 +574,38 @@ Every bound is in bits of the arithmetic coder, counted as renormalization shift
 Bin charges
 ^^^^^^^^^^^
 
-A regular bin in state ``pStateIdx`` is charged ``MAXSHIFT[pStateIdx]``, the number of shifts of an LPS at the smallest range, ``9 - bitlength(rangeTabLps[pStateIdx][0])``. No bin value and no range can make the coder shift more for that bin. A bypass bin is charged 1.
+A regular bin of value ``b`` in state ``(pStateIdx, valMps)`` is charged ``COST[pStateIdx][b != valMps]``, the most that the bin can add to the coder's shifts at any range, in 1/256 bit rounded up:
 
-.. list-table::
-   :header-rows: 1
+``COST[s][lps] = max over range = 256 .. 510 of ceil(256 * log2(range / r'))``
 
-   * - ``pStateIdx``
-     - 0 to 2
-     - 3 to 15
-     - 16 to 29
-     - 30 to 42
-     - 43 to 56
-     - 57 to 62
-   * - ``MAXSHIFT``
-     - 1
-     - 2
-     - 3
-     - 4
-     - 5
-     - 6
+where ``r' = rangeTabLps[s][(range >> 6) & 3]`` for an LPS and ``range`` less that value for an MPS. A bypass bin is charged 256 (one bit). The charges are exact bounds because the shifts of a run of bins equal the sum of ``log2(range / r')`` over its bins plus ``log2`` of the last range over the first, which is below 1. The 1 is part of the terminating bin's charge below. The table, in 1/256 bit, for states 0 to 62:
+
+.. code-block:: text
+
+   MPS
+    0- 7:  295,  273,  256,  242,  223,  210,  195,  183
+    8-15:  172,  160,  150,  141,  133,  124,  116,  111
+   16-23:  103,   97,   92,   86,   83,   77,   74,   68
+   24-31:   65,   62,   58,   55,   51,   50,   47,   45
+   32-39:   42,   40,   37,   35,   34,   32,   31,   29
+   40-47:   27,   26,   24,   23,   22,   21,   20,   18
+   48-55:   18,   17,   17,   15,   15,   14,   14,   12
+   56-62:   12,   11,   11,   11,   10,    9,    9
+   LPS
+    0- 7:  338,  338,  338,  352,  374,  390,  411,  429
+    8-15:  448,  468,  489,  507,  525,  545,  566,  582
+   16-23:  605,  624,  643,  663,  678,  700,  716,  741
+   24-31:  758,  777,  796,  817,  838,  850,  874,  886
+   32-39:  913,  929,  956,  972,  988, 1005, 1024, 1042
+   40-47: 1062, 1083, 1106, 1130, 1155, 1155, 1182, 1212
+   48-55: 1223, 1244, 1254, 1280, 1280, 1318, 1337, 1362
+   56-62: 1386, 1411, 1411, 1429, 1468, 1479, 1492
+
+For example, a sig_coeff_flag of 1 in state 40 with valMps 1 costs 27, and the same flag of 0 costs 1,062. The charges of a TB's bins are added in 1/256 bit and the sum is rounded up to whole bits once per TB.
 
 The residual bins are charged at their adapted states. The pass keeps the context states of residual_coding (transform_skip_flag, the last position prefixes, coded_sub_block_flag, sig_coeff_flag and the greater-1 and greater-2 flags) in coding order, exactly as the coder will adapt them. They take the initial states of the slice QP at the start of every independent slice and run on across CTUs and dependent segment breaks. A dropped TB codes no bins, so it leaves the states as they were. These states are not the lag-3 snapshot of the rate estimates, which the allowance never reads.
 
-All other syntax is charged without a state, 6 bits per regular bin (the largest ``MAXSHIFT``) and 1 per bypass bin. That covers the non-residual syntax, which is charged before it is coded, and the SAO syntax, whose two contexts the pass cannot follow because jr_lf decides a CTU's SAO after stage 2 has moved on.
+All other syntax is charged without a state, 6 bits per regular bin (above every entry of ``COST``) and 1 per bypass bin. That covers the non-residual syntax, which is charged before it is coded, and the SAO syntax, whose two contexts the pass cannot follow because jr_lf decides a CTU's SAO after stage 2 has moved on.
 
 CTU charges
 ^^^^^^^^^^^
@@ -634,16 +643,16 @@ The fixed charges of a CTU are these, in bits:
      - 5
      - 10
      - 40
-   * - end_of_slice_segment_flag with a segment's flush, stop bit, alignment and one emulation-prevention byte
+   * - end_of_slice_segment_flag of 1 (8), the range term (1), a segment's flush (1), stop bit (1) and alignment (7), and one emulation-prevention byte (8)
      -
      -
-     - 24
+     - 26
    * - dependent segment header, only when a byte limit is set
      -
      -
      - 96
 
-Every mode is charged as rem_intra_luma_pred_mode (five bypass bins), whatever it is. The cu_qp_delta charge counts every QG whose top-left sample lies inside the picture, and a CTU coded as one 64x64 CU counts it once. Note that a CTU charges the 24 bits of the terminating bin whether or not it ends a segment, because under a byte limit only the coder knows.
+Every mode is charged as rem_intra_luma_pred_mode (five bypass bins), whatever it is. The cu_qp_delta charge counts every QG whose top-left sample lies inside the picture, and a CTU coded as one 64x64 CU counts it once. Note that a CTU charges the 26 bits of the terminating bin whether or not it ends a segment, because under a byte limit only the coder knows.
 
 The SAO charge depends on the slice's SAO flags and the bit depth. With ``omax`` as in SAO, a set luma flag charges 1 regular and ``4 * omax + 10`` bypass bins, a set chroma flag 1 regular and ``8 * omax + 19`` bypass bins, and either flag adds the two merge flags as regular bins:
 
@@ -666,14 +675,14 @@ The SAO charge depends on the slice's SAO flags and the bit depth. With ``omax``
      - 0
      - 0
 
-The non-residual charge of a quadrant (32x32, z-order) uses its decided partition once it is known, and otherwise assumes that every 8x8 CU inside the picture is NxN. A full quadrant charged that way costs 16 x 94 + 5 x 6 = 1,534 bits, and a full CTU at QG depth 0 with both SAO flags at 8 bits starts at 137 + 24 + 6 + 4 x 1,534 + 40 = 6,343 bits.
+The non-residual charge of a quadrant (32x32, z-order) uses its decided partition once it is known, and otherwise assumes that every 8x8 CU inside the picture is NxN. A full quadrant charged that way costs 16 x 94 + 5 x 6 = 1,534 bits, and a full CTU at QG depth 0 with both SAO flags at 8 bits starts at 137 + 26 + 6 + 4 x 1,534 + 40 = 6,345 bits.
 
-The reserve ``R(k)`` of CTU ``k`` is the bound of its minimal coding, also charged without states. It counts 6 regular bins for each CU of the minimal partition (9 for a 64x64 CU) and 5 bypass bins, the SAO flags coded as off (2 merge flags and one type bin per set flag, 6 bits each), the 24 bits of the terminating bin, and the 96 bits of a segment header when a byte limit is set. A CTU wholly inside the picture with both SAO flags set reserves 9 x 6 + 5 + 4 x 6 + 24 = 107 bits.
+The reserve ``R(k)`` of CTU ``k`` is the bound of its minimal coding, also charged without states. It counts 6 regular bins for each CU of the minimal partition (9 for a 64x64 CU) and 5 bypass bins, the SAO flags coded as off (2 merge flags and one type bin per set flag, 6 bits each), the 26 bits of the terminating bin, and the 96 bits of a segment header when a byte limit is set. A CTU wholly inside the picture with both SAO flags set reserves 9 x 6 + 5 + 4 x 6 + 26 = 109 bits.
 
 Minimal coding
 ^^^^^^^^^^^^^^
 
-A CTU coded minimally has the partition that the picture edge forces, each node split only where it crosses the W8 x H8 edge, so every CU is the largest node wholly inside the picture (one 64x64 CU inside the picture). Every CU is 2Nx2N with the rough best mode of its PU (PU 340 for 64x64), chroma index 4 (DM), and every cbf 0. No cu_qp_delta is coded, so each CU's QpY is its qPY_PRED. SAO is off. jr_rdo tells jr_lf, which then codes the merge flags and type indices as 0 and applies no SAO to the CTU. The CTU QP of the record and of ``RESULT_QP_SUM`` stays QG 0's QP from rate control.
+A CTU coded minimally has the partition that the picture edge forces, each node split only where it crosses the W8 x H8 edge, so every CU is the largest node wholly inside the picture (one 64x64 CU inside the picture). Every CU is 2Nx2N with the rough best mode of its PU (PU 340 for 64x64), chroma index 4 (DM), and every cbf 0. No cu_qp_delta is coded, so each CU's QpY is its qPY_PRED. SAO is off. jr_rdo tells jr_lf, which then codes the merge flags and type indices as 0 and applies no SAO to the CTU. A later CTU may merge with these parameters like with any others. The CTU QP of the record and of ``RESULT_QP_SUM`` stays QG 0's QP from rate control.
 
 Frame room
 ^^^^^^^^^^
@@ -698,43 +707,68 @@ jr_rc forms the room ``V(k)`` of CTU ``k`` when it gives the CTU its QPs, from t
    * - ``R(j)``
      - the reserve of CTU ``j``
 
-``Q(n)`` counts, after emulation prevention, every stream byte of the frame after the parameter sets that is final when the coder has coded the terminating bin of CTU ``n - 1`` (start codes, NAL and slice headers, and slice data). The bits the coder holds back at that point (the bits of the low register and the outstanding bytes that a carry can still change, ``u`` bits in all) are counted as ``ceil(3 * u / 2)``. In the terms of Rate control, ``u = b - 8F`` for a segment of ``b`` shifts so far of which ``F`` whole bytes are final.
+``Q(n)`` counts, after emulation prevention, every stream byte of the frame after the parameter sets that is final when the coder has coded the terminating bin of CTU ``n - 1``, and its flush when that CTU ends a segment (start codes, NAL and slice headers, and slice data). The bits the coder holds back at that point (the bits of the low register and the outstanding bytes that a carry can still change, ``u`` bits in all) are counted as ``ceil(3 * u / 2)``. In the terms of Rate control, ``u = b - 8F`` for a segment of ``b`` shifts so far of which ``F`` whole bytes are final.
 
 The 3/2 factor is the most that emulation prevention can add, one byte for every two. It applies to the bounds of CTUs in flight, to the reserves, to the pending bits and to the CTU's own bound, and never to the per-CTU limit, which H.265 sets on the coded CTU before emulation prevention. Each ceiling is taken on its own term. With a cap of 0 the frame room is not checked and only the per-CTU limit acts.
+
+The allowance guarantees a cap only when the cap leaves room for the frame's minimal coding, ``8 * PS + 96 * S(0)`` and the reserves of all CTUs with the 3/2 factor. Below that every CTU is minimal and the frame may pass the cap. A 416x240 frame in one slice with both SAO flags needs 7,126 bits (560 for the parameter sets, 96 for the slice and 6,470 for the 28 reserves), although its minimal coding is only about 950 bits.
 
 Order in the reconstruction pass
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 ``L`` is H.265's per-CTU limit, 81,920 bits at 8 bits and 102,400 at 10. A bound ``B`` fits when ``B <= L`` and, with a cap set, ``3 * B <= 2 * V(k)``.
 
-1. At the start of the CTU every quadrant is charged as undecided, whatever the decision has already done. The start charge ``B0`` is the SAO charge, 24 bits for the terminating bin, the segment header when a byte limit is set, the 64x64 split flag when the CTU lies wholly inside the picture, the four quadrant charges and the cu_qp_delta charge. When ``B0`` does not fit, or the coder allowance's start charge passes its budget, the CTU is coded minimally and nothing below applies.
+1. At the start of the CTU every quadrant is charged as undecided, whatever the decision has already done. The start charge ``B`` is the SAO charge, 26 bits for the terminating bin, the segment header when a byte limit is set, the 64x64 split flag when the CTU lies wholly inside the picture, the four quadrant charges and the cu_qp_delta charge.
 2. When the pass starts quadrant ``q``, its undecided charge is replaced by the charge of its decided partition.
 3. The TBs are taken in coding order (luma, Cb, Cr per TU, with an NxN CU's chroma after its fourth luma TB). A TB whose levels after sign hiding are all zero has nothing to admit. Otherwise its bound ``r`` is the charge of its residual_coding bins, transform_skip_flag included, at the adapted states. The TB is admitted when ``B + r`` fits and the coder allowance admits it too. Then ``B`` grows by ``r`` and the states advance. Otherwise the TB is dropped.
 4. The cu_qp_delta of a QG is coded in the first TU whose cbf is still set after these drops, as Quantization parameters describes.
+5. When the decision of the whole CTU is known, the start charge with every quadrant's decided partition (or with the 64x64 CU, its 103 bits and a single cu_qp_delta) is checked. When it does not fit, or the coder allowance's start charge with the decided partition passes its budget, the pass rolls back and codes the CTU minimally.
 
-The reconstruction pass runs the quadrants on the assumption that the 64x64 CU loses. When it wins, everything the pass did for the CTU is rolled back: ``B``, the residual states and the coder count return to their values at the start of the CTU, and the pass codes the 64x64 CU from a start charge with the 64x64 partition (the split flag, 103 bits for the CU and one cu_qp_delta) in place of the quadrant charges. The minimal decision of step 1 is not taken again.
+The reconstruction pass runs the quadrants on the assumption that the 64x64 CU loses. When it wins, or the CTU turns out minimal, everything the pass did for the CTU is rolled back: ``B``, the residual states and the coder count return to their values at the start of the CTU. A 64x64 CU is then coded from a start charge with the 64x64 partition (the split flag, 103 bits for the CU and one cu_qp_delta) in place of the quadrant charges. The minimal check depends only on the decided partition and ``V(k)``, never on which residuals were admitted before it, so the model can take it before the pass.
 
-Drops are counted per CTU, separately for the limit that refused the TB. The per-CTU limit is checked first, then the frame room, then the coder budget, and a drop is counted under the first check that fails.
+Drops are counted per CTU in TBs (luma, Cb and Cr separately), separately for the limit that refused the TB. The per-CTU limit is checked first, then the frame room, then the coder budget, and a drop is counted under the first check that fails. The counts roll back with the rest of the pass, so they cover only the TBs of the CTU as coded. A minimal CTU counts no drops, and its minimal flag is reported instead.
 
-For example, take an 8-bit CTU wholly inside the picture with a cap set, both SAO flags and QG depth 0, whose ``V(k)`` is 9,000 bits. Its start charge is 6,343 bits and ``3 x 6,343 = 19,029`` passes ``2 x 9,000 = 18,000``, so it is coded minimally. With ``V(k)`` of 12,000 it is not. If quadrant 0 then turns out to hold four 16x16 CUs, the pass replaces 1,534 bits with ``5 x 6 + 4 x 37 = 178`` and its TBs can use the difference.
+The verdict on a TB depends only on ``B`` before it and on the TB's own levels, so the RTL may give it once the TB's last coefficient group is quantized. Each TB is judged on its own, and a dropped luma TB does not stop the chroma TBs of its TU from being admitted.
+
+For example, take an 8-bit CTU wholly inside the picture with a cap set, both SAO flags and QG depth 0, whose ``V(k)`` is 9,000 bits and whose decision gives four 16x16 CUs in quadrant 0 and 8x8 2Nx2N CUs elsewhere. The pass starts at 6,345 bits, and ``3 x 6,345 = 19,035`` passes ``2 x 9,000 = 18,000``, so every TB of quadrant 0 that has levels is dropped (quadrant 0's own charge is already down to ``5 x 6 + 4 x 37 = 178`` bits, but quadrants 1 to 3 are still charged as all NxN). Once the decision is complete, the decided start charge of ``137 + 26 + 6 + 178 + 3 x (5 x 6 + 16 x 43) + 40 = 2,541`` bits fits, so the CTU is not minimal, and the TBs of the later quadrants find room as each quadrant's charge comes down.
 
 Coder allowance
 ~~~~~~~~~~~~~~~
 
-The coder allowance keeps every CTU's coder cycles within the coder budget, so that stage 3 holds its 6,400 cycles whatever the residual. jr_rdo counts the coder cycles of the CTU's syntax in the reconstruction pass beside the bit bound, in the same steps, from the coder's cost of each syntax element and bin group. jr_cabac asserts that it spends exactly the counted cycles on every CTU.
+The coder allowance keeps every CTU's coder cycles within the coder budget, so that stage 3 holds its 6,400 cycles whatever the residual. jr_rdo counts the coder cycles of the CTU's syntax in the reconstruction pass beside the bit bound, in the same steps, with the costs of Coder cycle costs (see Entropy coding). jr_cabac asserts that it spends exactly the counted cycles on every CTU.
 
-The budget is ``JOB_CODER_BUDGET``. Its default (register value 0) is 6,400 less ``D_max`` (1,200 cycles, see SAO), less the CTU's fixed cost in the coder, less the worst-case SAO cycles for the slice's SAO flags and the bit depth. The SAO syntax and the fixed cost are therefore never counted against the budget, only the syntax of the coding tree.
+The budget is ``JOB_CODER_BUDGET``. Its default (register value 0) is 6,400 less ``D_max`` (1,200 cycles, see SAO), less the CTU start (3 cycles), less the worst-case SAO cycles for the slice's SAO flags and the bit depth. The SAO syntax and the CTU start are therefore never counted against the budget, only the coding tree, the terminating bin and the slice and segment steps.
+
+The worst-case SAO cycles count two merge flags, one cycle for each type, four offsets of ``omax`` bins and the band offset's string of four signs and the band position (``ceil4(9) = 3``, more than an edge class) for luma, and twice the offsets and the band string for chroma:
+
+.. list-table::
+   :header-rows: 1
+
+   * - SAO flags
+     - 8 bits
+     - 10 bits
+   * - luma only
+     - 14 (budget 5,183)
+     - 38 (5,159)
+   * - chroma only
+     - 25 (5,172)
+     - 73 (5,124)
+   * - both
+     - 37 (5,160)
+     - 109 (5,088)
+   * - neither
+     - 0 (5,197)
+     - 0 (5,197)
 
 The steps follow the bit allowance:
 
-1. At the start of the CTU the count is charged with the worst-case cycles of all non-residual syntax. An undecided quadrant is counted as all its 8x8 CUs NxN with every mode as five-bin rem_intra_luma_pred_mode, and every QG with a cu_qp_delta of 25. The terminating bin is charged, and a CTU that starts an independent slice is charged the context initialization and one that ends it the flush. When a byte limit is set, every CTU is also charged one dependent-segment break (a flush and the restart of the coder), because only the coder knows where breaks fall. When this start charge passes the budget, the CTU is coded minimally.
-2. When the pass starts quadrant ``q``, its undecided charge is replaced by the exact cycles of its decided partition and modes, with its cu_qp_delta still at the worst case and the 64x64 CU's second-level chroma cbf flags counted.
-3. For each TB with a nonzero level, the exact cycles of its residual_coding are computed. The TB is admitted when the count plus these cycles stays within the budget and the bit allowance admits it. Otherwise it is dropped as above.
-4. A 64x64 win rolls the count back with the bit bound.
+1. At the start of the CTU the count is charged with the worst-case cycles of all non-residual syntax of the coding tree. An undecided quadrant is counted as all its 8x8 CUs NxN with every mode as five-bin rem_intra_luma_pred_mode, and every QG with a cu_qp_delta of 25. The terminating bin is charged, a CTU that starts an independent slice is charged its slice start, and a CTU that ends a slice its segment end (and the frame end when it is the last CTU). When a byte limit is set, every CTU is also charged one dependent-segment break (2 cycles), because only the coder knows where breaks fall.
+2. When the pass starts quadrant ``q``, its undecided charge is replaced by the cycles of its decided partition, every mode still counted as five bypass bins, every cu_qp_delta at the worst case and the 64x64 CU's second-level chroma cbf flags counted.
+3. For each TB with a nonzero level, the exact cycles of its residual_coding are computed. Its string of transform_skip_flag, last position, sub-block flags, significance, greater-1 and greater-2 flags, signs and remainders starts and ends with its own elements, so its cycles do not depend on what is coded around it. The TB is admitted when the count plus these cycles stays within the budget and the bit allowance admits it. Otherwise it is dropped as above.
+4. When the decision of the whole CTU is known and the same start charge with every quadrant's decided partition passes the budget, the CTU is coded minimally (step 5 of the bit allowance).
+5. A 64x64 win or a minimal CTU rolls the count back with the bit bound.
 
-When the CTU is done, the count is corrected to the exact cycles of the cu_qp_delta values and cbf flags actually coded, and that exact figure is reported with the CTU. It must equal the coder's own count.
-
-The cycle costs themselves belong to the coder's cost table. Until that table is in this document, the model counts one cycle for every regular bin and for the terminating bin, and ``ceil(n / 4)`` cycles for every run of ``n`` consecutive bypass bins, with no fixed costs and nothing for slice starts, slice ends or segment breaks. The worst-case SAO syntax then takes 33 cycles at 8 bits and 105 at 10 bits with both flags set, so the default budget is 5,167 and 5,095 cycles. In the start charge the bypass bins of every syntax element count as a run of their own, which can only overstate the exact count. An NxN CU charged as undecided then takes 18 cycles, a full undecided quadrant 293 and a worst-case cu_qp_delta 8.
+Charged that way, a 64x64 CU takes 17 cycles, a 32x32 or 16x16 CU 6, an 8x8 CU 7 as 2Nx2N and 16 as NxN, a split flag or the terminating bin 1 and a cu_qp_delta 7 (five prefix bins and ``rest(10)``), so a full undecided quadrant takes 261. Because every mode and cu_qp_delta is charged at its worst, the count can only pass the cycles actually spent. The exact cycles of the CTU as coded, the CTU start and the SAO syntax included, are reported with the CTU and must equal the coder's own count.
 
 Loop filter
 -----------
