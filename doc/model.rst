@@ -23,6 +23,8 @@ The model follows the block's stages, one CTU at a time in raster order.
      - Picture loop, reconstruction pass and QpY, parameter sets, slice headers, records, the library entry
    * - ``ratectl.c``
      - Rate control: frame offset, SATD offsets, coder floor, QG QPs, and the flat entry for the unit testbench of jr_rc
+   * - ``allowance.c``
+     - Hard bit allowance and coder allowance: charges, frame room, reserves, minimal CTUs, the residual drops and the exact coder cycles
    * - ``predict.c``
      - Availability (H.265 clause 6.4.1), reference substitution and filtering, intra prediction
    * - ``transform.c``
@@ -122,6 +124,12 @@ Command line
    * - ``--ts-trial``
      - transform-skip trial of 4x4 PUs when transform skip is enabled: 1 with the rough rank-1 candidate, 2 with every candidate
      - 0
+   * - ``--bit-allowance``, ``--coder-allowance``
+     - the hard bit allowance and the coder allowance act (drops and minimal CTUs)
+     - 0, 0
+   * - ``--coder-budget``
+     - ``JOB_CODER_BUDGET``, 0 for the default
+     - 0
    * - ``--recon``, ``--records``, ``--candidates``, ``--sao``, ``--work``
      - output files
      - none
@@ -210,7 +218,7 @@ The work file has one line per CTU:
 
 .. code-block:: text
 
-   ctu ADDR candidates N blocks B reuse64 R stopped S dropped64 D changed64 C truncated64 T plan P steps K removed M
+   ctu ADDR candidates N blocks B reuse64 R stopped S dropped64 D changed64 C truncated64 T plan P steps K removed M bits A bound U room V minimal I cycles Y tree G dropped L,F,Z
 
 All counts are in 4x4 luma blocks of the decision pass and count what the model evaluates, whatever the decision options.
 
@@ -239,6 +247,22 @@ All counts are in 4x4 luma blocks of the decision pass and count what the model 
      - the number of plan steps taken (0 to 3), always 0 when the work limit is off
    * - ``M``
      - the planned cycles that those steps removed
+   * - ``A``
+     - the CTU's coded size ``b(j)`` as rate control counts it
+   * - ``U``
+     - the CTU's final bound of the hard bit allowance, ``Bd(j)``, which is its reserve when the CTU is minimal
+   * - ``V``
+     - the frame room ``V(k)``, or ``none`` without a cap
+   * - ``I``
+     - 1 when the CTU is coded minimally
+   * - ``Y``
+     - the CTU's exact coder cycles by the coder's cost table, the CTU start and SAO included, which the coder's own count must equal
+   * - ``G``
+     - the part of ``Y`` that the coder allowance holds against its budget (``Y`` less the CTU start and the SAO syntax)
+   * - ``L,F,Z``
+     - TBs whose residual was dropped by the per-CTU limit, the frame room and the coder budget
+
+The allowance fields are computed for every job, and the drops and minimal CTUs happen only with ``--bit-allowance 1`` or ``--coder-allowance 1``, so the stream of a job without them is the one the RTL codes today. ``A`` never passes ``U`` in any job, which ``make test-model`` checks.
 
 The stop count belongs to the model's issue order. An RTL that issues in another order stops at the same points but may learn the best cost of a PU at another time, so its own count can differ, and it is not compared. Rough-only and exhaustive jobs write zeros.
 
@@ -323,13 +347,13 @@ The algorithm document leaves some details to the implementation. The model sett
 * The quantizer's ``qp`` is the component's QP with QpBdOffset added (``Qp'Y`` or ``Qp'C``), as in the scaling of H.265 clause 8.6.3.
 * The chroma deblocking index ``qPi`` is limited to 0 to 57 before the mapping of H.265 table 8-10, as for the residual's chroma QP. H.265 clause 8.7.2.5.5 states no limit, but common decoders apply it, and the two differ at QP 51 with a chroma QP offset above 6.
 * The SAO cost adds ``dD << 8`` and ``lambda * R`` in 64-bit arithmetic. The algorithm document bounds the sum to 40 bits, so the two agree.
-* The hard bit allowance is not modelled yet, so no CTU is coded at its reserve and the SAO decision runs on every CTU whose slice has an SAO flag set.
+* The allowances act only with their options set (``--bit-allowance 1``, ``--coder-allowance 1``). The model takes the minimal check of a CTU before its reconstruction pass, from its decided partition, which gives what the RTL gets after its roll-back. No job field sets a byte limit yet, so the segment header charge of 96 bits is never applied.
 
 Tests
 -----
 
 ``make sources`` writes the test pictures into ``build/cases/`` with ffmpeg's lavfi sources (testsrc2, mandelbrot and a 10-bit noise picture, in NV12 and P010). The sizes are 64x64, 72x40, 100x58, 200x120, 64x200 (one CTU wide), 416x56 (one CTU high), 416x240 (two frames of testsrc2) and 4096x128. ``dv/tests/cases/make_cases.py`` adds ten directed pictures of its own, in both formats: an almost flat picture (64x64 CUs, CUs without residual at QG starts), diagonal stripes that change direction every CTU (modes 11 to 25 at CTU starts), a 4x4 checkerboard, full-swing samples alternating every pixel (NxN CUs, the largest levels at QP 0, long escape codes), three SAO pictures, and three pictures for the stage-2 tests. ``saosteps`` (200x120) has flat CTUs near black and near white with 32x32 tiles 100 steps (10-bit) away, which the quantizer leaves as large flat errors, so at QP 32 the decision takes band positions at both ends and offsets at ``+omax`` and ``-omax``. ``saoedges`` (256x128) has square-wave stripes of one orientation per CTU column, which give every luma edge class at QP 27. ``saorepeat`` (320x192) repeats every CTU row in the row below and holds the same texture in its last two CTU columns. In slices of seven CTUs with the full decision at QP 32, merge-up then occurs in the left CTU column and below a slice start in mid-row, and merge-left in the first CTU row of a slice. The stage-2 pictures hold at QP 32 in NV12, with and without same-depth references and at RDO_CAND 3 and 4: ``pixels`` (128x64, the second CTU all NxN), ``ramps`` (128x64, every CU 8x8 2Nx2N) and ``cutoff`` (64x128, the second CTU splits into four 32x32 CUs, and a cut-off 64x64 sum would win, which the work report shows as ``truncated64 1``). Nothing generated is committed.
 
-``make test-model`` encodes every picture under fourteen jobs: full and rough-only decision, QP 0, 17, 22, 27, 32, 37 and 51, sign hiding, transform skip, one to three CTUs per slice, deblocking on and off with offsets, SAO flags on and off, chroma QP offsets, QG depths 0 to 2 with spread QG QPs (so ``cu_qp_delta`` takes nonzero values and the 64x64 candidates run at QG 0's QP), rounding offset 85, RDO_CAND 2 to 4, rate control in one and two passes, and the decision options (same-depth references with one added MPM and spread QG QPs, all four options with transform-skip trials on every candidate at RDO_CAND 4, and the work limit with the rank-1 transform-skip trial and spread QG QPs). Three more jobs take their SAO parameters from ``--sao-pattern`` (both components in slices of four CTUs, luma alone, chroma alone). SAO flags are on by default, so most jobs also run the SAO decision. The 4096x128 pictures run five of the seventeen jobs. Each stream is decoded with ``ffmpeg -i stream.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``), and the test fails when the decoder prints anything or its picture differs from the model's reconstruction in any byte. The small pictures also run the exhaustive decision. It also runs ``build/model/test_library``, which encodes four pictures in sequence and again in four concurrent threads and requires identical outputs, compares the flat entry with the structured one, checks rate control against the worked example of the algorithm document, and checks that a short buffer and a job with QP 52 are refused. One of the four threaded encodes runs rate control in two passes. The last line is ``N passed, M failed``.
+``make test-model`` encodes every picture under fourteen jobs: full and rough-only decision, QP 0, 17, 22, 27, 32, 37 and 51, sign hiding, transform skip, one to three CTUs per slice, deblocking on and off with offsets, SAO flags on and off, chroma QP offsets, QG depths 0 to 2 with spread QG QPs (so ``cu_qp_delta`` takes nonzero values and the 64x64 candidates run at QG 0's QP), rounding offset 85, RDO_CAND 2 to 4, rate control in one and two passes, and the decision options (same-depth references with one added MPM and spread QG QPs, all four options with transform-skip trials on every candidate at RDO_CAND 4, and the work limit with the rank-1 transform-skip trial and spread QG QPs). Two jobs turn on both allowances, one at QP 0 with spread QG QPs at depth 2 and transform-skip trials, and one in two-pass rate control with slices of five CTUs and a cap of 18,000 bits, where most larger pictures need minimal CTUs. Three more jobs take their SAO parameters from ``--sao-pattern`` (both components in slices of four CTUs, luma alone, chroma alone). SAO flags are on by default, so most jobs also run the SAO decision. The 4096x128 pictures run five of the nineteen jobs. Each stream is decoded with ``ffmpeg -i stream.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``), and the test fails when the decoder prints anything or its picture differs from the model's reconstruction in any byte, when a CTU codes more bits than its allowance bound, or when a frame of a job with the bit allowance passes its cap. The small pictures also run the exhaustive decision. It also runs ``build/model/test_library``, which encodes four pictures in sequence and again in four concurrent threads and requires identical outputs, compares the flat entry with the structured one, checks rate control against the worked example of the algorithm document, and checks that a short buffer and a job with QP 52 are refused. One of the four threaded encodes runs rate control in two passes. The last line is ``N passed, M failed``.
 
 The decode check covers the stream syntax and every sample the model writes. It cannot show that a decision follows the algorithm document; that is shown only by the RTL matching the records.

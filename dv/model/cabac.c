@@ -299,6 +299,10 @@ void sink_bin(bin_sink *sink, int context, int bin)
 {
     uint8_t *state = &sink->contexts[context];
 
+    if (sink->bound) {
+        sink_bound_bin(sink, context, bin);
+        return;
+    }
     if (sink->estimate) {
         sink->bits_q15 += bits_q15(*state >> 1, bin != (*state & 1));
         return;
@@ -308,6 +312,10 @@ void sink_bin(bin_sink *sink, int context, int bin)
 
 void sink_bypass(bin_sink *sink, uint32_t value, int count)
 {
+    if (sink->bound) {
+        sink_bound_bypass(sink, count);
+        return;
+    }
     if (sink->estimate) {
         sink->bits_q15 += (uint64_t)count * 32768u;
         return;

@@ -62,7 +62,7 @@ int64_t trial_cost(int lambda, uint64_t sse, uint64_t bits)
 uint64_t residual_bits(const encoder *enc, const int16_t *levels, int log2_size, int component,
                               int scan_index)
 {
-    bin_sink sink = {NULL, (uint8_t *)enc->estimate_contexts, 1, 0};
+    bin_sink sink = {.contexts = (uint8_t *)enc->estimate_contexts, .estimate = 1};
 
     code_residual(&sink, levels, log2_size, component, scan_index, enc->job.sign_hiding,
                   enc->job.transform_skip, 0);
@@ -91,7 +91,7 @@ static void try_luma(encoder *enc, int x, int y, int log2_size, int mode, int qp
     block_result result = code_block(enc, 0, x, y, log2_size, mode, component_qp(enc, qp, 0),
                                      REFS_DECISION, x, y, scan_index, transform_skip, levels,
                                      trial->recon, size);
-    bin_sink sink = {NULL, enc->estimate_contexts, 1, 0};
+    bin_sink sink = {.contexts = enc->estimate_contexts, .estimate = 1};
 
     trial->sse = result.sse;
     trial->cbf = result.nonzero > 0;
@@ -120,7 +120,7 @@ static void try_luma(encoder *enc, int x, int y, int log2_size, int mode, int qp
 
 uint64_t mode_bits(const encoder *enc, int mode, const int *list)
 {
-    bin_sink sink = {NULL, (uint8_t *)enc->estimate_contexts, 1, 0};
+    bin_sink sink = {.contexts = (uint8_t *)enc->estimate_contexts, .estimate = 1};
 
     code_luma_mode(&sink, mode, list);
     return sink.bits_q15;
@@ -236,7 +236,7 @@ static int64_t chroma_trial(encoder *enc, int x, int y, int log2_size, int luma_
     int blocks = log2_size == 6 ? 4 : 1;
     int log2_chroma = log2_size == 6 ? 4 : log2_size - 1;
     int chroma_mode = chroma_mode_from(chroma_index, luma_mode);
-    bin_sink sink = {NULL, enc->estimate_contexts, 1, 0};
+    bin_sink sink = {.contexts = enc->estimate_contexts, .estimate = 1};
     uint64_t sse = 0;
 
     code_chroma_index(&sink, chroma_index);

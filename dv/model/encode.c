@@ -25,8 +25,8 @@ static void reconstruct_block(encoder *enc, transform_block *block, int mode, in
                                      transform_skip, block->levels,
                                      target->samples + block->y * target->stride + block->x,
                                      target->stride);
-    block->nonzero = result.nonzero;
-    block->cbf = result.nonzero > 0;
+    block->nonzero = allowance_block(enc, block, mode, x_current, y_current, result.nonzero);
+    block->cbf = block->nonzero > 0;
 }
 
 static void set_block(transform_block *block, int component, int x, int y, int log2_size)
@@ -172,7 +172,9 @@ void reconstruct_ctu(encoder *enc)
         const cu_decision *decision = &enc->decision.cu[i];
         if (!(decision->x & group_mask) && !(decision->y & group_mask))
             start_group(enc, &group, decision->x, decision->y);
+        allowance_cu_start(enc, decision);
         reconstruct_cu(enc, decision, &group);
+        allowance_cu_end(enc, i, &enc->syntax.cu[enc->syntax.cu_count - 1]);
     }
 }
 
@@ -442,10 +444,12 @@ static void record_work(encoder *enc)
 
     buffer_printf(&enc->work_report,
                   "ctu %d candidates %d blocks %d reuse64 %d stopped %d dropped64 %d changed64 %d "
-                  "truncated64 %d plan %d steps %d removed %d\n",
+                  "truncated64 %d plan %d steps %d removed %d",
                   enc->ctu_address, work->candidates, work->blocks, work->reuse64, work->stopped,
                   work->dropped64, work->changed64, work->truncated64, work->plan,
                   work->plan_steps, work->plan_removed);
+    allowance_record(enc);
+    buffer_printf(&enc->work_report, "\n");
 }
 
 /* Set-up and the picture loop */
@@ -529,6 +533,7 @@ static void encoder_free(encoder *enc)
     free(enc->slice_start);
     free(enc->snapshots);
     free(enc->sao);
+    allowance_free(enc);
     buffer_free(&enc->coder.out);
 }
 
@@ -592,6 +597,7 @@ static void encode_picture(encoder *enc)
     write_vps(enc);
     write_sps(enc);
     write_pps(enc);
+    allowance_frame_start(enc);
 
     sink.coder = &enc->coder;
     sink.contexts = enc->contexts;
@@ -633,7 +639,9 @@ static void encode_picture(encoder *enc)
         } else {
             fine_decide(enc);
         }
+        allowance_ctu_start(enc);
         reconstruct_ctu(enc);
+        allowance_ctu_finish(enc);
         loop_filter_ctu(enc);
 
         uint64_t shifts = cabac_shifts(&enc->coder);
@@ -642,19 +650,20 @@ static void encode_picture(encoder *enc)
         record_ctu(enc);
         record_candidates(enc);
         record_sao(enc);
-        record_work(enc);
 
         int last = address + 1 == enc->ctb_count || enc->slice_start[address + 1] == address + 1;
         cabac_terminate(&enc->coder, last);
+        uint64_t ctu_bits = cabac_shifts(&enc->coder) - shifts + (last ? 3 : 0);
         /* A segment's last CTU also counts the 3 bits that the flush writes */
         if (enc->rc)
-            ratectl_report(enc->rc, enc->rc->pass == 1, address,
-                           cabac_shifts(&enc->coder) - shifts + (last ? 3 : 0));
+            ratectl_report(enc->rc, enc->rc->pass == 1, address, ctu_bits);
         enc->qp_sum += (uint32_t)enc->qg_qp[0];
         if (last) {
             cabac_flush(&enc->coder, &slice);
             write_nal(&enc->stream, 20, &slice.bytes);
         }
+        allowance_ctu_end(enc, &slice.bytes, last, ctu_bits);
+        record_work(enc);
         enc->rough_left = enc->rough;
     }
     buffer_free(&slice.bytes);
@@ -698,7 +707,9 @@ int jr_model_check(const jr_model_job *job)
         job->split_chroma > 1 || job->mpm_candidates < 0 || job->mpm_candidates > 3 ||
         job->drop64 < 0 || job->drop64 > 1 || job->work_limit < 0 || job->work_limit > 1 ||
         job->ts_trial < 0 || job->ts_trial > 2 ||
-        job->work_budget < 0 || job->work_budget > 65535)
+        job->work_budget < 0 || job->work_budget > 65535 || job->bit_allowance < 0 ||
+        job->bit_allowance > 1 || job->coder_allowance < 0 || job->coder_allowance > 1 ||
+        job->coder_budget < 0 || job->coder_budget > 65535)
         return -6;
     return 0;
 }

@@ -78,7 +78,7 @@ static int64_t luma_trial(encoder *enc, int x, int y, int log2_size, int mode, i
                                      REFS_RECON, x, y, scan_index, transform_skip, levels,
                                      write ? target->samples + y * target->stride + x : NULL,
                                      target->stride);
-    bin_sink sink = {NULL, enc->estimate_contexts, 1, 0};
+    bin_sink sink = {.contexts = enc->estimate_contexts, .estimate = 1};
 
     sink_bin(&sink, cbf_context, result.nonzero > 0);
     if (result.nonzero)
@@ -133,7 +133,7 @@ static int64_t chroma_trial(encoder *enc, int x, int y, int log2_size, int luma_
     int blocks = log2_size == 6 ? 4 : 1;
     int log2_chroma = log2_size == 6 ? 4 : log2_size - 1;
     int chroma_mode = chroma_mode_from(chroma_index, luma_mode);
-    bin_sink sink = {NULL, enc->estimate_contexts, 1, 0};
+    bin_sink sink = {.contexts = enc->estimate_contexts, .estimate = 1};
     uint64_t sse = 0;
 
     code_chroma_index(&sink, chroma_index);

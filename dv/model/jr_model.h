@@ -59,6 +59,11 @@ typedef struct jr_model_job {
     /* Transform-skip trial of a 4x4 PU when the job enables transform skip: 0 none,
        1 with the rough rank-1 candidate, 2 with every candidate; model only */
     int ts_trial;
+    /* Hard bit allowance and coder allowance of the reconstruction pass, and the coder
+       budget (0 for the default); model only until the RTL follows */
+    int bit_allowance;
+    int coder_allowance;
+    int coder_budget;
 } jr_model_job;
 
 /* Source planes in the layout the block reads (NV12 or P010) */

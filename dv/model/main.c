@@ -41,6 +41,9 @@ static const option_entry job_options[] = {
     {"--work-limit", offsetof(jr_model_job, work_limit)},
     {"--work-budget", offsetof(jr_model_job, work_budget)},
     {"--ts-trial", offsetof(jr_model_job, ts_trial)},
+    {"--bit-allowance", offsetof(jr_model_job, bit_allowance)},
+    {"--coder-allowance", offsetof(jr_model_job, coder_allowance)},
+    {"--coder-budget", offsetof(jr_model_job, coder_budget)},
 };
 
 static void usage(void)

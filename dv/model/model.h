@@ -119,10 +119,22 @@ typedef struct bin_sink {
     uint8_t *contexts;
     int estimate;
     uint64_t bits_q15;
+    /* Bound sink of the allowances: largest cost per bin in 1/256 bit, and coder cycles */
+    int bound;
+    uint64_t bound_q8;
+    int cycles;
+    int bypass_run;
+    int rides;
+    /* Set while residual_coding runs, so that a sink can leave its bins out */
+    int in_residual;
+    int skip_residual;
 } bin_sink;
 
 void sink_bin(bin_sink *sink, int context, int bin);
 void sink_bypass(bin_sink *sink, uint32_t value, int count);
+void sink_bound_bin(bin_sink *sink, int context, int bin);
+void sink_bound_bypass(bin_sink *sink, int count);
+void sink_string_end(bin_sink *sink);
 
 /* Coded syntax of one CTU */
 typedef struct transform_block {
@@ -263,6 +275,41 @@ typedef struct work_count {
     int plan_removed;
 } work_count;
 
+/* Hard bit and coder allowances: the current CTU's bound and cycle count, and the
+   frame's final bounds, reserves and coded bits per CTU */
+enum {
+    DROP_LIMIT = 0,
+    DROP_ROOM = 1,
+    DROP_CODER = 2
+};
+
+typedef struct allowance {
+    uint8_t contexts[NUM_CTX];
+    uint8_t start_contexts[NUM_CTX];
+    int start_qpy;
+    int budget;
+    int has_room;
+    int64_t room;
+    int minimal;
+    int64_t bound;
+    int cycles;
+    int64_t quadrant_charge[4];
+    int quadrant_cycles[4];
+    int next_quadrant;
+    int flag_count[64];
+    int flags[64][3][4];
+    int groups_charged;
+    int groups_released;
+    int drops[3];
+    int exact_cycles;
+    int tree_cycles;
+    uint64_t coded_bits;
+    int64_t parameter_bits;
+    int64_t *final_bound;
+    int64_t *reserve;
+    int64_t *coded;
+} allowance;
+
 /* Whole encoder state for one job */
 typedef struct encoder {
     jr_model_job job;
@@ -299,6 +346,7 @@ typedef struct encoder {
     int qg_qp[16];
     rate_control *rc;
     uint32_t qp_sum;
+    allowance allow;
 
     cabac_coder coder;
     uint8_t contexts[NUM_CTX];
@@ -373,6 +421,7 @@ void mpm_list(int left, int above, int *list);
 void code_luma_mode(bin_sink *sink, int mode, const int *list);
 void code_chroma_index(bin_sink *sink, int chroma_index);
 void code_ctu(encoder *enc, bin_sink *sink);
+void code_coding_unit(const encoder *enc, bin_sink *sink, const coding_unit *cu);
 int neighbour_mode(const encoder *enc, int x, int y, int x_neighbour,
                    int y_neighbour);
 int split_flag_context(const encoder *enc, int x, int y, int depth);
@@ -392,6 +441,19 @@ uint64_t mode_bits(const encoder *enc, int mode, const int *list);
 int64_t rate_cost(int lambda, uint64_t bits);
 int64_t trial_cost(int lambda, uint64_t sse, uint64_t bits);
 void reconstruct_ctu(encoder *enc);
+
+/* Allowances */
+void allowance_frame_start(encoder *enc);
+void allowance_free(encoder *enc);
+void allowance_ctu_start(encoder *enc);
+void allowance_cu_start(encoder *enc, const cu_decision *cu);
+void allowance_cu_end(encoder *enc, int index, const coding_unit *cu);
+void allowance_ctu_finish(encoder *enc);
+int allowance_block(encoder *enc, transform_block *block, int mode, int x_current,
+                    int y_current, int nonzero);
+void allowance_ctu_end(encoder *enc, const byte_buffer *slice_header, int last,
+                       uint64_t coded_bits);
+void allowance_record(encoder *enc);
 
 /* Loop filter */
 void deblock_ctu(encoder *enc, plane *planes, int address);

@@ -93,12 +93,14 @@ void code_sao_params(const encoder *enc, bin_sink *sink, int address, const sao_
         /* Truncated unary magnitudes, all bypass */
         for (int i = 0; i < 4; i++) {
             int magnitude = abs(component->offset[i]);
+            sink_string_end(sink);
             for (int k = 0; k < magnitude; k++)
                 sink_bypass(sink, 1, 1);
             if (magnitude < limit)
                 sink_bypass(sink, 0, 1);
         }
 
+        sink_string_end(sink);
         if (component->type == SAO_BAND) {
             for (int i = 0; i < 4; i++)
                 if (component->offset[i])
@@ -524,10 +526,11 @@ void loop_filter_ctu(encoder *enc)
     if (!enc->job.deblock_disable)
         deblock_ctu(enc, enc->filtered, address);
 
+    /* A minimal CTU keeps SAO off */
     memset(params, 0, sizeof(*params));
-    if (enc->job.sao_pattern)
+    if (enc->job.sao_pattern && !enc->allow.minimal)
         sao_pattern(enc, address, params);
-    else if (enc->job.sao_luma || enc->job.sao_chroma)
+    else if ((enc->job.sao_luma || enc->job.sao_chroma) && !enc->allow.minimal)
         sao_decide(enc, address, params);
     sao_resolve(enc, address, params);
 }

@@ -70,6 +70,7 @@ static int significance_context(int component, int log2_size, int scan_index,
 
 static void code_remaining(bin_sink *sink, int value, int rice)
 {
+    sink_string_end(sink);
     if (value < (3 << rice)) {
         int prefix = value >> rice;
         sink_bypass(sink, (1u << (prefix + 1)) - 2, prefix + 1);
@@ -99,6 +100,8 @@ void code_residual(bin_sink *sink, const int16_t *levels, int log2_size,
     const uint8_t *inner_scan = scan_order(2, scan_index);
     uint8_t coded_groups[8][8] = {{0}};
     int last_group = -1, last_position = -1;
+
+    sink->in_residual = 1;
 
     if (transform_skip_enabled && log2_size == 2)
         sink_bin(sink, CTX_TS_FLAG + (component ? 1 : 0), transform_skip);
@@ -224,6 +227,8 @@ void code_residual(bin_sink *sink, const int16_t *levels, int log2_size,
             }
         }
     }
+    sink->in_residual = 0;
+    sink_string_end(sink);
 }
 
 /* Most probable modes, H.265 clause 8.4.2 */
@@ -400,7 +405,7 @@ static void code_transform_tree(const encoder *enc, bin_sink *sink, const coding
         code_block_residual(enc, sink, &cu->cr[0]);
 }
 
-static void code_coding_unit(const encoder *enc, bin_sink *sink, const coding_unit *cu)
+void code_coding_unit(const encoder *enc, bin_sink *sink, const coding_unit *cu)
 {
     int parts = cu->nxn ? 4 : 1;
     int half = 1 << (cu->log2_size - 1);

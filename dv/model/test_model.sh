@@ -10,8 +10,8 @@ if [ "${1:-}" = --one ]; then
     [ "$format" = p010 ] && pixel=p010le
     base="$work/$name"
     if ! "$model" -i "$picture" -o "$base.hevc" --recon "$base.recon.yuv" \
-        --records "$base.records.txt" --format "$format" --width "$width" --height "$height" \
-        "$@" 2>"$base.log"; then
+        --records "$base.records.txt" --work "$base.work.txt" --format "$format" \
+        --width "$width" --height "$height" "$@" >"$base.frames.txt" 2>"$base.log"; then
         echo "FAIL $name (model)"
         exit 0
     fi
@@ -29,6 +29,30 @@ if [ "${1:-}" = --one ]; then
         exit 0
     fi
     rm -f "$base.decoded.yuv" "$base.recon.yuv"
+
+    # Allowance bounds, which the model keeps whether or not the allowances act
+    if ! awk '$1 == "ctu" {
+            for (i = 1; i < NF; i++) {
+                if ($i == "bits") bits = $(i + 1)
+                if ($i == "bound") bound = $(i + 1)
+            }
+            if (bits + 0 > bound + 0) over++
+        }
+        END { exit over > 0 }' "$base.work.txt"; then
+        echo "FAIL $name (a CTU codes more bits than its allowance bound)"
+        exit 0
+    fi
+    cap=0 allowance=0
+    while [ $# -gt 1 ]; do
+        [ "$1" = --cap-bits ] && cap=$2
+        [ "$1" = --bit-allowance ] && allowance=$2
+        shift
+    done
+    if [ "$allowance" = 1 ] && [ "$cap" != 0 ] &&
+        ! awk -v cap="$cap" '{ if (8 * $3 > cap) over++ } END { exit over > 0 }' "$base.frames.txt"; then
+        echo "FAIL $name (a frame passes its cap)"
+        exit 0
+    fi
     echo "PASS $name"
     exit 0
 fi
@@ -73,6 +97,8 @@ configs=(
     "sao-pattern-q37-slices|--rough-only 1 --qp 37 --sao-pattern 1 --slice-ctus 4 --qg-depth 1 --qp-spread 3"
     "sao-pattern-q22-luma|--qp 22 --sao-pattern 4 --sao-chroma 0 --deblock-disable 1"
     "sao-pattern-q27-chroma|--rough-only 1 --qp 27 --sao-pattern 7 --sao-luma 0 --cb-qp-offset 5"
+    "allowances-q0-qg2|--qp 0 --bit-allowance 1 --coder-allowance 1 --qg-depth 2 --qp-spread 4 --sign-hiding 1 --transform-skip 1 --ts-trial 2"
+    "allowances-cap-slices|--rc-enable 1 --two-pass 64 --qp 22 --bit-allowance 1 --coder-allowance 1 --target-bits 16000 --cap-bits 18000 --slice-ctus 5"
 )
 
 list="$work/cases.txt"
