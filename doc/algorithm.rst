@@ -603,9 +603,9 @@ where ``r' = rangeTabLps[s][(range >> 6) & 3]`` for an LPS and ``range`` less th
 
 For example, a sig_coeff_flag of 1 in state 40 with valMps 1 costs 27, and the same flag of 0 costs 1,062. The charges of a TB's bins are added in 1/256 bit and the sum is rounded up to whole bits once per TB.
 
-The residual bins are charged at their adapted states. The pass keeps the context states of residual_coding (transform_skip_flag, the last position prefixes, coded_sub_block_flag, sig_coeff_flag and the greater-1 and greater-2 flags) in coding order, exactly as the coder will adapt them. They take the initial states of the slice QP at the start of every independent slice and run on across CTUs and dependent segment breaks. A dropped TB codes no bins, so it leaves the states as they were. These states are not the lag-3 snapshot of the rate estimates, which the allowance never reads.
+Coded syntax is charged at its adapted states. The pass keeps every context state except the two of SAO in coding order, exactly as the coder will adapt them. They take the initial states of the slice QP at the start of every independent slice and run on across CTUs and dependent segment breaks. A dropped TB codes no bins, so it leaves the states as they were. These states are not the lag-3 snapshot of the rate estimates, which the allowance never reads.
 
-All other syntax is charged without a state, 6 bits per regular bin (above every entry of ``COST``) and 1 per bypass bin. That covers the non-residual syntax, which is charged before it is coded, and the SAO syntax, whose two contexts the pass cannot follow because jr_lf decides a CTU's SAO after stage 2 has moved on.
+Syntax that is not coded yet is reserved without a state, 6 bits per regular bin (above every entry of ``COST``) and 1 per bypass bin. The SAO syntax is always charged that way, because jr_lf decides a CTU's SAO after stage 2 has moved on and the pass cannot follow its two contexts.
 
 CTU charges
 ^^^^^^^^^^^
@@ -675,7 +675,7 @@ The SAO charge depends on the slice's SAO flags and the bit depth. With ``omax``
      - 0
      - 0
 
-The non-residual charge of a quadrant (32x32, z-order) uses its decided partition once it is known, and otherwise assumes that every 8x8 CU inside the picture is NxN. A full quadrant charged that way costs 16 x 94 + 5 x 6 = 1,534 bits, and a full CTU at QG depth 0 with both SAO flags at 8 bits starts at 137 + 26 + 6 + 4 x 1,534 + 40 = 6,345 bits.
+These charges are reservations. Once a CU is coded they give way to the CU's own bins at their adapted states (step 4 below). The non-residual reservation of a quadrant (32x32, z-order) uses its decided partition once it is known, and otherwise assumes that every 8x8 CU inside the picture is NxN. A full quadrant charged that way costs 16 x 94 + 5 x 6 = 1,534 bits, and a full CTU at QG depth 0 with both SAO flags at 8 bits starts at 137 + 26 + 6 + 4 x 1,534 + 40 = 6,345 bits.
 
 The reserve ``R(k)`` of CTU ``k`` is the bound of its minimal coding, also charged without states. It counts 6 regular bins for each CU of the minimal partition (9 for a 64x64 CU) and 5 bypass bins, the SAO flags coded as off (2 merge flags and one type bin per set flag, 6 bits each), the 26 bits of the terminating bin, and the 96 bits of a segment header when a byte limit is set. A CTU wholly inside the picture with both SAO flags set reserves 9 x 6 + 5 + 4 x 6 + 26 = 109 bits.
 
@@ -703,7 +703,7 @@ jr_rc forms the room ``V(k)`` of CTU ``k`` when it gives the CTU its QPs, from t
    * - ``Q(n)``
      - the frame's bits after the parameter sets once CTU ``n - 1`` is coded (defined below), 0 for ``n = 0``
    * - ``Bd(j)``
-     - the final bound of CTU ``j``, its ``B`` after its last TB, or ``R(j)`` for a minimal CTU
+     - the final bound of CTU ``j``, its ``B`` after its last CU (the SAO charge, the terminating bin and every coded bin at its adapted state), or ``R(j)`` for a minimal CTU
    * - ``R(j)``
      - the reserve of CTU ``j``
 
@@ -721,16 +721,16 @@ Order in the reconstruction pass
 1. At the start of the CTU every quadrant is charged as undecided, whatever the decision has already done. The start charge ``B`` is the SAO charge, 26 bits for the terminating bin, the segment header when a byte limit is set, the 64x64 split flag when the CTU lies wholly inside the picture, the four quadrant charges and the cu_qp_delta charge.
 2. When the pass starts quadrant ``q``, its undecided charge is replaced by the charge of its decided partition.
 3. The TBs are taken in coding order (luma, Cb, Cr per TU, with an NxN CU's chroma after its fourth luma TB). A TB whose levels after sign hiding are all zero has nothing to admit. Otherwise its bound ``r`` is the charge of its residual_coding bins, transform_skip_flag included, at the adapted states. The TB is admitted when ``B + r`` fits and the coder allowance admits it too. Then ``B`` grows by ``r`` and the states advance. Otherwise the TB is dropped.
-4. The cu_qp_delta of a QG is coded in the first TU whose cbf is still set after these drops, as Quantization parameters describes.
-5. When the decision of the whole CTU is known, the start charge with every quadrant's decided partition (or with the 64x64 CU, its 103 bits and a single cu_qp_delta) is checked. When it does not fit, or the coder allowance's start charge with the decided partition passes its budget, the pass rolls back and codes the CTU minimally.
+4. When the last TB of a CU has been judged, the CU's non-residual syntax is charged at the adapted states in coding order (the split flags that precede it, part_mode, the modes, the chroma mode, the cbf flags and a cu_qp_delta if the CU codes one) and the CU's reservation (its row of the table and those split flags) is released. The cu_qp_delta is coded in the first TU whose cbf is still set after the drops, as Quantization parameters describes. The reservation of a QG's cu_qp_delta is released once the pass has charged the CU that ends the QG in z-order.
+5. After the CTU's last CU, ``B`` is the CTU's final bound. When it does not fit, or the coder count passes its budget, the pass rolls back and codes the CTU minimally. This happens only when even the CTU's non-residual syntax does not fit, because every admitted TB fitted.
 
-The reconstruction pass runs the quadrants on the assumption that the 64x64 CU loses. When it wins, or the CTU turns out minimal, everything the pass did for the CTU is rolled back: ``B``, the residual states and the coder count return to their values at the start of the CTU. A 64x64 CU is then coded from a start charge with the 64x64 partition (the split flag, 103 bits for the CU and one cu_qp_delta) in place of the quadrant charges. The minimal check depends only on the decided partition and ``V(k)``, never on which residuals were admitted before it, so the model can take it before the pass.
+The reconstruction pass runs the quadrants on the assumption that the 64x64 CU loses. When it wins, or the CTU turns out minimal, everything the pass did for the CTU is rolled back: ``B``, the context states, the coder count and the QpY predictor return to their values at the start of the CTU. A 64x64 CU is then coded from a start charge with the 64x64 partition (the split flag, 103 bits for the CU and one cu_qp_delta) in place of the quadrant charges. A minimal CTU is reconstructed again in its own partition, which costs stage 2 a second pass over the CTU, so the minimal check is the last step. The coder count follows the same steps, each CU's reservation giving way to its exact cycles.
 
 Drops are counted per CTU in TBs (luma, Cb and Cr separately), separately for the limit that refused the TB. The per-CTU limit is checked first, then the frame room, then the coder budget, and a drop is counted under the first check that fails. The counts roll back with the rest of the pass, so they cover only the TBs of the CTU as coded. A minimal CTU counts no drops, and its minimal flag is reported instead.
 
 The verdict on a TB depends only on ``B`` before it and on the TB's own levels, so the RTL may give it once the TB's last coefficient group is quantized. Each TB is judged on its own, and a dropped luma TB does not stop the chroma TBs of its TU from being admitted.
 
-For example, take an 8-bit CTU wholly inside the picture with a cap set, both SAO flags and QG depth 0, whose ``V(k)`` is 9,000 bits and whose decision gives four 16x16 CUs in quadrant 0 and 8x8 2Nx2N CUs elsewhere. The pass starts at 6,345 bits, and ``3 x 6,345 = 19,035`` passes ``2 x 9,000 = 18,000``, so every TB of quadrant 0 that has levels is dropped (quadrant 0's own charge is already down to ``5 x 6 + 4 x 37 = 178`` bits, but quadrants 1 to 3 are still charged as all NxN). Once the decision is complete, the decided start charge of ``137 + 26 + 6 + 178 + 3 x (5 x 6 + 16 x 43) + 40 = 2,541`` bits fits, so the CTU is not minimal, and the TBs of the later quadrants find room as each quadrant's charge comes down.
+For example, take an 8-bit CTU wholly inside the picture with a cap set, both SAO flags and QG depth 0, whose ``V(k)`` is 9,000 bits and whose decision gives four 16x16 CUs in quadrant 0 and 8x8 2Nx2N CUs elsewhere. The pass starts at 6,345 bits, and ``3 x 6,345 = 19,035`` passes ``2 x 9,000 = 18,000``, so every TB of quadrant 0 that has levels is dropped (quadrant 0's own charge is already down to ``5 x 6 + 4 x 37 = 178`` bits, but quadrants 1 to 3 are still charged as all NxN). By the time the pass reaches quadrant 3, ``B`` is at most the decided reservation of ``137 + 26 + 6 + 178 + 3 x (5 x 6 + 16 x 43) + 40 = 2,541`` bits plus the admitted residuals, and less, because every coded CU's reservation has given way to its adapted charge (typically a third of it). The TBs of the later quadrants find room as the charges come down.
 
 Coder allowance
 ~~~~~~~~~~~~~~~
@@ -765,10 +765,11 @@ The steps follow the bit allowance:
 1. At the start of the CTU the count is charged with the worst-case cycles of all non-residual syntax of the coding tree. An undecided quadrant is counted as all its 8x8 CUs NxN with every mode as five-bin rem_intra_luma_pred_mode, and every QG with a cu_qp_delta of 25. The terminating bin is charged, a CTU that starts an independent slice is charged its slice start, and a CTU that ends a slice its segment end (and the frame end when it is the last CTU). When a byte limit is set, every CTU is also charged one dependent-segment break (2 cycles), because only the coder knows where breaks fall.
 2. When the pass starts quadrant ``q``, its undecided charge is replaced by the cycles of its decided partition, every mode still counted as five bypass bins, every cu_qp_delta at the worst case and the 64x64 CU's second-level chroma cbf flags counted.
 3. For each TB with a nonzero level, the exact cycles of its residual_coding are computed. Its string of transform_skip_flag, last position, sub-block flags, significance, greater-1 and greater-2 flags, signs and remainders starts and ends with its own elements, so its cycles do not depend on what is coded around it. The TB is admitted when the count plus these cycles stays within the budget and the bit allowance admits it. Otherwise it is dropped as above.
-4. When the decision of the whole CTU is known and the same start charge with every quadrant's decided partition passes the budget, the CTU is coded minimally (step 5 of the bit allowance).
-5. A 64x64 win or a minimal CTU rolls the count back with the bit bound.
+4. When the last TB of a CU has been judged, the CU's reservation gives way to the exact cycles of its non-residual syntax, and a QG's cu_qp_delta reservation is released as in the bit allowance.
+5. After the CTU's last CU, a count over the budget makes the CTU minimal (step 5 of the bit allowance).
+6. A 64x64 win or a minimal CTU rolls the count back with the bit bound.
 
-Charged that way, a 64x64 CU takes 17 cycles, a 32x32 or 16x16 CU 6, an 8x8 CU 7 as 2Nx2N and 16 as NxN, a split flag or the terminating bin 1 and a cu_qp_delta 7 (five prefix bins and ``rest(10)``), so a full undecided quadrant takes 261. Because every mode and cu_qp_delta is charged at its worst, the count can only pass the cycles actually spent. The exact cycles of the CTU as coded, the CTU start and the SAO syntax included, are reported with the CTU and must equal the coder's own count.
+Charged that way, a 64x64 CU takes 17 cycles, a 32x32 or 16x16 CU 6, an 8x8 CU 7 as 2Nx2N and 16 as NxN, a split flag or the terminating bin 1 and a cu_qp_delta 7 (five prefix bins and ``rest(10)``), so a full undecided quadrant takes 261. Every reservation is at least the exact cycles it stands for, so the count never falls below the cycles still to come, and after the CTU's last CU it equals the exact cycles of its coding tree, terminating bin and slice steps. The exact cycles of the CTU as coded, the CTU start and the SAO syntax included, are reported with the CTU and must equal the coder's own count.
 
 Loop filter
 -----------
