@@ -237,7 +237,7 @@ Frame quantities
 - ``TE = TC - HDR`` when ``TC > HDR``, otherwise 1.
 - ``F(k)`` is the sum of ``b'(j)`` over CTUs 0 to ``n - 1`` of the pass, and ``R(k) = TE - F(k)`` when ``TE > F(k)``, otherwise 1.
 
-A frame is coded in two passes when ``RC_ENABLE`` is set, ``JOB_QP.TWO_PASS`` is not 0 and ``N <= TWO_PASS``. Otherwise the frame has a single pass. The first pass runs the whole pipeline with the recon and stream writes suppressed, and the second codes the frame. Because the first pass writes no stream, the coder sees a segment size of 0 whenever it decides a dependent segment break in that pass.
+A frame is coded in two passes when ``RC_ENABLE`` is set, ``JOB_QP.TWO_PASS`` is not 0 and ``N <= TWO_PASS``. Otherwise the frame has a single pass. The first pass runs the whole pipeline with the recon and stream writes suppressed, and the second codes the frame. The first pass decides dependent segment breaks exactly as the second does (see Slices), because the rule reads no stream write.
 
 Frame offset
 ~~~~~~~~~~~~
@@ -762,14 +762,14 @@ The worst-case SAO cycles count two merge flags, one cycle for each type, four o
 
 The steps follow the bit allowance:
 
-1. At the start of the CTU the count is charged with the worst-case cycles of all non-residual syntax of the coding tree. An undecided quadrant is counted as all its 8x8 CUs NxN with every mode as five-bin rem_intra_luma_pred_mode, and every QG with a cu_qp_delta of 25. The terminating bin is charged, a CTU that starts an independent slice is charged its slice start, and a CTU that ends a slice its segment end (and the frame end when it is the last CTU). When a byte limit is set, every CTU is also charged one dependent-segment break (2 cycles), because only the coder knows where breaks fall.
+1. At the start of the CTU the count is charged with the worst-case cycles of all non-residual syntax of the coding tree. An undecided quadrant is counted as all its 8x8 CUs NxN with every mode as five-bin rem_intra_luma_pred_mode, and every QG with a cu_qp_delta of 25. The terminating bin is charged, a CTU that starts an independent slice is charged its slice start, and a CTU that ends a slice its segment end (and the frame end when it is the last CTU). When a byte limit is set, every CTU is also charged one dependent-segment break (2 cycles), because only the coder knows where breaks fall, and every CTU that does not end its slice the segment check (5 cycles).
 2. When the pass starts quadrant ``q``, its undecided charge is replaced by the cycles of its decided partition, every mode still counted as five bypass bins, every cu_qp_delta at the worst case and the 64x64 CU's second-level chroma cbf flags counted.
 3. For each TB with a nonzero level, the exact cycles of its residual_coding are computed. Its string of transform_skip_flag, last position, sub-block flags, significance, greater-1 and greater-2 flags, signs and remainders starts and ends with its own elements, so its cycles do not depend on what is coded around it. The TB is admitted when the count plus these cycles stays within the budget and the bit allowance admits it. Otherwise it is dropped as above.
 4. When the last TB of a CU has been judged, the CU's reservation gives way to the exact cycles of its non-residual syntax, and a QG's cu_qp_delta reservation is released as in the bit allowance.
 5. After the CTU's last CU, a count over the budget makes the CTU minimal (step 5 of the bit allowance).
 6. A 64x64 win or a minimal CTU rolls the count back with the bit bound.
 
-Charged that way, a 64x64 CU takes 17 cycles, a 32x32 or 16x16 CU 6, an 8x8 CU 7 as 2Nx2N and 16 as NxN, a split flag or the terminating bin 1 and a cu_qp_delta 7 (five prefix bins and ``rest(10)``), so a full undecided quadrant takes 261. Every reservation is at least the exact cycles it stands for, so the count never falls below the cycles still to come, and after the CTU's last CU it equals the exact cycles of its coding tree, terminating bin and slice steps. The exact cycles of the CTU as coded, the CTU start and the SAO syntax included, are reported with the CTU and must equal the coder's own count.
+Charged that way, a 64x64 CU takes 17 cycles, a 32x32 or 16x16 CU 6, an 8x8 CU 7 as 2Nx2N and 16 as NxN, a split flag or the terminating bin 1 and a cu_qp_delta 7 (five prefix bins and ``rest(10)``), so a full undecided quadrant takes 261. Every reservation is at least the exact cycles it stands for, so the count never falls below the cycles still to come, and after the CTU's last CU it equals the exact cycles of its coding tree, terminating bin and slice steps. Stage 2 reports with each CTU its count as coded, with the CTU start but without the SAO syntax and without any segment check or dependent segment break, because jr_lf decides the SAO and only the coder decides the breaks. The coder's own count must equal it plus those three parts.
 
 Loop filter
 -----------

@@ -468,12 +468,14 @@ void allowance_ctu_finish(encoder *enc)
 {
     allowance *allow = &enc->allow;
 
+    allow->final_bound[enc->ctu_address] = allow->bound;
     if (refusal(enc, allow->bound, allow->cycles) < 0)
         return;
     memcpy(allow->contexts, allow->start_contexts, NUM_CTX);
     enc->last_qpy = allow->start_qpy;
     memset(allow->drops, 0, sizeof(allow->drops));
     allow->minimal = 1;
+    allow->final_bound[enc->ctu_address] = allow->reserve[enc->ctu_address];
     rough_only_decide(enc);
     reconstruct_ctu(enc);
 }
@@ -572,7 +574,6 @@ void allowance_ctu_end(encoder *enc, const byte_buffer *slice_header, int last,
     uint8_t contexts[NUM_CTX];
     bin_sink sink = {0};
 
-    allow->final_bound[address] = allow->minimal ? allow->reserve[address] : allow->bound;
     allow->coded_bits = coded_bits;
 
     memcpy(contexts, enc->contexts, NUM_CTX);
@@ -585,7 +586,7 @@ void allowance_ctu_end(encoder *enc, const byte_buffer *slice_header, int last,
     sink.bound = 1;
     code_sao(enc, &sink);
     allow->exact_cycles = CTU_START_CYCLES + total + 1 + slice_cycles(enc);
-    allow->tree_cycles = total - sink.cycles + 1 + slice_cycles(enc);
+    allow->tree_cycles = CTU_START_CYCLES + total - sink.cycles + 1 + slice_cycles(enc);
 
     int64_t bits = 8 * ((int64_t)enc->stream.size) - allow->parameter_bits;
     if (!last) {
