@@ -14,7 +14,7 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - A flat CU at the start of a QG codes no cu_qp_delta, so the decoder gives it qPY_PRED while a map filled per QG holds the rate-control QP. Deblocking then uses the wrong beta and tc. A 64x64 CU reconstructed with a different QP per quadrant also mismatches, because it has one QpY.
      - serious
      - Stage 2 derives each CU's QpY as H.265 clause 8.6.1 does, after cbf and residual drops are known, and stores it. A CU covering several QGs uses its first QG's QP. The 64x64 reuse holds only where the quadrant QPs equal QG 0's, and elsewhere the 64x64 candidates are evaluated at QG 0's QP.
-     - ``test-top-decision-qg2`` and ``test-top-decision-flat`` (QG depth 2, flat CUs, decoder and model), and ``test-top-rc-qg1`` and ``test-top-rc-qg2`` (differing QG QPs from rate control at QG depth 1 and 2, with 64x64 CUs and flat CUs at QG starts, decoder and model).
+     - ``test-top-decision-qg2`` and ``test-top-decision-flat`` (QG depth 2, flat CUs, decoder and model), and ``test-top-rc-qg1`` and ``test-top-rc-qg2`` (differing QG QPs from rate control at QG depth 1 and 2, with 64x64 CUs and flat CUs at QG starts, decoder and model). ``test-top-rc-qg1-allow`` and ``test-top-rc-qg2-allow`` repeat the case under a cap at which the allowances drop residuals and code CTUs minimally, so cu_qp_delta moves to later TUs. They fail until stage 2 has the allowances.
    * - Neighbour data is overwritten before its last reader. The next CTU still reads the above-left corner after the current CTU's bottom row is stored, a speculative quadrant reconstruction writes the top line before the 64x64 CU wins, and the loop filter needs side data of slots that were reused.
      - serious
      - The top line is written only from a committed CTU and the corner samples are kept in registers. Speculative work is rolled back. The loop filter keeps its own QpY line, SAO parameter line and left-column side data.
@@ -22,11 +22,11 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - The hard frame cap is not a bound when SAO, headers, flush and emulation prevention are left out, and the fallback of one 64x64 CU cannot be coded at the picture edge.
      - serious
      - Bounds include worst-case SAO and a 3/2 factor for emulation prevention. The reserve uses the CTU's implicit partition with SAO off. Header bytes are subtracted at frame start and sizes are counted after emulation prevention.
-     - ``test-top-rc-tight-416x240``, ``test-top-rc-tight-200x120`` and ``test-top-rc-tight-nxn`` (SAO on, caps below the size at the highest QP that rate control may pick, the last one with a last CTU of NxN CUs). They cannot pass until stage 2 has the hard bit allowance.
+     - ``test-top-rc-tight-416x240``, ``test-top-rc-tight-200x120`` and ``test-top-rc-tight-nxn`` (SAO on, caps below the size at the highest QP that rate control may pick, the last one with a last CTU of NxN CUs), against the model with its allowances on, which keeps each frame within its cap. They cannot pass until stage 2 has the hard bit allowance. ``make test-model`` checks every CTU's bits against its bound on every job, and every frame against its cap in the jobs with the allowance.
    * - H.265's per-CTU limit (5 x RawCtuBits / 3) is never enforced, and QP 0 on 10-bit noise passes it.
      - serious
      - The allowance is capped at that limit, and rate control raises the QP where the SATD predicts an overrun.
-     - Every top-level test checks each CTU's size against the limit, and ``test-top-rc-noise-qp0`` codes 10-bit noise at job QP 0 with rate control on.
+     - Every top-level test checks each CTU's size against the limit. ``test-top-rc-noise-qp0`` codes 10-bit noise at job QP 0 with rate control on, and ``test-top-rc-coder-qp0`` at fixed QP 0 with both allowances. In the model no test picture comes near the 10-bit limit (the largest CTU is 73.4 kbit), so no top-level test drops a residual at the limit.
    * - A noise CTU at QP 22 needs about 20,000 coder cycles at one regular and four bypass bins per cycle, against the 6,400-cycle target.
      - serious
      - This conflicts with the rated coder throughput and no schedule fixes it. The coder is built to its rating, the pipeline stalls behind such CTUs, and every stage's cycles are measured per CTU. CTUs over 6,400 are reported with their bin counts.
@@ -70,11 +70,11 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - The allowance charges 6 bits per regular bin, so an 8-bit noise CTU at QP 22 loses residuals at half its real size, and small frames miss their target by far at every QP.
      - serious
      - The reconstruction pass adapts contexts in coding order and charges each regular bin the largest fractional cost its adapted state allows, keeping the emulation-prevention margin (:doc:`algorithm`, Hard bit allowance).
-     - Not yet (allowance not built). ``test-top-frame-sizes`` measures the frame sizes, and 8-bit noise at QP 22 keeping its residuals is not written.
+     - ``test-top-rc-noise-qp22``: 8-bit noise that rate control holds at QP 22, with a target of its own size and a cap 1/8 above, where the model's bit allowance must drop nothing. The charge bounds an 8-bit QP 22 noise CTU at about 1.15 times its real size.
    * - An allowance between the reserve and the CTU's non-residual syntax overshoots the frame cap, because dropping residuals leaves 256 non-MPM modes, split and cbf flags and SAO.
      - serious
      - The worst-case non-residual syntax and SAO are charged before any residual, and a CTU whose allowance is below that is coded minimally with SAO off.
-     - ``test-top-rc-tight-nxn``, which fails until the hard bit allowance is built.
+     - ``test-top-rc-tight-nxn``, which fails until the hard bit allowance is built. In the model every CTU of that frame is minimal and the frame stays within its cap.
    * - Early termination stops a 64x64 candidate's quadrant evaluation early, so the summed 64x64 cost is too low and the 64x64 CU wins wrongly. Discarding stopped candidates loses good ones instead.
      - serious
      - 64x64 candidates, and 32x32 candidates whose trial serves one, are exempt from the stop. The between-quadrant drop was measured and is not exact, so it is not built, and only the work limit removes 64x64 candidates, for the whole CTU (:doc:`algorithm`, Early termination).
@@ -102,7 +102,7 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - The coder allowance reserves nothing for syntax still to come. 10-bit noise at QP 0, all 4x4, fills the budget after about 12 CUs, and the other 52 CUs' modes, part modes and cbf flags add about 1,000 cycles.
      - serious
      - Worst-case non-residual coder cycles are charged before any residual, with the decided partition where known and all-4x4 CUs with five-bin modes for quadrants not yet decided, released as quadrants are decided and rolled back when the 64x64 CU wins.
-     - Not yet: the coder allowance is not built. ``test-top-rc-noise-qp0`` codes 10-bit noise at QP 0 and is the case to check once it is.
+     - ``test-top-rc-coder-qp0`` (10-bit noise at QP 0, all its full CTUs NxN) and ``test-top-rc-coder-qp22`` (8-bit noise at QP 22), both with the allowances, against the decoder and the model, every CTU's coder and loop-filter cycles within 6,400. They fail until stage 2 has the coder allowance, and the stage-3 count that replaces the two figures is not built.
    * - The coder count leaves out segment breaks that only the coder decides. With a 1,400-byte limit and noise at QP 22 a break falls before every CTU, and each CTU takes 6,400 cycles plus the break. Slice starts and ends are also uncharged.
      - serious
      - With a byte limit set, every CTU is charged one dependent-segment break, and CTUs that start or end a slice are charged the flush and context initialisation.

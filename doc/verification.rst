@@ -33,7 +33,7 @@ The testbench instantiates ``jr_venc`` with the parameters of the build and surr
      - ``jr_tb_monitor.sv``
      - Per-CTU stage cycles at the descriptor handshakes, and the bits, bins and cycles from the coder feedback (``fb_valid``, ``fb``).
 
-There is one simulator build per shipped configuration (``b10w4096c3``, ``b8w1920c2``, ``b10w1920c4``, ``b8w4096c3``), made in ``build/tb/<config>/`` and shared by all its tests, which are selected with ``+test=`` and ``+case=``. Every test prints ``N passed, M failed`` as its last line and exits non-zero on any failure, including an assertion that fired anywhere in the design or the testbench. A watchdog ends a test that runs past its cycle limit. The seed is ``+seed=N`` (1 in CI, ``SEED=N`` on the make command line). The model's decision options are chosen with ``+same_depth=N`` (1 unless a test says 0, because the block decides on same-depth references), ``+split_chroma=1``, ``+mpm_candidates=N``, ``+drop64=1``, ``+work_limit=1`` and ``+ts_trial=N``, which ``MODEL_PLUSARGS`` passes to every top-level test (``make test-top-decision-64 MODEL_PLUSARGS=+mpm_candidates=1``). A test run with ``+stage2_target`` fails on any CTU over 6,400 stage-2 cycles, and every report lists the model's work line of each CTU after the cycle table.
+There is one simulator build per shipped configuration (``b10w4096c3``, ``b8w1920c2``, ``b10w1920c4``, ``b8w4096c3``), made in ``build/tb/<config>/`` and shared by all its tests, which are selected with ``+test=`` and ``+case=``. Every test prints ``N passed, M failed`` as its last line and exits non-zero on any failure, including an assertion that fired anywhere in the design or the testbench. A watchdog ends a test that runs past its cycle limit. The seed is ``+seed=N`` (1 in CI, ``SEED=N`` on the make command line). The model's decision options are chosen with ``+same_depth=N`` (1 unless a test says 0, because the block decides on same-depth references), ``+split_chroma=1``, ``+mpm_candidates=N``, ``+drop64=1``, ``+work_limit=1`` and ``+ts_trial=N``, and its allowances with ``+bit_allowance=1``, ``+coder_allowance=1`` and ``+coder_budget=N``, which ``MODEL_PLUSARGS`` passes to every top-level test (``make test-top-decision-64 MODEL_PLUSARGS=+mpm_candidates=1``). A test run with ``+stage2_target`` fails on any CTU over 6,400 stage-2 cycles, and every report lists the model's work line of each CTU after the cycle table.
 
 Checks on every frame
 ---------------------
@@ -191,8 +191,17 @@ Each test is a make target, and ``make test`` runs them all. Tests of the defaul
      - 10-bit noise 200x120 with job QP 0 and the largest target, so rate control gives the lowest QPs it may
      - H.265's per-CTU limit under rate control (review case 4)
    * - ``test-top-rc-tight-416x240``, ``-200x120``, ``-nxn``
-     - Testsrc2 416x240 NV12, mandelbrot 200x120 P010, and a smooth 416x240 picture whose last CTU holds full-swing samples and decides NxN in every CU, all with SAO on. The cap is 9/10 of the model's size at the highest QP rate control may give (job QP + 12), so only the hard bit allowance can keep the frame within it.
+     - Testsrc2 416x240 NV12, mandelbrot 200x120 P010, and a smooth 416x240 picture whose last CTU holds full-swing samples and decides NxN in every CU, all with SAO on. The cap is 9/10 of the model's size at the highest QP rate control may give (job QP + 12), so only the hard bit allowance can keep the frame within it. The model runs with both allowances.
      - The hard cap (review cases 3 and 16)
+   * - ``test-top-rc-noise-qp22``
+     - 8-bit noise 416x240 with SAO on, job QP 10 so that rate control can give no QP above 22, a target of the model's size at QP 22 and a cap 1/8 above it, with both allowances. The model's bit allowance must drop no residual and code no CTU minimally, while its coder allowance drops most of them.
+     - The bit allowance's charge against the real size (the review's 6-bit case)
+   * - ``test-top-rc-coder-qp0``, ``-coder-qp22``
+     - Noise at fixed QP 0 (P010 200x120, every full CTU all NxN) and QP 22 (NV12 416x240), SAO on, both allowances. Every CTU's coder cycles and loop-filter cycles must be within 6,400, and the model's coder allowance must act.
+     - The coder allowance and its worst-case charge for syntax still to come (review cases 16 and 17)
+   * - ``test-top-rc-qg1-allow``, ``-qg2-allow``
+     - Testsrc2 416x240 at QG depth 1 and 2 in two passes, SAO on, a target halfway between the model's sizes at QP 32 and 33 and a cap of 7/10 of it, with both allowances. The QG coverage of ``-qg1`` applies, and the allowances must drop residuals or code CTUs minimally.
+     - QpY and cu_qp_delta after residual drops, 64x64 CUs and minimal CTUs (review case 1)
    * - ``test-top-sao-frame-*``, ``test-top-sao-decision-*``, ``-b2b``, ``-axi-errors``, ``test-top-sao-b8w1920c2``, ``-b10w1920c4``, ``-b8w4096c3``
      - The frame, decision, back-to-back and AXI error tests above, and the full-decision frame of each other build, again with both slice SAO flags set (luma alone in ``-frame-200x120``, chroma alone in ``-frame-100x58``)
      - SAO decision, syntax and application against the model and the decoder, in every build
@@ -235,7 +244,11 @@ The table gives the top-level coverage of the review cases that need a running b
    * - Differing QG QPs with a 64x64 CU and with flat CUs at QG starts
      - ``test-top-rc-qg1`` and ``-qg2``, which fail when either case is missing from the RTL's records
    * - 10-bit noise at QP 0 within H.265's per-CTU limit
-     - ``test-top-frame-qp0`` (fixed QP) and ``test-top-rc-noise-qp0`` (rate control)
+     - ``test-top-frame-qp0`` (fixed QP), ``test-top-rc-noise-qp0`` (rate control) and ``test-top-rc-coder-qp0`` (with the allowances)
+   * - 8-bit noise at QP 22 keeping its residuals under the bit allowance
+     - ``test-top-rc-noise-qp22``
+   * - An all-4x4 noise CTU at QP 0 within the coder budget
+     - ``test-top-rc-coder-qp0`` and ``-coder-qp22``
    * - The hard frame cap, also with a last CTU that decides NxN everywhere
      - ``test-top-rc-tight-416x240``, ``-200x120`` and ``-nxn``
    * - Small frames within 5% of their target in two passes
@@ -248,7 +261,7 @@ Not written yet
 
 * Noise CTUs at QP 0 and 22 in RDO_CAND 4 where the work limit acts, once it is built. The directed all-4x4, all-8x8, transform-skip, cut-off and memory-seed tests exist and hold every CTU to 6,400 stage-2 cycles.
 * Byte-limited dependent segments (and SAO merges across them), SAO at a CTU coded at its reserve, unit clock-enable changes under traffic, and the RING_SPACE interrupt with RING_THRESH. The testbench sets a wide-open work budget because neither the RTL nor the model's default has a work limit yet.
-* The bit allowance, once it is built: 8-bit noise at QP 22 inside H.265's per-CTU limit must keep its residuals, and a 64x64 picture with a target of 8,000 bits and a cap of 10,000 must stay within 5% of its target (charging each regular bin its adapted state's largest cost, not 6 bits).
+* A 64x64 picture with a target of 8,000 bits and a cap of 10,000 that stays within 5% of its target with the bit allowance, and byte-limited noise at QP 22 with the coder allowance's segment-break charge.
 * Early termination, once it is built: quadrants in which 64x64 candidates would be stopped just above the best 32x32 cost must still give the 64x64 decision of the model without stop rules.
 * Frames of more than one picture per source file beyond the first frame, and the 4096x128 pictures, which take too long in simulation for CI.
 
@@ -258,3 +271,5 @@ Status
 At this landing every top-level test builds and runs in every shipped configuration, and every one passes its functional checks: each stream decodes in ffmpeg to the reconstruction the block wrote back, and equals the model's stream, reconstruction and per-CTU records. Every test reports its per-CTU cycle figures. ``test-top-cycle-targets-rough`` and ``test-top-cycle-targets-decision`` also hold every CTU to the 6,400-cycle target and fail, on the coder (about 8,000 cycles for 10,000 bins on a busy 64x64 CTU) and on stage 2 under the full decision (19,400 to 22,500 cycles with same-depth references, whose levels are not interleaved yet). The directed stage-2 tests (``test-top-decision-all4x4`` and the rest) fail on the same stage-2 figure, and ``test-top-unit-idle`` on the idle checks. All of them stand in the known issues and in ``dv/known_failures.txt``.
 
 The rate-control tests compare the RTL with the model, whose rate control follows the algorithm document. In ``test-top-frame-sizes`` no frame passes its cap, and 26 of the 48 frames miss the 5% target, the worst by -63.3%. Every noise frame misses, by 34% to 63% under its target, because the coder floor and the top of the QP window hold its CTUs at job QP + 12. Ten of the 16 one- and two-CTU frames of testsrc2 and mandelbrot (64x64 and 100x58) end 5% to 16% under their targets, and every 200x120 and 416x240 frame of testsrc2 and mandelbrot is within 5%. In a single pass the 416x240 testsrc2 frame of ``test-top-rc-one-pass`` ends 17.4% under its target. The three tight-cap tests set a cap that rate control cannot meet on its own, and their frames end 8.4% (416x240), 7.2% (200x120) and 18.0% (last CTU NxN) over it. They fail until the hard bit allowance is built, and they stand in ``dv/known_failures.txt``.
+
+The allowances were measured in the model alone over the frame-size set (the same targets and caps, computed the same way). Without them 26 of the 48 frames are within 5% of their target. With both allowances no frame passes its cap, and 8 frames are within 5%, the 416x240 frames of testsrc2 and mandelbrot (-4.9% to +0.5%). The 200x120 frames end 15.8% to 19.7% under their targets and the 64x64 and 100x58 frames 27.6% to 38.6% under, because the cap is only 1/8 above the target while the room of the current CTU keeps the 3/2 emulation-prevention factor on its whole bound and reserves all-NxN syntax for its undecided quadrants. Noise frames drop most of their residuals at the coder budget and end 57% to 79% under.

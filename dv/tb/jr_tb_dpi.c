@@ -209,6 +209,16 @@ void jr_tb_model_options(int same_depth, int split_chroma, int mpm_candidates, i
     option_ts_trial = ts_trial;
 }
 
+/* Allowances of the model, also set once per test */
+static int option_bit_allowance, option_coder_allowance, option_coder_budget;
+
+void jr_tb_model_allowances(int bit_allowance, int coder_allowance, int coder_budget)
+{
+    option_bit_allowance = bit_allowance;
+    option_coder_allowance = coder_allowance;
+    option_coder_budget = coder_budget;
+}
+
 /* Loads frame number `frame` of a raw NV12 or P010 file into the memory model */
 int jr_tb_source_load(int slot, const char *path, int frame, int width, int height, int p010,
                       uint32_t luma_addr, uint32_t chroma_addr, uint32_t stride)
@@ -298,6 +308,9 @@ int jr_tb_model_run(int slot, int qp, int qg_depth, int slice_ctus, int deblock_
     job.drop64 = option_drop64;
     job.work_limit = option_work_limit;
     job.ts_trial = option_ts_trial;
+    job.bit_allowance = option_bit_allowance;
+    job.coder_allowance = option_coder_allowance;
+    job.coder_budget = option_coder_budget;
     if (jr_model_check(&job) != 0) {
         printf("the model refuses the job\n");
         return -1;
@@ -392,6 +405,21 @@ const char *jr_tb_model_work(int slot, int index)
     if (!model->valid || index < 0 || index >= model->work_count)
         return "";
     return model->work_lines[index];
+}
+
+/* Allowance fields of one CTU's work report: 0, or -1 when they are missing */
+int jr_tb_model_allowance(int slot, int index, int *minimal, int *cycles, int *limit_drops,
+                          int *room_drops, int *coder_drops, long long *bits, long long *bound)
+{
+    const char *line = jr_tb_model_work(slot, index);
+    const char *size = strstr(line, " bits ");
+    const char *state = strstr(line, " minimal ");
+
+    if (!size || !state || sscanf(size, " bits %lld bound %lld", bits, bound) != 2 ||
+        sscanf(state, " minimal %d cycles %d tree %*d dropped %d,%d,%d", minimal, cycles,
+               limit_drops, room_drops, coder_drops) != 5)
+        return -1;
+    return 0;
 }
 
 /* Byte offset of the n-th start code (n from 0) in the model stream, or -1 */

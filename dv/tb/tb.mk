@@ -113,15 +113,24 @@ test-top-frame-sizes: tb-prepare-b10w4096c3
 	  $(part)=$(TB_OUT)/sizes-$(part).txt,$(TB_OUT)/b10w4096c3/frame-sizes-$(part).log) \
 	  | tee $(TB_OUT)/report-frame-sizes.txt; exit $${PIPESTATUS[0]}
 
-# Rate control against the decoder and the model
-$(eval $(call top_test,rc-tight-416x240,b10w4096c3,+test=rc +case=tight-416x240 +timeout=4000000))
-$(eval $(call top_test,rc-tight-200x120,b10w4096c3,+test=rc +case=tight-200x120 +timeout=2000000))
-$(eval $(call top_test,rc-tight-nxn,b10w4096c3,+test=rc +case=tight-nxn +timeout=4000000))
+# Rate control against the decoder and the model. The tests of the allowances turn them on
+# in the model.
+ALLOWANCES := +bit_allowance=1 +coder_allowance=1
+$(eval $(call top_test,rc-tight-416x240,b10w4096c3,+test=rc +case=tight-416x240 $(ALLOWANCES) +timeout=4000000))
+$(eval $(call top_test,rc-tight-200x120,b10w4096c3,+test=rc +case=tight-200x120 $(ALLOWANCES) +timeout=2000000))
+$(eval $(call top_test,rc-tight-nxn,b10w4096c3,+test=rc +case=tight-nxn $(ALLOWANCES) +timeout=4000000))
 $(eval $(call top_test,rc-noise-qp0,b10w4096c3,+test=rc +case=noise-qp0 +timeout=6000000))
 $(eval $(call top_test,rc-one-pass,b10w4096c3,+test=rc +case=one-pass +timeout=3000000))
 $(eval $(call top_test,rc-slices,b10w4096c3,+test=rc +case=slices +timeout=2000000))
 $(eval $(call top_test,rc-qg1,b10w4096c3,+test=rc +case=qg1 +timeout=1000000))
 $(eval $(call top_test,rc-qg2,b10w4096c3,+test=rc +case=qg2 +timeout=1000000))
+
+# Hard bit allowance and coder allowance
+$(eval $(call top_test,rc-noise-qp22,b10w4096c3,+test=rc +case=noise-qp22 $(ALLOWANCES) +timeout=8000000))
+$(eval $(call top_test,rc-coder-qp0,b10w4096c3,+test=rc +case=coder-qp0 $(ALLOWANCES) +timeout=6000000))
+$(eval $(call top_test,rc-coder-qp22,b10w4096c3,+test=rc +case=coder-qp22 $(ALLOWANCES) +timeout=8000000))
+$(eval $(call top_test,rc-qg1-allow,b10w4096c3,+test=rc +case=qg1-allow $(ALLOWANCES) +timeout=4000000))
+$(eval $(call top_test,rc-qg2-allow,b10w4096c3,+test=rc +case=qg2-allow $(ALLOWANCES) +timeout=4000000))
 
 # SAO on in both components (one luma-only and one chroma-only run), then the directed SAO cases
 $(eval $(call top_test,sao-frame-basic,b10w4096c3,+test=frame +case=basic +sao=3))

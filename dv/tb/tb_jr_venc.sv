@@ -55,6 +55,22 @@ module tb_jr_venc;
     input int unsigned target_bits,
     input int unsigned cap_bits
   );
+  import "DPI-C" function void jr_tb_model_allowances(
+    input int bit_allowance,
+    input int coder_allowance,
+    input int coder_budget
+  );
+  import "DPI-C" function int jr_tb_model_allowance(
+    input int slot,
+    input int index,
+    output int minimal,
+    output int cycles,
+    output int limit_drops,
+    output int room_drops,
+    output int coder_drops,
+    output longint bits,
+    output longint bound
+  );
   import "DPI-C" function void jr_tb_model_options(
     input int same_depth,
     input int split_chroma,
@@ -962,6 +978,13 @@ module tb_jr_venc;
       void'($value$plusargs("work_limit=%d", work_limit));
       void'($value$plusargs("ts_trial=%d", ts_trial));
       jr_tb_model_options(same_depth, split_chroma, mpm_candidates, drop64, work_limit, ts_trial);
+    end
+    begin
+      int bit_allowance = 0, coder_allowance = 0, coder_budget = 0;
+      void'($value$plusargs("bit_allowance=%d", bit_allowance));
+      void'($value$plusargs("coder_allowance=%d", coder_allowance));
+      void'($value$plusargs("coder_budget=%d", coder_budget));
+      jr_tb_model_allowances(bit_allowance, coder_allowance, coder_budget);
     end
     stage2_target = $test$plusargs("stage2_target");
     test_name = (name == "frame" || name == "decision" || name == "config" || name == "rc" ||

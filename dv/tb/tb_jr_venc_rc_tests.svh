@@ -148,6 +148,70 @@ task automatic check_qg_coverage(job_t job);
         "coverage: %0d CUs without cu_qp_delta at a QG start, off their QG's QP", flat_hits));
 endtask
 
+// The model's allowance bounds and drops, and the coder and loop-filter cycles of every CTU
+// that the RTL coded. With bits_kept the bit allowance must have dropped nothing.
+task automatic check_allowances(job_t job, bit bits_kept, bit must_act);
+  int ctus = ((job.width + 63) / 64) * ((job.height + 63) / 64);
+  int minimal_count = 0;
+  int limit_total = 0;
+  int room_total = 0;
+  int coder_total = 0;
+  int over_bound = 0;
+  int missing = 0;
+  int slow = 0;
+  int worst_cycles = 0;
+
+  for (int addr = 0; addr < ctus; addr++) begin
+    int minimal;
+    int cycles;
+    int limit_drops;
+    int room_drops;
+    int coder_drops;
+    longint bits;
+    longint bound;
+    if (jr_tb_model_allowance(job.slot, addr, minimal, cycles, limit_drops, room_drops,
+                              coder_drops, bits, bound) != 0) begin
+      missing++;
+      continue;
+    end
+    minimal_count += minimal;
+    limit_total += limit_drops;
+    room_total += room_drops;
+    coder_total += coder_drops;
+    if (bits > bound) over_bound++;
+    if (cycles > worst_cycles) worst_cycles = cycles;
+  end
+
+  // The stage-3 figure is still two counts, the loop filter's and the coder's
+  foreach (u_mon.feedback[k])
+    if (u_mon.feedback[k].seen && u_mon.feedback[k].cycles > 6400) begin
+      $display("  CTU %0d of frame %0d: %0d coder cycles", k % 8192, k / 8192,
+               u_mon.feedback[k].cycles);
+      slow++;
+    end
+  foreach (u_mon.stages[4][k])
+    if (u_mon.stages[4][k].seen && u_mon.stages[4][k].cycles > 6400) begin
+      $display("  CTU %0d of frame %0d: %0d loop-filter cycles", k % 8192, k / 8192,
+               u_mon.stages[4][k].cycles);
+      slow++;
+    end
+
+  $display("%s: model drops %0d by the CTU limit, %0d by the frame room, %0d by the coder budget, %0d minimal CTUs, at most %0d coder cycles",
+           job.name, limit_total, room_total, coder_total, minimal_count, worst_cycles);
+  check(missing == 0, $sformatf("%s: %0d CTUs without allowance fields in the model's report",
+                                job.name, missing));
+  check(over_bound == 0, $sformatf("%s: %0d CTUs code more bits than their model bound",
+                                   job.name, over_bound));
+  if (bits_kept)
+    check(limit_total + room_total + minimal_count == 0, $sformatf(
+          "%s: the bit allowance keeps every residual", job.name));
+  if (must_act)
+    check(limit_total + room_total + coder_total + minimal_count > 0, $sformatf(
+          "coverage: the allowances act in %s", job.name));
+  check(slow == 0, $sformatf("%s: %0d CTU figures over 6,400 coder or loop-filter cycles",
+                             job.name, slow));
+endtask
+
 // Rate-control cases, each against the decoder and the model
 task automatic test_rc(string name);
   job_t job;
@@ -169,6 +233,36 @@ task automatic test_rc(string name);
       job.sao_luma = 1'b1;
       job.sao_chroma = 1'b1;
       set_tight_cap(job);
+    end
+    // Rate control can go no higher than job QP + 12, so noise codes at QP 22 with a target
+    // of its own size at that QP
+    "noise-qp22": begin
+      longint bits;
+      job = rc_job("rc-noise-qp22", "noise", 416, 240, 1'b0);
+      job.qp = 10;
+      job.sao_luma = 1'b1;
+      job.sao_chroma = 1'b1;
+      model_bits_at_qp(job, 22, bits);
+      job.target_bits = 32'(bits);
+      job.cap_bits = 32'(bits + bits / 8);
+    end
+    "coder-qp0", "coder-qp22": begin
+      bit qp0 = name == "coder-qp0";
+      job = rc_job({"rc-", name}, "noise", qp0 ? 200 : 416, qp0 ? 120 : 240,
+                   qp0 && BIT_DEPTH == 10);
+      job.rc_enable = 1'b0;
+      job.two_pass_ctus = 0;
+      job.qp = qp0 ? 0 : 22;
+      job.sao_luma = 1'b1;
+      job.sao_chroma = 1'b1;
+    end
+    "qg1-allow", "qg2-allow": begin
+      job = rc_job({"rc-", name}, "testsrc2", 416, 240, 1'b0);
+      job.qg_depth = (name == "qg1-allow") ? 1 : 2;
+      job.sao_luma = 1'b1;
+      job.sao_chroma = 1'b1;
+      set_target(job, 32);
+      job.cap_bits = job.target_bits * 7 / 10;
     end
     "noise-qp0": begin
       job = rc_job("rc-noise-qp0", "noise", 200, 120, BIT_DEPTH == 10);
@@ -206,5 +300,12 @@ task automatic test_rc(string name);
   endcase
   rc_setup();
   run_frame(job);
-  if (name == "qg1" || name == "qg2") check_qg_coverage(job);
+  if (name == "qg1" || name == "qg2" || name == "qg1-allow" || name == "qg2-allow")
+    check_qg_coverage(job);
+  case (name)
+    "noise-qp22": check_allowances(job, 1'b1, 1'b0);
+    "coder-qp0", "coder-qp22", "qg1-allow", "qg2-allow": check_allowances(job, 1'b0, 1'b1);
+    "tight-416x240", "tight-200x120", "tight-nxn": check_allowances(job, 1'b0, 1'b1);
+    default: ;
+  endcase
 endtask
