@@ -429,7 +429,8 @@ void allowance_ctu_start(encoder *enc)
     memcpy(allow->start_contexts, allow->contexts, NUM_CTX);
     allow->start_qpy = enc->last_qpy;
     allow->budget = coder_budget(enc);
-    allow->has_room = enc->job.cap_bits != 0;
+    /* The first of two passes measures sizes for rate control, so the cap does not cut them */
+    allow->has_room = enc->job.cap_bits != 0 && !(enc->rc && enc->rc->pass == 1);
     allow->room = allow->has_room ? frame_room(enc) : 0;
     allow->minimal = 0;
     memset(allow->drops, 0, sizeof(allow->drops));
