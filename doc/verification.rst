@@ -272,4 +272,6 @@ At this landing every top-level test builds and runs in every shipped configurat
 
 The rate-control tests compare the RTL with the model, whose rate control follows the algorithm document. In ``test-top-frame-sizes`` no frame passes its cap, and 26 of the 48 frames miss the 5% target, the worst by -63.3%. Every noise frame misses, by 34% to 63% under its target, because the coder floor and the top of the QP window hold its CTUs at job QP + 12. Ten of the 16 one- and two-CTU frames of testsrc2 and mandelbrot (64x64 and 100x58) end 5% to 16% under their targets, and every 200x120 and 416x240 frame of testsrc2 and mandelbrot is within 5%. In a single pass the 416x240 testsrc2 frame of ``test-top-rc-one-pass`` ends 17.4% under its target. The three tight-cap tests set a cap that rate control cannot meet on its own, and their frames end 8.4% (416x240), 7.2% (200x120) and 18.0% (last CTU NxN) over it. They fail until the hard bit allowance is built, and they stand in ``dv/known_failures.txt``.
 
+The tests of the allowances run the model with both allowances on and fail against today's RTL, which has neither, so they stand in ``dv/known_failures.txt``. In ``test-top-rc-coder-qp0`` and ``-coder-qp22`` the model keeps every CTU within 5,191 coder cycles while the RTL's CTUs take up to 33,041 (10-bit noise at QP 0) and 22,902 (8-bit noise at QP 22). ``test-top-rc-noise-qp22`` shows that the model's bit allowance drops nothing there, but its cap comes from the model's size with the coder allowance's drops (274,320 bits), which the RTL's 884,160 bits pass. In ``test-top-rc-qg1-allow`` and ``-qg2-allow`` the model drops 449 and 423 TBs at the frame room, and the QG coverage holds. The tight-cap tests end in the model at 9,128 bits (416x240, cap 11,210), 1,144 bits (200x120, cap 3,960) and 952 bits (last CTU NxN, cap 1,490, every CTU minimal), and in the RTL 11.1%, 9.9% and 16.5% over their caps. Stream, records and QP sums differ from the model's in every one of them.
+
 The allowances were measured in the model alone over the frame-size set (the same targets and caps, computed the same way). Without them 26 of the 48 frames are within 5% of their target. With both allowances no frame passes its cap, and 8 frames are within 5%, the 416x240 frames of testsrc2 and mandelbrot (-4.9% to +0.5%). The 200x120 frames end 15.8% to 19.7% under their targets and the 64x64 and 100x58 frames 27.6% to 38.6% under, because the cap is only 1/8 above the target while the room of the current CTU keeps the 3/2 emulation-prevention factor on its whole bound and reserves all-NxN syntax for its undecided quadrants. Noise frames drop most of their residuals at the coder budget and end 57% to 79% under.
