@@ -237,7 +237,7 @@ Frame quantities
 - ``TE = TC - HDR`` when ``TC > HDR``, otherwise 1.
 - ``F(k)`` is the sum of ``b'(j)`` over CTUs 0 to ``n - 1`` of the pass, and ``R(k) = TE - F(k)`` when ``TE > F(k)``, otherwise 1.
 
-A frame is coded in two passes when ``RC_ENABLE`` is set, ``JOB_QP.TWO_PASS`` is not 0 and ``N <= TWO_PASS``. Otherwise the frame has a single pass. The first pass runs the whole pipeline with the recon and stream writes suppressed, and the second codes the frame. Because the first pass writes no stream, the coder sees a segment size of 0 whenever it decides a dependent segment break in that pass.
+A frame is coded in two passes when ``RC_ENABLE`` is set, ``JOB_QP.TWO_PASS`` is not 0 and ``N <= TWO_PASS``. Otherwise the frame has a single pass. The first pass runs the whole pipeline with the recon and stream writes suppressed, and the second codes the frame. The first pass decides dependent segment breaks exactly as the second does (see Slices), because the rule reads no stream write.
 
 Frame offset
 ~~~~~~~~~~~~
@@ -282,7 +282,7 @@ For QG ``g`` of CTU ``k``:
 
 Every 16x16 block of the QG carries ``q``. The window of step 4 keeps every ``cu_qp_delta`` within -26 to 25, which H.265 allows at any bit depth. The CTU QP is the QP of QG 0, and ``RESULT_QP_SUM`` adds it up over the coded pass. The dither is applied in both passes, so the first pass measures the same QP map as the second at ``DQ = 0``.
 
-jr_rc also passes each CTU H.265's per-CTU limit as its allowance, 5 x RawCtuBits / 3 (81,920 bits at 8 bits and 102,400 at 10). The hard cap and the coder budget are applied in stage 2 (see Hard bit allowance).
+jr_rc also gives each CTU the frame room of the hard bit allowance, and stage 2 holds every CTU within H.265's per-CTU limit, 5 x RawCtuBits / 3 (81,920 bits at 8 bits and 102,400 at 10), and the coder budget (see Hard bit allowance and Coder allowance).
 
 Fine decision
 -------------
@@ -567,7 +567,209 @@ The budget is ``JOB_WORK_BUDGET``, and 0 selects the default of 6,336 (the 6,400
 Hard bit allowance
 ~~~~~~~~~~~~~~~~~~
 
-In the reconstruction pass the contexts are adapted in coding order, exactly as the coder will adapt them, and every regular bin is charged the largest fractional cost that its adapted state allows (``bits_q15[pStateIdx][1]`` rounded up to whole bits), bypass bins one bit. Before any residual of a CTU is admitted, its worst-case non-residual syntax (split flags, part modes, luma and chroma modes, cbf flags, cu_qp_delta) and its worst-case SAO syntax are charged. A CTU whose allowance is below that charge is coded minimally, as the picture edge's implicit partition with the largest CUs, the best rough modes, no residual and SAO off. Every bound is scaled by 3/2 for emulation prevention.
+The hard bit allowance keeps every CTU within H.265's per-CTU limit and every frame within its cap. It acts in the reconstruction pass, before a TB is reconstructed. A TB whose residual does not fit is coded with cbf 0 and its reconstruction is the prediction, so the stream stays conformant and the decoder sees exactly what the RTL reconstructs. The pass keeps a running bound ``B`` of the CTU's coded size and admits each residual only while ``B`` stays within both the CTU's limit and the room left in the frame.
+
+Every bound is in bits of the arithmetic coder, counted as renormalization shifts like ``b(j)`` in Rate control. Emulation prevention is applied only where CTU bounds meet stream bytes, in the frame room ``V(k)`` below.
+
+Bin charges
+^^^^^^^^^^^
+
+A regular bin of value ``b`` in state ``(pStateIdx, valMps)`` is charged ``COST[pStateIdx][b != valMps]``, the most that the bin can add to the coder's shifts at any range, in 1/256 bit rounded up:
+
+``COST[s][lps] = max over range = 256 .. 510 of ceil(256 * log2(range / r'))``
+
+where ``r' = rangeTabLps[s][(range >> 6) & 3]`` for an LPS and ``range`` less that value for an MPS. A bypass bin is charged 256 (one bit). The charges are exact bounds because the shifts of a run of bins equal the sum of ``log2(range / r')`` over its bins plus ``log2`` of the last range over the first, which is below 1. The 1 is part of the terminating bin's charge below. The table, in 1/256 bit, for states 0 to 62:
+
+.. code-block:: text
+
+   MPS
+    0- 7:  295,  273,  256,  242,  223,  210,  195,  183
+    8-15:  172,  160,  150,  141,  133,  124,  116,  111
+   16-23:  103,   97,   92,   86,   83,   77,   74,   68
+   24-31:   65,   62,   58,   55,   51,   50,   47,   45
+   32-39:   42,   40,   37,   35,   34,   32,   31,   29
+   40-47:   27,   26,   24,   23,   22,   21,   20,   18
+   48-55:   18,   17,   17,   15,   15,   14,   14,   12
+   56-62:   12,   11,   11,   11,   10,    9,    9
+   LPS
+    0- 7:  338,  338,  338,  352,  374,  390,  411,  429
+    8-15:  448,  468,  489,  507,  525,  545,  566,  582
+   16-23:  605,  624,  643,  663,  678,  700,  716,  741
+   24-31:  758,  777,  796,  817,  838,  850,  874,  886
+   32-39:  913,  929,  956,  972,  988, 1005, 1024, 1042
+   40-47: 1062, 1083, 1106, 1130, 1155, 1155, 1182, 1212
+   48-55: 1223, 1244, 1254, 1280, 1280, 1318, 1337, 1362
+   56-62: 1386, 1411, 1411, 1429, 1468, 1479, 1492
+
+For example, a sig_coeff_flag of 1 in state 40 with valMps 1 costs 27, and the same flag of 0 costs 1,062. The charges of a TB's bins are added in 1/256 bit and the sum is rounded up to whole bits once per TB.
+
+Coded syntax is charged at its adapted states. The pass keeps every context state except the two of SAO in coding order, exactly as the coder will adapt them. They take the initial states of the slice QP at the start of every independent slice and run on across CTUs and dependent segment breaks. A dropped TB codes no bins, so it leaves the states as they were. These states are not the lag-3 snapshot of the rate estimates, which the allowance never reads.
+
+Syntax that is not coded yet is reserved without a state, 6 bits per regular bin (above every entry of ``COST``) and 1 per bypass bin. The SAO syntax is always charged that way, because jr_lf decides a CTU's SAO after stage 2 has moved on and the pass cannot follow its two contexts.
+
+CTU charges
+^^^^^^^^^^^
+
+The fixed charges of a CTU are these, in bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Charge
+     - Regular bins
+     - Bypass bins
+     - Bits
+   * - 64x64 CU (mode, chroma mode, cbf_cb and cbf_cr at both depths, four cbf_luma)
+     - 16
+     - 7
+     - 103
+   * - 32x32 or 16x16 CU, 2Nx2N
+     - 5
+     - 7
+     - 37
+   * - 8x8 CU, 2Nx2N (part_mode included)
+     - 6
+     - 7
+     - 43
+   * - 8x8 CU, NxN (four modes of five bins)
+     - 12
+     - 22
+     - 94
+   * - split_cu_flag, for every node of the partition (a CU or a split node) of 16x16 to 64x64 that lies wholly inside the W8 x H8 picture
+     - 1
+     - 0
+     - 6
+   * - cu_qp_delta, per QG (magnitude up to 25)
+     - 5
+     - 10
+     - 40
+   * - end_of_slice_segment_flag of 1 (8), the range term (1), a segment's flush (1), stop bit (1) and alignment (7), and one emulation-prevention byte (8)
+     -
+     -
+     - 26
+   * - dependent segment header, only when a byte limit is set
+     -
+     -
+     - 96
+
+Every mode is charged as rem_intra_luma_pred_mode (five bypass bins), whatever it is. The cu_qp_delta charge counts every QG whose top-left sample lies inside the picture, and a CTU coded as one 64x64 CU counts it once. Note that a CTU charges the 26 bits of the terminating bin whether or not it ends a segment, because under a byte limit only the coder knows.
+
+The SAO charge depends on the slice's SAO flags and the bit depth. With ``omax`` as in SAO, a set luma flag charges 1 regular and ``4 * omax + 10`` bypass bins, a set chroma flag 1 regular and ``8 * omax + 19`` bypass bins, and either flag adds the two merge flags as regular bins:
+
+.. list-table::
+   :header-rows: 1
+
+   * - SAO flags
+     - 8 bits
+     - 10 bits
+   * - luma only
+     - 56
+     - 152
+   * - chroma only
+     - 93
+     - 285
+   * - both
+     - 137
+     - 425
+   * - neither
+     - 0
+     - 0
+
+These charges are reservations. Once a CU is coded they give way to the CU's own bins at their adapted states (step 4 below). The non-residual reservation of a quadrant (32x32, z-order) uses its decided partition once it is known, and otherwise assumes that every 8x8 CU inside the picture is NxN. A full quadrant charged that way costs 16 x 94 + 5 x 6 = 1,534 bits, and a full CTU at QG depth 0 with both SAO flags at 8 bits starts at 137 + 26 + 6 + 4 x 1,534 + 40 = 6,345 bits.
+
+The reserve ``R(k)`` of CTU ``k`` is the bound of its minimal coding, also charged without states. It counts 6 regular bins for each CU of the minimal partition (9 for a 64x64 CU) and 5 bypass bins, the SAO flags coded as off (2 merge flags and one type bin per set flag, 6 bits each), the 26 bits of the terminating bin, and the 96 bits of a segment header when a byte limit is set. A CTU wholly inside the picture with both SAO flags set reserves 9 x 6 + 5 + 4 x 6 + 26 = 109 bits.
+
+Minimal coding
+^^^^^^^^^^^^^^
+
+A CTU coded minimally has the partition that the picture edge forces, each node split only where it crosses the W8 x H8 edge, so every CU is the largest node wholly inside the picture (one 64x64 CU inside the picture). Every CU is 2Nx2N with the rough best mode of its PU (PU 340 for 64x64), chroma index 4 (DM), and every cbf 0. No cu_qp_delta is coded, so each CU's QpY is its qPY_PRED. SAO is off. jr_rdo tells jr_lf, which then codes the merge flags and type indices as 0 and applies no SAO to the CTU. A later CTU may merge with these parameters like with any others. The CTU QP of the record and of ``RESULT_QP_SUM`` stays QG 0's QP from rate control.
+
+Frame room
+^^^^^^^^^^
+
+jr_rc forms the room ``V(k)`` of CTU ``k`` when it gives the CTU its QPs, from the reports that rate control already waits for (CTUs 0 to ``n - 1``, ``n = max(0, k - 2)``) and from the final bounds that stage 2 reports for CTUs ``n`` to ``k - 1``. With ``C`` the cap, in signed arithmetic:
+
+``V(k) = C - 8 * PS - 96 * S(n) - Q(n) - sum over j = n .. k-1 of ceil(3 * Bd(j) / 2) - sum over j = k+1 .. N-1 of ceil(3 * R(j) / 2)``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Meaning
+   * - ``PS``
+     - the bytes of the VPS, SPS and PPS NAL units as written, start codes included
+   * - ``S(n)``
+     - the independent slices whose first CTU is ``n`` or later, each charged for its start code, NAL header and slice header
+   * - ``Q(n)``
+     - the frame's bits after the parameter sets once CTU ``n - 1`` is coded (defined below), 0 for ``n = 0``
+   * - ``Bd(j)``
+     - the final bound of CTU ``j``, its ``B`` after its last CU (the SAO charge, the terminating bin and every coded bin at its adapted state), or ``R(j)`` for a minimal CTU
+   * - ``R(j)``
+     - the reserve of CTU ``j``
+
+``Q(n)`` counts, after emulation prevention, every stream byte of the frame after the parameter sets that is final when the coder has coded the terminating bin of CTU ``n - 1``, and its flush when that CTU ends a segment (start codes, NAL and slice headers, and slice data). The bits the coder holds back at that point (the bits of the low register and the outstanding bytes that a carry can still change, ``u`` bits in all) are counted as ``ceil(3 * u / 2)``. In the terms of Rate control, ``u = b - 8F`` for a segment of ``b`` shifts so far of which ``F`` whole bytes are final.
+
+The 3/2 factor is the most that emulation prevention can add, one byte for every two. It applies to the bounds of CTUs in flight, to the reserves, to the pending bits and to the CTU's own bound, and never to the per-CTU limit, which H.265 sets on the coded CTU before emulation prevention. Each ceiling is taken on its own term. With a cap of 0 the frame room is not checked and only the per-CTU limit acts. Nor is it checked in the first pass of a two-pass frame, whose sizes rate control uses to set the second pass's QPs. A first pass cut down to the cap would make rate control lower the QPs and leave the second pass to drop residuals instead. The per-CTU limit and the coder budget act in both passes.
+
+The allowance guarantees a cap only when the cap leaves room for the frame's minimal coding, ``8 * PS + 96 * S(0)`` and the reserves of all CTUs with the 3/2 factor. Below that every CTU is minimal and the frame may pass the cap. A 416x240 frame in one slice with both SAO flags needs 7,126 bits (560 for the parameter sets, 96 for the slice and 6,470 for the 28 reserves), although its minimal coding is only about 950 bits.
+
+Order in the reconstruction pass
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``L`` is H.265's per-CTU limit, 81,920 bits at 8 bits and 102,400 at 10. A bound ``B`` fits when ``B <= L`` and, with a cap set, ``3 * B <= 2 * V(k)``.
+
+1. At the start of the CTU every quadrant is charged as undecided, whatever the decision has already done. The start charge ``B`` is the SAO charge, 26 bits for the terminating bin, the segment header when a byte limit is set, the 64x64 split flag when the CTU lies wholly inside the picture, the four quadrant charges and the cu_qp_delta charge.
+2. When the pass starts quadrant ``q``, its undecided charge is replaced by the charge of its decided partition.
+3. The TBs are taken in coding order (luma, Cb, Cr per TU, with an NxN CU's chroma after its fourth luma TB). A TB whose levels after sign hiding are all zero has nothing to admit. Otherwise its bound ``r`` is the charge of its residual_coding bins, transform_skip_flag included, at the adapted states. The TB is admitted when ``B + r`` fits and the coder allowance admits it too. Then ``B`` grows by ``r`` and the states advance. Otherwise the TB is dropped.
+4. When the last TB of a CU has been judged, the CU's non-residual syntax is charged at the adapted states in coding order (the split flags that precede it, part_mode, the modes, the chroma mode, the cbf flags and a cu_qp_delta if the CU codes one) and the CU's reservation (its row of the table and those split flags) is released. The cu_qp_delta is coded in the first TU whose cbf is still set after the drops, as Quantization parameters describes. The reservation of a QG's cu_qp_delta is released once the pass has charged the CU that ends the QG in z-order.
+5. After the CTU's last CU, ``B`` is the CTU's final bound. When it does not fit, or the coder count passes its budget, the pass rolls back and codes the CTU minimally. This happens only when even the CTU's non-residual syntax does not fit, because every admitted TB fitted.
+
+The reconstruction pass runs the quadrants on the assumption that the 64x64 CU loses. When it wins, or the CTU turns out minimal, everything the pass did for the CTU is rolled back: ``B``, the context states, the coder count and the QpY predictor return to their values at the start of the CTU. A 64x64 CU is then coded from a start charge with the 64x64 partition (the split flag, 103 bits for the CU and one cu_qp_delta) in place of the quadrant charges. A minimal CTU is reconstructed again in its own partition, which costs stage 2 a second pass over the CTU, so the minimal check is the last step. The coder count follows the same steps, each CU's reservation giving way to its exact cycles.
+
+Drops are counted per CTU in TBs (luma, Cb and Cr separately), separately for the limit that refused the TB. The per-CTU limit is checked first, then the frame room, then the coder budget, and a drop is counted under the first check that fails. The counts roll back with the rest of the pass, so they cover only the TBs of the CTU as coded. A minimal CTU counts no drops, and its minimal flag is reported instead.
+
+The verdict on a TB depends only on ``B`` before it and on the TB's own levels, so the RTL may give it once the TB's last coefficient group is quantized. Each TB is judged on its own, and a dropped luma TB does not stop the chroma TBs of its TU from being admitted.
+
+For example, take an 8-bit CTU wholly inside the picture with a cap set, both SAO flags and QG depth 0, whose ``V(k)`` is 9,000 bits and whose decision gives four 16x16 CUs in quadrant 0 and 8x8 2Nx2N CUs elsewhere. The pass starts at 6,345 bits, and ``3 x 6,345 = 19,035`` passes ``2 x 9,000 = 18,000``, so every TB of quadrant 0 that has levels is dropped (quadrant 0's own charge is already down to ``5 x 6 + 4 x 37 = 178`` bits, but quadrants 1 to 3 are still charged as all NxN). By the time the pass reaches quadrant 3, ``B`` is at most the decided reservation of ``137 + 26 + 6 + 178 + 3 x (5 x 6 + 16 x 43) + 40 = 2,541`` bits plus the admitted residuals, and less, because every coded CU's reservation has given way to its adapted charge (typically a third of it). The TBs of the later quadrants find room as the charges come down.
+
+Coder allowance
+~~~~~~~~~~~~~~~
+
+The coder allowance keeps every CTU's coder cycles within the coder budget, so that stage 3 holds its 6,400 cycles whatever the residual. jr_rdo counts the coder cycles of the CTU's syntax in the reconstruction pass beside the bit bound, in the same steps, with the costs of Coder cycle costs (see Entropy coding). jr_cabac asserts that it spends exactly the counted cycles on every CTU.
+
+The budget is ``JOB_CODER_BUDGET``. Its default (register value 0) is 6,400 less ``D_max`` (1,200 cycles, see SAO), less the CTU start (3 cycles), less the worst-case SAO cycles for the slice's SAO flags and the bit depth. The SAO syntax and the CTU start are therefore never counted against the budget, only the coding tree, the terminating bin and the slice and segment steps.
+
+The worst-case SAO cycles count two merge flags, one cycle for each type, four offsets of ``omax`` bins and the band offset's string of four signs and the band position (``ceil4(9) = 3``, more than an edge class) for luma, and twice the offsets and the band string for chroma:
+
+.. list-table::
+   :header-rows: 1
+
+   * - SAO flags
+     - 8 bits
+     - 10 bits
+   * - luma only
+     - 14 (budget 5,183)
+     - 38 (5,159)
+   * - chroma only
+     - 25 (5,172)
+     - 73 (5,124)
+   * - both
+     - 37 (5,160)
+     - 109 (5,088)
+   * - neither
+     - 0 (5,197)
+     - 0 (5,197)
+
+The steps follow the bit allowance:
+
+1. At the start of the CTU the count is charged with the worst-case cycles of all non-residual syntax of the coding tree. An undecided quadrant is counted as all its 8x8 CUs NxN with every mode as five-bin rem_intra_luma_pred_mode, and every QG with a cu_qp_delta of 25. The terminating bin is charged, a CTU that starts an independent slice is charged its slice start, and a CTU that ends a slice its segment end (and the frame end when it is the last CTU). When a byte limit is set, every CTU is also charged one dependent-segment break (2 cycles), because only the coder knows where breaks fall, and every CTU that does not end its slice the segment check (5 cycles).
+2. When the pass starts quadrant ``q``, its undecided charge is replaced by the cycles of its decided partition, every mode still counted as five bypass bins, every cu_qp_delta at the worst case and the 64x64 CU's second-level chroma cbf flags counted.
+3. For each TB with a nonzero level, the exact cycles of its residual_coding are computed. Its string of transform_skip_flag, last position, sub-block flags, significance, greater-1 and greater-2 flags, signs and remainders starts and ends with its own elements, so its cycles do not depend on what is coded around it. The TB is admitted when the count plus these cycles stays within the budget and the bit allowance admits it. Otherwise it is dropped as above.
+4. When the last TB of a CU has been judged, the CU's reservation gives way to the exact cycles of its non-residual syntax, and a QG's cu_qp_delta reservation is released as in the bit allowance.
+5. After the CTU's last CU, a count over the budget makes the CTU minimal (step 5 of the bit allowance).
+6. A 64x64 win or a minimal CTU rolls the count back with the bit bound.
+
+Charged that way, a 64x64 CU takes 17 cycles, a 32x32 or 16x16 CU 6, an 8x8 CU 7 as 2Nx2N and 16 as NxN, a split flag or the terminating bin 1 and a cu_qp_delta 7 (five prefix bins and ``rest(10)``), so a full undecided quadrant takes 261. Every reservation is at least the exact cycles it stands for, so the count never falls below the cycles still to come, and after the CTU's last CU it equals the exact cycles of its coding tree, terminating bin and slice steps. Stage 2 reports with each CTU its count as coded, with the CTU start but without the SAO syntax and without any segment check or dependent segment break, because jr_lf decides the SAO and only the coder decides the breaks. The coder's own count must equal it plus those three parts.
 
 Loop filter
 -----------
