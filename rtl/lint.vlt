@@ -15,6 +15,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_walk.sv" -match "*'i_cand_rd_
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_walk.sv" -match "*'i_blk_done_cmd'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_rec.sv" -match "*'s1_cmd_r'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_rec.sv" -match "*'s4_info_r'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_count.sv" -match "*'i_cu'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_count.sv" -match "*'c2_walk'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_dec.sv" -match "*'i_tu_done_cmd'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_score.sv" -match "*'c_eval_r'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rate.sv" -match "*'i_cg_cmd'*"
@@ -33,3 +35,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lf/jr_lf_sao_walk.sv" -match "*'ahead'*"
 // Observation-point signals that only the testbench reads
 lint_off -rule UNUSEDSIGNAL -file "*rtl/jr_venc.sv" -match "*'lf_ctu_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo.sv" -match "*'last_reuse_blocks_r'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo.sv" -match "*'last_bit_drops_r'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo.sv" -match "*'last_minimal_r'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo.sv" -match "*'last_coder_cycles_r'*"

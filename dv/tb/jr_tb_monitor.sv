@@ -21,6 +21,9 @@ module jr_tb_monitor
     input logic         i_lf_done,
     input jr_ctu_desc_t i_lf_desc,
     input int           i_s2_reuse,
+    input int           i_s2_drops,
+    input bit           i_s2_minimal,
+    input int           i_s2_cycles,
 
     input logic               i_ring_wr_en,
     input logic [RING_AW-1:0] i_ring_wr_addr,
@@ -65,10 +68,18 @@ module jr_tb_monitor
     bit seen;
   } ctu_fb_t;
 
+  // Residual drops, minimal coding and the coder cycles counted by stage 2
+  typedef struct {
+    int drops;
+    bit minimal;
+    int cycles;
+  } s2_allow_t;
+
   longint                now = 0;
   stage_t                stages            [NUM_STAGES]                 [int];
   ctu_fb_t               feedback          [int];
   int                    reuse             [int];
+  s2_allow_t             allowance         [int];
   string                 records           [int]                        [$];
   int                    record_errors = 0;
   longint                last_out          [NUM_STAGES];
@@ -108,6 +119,11 @@ module jr_tb_monitor
       int keys[$];
       foreach (reuse[k]) if (k / 8192 == tag) keys.push_back(k);
       foreach (keys[i]) reuse.delete(keys[i]);
+    end
+    begin
+      int keys[$];
+      foreach (allowance[k]) if (k / 8192 == tag) keys.push_back(k);
+      foreach (keys[i]) allowance.delete(keys[i]);
     end
     records.delete(tag);
   endfunction
@@ -191,6 +207,8 @@ module jr_tb_monitor
       // Blocks the 64x64 reuse saved, held by stage 2 while its CTU is handed on
       if (i_s2_valid && i_s2_ready && !i_s2_desc.pass1)
         reuse[key(i_s2_desc.tag, i_s2_desc.addr)] = i_s2_reuse;
+      if (i_s2_valid && i_s2_ready && !i_s2_desc.pass1)
+        allowance[key(i_s2_desc.tag, i_s2_desc.addr)] = '{i_s2_drops, i_s2_minimal, i_s2_cycles};
 
       // The loop filter starts a CTU at its handoff and names it when it finishes
       if (i_s2_valid && i_s2_ready) stage_in(STAGE_LF, key(i_s2_desc.tag, i_s2_desc.addr));

@@ -285,6 +285,9 @@ module tb_jr_venc;
       .i_lf_done        (u_dut.lf_ctu_done),
       .i_lf_desc        (u_dut.lf_ctu_desc),
       .i_s2_reuse       (int'(u_dut.u_rdo.last_reuse_blocks_r)),
+      .i_s2_drops       (int'(u_dut.u_rdo.last_bit_drops_r)),
+      .i_s2_minimal     (u_dut.u_rdo.last_minimal_r),
+      .i_s2_cycles      (int'(u_dut.u_rdo.last_coder_cycles_r)),
       .i_ring_wr_en     (u_dut.ring_wr_en),
       .i_ring_wr_addr   (u_dut.ring_wr_addr),
       .i_ring_wr_data   (u_dut.ring_wr_data),
@@ -727,7 +730,7 @@ module tb_jr_venc;
     $fdisplay(report, "%s: %0dx%0d %s QP %0d, %0d bytes", job.name, job.width, job.height,
               job.p010 ? "P010" : "NV12", job.qp, result.bytes);
     $fdisplay(report,
-              "  ctu    fetch    rough       rc   stage2   loop filter    coder     bits     bin_total    reuse");
+              "  ctu    fetch    rough       rc   stage2   loop filter    coder     bits     bin_total    reuse  drops  counted");
     columns = (job.width + 63) / 64;
     run_after = (u_mon.stages[0].exists(tag * 8192) && u_mon.stages[0][tag*8192].seen) ?
         u_mon.run_start(u_mon.stages[0][tag*8192].out_time) : -1;
@@ -738,6 +741,8 @@ module tb_jr_venc;
       int bin_total = -1;
       int coder = -1;
       int reuse = u_mon.reuse.exists(k) ? u_mon.reuse[k] : -1;
+      string drops = "     -";
+      int counted = -1;
       string miss = "";
       bit idle_start;
       for (int s = 0; s < 5; s++)
@@ -756,6 +761,10 @@ module tb_jr_venc;
             addr / columns,
             job.p010 ? 2 : 1
         );
+      end
+      if (u_mon.allowance.exists(k)) begin
+        drops = u_mon.allowance[k].minimal ? "   min" : $sformatf("%6d", u_mon.allowance[k].drops);
+        counted = u_mon.allowance[k].cycles;
       end
       if (u_mon.feedback.exists(k) && u_mon.feedback[k].seen) begin
         bits = u_mon.feedback[k].bits;
@@ -777,9 +786,9 @@ module tb_jr_venc;
               "%s: CTU %0d takes %0d stage-2 cycles, target 6400", job.name, addr, cycles[3]));
       if (coder < 0 || coder > 6400) miss = {miss, " coder"};
       if (bits < 0 || bits > limit_bits) miss = {miss, " size"};
-      $fdisplay(report, "  %3d %8d %8d%s %8d %8d %13d %8d %8d %8d %8d%s", addr, cycles[0],
+      $fdisplay(report, "  %3d %8d %8d%s %8d %8d %13d %8d %8d %8d %8d %s %8d%s", addr, cycles[0],
                 cycles[1], idle_start ? "*" : " ", cycles[2], cycles[3], cycles[4], coder, bits,
-                bin_total, reuse, miss == "" ? "" : {"  MISS", miss});
+                bin_total, reuse, drops, counted, miss == "" ? "" : {"  MISS", miss});
       if (miss != "") misses++;
       if (model_ok)
         check(reuse == jr_tb_model_reuse(job.slot, addr), $sformatf(

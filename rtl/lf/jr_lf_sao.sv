@@ -97,6 +97,8 @@ module jr_lf_sao
   logic decide_start;
   logic decide_done;
   jr_sao_t decision;
+  jr_sao_t decision_raw;
+  logic minimal_r;
 
   // Frame settings
   always_ff @(posedge i_clk) begin
@@ -113,6 +115,7 @@ module jr_lf_sao
   // Merge neighbours, as the syntax allows them
   always_ff @(posedge i_clk) begin
     if (i_accept) begin
+      minimal_r <= i_desc.minimal;
       ctu_x_r <= LINE_AW'(i_desc.x);
       left_avail_r <= i_desc.x != '0 && i_desc.addr != i_desc.slice_addr;
       up_avail_r <= i_desc.y != '0 &&
@@ -260,11 +263,14 @@ module jr_lf_sao
       .i_left      (left_r),
       .i_up        (up_r),
       .o_done      (decide_done),
-      .o_sao       (decision),
+      .o_sao       (decision_raw),
       .o_rd_entry  (rd_entry),
       .i_rd_count  (rd_count),
       .i_rd_sum    (rd_sum)
   );
+
+  // A CTU that stage 2 coded minimally was bounded with SAO off, so its decision is overridden
+  assign decision = minimal_r ? '0 : decision_raw;
 
   // Parameters to the coder, one set per CTU in order
   always_ff @(posedge i_clk) begin

@@ -168,6 +168,7 @@ package jr_pkg;
     logic [SRC_SLOT_W-1:0]  src_slot;
     logic                   cand_slot;
     logic                   recon_slot;
+    logic                   minimal;
   } jr_ctu_desc_t;
 
   // Rate-control result for one CTU, handed to stage 2 with its descriptor
@@ -228,6 +229,7 @@ package jr_pkg;
     logic                   minimal;
     logic [20:0]            split;
     logic [QP_W-1:0]        ctu_qp;
+    logic [15:0]            cycles;
     logic [31:0]            bound;
     logic [11:0]            words;
   } jr_rec_ctu_t;

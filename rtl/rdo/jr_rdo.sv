@@ -91,6 +91,9 @@ module jr_rdo
 
   localparam int PTR_W = RING_AW + 1;
   localparam int CYCLE_W = 16;
+  localparam int DROP_COUNT_W = 9;
+  localparam int CODER_CTU_START = 3;
+  localparam int CODER_SLICE_START = 2;
   localparam logic [CYCLE_W-1:0] CYCLE_MAX = '1;
 
   typedef enum logic [2:0] {
@@ -175,11 +178,18 @@ module jr_rdo
   assign ring_used = commit_ptr_r - i_ring_rd_ptr;
   assign ring_room = (PTR_W'(RING_DEPTH) - ring_used) >= PTR_W'(CTU_MAX_WORDS);
 
+  logic                    ctu_decided;
+  logic [DROP_COUNT_W-1:0] rec_drop_count;
+  logic [     CYCLE_W-1:0] rec_cycles;
+
+  // A minimal CTU walks the edge partition with its rough best modes and no residual
+  assign ctu_decided = decided_r && !desc_r.minimal;
+
   always_comb begin
     accept = (state_r == C_IDLE) && frame_active_r && i_desc_valid && ring_room &&
         (slots_used_r != 2'd2) && !i_abort;
     run_done = (state_r == C_RUN) && walk_done && !walk_busy && rec_idle && cu_info_empty &&
-        (!decided_r || dec_done) && !rb_pending_r &&
+        (!ctu_decided || dec_done) && !rb_pending_r &&
         (tu_done_count_r == walk_tu_count);
     commit = (state_r == C_COMMIT) && !out_valid_r;
   end
@@ -208,6 +218,7 @@ module jr_rdo
     if (accept) begin
       desc_r            <= i_desc;
       desc_r.recon_slot <= recon_slot_r;
+      desc_r.minimal    <= i_qp_set.minimal;
       ctu_qp_r          <= i_qp_set.ctu_qp;
       qg_qp_r           <= i_qp_set.qg_qp;
     end
@@ -273,7 +284,7 @@ module jr_rdo
   logic [         20:0] edge_split;
   logic [         20:0] dec_split;
 
-  assign split = decided_r ? dec_split : edge_split;
+  assign split = ctu_decided ? dec_split : edge_split;
   logic left_avail_r;
   logic above_avail_r;
 
@@ -382,7 +393,7 @@ module jr_rdo
   ) u_dec (
       .i_clk          (i_clk),
       .i_rst_n        (unit_rst_n),
-      .i_start        (start_pulse && decided_r),
+      .i_start        (start_pulse && ctu_decided),
       .i_ctx          (ctx_snapshot),
       .i_sdh_en       (sdh_en_r),
       .i_ts_en        (ts_en_r),
@@ -447,7 +458,7 @@ module jr_rdo
       .i_left_avail    (left_avail_r),
       .i_commit        (commit),
       .i_rollback      (rollback),
-      .i_decided       (decided_r),
+      .i_decided       (ctu_decided),
       .i_nxn           (dec_nxn),
       .i_map4          (dec_map4),
       .i_map8          (dec_map8),
@@ -468,6 +479,7 @@ module jr_rdo
       .i_cu_full       (cu_full),
       .o_cmd_valid     (walk_cmd_valid),
       .o_cmd           (walk_cmd),
+      .i_keep_residual (!desc_r.minimal),
       .o_keep_valid    (o_keep_valid),
       .o_keep          (o_keep),
       .i_blk_done_valid(blk_done_valid),
@@ -493,6 +505,28 @@ module jr_rdo
       .o_count()
   );
 
+  // Coder cycles of the CTU-level syntax: start, split flags, terminating bin, slice start and end
+  logic [CYCLE_W-1:0] ctu_cycles_fixed;
+
+  always_comb begin
+    ctu_cycles_fixed = CYCLE_W'(CODER_CTU_START) + CYCLE_W'(1);
+    if (!edge_split[0]) ctu_cycles_fixed = ctu_cycles_fixed + CYCLE_W'(1);
+    for (int q = 0; q < 4; q++) begin
+      if (split[0] && !edge_split[1+q] && (4 * (q % 2) < int'(lim8_x_r)) &&
+          (4 * (q / 2) < int'(lim8_y_r))) begin
+        ctu_cycles_fixed = ctu_cycles_fixed + CYCLE_W'(1);
+      end
+    end
+    for (int i = 0; i < 16; i++) begin
+      if (split[0] && split[1+i/4] && !edge_split[5+i]) begin
+        ctu_cycles_fixed = ctu_cycles_fixed + CYCLE_W'(1);
+      end
+    end
+    if (desc_r.first_in_slice) ctu_cycles_fixed = ctu_cycles_fixed + CYCLE_W'(CODER_SLICE_START);
+    if (desc_r.last_in_slice) ctu_cycles_fixed = ctu_cycles_fixed + CYCLE_W'(1);
+    if (desc_r.last_in_frame) ctu_cycles_fixed = ctu_cycles_fixed + CYCLE_W'(1);
+  end
+
   always_comb begin
     ctu_rec                = '0;
     ctu_rec.tag            = desc_r.tag;
@@ -504,12 +538,16 @@ module jr_rdo
     ctu_rec.last_in_slice  = desc_r.last_in_slice;
     ctu_rec.last_in_frame  = desc_r.last_in_frame;
     ctu_rec.pass1          = desc_r.pass1;
+    ctu_rec.minimal        = desc_r.minimal;
+    ctu_rec.cycles         = ctu_cycles_fixed + rec_cycles;
     ctu_rec.split          = split;
     ctu_rec.ctu_qp         = ctu_qp_r;
   end
 
   jr_rdo_rec #(
-      .BIT_DEPTH(BIT_DEPTH)
+      .BIT_DEPTH   (BIT_DEPTH),
+      .DROP_COUNT_W(DROP_COUNT_W),
+      .CYCLES_W    (CYCLE_W)
   ) u_rec (
       .i_clk           (i_clk),
       .i_rst_n         (unit_rst_n),
@@ -517,6 +555,8 @@ module jr_rdo
       .i_base_ptr      (commit_ptr_r),
       .i_first_in_slice(desc_r.first_in_slice),
       .i_slice_qp      (slice_qp_r),
+      .i_sdh_en        (sdh_en_r),
+      .i_ts_en         (ts_en_r),
       .i_rollback      (rollback),
       .i_ctu_close     (run_done),
       .i_ctu_rec       (ctu_rec),
@@ -529,6 +569,10 @@ module jr_rdo
       .i_cg_valid      (cg_valid),
       .i_cg_cmd        (i_cg_cmd),
       .i_cg_lvl        (i_cg_lvl),
+      .i_keep_valid    (o_keep_valid),
+      .i_keep          (o_keep),
+      .o_drop_count    (rec_drop_count),
+      .o_cycles        (rec_cycles),
       .o_cu_valid      (o_cu_valid),
       .o_cu            (o_cu),
       .o_ring_wr_en    (o_ring_wr_en),
@@ -611,6 +655,23 @@ module jr_rdo
 
   assign o_desc_valid = out_valid_r;
 
+  // Residual drops of the last CTU and whether it was coded minimally
+  logic [DROP_COUNT_W-1:0] last_bit_drops_r;
+  logic                    last_minimal_r;
+  logic [     CYCLE_W-1:0] last_coder_cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_bit_drops_r    <= '0;
+      last_minimal_r      <= 1'b0;
+      last_coder_cycles_r <= '0;
+    end else if (commit) begin
+      last_bit_drops_r    <= rec_drop_count;
+      last_minimal_r      <= desc_r.minimal;
+      last_coder_cycles_r <= ctu_rec.cycles;
+    end
+  end
+
   // Stage-2 cycles of the last CTU, from acceptance to commit, and the blocks its 64x64 reuse saved
   logic [CYCLE_W-1:0] ctu_cycles_r;
   logic [CYCLE_W-1:0] last_ctu_cycles_r;
@@ -620,7 +681,7 @@ module jr_rdo
     if (!i_rst_n) begin
       last_reuse_blocks_r <= '0;
     end else if (commit) begin
-      last_reuse_blocks_r <= decided_r ? dec_reuse_blocks : '0;
+      last_reuse_blocks_r <= ctu_decided ? dec_reuse_blocks : '0;
     end
   end
 

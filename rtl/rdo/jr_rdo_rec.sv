@@ -1,14 +1,17 @@
 // Record writer of the reconstruction pass. We take the quantized levels of every
 // reconstruction-pass CG, write the CG words at once and the TU header word (which
-// needs the last position) when the TB ends, drop TBs whose levels are all zero, and
-// write the CU word at the address reserved for it once its cbf flags are known. The
-// CU QpY is derived there as the decoder does (qPY_PRED, cu_qp_delta in the first
-// coded TU of the quantization group) and handed to jr_recon with the CU.
+// needs the last position) when the TB ends, drop TBs whose levels are all zero or
+// whose residual the walker refused, and write the CU word at the address reserved
+// for it once its cbf flags are known. The CU QpY is derived there as the decoder
+// does (qPY_PRED, cu_qp_delta in the first coded TU of the quantization group) and
+// handed to jr_recon with the CU.
 module jr_rdo_rec
   import jr_pkg::*;
   import jr_rdo_pkg::*;
 #(
-    parameter int BIT_DEPTH = 10
+    parameter int BIT_DEPTH = 10,
+    parameter int DROP_COUNT_W = 9,
+    parameter int CYCLES_W = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -18,6 +21,8 @@ module jr_rdo_rec
     input  logic        [RING_AW:0] i_base_ptr,
     input  logic                    i_first_in_slice,
     input  logic        [ QP_W-1:0] i_slice_qp,
+    input  logic                    i_sdh_en,
+    input  logic                    i_ts_en,
     input  logic                    i_rollback,
     input  logic                    i_ctu_close,
     input  jr_rec_ctu_t             i_ctu_rec,
@@ -30,10 +35,14 @@ module jr_rdo_rec
     input  jr_rdo_cu_info_t i_cu_info,
     output logic            o_cu_info_pop,
 
-    // Levels from jr_xfm
-    input logic                           i_cg_valid,
-    input jr_blk_cmd_t                    i_cg_cmd,
-    input logic        [15:0][COEF_W-1:0] i_cg_lvl,
+    // Levels from jr_xfm and the walker's residual verdicts
+    input  logic                                       i_cg_valid,
+    input  jr_blk_cmd_t                                i_cg_cmd,
+    input  logic        [            15:0][COEF_W-1:0] i_cg_lvl,
+    input  logic                                       i_keep_valid,
+    input  logic                                       i_keep,
+    output logic        [DROP_COUNT_W-1:0]             o_drop_count,
+    output logic        [    CYCLES_W-1:0]             o_cycles,
 
     // CU to jr_recon
     output logic       o_cu_valid,
@@ -46,6 +55,7 @@ module jr_rdo_rec
 );
 
   localparam int PTR_W = RING_AW + 1;
+  localparam int KEEP_DEPTH = 8;
   localparam int HDR_PAD_W = RING_KIND_LSB - RING_TU_LSB - $bits(jr_rec_tu_t);
   localparam int CU_PAD_W = RING_KIND_LSB - $bits(jr_rec_cu_t);
   localparam int CTU_PAD_W = RING_KIND_LSB - $bits(jr_rec_ctu_t);
@@ -74,10 +84,53 @@ module jr_rdo_rec
     logic [RING_W-1:0] data;
   } ring_wr_t;
 
-  // Stage 1: registered CG
+  // Residual verdicts, taken by the first CG of each TB as jr_recon takes them
+  logic tb_first_cg;
+  logic keep_push;
+  logic keep_pop;
+  logic keep_head;
+  logic keep_empty;
+  logic keep_full;
+  logic keep_now;
+  logic keep_tb_r;
+  logic keep_cg;
+
+  assign tb_first_cg = i_cg_valid && i_cg_cmd.recon && (i_cg_cmd.blk == '0);
+  assign keep_pop    = tb_first_cg && !keep_empty;
+  assign keep_push   = i_keep_valid && !(tb_first_cg && keep_empty);
+  assign keep_now    = keep_empty ? i_keep : keep_head;
+
+  jr_fifo #(
+      .DEPTH(KEEP_DEPTH),
+      .WIDTH(1)
+  ) u_keep (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (keep_push),
+      .i_data (i_keep),
+      .o_full (keep_full),
+      .i_pop  (keep_pop),
+      .o_data (keep_head),
+      .o_empty(keep_empty),
+      .o_count()
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      keep_tb_r <= 1'b1;
+    end else if (tb_first_cg) begin
+      keep_tb_r <= keep_now;
+    end
+  end
+
+  assign keep_cg = (i_cg_cmd.blk == '0) ? keep_now : keep_tb_r;
+
+  // Stage 1: registered CG, levels of a refused TB cleared
   logic                           s1_valid_r;
   jr_blk_cmd_t                    s1_cmd_r;
   logic        [15:0][COEF_W-1:0] s1_lvl_r;
+  logic                           s1_refused_r;
+  logic                           s1_lost_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -89,8 +142,10 @@ module jr_rdo_rec
 
   always_ff @(posedge i_clk) begin
     if (i_cg_valid && i_cg_cmd.recon) begin
-      s1_cmd_r <= i_cg_cmd;
-      s1_lvl_r <= i_cg_lvl;
+      s1_cmd_r     <= i_cg_cmd;
+      s1_lvl_r     <= keep_cg ? i_cg_lvl : '0;
+      s1_refused_r <= !keep_cg;
+      s1_lost_r    <= !keep_cg && (i_cg_lvl != '0);
     end
   end
 
@@ -227,6 +282,25 @@ module jr_rdo_rec
         free_r <= s2_tb_base + PTR_W'(s2_num_cg);
       end else if (s2_cu_start) begin
         free_r <= s2_tb_base;
+      end
+    end
+  end
+
+  // Refused TBs that had levels, per CTU
+  logic tb_lost_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tb_lost_r    <= 1'b0;
+      o_drop_count <= '0;
+    end else if (i_ctu_open || i_rollback) begin
+      tb_lost_r    <= 1'b0;
+      o_drop_count <= '0;
+    end else if (s1_valid_r) begin
+      tb_lost_r <= !s2_last && (s1_lost_r || (!s2_first && tb_lost_r));
+      if (s2_last && s1_refused_r && (s1_lost_r || (!s2_first && tb_lost_r)) &&
+          o_drop_count != '1) begin
+        o_drop_count <= o_drop_count + 1'b1;
       end
     end
   end
@@ -478,6 +552,36 @@ module jr_rdo_rec
     end
   end
 
+  // Coder cycles of the CTU's CUs and TBs
+  logic count_idle;
+
+  jr_rdo_count #(
+      .CYCLES_W(CYCLES_W)
+  ) u_count (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_sdh_en      (i_sdh_en),
+      .i_ts_en       (i_ts_en),
+      .i_ctu_open    (i_ctu_open),
+      .i_rollback    (i_rollback),
+      .i_cg_valid    (s1_valid_r),
+      .i_cg_lvl      (s1_lvl_r),
+      .i_cg_scan     (s2_scan),
+      .i_cg_index    (s2_key[9:4]),
+      .i_cg_first    (s2_first),
+      .i_cg_last     (s2_last),
+      .i_cg_log2_size(s1_cmd_r.log2_size),
+      .i_tb_cbf      (s2_tu_nz),
+      .i_tb_last_cg  (s2_tu_key[9:4]),
+      .i_tb_last_pos (s2_tu_key[3:0]),
+      .i_tb_last_x   (s2_hdr.last_x),
+      .i_tb_last_y   (s2_hdr.last_y),
+      .i_cu_valid    (s4_valid_r),
+      .i_cu          (s4_cu),
+      .o_cycles      (o_cycles),
+      .o_idle        (count_idle)
+  );
+
   // CU to jr_recon
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -582,9 +686,15 @@ module jr_rdo_rec
   end
 
   assign o_idle = !s1_valid_r && !s3_valid_r && !s4_valid_r && !cu_open_r && !hdr_pend_r &&
-      word_empty && !o_cu_valid;
+      word_empty && !o_cu_valid && count_idle;
 
 `ifndef SYNTHESIS
+  a_keep_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_keep_valid |-> !keep_full)
+  else $error("jr_rdo_rec: verdict queue overflow");
+  a_keep_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tb_first_cg |-> !keep_empty || i_keep_valid)
+  else $error("jr_rdo_rec: TB levels before the walker's verdict");
   a_cu_info_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_cu_start |-> i_cu_info_valid)
   else $error("jr_rdo_rec: CG of a CU the walker has not announced");

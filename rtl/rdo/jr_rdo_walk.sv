@@ -51,6 +51,7 @@ module jr_rdo_walk
     // Datapath
     output logic        o_cmd_valid,
     output jr_blk_cmd_t o_cmd,
+    input  logic        i_keep_residual,
     output logic        o_keep_valid,
     output logic        o_keep,
     input  logic        i_blk_done_valid,
@@ -565,10 +566,10 @@ module jr_rdo_walk
     end
   end
 
-  // Keep is always granted until the allowance is built
+  // Residual verdict of the TU
   always_ff @(posedge i_clk) begin
     if (issue_first) begin
-      o_keep <= 1'b1;
+      o_keep <= i_keep_residual;
     end
   end
 

@@ -10,6 +10,7 @@ rtl/rdo/jr_rdo_dec_pkg.sv
 rtl/rdo/jr_sb.sv
 rtl/rdo/jr_rdo_ctx.sv
 rtl/rdo/jr_rdo_walk.sv
+rtl/rdo/jr_rdo_count.sv
 rtl/rdo/jr_rdo_rec.sv
 rtl/rdo/jr_rdo_dec.sv
 rtl/rdo/jr_rdo_issue.sv

@@ -230,8 +230,97 @@ static int mpm_fields(int x4, int y4, int mode, int *flag, int *idx, int *rem) {
   return 0;
 }
 
+/* Coder cycles of the CTU's syntax, from the coder's cost per element and bin group */
+static int ctu_cycles;
+static int minimal_now;
+static int sdh_now, ts_now;
+
+/* A bypass string that rides with a regular bin, and one that does not */
+static int ride4(int n) { return n > 4 ? (n - 4 + 3) / 4 : 0; }
+static int own4(int n) { return (n + 3) / 4; }
+
+static int last_group(int v) {
+  static const int group[32] = {0, 1, 2, 3, 4, 4, 5, 5, 6, 6, 6, 6, 7, 7, 7, 7,
+                                8, 8, 8, 8, 8, 8, 8, 8, 9, 9, 9, 9, 9, 9, 9, 9};
+  return group[v];
+}
+
+/* coeff_abs_level_remaining as H.265 clause 9.3.3.11 binarizes it */
+static int remaining_bins(int value, int rice) {
+  int cmax = 4 << rice;
+  if (value < cmax) return (value >> rice) + 1 + rice;
+  int sym = value - cmax, k = rice + 1, ones = 0;
+  while (sym >= (1 << k)) {
+    sym -= 1 << k;
+    k++;
+    ones++;
+  }
+  return 4 + ones + 1 + k;
+}
+
+/* residual_coding of one coded TB, in coding order */
+static int tb_cycles(int lv[32][32], int log2, int sub[64][2], int in[16][2], int last_x, int last_y) {
+  int m = 1 << (log2 - 2), cmax = 2 * log2 - 1;
+  int gx = last_group(last_x), gy = last_group(last_y);
+  int cycles = gx + (gx < cmax) + gy + (gy < cmax);
+  cycles += ride4((gx > 3 ? (gx >> 1) - 1 : 0) + (gy > 3 ? (gy >> 1) - 1 : 0));
+  if (ts_now && log2 == 2) cycles++;
+  int last_s = -1, last_k = -1;
+  for (int s = m * m - 1; s >= 0 && last_s < 0; s--)
+    for (int k = 15; k >= 0; k--)
+      if (lv[sub[s][1] * 4 + in[k][1]][sub[s][0] * 4 + in[k][0]] != 0) {
+        last_s = s;
+        last_k = k;
+        break;
+      }
+  for (int s = last_s; s >= 0; s--) {
+    int level[16], any = 0;
+    for (int k = 0; k < 16; k++) {
+      level[k] = abs(lv[sub[s][1] * 4 + in[k][1]][sub[s][0] * 4 + in[k][0]]);
+      any |= level[k] != 0;
+    }
+    if (s < last_s && s > 0) {
+      cycles++;
+      if (!any) continue;
+    }
+    int infer = (s < last_s && s > 0);
+    for (int k = (s == last_s) ? last_k - 1 : 15; k >= 0; k--) {
+      if (k == 0 && infer) break;
+      cycles++;
+      if (level[k]) infer = 0;
+    }
+    int count = 0, high = -1, low = -1, gt2_at = -1;
+    for (int k = 15; k >= 0; k--) {
+      if (!level[k]) continue;
+      if (high < 0) high = k;
+      low = k;
+      if (count < 8) {
+        cycles++;
+        if (level[k] > 1 && gt2_at < 0) {
+          gt2_at = k;
+          cycles++;
+        }
+      }
+      count++;
+    }
+    cycles += ride4(count - (sdh_now && high - low > 3));
+    int rice = 0, seen = 0;
+    for (int k = 15; k >= 0; k--) {
+      if (!level[k]) continue;
+      int base = (seen < 8) ? ((k == gt2_at) ? 3 : 2) : 1;
+      if (level[k] >= base) {
+        cycles += own4(remaining_bins(level[k] - base, rice));
+        if (level[k] > (3 << rice) && rice < 4) rice++;
+      }
+      seen++;
+    }
+  }
+  return cycles;
+}
+
 /* Codes one TB; returns its cbf */
 static int code_tb(int comp, int log2, int x4, int y4, int mode, int qp) {
+  if (minimal_now) return 0;
   int n = 1 << log2, m = n / 4;
   int lv[32][32];
   for (int cg = 0; cg < m * m; cg++)
@@ -252,6 +341,7 @@ static int code_tb(int comp, int log2, int x4, int y4, int mode, int qp) {
       }
     }
   if (last_x < 0) return 0;
+  ctu_cycles += tb_cycles(lv, log2, sub, in, last_x, last_y);
   for (int cg = 0; cg < m * m; cg++) {
     uint32_t *w = words[nwords++];
     memset(w, 0, sizeof(words[0]));
@@ -279,7 +369,6 @@ static int code_tb(int comp, int log2, int x4, int y4, int mode, int qp) {
 static int dec_split[21], dec_nxn[64], dec_mode64, dec_map4[256], dec_map8[64], dec_map16[16], dec_map32[4];
 static int dec_pm[64];
 static int ctx_now[130];
-static int sdh_now, ts_now;
 static int left_depth[8], above_line[512], above_avail;
 
 static int z8_of(int x8, int y8) {
@@ -360,6 +449,21 @@ static void code_cu(int x8, int y8, int log2, int nxn, const int *modes, int pm)
     qg_delta_coded = 1;
     delta_here = 1;
   }
+  int mode_bins = 0;
+  for (int p = 0; p < (nxn ? 4 : 1); p++) mode_bins += flag[p] ? (idx[p] ? 2 : 1) : 5;
+  ctu_cycles += (log2 == 3) + (nxn ? 4 : 1) + ride4(mode_bins) + 1 + 2;
+  ctu_cycles += (nxn || log2 == 6) ? 4 : 1;
+  if (log2 == 6) ctu_cycles += (cbf_cb ? 4 : 0) + (cbf_cr ? 4 : 0);
+  if (delta_here) {
+    int a = abs(qg_delta), tail = (a > 0);
+    if (a >= 5) {
+      int v = a - 5 + 1, bits = 0;
+      while (v >> (bits + 1)) bits++;
+      tail += 2 * bits + 1;
+    }
+    ctu_cycles += (a < 5 ? a + 1 : 5) + ride4(tail);
+  }
+
   int off = 6 * (cfg.bit_depth - 8);
   int dval = qg_delta_coded ? qg_delta : 0;
   int qpy = ((qg_pred + dval + 52 + 2 * off) % (52 + off)) - off;
@@ -387,6 +491,20 @@ static void code_cu(int x8, int y8, int log2, int nxn, const int *modes, int pm)
   put(&pk, 6, qpy);
   set_bits(w, 294, 2, KIND_CU);
   memcpy(cus[ncus++], w, 16);
+}
+
+/* split_cu_flag of every node of 16x16 and up that lies wholly inside the picture */
+static void split_cycles(int x8, int y8, int log2, uint32_t split) {
+  int size8 = 1 << (log2 - 3);
+  if (x8 >= lim8x || y8 >= lim8y || log2 == 3) return;
+  if (x8 + size8 <= lim8x && y8 + size8 <= lim8y) ctu_cycles++;
+  int bit = (log2 == 6) ? 0 : (log2 == 5) ? 1 + z8_of(x8, y8) / 16 : 5 + z8_of(x8, y8) / 4;
+  if (!((split >> bit) & 1)) return;
+  int h = size8 / 2;
+  split_cycles(x8, y8, log2 - 1, split);
+  split_cycles(x8 + h, y8, log2 - 1, split);
+  split_cycles(x8, y8 + h, log2 - 1, split);
+  split_cycles(x8 + h, y8 + h, log2 - 1, split);
 }
 
 static uint32_t split_flags(void) {
@@ -419,7 +537,7 @@ static void quadtree(int x8, int y8, int log2, uint32_t split) {
   }
   int modes[4];
   int nxn = 0, pm = 4;
-  if (!decided) {
+  if (!decided || minimal_now) {
     modes[0] = ref_cand_mode(ctu_addr, pu_index(x8, y8, log2), 0);
   } else {
     pm = dec_pm[z8];
@@ -764,8 +882,9 @@ void ref_set_ctx(const int *ctx, int sdh, int ts_en) {
 }
 
 int ref_ctu(int tag, int addr, int x, int y, int slice_addr, int first_in_slice, int last_in_slice,
-            int last_in_frame, int pass1, int ctu_qp, const int *qps) {
+            int last_in_frame, int pass1, int minimal, int ctu_qp, const int *qps) {
   ctu_addr = addr;
+  minimal_now = minimal;
   cur_ctu_x = x;
   lim8x = (cfg.pic_w8 - 64 * x) >= 64 ? 8 : (cfg.pic_w8 - 64 * x) / 8;
   lim8y = (cfg.pic_h8 - 64 * y) >= 64 ? 8 : (cfg.pic_h8 - 64 * y) / 8;
@@ -775,20 +894,23 @@ int ref_ctu(int tag, int addr, int x, int y, int slice_addr, int first_in_slice,
   first_qg_in_slice = first_in_slice;
   nwords = 1;
   ncus = 0;
+  ctu_cycles = 0;
   memset(words[0], 0, sizeof(words[0]));
   uint32_t split = split_flags();
-  if (decided) {
+  if (decided && !minimal) {
     decide(&split);
     chroma_tree(0, 0, 6, split);
   }
   quadtree(0, 0, 6, split);
+  split_cycles(0, 0, 6, split);
+  ctu_cycles += 3 + 1 + (first_in_slice ? 2 : 0) + (last_in_slice ? 1 : 0) + (last_in_frame ? 1 : 0);
   for (int i = 0; i < 16; i++) left_modes[i] = mode_map[i][15];
   for (int i = 0; i < 8; i++) {
     left_depth[i] = final_depth(split, 7, i);
     above_line[8 * x + i] = final_depth(split, i, 7);
   }
 
-  packer_t pk = {words[0], 114};
+  packer_t pk = {words[0], 130};
   put(&pk, 2, tag);
   put(&pk, 12, addr);
   put(&pk, 6, x);
@@ -798,9 +920,10 @@ int ref_ctu(int tag, int addr, int x, int y, int slice_addr, int first_in_slice,
   put(&pk, 1, last_in_slice);
   put(&pk, 1, last_in_frame);
   put(&pk, 1, pass1);
-  put(&pk, 1, 0);
+  put(&pk, 1, minimal);
   put(&pk, 21, split);
   put(&pk, 6, ctu_qp);
+  put(&pk, 16, ctu_cycles);
   put(&pk, 32, 0);
   put(&pk, 12, nwords);
   set_bits(words[0], 294, 2, KIND_CTU);

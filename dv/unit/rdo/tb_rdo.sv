@@ -70,6 +70,7 @@ module tb_rdo;
     input int last_in_slice,
     input int last_in_frame,
     input int pass1,
+    input int minimal,
     input int ctu_qp,
     input int qps[16]
   );
@@ -338,6 +339,7 @@ module tb_rdo;
     if (cmd_valid) begin
       blk_t b;
       if (!cmd.recon && cfg.rough_only) fail("decision-pass command in a rough-only frame");
+      if (!cmd.recon && minimal_of[cur_addr]) fail("decision-pass command in a minimal CTU");
       if (cmd.blk == 0 && cmd.recon) begin
         check_neighbours(cmd);
         tus_issued++;
@@ -350,7 +352,10 @@ module tb_rdo;
     end
     if (keep_valid) begin
       keeps++;
-      if (!keep) fail("keep dropped");
+      if (keep == minimal_of[cur_addr]) begin
+        fail($sformatf("CTU %0d: residual verdict %0d, minimal %0d", cur_addr, keep,
+                       minimal_of[cur_addr]));
+      end
     end
   end
 
@@ -555,6 +560,7 @@ module tb_rdo;
         int'(ctu.last_in_slice),
         int'(ctu.last_in_frame),
         int'(ctu.pass1),
+        int'(minimal_of[ctu.addr]),
         int'(ctu_qp_of[ctu.addr]),
         qps
       );
@@ -700,6 +706,8 @@ module tb_rdo;
   // Rate-control model
   logic [QG_PER_CTU-1:0][QP_W-1:0] qp_of[4096];
   logic [QP_W-1:0] ctu_qp_of[4096];
+  // Every fourth CTU of a decided frame, from CTU 1, is handed over as minimal
+  bit minimal_of[4096];
 
   task automatic run_frame(input int w, input int h, input int qp, input int qg_depth,
                            input int slices, input int delay, input int tag, input bit rough = 1'b1,
@@ -748,6 +756,7 @@ module tb_rdo;
       if (slices != 0 && a % slices == 0) slice_addr = a;
       for (int i = 0; i < 16; i++) qp_of[a][i] = QP_W'(ref_qg_qp(a, i));
       ctu_qp_of[a] = QP_W'(ref_qg_qp(a, 0));
+      minimal_of[a] = !rough && (a % 4 == 1);
       if (verbose) $display("%0d: present CTU %0d", cycle, a);
       repeat ($urandom % 20) @(posedge clk);
       desc_in <= '0;
@@ -763,7 +772,7 @@ module tb_rdo;
       qp_set.ctu_qp <= ctu_qp_of[a];
       qp_set.qg_qp <= qp_of[a];
       qp_set.allowance <= '1;
-      qp_set.minimal <= 1'b0;
+      qp_set.minimal <= minimal_of[a];
       desc_valid <= 1'b1;
       // jr_rmd fills the candidate slot before handing the CTU on
       slot_addr[a%2] = a;
