@@ -87,6 +87,10 @@ The stage makes two passes over a CTU that share the datapath.
 
 The top line is written only from a committed CTU, and the above-left corner samples are held in registers, because the next CTU still reads them.
 
+Every TU of the reconstruction pass gets a residual verdict from the walker when it is issued. jr_recon and the record writer both take it with the TU's first CG. A refused TU is reconstructed as its prediction and written with cbf 0, so the CU's QpY and cu_qp_delta follow the drop. The record writer counts the refused TUs that had levels, per CTU. A CTU whose rate-control result is marked minimal skips the decision. The walker then takes the partition that the picture edge forces, with the rough best modes, every verdict refuses, and jr_lf replaces the CTU's SAO decision with all-off parameters before the coder or the write-back see it. Rate control does not mark any CTU yet, and no verdict refuses a single TU yet, because the bit and cycle bounds of the allowances are not built.
+
+The record writer also counts the coder cycles of the CTU, from the coder's cost per syntax element and bin group. jr_rdo_count follows the CG words as they are written and walks each CG's levels in reverse scan order over two pipeline stages (significance, greater-1 and greater-2 flags, signs and the Rice chain of the remaining levels). The TB's last position, transform skip flag and CU syntax are added at the TB and CU ends, and jr_rdo adds the CTU-level syntax (the CTU start, split flags, terminating bin and any slice start or end). The count goes into the ``cycles`` field of the REC_CTU word. It leaves out the SAO syntax and any dependent segment break, which only stage 3 knows. For example, a CTU coded as one 64x64 CU without residual, in the middle of a slice with its mode coded as ``mpm_idx`` 0, counts 3 + 1 (split flag) + 1 (``prev_intra_luma_pred_flag``, with ``mpm_idx`` riding on it) + 1 (chroma mode) + 2 (chroma cbf, 0, so the second depth codes none) + 4 (``cbf_luma``) + 1 (terminating bin) = 13 cycles. Its cu_qp_delta is not coded.
+
 Transform path
 ~~~~~~~~~~~~~~
 

@@ -88,6 +88,8 @@ A stage starts CTU k when the descriptor of k has been handed to it and it has p
 
 When a CTU finds the rough decision idle (the first CTU of a frame, or after the stage waited for input, or waited more than 32 cycles for its previous output to be taken), its rough figure is the latency from the handover, and it is reported with a ``*`` and without the 4,096 target, only with the 6,400 limit. Back to back, the figure is the initiation interval and must be 4,096 cycles. Every CTU's figures go into ``build/tb/report-<test>.txt`` with its bits and bins and the datapath blocks that the 64x64 reuse saved it (``reuse``, 64 for every 64x64 candidate that a quadrant shares with its 32x32 list, 0 for a rough-only CTU), which must equal ``reuse64`` in the model's work report, and a CTU that misses a target is marked ``MISS`` there and counts as a failure of the test. The loop filter's figure runs from the CTU's handoff to the cycle in which ``lf_ctu_done`` names it, so it includes the SAO decision and the write-back with any AXI stalls. The stage-3 figure of the architecture, from the loop filter's start to the coder's last bin of the CTU, is not formed yet.
 
+Two more columns of the report come from stage 2. ``drops`` is the number of the CTU's TBs that had levels and were coded with cbf 0 because an allowance refused them, or ``min`` for a CTU coded minimally. ``counted`` is the coder cycles that stage 2 counted for the CTU, the ``cycles`` field of its REC_CTU word. It leaves out the SAO syntax and any dependent segment break, so it is below the ``coder`` column by those cycles when the coder follows its cost table. The testbench reads both at the CTU's ``s2_desc`` handshake from ``u_rdo`` (``last_bit_drops_r``, ``last_minimal_r`` and ``last_coder_cycles_r``), as it reads ``reuse``. Neither is compared with the model yet.
+
 Tests
 -----
 
