@@ -706,7 +706,7 @@ module tb_rdo;
   // Rate-control model
   logic [QG_PER_CTU-1:0][QP_W-1:0] qp_of[4096];
   logic [QP_W-1:0] ctu_qp_of[4096];
-  // Every fourth CTU of a decided frame, from CTU 1, is handed over as minimal
+  // Every fourth CTU of a decided frame, from CTU 3, is handed over as minimal
   bit minimal_of[4096];
 
   task automatic run_frame(input int w, input int h, input int qp, input int qg_depth,
@@ -756,7 +756,7 @@ module tb_rdo;
       if (slices != 0 && a % slices == 0) slice_addr = a;
       for (int i = 0; i < 16; i++) qp_of[a][i] = QP_W'(ref_qg_qp(a, i));
       ctu_qp_of[a] = QP_W'(ref_qg_qp(a, 0));
-      minimal_of[a] = !rough && (a % 4 == 1);
+      minimal_of[a] = !rough && (a % 4 == 3);
       if (verbose) $display("%0d: present CTU %0d", cycle, a);
       repeat ($urandom % 20) @(posedge clk);
       desc_in <= '0;
