@@ -114,6 +114,8 @@ The coder's figure is its own count, which must equal the cost table of the algo
 
 ``coder`` is the sum of the first three columns, and the waits are outside it.
 
+Two more columns of the report come from stage 2. ``drops`` is the number of the CTU's TBs that had levels and were coded with cbf 0 because an allowance refused them, or ``min`` for a CTU coded minimally. ``counted`` is the coder cycles that stage 2 counted for the CTU, the ``cycles`` field of its REC_CTU word. It leaves out the SAO syntax and any dependent segment break, so it is below the ``coder`` column by those cycles when the coder follows its cost table. The testbench reads both at the CTU's ``s2_desc`` handshake from ``u_rdo`` (``last_bit_drops_r``, ``last_minimal_r`` and ``last_coder_cycles_r``), as it reads ``reuse``. Neither is compared with the model yet.
+
 Tests
 -----
 
