@@ -332,6 +332,61 @@ When the job enables transform skip, a 4x4 PU can also try candidates with trans
 
 Chroma is decided per CU on the decided partition. The five chroma modes are tried in the order DM, planar, vertical, horizontal, DC, and the cost is the Cb and Cr SSE plus the rate of both TUs and of intra_chroma_pred_mode. The lowest cost wins, the earlier mode on a tie.
 
+Decision schedule
+~~~~~~~~~~~~~~~~~
+
+The RTL does not follow the model's order. It keeps the datapath busy by running the four levels side by side, each in its own dependency order, and relies on the order independence described under Same-depth references for equal records.
+
+Each level walks its PUs in a fixed issue order (``scripts/gen_rdo_order.py`` writes the tables). The order goes quadrant by quadrant, and inside a quadrant by the length of the longest chain of same-level neighbours that leads to the PU, with z-order on a tie. The 4x4 level, for example, starts 0, 1, 2, 3, 4, 8, 5, 6, 7, 9, 10, 16, so PU 8 (the first 4x4 PU of the 8x8 block below PU 0) goes before PU 5, which waits for PU 4. The longest chains over the CTU are 90, 38, 14 and 4 PUs.
+
+Every level has a scoreboard with one bit per PU (256, 64, 16 and 4 bits), cleared at CTU start. A PU's bit is set when its best candidate's edges have been copied into the level's edge store, so the bit means that any PU of the level can now read it. A PU at the head of its level's order is ready when all of these hold:
+
+- Every PU of its level that it reads is decided (left, above, above-left, and above-right or below-left when z-scan decides them earlier). A neighbour that is not evaluated, because it lies outside or crosses the picture edge, is unavailable and never waited for.
+- For an 8x8, 16x16 or 32x32 PU, its four children are decided, because its comparison reads their costs when it retires.
+- Fewer than three PUs are in flight (issued and not yet decided), because the reconstruction side holds the candidate edges of three PUs at a time.
+
+A PU outside the picture is passed over. A level issues its PUs strictly in its order, so a ready PU behind a waiting one waits too. This costs little, because PUs of equal chain length sit next to each other in the order.
+
+Between two PUs the issue side picks the next piece of work in this priority:
+
+1. The reconstruction pass, as before. It takes the datapath at any TU boundary.
+2. The chroma decision of the next quadrant (0, 1, then 2), as one piece, once every level's order has passed the quadrant and all of the quadrant's luma evaluations have retired. Quadrant 3's chroma (or the whole CTU's when the 64x64 CU wins) still follows the 64x64 comparison.
+3. The ready PU of the earliest quadrant, and of the smaller level when two quadrants are equal.
+
+A PU's candidates go out back to back, and the next PU is picked in the cycle of the previous PU's last block, so that the datapath sees no gap between PUs. Evaluations retire in issue order, and the scoring side keeps each PU's best candidate as before because no PU's candidates are split.
+
+A ready PU can therefore wait for the piece of work already issuing, but not for anything that comes later. The longest pieces are the 32x32 PU with its 64x64 union, at most ``2 x RDO_CAND x 64`` blocks (256, 384 and 512 cycles at RDO_CAND 2, 3 and 4), and one quadrant's chroma decision, at most 160 blocks. The reconstruction pass can also hold it, one TU at a time.
+
+The worst case of this schedule is an all-4x4 CTU wholly inside the picture that shares none of its 64x64 candidates with the quadrants. ``scripts/stage2_schedule.py`` models the schedule cycle by cycle with the wait per link of the Work limit section (29, 54, 90 and 234 cycles after a PU's last block, and 23 cycles between the reconstruction pass's 4x4 TUs). It gives these figures, in which D is the issue cycles of the Work limit section:
+
+.. list-table:: Worst-case stage cycles of the schedule, today's datapath
+   :header-rows: 1
+
+   * - Candidates kept per PU
+     - Stage cycles
+     - D
+     - Stall and tail
+   * - 1
+     - 8,696
+     - 2,304
+     - 6,392
+   * - 2
+     - 9,506
+     - 3,584
+     - 5,922
+   * - 3
+     - 10,455
+     - 4,864
+     - 5,591
+   * - 4
+     - 11,275
+     - 6,144
+     - 5,131
+
+Transform skip adds one block per 4x4 PU and changes the stall by less than 270 cycles. With the latency targets (waits of 21, 30, 60 and 172 cycles, and an assumed 15 cycles between reconstruction TUs) the stall and tail come down to 4,014 cycles at one candidate, 3,587 at two and 2,957 at four.
+
+Most of the stall is the reconstruction pass. An all-4x4 CTU is reconstructed as 256 dependent 4x4 TUs in z-order, 5,888 cycles at 23 cycles a link, and quadrant 0 can start only once its luma and chroma are decided. No decision schedule can bring such a CTU under 6,400 cycles until that link gets shorter or the reconstruction pass issues in dependency order as the decision does (90 links instead of 256).
+
 Rough-only decision
 ~~~~~~~~~~~~~~~~~~~
 
@@ -448,7 +503,7 @@ Transform skip was measured with ``BDRATE_OPTIONS="--transform-skip 1"``, which 
 
 Against the exhaustive decision without transform skip, ``--ts-trial 2`` gives 2.96% and ``--ts-trial 1`` 4.02%, but that only shows what transform skip is worth on these pictures. It is not a measure against the target.
 
-The figures above leave the work limit out. The model plans it per CTU as the Work limit section does (``--work-limit 1``), and with the chain constant of today's TU latencies (4,111 cycles) every CTU wholly inside the picture ends at the third step, one candidate per PU, with a planned 6,159 cycles. With the same-depth references that gives 9.89% (luma 10.83%), worse than the first build. A build of the model with the constant of the latency targets (2,950 cycles) stops most such CTUs at the first step, two candidates per PU, and gives 6.39% (luma 6.99%). The 5.05% of the adopted set therefore holds only once the chains leave room for every candidate under the budget.
+The figures above leave the work limit out. The model plans it per CTU as the Work limit section does (``--work-limit 1``), and with the chain constant first derived for today's TU latencies (4,111 cycles, before the Decision schedule section's model) every CTU wholly inside the picture ends at the third step, one candidate per PU, with a planned 6,159 cycles. With the same-depth references that gives 9.89% (luma 10.83%), worse than the first build. A build of the model with the constant of the latency targets (2,950 cycles) stops most such CTUs at the first step, two candidates per PU, and gives 6.39% (luma 6.99%). The 5.05% of the adopted set therefore holds only once the chains leave room for every candidate under the budget.
 
 Early termination
 ~~~~~~~~~~~~~~~~~
@@ -494,7 +549,7 @@ The plan charges ``W = D + C``, where ``D`` is the datapath's issue cycles (one 
 
 The 64x64 terms count only when the CTU lies wholly inside the picture. A rough-only job skips the plan.
 
-``C`` is a constant of the datapath, because the chains are fixed by the geometry and the issue of each link is already in ``D``. With one datapath and any schedule that never leaves it idle while a PU is ready, the stage takes at most ``D`` plus the latency part of the longest dependency chain of the CTU's work. That chain is the 4x4 level's 90 links in the decision pass, followed by the chroma decision of the last CU and the reconstruction of quadrant 3 as 64 dependent 4x4 TUs. The latencies measured on the datapath today, from a TU's first block command to its SSE at jr_rdo, are 24, 52, 100 and 292 cycles for 4x4 to 32x32. A decision adds 3 scoring cycles and 2 more before a dependent PU can read the chosen edges, so a link waits 29, 54, 90 and 234 cycles after its PU's last block. A reconstruction-pass 4x4 TU can follow its neighbour 23 cycles after it was issued.
+``C`` is a constant of the datapath and the schedule, because the chains are fixed by the geometry and the issue of each link is already in ``D``. The latencies measured on the datapath today, from a TU's first block command to its SSE at jr_rdo, are 24, 52, 100 and 292 cycles for 4x4 to 32x32. A decision adds 3 scoring cycles and 2 more before a dependent PU can read the chosen edges, so a link waits 29, 54, 90 and 234 cycles after its PU's last block. A reconstruction-pass 4x4 TU can follow its neighbour 23 cycles after it was issued.
 
 .. list-table:: Latency part of each chain, today's datapath
    :header-rows: 1
@@ -523,12 +578,12 @@ The 64x64 terms count only when the CTU lies wholly inside the picture. A rough-
      - 1
      - 29
      - 29
-   * - Quadrant 3 reconstruction, all 4x4
+   * - Reconstruction of one quadrant, all 4x4
      - 64
      - 23
      - 1,472
 
-So ``C = 2,610 + 29 + 1,472 = 4,111`` cycles. The chains with their issue cycles, which show how far each level alone is from the budget, are these (no transform skip, 32x32 with and without the 64x64 union):
+The chains do not simply add up. A quadrant's reconstruction waits for its decision and chroma, the four quadrants' reconstructions follow each other, and the levels share the datapath, so ``C`` is taken from the schedule model of the Decision schedule section. It is the largest stall and tail of the worst-case CTU, which comes at one candidate per PU, so ``C = 6,392`` cycles (4,014 with the latency targets). The chains with their issue cycles, which show how far each level alone is from the budget, are these (no transform skip, 32x32 with and without the 64x64 union):
 
 .. list-table:: Chain length with issue, per build
    :header-rows: 1
@@ -562,7 +617,7 @@ When ``W`` passes the budget, candidates are dropped for the whole CTU in this o
 2. Every 64x64 candidate that is not shared by all four quadrants is dropped. The 64x64 CU is then costed from the shared candidates only, and with none left the CTU is split.
 3. Candidates of rank 2 are dropped at every level.
 
-The budget is ``JOB_WORK_BUDGET``, and 0 selects the default of 6,336 (the 6,400 target less 64 cycles for the CTU's fixed control steps). The plan, the steps taken and the blocks they removed are reported per CTU. Note that ``W`` bounds the stage-2 cycles only when it ends at or below the budget. With today's latencies a full CTU cannot get there: after step 2, ``W`` is 7,183 (7,439 with transform skip), and after step 3 it is 6,159 (6,415). The chains must come down to the TU latency targets of prediction to reconstruction (16, 28, 70 and 230 cycles), which give ``C`` of about 2,950 and ``W`` of 6,278 after step 2 with transform skip, before the plan holds the 6,400 target on its own. Until then every CTU's measured stage-2 cycles are checked against 6,400 separately.
+The budget is ``JOB_WORK_BUDGET``, and 0 selects the default of 6,336 (the 6,400 target less 64 cycles for the CTU's fixed control steps). The plan, the steps taken and the blocks they removed are reported per CTU. Note that ``W`` bounds the stage-2 cycles only when it ends at or below the budget. With today's latencies a full CTU cannot get there: after step 2, ``W`` is 9,464 (9,720 with transform skip), and after step 3 it is 8,440 (8,696). Even at the TU latency targets of prediction to reconstruction (16, 28, 70 and 230 cycles) a full CTU gets there only after step 3 (``W`` of 6,062, or 6,318 with transform skip), because the reconstruction pass's chain of 4x4 TUs stays in ``C``. Until the reconstruction pass also issues in dependency order, every CTU's measured stage-2 cycles are checked against 6,400 separately.
 
 Hard bit allowance
 ~~~~~~~~~~~~~~~~~~
