@@ -8,6 +8,7 @@ rtl/pred/jr_pred_pkg.sv
 rtl/rdo/jr_rate_pkg.sv
 rtl/rdo/jr_rdo_pkg.sv
 rtl/rdo/jr_rdo_dec_pkg.sv
+rtl/rdo/jr_rdo_order_pkg.sv
 rtl/rmd/jr_rmd_pkg.sv
 rtl/xfm/jr_xfm_pkg.sv
 rtl/cabac/jr_cabac_bin_pkg.sv

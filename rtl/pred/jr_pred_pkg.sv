@@ -39,12 +39,16 @@ package jr_pred_pkg;
   localparam int SD_LEVELS = 4;
   localparam int SD_SLOTS = 4;
 
+  // PUs whose candidate edges can be held at once; tag context 3 captures nothing
+  localparam int SD_CONTEXTS = 3;
+
   // Best candidate of a decided PU, from jr_rdo to jr_recon
   typedef struct packed {
     logic [2:0] log2_size;
     logic [3:0] x4;
     logic [3:0] y4;
     logic [1:0] slot;
+    logic [1:0] ctx;
   } jr_sd_best_t;
 
   function automatic logic signed [6:0] intra_angle(input logic [5:0] mode);

@@ -79,7 +79,7 @@ module jr_rdo_dec
   logic                          luma_done;
   logic                          chroma_done;
   logic  [             3:0][9:0] quad_pending;
-  logic                          pu_clear;
+  logic  [    RDO_CAND-1:0]      keep64;
 
   jr_rdo_issue #(
       .RDO_CAND(RDO_CAND)
@@ -108,10 +108,9 @@ module jr_rdo_dec
       .o_chroma_walk_end(chroma_walk_end),
       .o_chroma_all     (chroma_all),
       .o_chroma_q       (chroma_q),
-      .o_quad32_end     (),
-      .o_quad           (),
       .o_reuse_blocks   (o_reuse_blocks),
-      .i_pu_clear       (pu_clear),
+      .o_keep64         (keep64),
+      .i_sd_done        (i_sd_done),
       .i_luma_done      (luma_done),
       .i_chroma_done    (chroma_done),
       .i_quad_pending   (quad_pending),
@@ -221,6 +220,7 @@ module jr_rdo_dec
       .i_issue          (eval_push),
       .i_issue_chroma   (eval_in.chroma),
       .i_issue_quad     (eval_in.quad),
+      .i_keep64         (keep64),
       .i_luma_wait      (luma_wait),
       .i_chroma_wait    (chroma_wait),
       .i_chroma_walk_end(chroma_walk_end),
@@ -235,8 +235,6 @@ module jr_rdo_dec
       .o_take           (take),
       .o_sd_best_valid  (o_sd_best_valid),
       .o_sd_best        (o_sd_best),
-      .i_sd_done        (i_sd_done),
-      .o_pu_clear       (pu_clear),
       .o_luma_done      (luma_done),
       .o_chroma_done    (chroma_done),
       .o_quad_pending   (quad_pending),

@@ -36,6 +36,7 @@ package jr_rdo_dec_pkg;
     logic [7:0]        pu;
     logic [MODE_W-1:0] mode;
     logic [2:0]        slot;
+    logic [1:0]        ctx;
     logic              first_of_pu;
     logic              last_of_pu;
     logic              is32;

@@ -1,12 +1,16 @@
-// Issue side of the decision pass. We walk each quadrant level by level from 4x4 to
-// 32x32 and issue every rough candidate of every PU inside the picture as a TU of
-// blocks, the 32x32 PU also running the 64x64 candidates it does not share. Between
-// luma quadrants, and after the last one, we walk the decided CUs and issue their
-// five chroma modes. Every evaluation is announced to the scoring side in issue order.
+// Issue side of the decision pass. Each level walks its PUs in its own issue order
+// (quadrant by quadrant, wavefront order inside a quadrant) and keeps a scoreboard of
+// the PUs whose best candidate is decided and written to the level's edge store. A PU
+// may go once the PUs of its level that it reads and its four children are decided,
+// and we always take the ready PU of the earliest quadrant, smallest level first, so
+// the levels fill each other's waits. A quadrant's chroma walk goes out as soon as its
+// luma is settled, quadrant 3's (or the whole CTU's) after the 64x64 comparison.
 module jr_rdo_issue
   import jr_pkg::*;
   import jr_rdo_pkg::*;
   import jr_rdo_dec_pkg::*;
+  import jr_rdo_order_pkg::*;
+  import jr_pred_pkg::SD_CONTEXTS;
 #(
     parameter int RDO_CAND = 3
 ) (
@@ -44,14 +48,17 @@ module jr_rdo_issue
     output logic       o_chroma_walk_end,
     output logic       o_chroma_all,
     output logic [1:0] o_chroma_q,
-    output logic       o_quad32_end,
-    output logic [1:0] o_quad,
 
     // Blocks the 64x64 reuse saved in this CTU
     output logic [REUSE_W-1:0] o_reuse_blocks,
 
+    // 64x64 candidates that the plan keeps
+    output logic [RDO_CAND-1:0] o_keep64,
+
+    // Edges of a decided PU written, in the order the PUs were issued
+    input logic i_sd_done,
+
     // Decision so far
-    input logic                          i_pu_clear,
     input logic                          i_luma_done,
     input logic                          i_chroma_done,
     input logic [       3:0][       9:0] i_quad_pending,
@@ -67,76 +74,248 @@ module jr_rdo_issue
   // Evaluation slots of a PU, padded to the slot counter's range
   localparam int SLOTS = 8;
 
+  // Tag context of a block whose edges jr_recon_sd need not keep
+  localparam logic [1:0] NO_CAPTURE = 2'd3;
+
   typedef enum logic [3:0] {
     I_IDLE,
     I_CAND64,
     I_CAND64_WAIT,
-    I_FIND,
-    I_CAND,
+    I_SELECT,
     I_EVAL,
     I_BLK,
     I_LUMA_WAIT,
-    I_CQ_WAIT,
     I_CFIND,
     I_CEVAL,
     I_CBLK,
     I_CHROMA_WAIT
   } issue_state_e;
 
-  issue_state_e                            istate_r;
-  logic         [         1:0]             chroma_q_r;
-  logic                                    chroma_all_r;
-  logic         [         3:0]             quad_issue_done_r;
-  logic         [         1:0]             quad_r;
-  logic         [         2:0]             level_r;
-  logic         [         5:0]             index_r;
-  logic         [RDO_CAND-1:0][MODE_W-1:0] cand_r;
-  logic         [RDO_CAND-1:0][MODE_W-1:0] cand64_r;
-  logic         [         2:0]             slot_r;
-  logic         [         5:0]             blk_r;
-  logic                                    inside64;
+  issue_state_e                                          istate_r;
+  logic         [         1:0]                           chroma_q_r;
+  logic         [         1:0]                           chroma_next_r;
+  logic                                                  chroma_all_r;
+  logic         [         2:0]                           level_r;
+  logic         [         7:0]                           pu_r;
+  logic         [         1:0]                           ctx_r;
+  logic         [RDO_CAND-1:0][  MODE_W-1:0]             cand_r;
+  logic         [RDO_CAND-1:0][  MODE_W-1:0]             cand64_r;
+  logic         [         2:0]                           slot_r;
+  logic         [         5:0]                           blk_r;
+  logic                                                  inside64;
+
+  // CTU setup: the 64x64 and 32x32 lists and the work plan
+  logic         [         3:0][RDO_CAND-1:0][MODE_W-1:0] cand32_r;
+  logic         [         2:0]                           setup_r;
+  work_plan_t                                            plan_r;
 
   // Current PU
-  logic         [         7:0]             pu_z;
-  logic         [         7:0]             pu_z4;
-  logic         [         3:0]             pu_x4;
-  logic         [         3:0]             pu_y4;
-  logic         [         2:0]             pu_log2n;
-  logic         [         5:0]             pu_count;
-  logic                                    pu_inside;
-  logic         [    QP_W-1:0]             pu_qp;
-  logic         [    QP_W-1:0]             qp0;
-  logic                                    same_qp;
-  logic         [         7:0]             nxt_z;
-  logic                                    nxt_inside;
-  logic                                    cand_live_r;
-  logic         [RDO_CAND-1:0][MODE_W-1:0] cand_cur;
-  logic                                    pref;
+  logic         [         7:0]                           pu_z4;
+  logic         [         3:0]                           pu_x4;
+  logic         [         3:0]                           pu_y4;
+  logic         [         2:0]                           pu_log2n;
+  logic         [    QP_W-1:0]                           pu_qp;
+  logic         [    QP_W-1:0]                           qp0;
+  logic                                                  same_qp;
+  logic                                                  cand_live_r;
+  logic         [RDO_CAND-1:0][  MODE_W-1:0]             cand_cur;
 
-  // Candidates read ahead for the next PU arrive straight from the store
+  // Candidates read at the pick arrive straight from the store in the next cycle
   assign cand_cur = cand_live_r ? i_cand_rd_modes : cand_r;
 
   always_comb begin
     inside64 = (i_lim8_x == 4'd8) && (i_lim8_y == 4'd8);
-    case (level_r)
-      3'(LVL_4):  pu_count = 6'd63;
-      3'(LVL_8):  pu_count = 6'd15;
-      3'(LVL_16): pu_count = 6'd3;
-      default:    pu_count = 6'd0;
-    endcase
-    pu_z = pu_z_of(level_r, quad_r, index_r);
-    nxt_z = pu_z_of(level_r, quad_r, index_r + 6'd1);
-    pu_z4 = z4_of(level_r, pu_z);
+    pu_z4 = z4_of(level_r, pu_r);
     pu_x4 = x4_of(pu_z4);
     pu_y4 = y4_of(pu_z4);
     pu_log2n = level_r;
-    // A PU is evaluated when its whole block lies inside the picture (8x8 for 4x4 PUs)
-    pu_inside = pu_inside_of(level_r, pu_z, i_lim8_x, i_lim8_y);
-    nxt_inside = pu_inside_of(level_r, nxt_z, i_lim8_x, i_lim8_y);
     pu_qp = qp_at(i_qg_qp, i_qg_depth, pu_x4[3:2], pu_y4[3:2]);
     qp0 = i_qg_qp[0];
     same_qp = (pu_qp == qp0);
   end
+
+  // Issue order of each level
+  function automatic logic [7:0] order_at(input logic [2:0] level, input logic [7:0] index);
+    case (level)
+      3'(LVL_4):  return ORDER4[index[7:0]];
+      3'(LVL_8):  return ORDER8[index[5:0]];
+      3'(LVL_16): return ORDER16[index[3:0]];
+      default:    return ORDER32[index[1:0]];
+    endcase
+  endfunction
+
+  function automatic logic [8:0] pu_total(input logic [2:0] level);
+    return 9'd256 >> (2 * level);
+  endfunction
+
+  function automatic logic [1:0] quad_of(input logic [2:0] level, input logic [7:0] z);
+    return z4_of(level, z) [7:6];
+  endfunction
+
+  // A PU is ready when every PU of its level that it reads is decided. Neighbours that
+  // z-scan decides later, or that are not evaluated because they cross the picture
+  // edge, are unavailable and never waited for.
+  function automatic logic neighbours_decided(input logic [2:0] level, input logic [7:0] z,
+                                              input logic [255:0] decided, input logic [3:0] lim_x,
+                                              input logic [3:0] lim_y);
+    logic [4:0] side;
+    logic [4:0] x;
+    logic [4:0] y;
+    logic [4:0] nx;
+    logic [4:0] ny;
+    logic [7:0] nz;
+    logic ok;
+    side = 5'd16 >> level;
+    x = {1'b0, x4_of(z)};
+    y = {1'b0, y4_of(z)};
+    ok = 1'b1;
+    for (int n = 0; n < 5; n++) begin
+      case (n)
+        0: begin
+          nx = x - 5'd1;
+          ny = y;
+        end
+        1: begin
+          nx = x;
+          ny = y - 5'd1;
+        end
+        2: begin
+          nx = x - 5'd1;
+          ny = y - 5'd1;
+        end
+        3: begin
+          nx = x + 5'd1;
+          ny = y - 5'd1;
+        end
+        default: begin
+          nx = x - 5'd1;
+          ny = y + 5'd1;
+        end
+      endcase
+      nz = zorder16(nx[3:0], ny[3:0]);
+      // Coordinates below zero wrap past the side and fall out here
+      if (nx < side && ny < side && nz < z && pu_inside_of(
+              level, nz, lim_x, lim_y
+          ) && !decided[nz]) begin
+        ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
+  // Level scoreboards, cursors and the PUs whose edges are still being written
+  logic [255:0] decided4_r;
+  logic [63:0] decided8_r;
+  logic [15:0] decided16_r;
+  logic [3:0] decided32_r;
+  logic [3:0][8:0] cursor_r;
+  logic [3:0][7:0] cursor_pu;
+  logic [3:0][1:0] cursor_quad;
+  logic [3:0] cursor_end;
+  logic [3:0] cursor_inside;
+  logic [3:0] cursor_ready;
+  logic [3:0] ready_r;
+  logic [3:0] cursor_skip;
+  logic [3:0] cursor_take;
+
+  always_comb begin
+    for (int l = 0; l < 4; l++) begin
+      logic [255:0] same;
+      logic children;
+      cursor_pu[l] = order_at(3'(l), cursor_r[l][7:0]);
+      cursor_quad[l] = quad_of(3'(l), cursor_pu[l]);
+      cursor_end[l] = (cursor_r[l] == pu_total(3'(l)));
+      cursor_inside[l] = pu_inside_of(3'(l), cursor_pu[l], i_lim8_x, i_lim8_y);
+      case (l)
+        0: begin
+          same = decided4_r;
+          children = 1'b1;
+        end
+        1: begin
+          same = 256'(decided8_r);
+          children = &decided4_r[{cursor_pu[l][5:0], 2'b00}+:4];
+        end
+        2: begin
+          same = 256'(decided16_r);
+          children = &decided8_r[{cursor_pu[l][3:0], 2'b00}+:4];
+        end
+        default: begin
+          same = 256'(decided32_r);
+          children = &decided16_r[{cursor_pu[l][1:0], 2'b00}+:4];
+        end
+      endcase
+      cursor_ready[l] = !cursor_end[l] && cursor_inside[l] && children &&
+          neighbours_decided(3'(l), cursor_pu[l], same, i_lim8_x, i_lim8_y);
+      cursor_skip[l] = !cursor_end[l] && !cursor_inside[l];
+    end
+  end
+
+  // Decided PUs come back in issue order, so a short queue names them
+  localparam int FLIGHT_W = 2;
+
+  logic [SD_CONTEXTS-1:0][2:0] flight_level_r;
+  logic [SD_CONTEXTS-1:0][7:0] flight_pu_r;
+  logic [FLIGHT_W-1:0] flight_count_r;
+  logic [1:0] ctx_next_r;
+  logic [1:0] ctx_done_r;
+
+  // Pick between PUs: the ready PU of the earliest quadrant, the smaller level on a tie
+  logic pick_any;
+  logic [1:0] pick_level;
+
+  always_comb begin
+    pick_any   = 1'b0;
+    pick_level = '0;
+    for (int l = 0; l < 4; l++) begin
+      if (ready_r[l] && (!pick_any || cursor_quad[l] < cursor_quad[pick_level])) begin
+        pick_any   = 1'b1;
+        pick_level = 2'(l);
+      end
+    end
+    if (flight_count_r == FLIGHT_W'(SD_CONTEXTS)) pick_any = 1'b0;
+  end
+
+  // Chroma of quadrant q goes once every level's cursor has left it and its luma
+  // evaluations have all retired, so that its splits are known
+  logic chroma_due;
+  logic chroma_go;
+  logic luma_end;
+
+  always_comb begin
+    chroma_due = (chroma_next_r != 2'd3);
+    luma_end   = &cursor_end;
+    for (int l = 0; l < 4; l++) begin
+      if (!cursor_end[l] && cursor_quad[l] <= chroma_next_r) chroma_due = 1'b0;
+    end
+    chroma_go = chroma_due && (i_quad_pending[chroma_next_r] == '0);
+  end
+
+  // Work plan: candidates kept per PU, and the 64x64 candidates that still run
+  logic [RDO_CAND-1:0] keep;
+  logic [RDO_CAND-1:0] shared_all;
+  logic [RDO_CAND-1:0] keep64;
+
+  always_comb begin
+    for (int k = 0; k < RDO_CAND; k++) begin
+      keep[k] = (3'(k) < plan_r.cand_keep);
+    end
+    for (int j = 0; j < RDO_CAND; j++) begin
+      shared_all[j] = 1'b1;
+      for (int q = 0; q < 4; q++) begin
+        logic found;
+        found = 1'b0;
+        for (int k = 0; k < RDO_CAND; k++) begin
+          if (keep[k] && cand32_r[q][k] == cand64_r[j]) found = 1'b1;
+        end
+        if (!found || qp_at(i_qg_qp, i_qg_depth, {q[0], 1'b0}, {q[1], 1'b0}) != qp0) begin
+          shared_all[j] = 1'b0;
+        end
+      end
+      keep64[j] = keep[j] && (!plan_r.drop64_unshared || shared_all[j]);
+    end
+  end
+
+  assign o_keep64 = keep64;
 
   // Evaluation list of the current PU: its candidates, then at 32x32 the 64x64 ones
   logic [SLOTS-1:0] slot_valid;
@@ -155,7 +334,7 @@ module jr_rdo_issue
     slot_dup = '0;
     for (int j = 0; j < RDO_CAND; j++) begin
       for (int k = 0; k < RDO_CAND; k++) begin
-        if (same_qp && cand_cur[k] == cand64_r[j]) slot_dup[j] = 1'b1;
+        if (same_qp && keep[k] && keep64[j] && cand_cur[k] == cand64_r[j]) slot_dup[j] = 1'b1;
       end
     end
   end
@@ -168,12 +347,12 @@ module jr_rdo_issue
     slot_k64   = '0;
     slot_qp0   = '0;
     for (int k = 0; k < RDO_CAND; k++) begin
-      slot_valid[k] = 1'b1;
+      slot_valid[k] = keep[k];
       slot_mode[k]  = cand_cur[k];
       slot_is32[k]  = 1'b1;
       if (level_r == 3'(LVL_32) && inside64 && same_qp) begin
         for (int j = RDO_CAND - 1; j >= 0; j--) begin
-          if (cand64_r[j] == cand_cur[k]) begin
+          if (keep64[j] && cand64_r[j] == cand_cur[k]) begin
             slot_in64[k] = 1'b1;
             slot_k64[k]  = 2'(j);
           end
@@ -182,7 +361,7 @@ module jr_rdo_issue
     end
     if (level_r == 3'(LVL_32) && inside64) begin
       for (int j = 0; j < RDO_CAND; j++) begin
-        slot_valid[RDO_CAND+j] = !slot_dup[j];
+        slot_valid[RDO_CAND+j] = keep64[j] && !slot_dup[j];
         slot_mode[RDO_CAND+j]  = cand64_r[j];
         slot_in64[RDO_CAND+j]  = 1'b1;
         slot_k64[RDO_CAND+j]   = 2'(j);
@@ -282,15 +461,13 @@ module jr_rdo_issue
       cmd_cur.y4        = pu_y4;
       cmd_cur.mode      = slot_mode[slot_r];
       cmd_cur.qp        = slot_qp0[slot_r] ? qp0 : pu_qp;
-      cmd_cur.tag       = 4'(slot_r);
+      // A 64x64 candidate that only the 64x64 CU runs can never be the PU's best
+      cmd_cur.tag       = slot_is32[slot_r] ? {ctx_r, slot_r[1:0]} : {NO_CAPTURE, 2'd0};
     end
     cmd_cur.blk = blk_r;
     cmd_last_blk = 6'((7'd1 << (2 * (cmd_cur.log2_size - 3'd2))) - 7'd1);
-    // A PU's first candidate waits until the PUs before it are decided and their
-    // chosen edges written, because it may read them as references
     issue_first = (istate_r == I_EVAL || istate_r == I_CEVAL) && !i_eval_full && !i_walk_busy &&
-        (i_eval_count < EVAL_COUNT_W'(EVAL_DEPTH - 4)) &&
-        (istate_r == I_CEVAL || slot_r != '0 || i_pu_clear);
+        (i_eval_count < EVAL_COUNT_W'(EVAL_DEPTH - 4));
     issue_blk = issue_first || istate_r == I_BLK || istate_r == I_CBLK;
   end
 
@@ -312,7 +489,7 @@ module jr_rdo_issue
       o_eval_in.quad      = chroma_all_r ? 2'd0 : chroma_q_r;
     end else begin
       o_eval_in.level       = level_r;
-      o_eval_in.pu          = pu_z;
+      o_eval_in.pu          = pu_r;
       o_eval_in.mode        = slot_mode[slot_r];
       o_eval_in.first_of_pu = (slot_r == '0);
       o_eval_in.last_of_pu  = (slot_r == slot_last);
@@ -322,99 +499,133 @@ module jr_rdo_issue
       o_eval_in.qp          = slot_qp0[slot_r] ? qp0 : pu_qp;
       o_eval_in.pu_qp       = pu_qp;
       o_eval_in.slot        = slot_r;
-      o_eval_in.quad        = quad_r;
+      o_eval_in.ctx         = ctx_r;
+      o_eval_in.quad        = quad_of(level_r, pu_r);
     end
   end
 
-  logic rd_cand;
+  // The last block of a PU, and the pick of the next PU in the same cycle when one is
+  // ready, so that the datapath sees no gap between PUs
+  logic pu_end;
+  logic chroma_walk_end;
+  logic pick;
 
   always_comb begin
-    rd_cand = 1'b0;
-    o_cand_rd_pu = '0;
-    if (istate_r == I_CAND64) begin
-      rd_cand = 1'b1;
-      o_cand_rd_pu = PU_IDX_W'(340);
-    end else if (istate_r == I_FIND && pu_inside) begin
-      rd_cand = 1'b1;
-      o_cand_rd_pu = pu_index(level_r, pu_z);
-    end else if (pref) begin
-      rd_cand = 1'b1;
-      o_cand_rd_pu = pu_index(level_r, nxt_z);
-    end
-  end
-
-  assign o_cand_rd_en = rd_cand;
-
-  // After a chroma walk: the next luma quadrant, the last decisions, or the end
-  issue_state_e after_chroma;
-  logic         resume_luma;
-
-  logic         chroma_walk_end;
-
-  always_comb begin
+    pu_end = (istate_r == I_EVAL || istate_r == I_BLK) && issue_blk && blk_r == cmd_last_blk &&
+        slot_r == slot_last;
+    pick = pick_any && ((istate_r == I_SELECT && !chroma_go) || (pu_end && !chroma_go));
     chroma_walk_end = 1'b0;
     if (istate_r == I_CFIND && cskip) begin
       chroma_walk_end = chroma_all_r ? cz8_r == 6'd63 : cz8_r[3:0] == 4'd15;
     end
-    if ((istate_r == I_CEVAL || istate_r == I_CBLK) && issue_blk && blk_r == cmd_last_blk && c_last_tu &&
-        cmode_r == 3'(CHROMA_STEPS - 1)) begin
+    if ((istate_r == I_CEVAL || istate_r == I_CBLK) && issue_blk && blk_r == cmd_last_blk &&
+        c_last_tu && cmode_r == 3'(CHROMA_STEPS - 1)) begin
       chroma_walk_end = cz8_next[6] || (!chroma_all_r && cz8_next[5:4] != chroma_q_r);
     end
   end
 
   always_comb begin
-    resume_luma = 1'b0;
-    if (chroma_all_r || chroma_q_r == 2'd3) begin
-      after_chroma = I_CHROMA_WAIT;
-    end else if (quad_r == 2'd3) begin
-      after_chroma = I_LUMA_WAIT;
-    end else begin
-      after_chroma = I_FIND;
-      resume_luma  = 1'b1;
+    o_cand_rd_en = 1'b0;
+    o_cand_rd_pu = '0;
+    if (istate_r == I_CAND64) begin
+      o_cand_rd_en = 1'b1;
+      o_cand_rd_pu = (setup_r == '0) ? PU_IDX_W'(340) : PU_IDX_W'(335) + PU_IDX_W'(setup_r);
+    end else if (pick) begin
+      o_cand_rd_en = 1'b1;
+      o_cand_rd_pu = pu_index(3'(pick_level), cursor_pu[pick_level]);
     end
   end
 
-  // Next PU or level inside the quadrant, then the next quadrant
-  logic pu_advance;
-  logic pu_wrap;
-
+  // Cursors: a PU outside the picture is passed over, a picked PU leaves the cursor
   always_comb begin
-    pu_advance = (istate_r == I_FIND && !pu_inside) ||
-        ((istate_r == I_EVAL || istate_r == I_BLK) && issue_blk && blk_r == cmd_last_blk &&
-         slot_r == slot_last);
-    pu_wrap = (index_r == pu_count);
-    pref = pu_advance && (istate_r == I_EVAL || istate_r == I_BLK) && !pu_wrap && nxt_inside;
+    for (int l = 0; l < 4; l++) begin
+      cursor_take[l] = pick && (pick_level == 2'(l));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      cursor_r <= '0;
+      ready_r  <= '0;
+    end else begin
+      for (int l = 0; l < 4; l++) begin
+        if (cursor_skip[l] || cursor_take[l]) cursor_r[l] <= cursor_r[l] + 1'b1;
+        ready_r[l] <= cursor_ready[l] && !cursor_take[l];
+      end
+    end
+  end
+
+  // Scoreboards and the PUs in flight
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      decided4_r     <= '0;
+      decided8_r     <= '0;
+      decided16_r    <= '0;
+      decided32_r    <= '0;
+      flight_count_r <= '0;
+      ctx_next_r     <= '0;
+      ctx_done_r     <= '0;
+    end else begin
+      if (pick) begin
+        flight_level_r[ctx_next_r] <= 3'(pick_level);
+        flight_pu_r[ctx_next_r]    <= cursor_pu[pick_level];
+        ctx_next_r <= (ctx_next_r == 2'(SD_CONTEXTS - 1)) ? '0 : ctx_next_r + 1'b1;
+      end
+      if (i_sd_done) begin
+        case (flight_level_r[ctx_done_r])
+          3'(LVL_4): decided4_r[flight_pu_r[ctx_done_r]] <= 1'b1;
+          3'(LVL_8): decided8_r[flight_pu_r[ctx_done_r][5:0]] <= 1'b1;
+          3'(LVL_16): decided16_r[flight_pu_r[ctx_done_r][3:0]] <= 1'b1;
+          default: decided32_r[flight_pu_r[ctx_done_r][1:0]] <= 1'b1;
+        endcase
+        ctx_done_r <= (ctx_done_r == 2'(SD_CONTEXTS - 1)) ? '0 : ctx_done_r + 1'b1;
+      end
+      if (pick != i_sd_done) begin
+        flight_count_r <= pick ? flight_count_r + 1'b1 : flight_count_r - 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      istate_r <= I_IDLE;
-      quad_r   <= '0;
-      level_r  <= '0;
-      index_r  <= '0;
-      slot_r   <= '0;
-      blk_r    <= '0;
-      cz8_r    <= '0;
-      cmode_r  <= '0;
-      ccomp_r  <= '0;
-      ctu_r    <= '0;
-      chroma_q_r   <= '0;
-      chroma_all_r <= 1'b0;
+      istate_r      <= I_IDLE;
+      setup_r       <= '0;
+      level_r       <= '0;
+      pu_r          <= '0;
+      ctx_r         <= '0;
+      slot_r        <= '0;
+      blk_r         <= '0;
+      cz8_r         <= '0;
+      cmode_r       <= '0;
+      ccomp_r       <= '0;
+      ctu_r         <= '0;
+      chroma_q_r    <= '0;
+      chroma_next_r <= '0;
+      chroma_all_r  <= 1'b0;
     end else if (i_start) begin
-      istate_r     <= I_CAND64;
-      chroma_q_r   <= '0;
-      chroma_all_r <= 1'b0;
-      quad_r       <= '0;
-      level_r      <= 3'(LVL_4);
-      index_r      <= '0;
-      slot_r       <= '0;
-      blk_r        <= '0;
+      istate_r      <= I_CAND64;
+      setup_r       <= '0;
+      chroma_q_r    <= '0;
+      chroma_next_r <= '0;
+      chroma_all_r  <= 1'b0;
+      slot_r        <= '0;
+      blk_r         <= '0;
     end else begin
       case (istate_r)
-        I_CAND64:      istate_r <= I_CAND64_WAIT;
-        I_CAND64_WAIT: istate_r <= I_FIND;
-        I_FIND:        if (pu_inside) istate_r <= I_CAND;
-        I_CAND:        istate_r <= I_EVAL;
+        I_CAND64: begin
+          setup_r <= setup_r + 1'b1;
+          if (setup_r == 3'd4) istate_r <= I_CAND64_WAIT;
+        end
+        I_CAND64_WAIT: istate_r <= I_SELECT;
+        I_SELECT: begin
+          if (chroma_go) begin
+            istate_r   <= I_CFIND;
+            chroma_q_r <= chroma_next_r;
+            cz8_r      <= {chroma_next_r, 4'd0};
+          end else if (luma_end && chroma_next_r == 2'd3) begin
+            istate_r <= I_LUMA_WAIT;
+          end
+        end
         I_EVAL, I_BLK: begin
           if (issue_blk) begin
             if (blk_r == cmd_last_blk) begin
@@ -426,6 +637,7 @@ module jr_rdo_issue
               istate_r <= I_BLK;
             end
           end
+          if (pu_end) istate_r <= I_SELECT;
         end
         I_LUMA_WAIT: begin
           if (i_luma_done) begin
@@ -435,16 +647,11 @@ module jr_rdo_issue
             cz8_r        <= i_split[0] ? 6'd48 : 6'd0;
           end
         end
-        I_CQ_WAIT: begin
-          if (quad_issue_done_r[chroma_q_r] && i_quad_pending[chroma_q_r] == '0) begin
-            istate_r <= I_CFIND;
-            cz8_r    <= {chroma_q_r, 4'd0};
-          end
-        end
         I_CFIND: begin
           if (cskip) begin
             cz8_r <= cz8_r + 1'b1;
-            if (chroma_all_r ? cz8_r == 6'd63 : cz8_r[3:0] == 4'd15) istate_r <= after_chroma;
+            if (chroma_walk_end)
+              istate_r <= (chroma_all_r || chroma_q_r == 2'd3) ? I_CHROMA_WAIT : I_SELECT;
           end else begin
             istate_r <= I_CEVAL;
             cmode_r  <= '0;
@@ -462,8 +669,11 @@ module jr_rdo_issue
                 ctu_r   <= '0;
                 if (cmode_r == 3'(CHROMA_STEPS - 1)) begin
                   cz8_r <= cz8_next[5:0];
-                  istate_r <= (cz8_next[6] || (!chroma_all_r && cz8_next[5:4] != chroma_q_r)) ?
-                      after_chroma : I_CFIND;
+                  if (chroma_walk_end) begin
+                    istate_r <= (chroma_all_r || chroma_q_r == 2'd3) ? I_CHROMA_WAIT : I_SELECT;
+                  end else begin
+                    istate_r <= I_CFIND;
+                  end
                 end else begin
                   cmode_r <= cmode_r + 1'b1;
                 end
@@ -487,43 +697,35 @@ module jr_rdo_issue
         default:       ;
       endcase
 
-      // Back to luma after the chroma of the previous quadrant
-      if (chroma_walk_end && resume_luma) begin
-        quad_r  <= quad_r + 1'b1;
-        level_r <= 3'(LVL_4);
-        index_r <= '0;
+      // The next quadrant's chroma after a walk during the luma
+      if (chroma_walk_end && !chroma_all_r && chroma_q_r != 2'd3) begin
+        chroma_next_r <= chroma_next_r + 1'b1;
       end
 
-      // PU, level and quadrant walk
-      if (pu_advance) begin
-        slot_r <= '0;
-        if (!pu_wrap) begin
-          index_r  <= index_r + 1'b1;
-          istate_r <= pref ? I_EVAL : I_FIND;
-        end else begin
-          index_r <= '0;
-          if (level_r != 3'(LVL_32)) begin
-            level_r  <= level_r + 1'b1;
-            istate_r <= I_FIND;
-          end else if (quad_r == 2'd0) begin
-            level_r  <= 3'(LVL_4);
-            quad_r   <= quad_r + 1'b1;
-            istate_r <= I_FIND;
-          end else begin
-            // Chroma of the previous quadrant goes between the luma quadrants
-            chroma_q_r <= quad_r - 2'd1;
-            istate_r   <= I_CQ_WAIT;
-          end
-        end
+      // A picked PU starts with its first candidate
+      if (pick) begin
+        istate_r <= I_EVAL;
+        level_r  <= 3'(pick_level);
+        pu_r     <= cursor_pu[pick_level];
+        ctx_r    <= ctx_next_r;
+        slot_r   <= '0;
+        blk_r    <= '0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (istate_r == I_CAND64_WAIT) begin
+    // The list read in one cycle arrives in the next: 340 first, then 336 to 339
+    if (istate_r == I_CAND64 && setup_r == 3'd1) begin
       cand64_r <= i_cand_rd_modes;
     end
-    if (istate_r == I_CAND || cand_live_r) begin
+    if ((istate_r == I_CAND64 && setup_r >= 3'd2) || istate_r == I_CAND64_WAIT) begin
+      cand32_r[(istate_r==I_CAND64_WAIT)?2'd3 : 2'(setup_r-3'd2)] <= i_cand_rd_modes;
+    end
+    if (i_start) begin
+      plan_r <= i_plan;
+    end
+    if (cand_live_r) begin
       cand_r <= i_cand_rd_modes;
     end
     if (istate_r == I_CFIND && !cskip) begin
@@ -537,7 +739,7 @@ module jr_rdo_issue
     if (!i_rst_n) begin
       cand_live_r <= 1'b0;
     end else begin
-      cand_live_r <= pref;
+      cand_live_r <= pick;
     end
   end
 
@@ -569,32 +771,31 @@ module jr_rdo_issue
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       reuse_blocks_r <= '0;
-    end else if (o_quad32_end && istate_r != I_FIND && inside64) begin
+    end else if (pu_end && level_r == 3'(LVL_32) && inside64) begin
       reuse_blocks_r <= reuse_blocks_r + shared_blocks;
     end
   end
 
-  assign o_reuse_blocks = reuse_blocks_r;
-
-  // Quadrants whose luma walk has been issued
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_start) begin
-      quad_issue_done_r <= '0;
-    end else if (o_quad32_end) begin
-      quad_issue_done_r[quad_r] <= 1'b1;
-    end
-  end
-
+  assign o_reuse_blocks    = reuse_blocks_r;
   assign o_mid_tu          = (istate_r == I_BLK) || (istate_r == I_CBLK);
   assign o_luma_wait       = (istate_r == I_LUMA_WAIT);
   assign o_chroma_wait     = (istate_r == I_CHROMA_WAIT);
   assign o_chroma_walk_end = chroma_walk_end;
   assign o_chroma_all      = chroma_all_r;
   assign o_chroma_q        = chroma_q_r;
-  assign o_quad32_end      = pu_advance && pu_wrap && level_r == 3'(LVL_32);
-  assign o_quad            = quad_r;
 
-  // The plan is not applied yet, every candidate runs at its full count
-  logic unused_plan;
-  assign unused_plan = ^i_plan;
+`ifndef SYNTHESIS
+  a_plan_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start |-> (i_plan.cand_keep != '0 && i_plan.cand_keep <= 3'(RDO_CAND)))
+  else $error("jr_rdo_issue: the work plan keeps no candidate or more than RDO_CAND");
+  a_decided_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sd_done |-> flight_count_r != '0)
+  else $error("jr_rdo_issue: a PU decided that was not in flight");
+  a_pu_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_eval_push && !o_eval_in.chroma && o_eval_in.first_of_pu |->
+      (level_r != 3'(LVL_4) || !decided4_r[pu_r]))
+  else $error("jr_rdo_issue: a 4x4 PU issued twice");
+`endif
 endmodule

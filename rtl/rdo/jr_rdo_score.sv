@@ -33,6 +33,9 @@ module jr_rdo_score
     input logic       i_issue_chroma,
     input logic [1:0] i_issue_quad,
 
+    // 64x64 candidates that the work plan keeps
+    input logic [RDO_CAND-1:0] i_keep64,
+
     // Walk state of the issue side
     input logic       i_luma_wait,
     input logic       i_chroma_wait,
@@ -52,8 +55,6 @@ module jr_rdo_score
     // Best candidate of each decided luma PU, for the same-depth references
     output logic        o_sd_best_valid,
     output jr_sd_best_t o_sd_best,
-    input  logic        i_sd_done,
-    output logic        o_pu_clear,
 
     // Decision
     output logic                          o_luma_done,
@@ -449,15 +450,19 @@ module jr_rdo_score
 
   logic [COST_W-1:0]      best64;
   logic [MODE_W-1:0]      best64_mode;
+  logic                   any64;
   logic [COST_W-1:0]      quads_sum;
 
+  // With no 64x64 candidate left the CTU is split
   always_comb begin
-    best64      = part64_r[0];
+    best64      = '0;
     best64_mode = mode64_r[0];
-    for (int k = 1; k < RDO_CAND; k++) begin
-      if (part64_r[k] < best64) begin
+    any64       = 1'b0;
+    for (int k = 0; k < RDO_CAND; k++) begin
+      if (i_keep64[k] && (!any64 || part64_r[k] < best64)) begin
         best64      = part64_r[k];
         best64_mode = mode64_r[k];
+        any64       = 1'b1;
       end
     end
     quads_sum = cost32_r[0] + cost32_r[1] + cost32_r[2] + cost32_r[3];
@@ -533,7 +538,7 @@ module jr_rdo_score
   assign o_quad_ready = quad_ready_r;
 
   assign win64 = i_luma_wait && luma_pending_r == '0 && !luma_issue && !luma_done_r &&
-      !edge_split[0] && (best64 + s64_split0_r <= quads_sum + s64_split1_r);
+      !edge_split[0] && any64 && (best64 + s64_split0_r <= quads_sum + s64_split1_r);
 
   // Luma evaluations still outstanding
 
@@ -667,21 +672,12 @@ module jr_rdo_score
   assign o_mode64    = mode64_best_r;
   assign o_chroma_pm = chroma_pm_r;
 
-  // Best of each decided luma PU to reconstruction. The next PU's candidates wait
-  // until every luma evaluation has retired and the chosen edges are written.
-  logic sd_wait_r;
-
+  // Best of each decided luma PU to reconstruction
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_sd_best_valid <= 1'b0;
-      sd_wait_r       <= 1'b0;
     end else begin
       o_sd_best_valid <= c_valid_r && !c_eval_r.chroma && c_eval_r.last_of_pu;
-      if (c_valid_r && !c_eval_r.chroma && c_eval_r.last_of_pu) begin
-        sd_wait_r <= 1'b1;
-      end else if (i_sd_done) begin
-        sd_wait_r <= 1'b0;
-      end
     end
   end
 
@@ -691,10 +687,9 @@ module jr_rdo_score
       o_sd_best.x4        <= x4_of(c_z4);
       o_sd_best.y4        <= y4_of(c_z4);
       o_sd_best.slot      <= 2'(c_best_slot);
+      o_sd_best.ctx       <= c_eval_r.ctx;
     end
   end
-
-  assign o_pu_clear = (luma_pending_r == '0) && !sd_wait_r;
 
   assign o_luma_done    = luma_done_r;
   assign o_chroma_done  = chroma_done_r;

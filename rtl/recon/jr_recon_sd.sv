@@ -1,8 +1,10 @@
 // Same-depth references of the decision pass. While a PU's luma candidates come back
-// from reconstruction, we keep the bottom row and right column of each candidate's TU.
-// When jr_rdo names the PU's best candidate, we copy that candidate's edge blocks into
-// the edge store of the PU's level, one 4x4 block a cycle, and jr_recon_nb then serves
-// the decision-pass references inside the CTU from that store.
+// from reconstruction, we keep the bottom row and right column of each candidate's TU,
+// in the capture context that the block's tag names (one per PU in flight). When
+// jr_rdo names the PU's best candidate, we copy that candidate's edge blocks into the
+// edge store of the PU's level, one 4x4 block a cycle, and jr_recon_nb then serves the
+// decision-pass references inside the CTU from that store. Bests queue up while a copy
+// runs and are copied in order.
 module jr_recon_sd
   import jr_pkg::*;
   import jr_pred_pkg::*;
@@ -33,12 +35,13 @@ module jr_recon_sd
 );
 
   localparam int SIDE = 32;
+  localparam int BEST_DEPTH = 4;
 
   typedef logic [SIDE-1:0][BIT_DEPTH-1:0] side_t;
 
-  // Edges of every candidate of the PU in flight
-  side_t [SD_SLOTS-1:0] bottom_r;
-  side_t [SD_SLOTS-1:0] right_r;
+  // Edges of every candidate of the PUs in flight; tag is {context, slot}
+  side_t [SD_CONTEXTS-1:0][SD_SLOTS-1:0] bottom_r;
+  side_t [SD_CONTEXTS-1:0][SD_SLOTS-1:0] right_r;
 
   always_ff @(posedge i_clk) begin
     if (i_blk_valid) begin
@@ -48,22 +51,47 @@ module jr_recon_sd
       last   = 4'((1 << (int'(i_blk_cmd.log2_size) - 2)) - 1);
       column = 3'(i_blk_bx - i_blk_cmd.x4);
       row    = 3'(i_blk_by - i_blk_cmd.y4);
-      for (int s = 0; s < SD_SLOTS; s++) begin
-        if (i_blk_cmd.tag == 4'(s)) begin
-          if (4'(row) == last) begin
-            for (int c = 0; c < 4; c++) bottom_r[s][{column, 2'(c)}] <= i_blk[12+c];
-          end
-          if (4'(column) == last) begin
-            for (int r = 0; r < 4; r++) right_r[s][{row, 2'(r)}] <= i_blk[r*4+3];
+      for (int x = 0; x < SD_CONTEXTS; x++) begin
+        for (int s = 0; s < SD_SLOTS; s++) begin
+          if (i_blk_cmd.tag == {2'(x), 2'(s)}) begin
+            if (4'(row) == last) begin
+              for (int c = 0; c < 4; c++) bottom_r[x][s][{column, 2'(c)}] <= i_blk[12+c];
+            end
+            if (4'(column) == last) begin
+              for (int r = 0; r < 4; r++) right_r[x][s][{row, 2'(r)}] <= i_blk[r*4+3];
+            end
           end
         end
       end
     end
   end
 
+  // Bests waiting for the copy
+  logic        busy_r;
+  logic        best_empty;
+  logic        best_full;
+  logic        best_pop;
+  jr_sd_best_t best_head;
+
+  jr_fifo #(
+      .DEPTH(BEST_DEPTH),
+      .WIDTH($bits(jr_sd_best_t))
+  ) u_best_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_best_valid),
+      .i_data (i_best),
+      .o_full (best_full),
+      .i_pop  (best_pop),
+      .o_data (best_head),
+      .o_empty(best_empty),
+      .o_count()
+  );
+
+  assign best_pop = !busy_r && !best_empty;
+
   // Copy of the best candidate: the right column from the top, then the bottom row
   // from the left, with the corner block carrying both
-  logic              busy_r;
   jr_sd_best_t       best_r;
   logic        [3:0] step_r;
   logic        [3:0] last_block;
@@ -78,10 +106,12 @@ module jr_recon_sd
     index = on_right ? 3'(step_r) : 3'(step_r - last_block - 4'd1);
     best_bottom = '0;
     best_right = '0;
-    for (int s = 0; s < SD_SLOTS; s++) begin
-      if (best_r.slot == 2'(s)) begin
-        best_bottom = bottom_r[s];
-        best_right  = right_r[s];
+    for (int x = 0; x < SD_CONTEXTS; x++) begin
+      for (int s = 0; s < SD_SLOTS; s++) begin
+        if (best_r.ctx == 2'(x) && best_r.slot == 2'(s)) begin
+          best_bottom = bottom_r[x][s];
+          best_right  = right_r[x][s];
+        end
       end
     end
   end
@@ -93,7 +123,7 @@ module jr_recon_sd
       o_done <= 1'b0;
     end else begin
       o_done <= 1'b0;
-      if (i_best_valid) begin
+      if (best_pop) begin
         busy_r <= 1'b1;
         step_r <= '0;
       end else if (busy_r) begin
@@ -109,8 +139,8 @@ module jr_recon_sd
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_best_valid) begin
-      best_r <= i_best;
+    if (best_pop) begin
+      best_r <= best_head;
     end
   end
 
@@ -136,11 +166,8 @@ module jr_recon_sd
   end
 
 `ifndef SYNTHESIS
-  a_one_pu_at_a_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_best_valid |-> !busy_r)
-  else $error("jr_recon_sd: best candidate named while a copy runs");
-  a_no_block_during_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_blk_valid |-> !busy_r)
-  else $error("jr_recon_sd: candidate block arrived while a copy runs");
+  a_best_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_best_valid |-> !best_full)
+  else $error("jr_recon_sd: more bests waiting than PUs in flight");
 `endif
 endmodule

@@ -7,6 +7,7 @@ rtl/pred/jr_pred_pkg.sv
 rtl/rdo/jr_rdo_pkg.sv
 rtl/rdo/jr_rate_pkg.sv
 rtl/rdo/jr_rdo_dec_pkg.sv
+rtl/rdo/jr_rdo_order_pkg.sv
 rtl/rdo/jr_sb.sv
 rtl/rdo/jr_rdo_ctx.sv
 rtl/rdo/jr_rdo_walk.sv

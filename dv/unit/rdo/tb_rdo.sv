@@ -145,21 +145,27 @@ module tb_rdo;
   logic commit;
   logic rollback;
 
-  // Same-depth edge copy: one cycle per edge block of the decided PU, then done
+  // Same-depth edge copy: one cycle per edge block of each decided PU, in order
   logic sd_best_valid;
   jr_pred_pkg::jr_sd_best_t sd_best;
   logic sd_done;
   int sd_count;
+  int sd_queue[$];
 
   always_ff @(posedge clk) begin
     sd_done <= 1'b0;
     if (!rst_n) begin
       sd_count <= 0;
-    end else if (sd_best_valid) begin
-      sd_count <= 2 * (1 << (int'(sd_best.log2_size) - 2));
-    end else if (sd_count > 0) begin
-      sd_count <= sd_count - 1;
-      if (sd_count == 1) sd_done <= 1'b1;
+      sd_queue.delete();
+    end else begin
+      if (sd_best_valid) sd_queue.push_back(2 * (1 << (int'(sd_best.log2_size) - 2)));
+      if (sd_count > 1) begin
+        sd_count <= sd_count - 1;
+      end else begin
+        if (sd_count == 1) sd_done <= 1'b1;
+        if (sd_queue.size() > 0) sd_count <= sd_queue.pop_front();
+        else sd_count <= 0;
+      end
     end
   end
   logic ring_wr_en;
