@@ -253,11 +253,13 @@ module jr_rdo_issue
   // Decided PUs come back in issue order, so a short queue names them
   localparam int FLIGHT_W = 2;
 
-  logic [SD_CONTEXTS-1:0][2:0] flight_level_r;
-  logic [SD_CONTEXTS-1:0][7:0] flight_pu_r;
+  // The queue has four entries so that its wrapping pointers never pass its end
+  logic [3:0][2:0] flight_level_r;
+  logic [3:0][7:0] flight_pu_r;
+  logic [1:0] flight_wr_r;
+  logic [1:0] flight_rd_r;
   logic [FLIGHT_W-1:0] flight_count_r;
   logic [1:0] ctx_next_r;
-  logic [1:0] ctx_done_r;
 
   // Pick between PUs: the ready PU of the earliest quadrant, the smaller level on a tie
   logic pick_any;
@@ -564,21 +566,23 @@ module jr_rdo_issue
       decided32_r    <= '0;
       flight_count_r <= '0;
       ctx_next_r     <= '0;
-      ctx_done_r     <= '0;
+      flight_wr_r    <= '0;
+      flight_rd_r    <= '0;
     end else begin
       if (pick) begin
-        flight_level_r[ctx_next_r] <= 3'(pick_level);
-        flight_pu_r[ctx_next_r]    <= cursor_pu[pick_level];
+        flight_level_r[flight_wr_r] <= 3'(pick_level);
+        flight_pu_r[flight_wr_r]    <= cursor_pu[pick_level];
+        flight_wr_r <= flight_wr_r + 1'b1;
         ctx_next_r <= (ctx_next_r == 2'(SD_CONTEXTS - 1)) ? '0 : ctx_next_r + 1'b1;
       end
       if (i_sd_done) begin
-        case (flight_level_r[ctx_done_r])
-          3'(LVL_4): decided4_r[flight_pu_r[ctx_done_r]] <= 1'b1;
-          3'(LVL_8): decided8_r[flight_pu_r[ctx_done_r][5:0]] <= 1'b1;
-          3'(LVL_16): decided16_r[flight_pu_r[ctx_done_r][3:0]] <= 1'b1;
-          default: decided32_r[flight_pu_r[ctx_done_r][1:0]] <= 1'b1;
+        case (flight_level_r[flight_rd_r])
+          3'(LVL_4): decided4_r[flight_pu_r[flight_rd_r]] <= 1'b1;
+          3'(LVL_8): decided8_r[flight_pu_r[flight_rd_r][5:0]] <= 1'b1;
+          3'(LVL_16): decided16_r[flight_pu_r[flight_rd_r][3:0]] <= 1'b1;
+          default: decided32_r[flight_pu_r[flight_rd_r][1:0]] <= 1'b1;
         endcase
-        ctx_done_r <= (ctx_done_r == 2'(SD_CONTEXTS - 1)) ? '0 : ctx_done_r + 1'b1;
+        flight_rd_r <= flight_rd_r + 1'b1;
       end
       if (pick != i_sd_done) begin
         flight_count_r <= pick ? flight_count_r + 1'b1 : flight_count_r - 1'b1;
