@@ -589,29 +589,30 @@ static int shared_in_quadrant(const decision_state *state, int quadrant, int mod
            kept_candidate(state, level_base[3] + quadrant, mode);
 }
 
-/* Worst-case stage-2 cycles of the CTU at the current rank and 64x64 rule */
-static int plan_cycles(const decision_state *state)
+/* Worst-case stage-2 cycles of a CTU at one rank and 64x64 rule. Every PU inside the
+   picture has the same number of rough candidates, so only the 32x32 and 64x64 lists matter. */
+static int plan_cycles(const work_plan_input *in, int rank, int shared64_only)
 {
-    const encoder *enc = state->enc;
-    int width = enc->width8 - state->x0, height = enc->height8 - state->y0;
+    int kept = in->rdo_candidates < rank ? in->rdo_candidates : rank;
+    int whole64 = in->width == CTB_SIZE && in->height == CTB_SIZE;
     int blocks = 0;
 
-    width = width < CTB_SIZE ? width : CTB_SIZE;
-    height = height < CTB_SIZE ? height : CTB_SIZE;
     for (int log2_size = 2; log2_size <= 5; log2_size++) {
         int size = 1 << log2_size;
-        for (int y = 0; y + size <= height; y += size)
-            for (int x = 0; x + size <= width; x += size)
-                blocks += kept_count(state, pu_index(log2_size, x, y)) << (2 * log2_size - 4);
+        blocks += kept * (in->width / size) * (in->height / size) << (2 * log2_size - 4);
     }
-    for (int q = 0; q < 4 && state->whole64 && !state->shared64_only; q++)
-        for (int k = 0; k < kept_count(state, PU_64); k++)
-            if (!shared_in_quadrant(state, q, enc->rough.mode[PU_64][k]))
+    for (int q = 0; q < 4 && whole64 && !shared64_only; q++)
+        for (int k = 0; k < kept; k++) {
+            int shared = 0;
+            for (int j = 0; j < kept; j++)
+                shared |= !in->qp_differs[q] && in->list32[q][j] == in->list64[k];
+            if (!shared)
                 blocks += 64;
+        }
 
-    int luma_blocks = (width / 4) * (height / 4);
-    int chroma_blocks = (width / 8) * (height / 8);
-    if (enc->job.transform_skip)
+    int luma_blocks = (in->width / 4) * (in->height / 4);
+    int chroma_blocks = (in->width / 8) * (in->height / 8);
+    if (in->transform_skip)
         blocks += luma_blocks;
     blocks += 10 * chroma_blocks;
     blocks += luma_blocks + 2 * chroma_blocks;
@@ -619,26 +620,57 @@ static int plan_cycles(const decision_state *state)
 }
 
 /* Drops candidates for the whole CTU until the plan fits the budget, or nothing is left */
+void plan_work_limit(const work_plan_input *in, work_plan *plan)
+{
+    int budget = in->budget ? in->budget : WORK_BUDGET_DEFAULT;
+
+    plan->rank = MAX_CANDIDATES;
+    plan->shared64_only = 0;
+    plan->steps = 0;
+    plan->cycles = plan_cycles(in, plan->rank, 0);
+    int first = plan->cycles;
+    for (int step = 1; step <= 3 && plan->cycles > budget && in->work_limit; step++) {
+        if (step == 1 && plan->rank > 2)
+            plan->rank = 2;
+        if (step == 2)
+            plan->shared64_only = 1;
+        if (step == 3)
+            plan->rank = 1;
+        plan->cycles = plan_cycles(in, plan->rank, plan->shared64_only);
+        plan->steps = step;
+    }
+    plan->removed = first - plan->cycles;
+}
+
 static void plan_work(decision_state *state)
 {
     encoder *enc = state->enc;
-    int budget = enc->job.work_budget ? enc->job.work_budget : WORK_BUDGET_DEFAULT;
-    int planned = plan_cycles(state);
-    int first = planned;
+    work_plan_input in;
+    work_plan plan;
+    int qp0 = intended_qp(enc, state->x0, state->y0);
 
-    enc->work.plan_steps = 0;
-    for (int step = 1; step <= 3 && planned > budget && enc->job.work_limit; step++) {
-        if (step == 1 && state->rank > 2)
-            state->rank = 2;
-        if (step == 2)
-            state->shared64_only = 1;
-        if (step == 3)
-            state->rank = 1;
-        planned = plan_cycles(state);
-        enc->work.plan_steps = step;
+    memset(&in, 0, sizeof(in));
+    in.rdo_candidates = enc->rough.count[PU_64];
+    in.width = enc->width8 - state->x0 < CTB_SIZE ? enc->width8 - state->x0 : CTB_SIZE;
+    in.height = enc->height8 - state->y0 < CTB_SIZE ? enc->height8 - state->y0 : CTB_SIZE;
+    for (int q = 0; q < 4; q++) {
+        int x = state->x0 + (q & 1) * 32, y = state->y0 + (q >> 1) * 32;
+        in.qp_differs[q] = intended_qp(enc, x, y) != qp0;
+        for (int k = 0; k < MAX_CANDIDATES; k++)
+            in.list32[q][k] = enc->rough.mode[level_base[3] + q][k];
     }
-    enc->work.plan = planned;
-    enc->work.plan_removed = first - planned;
+    for (int k = 0; k < MAX_CANDIDATES; k++)
+        in.list64[k] = enc->rough.mode[PU_64][k];
+    in.transform_skip = enc->job.transform_skip;
+    in.budget = enc->job.work_budget;
+    in.work_limit = enc->job.work_limit;
+
+    plan_work_limit(&in, &plan);
+    state->rank = plan.rank;
+    state->shared64_only = plan.shared64_only;
+    enc->work.plan = plan.cycles;
+    enc->work.plan_steps = plan.steps;
+    enc->work.plan_removed = plan.removed;
 }
 
 void fine_decide(encoder *enc)
@@ -650,7 +682,6 @@ void fine_decide(encoder *enc)
     state->x0 = enc->ctu_x << CTB_LOG2;
     state->y0 = enc->ctu_y << CTB_LOG2;
     state->whole64 = state->x0 + CTB_SIZE <= enc->width8 && state->y0 + CTB_SIZE <= enc->height8;
-    state->rank = MAX_CANDIDATES;
     plan_work(state);
     mpm_list(decision_neighbour(state, state->x0, state->y0, state->x0 - 1, state->y0, 6), 1,
              mpm64);

@@ -384,6 +384,29 @@ void rough_only_decide(encoder *enc);
 void fine_decide(encoder *enc);
 void exhaustive_decide(encoder *enc);
 
+/* Work limit of one CTU, from what is known before its decision starts */
+typedef struct work_plan_input {
+    int rdo_candidates;
+    int width;
+    int height;
+    int list32[4][MAX_CANDIDATES];
+    int list64[MAX_CANDIDATES];
+    int qp_differs[4];
+    int transform_skip;
+    int budget;
+    int work_limit;
+} work_plan_input;
+
+typedef struct work_plan {
+    int rank;
+    int shared64_only;
+    int cycles;
+    int steps;
+    int removed;
+} work_plan;
+
+void plan_work_limit(const work_plan_input *in, work_plan *plan);
+
 /* Rate estimates from the frozen context states */
 uint64_t bin_bits(const encoder *enc, int context, int bin);
 uint64_t residual_bits(const encoder *enc, const int16_t *levels, int log2_size, int component,
