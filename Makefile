@@ -47,7 +47,8 @@ test-unit-%:
 UNIT_MODEL_FLAGS = -CFLAGS -I$(CURDIR)/dv/model -LDFLAGS "$(CURDIR)/$(MODEL_BUILD)/libjr_model.a -lm -lpthread"
 UNIT_VFLAGS_xfm = $(UNIT_MODEL_FLAGS)
 UNIT_VFLAGS_rc = $(UNIT_MODEL_FLAGS)
-test-unit-xfm test-unit-rc: model
+UNIT_VFLAGS_rdo_plan = $(UNIT_MODEL_FLAGS)
+test-unit-xfm test-unit-rc test-unit-rdo_plan: model
 
 include tools/tools.mk
 -include dv/model/model.mk

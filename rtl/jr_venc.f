@@ -51,6 +51,7 @@ rtl/rdo/jr_rdo.sv
 rtl/rdo/jr_rdo_ctx.sv
 rtl/rdo/jr_rdo_dec.sv
 rtl/rdo/jr_rdo_issue.sv
+rtl/rdo/jr_rdo_plan.sv
 rtl/rdo/jr_rdo_score.sv
 rtl/rdo/jr_rdo_rec.sv
 rtl/rdo/jr_rdo_walk.sv

@@ -157,6 +157,7 @@ module jr_rdo
   logic                                    accept;
   logic                                    out_valid_r;
   logic                                    ctx_ready;
+  logic                                    plan_ready;
   logic                                    dec_done;
   logic                                    rb_pending_r;
   logic                                    rollback;
@@ -194,7 +195,7 @@ module jr_rdo
     end else begin
       case (state_r)
         C_IDLE:   if (accept) state_r <= C_CTX;
-        C_CTX:    if (ctx_ready) state_r <= C_START;
+        C_CTX:    if (ctx_ready && plan_ready) state_r <= C_START;
         C_START: state_r <= C_RUN;
         C_RUN:    if (run_done) state_r <= C_CLOSE;
         C_CLOSE:  if (rec_closed) state_r <= C_COMMIT;
@@ -373,9 +374,35 @@ module jr_rdo
     end
   end
 
-  // No work limit yet, every candidate at its full count
-  work_plan_t full_plan;
-  assign full_plan = '{cand_keep: 3'(RDO_CAND), drop64_unshared: 1'b0};
+  // Work limit, planned before the decision starts
+  logic                      plan_cand_rd_en;
+  logic       [PU_IDX_W-1:0] plan_cand_rd_pu;
+  work_plan_t                plan;
+
+  jr_rdo_plan #(
+      .RDO_CAND(RDO_CAND)
+  ) u_plan (
+      .i_clk          (i_clk),
+      .i_rst_n        (unit_rst_n),
+      .i_frame_start  (i_frame_start),
+      .i_budget       (i_cfg.work_budget),
+      .i_start        (accept),
+      .i_decided      (decided_r),
+      .i_ts_en        (ts_en_r),
+      .i_lim8_x       (lim8_x_r),
+      .i_lim8_y       (lim8_y_r),
+      .i_qg_depth     (qg_depth_r),
+      .i_qg_qp        (qg_qp_r),
+      .o_cand_rd_en   (plan_cand_rd_en),
+      .o_cand_rd_pu   (plan_cand_rd_pu),
+      .i_cand_rd_modes(i_cand_rd_modes),
+      .o_ready        (plan_ready),
+      .o_plan         (plan),
+      .i_commit       (commit),
+      .o_last_cycles  (),
+      .o_last_steps   (),
+      .o_last_removed ()
+  );
 
   jr_rdo_dec #(
       .RDO_CAND(RDO_CAND)
@@ -391,7 +418,7 @@ module jr_rdo
       .i_lim8_y       (lim8_y_r),
       .i_qg_depth     (qg_depth_r),
       .i_qg_qp        (qg_qp_r),
-      .i_plan         (full_plan),
+      .i_plan         (plan),
       .i_left_avail   (left_avail_r),
       .i_above_avail  (above_avail_r),
       .i_left_modes   (left_modes),
@@ -427,11 +454,12 @@ module jr_rdo
       .i_sd_done      (i_sd_done)
   );
 
-  assign o_cand_rd_en   = walk_cand_rd_en || dec_cand_rd_en;
-  assign o_cand_rd_pu   = dec_cand_rd_en ? dec_cand_rd_pu : walk_cand_rd_pu;
+  assign o_cand_rd_en = walk_cand_rd_en || dec_cand_rd_en || plan_cand_rd_en;
+  assign o_cand_rd_pu = plan_cand_rd_en ? plan_cand_rd_pu :
+      dec_cand_rd_en ? dec_cand_rd_pu : walk_cand_rd_pu;
   assign o_cand_rd_slot = desc_r.cand_slot;
-  assign o_cmd_valid    = walk_cmd_valid || dec_cmd_valid;
-  assign o_cmd          = dec_cmd_valid ? dec_cmd : walk_cmd;
+  assign o_cmd_valid = walk_cmd_valid || dec_cmd_valid;
+  assign o_cmd = dec_cmd_valid ? dec_cmd : walk_cmd;
 
   jr_rdo_walk #(
       .RDO_CAND(RDO_CAND)
@@ -657,5 +685,9 @@ module jr_rdo
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (tu_done_valid && i_tu_done_cmd.recon) |-> (tu_done_count_r < walk_tu_count))
   else $error("jr_rdo: TU result without an issued TU");
+  a_plan_read_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      plan_cand_rd_en |-> !(dec_cand_rd_en || walk_cand_rd_en))
+  else $error("jr_rdo: plan read the rough lists while the decision or the walker did");
 `endif
 endmodule
