@@ -196,7 +196,13 @@ static model_slot models[SLOTS];
 
 /* Decision options of the model, set once per test from its plusargs */
 static int option_same_depth, option_split_chroma, option_mpm_candidates, option_drop64;
-static int option_work_limit, option_ts_trial;
+static int option_work_limit, option_ts_trial, option_work_budget;
+
+/* The job's JOB_WORK_BUDGET, which the model's work limit plans against */
+void jr_tb_model_work_budget(int budget)
+{
+    option_work_budget = budget;
+}
 
 void jr_tb_model_options(int same_depth, int split_chroma, int mpm_candidates, int drop64,
                          int work_limit, int ts_trial)
@@ -297,6 +303,7 @@ int jr_tb_model_run(int slot, int qp, int qg_depth, int slice_ctus, int deblock_
     job.mpm_candidates = option_mpm_candidates;
     job.drop64 = option_drop64;
     job.work_limit = option_work_limit;
+    job.work_budget = option_work_budget;
     job.ts_trial = option_ts_trial;
     if (jr_model_check(&job) != 0) {
         printf("the model refuses the job\n");
@@ -383,6 +390,22 @@ int jr_tb_model_reuse(int slot, int ctu)
             found = reuse;
     }
     return found;
+}
+
+/* The work plan of CTU ctu in the model's work report: 0, or -1 when it has none */
+int jr_tb_model_plan(int slot, int ctu, int *plan, int *steps, int *removed)
+{
+    model_slot *model = &models[slot % SLOTS];
+    if (!model->valid)
+        return -1;
+    for (int i = 0; i < model->work_count; i++) {
+        int address;
+        const char *fields = strstr(model->work_lines[i], " plan ");
+        if (sscanf(model->work_lines[i], "ctu %d", &address) == 1 && address == ctu && fields &&
+            sscanf(fields, " plan %d steps %d removed %d", plan, steps, removed) == 3)
+            return 0;
+    }
+    return -1;
 }
 
 /* The model's decision-pass work of one CTU, as its work report has it */

@@ -195,7 +195,7 @@ package jr_tb_pkg;
          ) : 0) | ((32'(job.cb_offset) & 32'h1F) << jr_tb_reg("JR_CODING_CB_OFFSET_SHIFT"
          )) | ((32'(job.cr_offset) & 32'h1F) << jr_tb_reg("JR_CODING_CR_OFFSET_SHIFT"
          )) | (32'(job.quant_offset) << jr_tb_reg("JR_CODING_QOFFSET_SHIFT")));
-      // The work limit is left wide open, because the model has none yet
+      // The work limit is left wide open, because the decision does not apply the plan yet
       wr(jr_tb_reg("JR_REG_JOB_WORK_BUDGET"), work_budget);
       wr(jr_tb_reg("JR_REG_JOB_UNIT_EN"), jr_tb_reg("JR_UNIT_EN_ALL"));
     endtask

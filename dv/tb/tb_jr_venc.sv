@@ -74,6 +74,14 @@ module tb_jr_venc;
     input int slot,
     input int ctu
   );
+  import "DPI-C" function int jr_tb_model_plan(
+    input int slot,
+    input int ctu,
+    output int plan,
+    output int steps,
+    output int removed
+  );
+  import "DPI-C" function void jr_tb_model_work_budget(input int budget);
   import "DPI-C" function string jr_tb_model_record(
     input int slot,
     input int index
@@ -371,8 +379,29 @@ module tb_jr_venc;
     RESULT_ABORTED = jr_tb_reg("JR_RESULT_ABORTED");
   endfunction
 
+  // Work plan of each CTU (planned cycles, steps, removed cycles), held by stage 2 while
+  // the CTU is handed on. A frame's first CTU clears what its tag held.
+  int plan_seen[int][3];
+
+  always @(posedge clk) begin
+    if (u_dut.s2_desc_valid && u_dut.s2_desc_ready && !u_dut.s2_desc.pass1) begin
+      int tag = int'(u_dut.s2_desc.tag);
+      if (u_dut.s2_desc.addr == 0) begin
+        int keys[$];
+        foreach (plan_seen[k]) if (k / 8192 == tag) keys.push_back(k);
+        foreach (keys[i]) plan_seen.delete(keys[i]);
+      end
+      plan_seen[tag*8192+int'(u_dut.s2_desc.addr)] = '{
+          int'(u_dut.u_rdo.u_plan.o_last_cycles),
+          int'(u_dut.u_rdo.u_plan.o_last_steps),
+          int'(u_dut.u_rdo.u_plan.o_last_removed)
+      };
+    end
+  end
+
   // Results
   bit stage2_target;
+  bit model_work_limit;
   string test_name;
   string out_dir;
   string cases_dir;
@@ -785,6 +814,7 @@ module tb_jr_venc;
         check(reuse == jr_tb_model_reuse(job.slot, addr), $sformatf(
               "%s: CTU %0d reuse saved %0d blocks, model %0d", job.name, addr, reuse,
               jr_tb_model_reuse(job.slot, addr)));
+      if (model_ok) check_plan(job, addr, k, cycles[3]);
       if (cycles[0] < 0 || cycles[1] < 0 || cycles[2] < 0 || cycles[3] < 0 || cycles[4] < 0 ||
           coder < 0)
         unmeasured++;
@@ -797,6 +827,13 @@ module tb_jr_venc;
     if (model_ok)
       for (int addr = 0; addr < ctus; addr++)
         $fdisplay(report, "  model work %s", jr_tb_model_work(job.slot, addr));
+    for (int addr = 0; addr < ctus; addr++) begin
+      int k = tag * 8192 + addr;
+      if (plan_seen.exists(k))
+        $fdisplay(report, "  rtl work ctu %0d plan %0d steps %0d removed %0d", addr,
+                  plan_seen[k][0], plan_seen[k][1], plan_seen[k][2]);
+      else $fdisplay(report, "  rtl work ctu %0d none", addr);
+    end
 
     // Cycle targets are measured on every CTU. Only the cycle-target test fails on a miss,
     // so that the functional checks of the other tests keep failing on their own.
@@ -811,6 +848,32 @@ module tb_jr_venc;
   // SAO parameters seen at the observation point against the model's, CTU by CTU, and
   // the decision delay of every CTU against D_max
   localparam int SAO_DELAY_MAX = 1200;
+
+  // The RTL's work plan of one CTU against the model's. Without the model's work limit its
+  // plan takes no step, so only the full plan (planned plus removed cycles) can be compared.
+  // A CTU whose plan ends at or below the budget, and at or below the default budget, must
+  // finish within the stage-2 target.
+  task automatic check_plan(job_t job, int addr, int k, longint stage2_cycles);
+    int plan, steps, removed;
+    int budget = (host.work_budget == 0) ? 6336 : int'(host.work_budget);
+    int seen[3] = plan_seen.exists(k) ? plan_seen[k] : '{-1, -1, -1};
+    if (jr_tb_model_plan(job.slot, addr, plan, steps, removed) != 0) begin
+      check(1'b0, $sformatf("%s: CTU %0d has no work line in the model", job.name, addr));
+      return;
+    end
+    if (model_work_limit)
+      check(seen[0] == plan && seen[1] == steps && seen[2] == removed, $sformatf(
+            "%s: CTU %0d plans %0d cycles in %0d steps removing %0d, model %0d in %0d removing %0d",
+            job.name, addr, seen[0], seen[1], seen[2], plan, steps, removed));
+    else
+      check(seen[0] + seen[2] == plan && seen[0] >= 0, $sformatf(
+            "%s: CTU %0d plans %0d cycles before its steps, model %0d", job.name, addr,
+            seen[0] + seen[2], plan));
+    if (seen[0] >= 0 && seen[0] <= budget && seen[0] <= 6336)
+      check(stage2_cycles >= 0 && stage2_cycles <= 6400, $sformatf(
+            "%s: CTU %0d takes %0d stage-2 cycles with a plan of %0d, target 6400", job.name,
+            addr, stage2_cycles, seen[0]));
+  endtask
 
   task automatic check_sao(job_t job, int tag);
     int model_count = jr_tb_model_sao_count(job.slot);
@@ -962,6 +1025,7 @@ module tb_jr_venc;
       void'($value$plusargs("work_limit=%d", work_limit));
       void'($value$plusargs("ts_trial=%d", ts_trial));
       jr_tb_model_options(same_depth, split_chroma, mpm_candidates, drop64, work_limit, ts_trial);
+      model_work_limit = work_limit != 0;
     end
     stage2_target = $test$plusargs("stage2_target");
     test_name = (name == "frame" || name == "decision" || name == "config" || name == "rc" ||
@@ -971,6 +1035,7 @@ module tb_jr_venc;
     if ($value$plusargs("sizes=%s", sizes_path)) sizes = $fopen(sizes_path, "w");
     load_register_map();
     host = new(u_apb);
+    jr_tb_model_work_budget(int'(host.work_budget));
     $display("test %s, seed %0d, build BIT_DEPTH %0d MAX_PIC_WIDTH %0d RDO_CAND %0d", test_name,
              seed, BIT_DEPTH, MAX_PIC_WIDTH, RDO_CAND);
 
