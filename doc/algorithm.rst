@@ -466,7 +466,7 @@ The model counts per CTU what the stop and the 64x64 reuse save and what the dro
 Work limit
 ~~~~~~~~~~
 
-The work limit is planned once per CTU, when stage 2 accepts it and before any of its work is issued. The plan uses only data that is known at that point: the build's RDO_CAND, the CTU's picture-edge geometry, the rough candidate lists of its 32x32 and 64x64 PUs, its QG QPs and the job's transform-skip and rough-only flags. It never looks at issue order, latencies, memory stalls or how far the coder has run, so the model computes the same plan and the decision is the same under every memory seed. Early termination does not enter the plan. Every candidate is counted at its full count.
+The work limit is planned once per CTU, when stage 2 accepts it and before any of its work is issued. The plan uses only data that is known at that point: the build's RDO_CAND, the CTU's picture-edge geometry, the rough candidate lists of its 32x32 and 64x64 PUs, its QG QPs and the job's transform-skip and rough-only flags. It never looks at issue order, latencies, memory stalls or how far the coder has run, so the model computes the same plan and the decision is the same under every memory seed. Early termination does not enter the plan. Every candidate is counted at its full count. The block plans each CTU exactly as the model does, with the same constant ``C``, and the testbench compares the plan of every CTU with the model's.
 
 The plan charges ``W = D + C``, where ``D`` is the datapath's issue cycles (one cycle per 4x4 block) and ``C`` the schedule's worst-case stall and tail cycles. ``D`` is the sum of these terms, each over the blocks inside the W8 x H8 picture:
 

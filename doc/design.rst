@@ -87,6 +87,17 @@ The stage makes two passes over a CTU that share the datapath.
 
 The top line is written only from a committed CTU, and the above-left corner samples are held in registers, because the next CTU still reads them.
 
+Work limit
+~~~~~~~~~~
+
+jr_rdo_plan plans the work limit of a CTU when jr_rdo accepts it, while the stage waits for the CTU's context snapshot. It reads the rough lists of the four 32x32 PUs and the 64x64 PU (PUs 336 to 340) through the candidate RAM's read port, five reads on consecutive cycles, and then charges ``W`` as the Work limit section of the algorithm document gives it, once at every candidate's full count and once after each drop step. The first that fits ``JOB_WORK_BUDGET`` (0 selects 6,336) becomes the plan (``work_plan_t``), which holds how many candidates each PU keeps and whether the 64x64 candidates that a quadrant does not share are dropped. The decision pass starts only once the plan is ready, so the read port is never shared with the issue side or the walker. A rough-only CTU skips the reads and gets the full plan at once.
+
+The plan takes 12 cycles from acceptance: five reads, one to capture the last list, five pipeline stages (the 64x64 candidates shared per quadrant and the areas of each level, the unshared counts and the fixed part, ``W`` per step, the comparisons with the budget, the choice), and one to raise ``o_ready``. No stage has more than a 16-bit three-input add or a compare, and the products are of 4-bit terms or by constants.
+
+The chain constant ``C`` is the parameter ``CHAIN_CYCLES`` of jr_rdo_plan. It must equal ``WORK_CHAIN_CYCLES`` of the reference model, and both change together when the schedule's worst-case chain changes. For example, with ``CHAIN_CYCLES`` at 4,111 a full 64x64 CTU in the default build at RDO_CAND 3, with no transform skip and every 64x64 candidate shared, plans ``W = 4,111 + 16 x 64 + 3 x 1,024 = 8,207`` cycles. Against the default budget the first step gives 7,183, the second leaves it there, and the third gives 6,159, so the CTU keeps one candidate per PU.
+
+The planned cycles, the steps and the cycles they removed are copied at the CTU's commit into ``o_last_cycles``, ``o_last_steps`` and ``o_last_removed``, which the testbench reads while the CTU is handed to the loop filter.
+
 Transform path
 ~~~~~~~~~~~~~~
 

@@ -240,6 +240,8 @@ All counts are in 4x4 luma blocks of the decision pass and count what the model 
    * - ``M``
      - the planned cycles that those steps removed
 
+The testbench prints the block's own plan of each CTU under the same names, as ``rtl work ctu ADDR plan P steps K removed M``, and compares it with these fields.
+
 The stop count belongs to the model's issue order. An RTL that issues in another order stops at the same points but may learn the best cost of a PU at another time, so its own count can differ, and it is not compared. Rough-only and exhaustive jobs write zeros.
 
 Rough candidates
