@@ -46,7 +46,7 @@ module jr_rdo_plan
   localparam int BUDGET_DEFAULT = 6336;
   localparam int LISTS = 5;
   localparam int CALC_STAGES = 5;
-  localparam int TWO = (RDO_CAND < 2) ? RDO_CAND : 2;
+  localparam int KEEP_STEP1 = (RDO_CAND < 2) ? RDO_CAND : 2;
   localparam logic [PU_IDX_W-1:0] PU_32_FIRST = PU_IDX_W'(336);
 
   typedef enum logic [1:0] {
@@ -141,7 +141,7 @@ module jr_rdo_plan
         for (int j = 0; j < RDO_CAND; j++) begin
           if (!qp_differs[q] && lists_r[q][j] == lists_r[4][k]) begin
             shared_full_r[q][k] <= 1'b1;
-            if (j < TWO) shared_two_r[q][k] <= 1'b1;
+            if (j < KEEP_STEP1) shared_two_r[q][k] <= 1'b1;
           end
         end
       end
@@ -173,7 +173,7 @@ module jr_rdo_plan
 
   always_ff @(posedge i_clk) begin
     unshared_full_r <= whole64_r ? unshared_count(shared_full_r, RDO_CAND) : '0;
-    unshared_two_r <= whole64_r ? unshared_count(shared_two_r, TWO) : '0;
+    unshared_two_r <= whole64_r ? unshared_count(shared_two_r, KEEP_STEP1) : '0;
     level_blocks_r <= 11'(area8_r) * 11'd8 + 11'(area16_r) * 11'd16 + 11'(area32_r) * 11'd64;
     base_r <= PLAN_W'(CHAIN_CYCLES) + PLAN_W'(area8_r) * PLAN_W'(i_ts_en ? 20 : 16);
   end
@@ -187,8 +187,8 @@ module jr_rdo_plan
   always_ff @(posedge i_clk) begin
     full_r <= base_r + PLAN_W'(level_blocks_r) * PLAN_W'(RDO_CAND) +
         (PLAN_W'(unshared_full_r) << 6);
-    rank_two_r <= base_r + PLAN_W'(level_blocks_r) * PLAN_W'(TWO) + (PLAN_W'(unshared_two_r) << 6);
-    shared_only_r <= base_r + PLAN_W'(level_blocks_r) * PLAN_W'(TWO);
+    rank_two_r <= base_r + PLAN_W'(level_blocks_r) * PLAN_W'(KEEP_STEP1) + (PLAN_W'(unshared_two_r) << 6);
+    shared_only_r <= base_r + PLAN_W'(level_blocks_r) * PLAN_W'(KEEP_STEP1);
     rank_one_r <= base_r + PLAN_W'(level_blocks_r);
   end
 
@@ -232,10 +232,10 @@ module jr_rdo_plan
       plan_removed_r <= '0;
       o_plan         <= '{cand_keep: 3'(RDO_CAND), drop64_unshared: 1'b0};
     end else if (state_r == P_CALC && calc_r == 3'(CALC_STAGES)) begin
-      steps_r                <= steps;
-      cycles_r               <= planned_r[steps];
-      plan_removed_r         <= removed_r[steps];
-      o_plan.cand_keep       <= (steps == 2'd3) ? 3'd1 : (steps == 2'd0) ? 3'(RDO_CAND) : 3'(TWO);
+      steps_r <= steps;
+      cycles_r <= planned_r[steps];
+      plan_removed_r <= removed_r[steps];
+      o_plan.cand_keep <= (steps == 2'd3) ? 3'd1 : (steps == 2'd0) ? 3'(RDO_CAND) : 3'(KEEP_STEP1);
       o_plan.drop64_unshared <= (steps >= 2'd2);
     end else if (i_start && !i_decided) begin
       steps_r        <= '0;
