@@ -93,6 +93,24 @@ module rdo_plan_bench
     end
   end
 
+  // Cycles from the start to the plan, counting the start's own cycle
+  localparam int PLAN_CYCLES = 12;
+  bit counting = 1'b0;
+  int count = 0;
+  int latency = 0;
+
+  always @(posedge i_clk) begin
+    if (start) begin
+      counting <= 1'b1;
+      count    <= 1;
+    end else if (counting && !ready) begin
+      count <= count + 1;
+    end else if (counting) begin
+      counting <= 1'b0;
+      latency  <= count;
+    end
+  end
+
   function automatic void check(bit ok, string what);
     if (ok) o_passed++;
     else begin
@@ -198,6 +216,8 @@ module rdo_plan_bench
     @(posedge i_clk);
     commit <= 1'b0;
     @(posedge i_clk);
+    check(latency == (decided ? PLAN_CYCLES : 1), $sformatf(
+          "case %0d: plan ready %0d cycles after the start", index, latency));
     check(int'(last_cycles) == cycles && int'(last_steps) == steps && int'(last_removed) == removed,
           $sformatf(
           "case %0d: lim8 %0dx%0d ts %0d budget %0d: plan %0d steps %0d removed %0d, model %0d %0d %0d",
