@@ -851,8 +851,9 @@ module tb_jr_venc;
 
   // The RTL's work plan of one CTU against the model's. Without the model's work limit its
   // plan takes no step, so only the full plan (planned plus removed cycles) can be compared.
-  // A CTU whose plan ends at or below the budget, and at or below the default budget, must
-  // finish within the stage-2 target.
+  // When the job's budget is at most the default, a CTU whose plan ends at or below it must
+  // finish within the stage-2 target. A wider budget bounds nothing, because a plan above
+  // 6,336 cycles can fit it.
   task automatic check_plan(job_t job, int addr, int k, longint stage2_cycles);
     int plan, steps, removed;
     int budget = (host.work_budget == 0) ? 6336 : int'(host.work_budget);
@@ -869,7 +870,7 @@ module tb_jr_venc;
       check(seen[0] + seen[2] == plan && seen[0] >= 0, $sformatf(
             "%s: CTU %0d plans %0d cycles before its steps, model %0d", job.name, addr,
             seen[0] + seen[2], plan));
-    if (seen[0] >= 0 && seen[0] <= budget && seen[0] <= 6336)
+    if (seen[0] >= 0 && seen[0] <= budget && budget <= 6336)
       check(stage2_cycles >= 0 && stage2_cycles <= 6400, $sformatf(
             "%s: CTU %0d takes %0d stage-2 cycles with a plan of %0d, target 6400", job.name,
             addr, stage2_cycles, seen[0]));
