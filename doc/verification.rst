@@ -86,7 +86,7 @@ A stage starts CTU k when the descriptor of k has been handed to it and it has p
      -
      - at most 6,400
 
-When a CTU finds the rough decision idle (the first CTU of a frame, or after the stage waited for input, or waited more than 32 cycles for its previous output to be taken), its rough figure is the latency from the handover, and it is reported with a ``*`` and without the 4,096 target, only with the 6,400 limit. Back to back, the figure is the initiation interval and must be 4,096 cycles. Every CTU's figures go into ``build/tb/report-<test>.txt`` with its bits and bins and the datapath blocks that the 64x64 reuse saved it (``reuse``, 64 for every 64x64 candidate that a quadrant shares with its 32x32 list, 0 for a rough-only CTU), which must equal ``reuse64`` in the model's work report, and a CTU that misses a target is marked ``MISS`` there and counts as a failure of the test. The work plan that stage 2 made for each CTU (planned cycles, steps and removed cycles) is read from jr_rdo_plan when the CTU is handed to the loop filter. When the model runs with ``+work_limit=1`` and the budget of the job (``+work_budget=N``, the largest value by default), the three figures must equal the model's. Without it the model takes no step, so only the plan before any step (planned plus removed cycles) is compared. When the job's budget is at most the default of 6,336, every CTU whose plan ends at or below it must take at most 6,400 stage-2 cycles, in every test. The wide-open budget of the other tests bounds nothing, so there the check does not apply. ``test-top-decision-budget`` runs the 200x120 decision case at the default budget with the model's work limit, and it fails until the decision pass applies the plan. The loop filter's figure runs from the CTU's handoff to the cycle in which ``lf_ctu_done`` names it, so it includes the SAO decision and the write-back with any AXI stalls. The stage-3 figure of the architecture, from the loop filter's start to the coder's last bin of the CTU, is not formed yet.
+When a CTU finds the rough decision idle (the first CTU of a frame, or after the stage waited for input, or waited more than 32 cycles for its previous output to be taken), its rough figure is the latency from the handover, and it is reported with a ``*`` and without the 4,096 target, only with the 6,400 limit. Back to back, the figure is the initiation interval and must be 4,096 cycles. Every CTU's figures go into ``build/tb/report-<test>.txt`` with its bits and bins and the datapath blocks that the 64x64 reuse saved it (``reuse``, 64 for every 64x64 candidate that a quadrant shares with its 32x32 list, 0 for a rough-only CTU), which must equal ``reuse64`` in the model's work report, and a CTU that misses a target is marked ``MISS`` there and counts as a failure of the test. The work plan that stage 2 made for each CTU (planned cycles, steps and removed cycles) is read from jr_rdo_plan when the CTU is handed to the loop filter. When the model runs with ``+work_limit=1`` and the budget of the job (``+work_budget=N``, the largest value by default), the three figures must equal the model's. Without it the model takes no step, so only the plan before any step (planned plus removed cycles) is compared. When the job's budget is at most the default of 6,336, every CTU whose plan ends at or below it must take at most 6,400 stage-2 cycles, in every test. The wide-open budget of the other tests bounds nothing, so there the check does not apply. ``test-top-decision-budget`` runs the 200x120 decision case at the default budget with the model's work limit, and it fails until the decision pass applies the plan and the stage finishes within its plan. With the interleaved issue side that applies the plan, the test's streams, records and plans equal the model's, and its full CTUs still take 8,256 to 10,597 stage-2 cycles against plans of at most 6,159. The loop filter's figure runs from the CTU's handoff to the cycle in which ``lf_ctu_done`` names it, so it includes the SAO decision and the write-back with any AXI stalls. The stage-3 figure of the architecture, from the loop filter's start to the coder's last bin of the CTU, is not formed yet.
 
 Tests
 -----
