@@ -264,6 +264,8 @@ All counts are in 4x4 luma blocks of the decision pass and count what the model 
 
 The allowance fields are computed for every job, and the drops and minimal CTUs happen only with ``--bit-allowance 1`` or ``--coder-allowance 1``, so the stream of a job without them is the one the RTL codes today. ``A`` never passes ``U`` in any job, which ``make test-model`` checks.
 
+The testbench prints the block's own plan of each CTU under the same names, as ``rtl work ctu ADDR plan P steps K removed M``, and compares it with these fields.
+
 The stop count belongs to the model's issue order. An RTL that issues in another order stops at the same points but may learn the best cost of a PU at another time, so its own count can differ, and it is not compared. Rough-only and exhaustive jobs write zeros.
 
 Rough candidates
