@@ -98,7 +98,7 @@ jr_rdo_plan plans the work limit of a CTU when jr_rdo accepts it, while the stag
 
 The plan takes 12 cycles from acceptance: five reads, one to capture the last list, five pipeline stages (the 64x64 candidates shared per quadrant and the areas of each level, the unshared counts and the fixed part, ``W`` per step, the comparisons with the budget, the choice), and one to raise ``o_ready``. No stage has more than a 16-bit three-input add or a compare, and the products are of 4-bit terms or by constants.
 
-The chain constant ``C`` is the parameter ``CHAIN_CYCLES`` of jr_rdo_plan. It must equal ``WORK_CHAIN_CYCLES`` of the reference model, and both change together when the schedule's worst-case chain changes. For example, with ``CHAIN_CYCLES`` at 4,111 a full 64x64 CTU in the default build at RDO_CAND 3, with no transform skip and every 64x64 candidate shared, plans ``W = 4,111 + 16 x 64 + 3 x 1,024 = 8,207`` cycles. Against the default budget the first step gives 7,183, the second leaves it there, and the third gives 6,159, so the CTU keeps one candidate per PU.
+The chain constant ``C`` is the parameter ``CHAIN_CYCLES`` of jr_rdo_plan. It must equal ``WORK_CHAIN_CYCLES`` of the reference model, and both change together when the schedule's worst-case chain changes. For example, with ``CHAIN_CYCLES`` at 6,392 (the decision schedule's worst case on today's datapath) a full 64x64 CTU in the default build at RDO_CAND 3, with no transform skip and every 64x64 candidate shared, plans ``W = 6,392 + 16 x 64 + 3 x 1,024 = 10,488`` cycles. Against the default budget the first step gives 9,464, the second leaves it there, and the third gives 8,440, which still passes the budget, so the CTU keeps one candidate per PU and its cycles are not bounded by the plan.
 
 The planned cycles, the steps and the cycles they removed are copied at the CTU's commit into ``o_last_cycles``, ``o_last_steps`` and ``o_last_removed``, which the testbench reads while the CTU is handed to the loop filter.
 

@@ -331,7 +331,7 @@ Fields
      - Sign hiding, transform skip, rough-only decision, signed chroma QP offsets, quantizer rounding offset.
    * - JOB_WORK_BUDGET
      - budget
-     - 12:0
+     - 15:0
      - RW
      - 0
      - Stage-2 work limit.

@@ -7,7 +7,7 @@ enum { MAX_LIST = MAX_CANDIDATES + 3, LEVELS = 4 };
 
 /* Work limit: the schedule's worst-case chain cycles with today's TU latencies, and the
    budget that a JOB_WORK_BUDGET of 0 selects */
-enum { WORK_CHAIN_CYCLES = 4111, WORK_BUDGET_DEFAULT = 6336 };
+enum { WORK_CHAIN_CYCLES = 6392, WORK_BUDGET_DEFAULT = 6336 };
 
 typedef struct luma_trial {
     uint64_t sse;

@@ -150,7 +150,7 @@ package jr_pkg;
     logic                   ts_en;
     logic                   rough_only;
     logic [8:0]             quant_offset;
-    logic [12:0]            work_budget;
+    logic [15:0]            work_budget;
     logic [NUM_UNITS-1:0]   unit_en;
   } jr_cfg_t;
 

@@ -10,7 +10,7 @@ module jr_rdo_plan
 #(
     parameter int RDO_CAND = 3,
     // Worst-case chain cycles of the decision schedule, the model's WORK_CHAIN_CYCLES
-    parameter int CHAIN_CYCLES = 4111,
+    parameter int CHAIN_CYCLES = 6392,
     parameter int PLAN_W = 16
 ) (
     input logic i_clk,
@@ -18,7 +18,7 @@ module jr_rdo_plan
 
     // Job and CTU setup
     input logic                            i_frame_start,
-    input logic [          12:0]           i_budget,
+    input logic [          15:0]           i_budget,
     input logic                            i_start,
     input logic                            i_decided,
     input logic                            i_ts_en,

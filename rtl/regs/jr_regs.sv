@@ -93,7 +93,7 @@ module jr_regs
 
   localparam logic [NUM_JOB_REGS-1:0][31:0] JOB_MASK = {
     32'h0000_07FF,  // UNIT_EN
-    32'h0000_1FFF,  // WORK_BUDGET
+    32'h0000_FFFF,  // WORK_BUDGET
     32'hFF9F_1F07,  // CODING
     32'h0003_0FF1,  // LF
     32'hFFFF_0FFF,  // SLICE
@@ -400,7 +400,7 @@ module jr_regs
     staged_cfg.cb_qp_offset     = job_r[J_CODING][12:8];
     staged_cfg.cr_qp_offset     = job_r[J_CODING][20:16];
     staged_cfg.quant_offset     = job_r[J_CODING][31:23];
-    staged_cfg.work_budget      = job_r[J_WORK_BUDGET][12:0];
+    staged_cfg.work_budget      = job_r[J_WORK_BUDGET][15:0];
     staged_cfg.unit_en          = job_r[J_UNIT_EN][NUM_UNITS-1:0];
   end
 

@@ -141,7 +141,7 @@
 #define JR_CODING_QOFFSET_MASK      0xFF800000u
 
 /* JOB_WORK_BUDGET fields */
-#define JR_WORK_BUDGET_MASK         0x00001FFFu
+#define JR_WORK_BUDGET_MASK         0x0000FFFFu
 
 /* JOB_UNIT_EN: one bit per unit, in jr_pkg's unit order */
 #define JR_UNIT_EN_ALL              0x000007FFu
