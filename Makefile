@@ -15,16 +15,19 @@ b8w4096c3_PARAMS  := 8 4096 3
 build_gparams = -GBIT_DEPTH=$(word 1,$($(1)_PARAMS)) -GMAX_PIC_WIDTH=$(word 2,$($(1)_PARAMS)) -GRDO_CAND=$(word 3,$($(1)_PARAMS))
 
 VLT_WARN := -Wall -Wno-DECLFILENAME
-VLT_SIM := --binary --timing --assert -j 2 -O2 -CFLAGS "-O2 -std=c++17" -Wno-fatal -Wno-lint -Wno-style
+# Every simulation build counts line, branch and cover-point coverage
+COVERAGE_VFLAGS := --coverage-line --coverage-user
+VLT_SIM := --binary --timing --assert -j 2 -O2 -CFLAGS "-O2 -std=c++17" -Wno-fatal -Wno-lint -Wno-style \
+           $(COVERAGE_VFLAGS)
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all ci lint test elab clean mutants
+.PHONY: all ci lint test elab clean mutants coverage ci-coverage
 
 all: lint test elab
 
-# The continuous-integration command
-ci: lint elab formal mutants test
+# The continuous-integration command. Coverage reads what the tests left, so it runs last.
+ci: lint elab formal mutants test ci-coverage
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -48,6 +51,23 @@ UNIT_MODEL_FLAGS = -CFLAGS -I$(CURDIR)/dv/model -LDFLAGS "$(CURDIR)/$(MODEL_BUIL
 UNIT_VFLAGS_xfm = $(UNIT_MODEL_FLAGS)
 UNIT_VFLAGS_rc = $(UNIT_MODEL_FLAGS)
 test-unit-xfm test-unit-rc: model
+
+# Coverage merged over every unit and top-level test that has run
+COVERAGE_DIR := $(BUILD)/coverage
+coverage:
+	@mkdir -p $(COVERAGE_DIR)
+	@data="$$(ls $(BUILD)/tb/*/*/coverage.dat $(BUILD)/unit/*/coverage.dat 2>/dev/null)"; \
+	if [ -z "$$data" ]; then echo "coverage: no coverage data, run make test first"; exit 1; fi; \
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$data && \
+	verilator_coverage --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat
+	python3 scripts/coverage.py --info $(COVERAGE_DIR)/merged.info --dat $(COVERAGE_DIR)/merged.dat \
+	  --waivers dv/coverage_waivers.txt --report $(COVERAGE_DIR)/report.txt
+
+# A coverage miss listed in dv/known_failures.txt is reported but does not fail the run
+ci-coverage:
+	@if $(MAKE) --no-print-directory coverage; then :; \
+	elif grep -qx coverage dv/known_failures.txt; then echo "known failure: coverage"; \
+	else exit 1; fi
 
 include tools/tools.mk
 -include dv/model/model.mk

@@ -206,6 +206,29 @@ Each test is a make target, and ``make test`` runs them all. Tests of the defaul
      - ``saorepeat`` 320x192 with the full decision at QP 32, in slices of seven CTUs. The RTL must merge up in the left CTU column, merge left in the first CTU row of a slice, and merge up into the first CTU of a slice that starts in mid-row.
      - Joint merges at the picture edge and at slice edges (review case 13)
 
+Coverage
+--------
+
+Every unit testbench is built with Verilator's line and cover-point counting, and the default top-level build (``b10w4096c3``) with cover-point counting. Each run writes its counts next to its results (``build/unit/<unit>/coverage.dat``, ``build/tb/<config>/<test>/coverage.dat``). ``make coverage`` merges what ``make test`` left, has the simulator's coverage tool write it as an lcov file, and reports per RTL file the lines and branches hit (``build/coverage/report.txt``). Lines and branches of the testbenches and the model are not counted. The check fails when lines or branches are under 90%, when a cover point was never hit, or when a waiver in ``dv/coverage_waivers.txt`` matches nothing. A waiver names a file and a line range and gives its reason.
+
+Line and branch counting in the top-level build takes its build about four times as long (51 against 13 CPU minutes for ``b10w4096c3``) and its runs about half as long again, so the CI run counts lines and branches in the unit tests only. ``make test TOP_COVERAGE_VFLAGS="--coverage-line --coverage-user"`` followed by ``make coverage`` adds the top-level tests.
+
+The cover points sit in ``jr_tb_cover.sv`` and watch the ports and the observation points:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Cover points
+   * - Registers and memory
+     - PSLVERR, a rising interrupt, an AXI read error and a write error, ARREADY and WREADY held low, a 16-beat read
+   * - Slices
+     - a slice start at the left edge below the first row, a slice start in mid-row, a first-pass CTU of a two-pass frame
+   * - Coding tree
+     - a minimal CTU, a 64x64 CU, an 8x8 2Nx2N CU, an NxN CU, a CU without residual, a negative and a positive cu_qp_delta, a chroma mode other than DM, a luma mode coded as rem_intra_luma_pred_mode, a transform-skip TB, a 32x32 TB, a vertical scan
+   * - SAO
+     - band offset, chroma edge offset, merge left, merge up, luma edge offset in each class without a merge
+
 Review cases
 ------------
 

@@ -42,7 +42,8 @@ def run_test(sim, out_dir, name, args, cases):
     report = test_dir / "enables.txt"
     report.unlink(missing_ok=True)
     command = [str(sim), "+seed=1", *args.split(), f"+out={test_dir}", f"+cases={cases}",
-               f"+report={test_dir}/report.txt", f"+clock_enable_report={report}"]
+               f"+report={test_dir}/report.txt", f"+clock_enable_report={report}",
+               f"+verilator+coverage+file+{test_dir}/coverage.dat"]
     with (test_dir / "sim.log").open("w") as log:
         status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode
     if status != 0:

@@ -1,8 +1,13 @@
-# Top-level testbench: one simulator build per shipped configuration, shared by its tests
+# Top-level testbench: one simulator build per shipped configuration, shared by its tests.
+# The default configuration counts the cover points. Line and branch counting in the whole
+# block takes the build about four times as long, so it is asked for with
+# TOP_COVERAGE_VFLAGS="--coverage-line --coverage-user".
+COVERAGE_BUILD := b10w4096c3
+TOP_COVERAGE_VFLAGS ?= --coverage-user
 TB_DIR := dv/tb
 TB_OUT := $(BUILD)/tb
 TB_SV := $(TB_DIR)/jr_tb_pkg.sv $(TB_DIR)/jr_tb_apb_if.sv $(TB_DIR)/jr_tb_axi_mem.sv $(TB_DIR)/jr_tb_monitor.sv \
-         $(TB_DIR)/jr_tb_sao_monitor.sv $(TB_DIR)/tb_jr_venc.sv
+         $(TB_DIR)/jr_tb_sao_monitor.sv $(TB_DIR)/jr_tb_cover.sv $(TB_DIR)/tb_jr_venc.sv
 TB_CSRC := $(TB_DIR)/jr_tb_dpi.c $(TB_DIR)/jr_tb_errors.cpp
 TB_DEPS := $(TB_SV) $(TB_CSRC) $(TB_DIR)/tb_jr_venc_tests.svh $(TB_DIR)/tb_jr_venc_rc_tests.svh \
            $(TB_DIR)/tb_jr_venc_jobs.svh \
@@ -27,7 +32,7 @@ tb-build-%:
 	@if [ ! -x $(TB_OUT)/$*/sim ] || [ -n "$$(find $(TB_DEPS) $(MODEL_BUILD)/libjr_model.a -newer $(TB_OUT)/$*/sim 2>/dev/null | head -1)" ]; then \
 	  echo "building the testbench for $*"; \
 	  rm -f $(TB_OUT)/$*/sim; \
-	  $(VERILATOR) $(TB_VFLAGS) $(call build_gparams,$*) -f rtl/jr_venc.f $(TB_SV) $(TB_CSRC) \
+	  $(VERILATOR) $(TB_VFLAGS) $(if $(filter $(COVERAGE_BUILD),$*),$(TOP_COVERAGE_VFLAGS)) $(call build_gparams,$*) -f rtl/jr_venc.f $(TB_SV) $(TB_CSRC) \
 	    -I$(TB_DIR) --top-module tb_jr_venc -Mdir $(TB_OUT)/$*/obj -o ../sim \
 	    >$(TB_OUT)/$*/build.log 2>&1 || { tail -40 $(TB_OUT)/$*/build.log; exit 1; }; \
 	fi
@@ -41,6 +46,7 @@ TOP_TESTS += test-top-$(1)
 test-top-$(1): tb-prepare-$(2)
 	@mkdir -p $(TB_OUT)/$(2)/$(1)
 	$(TB_OUT)/$(2)/sim +seed=$(or $(SEED),1) $(3) $(MODEL_PLUSARGS) +out=$(TB_OUT)/$(2)/$(1) \
+	  +verilator+coverage+file+$(TB_OUT)/$(2)/$(1)/coverage.dat \
 	  +cases=$(TB_CASES) +report=$(TB_OUT)/report-$(1).txt +verilator+error+limit+100000 \
 	  2>&1 | tee $(TB_OUT)/$(2)/$(1).log; exit $$$${PIPESTATUS[0]}
 endef
@@ -155,3 +161,10 @@ $(eval $(call top_test,jobs,b10w4096c3,+test=jobs +timeout=2000000))
 $(eval $(call top_test,abort-states,b10w4096c3,+test=abort-states +timeout=4000000))
 $(eval $(call top_test,irq,b10w4096c3,+test=irq +timeout=1000000))
 $(eval $(call top_test,unit-en,b10w4096c3,+test=unit-en +timeout=1500000))
+
+# Mandelbrot, noise and the largest testsrc2 picture in the other shipped builds
+OTHER_BUILDS := b8w1920c2 b10w1920c4 b8w4096c3
+$(foreach b,$(OTHER_BUILDS),$(eval $(call top_test,sao-frame-200x120-$(b),$(b),+test=frame +case=200x120 +sao=3 +timeout=1000000)))
+$(foreach b,$(OTHER_BUILDS),$(eval $(call top_test,sao-frame-416x240-$(b),$(b),+test=frame +case=416x240 +sao=3 +timeout=1500000)))
+$(foreach b,$(OTHER_BUILDS),$(eval $(call top_test,sao-frame-qp0-$(b),$(b),+test=frame +case=qp0 +sao=3)))
+$(foreach b,$(OTHER_BUILDS),$(eval $(call top_test,jobs-$(b),$(b),+test=jobs +timeout=2000000)))

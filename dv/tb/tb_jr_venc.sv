@@ -313,6 +313,35 @@ module tb_jr_venc;
       .i_sao      (u_dut.sao)
   );
 
+  jr_tb_cover u_cover (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_psel        (psel),
+      .i_penable     (penable),
+      .i_pready      (pready),
+      .i_pslverr     (pslverr),
+      .i_irq         (irq),
+      .i_arvalid     (arvalid),
+      .i_arready     (arready),
+      .i_arlen       (arlen),
+      .i_rvalid      (rvalid),
+      .i_rready      (rready),
+      .i_rresp       (rresp),
+      .i_wvalid      (wvalid),
+      .i_wready      (wready),
+      .i_bvalid      (bvalid),
+      .i_bready      (bready),
+      .i_bresp       (bresp),
+      .i_s2_valid    (u_dut.s2_desc_valid),
+      .i_s2_ready    (u_dut.s2_desc_ready),
+      .i_s2_desc     (u_dut.s2_desc),
+      .i_ring_wr_en  (u_dut.ring_wr_en),
+      .i_ring_wr_data(u_dut.ring_wr_data),
+      .i_sao_valid   (u_dut.sao_valid),
+      .i_sao_ready   (u_dut.sao_ready),
+      .i_sao         (u_dut.sao)
+  );
+
   // Register map from the software header
   int unsigned REG_ID, REG_BUILD, REG_CTRL, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE;
   int unsigned REG_JOB_PUSH, REG_JOB_REFUSE, REG_RESULT_BYTES, REG_RESULT_QP_SUM;
