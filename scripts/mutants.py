@@ -136,14 +136,58 @@ def draw(count):
 
 
 def run_one(row):
-    """Applies one fault to a copy of the tree and runs its test there. A kill is a failing test."""
+    """Applies one fault to a copy of the tree and runs its test there. A kill is a failing test.
+    A survivor listed with an equivalence proof is then compared with the design."""
     work = os.path.join("build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git", "*.hevc"))
     try:
-        return row["id"], apply_and_test(row, work)
+        outcome = apply_and_test(row, work)
+        proofs = equivalence_proofs()
+        if outcome == "survived" and row["id"] in proofs:
+            outcome = prove_equivalent(row, work, *proofs[row["id"]])
+        return row["id"], outcome
     finally:
         shutil.rmtree(work, ignore_errors=True)
+
+
+def equivalence_proofs():
+    """Survivors to prove equivalent: id, then the top module and the files it needs first."""
+    path = "dv/mutants/equivalence.txt"
+    if not os.path.exists(path):
+        return {}
+    proofs = {}
+    for line in open(path):
+        fields = line.split()
+        if fields and not fields[0].startswith("#"):
+            proofs[fields[0]] = (fields[1], fields[2:])
+    return proofs
+
+
+def prove_equivalent(row, work, top, needs):
+    """Runs an equivalence check of the faulty module against the design's own. Only a
+    proof is a pass, so an error or a time-out leaves the fault a survivor."""
+    here = os.getcwd()
+    sources = " ".join(os.path.join(here, path) for path in needs)
+    reads = {"gold": os.path.join(here, row["file"]), "gate": os.path.join(here, work, row["file"])}
+    script = []
+    for side, path in reads.items():
+        # Out-of-range constant indices are errors to the reader unless it is told to warn
+        script += [f"[{side}]", f"read_slang -DSYNTHESIS --compat vcs {sources} {path} --top {top}",
+                   f"prep -top {top}", "memory_map", "opt -fast", ""]
+    script += ["[strategy sat]", "use sat", "depth 5", ""]
+    proof_dir = os.path.join(here, "build", "mutants", row["id"] + "-equivalence")
+    shutil.rmtree(proof_dir, ignore_errors=True)
+    os.makedirs(proof_dir)
+    with open(os.path.join(proof_dir, "proof.eqy"), "w") as handle:
+        handle.write("\n".join(script))
+    try:
+        result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=proof_dir, capture_output=True,
+                                text=True, timeout=3600)
+    except subprocess.TimeoutExpired:
+        return "survived"
+    open(os.path.join(proof_dir, "eqy.log"), "w").write(result.stdout + result.stderr)
+    return "equivalent" if result.returncode == 0 else "survived"
 
 
 def apply_and_test(row, work):
@@ -160,7 +204,8 @@ def apply_and_test(row, work):
     open(target, "w").write("\n".join(lines))
     unit_build = os.path.join(work, "build", "unit", row["test"].replace("test-unit-", ""))
     try:
-        result = subprocess.run(["make", "-C", work, "--no-print-directory", row["test"], "BUILD=build"],
+        result = subprocess.run(["make", "-C", work, "--no-print-directory", row["test"], "BUILD=build",
+                                 "COVERAGE_VFLAGS="],
                                 capture_output=True, text=True, timeout=1800)
     except subprocess.TimeoutExpired:
         return "timeout"
@@ -191,11 +236,15 @@ def run(units):
     killed = 0
     failed = 0
     known = 0
+    equivalent = 0
     for row in rows:
         outcome = outcomes[row["id"]]
         note = ""
         if outcome == "killed":
             killed += 1
+        elif outcome == "equivalent":
+            equivalent += 1
+            note = " (proved equivalent to the design)"
         elif outcome in ("no build", "gone"):
             note = " (the row leaves the table)"
         elif row["id"] in listed:
@@ -204,7 +253,8 @@ def run(units):
         else:
             failed += 1
         print(f"mutant {row['id']} ({row['unit']}, {row['test']}): {outcome}{note}")
-    print(f"mutants: {killed} killed, {failed + known} survived, of which {known} are known survivors")
+    print(f"mutants: {killed} killed, {equivalent} proved equivalent, {failed + known} survived, "
+          f"of which {known} are known survivors")
     return 0 if failed == 0 else 1
 
 
