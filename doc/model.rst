@@ -68,6 +68,9 @@ Command line
    * - ``--slice-ctus``
      - CTUs per slice, 0 for one slice
      - 0
+   * - ``--slice-bytes``
+     - byte limit of a slice segment (``JOB_SLICE.BYTES``), 0 for none
+     - 0
    * - ``--deblock-disable``, ``--beta-offset-div2``, ``--tc-offset-div2``
      - deblocking control
      - 0, 0, 0
@@ -122,7 +125,7 @@ Command line
    * - ``--ts-trial``
      - transform-skip trial of 4x4 PUs when transform skip is enabled: 1 with the rough rank-1 candidate, 2 with every candidate
      - 0
-   * - ``--recon``, ``--records``, ``--candidates``, ``--sao``, ``--work``
+   * - ``--recon``, ``--records``, ``--candidates``, ``--sao``, ``--work``, ``--segments``
      - output files
      - none
 
@@ -144,7 +147,7 @@ Library
 
 Arrays of fixed size reach C as plain pointers. Open arrays (``[]``) would arrive as handles and need the simulator's accessor functions.
 
-It returns 0 on success, a negative value from -1 to -9 for a refused job, and -10 when an output does not fit its buffer.
+It returns 0 on success, a negative value from -1 to -9 for a refused job, and -10 when an output does not fit its buffer. The flat entry returns neither the segment list nor the oversize flag.
 
 Records
 -------
@@ -242,6 +245,34 @@ All counts are in 4x4 luma blocks of the decision pass and count what the model 
 
 The stop count belongs to the model's issue order. An RTL that issues in another order stops at the same points but may learn the best cost of a PU at another time, so its own count can differ, and it is not compared. Rough-only and exhaustive jobs write zeros.
 
+Slice segments
+--------------
+
+With ``--slice-bytes`` set, the PPS enables dependent slice segments and the model decides the breaks as the coder does. Before coding a CTU that is not the first of its slice, it adds the CTU's bound to the size of the segment so far, and when the sum passes the limit it codes ``end_of_slice_segment_flag`` 1 on the previous CTU, flushes, and starts a dependent segment at this CTU. The contexts carry on across the break, and availability does not change. Because of this, a CTU's ``end_of_slice_segment_flag`` is coded only once the next CTU has been reconstructed, and its size report to rate control follows it.
+
+The two sizes are counted in bytes as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - What it counts
+   * - Segment so far
+     - The NAL unit from its two-byte NAL header to the coder's last output byte, slice segment header included and start code excluded, with emulation prevention bytes. The coder's pending bits (the bits in its low register and any buffered bytes waiting for a carry) are added as ``ceil(3 * bits / 16)``.
+   * - CTU bound
+     - ``ceil(3 * (B + 18) / 16)`` plus the NAL header and slice segment header of a dependent segment. ``B`` counts every bin of the CTU's syntax, SAO included, with each regular bin at ``bits_q15[pStateIdx][1]`` of its adapted state rounded up to whole bits and each bypass bin at one bit. The 18 bits cover the terminating bin (7), the flush (3) and the trailing bits (8).
+
+The bound stands in for the CTU bound that the hard bit allowance computes, which the model does not have yet. When it has, the segment decision takes that bound. In the first pass of a two-pass frame the segment so far counts as 0 bytes, so a break falls only before a CTU whose bound passes the limit alone.
+
+A segment always holds at least one CTU, so a CTU whose bound passes the limit starts a segment of its own. Only such a segment can end over the limit, and it sets the result's oversize flag (``RESULT_FLAGS.OVERSIZE_SEG``). The segments file has one line per segment, with its address, CTU count and size as the stream has it (the NAL unit without its start code):
+
+.. code-block:: text
+
+   segment 0 address 0 ctus 1 bytes 4487 independent oversize
+   segment 1 address 1 ctus 3 bytes 734 dependent
+
+For example, noise at QP 22 codes every 64x64 CTU in more than 3,000 bytes, so with a limit of 1,400 bytes every CTU makes its own oversize segment. Mandelbrot 416x240 at QP 32 with the same limit splits into eight segments of 218 to 780 bytes, seven of them starting in mid-row. The bound is loose, because most regular bins are coded in their most probable state at a fraction of a bit.
+
 Rough candidates
 ----------------
 
@@ -323,13 +354,13 @@ The algorithm document leaves some details to the implementation. The model sett
 * The quantizer's ``qp`` is the component's QP with QpBdOffset added (``Qp'Y`` or ``Qp'C``), as in the scaling of H.265 clause 8.6.3.
 * The chroma deblocking index ``qPi`` is limited to 0 to 57 before the mapping of H.265 table 8-10, as for the residual's chroma QP. H.265 clause 8.7.2.5.5 states no limit, but common decoders apply it, and the two differ at QP 51 with a chroma QP offset above 6.
 * The SAO cost adds ``dD << 8`` and ``lambda * R`` in 64-bit arithmetic. The algorithm document bounds the sum to 40 bits, so the two agree.
-* The hard bit allowance is not modelled yet, so no CTU is coded at its reserve and the SAO decision runs on every CTU whose slice has an SAO flag set.
+* The hard bit allowance is not modelled yet, so no CTU is coded at its reserve and the SAO decision runs on every CTU whose slice has an SAO flag set. The segment decision uses the stand-in bound of Slice segments.
 
 Tests
 -----
 
 ``make sources`` writes the test pictures into ``build/cases/`` with ffmpeg's lavfi sources (testsrc2, mandelbrot and a 10-bit noise picture, in NV12 and P010). The sizes are 64x64, 72x40, 100x58, 200x120, 64x200 (one CTU wide), 416x56 (one CTU high), 416x240 (two frames of testsrc2) and 4096x128. ``dv/tests/cases/make_cases.py`` adds ten directed pictures of its own, in both formats: an almost flat picture (64x64 CUs, CUs without residual at QG starts), diagonal stripes that change direction every CTU (modes 11 to 25 at CTU starts), a 4x4 checkerboard, full-swing samples alternating every pixel (NxN CUs, the largest levels at QP 0, long escape codes), three SAO pictures, and three pictures for the stage-2 tests. ``saosteps`` (200x120) has flat CTUs near black and near white with 32x32 tiles 100 steps (10-bit) away, which the quantizer leaves as large flat errors, so at QP 32 the decision takes band positions at both ends and offsets at ``+omax`` and ``-omax``. ``saoedges`` (256x128) has square-wave stripes of one orientation per CTU column, which give every luma edge class at QP 27. ``saorepeat`` (320x192) repeats every CTU row in the row below and holds the same texture in its last two CTU columns. In slices of seven CTUs with the full decision at QP 32, merge-up then occurs in the left CTU column and below a slice start in mid-row, and merge-left in the first CTU row of a slice. The stage-2 pictures hold at QP 32 in NV12, with and without same-depth references and at RDO_CAND 3 and 4: ``pixels`` (128x64, the second CTU all NxN), ``ramps`` (128x64, every CU 8x8 2Nx2N) and ``cutoff`` (64x128, the second CTU splits into four 32x32 CUs, and a cut-off 64x64 sum would win, which the work report shows as ``truncated64 1``). Nothing generated is committed.
 
-``make test-model`` encodes every picture under fourteen jobs: full and rough-only decision, QP 0, 17, 22, 27, 32, 37 and 51, sign hiding, transform skip, one to three CTUs per slice, deblocking on and off with offsets, SAO flags on and off, chroma QP offsets, QG depths 0 to 2 with spread QG QPs (so ``cu_qp_delta`` takes nonzero values and the 64x64 candidates run at QG 0's QP), rounding offset 85, RDO_CAND 2 to 4, rate control in one and two passes, and the decision options (same-depth references with one added MPM and spread QG QPs, all four options with transform-skip trials on every candidate at RDO_CAND 4, and the work limit with the rank-1 transform-skip trial and spread QG QPs). Three more jobs take their SAO parameters from ``--sao-pattern`` (both components in slices of four CTUs, luma alone, chroma alone). SAO flags are on by default, so most jobs also run the SAO decision. The 4096x128 pictures run five of the seventeen jobs. Each stream is decoded with ``ffmpeg -i stream.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``), and the test fails when the decoder prints anything or its picture differs from the model's reconstruction in any byte. The small pictures also run the exhaustive decision. It also runs ``build/model/test_library``, which encodes four pictures in sequence and again in four concurrent threads and requires identical outputs, compares the flat entry with the structured one, checks rate control against the worked example of the algorithm document, and checks that a short buffer and a job with QP 52 are refused. One of the four threaded encodes runs rate control in two passes. The last line is ``N passed, M failed``.
+``make test-model`` encodes every picture under sixteen jobs: full and rough-only decision, QP 0, 17, 22, 27, 32, 37 and 51, sign hiding, transform skip, one to three CTUs per slice, deblocking on and off with offsets, SAO flags on and off, chroma QP offsets, QG depths 0 to 2 with spread QG QPs (so ``cu_qp_delta`` takes nonzero values and the 64x64 candidates run at QG 0's QP), rounding offset 85, RDO_CAND 2 to 4, rate control in one and two passes, and the decision options (same-depth references with one added MPM and spread QG QPs, all four options with transform-skip trials on every candidate at RDO_CAND 4, and the work limit with the rank-1 transform-skip trial and spread QG QPs). Two of the sixteen set a segment byte limit (900 bytes with slices of five CTUs, and 400 bytes under two-pass rate control), and there the test also fails when a segment of more than one CTU passes the limit or an oversize segment is not marked. Three more jobs take their SAO parameters from ``--sao-pattern`` (both components in slices of four CTUs, luma alone, chroma alone). SAO flags are on by default, so most jobs also run the SAO decision. The 4096x128 pictures run five of the nineteen jobs. Each stream is decoded with ``ffmpeg -i stream.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``), and the test fails when the decoder prints anything or its picture differs from the model's reconstruction in any byte. The small pictures also run the exhaustive decision. It also runs ``build/model/test_library``, which encodes four pictures in sequence and again in four concurrent threads and requires identical outputs, compares the flat entry with the structured one, checks rate control against the worked example of the algorithm document, and checks that a short buffer and a job with QP 52 are refused. One of the four threaded encodes runs rate control in two passes. The last line is ``N passed, M failed``.
 
 The decode check covers the stream syntax and every sample the model writes. It cannot show that a decision follows the algorithm document; that is shown only by the RTL matching the records.

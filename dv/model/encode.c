@@ -298,7 +298,7 @@ static void write_pps(encoder *enc)
 
     bits_ue(&bits, 0);
     bits_ue(&bits, 0);
-    bits_put(&bits, 0, 1);
+    bits_put(&bits, job->slice_bytes != 0, 1);
     bits_put(&bits, 0, 1);
     bits_put(&bits, 0, 3);
     bits_put(&bits, (uint32_t)job->sign_hiding, 1);
@@ -336,7 +336,7 @@ static void write_pps(encoder *enc)
     buffer_free(&bits.bytes);
 }
 
-static void write_slice_header(encoder *enc, bit_writer *bits, int address)
+static void write_slice_header(const encoder *enc, bit_writer *bits, int address, int dependent)
 {
     const jr_model_job *job = &enc->job;
     int address_bits = 0;
@@ -346,15 +346,108 @@ static void write_slice_header(encoder *enc, bit_writer *bits, int address)
     bits_put(bits, address == 0, 1);
     bits_put(bits, 0, 1);
     bits_ue(bits, 0);
-    if (address != 0)
+    if (address != 0) {
+        if (job->slice_bytes)
+            bits_put(bits, (uint32_t)dependent, 1);
         bits_put(bits, (uint32_t)address, address_bits);
-    bits_ue(bits, 2);
-    bits_put(bits, (uint32_t)job->sao_luma, 1);
-    bits_put(bits, (uint32_t)job->sao_chroma, 1);
-    bits_se(bits, 0);
-    if (job->sao_luma || job->sao_chroma || !job->deblock_disable)
-        bits_put(bits, 1, 1);
+    }
+    if (!dependent) {
+        bits_ue(bits, 2);
+        bits_put(bits, (uint32_t)job->sao_luma, 1);
+        bits_put(bits, (uint32_t)job->sao_chroma, 1);
+        bits_se(bits, 0);
+        if (job->sao_luma || job->sao_chroma || !job->deblock_disable)
+            bits_put(bits, 1, 1);
+    }
     bits_align_with_one(bits);
+}
+
+/* Byte-limited segments */
+static int dependent_header_bytes(const encoder *enc)
+{
+    bit_writer bits = {0};
+
+    write_slice_header(enc, &bits, enc->ctb_count - 1, 1);
+    int bytes = 2 + (int)bits.bytes.size;
+    buffer_free(&bits.bytes);
+    return bytes;
+}
+
+/* Stands in for the CTU bound of the bit allowance until the model has one: the CTU's
+   own bins at the largest cost of their adapted states, its end_of_slice_segment_flag,
+   the flush and trailing bits, all scaled by 3/2, plus a dependent segment's headers */
+static int ctu_bound_bytes(encoder *enc)
+{
+    uint8_t contexts[NUM_CTX];
+    cabac_coder scratch = {0};
+    bin_sink sink = {0};
+
+    memcpy(contexts, enc->contexts, NUM_CTX);
+    cabac_start(&scratch);
+    sink.coder = &scratch;
+    sink.contexts = contexts;
+    sink.estimate = SINK_BOUND;
+    code_ctu(enc, &sink);
+    buffer_free(&scratch.out);
+
+    uint64_t bits = (sink.bits_q15 >> 15) + 7 + 3 + 8;
+    return (int)((3 * bits + 15) / 16) + dependent_header_bytes(enc);
+}
+
+static size_t count_emulation(const byte_buffer *buffer, int *zeros)
+{
+    size_t inserted = 0;
+
+    for (size_t i = 0; i < buffer->size; i++) {
+        uint8_t byte = buffer->data[i];
+        if (*zeros >= 2 && byte <= 3) {
+            inserted++;
+            *zeros = 0;
+        }
+        *zeros = byte == 0 ? *zeros + 1 : 0;
+    }
+    return inserted;
+}
+
+/* The segment's NAL unit so far, from its NAL header to the coder's last output byte with
+   emulation prevention, plus the coder's pending bits scaled by 3/2 like a bound */
+static int segment_bytes(const encoder *enc, const bit_writer *slice)
+{
+    int zeros = 0;
+    size_t bytes = 2 + slice->bytes.size + enc->coder.out.size;
+
+    bytes += count_emulation(&slice->bytes, &zeros);
+    bytes += count_emulation(&enc->coder.out, &zeros);
+
+    uint64_t pending = cabac_shifts(&enc->coder) - 8 * (uint64_t)enc->coder.out.size;
+    return (int)(bytes + (3 * pending + 15) / 16);
+}
+
+static void start_segment(encoder *enc, bit_writer *slice, int address, int dependent)
+{
+    cabac_start(&enc->coder);
+    slice->bytes.size = 0;
+    slice->count = 0;
+    write_slice_header(enc, slice, address, dependent);
+    enc->segment_address = address;
+    enc->segment_ctus = 0;
+    enc->segment_dependent = dependent;
+}
+
+static void end_segment(encoder *enc, bit_writer *slice)
+{
+    size_t before = enc->stream.size;
+
+    cabac_flush(&enc->coder, slice);
+    write_nal(&enc->stream, 20, &slice->bytes);
+
+    int bytes = (int)(enc->stream.size - before) - 4;
+    int oversize = enc->job.slice_bytes && bytes > enc->job.slice_bytes;
+    enc->oversize_segment |= oversize;
+    buffer_printf(&enc->segment_report, "segment %d address %d ctus %d bytes %d %s%s\n",
+                  enc->segment_count++, enc->segment_address, enc->segment_ctus, bytes,
+                  enc->segment_dependent ? "dependent" : "independent",
+                  oversize ? " oversize" : "");
 }
 
 /* Records */
@@ -584,10 +677,25 @@ static void set_group_qps(encoder *enc)
     }
 }
 
+/* The end_of_slice_segment_flag of a CTU inside a slice waits for the next CTU, because a
+   byte-limited segment ends before the CTU whose bound no longer fits. */
+static void end_ctu(encoder *enc, bit_writer *slice, int address, uint64_t shifts, int last)
+{
+    cabac_terminate(&enc->coder, last);
+    /* A segment's last CTU also counts the 3 bits that the flush writes */
+    if (enc->rc)
+        ratectl_report(enc->rc, enc->rc->pass == 1, address,
+                       cabac_shifts(&enc->coder) - shifts + (last ? 3 : 0));
+    if (last)
+        end_segment(enc, slice);
+}
+
 static void encode_picture(encoder *enc)
 {
     bit_writer slice = {0};
     bin_sink sink = {0};
+    int open_address = -1;
+    uint64_t open_shifts = 0;
 
     write_vps(enc);
     write_sps(enc);
@@ -603,10 +711,7 @@ static void encode_picture(encoder *enc)
         enc->ctu_y = address / enc->ctb_columns;
         if (address == first) {
             contexts_init(enc->contexts, enc->job.qp);
-            cabac_start(&enc->coder);
-            slice.bytes.size = 0;
-            slice.count = 0;
-            write_slice_header(enc, &slice, address);
+            start_segment(enc, &slice, address, 0);
             enc->last_qpy = enc->job.qp;
         }
         if (enc->ctu_x == 0)
@@ -636,8 +741,22 @@ static void encode_picture(encoder *enc)
         reconstruct_ctu(enc);
         loop_filter_ctu(enc);
 
-        uint64_t shifts = cabac_shifts(&enc->coder);
+        /* Segment break before this CTU. A first pass writes no stream, so its segments
+           count as empty. */
+        if (open_address >= 0) {
+            int split = 0;
+            if (enc->job.slice_bytes) {
+                int size = enc->rc && enc->rc->pass == 1 ? 0 : segment_bytes(enc, &slice);
+                split = size + ctu_bound_bytes(enc) > enc->job.slice_bytes;
+            }
+            end_ctu(enc, &slice, open_address, open_shifts, split);
+            if (split)
+                start_segment(enc, &slice, address, 1);
+        }
+
+        open_shifts = cabac_shifts(&enc->coder);
         code_ctu(enc, &sink);
+        enc->segment_ctus++;
         memcpy(enc->snapshots[address], enc->contexts, NUM_CTX);
         record_ctu(enc);
         record_candidates(enc);
@@ -645,15 +764,12 @@ static void encode_picture(encoder *enc)
         record_work(enc);
 
         int last = address + 1 == enc->ctb_count || enc->slice_start[address + 1] == address + 1;
-        cabac_terminate(&enc->coder, last);
-        /* A segment's last CTU also counts the 3 bits that the flush writes */
-        if (enc->rc)
-            ratectl_report(enc->rc, enc->rc->pass == 1, address,
-                           cabac_shifts(&enc->coder) - shifts + (last ? 3 : 0));
         enc->qp_sum += (uint32_t)enc->qg_qp[0];
         if (last) {
-            cabac_flush(&enc->coder, &slice);
-            write_nal(&enc->stream, 20, &slice.bytes);
+            end_ctu(enc, &slice, address, open_shifts, 1);
+            open_address = -1;
+        } else {
+            open_address = address;
         }
         enc->rough_left = enc->rough;
     }
@@ -700,6 +816,8 @@ int jr_model_check(const jr_model_job *job)
         job->ts_trial < 0 || job->ts_trial > 2 ||
         job->work_budget < 0 || job->work_budget > 65535)
         return -6;
+    if (job->slice_bytes < 0 || job->slice_bytes > 65535)
+        return -7;
     return 0;
 }
 
@@ -727,6 +845,7 @@ int jr_model_encode(const jr_model_job *job, const jr_model_source *source,
         buffer_free(&enc->candidates);
         buffer_free(&enc->sao_records);
         buffer_free(&enc->work_report);
+        buffer_free(&enc->segment_report);
         encoder_free(enc);
     }
     ratectl_start_pass(&rc, rc.two_pass ? 2 : 0);
@@ -747,6 +866,9 @@ int jr_model_encode(const jr_model_job *job, const jr_model_source *source,
     result->sao_size = enc->sao_records.size;
     result->work = (char *)enc->work_report.data;
     result->work_size = enc->work_report.size;
+    result->segments = (char *)enc->segment_report.data;
+    result->segments_size = enc->segment_report.size;
+    result->oversize_segment = enc->oversize_segment;
     encoder_free(enc);
     free(enc);
     return 0;
@@ -760,6 +882,7 @@ void jr_model_release(jr_model_result *result)
     free(result->candidates);
     free(result->sao);
     free(result->work);
+    free(result->segments);
     memset(result, 0, sizeof(*result));
 }
 

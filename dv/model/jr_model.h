@@ -59,6 +59,8 @@ typedef struct jr_model_job {
     /* Transform-skip trial of a 4x4 PU when the job enables transform skip: 0 none,
        1 with the rough rank-1 candidate, 2 with every candidate; model only */
     int ts_trial;
+    /* JOB_SLICE.BYTES, the byte limit of a slice segment (0 for none) */
+    int slice_bytes;
 } jr_model_job;
 
 /* Source planes in the layout the block reads (NV12 or P010) */
@@ -86,6 +88,10 @@ typedef struct jr_model_result {
     size_t sao_size;
     char *work;
     size_t work_size;
+    /* One line per slice segment, and whether one passed the byte limit */
+    char *segments;
+    size_t segments_size;
+    int oversize_segment;
 } jr_model_result;
 
 void jr_model_defaults(jr_model_job *job);

@@ -15,6 +15,7 @@ static const option_entry job_options[] = {
     {"--qp", offsetof(jr_model_job, qp)},
     {"--qg-depth", offsetof(jr_model_job, qg_depth)},
     {"--slice-ctus", offsetof(jr_model_job, slice_ctus)},
+    {"--slice-bytes", offsetof(jr_model_job, slice_bytes)},
     {"--deblock-disable", offsetof(jr_model_job, deblock_disable)},
     {"--beta-offset-div2", offsetof(jr_model_job, beta_offset_div2)},
     {"--tc-offset-div2", offsetof(jr_model_job, tc_offset_div2)},
@@ -47,7 +48,7 @@ static void usage(void)
 {
     fprintf(stderr,
             "usage: jr_model -i source.yuv -o stream.hevc [--recon file] [--records file]\n"
-            "                [--candidates file] [--sao file] [--work file]\n"
+            "                [--candidates file] [--sao file] [--work file] [--segments file]\n"
             "                [--format nv12|p010]\n"
             "                [job options]\n"
             "job options take an integer value:");
@@ -56,14 +57,14 @@ static void usage(void)
     fprintf(stderr, "\n");
 }
 
-/* Stream, recon, records, candidates, SAO and work files */
-enum { OUTPUTS = 6 };
+/* Stream, recon, records, candidates, SAO, work and segment files */
+enum { OUTPUTS = 7 };
 
 int main(int argc, char **argv)
 {
     jr_model_job job;
     const char *input = NULL, *output = NULL, *recon = NULL, *records = NULL, *candidates = NULL;
-    const char *sao = NULL, *work = NULL;
+    const char *sao = NULL, *work = NULL, *segments = NULL;
 
     jr_model_defaults(&job);
     for (int i = 1; i < argc; i++) {
@@ -89,6 +90,8 @@ int main(int argc, char **argv)
             sao = value;
         } else if (!strcmp(name, "--work")) {
             work = value;
+        } else if (!strcmp(name, "--segments")) {
+            segments = value;
         } else if (!strcmp(name, "--format")) {
             if (strcmp(value, "nv12") && strcmp(value, "p010")) {
                 usage();
@@ -125,7 +128,7 @@ int main(int argc, char **argv)
     uint8_t *picture = malloc(frame_size);
     FILE *file = fopen(input, "rb");
     FILE *outputs[OUTPUTS] = {NULL};
-    const char *paths[OUTPUTS] = {output, recon, records, candidates, sao, work};
+    const char *paths[OUTPUTS] = {output, recon, records, candidates, sao, work, segments};
     int status = 0, frames = 0;
 
     if (!file) {
@@ -147,9 +150,10 @@ int main(int argc, char **argv)
             return 1;
         }
         const void *data[OUTPUTS] = {result.stream, result.recon, result.records, result.candidates,
-                                     result.sao, result.work};
+                                     result.sao, result.work, result.segments};
         size_t sizes[OUTPUTS] = {result.stream_size, result.recon_size, result.records_size,
-                                 result.candidates_size, result.sao_size, result.work_size};
+                                 result.candidates_size, result.sao_size, result.work_size,
+                                 result.segments_size};
         printf("frame %d: %zu bytes, QP sum %u\n", frames, result.stream_size, result.qp_sum);
         for (int k = 2; k < OUTPUTS; k++)
             if (outputs[k])

@@ -121,6 +121,10 @@ typedef struct bin_sink {
     uint64_t bits_q15;
 } bin_sink;
 
+/* Estimate mode of a sink that codes as usual and also adds up whole bits, each regular
+   bin at the largest cost of its state */
+#define SINK_BOUND 2
+
 void sink_bin(bin_sink *sink, int context, int bin);
 void sink_bypass(bin_sink *sink, uint32_t value, int count);
 
@@ -314,6 +318,14 @@ typedef struct encoder {
     byte_buffer candidates;
     byte_buffer sao_records;
     byte_buffer work_report;
+
+    /* Slice segment being coded */
+    int segment_address;
+    int segment_ctus;
+    int segment_dependent;
+    int segment_count;
+    int oversize_segment;
+    byte_buffer segment_report;
 } encoder;
 
 /* Geometry helpers */

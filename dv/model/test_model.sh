@@ -10,8 +10,8 @@ if [ "${1:-}" = --one ]; then
     [ "$format" = p010 ] && pixel=p010le
     base="$work/$name"
     if ! "$model" -i "$picture" -o "$base.hevc" --recon "$base.recon.yuv" \
-        --records "$base.records.txt" --format "$format" --width "$width" --height "$height" \
-        "$@" 2>"$base.log"; then
+        --records "$base.records.txt" --segments "$base.segments.txt" --format "$format" \
+        --width "$width" --height "$height" "$@" 2>"$base.log"; then
         echo "FAIL $name (model)"
         exit 0
     fi
@@ -26,6 +26,14 @@ if [ "${1:-}" = --one ]; then
     fi
     if ! cmp -s "$base.decoded.yuv" "$base.recon.yuv"; then
         echo "FAIL $name (decoded picture differs from the reconstruction)"
+        exit 0
+    fi
+    # Only a segment of one CTU may pass the byte limit, and it must be flagged
+    limit=$(echo "$@" | sed -n 's/.*--slice-bytes \([0-9]*\).*/\1/p')
+    if [ -n "$limit" ] && ! awk -v limit="$limit" '$1 == "segment" && \
+        (($8 > limit) != ($10 == "oversize") || ($8 > limit && $6 != 1)) { bad = 1 }
+        END { exit bad }' "$base.segments.txt"; then
+        echo "FAIL $name (segment over the byte limit)"
         exit 0
     fi
     rm -f "$base.decoded.yuv" "$base.recon.yuv"
@@ -73,6 +81,8 @@ configs=(
     "sao-pattern-q37-slices|--rough-only 1 --qp 37 --sao-pattern 1 --slice-ctus 4 --qg-depth 1 --qp-spread 3"
     "sao-pattern-q22-luma|--qp 22 --sao-pattern 4 --sao-chroma 0 --deblock-disable 1"
     "sao-pattern-q27-chroma|--rough-only 1 --qp 27 --sao-pattern 7 --sao-luma 0 --cb-qp-offset 5"
+    "segments-q32|--qp 32 --slice-bytes 900 --slice-ctus 5"
+    "segments-q22-rc|--qp 22 --slice-bytes 400 --rc-enable 1 --two-pass 64 --target-bits 40000 --qg-depth 1"
 )
 
 list="$work/cases.txt"
