@@ -248,30 +248,20 @@ The stop count belongs to the model's issue order. An RTL that issues in another
 Slice segments
 --------------
 
-With ``--slice-bytes`` set, the PPS enables dependent slice segments and the model decides the breaks as the coder does. Before coding a CTU that is not the first of its slice, it adds the CTU's bound to the size of the segment so far, and when the sum passes the limit it codes ``end_of_slice_segment_flag`` 1 on the previous CTU, flushes, and starts a dependent segment at this CTU. The contexts carry on across the break, and availability does not change. Because of this, a CTU's ``end_of_slice_segment_flag`` is coded only once the next CTU has been reconstructed, and its size report to rate control follows it.
+With ``--slice-bytes`` set, the PPS enables dependent slice segments and the model ends segments by the rule of the algorithm document (Slices, Segment byte limit). Before coding a CTU that does not start a slice, it compares the segment's size so far and the CTU's bound with the limit, and on a break it codes ``end_of_slice_segment_flag`` 1 on the previous CTU, flushes, and starts a dependent segment at this CTU. A CTU's ``end_of_slice_segment_flag`` is therefore coded only once the next CTU has been reconstructed, and its size report to rate control follows it. The first pass of a two-pass frame decides its breaks the same way.
 
-The two sizes are counted in bytes as follows.
+The arithmetic coder of the model writes whole bytes and resolves carries late, so it cannot say on its own which bits are settled. With a byte limit the coder also keeps every bit it puts out in its carry form, one per renormalization shift and one per bypass bin, and counts the held bits as the rule describes.
 
-.. list-table::
-   :header-rows: 1
+The model has no CTU bound of the hard bit allowance yet, so the segment decision uses a stand-in. It codes the CTU's syntax once more, SAO included, on a copy of the context states, and charges each regular bin ``bits_q15[pStateIdx][1]`` of its adapted state rounded up to whole bits and each bypass bin one bit. To that sum ``B`` it adds 18 bits for the terminating bin (7), the flush (3) and the trailing bits (8), and the bound is ``ceil(3 * (B + 18) / 2)`` bits plus eight times the bytes of a dependent segment's NAL header and slice segment header. Once the allowance is modelled, its bound takes the place of the stand-in.
 
-   * - Size
-     - What it counts
-   * - Segment so far
-     - The NAL unit from its two-byte NAL header to the coder's last output byte, slice segment header included and start code excluded, with emulation prevention bytes. The coder's pending bits (the bits in its low register and any buffered bytes waiting for a carry) are added as ``ceil(3 * bits / 16)``.
-   * - CTU bound
-     - ``ceil(3 * (B + 18) / 16)`` plus the NAL header and slice segment header of a dependent segment. ``B`` counts every bin of the CTU's syntax, SAO included, with each regular bin at ``bits_q15[pStateIdx][1]`` of its adapted state rounded up to whole bits and each bypass bin at one bit. The 18 bits cover the terminating bin (7), the flush (3) and the trailing bits (8).
-
-The bound stands in for the CTU bound that the hard bit allowance computes, which the model does not have yet. When it has, the segment decision takes that bound. In the first pass of a two-pass frame the segment so far counts as 0 bytes, so a break falls only before a CTU whose bound passes the limit alone.
-
-A segment always holds at least one CTU, so a CTU whose bound passes the limit starts a segment of its own. Only such a segment can end over the limit, and it sets the result's oversize flag (``RESULT_FLAGS.OVERSIZE_SEG``). The segments file has one line per segment, with its address, CTU count and size as the stream has it (the NAL unit without its start code):
+A segment always holds at least one CTU, so only a segment of a single CTU can end over the limit, and it sets the result's oversize flag (``RESULT_FLAGS.OVERSIZE_SEG``). The segments file has one line per segment, with its address, CTU count and size as the stream has it (the NAL unit without its start code):
 
 .. code-block:: text
 
    segment 0 address 0 ctus 1 bytes 4487 independent oversize
    segment 1 address 1 ctus 3 bytes 734 dependent
 
-For example, noise at QP 22 codes every 64x64 CTU in more than 3,000 bytes, so with a limit of 1,400 bytes every CTU makes its own oversize segment. Mandelbrot 416x240 at QP 32 with the same limit splits into eight segments of 218 to 780 bytes, seven of them starting in mid-row. The bound is loose, because most regular bins are coded in their most probable state at a fraction of a bit.
+For example, 8-bit noise 200x120 at QP 22 codes its full CTUs in 3,800 to 4,500 bytes, so with a limit of 1,400 bytes every CTU makes its own segment, and all but the two 8-sample-wide CTUs at the right edge are oversize. Mandelbrot 416x240 at QP 32 with the same limit splits into eight segments of 218 to 780 bytes, seven of them starting in mid-row. The stand-in bound is loose, because most regular bins are coded in their most probable state at a fraction of a bit, so segments end well short of the limit.
 
 Rough candidates
 ----------------

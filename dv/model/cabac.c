@@ -207,6 +207,51 @@ static void cabac_check_out(cabac_coder *coder)
         cabac_write_out(coder);
 }
 
+/* Put-out bits in the carry form of the coder. A carry turns the held bits 0 1 ... 1 into
+   1 0 ... 0 and leaves only the last 0 held, and a 0 put out settles everything before it. */
+static void track_carry(segment_bits *track)
+{
+    size_t i = track->bits.size;
+
+    while (i > 0 && track->bits.data[i - 1] == 1)
+        track->bits.data[--i] = 0;
+    if (i > 0)
+        track->bits.data[i - 1] = 1;
+    if (track->held > 1) {
+        track->settled += track->held - 1;
+        track->held = 1;
+    } else {
+        track->settled += track->held;
+        track->held = 0;
+    }
+}
+
+static void track_put(segment_bits *track, int bit)
+{
+    buffer_put(&track->bits, (uint8_t)bit);
+    if (!bit) {
+        track->settled += track->held;
+        track->held = 1;
+    } else if (track->held) {
+        track->held++;
+    } else {
+        track->settled++;
+    }
+}
+
+/* The low register's bottom 10 bits take the addition, and each shift puts out bit 9 */
+static void track_bin(cabac_coder *coder, uint32_t add, int shifts)
+{
+    uint32_t window = (coder->low & 1023u) + add;
+
+    if (!coder->track)
+        return;
+    if (window >> 10)
+        track_carry(coder->track);
+    for (int i = 0; i < shifts; i++)
+        track_put(coder->track, (int)((window >> (9 - i)) & 1));
+}
+
 void cabac_encode(cabac_coder *coder, uint8_t *state, int bin)
 {
     int p_state = *state >> 1;
@@ -219,6 +264,7 @@ void cabac_encode(cabac_coder *coder, uint8_t *state, int bin)
         int shift = 0;
         while ((lps << shift) < 256)
             shift++;
+        track_bin(coder, coder->range, shift);
         coder->low = (coder->low + coder->range) << shift;
         coder->range = lps << shift;
         coder->bits_left -= shift;
@@ -229,6 +275,7 @@ void cabac_encode(cabac_coder *coder, uint8_t *state, int bin)
         if (p_state < 62)
             p_state++;
         if (coder->range < 256) {
+            track_bin(coder, 0, 1);
             coder->low <<= 1;
             coder->range <<= 1;
             coder->bits_left--;
@@ -241,6 +288,12 @@ void cabac_encode(cabac_coder *coder, uint8_t *state, int bin)
 void cabac_bypass(cabac_coder *coder, int bin)
 {
     coder->bypass_bins++;
+    if (coder->track) {
+        uint32_t window = ((coder->low & 1023u) << 1) + (bin ? coder->range : 0);
+        if (window >> 11)
+            track_carry(coder->track);
+        track_put(coder->track, (int)((window >> 10) & 1));
+    }
     coder->low <<= 1;
     if (bin)
         coder->low += coder->range;
@@ -252,11 +305,13 @@ void cabac_terminate(cabac_coder *coder, int bin)
 {
     coder->range -= 2;
     if (bin) {
+        track_bin(coder, coder->range, 7);
         coder->low += coder->range;
         coder->low <<= 7;
         coder->range = 2 << 7;
         coder->bits_left -= 7;
     } else if (coder->range < 256) {
+        track_bin(coder, 0, 1);
         coder->low <<= 1;
         coder->range <<= 1;
         coder->bits_left--;

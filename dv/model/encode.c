@@ -373,10 +373,10 @@ static int dependent_header_bytes(const encoder *enc)
     return bytes;
 }
 
-/* Stands in for the CTU bound of the bit allowance until the model has one: the CTU's
-   own bins at the largest cost of their adapted states, its end_of_slice_segment_flag,
+/* Stands in for the CTU bound of the bit allowance until the model has one, in bits: the
+   CTU's own bins at the largest cost of their adapted states, its end_of_slice_segment_flag,
    the flush and trailing bits, all scaled by 3/2, plus a dependent segment's headers */
-static int ctu_bound_bytes(encoder *enc)
+static int64_t ctu_bound_bits(encoder *enc)
 {
     uint8_t contexts[NUM_CTX];
     cabac_coder scratch = {0};
@@ -391,36 +391,31 @@ static int ctu_bound_bytes(encoder *enc)
     buffer_free(&scratch.out);
 
     uint64_t bits = (sink.bits_q15 >> 15) + 7 + 3 + 8;
-    return (int)((3 * bits + 15) / 16) + dependent_header_bytes(enc);
+    return (int64_t)((3 * bits + 1) / 2) + 8 * dependent_header_bytes(enc);
 }
 
-static size_t count_emulation(const byte_buffer *buffer, int *zeros)
+/* Size of the segment so far as the algorithm document counts it: headers, the slice data
+   bits put out without the first one, and the emulation prevention bytes among the whole
+   bytes whose bits are all settled */
+static int64_t segment_bytes(const encoder *enc, const bit_writer *slice)
 {
+    const segment_bits *track = &enc->segment_track;
+    size_t put = track->bits.size ? track->bits.size - 1 : 0;
+    size_t settled = track->settled ? track->settled - 1 : 0;
     size_t inserted = 0;
-
-    for (size_t i = 0; i < buffer->size; i++) {
-        uint8_t byte = buffer->data[i];
-        if (*zeros >= 2 && byte <= 3) {
-            inserted++;
-            *zeros = 0;
-        }
-        *zeros = byte == 0 ? *zeros + 1 : 0;
-    }
-    return inserted;
-}
-
-/* The segment's NAL unit so far, from its NAL header to the coder's last output byte with
-   emulation prevention, plus the coder's pending bits scaled by 3/2 like a bound */
-static int segment_bytes(const encoder *enc, const bit_writer *slice)
-{
     int zeros = 0;
-    size_t bytes = 2 + slice->bytes.size + enc->coder.out.size;
 
-    bytes += count_emulation(&slice->bytes, &zeros);
-    bytes += count_emulation(&enc->coder.out, &zeros);
-
-    uint64_t pending = cabac_shifts(&enc->coder) - 8 * (uint64_t)enc->coder.out.size;
-    return (int)(bytes + (3 * pending + 15) / 16);
+    for (size_t byte = 0; byte < settled / 8; byte++) {
+        int value = 0;
+        for (int bit = 0; bit < 8; bit++)
+            value = (value << 1) | track->bits.data[1 + 8 * byte + (size_t)bit];
+        if (zeros >= 2 && value <= 3) {
+            inserted++;
+            zeros = 0;
+        }
+        zeros = value == 0 ? zeros + 1 : 0;
+    }
+    return (int64_t)(2 + slice->bytes.size + (put + 7) / 8 + inserted);
 }
 
 static void start_segment(encoder *enc, bit_writer *slice, int address, int dependent)
@@ -429,6 +424,9 @@ static void start_segment(encoder *enc, bit_writer *slice, int address, int depe
     slice->bytes.size = 0;
     slice->count = 0;
     write_slice_header(enc, slice, address, dependent);
+    enc->segment_track.bits.size = 0;
+    enc->segment_track.settled = 0;
+    enc->segment_track.held = 0;
     enc->segment_address = address;
     enc->segment_ctus = 0;
     enc->segment_dependent = dependent;
@@ -606,6 +604,8 @@ static void encoder_init(encoder *enc, const jr_model_job *job, const jr_model_s
     enc->sao = calloc((size_t)enc->ctb_count, sizeof(sao_params));
     for (int i = 0; i < enc->ctb_count; i++)
         enc->slice_start[i] = job->slice_ctus ? (i / job->slice_ctus) * job->slice_ctus : 0;
+    if (job->slice_bytes)
+        enc->coder.track = &enc->segment_track;
 }
 
 static void encoder_free(encoder *enc)
@@ -623,6 +623,7 @@ static void encoder_free(encoder *enc)
     free(enc->snapshots);
     free(enc->sao);
     buffer_free(&enc->coder.out);
+    buffer_free(&enc->segment_track.bits);
 }
 
 static void write_recon(const encoder *enc, jr_model_result *result)
@@ -741,14 +742,12 @@ static void encode_picture(encoder *enc)
         reconstruct_ctu(enc);
         loop_filter_ctu(enc);
 
-        /* Segment break before this CTU. A first pass writes no stream, so its segments
-           count as empty. */
+        /* Segment break before this CTU */
         if (open_address >= 0) {
             int split = 0;
-            if (enc->job.slice_bytes) {
-                int size = enc->rc && enc->rc->pass == 1 ? 0 : segment_bytes(enc, &slice);
-                split = size + ctu_bound_bytes(enc) > enc->job.slice_bytes;
-            }
+            if (enc->job.slice_bytes)
+                split = 8 * segment_bytes(enc, &slice) + ctu_bound_bits(enc) >
+                        8 * (int64_t)enc->job.slice_bytes;
             end_ctu(enc, &slice, open_address, open_shifts, split);
             if (split)
                 start_segment(enc, &slice, address, 1);

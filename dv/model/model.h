@@ -92,6 +92,14 @@ void bits_se(bit_writer *writer, int value);
 void bits_align_with_one(bit_writer *writer);
 int bits_aligned(const bit_writer *writer);
 
+/* Bits that the arithmetic coder puts out in a slice segment, one byte each, with the
+   count of those that no carry can change any more */
+typedef struct segment_bits {
+    byte_buffer bits;
+    size_t settled;
+    size_t held;
+} segment_bits;
+
 /* Arithmetic coder */
 typedef struct cabac_coder {
     uint32_t low;
@@ -102,6 +110,7 @@ typedef struct cabac_coder {
     byte_buffer out;
     uint64_t regular_bins;
     uint64_t bypass_bins;
+    segment_bits *track;
 } cabac_coder;
 
 void cabac_start(cabac_coder *coder);
@@ -323,6 +332,7 @@ typedef struct encoder {
     int segment_address;
     int segment_ctus;
     int segment_dependent;
+    segment_bits segment_track;
     int segment_count;
     int oversize_segment;
     byte_buffer segment_report;
