@@ -33,7 +33,7 @@ The testbench instantiates ``jr_venc`` with the parameters of the build and surr
      - ``jr_tb_monitor.sv``
      - Per-CTU stage cycles at the descriptor handshakes, and the bits, bins and cycles from the coder feedback (``fb_valid``, ``fb``).
 
-There is one simulator build per shipped configuration (``b10w4096c3``, ``b8w1920c2``, ``b10w1920c4``, ``b8w4096c3``), made in ``build/tb/<config>/`` and shared by all its tests, which are selected with ``+test=`` and ``+case=``. Every test prints ``N passed, M failed`` as its last line and exits non-zero on any failure, including an assertion that fired anywhere in the design or the testbench. A watchdog ends a test that runs past its cycle limit. The seed is ``+seed=N`` (1 in CI, ``SEED=N`` on the make command line). The model's decision options are chosen with ``+same_depth=N`` (1 unless a test says 0, because the block decides on same-depth references), ``+split_chroma=1``, ``+mpm_candidates=N``, ``+drop64=1``, ``+work_limit=1`` and ``+ts_trial=N``, which ``MODEL_PLUSARGS`` passes to every top-level test (``make test-top-decision-64 MODEL_PLUSARGS=+mpm_candidates=1``). A test run with ``+stage2_target`` fails on any CTU over 6,400 stage-2 cycles, and every report lists the model's work line of each CTU after the cycle table.
+There is one simulator build per shipped configuration (``b10w4096c3``, ``b8w1920c2``, ``b10w1920c4``, ``b8w4096c3``), made in ``build/tb/<config>/`` and shared by all its tests, which are selected with ``+test=`` and ``+case=``. Every test prints ``N passed, M failed`` as its last line and exits non-zero on any failure, including an assertion that fired anywhere in the design or the testbench. A watchdog ends a test that runs past its cycle limit. The seed is ``+seed=N`` (1 in CI, ``SEED=N`` on the make command line). The model's decision options are chosen with ``+same_depth=N`` (1 unless a test says 0, because the block decides on same-depth references), ``+split_chroma=1``, ``+mpm_candidates=N``, ``+drop64=1``, ``+work_limit=1`` and ``+ts_trial=N``, which ``MODEL_PLUSARGS`` passes to every top-level test (``make test-top-decision-64 MODEL_PLUSARGS=+mpm_candidates=1``). A test run with ``+stage2_target`` fails on any CTU over 6,400 stage-2 cycles, and every report lists the model's work line of each CTU after the cycle table. ``+work_budget=N`` writes N into ``JOB_WORK_BUDGET`` and gives the model the same budget (by default the register is written with its largest value, so the work limit stays open).
 
 Checks on every frame
 ---------------------
@@ -86,7 +86,9 @@ A stage starts CTU k when the descriptor of k has been handed to it and it has p
      -
      - at most 6,400
 
-When a CTU finds the rough decision idle (the first CTU of a frame, or after the stage waited for input, or waited more than 32 cycles for its previous output to be taken), its rough figure is the latency from the handover, and it is reported with a ``*`` and without the 4,096 target, only with the 6,400 limit. Back to back, the figure is the initiation interval and must be 4,096 cycles. Every CTU's figures go into ``build/tb/report-<test>.txt`` with its bits and bins and the datapath blocks that the 64x64 reuse saved it (``reuse``, 64 for every 64x64 candidate that a quadrant shares with its 32x32 list, 0 for a rough-only CTU), which must equal ``reuse64`` in the model's work report, and a CTU that misses a target is marked ``MISS`` there and counts as a failure of the test. The loop filter's figure runs from the CTU's handoff to the cycle in which ``lf_ctu_done`` names it, so it includes the SAO decision and the write-back with any AXI stalls. The stage-3 figure of the architecture, from the loop filter's start to the coder's last bin of the CTU, is not formed yet.
+When a CTU finds the rough decision idle (the first CTU of a frame, or after the stage waited for input, or waited more than 32 cycles for its previous output to be taken), its rough figure is the latency from the handover, and it is reported with a ``*`` and without the 4,096 target, only with the 6,400 limit. Back to back, the figure is the initiation interval and must be 4,096 cycles. Every CTU's figures go into ``build/tb/report-<test>.txt`` with its bits and bins and the datapath blocks that the 64x64 reuse saved it (``reuse``, 64 for every 64x64 candidate that a quadrant shares with its 32x32 list, 0 for a rough-only CTU), which must equal ``reuse64`` in the model's work report, and a CTU that misses a target is marked ``MISS`` there and counts as a failure of the test. The loop filter's figure runs from the CTU's handoff to the cycle in which ``lf_ctu_done`` names it, so it includes the SAO decision and the write-back with any AXI stalls.
+
+The stage-3 figure runs from the loop filter's start on a CTU (its start in the loop filter column) to the coder's feedback for the CTU (``fb_valid`` naming it). The architecture ends stage 3 at the coder's last bin of the CTU, and the feedback comes with or after that bin, so the figure can only be too high. Every report lists it per CTU with the worst value, and a test run with ``+stage3_target`` fails when a CTU takes more than 6,400 cycles or has no figure.
 
 Tests
 -----
@@ -205,6 +207,21 @@ Each test is a make target, and ``make test`` runs them all. Tests of the defaul
    * - ``test-top-sao-merge``
      - ``saorepeat`` 320x192 with the full decision at QP 32, in slices of seven CTUs. The RTL must merge up in the left CTU column, merge left in the first CTU row of a slice, and merge up into the first CTU of a slice that starts in mid-row.
      - Joint merges at the picture edge and at slice edges (review case 13)
+   * - ``test-top-seg-mid-row``, ``-small``, ``-merge``, ``-noise``, ``-slices``
+     - Deblocking and both SAO flags, under a segment byte limit: mandelbrot 416x240 at 1,400 bytes (rough-only decision), mandelbrot 200x120 (P010 in a 10-bit build) at 100 bytes, ``saorepeat`` 320x192 at 1,200 bytes, 8-bit noise 200x120 at QP 22 and 1,400 bytes, and testsrc2 416x240 in slices of ten CTUs at 1,000 bytes (rough-only decision). The other three take the full decision. The testbench splits the RTL's stream into its slice segment NAL units and reads each header. Every slice must start an independent segment and every other segment must be dependent, the list (address, CTU count, size, kind) must equal the model's, no segment of more than one CTU may pass the limit, and ``OVERSIZE_SEG`` and ``IRQ_STATUS.ERROR`` must be set exactly when a segment does. The tests fail unless the RTL's segments show, in order, a dependent segment starting in mid-row, a single-CTU segment over the limit, SAO merge-left and merge-up across a dependent segment edge, and a slice starting in mid-row. Each segment's fill goes into the report, with the mean fill of the segments that the limit ended while they were within it.
+     - Byte-limited dependent segments, SAO merges across them
+   * - ``test-top-slices-416x240``, ``-200x120``, ``-200x120-one``
+     - Deblocking and both SAO flags on testsrc2 416x240 in slices of five CTUs (rough-only decision), mandelbrot 200x120 (P010 in a 10-bit build, QP 27, beta and tc offsets 2 and -1) in slices of five, and 8-bit mandelbrot 200x120 at QG depth 1 in slices of one CTU, the last two with the full decision. The segment checks above run with no byte limit.
+     - Slices that start in mid-row, with every neighbour across the slice edge unavailable
+   * - ``test-top-work-qp0-c4``, ``-qp22-c4``
+     - 10-bit noise 100x58 at QP 0 and 8-bit noise 100x58 at QP 22 in ``b10w1920c4``, with ``+work_limit=1 +work_budget=0``, so that the block and the model plan at the default budget. The model's plan must drop candidates in at least one CTU, the records must equal the model's, and every CTU must stay within 6,400 stage-2 cycles.
+     - The work limit where it acts
+   * - ``test-top-work-seeds-qp0-c4``, ``-qp22-c4``
+     - The same jobs three times, with memory latency up to 0, 100 and 60 cycles, ready and valid rates of 100%, 70% and 25%, and the stream host polling at most 1, 50 and 400 cycles apart. Every run must pass the frame checks, and the later runs' streams and records must equal the first run's.
+     - A work limit that does not depend on issue order
+   * - ``test-top-stage3-qp0``, ``-decision-64``
+     - ``test-top-frame-qp0`` and ``test-top-decision-64`` with both SAO flags and ``+stage3_target``
+     - Stage 3 within 6,400 cycles on a noise CTU at QP 0 and under the full decision
 
 Review cases
 ------------
@@ -242,12 +259,18 @@ The table gives the top-level coverage of the review cases that need a running b
      - ``test-top-frame-sizes``
    * - SAO merges over all three components with a joint chroma type and class
      - ``test-top-sao-merge``, and every ``test-top-sao-*`` run compares each CTU's parameters with the model
+   * - Byte-limited segments filled from exact sizes, with SAO merges across them
+     - ``test-top-seg-*``, which report each segment's fill
+   * - A work limit that does not depend on issue order, on noise where it acts
+     - ``test-top-work-seeds-qp0-c4`` and ``-qp22-c4``
+   * - Stage 3 of one CTU within 6,400 cycles
+     - ``test-top-stage3-qp0`` and ``-decision-64``
 
 Not written yet
 ---------------
 
-* Noise CTUs at QP 0 and 22 in RDO_CAND 4 where the work limit acts, once it is built. The directed all-4x4, all-8x8, transform-skip, cut-off and memory-seed tests exist and hold every CTU to 6,400 stage-2 cycles.
-* Byte-limited dependent segments (and SAO merges across them), SAO at a CTU coded at its reserve, unit clock-enable changes under traffic, and the RING_SPACE interrupt with RING_THRESH. The testbench sets a wide-open work budget because neither the RTL nor the model's default has a work limit yet.
+* SAO at a CTU coded at its reserve, unit clock-enable changes under traffic, and the RING_SPACE interrupt with RING_THRESH.
+* The segment decision against the allowance's own CTU bound. The model uses a stand-in bound until it has the allowance (see the reference model document, Slice segments).
 * The bit allowance, once it is built: 8-bit noise at QP 22 inside H.265's per-CTU limit must keep its residuals, and a 64x64 picture with a target of 8,000 bits and a cap of 10,000 must stay within 5% of its target (charging each regular bin its adapted state's largest cost, not 6 bits).
 * Early termination, once it is built: quadrants in which 64x64 candidates would be stopped just above the best 32x32 cost must still give the 64x64 decision of the model without stop rules.
 * Frames of more than one picture per source file beyond the first frame, and the 4096x128 pictures, which take too long in simulation for CI.
@@ -258,3 +281,5 @@ Status
 At this landing every top-level test builds and runs in every shipped configuration, and every one passes its functional checks: each stream decodes in ffmpeg to the reconstruction the block wrote back, and equals the model's stream, reconstruction and per-CTU records. Every test reports its per-CTU cycle figures. ``test-top-cycle-targets-rough`` and ``test-top-cycle-targets-decision`` also hold every CTU to the 6,400-cycle target and fail, on the coder (about 8,000 cycles for 10,000 bins on a busy 64x64 CTU) and on stage 2 under the full decision (19,400 to 22,500 cycles with same-depth references, whose levels are not interleaved yet). The directed stage-2 tests (``test-top-decision-all4x4`` and the rest) fail on the same stage-2 figure, and ``test-top-unit-idle`` on the idle checks. All of them stand in the known issues and in ``dv/known_failures.txt``.
 
 The rate-control tests compare the RTL with the model, whose rate control follows the algorithm document. In ``test-top-frame-sizes`` no frame passes its cap, and 26 of the 48 frames miss the 5% target, the worst by -63.3%. Every noise frame misses, by 34% to 63% under its target, because the coder floor and the top of the QP window hold its CTUs at job QP + 12. Ten of the 16 one- and two-CTU frames of testsrc2 and mandelbrot (64x64 and 100x58) end 5% to 16% under their targets, and every 200x120 and 416x240 frame of testsrc2 and mandelbrot is within 5%. In a single pass the 416x240 testsrc2 frame of ``test-top-rc-one-pass`` ends 17.4% under its target. The three tight-cap tests set a cap that rate control cannot meet on its own, and their frames end 8.4% (416x240), 7.2% (200x120) and 18.0% (last CTU NxN) over it. They fail until the hard bit allowance is built, and they stand in ``dv/known_failures.txt``.
+
+The segment, slice, work-limit and stage-3 tests were run against the RTL of this landing. The three ``test-top-slices-*`` tests pass. The five ``test-top-seg-*`` tests fail because the block still codes one segment per slice under a byte limit (one segment of 28 CTUs and 5,983 bytes in ``-mid-row``), without ``OVERSIZE_SEG``, while every decode and reconstruction check passes. The four ``test-top-work-*`` tests fail because the block does not plan the work limit yet: the records differ from the model's in both CTUs, and stage 2 takes up to 22,667 cycles. Their three memory seeds already give equal streams and records. The stage-3 figure passes 6,400 cycles in most pictures, at 28,587 on 10-bit noise at QP 0, 18,362 to 21,344 on 8-bit noise at QP 22 and 7,608 in ``test-top-decision-64``, so both stage-3 tests fail. All eleven are in ``dv/known_failures.txt``.

@@ -169,6 +169,8 @@ typedef struct {
     char **sao_lines;
     int work_count;
     char **work_lines;
+    int segment_count;
+    char **segment_lines;
 } model_slot;
 
 /* Splits a text in place into one string per line */
@@ -207,6 +209,15 @@ void jr_tb_model_options(int same_depth, int split_chroma, int mpm_candidates, i
     option_drop64 = drop64;
     option_work_limit = work_limit;
     option_ts_trial = ts_trial;
+}
+
+/* Job fields that jr_tb_model_run does not take, set before each run */
+static int option_slice_bytes, option_work_budget;
+
+void jr_tb_model_job_extra(int slice_bytes, int work_budget)
+{
+    option_slice_bytes = slice_bytes;
+    option_work_budget = work_budget;
 }
 
 /* Loads frame number `frame` of a raw NV12 or P010 file into the memory model */
@@ -266,6 +277,9 @@ int jr_tb_model_run(int slot, int qp, int qg_depth, int slice_ctus, int deblock_
     free(model->work_lines);
     model->work_lines = NULL;
     model->work_count = 0;
+    free(model->segment_lines);
+    model->segment_lines = NULL;
+    model->segment_count = 0;
 
     jr_model_job job;
     jr_model_defaults(&job);
@@ -298,6 +312,8 @@ int jr_tb_model_run(int slot, int qp, int qg_depth, int slice_ctus, int deblock_
     job.drop64 = option_drop64;
     job.work_limit = option_work_limit;
     job.ts_trial = option_ts_trial;
+    job.slice_bytes = option_slice_bytes;
+    job.work_budget = option_work_budget;
     if (jr_model_check(&job) != 0) {
         printf("the model refuses the job\n");
         return -1;
@@ -315,7 +331,31 @@ int jr_tb_model_run(int slot, int qp, int qg_depth, int slice_ctus, int deblock_
     model->sao_lines = split_lines(model->result.sao, model->result.sao_size, &model->sao_count);
     model->work_lines = split_lines(model->result.work, model->result.work_size,
                                     &model->work_count);
+    model->segment_lines = split_lines(model->result.segments, model->result.segments_size,
+                                       &model->segment_count);
     return 0;
+}
+
+/* The model's slice segments: count, one line each as its segments file has them, and
+   the oversize flag, or -1 and "" without a model run */
+int jr_tb_model_segment_count(int slot)
+{
+    model_slot *model = &models[slot % SLOTS];
+    return model->valid ? model->segment_count : -1;
+}
+
+const char *jr_tb_model_segment(int slot, int index)
+{
+    model_slot *model = &models[slot % SLOTS];
+    if (!model->valid || index < 0 || index >= model->segment_count)
+        return "";
+    return model->segment_lines[index];
+}
+
+int jr_tb_model_oversize(int slot)
+{
+    model_slot *model = &models[slot % SLOTS];
+    return model->valid ? model->result.oversize_segment : -1;
 }
 
 int jr_tb_model_records(int slot)
@@ -568,6 +608,115 @@ int jr_tb_mkdir(const char *path)
     char command[1024];
     snprintf(command, sizeof command, "mkdir -p %s", path);
     return system(command);
+}
+
+/* Compares two ranges of the captured stream */
+int jr_tb_stream_compare(unsigned long long first, unsigned long long second, uint32_t bytes)
+{
+    if (first + bytes > stream_size || second + bytes > stream_size)
+        return -1;
+    return memcmp(stream + first, stream + second, bytes) ? -1 : 0;
+}
+
+/* Slice segments of a frame in the captured stream, parsed from the stream alone */
+#define MAX_SEGMENTS 8192
+
+typedef struct {
+    int address;
+    int bytes;
+    int dependent;
+} stream_segment;
+
+static stream_segment segments[MAX_SEGMENTS];
+static int segment_total;
+
+static int read_bit(const uint8_t *rbsp, int size, int *position)
+{
+    if (*position >= 8 * size)
+        return -1;
+    int bit = (rbsp[*position >> 3] >> (7 - (*position & 7))) & 1;
+    (*position)++;
+    return bit;
+}
+
+/* Returns the number of slice segment NAL units (type 20) between stream_start and
+   stream_start + bytes, or -1 when a header cannot be read. dependent_enabled is the PPS
+   flag, address_bits the length of slice_segment_address. */
+int jr_tb_stream_segments(unsigned long long stream_start, uint32_t bytes, int dependent_enabled,
+                          int address_bits)
+{
+    if (stream_start + bytes > stream_size)
+        return -1;
+    const uint8_t *data = stream + stream_start;
+    segment_total = 0;
+
+    size_t i = 0;
+    while (i + 4 <= bytes) {
+        if (!(data[i] == 0 && data[i + 1] == 0 && data[i + 2] == 0 && data[i + 3] == 1)) {
+            i++;
+            continue;
+        }
+        size_t begin = i + 4;
+        size_t end = begin;
+        while (end + 4 <= bytes &&
+               !(data[end] == 0 && data[end + 1] == 0 && data[end + 2] == 0 && data[end + 3] == 1))
+            end++;
+        if (end + 4 > bytes)
+            end = bytes;
+        i = end;
+        if (end - begin < 3 || ((data[begin] >> 1) & 63) != 20)
+            continue;
+        if (segment_total == MAX_SEGMENTS)
+            return -1;
+
+        /* Header bits without emulation prevention */
+        uint8_t rbsp[16];
+        int size = 0, zeros = 0;
+        for (size_t k = begin + 2; k < end && size < (int)sizeof rbsp; k++) {
+            if (zeros >= 2 && data[k] == 3) {
+                zeros = 0;
+                continue;
+            }
+            zeros = data[k] == 0 ? zeros + 1 : 0;
+            rbsp[size++] = data[k];
+        }
+        int position = 0;
+        int first = read_bit(rbsp, size, &position);
+        read_bit(rbsp, size, &position);
+        int leading = 0;
+        while (read_bit(rbsp, size, &position) == 0 && leading < 8)
+            leading++;
+        if (first < 0 || leading != 0)
+            return -1;
+        stream_segment *segment = &segments[segment_total++];
+        segment->address = 0;
+        segment->dependent = 0;
+        segment->bytes = (int)(end - begin);
+        if (!first) {
+            if (dependent_enabled)
+                segment->dependent = read_bit(rbsp, size, &position);
+            for (int b = 0; b < address_bits; b++)
+                segment->address = (segment->address << 1) | read_bit(rbsp, size, &position);
+            if (segment->dependent < 0 || segment->address < 0)
+                return -1;
+        }
+    }
+    return segment_total;
+}
+
+int jr_tb_segment_address(int index)
+{
+    return index >= 0 && index < segment_total ? segments[index].address : -1;
+}
+
+int jr_tb_segment_bytes(int index)
+{
+    return index >= 0 && index < segment_total ? segments[index].bytes : -1;
+}
+
+int jr_tb_segment_dependent(int index)
+{
+    return index >= 0 && index < segment_total ? segments[index].dependent : -1;
 }
 
 #ifdef __cplusplus

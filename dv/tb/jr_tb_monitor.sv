@@ -63,6 +63,7 @@ module jr_tb_monitor
     int qp;
     logic [QG_PER_CTU-1:0][QP_W-1:0] qg_qp;
     bit seen;
+    longint seen_at;
   } ctu_fb_t;
 
   longint                now = 0;
@@ -203,6 +204,7 @@ module jr_tb_monitor
         feedback[k].bin_total = int'(i_fb.bin_count);
         feedback[k].cycles = int'(i_fb.cycles);
         feedback[k].seen = 1'b1;
+        feedback[k].seen_at = now;
       end
 
       if (i_ar_valid && i_ar_ready && i_ar_id == 4'd0) begin

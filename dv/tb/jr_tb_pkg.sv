@@ -14,6 +14,7 @@ package jr_tb_pkg;
     int          qp;
     int          qg_depth;
     int          slice_ctus;
+    int          slice_bytes;
     bit          deblock_disable;
     int          beta;
     int          tc;
@@ -50,6 +51,7 @@ package jr_tb_pkg;
     job.qp = 32;
     job.qg_depth = 0;
     job.slice_ctus = 0;
+    job.slice_bytes = 0;
     job.deblock_disable = 1'b1;
     job.beta = 0;
     job.tc = 0;
@@ -184,7 +186,8 @@ package jr_tb_pkg;
          job.two_pass_ctus) << jr_tb_reg("JR_QP_TWO_PASS_SHIFT")) & jr_tb_reg("JR_QP_TWO_PASS_MASK")));
       wr(jr_tb_reg("JR_REG_JOB_TARGET_BITS"), job.target_bits);
       wr(jr_tb_reg("JR_REG_JOB_CAP_BITS"), job.cap_bits);
-      wr(jr_tb_reg("JR_REG_JOB_SLICE"), 32'(job.slice_ctus));
+      wr(jr_tb_reg("JR_REG_JOB_SLICE"), 32'(job.slice_ctus) | (32'(job.slice_bytes) << jr_tb_reg(
+         "JR_SLICE_BYTES_SHIFT")));
       wr(jr_tb_reg("JR_REG_JOB_LF"), (job.deblock_disable ? jr_tb_reg("JR_LF_DEBLOCK_DISABLE"
          ) : 0) | ((32'(job.beta) & 32'hF) << jr_tb_reg("JR_LF_BETA_SHIFT"
          )) | ((32'(job.tc) & 32'hF) << jr_tb_reg("JR_LF_TC_SHIFT")) | (job.sao_luma ? jr_tb_reg(

@@ -5,7 +5,7 @@ TB_SV := $(TB_DIR)/jr_tb_pkg.sv $(TB_DIR)/jr_tb_apb_if.sv $(TB_DIR)/jr_tb_axi_me
          $(TB_DIR)/jr_tb_sao_monitor.sv $(TB_DIR)/tb_jr_venc.sv
 TB_CSRC := $(TB_DIR)/jr_tb_dpi.c $(TB_DIR)/jr_tb_errors.cpp
 TB_DEPS := $(TB_SV) $(TB_CSRC) $(TB_DIR)/tb_jr_venc_tests.svh $(TB_DIR)/tb_jr_venc_rc_tests.svh \
-           $(TB_DIR)/tb_jr_venc_jobs.svh \
+           $(TB_DIR)/tb_jr_venc_jobs.svh $(TB_DIR)/tb_jr_venc_seg_tests.svh \
            sw/include/jr_venc_regs.h \
            $(shell cat rtl/jr_venc.f 2>/dev/null) rtl/jr_venc.f
 TB_VFLAGS := --binary --timing --assert -O2 -j $(JOBS) --x-initial unique \
@@ -155,3 +155,24 @@ $(eval $(call top_test,jobs,b10w4096c3,+test=jobs +timeout=2000000))
 $(eval $(call top_test,abort-states,b10w4096c3,+test=abort-states +timeout=4000000))
 $(eval $(call top_test,irq,b10w4096c3,+test=irq +timeout=1000000))
 $(eval $(call top_test,unit-en,b10w4096c3,+test=unit-en +timeout=1500000))
+
+# Byte-limited dependent segments and slices that start in mid-row
+$(eval $(call top_test,seg-mid-row,b10w4096c3,+test=seg +case=mid-row +timeout=3000000))
+$(eval $(call top_test,seg-small,b10w4096c3,+test=seg +case=small +timeout=1500000))
+$(eval $(call top_test,seg-merge,b10w4096c3,+test=seg +case=merge +timeout=2000000))
+$(eval $(call top_test,seg-noise,b10w4096c3,+test=seg +case=noise +timeout=2000000))
+$(eval $(call top_test,seg-slices,b10w4096c3,+test=seg +case=slices +timeout=3000000))
+$(eval $(call top_test,slices-416x240,b10w4096c3,+test=slices +case=416x240 +timeout=3000000))
+$(eval $(call top_test,slices-200x120,b10w4096c3,+test=slices +case=200x120 +timeout=1500000))
+$(eval $(call top_test,slices-200x120-one,b10w4096c3,+test=slices +case=200x120-one +timeout=1500000))
+
+# The work limit on noise in RDO_CAND 4, at the default budget, and under three memory seeds
+WORK_LIMIT_ARGS := +work_limit=1 +work_budget=0 +stage2_target
+$(eval $(call top_test,work-qp0-c4,b10w1920c4,+test=work +case=qp0 $(WORK_LIMIT_ARGS) +timeout=1500000))
+$(eval $(call top_test,work-qp22-c4,b10w1920c4,+test=work +case=qp22 $(WORK_LIMIT_ARGS) +timeout=1500000))
+$(eval $(call top_test,work-seeds-qp0-c4,b10w1920c4,+test=work-seeds +case=qp0 $(WORK_LIMIT_ARGS) +timeout=3000000))
+$(eval $(call top_test,work-seeds-qp22-c4,b10w1920c4,+test=work-seeds +case=qp22 $(WORK_LIMIT_ARGS) +timeout=3000000))
+
+# Stage-3 cycles of every CTU against 6,400, on noise at QP 0 and on the full decision
+$(eval $(call top_test,stage3-qp0,b10w4096c3,+test=frame +case=qp0 +sao=3 +stage3_target))
+$(eval $(call top_test,stage3-decision-64,b10w4096c3,+test=decision +case=64 +sao=3 +stage3_target))

@@ -121,6 +121,30 @@ module tb_jr_venc;
     input int unsigned bytes,
     input int whole
   );
+  import "DPI-C" function void jr_tb_model_job_extra(
+    input int slice_bytes,
+    input int work_budget
+  );
+  import "DPI-C" function int jr_tb_model_segment_count(input int slot);
+  import "DPI-C" function string jr_tb_model_segment(
+    input int slot,
+    input int index
+  );
+  import "DPI-C" function int jr_tb_model_oversize(input int slot);
+  import "DPI-C" function int jr_tb_stream_segments(
+    input longint unsigned stream_start,
+    input int unsigned bytes,
+    input int dependent_enabled,
+    input int address_bits
+  );
+  import "DPI-C" function int jr_tb_segment_address(input int index);
+  import "DPI-C" function int jr_tb_segment_bytes(input int index);
+  import "DPI-C" function int jr_tb_segment_dependent(input int index);
+  import "DPI-C" function int jr_tb_stream_compare(
+    input longint unsigned first,
+    input longint unsigned second,
+    input int unsigned bytes
+  );
   import "DPI-C" function void jr_tb_finish(input int code);
   import "DPI-C" function int jr_tb_error_count();
   import "DPI-C" function int jr_tb_mkdir(input string path);
@@ -524,6 +548,7 @@ module tb_jr_venc;
         job.src_stride
     );
     check(status == 0, $sformatf("%s: source %s loaded", job.name, source_path(job)));
+    jr_tb_model_job_extra(job.slice_bytes, int'(host.work_budget));
     status = jr_tb_model_run(
         job.slot,
         job.qp,
@@ -798,6 +823,8 @@ module tb_jr_venc;
       for (int addr = 0; addr < ctus; addr++)
         $fdisplay(report, "  model work %s", jr_tb_model_work(job.slot, addr));
 
+    check_stage3(job, tag);
+
     // Cycle targets are measured on every CTU. Only the cycle-target test fails on a miss,
     // so that the functional checks of the other tests keep failing on their own.
     if ($test$plusargs("cycle_targets"))
@@ -934,6 +961,7 @@ module tb_jr_venc;
   `include "tb_jr_venc_tests.svh"
   `include "tb_jr_venc_rc_tests.svh"
   `include "tb_jr_venc_jobs.svh"
+  `include "tb_jr_venc_seg_tests.svh"
 
   initial begin
     int seed = 1;
@@ -965,7 +993,8 @@ module tb_jr_venc;
     end
     stage2_target = $test$plusargs("stage2_target");
     test_name = (name == "frame" || name == "decision" || name == "config" || name == "rc" ||
-                 name == "sao") ? {name, "-", case_name} : name;
+                 name == "sao" || name == "seg" || name == "slices" || name == "work" ||
+                 name == "work-seeds") ? {name, "-", case_name} : name;
     void'(jr_tb_mkdir(out_dir));
     report = $fopen(report_path, "w");
     if ($value$plusargs("sizes=%s", sizes_path)) sizes = $fopen(sizes_path, "w");
@@ -1002,6 +1031,10 @@ module tb_jr_venc;
       "abort-states": test_abort_states();
       "irq": test_interrupts();
       "unit-en": test_unit_enables();
+      "seg": test_segments(case_name);
+      "slices": test_slices(case_name);
+      "work": test_work_limit(case_name);
+      "work-seeds": test_work_seeds(case_name);
       "idle": wait_cycles(50_000);
       default: check(1'b0, $sformatf("unknown test %s", name));
     endcase
