@@ -50,11 +50,11 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - The 6-bit-per-bin bound fills byte-limited slices to about a fifth.
      - serious
      - The byte limit uses dependent slice segments decided by the coder from exact sizes plus the next CTU's bound.
-     - Not yet (byte-limited segments not built).
+     - ``test-top-seg-mid-row``, ``-small``, ``-merge``, ``-noise`` and ``-slices`` check every segment against the limit and the model and report each segment's fill. The model's bound is a stand-in until the allowance is modelled.
    * - Stage-2 budget: the TU latency floors and the drain after the last 32x32 candidate were missing, and an all-4x4 CTU passes 6,400 cycles at a 4x4 latency of 22.
      - minor
      - Latency targets restated, the budget table completed, and a work limit keeps every build under 6,400 cycles.
-     - Per-CTU stage-2 cycles in every top-level report. ``test-top-decision-all4x4`` and ``test-top-decision-all8x8``, each also in RDO_CAND 4 (``-c4``), check every CTU against 6,400 stage-2 cycles.
+     - Per-CTU stage-2 cycles in every top-level report. ``test-top-decision-all4x4`` and ``test-top-decision-all8x8``, each also in RDO_CAND 4 (``-c4``), check every CTU against 6,400 stage-2 cycles, and so do ``test-top-work-qp0-c4`` and ``-qp22-c4`` on noise where the work limit acts.
    * - The rough decision's references outside the CTU are in no store, and its candidate lists exceed the flop limit.
      - minor
      - The rough decision keeps its own source line buffer and left column, and its candidate lists are in a RAM.
@@ -62,7 +62,7 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - SAO merge is decided per component, but the merge flags cover all three and Cb and Cr share type and class.
      - minor
      - The decision follows the syntax, with a joint merge and a joint chroma type and class.
-     - ``test-top-sao-merge`` (merge-up in the left CTU column, merge-left under a slice edge, merge-up into a slice start in mid-row), and the parameters of every CTU against the model in every ``test-top-sao-*`` run.
+     - ``test-top-sao-merge`` (merge-up in the left CTU column, merge-left under a slice edge, merge-up into a slice start in mid-row), ``test-top-seg-merge`` (merge-left and merge-up across dependent segment edges), and the parameters of every CTU against the model in every ``test-top-sao-*`` run.
    * - A 64-byte row segment with a 416-byte stride crosses 4 KB, so one burst per segment and no 4 KB crossing cannot both hold.
      - minor
      - Segments are split at 4 KB, and bases and strides must be multiples of 16 bytes.
@@ -90,7 +90,7 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - A work limit that charges the blocks actually issued depends on issue order. A 4x4 PU and a 16x16 rank-3 candidate ready together near the budget give different skip sets depending on which goes first, which depends on latencies and on stalls behind the coder, so results change with the memory seed.
      - serious
      - The work limit is planned per CTU before stage 2 starts it, from data alone. The same-depth decision does not depend on issue order, and the early-termination stop only stops candidates that would lose (:doc:`algorithm`, Same-depth references and Early termination).
-     - ``test-top-decision-seeds``: the same picture under three memory latencies and ready rates gives the same records, each equal to the model's. The noise CTUs where the work limit acts are not tested yet, because the work limit is not built.
+     - ``test-top-decision-seeds``: the same picture under three memory latencies and ready rates gives the same records, each equal to the model's. ``test-top-work-seeds-qp0-c4`` and ``-qp22-c4`` do the same on noise in RDO_CAND 4 where the model's plan drops candidates, and also require equal streams.
    * - A transform-skip trial issued after the comparison adds a second TU latency to every link of the 4x4 chain, about 3,400 cycles over 90 links against the 2,250 the chain allows.
      - serious
      - Transform skip issues with the PU's candidates and never after their comparison.
@@ -98,7 +98,7 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - With the coder lagging the loop filter by a CTU and counted from the SAO point, a noise CTU that fills a 6,400-cycle coder allowance leaves stage 3 about 6,800 cycles after entering it, while every reported count passes.
      - serious
      - Stage 3 works on one CTU and is counted from the loop filter's start to the coder's last bin. The specification states D_max (1,200 cycles), and the coder budget is 6,400 less D_max, the fixed cost and the worst-case SAO syntax.
-     - Not yet: stage 3 on one CTU and the stage-3 count are not built. The SAO decision point is checked against D_max in every SAO test.
+     - ``test-top-stage3-qp0`` and ``-decision-64`` hold every CTU to 6,400 stage-3 cycles, counted from the loop filter's start to the coder's feedback, and every report lists the figure. The SAO decision point is checked against D_max in every SAO test.
    * - The coder allowance reserves nothing for syntax still to come. 10-bit noise at QP 0, all 4x4, fills the budget after about 12 CUs, and the other 52 CUs' modes, part modes and cbf flags add about 1,000 cycles.
      - serious
      - Worst-case non-residual coder cycles are charged before any residual, with the decided partition where known and all-4x4 CUs with five-bin modes for quadrants not yet decided, released as quadrants are decided and rolled back when the 64x64 CU wins.
@@ -106,4 +106,4 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - The coder count leaves out segment breaks that only the coder decides. With a 1,400-byte limit and noise at QP 22 a break falls before every CTU, and each CTU takes 6,400 cycles plus the break. Slice starts and ends are also uncharged.
      - serious
      - With a byte limit set, every CTU is charged one dependent-segment break, and CTUs that start or end a slice are charged the flush and context initialisation.
-     - Not yet: byte-limited segments and the coder allowance are not built.
+     - ``test-top-seg-noise`` codes 8-bit noise at QP 22 under a 1,400-byte limit and reports each CTU's stage-3 cycles. The coder allowance is not built.
