@@ -70,6 +70,9 @@ Command line
    * - ``--slice-ctus``
      - CTUs per slice, 0 for one slice
      - 0
+   * - ``--slice-bytes``
+     - byte limit of a slice segment (``JOB_SLICE.BYTES``), 0 for none
+     - 0
    * - ``--deblock-disable``, ``--beta-offset-div2``, ``--tc-offset-div2``
      - deblocking control
      - 0, 0, 0
@@ -130,7 +133,7 @@ Command line
    * - ``--coder-budget``
      - ``JOB_CODER_BUDGET``, 0 for the default
      - 0
-   * - ``--recon``, ``--records``, ``--candidates``, ``--sao``, ``--work``
+   * - ``--recon``, ``--records``, ``--candidates``, ``--sao``, ``--work``, ``--segments``
      - output files
      - none
 
@@ -152,7 +155,7 @@ Library
 
 Arrays of fixed size reach C as plain pointers. Open arrays (``[]``) would arrive as handles and need the simulator's accessor functions.
 
-It returns 0 on success, a negative value from -1 to -9 for a refused job, and -10 when an output does not fit its buffer.
+It returns 0 on success, a negative value from -1 to -9 for a refused job, and -10 when an output does not fit its buffer. The flat entry returns neither the segment list nor the oversize flag.
 
 Records
 -------
@@ -268,6 +271,24 @@ The testbench prints the block's own plan of each CTU under the same names, as `
 
 The stop count belongs to the model's issue order. An RTL that issues in another order stops at the same points but may learn the best cost of a PU at another time, so its own count can differ, and it is not compared. Rough-only and exhaustive jobs write zeros.
 
+Slice segments
+--------------
+
+With ``--slice-bytes`` set, the PPS enables dependent slice segments and the model ends segments by the rule of the algorithm document (Slices, Segment byte limit). Before coding a CTU that does not start a slice, it compares the segment's size so far and the CTU's bound with the limit, and on a break it codes ``end_of_slice_segment_flag`` 1 on the previous CTU, flushes, and starts a dependent segment at this CTU. A CTU's ``end_of_slice_segment_flag`` is therefore coded only once the next CTU has been reconstructed, and its size report to rate control follows it. The first pass of a two-pass frame decides its breaks the same way.
+
+The arithmetic coder of the model writes whole bytes and resolves carries late, so it cannot say on its own which bits are settled. With a byte limit the coder also keeps every bit it puts out in its carry form, one per renormalization shift and one per bypass bin, and counts the held bits as the rule describes.
+
+The model has no CTU bound of the hard bit allowance yet, so the segment decision uses a stand-in. It codes the CTU's syntax once more, SAO included, on a copy of the context states, and charges each regular bin ``bits_q15[pStateIdx][1]`` of its adapted state rounded up to whole bits and each bypass bin one bit. To that sum ``B`` it adds 18 bits for the terminating bin (7), the flush (3) and the trailing bits (8), and the bound is ``ceil(3 * (B + 18) / 2)`` bits plus eight times the bytes of a dependent segment's NAL header and slice segment header. Once the allowance is modelled, its bound takes the place of the stand-in.
+
+A segment always holds at least one CTU, so only a segment of a single CTU can end over the limit, and it sets the result's oversize flag (``RESULT_FLAGS.OVERSIZE_SEG``). The segments file has one line per segment, with its address, CTU count and size as the stream has it (the NAL unit without its start code):
+
+.. code-block:: text
+
+   segment 0 address 0 ctus 1 bytes 4487 independent oversize
+   segment 1 address 1 ctus 3 bytes 734 dependent
+
+For example, 8-bit noise 200x120 at QP 22 codes its full CTUs in 3,800 to 4,500 bytes, so with a limit of 1,400 bytes every CTU makes its own segment, and all but the two 8-sample-wide CTUs at the right edge are oversize. Mandelbrot 416x240 at QP 32 with the same limit splits into eight segments of 218 to 780 bytes, seven of them starting in mid-row. The stand-in bound is loose, because most regular bins are coded in their most probable state at a fraction of a bit, so segments end well short of the limit.
+
 Rough candidates
 ----------------
 
@@ -349,13 +370,13 @@ The algorithm document leaves some details to the implementation. The model sett
 * The quantizer's ``qp`` is the component's QP with QpBdOffset added (``Qp'Y`` or ``Qp'C``), as in the scaling of H.265 clause 8.6.3.
 * The chroma deblocking index ``qPi`` is limited to 0 to 57 before the mapping of H.265 table 8-10, as for the residual's chroma QP. H.265 clause 8.7.2.5.5 states no limit, but common decoders apply it, and the two differ at QP 51 with a chroma QP offset above 6.
 * The SAO cost adds ``dD << 8`` and ``lambda * R`` in 64-bit arithmetic. The algorithm document bounds the sum to 40 bits, so the two agree.
-* The allowances act only with their options set (``--bit-allowance 1``, ``--coder-allowance 1``). The model takes the minimal check of a CTU before its reconstruction pass, from its decided partition, which gives what the RTL gets after its roll-back. No job field sets a byte limit yet, so the segment header charge of 96 bits is never applied.
+* The allowances act only with their options set (``--bit-allowance 1``, ``--coder-allowance 1``). The model takes the minimal check of a CTU before its reconstruction pass, from its decided partition, which gives what the RTL gets after its roll-back. The segment header charge of 96 bits is not applied, and the segment decision uses the stand-in bound of Slice segments, not the allowance's bound. With a byte limit, a CTU that does not end its slice is closed only when the next CTU decides the break, so its allowance figures take its terminating bin as 0.
 
 Tests
 -----
 
 ``make sources`` writes the test pictures into ``build/cases/`` with ffmpeg's lavfi sources (testsrc2, mandelbrot and a 10-bit noise picture, in NV12 and P010). The sizes are 64x64, 72x40, 100x58, 200x120, 64x200 (one CTU wide), 416x56 (one CTU high), 416x240 (two frames of testsrc2) and 4096x128. ``dv/tests/cases/make_cases.py`` adds ten directed pictures of its own, in both formats: an almost flat picture (64x64 CUs, CUs without residual at QG starts), diagonal stripes that change direction every CTU (modes 11 to 25 at CTU starts), a 4x4 checkerboard, full-swing samples alternating every pixel (NxN CUs, the largest levels at QP 0, long escape codes), three SAO pictures, and three pictures for the stage-2 tests. ``saosteps`` (200x120) has flat CTUs near black and near white with 32x32 tiles 100 steps (10-bit) away, which the quantizer leaves as large flat errors, so at QP 32 the decision takes band positions at both ends and offsets at ``+omax`` and ``-omax``. ``saoedges`` (256x128) has square-wave stripes of one orientation per CTU column, which give every luma edge class at QP 27. ``saorepeat`` (320x192) repeats every CTU row in the row below and holds the same texture in its last two CTU columns. In slices of seven CTUs with the full decision at QP 32, merge-up then occurs in the left CTU column and below a slice start in mid-row, and merge-left in the first CTU row of a slice. The stage-2 pictures hold at QP 32 in NV12, with and without same-depth references and at RDO_CAND 3 and 4: ``pixels`` (128x64, the second CTU all NxN), ``ramps`` (128x64, every CU 8x8 2Nx2N) and ``cutoff`` (64x128, the second CTU splits into four 32x32 CUs, and a cut-off 64x64 sum would win, which the work report shows as ``truncated64 1``). Nothing generated is committed.
 
-``make test-model`` encodes every picture under fourteen jobs: full and rough-only decision, QP 0, 17, 22, 27, 32, 37 and 51, sign hiding, transform skip, one to three CTUs per slice, deblocking on and off with offsets, SAO flags on and off, chroma QP offsets, QG depths 0 to 2 with spread QG QPs (so ``cu_qp_delta`` takes nonzero values and the 64x64 candidates run at QG 0's QP), rounding offset 85, RDO_CAND 2 to 4, rate control in one and two passes, and the decision options (same-depth references with one added MPM and spread QG QPs, all four options with transform-skip trials on every candidate at RDO_CAND 4, and the work limit with the rank-1 transform-skip trial and spread QG QPs). Two jobs turn on both allowances, one at QP 0 with spread QG QPs at depth 2 and transform-skip trials, and one in two-pass rate control with slices of five CTUs and a cap of 18,000 bits, where most larger pictures need minimal CTUs. Three more jobs take their SAO parameters from ``--sao-pattern`` (both components in slices of four CTUs, luma alone, chroma alone). SAO flags are on by default, so most jobs also run the SAO decision. The 4096x128 pictures run five of the nineteen jobs. Each stream is decoded with ``ffmpeg -i stream.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``), and the test fails when the decoder prints anything or its picture differs from the model's reconstruction in any byte, when a CTU codes more bits than its allowance bound, or when a frame of a job with the bit allowance passes its cap. The small pictures also run the exhaustive decision. It also runs ``build/model/test_library``, which encodes four pictures in sequence and again in four concurrent threads and requires identical outputs, compares the flat entry with the structured one, checks rate control against the worked example of the algorithm document, and checks that a short buffer and a job with QP 52 are refused. One of the four threaded encodes runs rate control in two passes. The last line is ``N passed, M failed``.
+``make test-model`` encodes every picture under eighteen jobs: full and rough-only decision, QP 0, 17, 22, 27, 32, 37 and 51, sign hiding, transform skip, one to three CTUs per slice, deblocking on and off with offsets, SAO flags on and off, chroma QP offsets, QG depths 0 to 2 with spread QG QPs (so ``cu_qp_delta`` takes nonzero values and the 64x64 candidates run at QG 0's QP), rounding offset 85, RDO_CAND 2 to 4, rate control in one and two passes, and the decision options (same-depth references with one added MPM and spread QG QPs, all four options with transform-skip trials on every candidate at RDO_CAND 4, and the work limit with the rank-1 transform-skip trial and spread QG QPs). Two of the sixteen set a segment byte limit (900 bytes with slices of five CTUs, and 400 bytes under two-pass rate control), and there the test also fails when a segment of more than one CTU passes the limit or an oversize segment is not marked. Three more jobs take their SAO parameters from ``--sao-pattern`` (both components in slices of four CTUs, luma alone, chroma alone). SAO flags are on by default, so most jobs also run the SAO decision. The 4096x128 pictures run five of the nineteen jobs. Each stream is decoded with ``ffmpeg -i stream.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``), and the test fails when the decoder prints anything or its picture differs from the model's reconstruction in any byte. The small pictures also run the exhaustive decision. It also runs ``build/model/test_library``, which encodes four pictures in sequence and again in four concurrent threads and requires identical outputs, compares the flat entry with the structured one, checks rate control against the worked example of the algorithm document, and checks that a short buffer and a job with QP 52 are refused. One of the four threaded encodes runs rate control in two passes. The last line is ``N passed, M failed``.
 
 The decode check covers the stream syntax and every sample the model writes. It cannot show that a decision follows the algorithm document; that is shown only by the RTL matching the records.

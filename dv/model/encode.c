@@ -300,7 +300,7 @@ static void write_pps(encoder *enc)
 
     bits_ue(&bits, 0);
     bits_ue(&bits, 0);
-    bits_put(&bits, 0, 1);
+    bits_put(&bits, job->slice_bytes != 0, 1);
     bits_put(&bits, 0, 1);
     bits_put(&bits, 0, 3);
     bits_put(&bits, (uint32_t)job->sign_hiding, 1);
@@ -338,7 +338,7 @@ static void write_pps(encoder *enc)
     buffer_free(&bits.bytes);
 }
 
-static void write_slice_header(encoder *enc, bit_writer *bits, int address)
+static void write_slice_header(const encoder *enc, bit_writer *bits, int address, int dependent)
 {
     const jr_model_job *job = &enc->job;
     int address_bits = 0;
@@ -348,15 +348,106 @@ static void write_slice_header(encoder *enc, bit_writer *bits, int address)
     bits_put(bits, address == 0, 1);
     bits_put(bits, 0, 1);
     bits_ue(bits, 0);
-    if (address != 0)
+    if (address != 0) {
+        if (job->slice_bytes)
+            bits_put(bits, (uint32_t)dependent, 1);
         bits_put(bits, (uint32_t)address, address_bits);
-    bits_ue(bits, 2);
-    bits_put(bits, (uint32_t)job->sao_luma, 1);
-    bits_put(bits, (uint32_t)job->sao_chroma, 1);
-    bits_se(bits, 0);
-    if (job->sao_luma || job->sao_chroma || !job->deblock_disable)
-        bits_put(bits, 1, 1);
+    }
+    if (!dependent) {
+        bits_ue(bits, 2);
+        bits_put(bits, (uint32_t)job->sao_luma, 1);
+        bits_put(bits, (uint32_t)job->sao_chroma, 1);
+        bits_se(bits, 0);
+        if (job->sao_luma || job->sao_chroma || !job->deblock_disable)
+            bits_put(bits, 1, 1);
+    }
     bits_align_with_one(bits);
+}
+
+/* Byte-limited segments */
+static int dependent_header_bytes(const encoder *enc)
+{
+    bit_writer bits = {0};
+
+    write_slice_header(enc, &bits, enc->ctb_count - 1, 1);
+    int bytes = 2 + (int)bits.bytes.size;
+    buffer_free(&bits.bytes);
+    return bytes;
+}
+
+/* Stands in for the CTU bound of the bit allowance until the model has one, in bits: the
+   CTU's own bins at the largest cost of their adapted states, its end_of_slice_segment_flag,
+   the flush and trailing bits, all scaled by 3/2, plus a dependent segment's headers */
+static int64_t ctu_bound_bits(encoder *enc)
+{
+    uint8_t contexts[NUM_CTX];
+    cabac_coder scratch = {0};
+    bin_sink sink = {0};
+
+    memcpy(contexts, enc->contexts, NUM_CTX);
+    cabac_start(&scratch);
+    sink.coder = &scratch;
+    sink.contexts = contexts;
+    sink.estimate = SINK_BOUND;
+    code_ctu(enc, &sink);
+    buffer_free(&scratch.out);
+
+    uint64_t bits = (sink.bits_q15 >> 15) + 7 + 3 + 8;
+    return (int64_t)((3 * bits + 1) / 2) + 8 * dependent_header_bytes(enc);
+}
+
+/* Size of the segment so far as the algorithm document counts it: headers, the slice data
+   bits put out without the first one, and the emulation prevention bytes among the whole
+   bytes whose bits are all settled */
+static int64_t segment_bytes(const encoder *enc, const bit_writer *slice)
+{
+    const segment_bits *track = &enc->segment_track;
+    size_t put = track->bits.size ? track->bits.size - 1 : 0;
+    size_t settled = track->settled ? track->settled - 1 : 0;
+    size_t inserted = 0;
+    int zeros = 0;
+
+    for (size_t byte = 0; byte < settled / 8; byte++) {
+        int value = 0;
+        for (int bit = 0; bit < 8; bit++)
+            value = (value << 1) | track->bits.data[1 + 8 * byte + (size_t)bit];
+        if (zeros >= 2 && value <= 3) {
+            inserted++;
+            zeros = 0;
+        }
+        zeros = value == 0 ? zeros + 1 : 0;
+    }
+    return (int64_t)(2 + slice->bytes.size + (put + 7) / 8 + inserted);
+}
+
+static void start_segment(encoder *enc, bit_writer *slice, int address, int dependent)
+{
+    cabac_start(&enc->coder);
+    slice->bytes.size = 0;
+    slice->count = 0;
+    write_slice_header(enc, slice, address, dependent);
+    enc->segment_track.bits.size = 0;
+    enc->segment_track.settled = 0;
+    enc->segment_track.held = 0;
+    enc->segment_address = address;
+    enc->segment_ctus = 0;
+    enc->segment_dependent = dependent;
+}
+
+static void end_segment(encoder *enc, bit_writer *slice)
+{
+    size_t before = enc->stream.size;
+
+    cabac_flush(&enc->coder, slice);
+    write_nal(&enc->stream, 20, &slice->bytes);
+
+    int bytes = (int)(enc->stream.size - before) - 4;
+    int oversize = enc->job.slice_bytes && bytes > enc->job.slice_bytes;
+    enc->oversize_segment |= oversize;
+    buffer_printf(&enc->segment_report, "segment %d address %d ctus %d bytes %d %s%s\n",
+                  enc->segment_count++, enc->segment_address, enc->segment_ctus, bytes,
+                  enc->segment_dependent ? "dependent" : "independent",
+                  oversize ? " oversize" : "");
 }
 
 /* Records */
@@ -517,6 +608,8 @@ static void encoder_init(encoder *enc, const jr_model_job *job, const jr_model_s
     enc->sao = calloc((size_t)enc->ctb_count, sizeof(sao_params));
     for (int i = 0; i < enc->ctb_count; i++)
         enc->slice_start[i] = job->slice_ctus ? (i / job->slice_ctus) * job->slice_ctus : 0;
+    if (job->slice_bytes)
+        enc->coder.track = &enc->segment_track;
 }
 
 static void encoder_free(encoder *enc)
@@ -535,6 +628,7 @@ static void encoder_free(encoder *enc)
     free(enc->sao);
     allowance_free(enc);
     buffer_free(&enc->coder.out);
+    buffer_free(&enc->segment_track.bits);
 }
 
 static void write_recon(const encoder *enc, jr_model_result *result)
@@ -589,10 +683,26 @@ static void set_group_qps(encoder *enc)
     }
 }
 
+/* The end_of_slice_segment_flag of a CTU inside a slice waits for the next CTU, because a
+   byte-limited segment ends before the CTU whose bound no longer fits. */
+static uint64_t end_ctu(encoder *enc, bit_writer *slice, int address, uint64_t shifts, int last)
+{
+    cabac_terminate(&enc->coder, last);
+    /* A segment's last CTU also counts the 3 bits that the flush writes */
+    uint64_t bits = cabac_shifts(&enc->coder) - shifts + (last ? 3 : 0);
+    if (enc->rc)
+        ratectl_report(enc->rc, enc->rc->pass == 1, address, bits);
+    if (last)
+        end_segment(enc, slice);
+    return bits;
+}
+
 static void encode_picture(encoder *enc)
 {
     bit_writer slice = {0};
     bin_sink sink = {0};
+    int open_address = -1;
+    uint64_t open_shifts = 0;
 
     write_vps(enc);
     write_sps(enc);
@@ -609,10 +719,7 @@ static void encode_picture(encoder *enc)
         enc->ctu_y = address / enc->ctb_columns;
         if (address == first) {
             contexts_init(enc->contexts, enc->job.qp);
-            cabac_start(&enc->coder);
-            slice.bytes.size = 0;
-            slice.count = 0;
-            write_slice_header(enc, &slice, address);
+            start_segment(enc, &slice, address, 0);
             enc->last_qpy = enc->job.qp;
         }
         if (enc->ctu_x == 0)
@@ -644,23 +751,39 @@ static void encode_picture(encoder *enc)
         allowance_ctu_finish(enc);
         loop_filter_ctu(enc);
 
-        uint64_t shifts = cabac_shifts(&enc->coder);
+        /* Segment break before this CTU */
+        if (open_address >= 0) {
+            int split = 0;
+            if (enc->job.slice_bytes)
+                split = 8 * segment_bytes(enc, &slice) + ctu_bound_bits(enc) >
+                        8 * (int64_t)enc->job.slice_bytes;
+            end_ctu(enc, &slice, open_address, open_shifts, split);
+            if (split)
+                start_segment(enc, &slice, address, 1);
+        }
+
+        open_shifts = cabac_shifts(&enc->coder);
         code_ctu(enc, &sink);
+        enc->segment_ctus++;
         memcpy(enc->snapshots[address], enc->contexts, NUM_CTX);
         record_ctu(enc);
         record_candidates(enc);
         record_sao(enc);
 
         int last = address + 1 == enc->ctb_count || enc->slice_start[address + 1] == address + 1;
-        cabac_terminate(&enc->coder, last);
-        uint64_t ctu_bits = cabac_shifts(&enc->coder) - shifts + (last ? 3 : 0);
-        /* A segment's last CTU also counts the 3 bits that the flush writes */
-        if (enc->rc)
-            ratectl_report(enc->rc, enc->rc->pass == 1, address, ctu_bits);
         enc->qp_sum += (uint32_t)enc->qg_qp[0];
-        if (last) {
-            cabac_flush(&enc->coder, &slice);
-            write_nal(&enc->stream, 20, &slice.bytes);
+
+        /* Without a byte limit the terminating bin is known at once. With one, a CTU that
+           does not end its slice is closed only when the next CTU's bound decides the break,
+           and its allowance figures take the terminating bin as 0, which is exact unless a
+           break follows. */
+        uint64_t ctu_bits;
+        if (last || !enc->job.slice_bytes) {
+            ctu_bits = end_ctu(enc, &slice, address, open_shifts, last);
+            open_address = -1;
+        } else {
+            ctu_bits = cabac_shifts(&enc->coder) - open_shifts + (enc->coder.range - 2 < 256 ? 1 : 0);
+            open_address = address;
         }
         allowance_ctu_end(enc, &slice.bytes, last, ctu_bits);
         record_work(enc);
@@ -711,6 +834,8 @@ int jr_model_check(const jr_model_job *job)
         job->bit_allowance > 1 || job->coder_allowance < 0 || job->coder_allowance > 1 ||
         job->coder_budget < 0 || job->coder_budget > 65535)
         return -6;
+    if (job->slice_bytes < 0 || job->slice_bytes > 65535)
+        return -7;
     return 0;
 }
 
@@ -738,6 +863,7 @@ int jr_model_encode(const jr_model_job *job, const jr_model_source *source,
         buffer_free(&enc->candidates);
         buffer_free(&enc->sao_records);
         buffer_free(&enc->work_report);
+        buffer_free(&enc->segment_report);
         encoder_free(enc);
     }
     ratectl_start_pass(&rc, rc.two_pass ? 2 : 0);
@@ -758,6 +884,9 @@ int jr_model_encode(const jr_model_job *job, const jr_model_source *source,
     result->sao_size = enc->sao_records.size;
     result->work = (char *)enc->work_report.data;
     result->work_size = enc->work_report.size;
+    result->segments = (char *)enc->segment_report.data;
+    result->segments_size = enc->segment_report.size;
+    result->oversize_segment = enc->oversize_segment;
     encoder_free(enc);
     free(enc);
     return 0;
@@ -771,6 +900,7 @@ void jr_model_release(jr_model_result *result)
     free(result->candidates);
     free(result->sao);
     free(result->work);
+    free(result->segments);
     memset(result, 0, sizeof(*result));
 }
 

@@ -64,6 +64,8 @@ typedef struct jr_model_job {
     int bit_allowance;
     int coder_allowance;
     int coder_budget;
+    /* JOB_SLICE.BYTES, the byte limit of a slice segment (0 for none) */
+    int slice_bytes;
 } jr_model_job;
 
 /* Source planes in the layout the block reads (NV12 or P010) */
@@ -91,6 +93,10 @@ typedef struct jr_model_result {
     size_t sao_size;
     char *work;
     size_t work_size;
+    /* One line per slice segment, and whether one passed the byte limit */
+    char *segments;
+    size_t segments_size;
+    int oversize_segment;
 } jr_model_result;
 
 void jr_model_defaults(jr_model_job *job);

@@ -70,6 +70,7 @@ module jr_tb_monitor
     int qp;
     logic [QG_PER_CTU-1:0][QP_W-1:0] qg_qp;
     bit seen;
+    longint seen_at;
   } ctu_fb_t;
 
   // Residual drops, minimal coding and the coder cycles counted by stage 2
@@ -227,6 +228,7 @@ module jr_tb_monitor
         feedback[k].stage3 = int'(i_s3_cycles);
         feedback[k].obs = i_coder_obs;
         feedback[k].seen = 1'b1;
+        feedback[k].seen_at = now;
       end
 
       if (i_ar_valid && i_ar_ready && i_ar_id == 4'd0) begin
