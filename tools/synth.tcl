@@ -40,6 +40,10 @@ set read_args [list -top $top -define JR_MACROS=1]
 foreach param $params {
   lappend read_args -parameter $param
 }
+# The loop filter's left-column store (4,560 bits at BIT_DEPTH 10) is meant as flops,
+# because its rows are read several at once, so the limit is raised above it
+set_memory_limit 8192
+
 read_rtl {*}$read_args {*}$files
 
 # Each unit stays a module, so its cells, area and slack can be told apart
