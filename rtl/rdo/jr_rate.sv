@@ -110,6 +110,23 @@ module jr_rate
     return 6'(5 + int'(rice) + 1 + 2 * exp_len);
   endfunction
 
+  // The Rice chain is serial over eight coefficients a stage. We find each coefficient's
+  // bins and parameter steps for every Rice value up front, so the chain itself is only
+  // a small multiplexer per coefficient (it missed 400 MHz with the shift and compare
+  // inside it).
+  function automatic logic [7:0][5:0] bins_by_rice(input logic [ABS_W-1:0] value);
+    logic [7:0][5:0] count;
+    count = '0;
+    for (int r = 0; r <= 4; r++) count[r] = remaining_bins(value, 3'(r));
+    return count;
+  endfunction
+
+  function automatic logic [3:0] rice_steps(input logic [ABS_W-1:0] abs_level);
+    logic [3:0] steps;
+    for (int r = 0; r < 4; r++) steps[r] = abs_level > (ABS_W'(3) << r);
+    return steps;
+  endfunction
+
   // Write side: CGs go into the buffer in arrival order
   typedef struct packed {
     logic [1:0]        comp;
@@ -684,6 +701,8 @@ module jr_rate
   logic [NUM_GROUPS-1:0][PART_W-1:0] s3_part;
   logic [           2:0]             s3_rice;
   logic [           9:0]             s3_bypass;
+  logic [           7:0][       5:0] s3_bins;
+  logic [           3:0]             s3_steps;
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -695,9 +714,11 @@ module jr_rate
     s3_rice   = '0;
     s3_bypass = s3_bypass_r;
     for (int n = 15; n >= 8; n--) begin
+      s3_bins  = bins_by_rice(s3_rem_value_r[n]);
+      s3_steps = rice_steps(s3_rem_abs_r[n]);
       if (s3_rem_coded_r[n]) begin
-        s3_bypass += 10'(remaining_bins(s3_rem_value_r[n], s3_rice));
-        if (s3_rem_abs_r[n] > (ABS_W'(3) << s3_rice) && s3_rice < 3'd4) s3_rice = s3_rice + 3'd1;
+        s3_bypass += 10'(s3_bins[s3_rice]);
+        if (s3_rice < 3'd4 && s3_steps[s3_rice[1:0]]) s3_rice = s3_rice + 3'd1;
       end
     end
   end
@@ -727,17 +748,19 @@ module jr_rate
   end
 
   // Stage 5: second half of the Rice chain and the CG total
-  logic              s5_valid_r;
-  logic              s5_first_r;
-  logic              s5_last_r;
-  logic              s5_nz_r;
-  logic [       3:0] s5_tag_r;
-  logic              s5_recon_r;
-  logic [BITS_W-1:0] s5_regular_r;
-  logic [       9:0] s5_bypass_r;
-  logic [BITS_W-1:0] s4_regular;
-  logic [       2:0] s4_rice;
-  logic [       9:0] s4_bypass;
+  logic                   s5_valid_r;
+  logic                   s5_first_r;
+  logic                   s5_last_r;
+  logic                   s5_nz_r;
+  logic [       3:0]      s5_tag_r;
+  logic                   s5_recon_r;
+  logic [BITS_W-1:0]      s5_regular_r;
+  logic [       9:0]      s5_bypass_r;
+  logic [BITS_W-1:0]      s4_regular;
+  logic [       2:0]      s4_rice;
+  logic [       9:0]      s4_bypass;
+  logic [       7:0][5:0] s4_bins;
+  logic [       3:0]      s4_steps;
 
   always_comb begin
     s4_regular = '0;
@@ -745,9 +768,11 @@ module jr_rate
     s4_rice   = s4_rice_r;
     s4_bypass = s4_bypass_r;
     for (int n = 7; n >= 0; n--) begin
+      s4_bins  = bins_by_rice(s4_rem_value_r[n]);
+      s4_steps = rice_steps(s4_rem_abs_r[n]);
       if (s4_rem_coded_r[n]) begin
-        s4_bypass += 10'(remaining_bins(s4_rem_value_r[n], s4_rice));
-        if (s4_rem_abs_r[n] > (ABS_W'(3) << s4_rice) && s4_rice < 3'd4) s4_rice = s4_rice + 3'd1;
+        s4_bypass += 10'(s4_bins[s4_rice]);
+        if (s4_rice < 3'd4 && s4_steps[s4_rice[1:0]]) s4_rice = s4_rice + 3'd1;
       end
     end
   end
