@@ -236,6 +236,18 @@ module jr_venc
   assign unit_clk_en[UNIT_REGS] = 1'b1;
   assign unit_clk[UNIT_REGS] = i_clk;
 
+  // The packer can wait for ring space with its gate closed. A host write may move the
+  // ring read pointer, so the packer gets one clock in the cycle after every APB write.
+  logic host_write_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_write_r <= 1'b0;
+    end else begin
+      host_write_r <= i_psel && i_penable && i_pwrite && o_pready;
+    end
+  end
+
   // A unit that has gone idle wakes in the cycle in which work or a read reaches its ports
   assign unit_wake[UNIT_REGS]  = 1'b1;
   assign unit_wake[UNIT_FETCH] = rmd_src_rd_en | s2_src_rd_en | lf_src_rd_en | src_slot_release |
@@ -247,12 +259,12 @@ module jr_venc
   assign unit_wake[UNIT_PRED]  = cmd_valid | s2_ctu_start;
   assign unit_wake[UNIT_XFM]   = blk_valid;
   assign unit_wake[UNIT_RECON] = blk_valid | cg_valid | keep_valid | cu_valid | recon_commit |
-      recon_rollback | s2_ctu_start | nb_rd_en | lf_rec_rd_en;
+      recon_rollback | s2_ctu_start | nb_rd_en | lf_rec_rd_en | sd_best_valid;
   assign unit_wake[UNIT_RDO]   = rc_desc_valid | fb_valid | cg_valid | tu_done_valid |
       blk_done_valid | recon_release;
   assign unit_wake[UNIT_LF]    = s2_desc_valid | lf_b_valid;
   assign unit_wake[UNIT_CABAC] = ring_wr_en | ring_commit | sao_valid;
-  assign unit_wake[UNIT_NAL]   = tok_valid | nal_b_valid;
+  assign unit_wake[UNIT_NAL]   = tok_valid | nal_b_valid | host_write_r;
 
   for (genvar u = 1; u < NUM_UNITS; u++) begin : g_cg
     assign unit_clk_en[u] = ~i_rst_n | abort | frame_start |

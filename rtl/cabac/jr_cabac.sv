@@ -252,26 +252,13 @@ module jr_cabac
   assign o_fb.bin_count = ctu_bins;
   assign o_fb.cycles = ctu_cycles;
 
-  // Frame activity, until the frame end token is taken
-  logic frame_busy_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      frame_busy_r <= 1'b0;
-    end else if (i_abort) begin
-      frame_busy_r <= 1'b0;
-    end else if (i_frame_start) begin
-      frame_busy_r <= 1'b1;
-    end else if (o_tok_valid && i_tok_ready && o_tok.kind == TOK_FRAME_END) begin
-      frame_busy_r <= 1'b0;
-    end
-  end
-
-  assign o_idle = !frame_busy_r;
+  // Idle once the ring is drained and every token has gone out
+  assign o_idle = !abort_r && !walk_busy && !op_valid_r && bac_empty && !init_busy && !ctu_done &&
+      (commit_ptr_r == o_ring_rd_ptr);
 
   // Byte-limited dependent segments are not decided here yet
   logic unused_inputs;
-  assign unused_inputs = ^{i_seg_bytes, bac_empty, walk_busy};
+  assign unused_inputs = ^{i_seg_bytes, i_frame_start};
 
 `ifndef SYNTHESIS
   a_one_producer :

@@ -683,7 +683,8 @@ module jr_lf
       .o_idle       (wb_idle)
   );
 
-  assign o_idle = !frame_active_r && state_r == ST_IDLE && wb_idle;
+  assign o_idle = state_r == ST_IDLE && wb_idle && !o_sao_valid && !sao_busy && !frame_done_r &&
+      !abort_r && !rd_valid_r && !load_wr_valid_r;
   assign o_ctu_done = state_r == ST_FINISH;
   assign o_ctu_desc = desc_r;
 

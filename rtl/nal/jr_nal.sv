@@ -654,7 +654,10 @@ module jr_nal
   assign o_frame_offset = frame_offset_r;
   assign o_seg_bytes = seg_bytes_r;
   assign o_oversize_seg = 1'b0;
-  assign o_idle = seq_r == SQ_IDLE && axi_drained && byte_path_empty && !drop_r;
+  // Waiting for a token or for ring space needs no clock. Tokens and host writes of
+  // the read pointer open our gate at the top level.
+  assign o_idle = (seq_r == SQ_IDLE || seq_r == SQ_WAIT_TOK || seq_r == SQ_DATA) &&
+      axi_r == AX_IDLE && b_empty && !burst_go && byte_path_empty && !drop_r;
 
 `ifndef SYNTHESIS
   a_aw_held :

@@ -415,11 +415,11 @@ module jr_pred
   assign o_blk_pred = block_pred;
   assign o_blk_src = block_src;
 
-  assign o_idle = !i_nb_busy && (valid_r == '0) && !block_valid;
+  assign o_idle = !ctu_new_r && (valid_r == '0) && !block_valid;
 
   // Fields this unit does not use
   logic unused_fields;
-  assign unused_fields = ^{i_cfg, i_frame_start, i_ctu, first_r[LAST]};
+  assign unused_fields = ^{i_cfg, i_frame_start, i_ctu, first_r[LAST], i_nb_busy};
 
 `ifndef SYNTHESIS
   // Decision-pass edges inside the CTU must have passed as blocks before

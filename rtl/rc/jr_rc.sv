@@ -702,11 +702,17 @@ module jr_rc
     return operand;
   endfunction
 
+  // A CTU waiting for a report that has not arrived needs no clock, because the
+  // feedback opens our gate at the top level
+  logic report_wait;
+
+  assign report_wait  = (state_r == S_WAIT) && report_empty && (consumed_r != need_r);
+
   assign o_desc_valid = out_valid_r;
   assign o_desc       = out_desc_r;
   assign o_qp_set     = out_qp_r;
   assign o_qp_sum     = qp_sum_r;
-  assign o_idle       = !frame_active_r && !out_valid_r && (state_r == S_IDLE);
+  assign o_idle       = !out_valid_r && (state_r == S_IDLE || report_wait);
 
   // Only the bit count of the feedback is used here
   logic unused_inputs;

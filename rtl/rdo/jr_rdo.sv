@@ -157,6 +157,7 @@ module jr_rdo
   logic                                    accept;
   logic                                    out_valid_r;
   logic                                    ctx_ready;
+  logic                                    ctx_busy;
   logic                                    dec_done;
   logic                                    rb_pending_r;
   logic                                    rollback;
@@ -246,7 +247,9 @@ module jr_rdo
     end
   end
 
-  assign o_idle = !frame_active_r;
+  // Idle between CTUs once the hand-off pulses have gone out
+  assign o_idle = (state_r == C_IDLE) && !out_valid_r && !o_ring_commit && !o_ctu_start &&
+      !o_rollback && !rb_pending_r && rec_idle && !ctx_busy;
 
   // Lag-3 context snapshot
   jr_rdo_ctx u_ctx (
@@ -261,7 +264,8 @@ module jr_rdo
       .i_addr       (i_desc.addr),
       .i_slice_addr (i_desc.slice_addr),
       .o_ready      (ctx_ready),
-      .o_ctx        (ctx_snapshot)
+      .o_ctx        (ctx_snapshot),
+      .o_busy       (ctx_busy)
   );
 
   // CTU geometry: 8x8 blocks inside the picture and the implicit splits

@@ -19,7 +19,9 @@ module jr_rdo_ctx
     input  logic        [CTU_ADDR_W-1:0] i_addr,
     input  logic        [CTU_ADDR_W-1:0] i_slice_addr,
     output logic                         o_ready,
-    output jr_ctx_set_t                  o_ctx
+    output jr_ctx_set_t                  o_ctx,
+
+    output logic o_busy
 );
 
   localparam int FB_DEPTH = 4;
@@ -179,6 +181,9 @@ module jr_rdo_ctx
       o_ctx <= init_ctx;
     end
   end
+
+  // Initialisation, the frame-start flush and stale entries run without a request
+  assign o_busy = init_start_r || init_busy || init_busy_r || flush_r || fb_pop;
 
 `ifndef SYNTHESIS
   a_fb_room :

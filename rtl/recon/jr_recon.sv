@@ -508,8 +508,8 @@ module jr_recon
   assign o_lf_edge_map = edge_map_r[i_lf_rd_slot];
 
   assign o_nb_busy = frame_busy_r;
-  assign o_idle = !frame_busy_r && queue_empty && itx_idle && !nb_busy &&
-      !valid1_r && !valid2_r && !valid3_r && !tu_done_r;
+  assign o_idle = queue_empty && itx_idle && !nb_busy && !valid1_r && !valid2_r && !valid3_r &&
+      !tu_done_r && !sd_wr_en && !o_sd_done && !edge_tu_r && (discard_count_r == '0);
 
   logic unused_fields;
   assign unused_fields = ^{i_cfg, i_ctu, i_cu, keep_full, keep_count, itx_cmd};

@@ -254,7 +254,8 @@ module jr_recon_nb
     end
   end
 
-  assign o_busy = load_next_r || got_cur_r || got_next_r || write_pending_r;
+  // A reference read registers its result one cycle after the request, so it counts as busy
+  assign o_busy = load_next_r || got_cur_r || got_next_r || write_pending_r || rd_valid_r;
 
   // Reference read: edge store inside the CTU, committed data outside
   always_ff @(posedge i_clk) begin

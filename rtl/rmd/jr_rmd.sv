@@ -637,9 +637,22 @@ module jr_rmd
   assign o_satd_ctu   = out_r[out_head_r].satd_ctu;
   assign o_satd_qg    = out_r[out_head_r].satd_qg;
 
-  // Stage 2 reads the candidate RAM on our clock, so we stay busy until
-  // every slot is released
-  assign o_idle       = !frame_active_r && (held_r == '0) && (out_count_r == '0);
+  // CTUs from their acceptance to the end of the decision pipeline
+  logic [1:0] open_ctus_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      open_ctus_r <= '0;
+    end else if (accept && !ctu_done) begin
+      open_ctus_r <= open_ctus_r + 1'b1;
+    end else if (!accept && ctu_done) begin
+      open_ctus_r <= open_ctus_r - 1'b1;
+    end
+  end
+
+  // Stage 2 reads the candidate RAM on our clock while it is busy, and the top
+  // level opens our gate for those reads, so held slots do not keep us busy
+  assign o_idle = (open_ctus_r == '0) && (out_count_r == '0) && !above_wr_r;
 
   logic unused;
   assign unused = ^{i_cfg, satd_valid, run_info, select_info, orig_info, satd_info};
@@ -655,5 +668,8 @@ module jr_rmd
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cand_release |-> held_r != '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> held_r != 2'd2);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctu_done |-> open_ctus_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    setup_busy_r || next_ready_r || run_r || (tok_valid_r != '0) |-> !o_idle);
 `endif
 endmodule
