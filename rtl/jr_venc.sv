@@ -721,7 +721,12 @@ module jr_venc
 
   // Unit idle within 16 cycles of running out of work. A unit has work while a
   // handshake or request is on its ports, or while a CTU, block or burst it has
-  // taken is not yet handed on. The checks run with +unit_idle_checks.
+  // taken is not yet handed on. The loop filter hands a CTU on at its CTU end, not
+  // at the slot release, since the write-back and the line store come after it.
+  // Frame start gives the decision pass its context initialisation and the packer
+  // its parameter sets, and a segment start or frame end token gives the packer a
+  // header or a flush. That work ends when the unit first reports idle. The checks
+  // run with +unit_idle_checks.
   localparam int IDLE_LIMIT = 16;
 
   bit idle_checks;
@@ -740,6 +745,7 @@ module jr_venc
   int lf_writes;
   int cabac_ctus;
   int nal_writes;
+  logic [NUM_UNITS-1:0] setup_work;
   logic [NUM_UNITS-1:0] unit_work;
 
   always_ff @(posedge i_clk) begin
@@ -757,7 +763,14 @@ module jr_venc
       lf_writes      <= 0;
       cabac_ctus     <= 0;
       nal_writes     <= 0;
+      setup_work           <= '0;
+      setup_work[UNIT_RDO] <= i_rst_n && !abort;
+      setup_work[UNIT_NAL] <= i_rst_n && !abort;
     end else begin
+      setup_work <= setup_work & ~unit_idle;
+      if (tok_valid && tok_ready && (tok.kind == TOK_SEG_START || tok.kind == TOK_FRAME_END)) begin
+        setup_work[UNIT_NAL] <= 1'b1;
+      end
       fetch_slots <= fetch_slots + int'(fetch_desc_valid && fetch_desc_ready) -
           int'(src_slot_release);
       fetch_reads <= fetch_reads + int'(o_arvalid && i_arready) -
@@ -773,7 +786,7 @@ module jr_venc
       pred_blocks <= pred_blocks + int'(cmd_valid) - int'(blk_valid);
       xfm_blocks <= xfm_blocks + int'(blk_valid) - int'(cg_valid);
       recon_blocks <= recon_blocks + int'(blk_valid) - int'(blk_done_valid);
-      lf_ctus <= lf_ctus + int'(s2_desc_valid && s2_desc_ready) - int'(src_slot_release);
+      lf_ctus <= lf_ctus + int'(s2_desc_valid && s2_desc_ready) - int'(lf_ctu_done);
       lf_writes <= lf_writes + int'(lf_aw_valid && lf_aw_ready) - int'(lf_b_valid && lf_b_ready);
       cabac_ctus <= cabac_ctus + int'(sao_valid && sao_ready) - int'(fb_valid);
       nal_writes <= nal_writes + int'(nal_aw_valid && nal_aw_ready) -
@@ -800,6 +813,7 @@ module jr_venc
         ring_commit || sao_valid || tok_valid || fb_valid;
     unit_work[UNIT_NAL] = nal_writes != 0 || tok_valid || nal_aw_valid || nal_w_valid ||
         nal_b_valid;
+    unit_work = unit_work | setup_work;
   end
 
   for (genvar u = 1; u < NUM_UNITS; u++) begin : g_idle_check
@@ -807,7 +821,7 @@ module jr_venc
     int misses;
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n || abort || unit_work[u]) begin
+      if (!i_rst_n || abort || frame_start || unit_work[u]) begin
         quiet <= 0;
       end else if (quiet < IDLE_LIMIT) begin
         quiet <= quiet + 1;
