@@ -22,14 +22,16 @@ The core, the AXI4 master and the APB4 slave share one clock, ``i_clk``, at 400 
    * - Output delay on every output
      - 750 ps maximum, 50 ps minimum
 
-Before placement, ``syn/jr_venc_synth.sdc`` adds one exception. The reset input is a false path, because ``i_rst_n`` reaches all 276,000 flops through one net that gets its buffer tree only at placement, and timing it unbuffered says nothing about the layout. So only data pins are timed before placement. After placement the reset is timed like any other input.
+Before placement, ``syn/jr_venc_synth.sdc`` adds one exception. The reset input is a false path, because ``i_rst_n`` reaches all 235,000 flops through one net that gets its buffer tree only at placement, and timing it unbuffered says nothing about the layout. So only data pins are timed before placement. After placement the reset is timed like any other input.
 
 Results
 -------
 
 ``make synth`` builds the netlist in ``build/synth/jr_venc.v`` and prints the table below (``build/synth/summary.txt``). It fails if synthesis fails, a report is missing or a line it needs cannot be parsed. Slack is the synthesis estimate of the layout (wires, clock tree and the buffers that placement will add), not a timing of the bare netlist, whose high-fanout nets are still unbuffered.
 
-The design has 2,266,574 cells, 276,111 of them registers, in 388,756 um2, and misses the 2,500 ps clock by 216 ps.
+Since the SAO merge the loop filter holds its left CTU's columns in a 4,560-bit array of flops (``left_r`` in ``jr_lf_out``). That is over the synthesis tool's default limit for a memory built from flops, so the script raises the limit to 8,192 bits. The array is read several rows at a time, so a RAM macro would not fit it.
+
+The design has 1,952,225 cells, 235,176 of them registers, in 370,449 um2, and misses the 2,500 ps clock by 170 ps.
 
 .. list-table::
    :header-rows: 1
@@ -41,71 +43,71 @@ The design has 2,266,574 cells, 276,111 of them registers, in 388,756 um2, and m
      - Area (um2)
      - Worst slack (ps)
    * - jr_regs
-     - 10,332
-     - 2,844
+     - 10,566
+     - 2,850
      - 0
-     - 1,529
-     - -7.5
+     - 1,556
+     - -8.1
    * - jr_fetch
-     - 20,055
+     - 20,078
      - 3,460
      - 156
      - 13,396
-     - 115.0
+     - 81.2
    * - jr_rmd
-     - 484,867
-     - 48,117
+     - 485,331
+     - 48,119
      - 46
-     - 72,438
-     - 0.4
-   * - jr_rc
-     - 702
-     - 112
-     - 0
-     - 83
-     - 21.1
-   * - jr_rdo
-     - 182,295
-     - 34,299
-     - 8
-     - 26,842
-     - -216.0
-   * - jr_pred
-     - 105,694
-     - 8,727
-     - 32
-     - 16,928
+     - 72,949
      - 8.0
+   * - jr_rc
+     - 17,960
+     - 4,352
+     - 0
+     - 2,580
+     - -170.0
+   * - jr_rdo
+     - 194,926
+     - 35,749
+     - 8
+     - 28,590
+     - -42.8
+   * - jr_pred
+     - 112,310
+     - 8,695
+     - 32
+     - 17,435
+     - -2.3
    * - jr_xfm
-     - 584,968
-     - 72,280
-     - 44
-     - 84,358
-     - -13.7
+     - 262,321
+     - 25,556
+     - 69
+     - 42,310
+     - -40.3
    * - jr_recon (with jr_itx)
-     - 782,079
-     - 86,094
-     - 197
-     - 129,790
-     - -30.5
+     - 550,752
+     - 52,263
+     - 381
+     - 112,342
+     - -32.9
    * - jr_lf
-     - 51,031
-     - 10,795
-     - 104
-     - 26,258
-     - -1.0
+     - 253,244
+     - 44,749
+     - 202
+     - 62,127
+     - -11.0
    * - jr_cabac
-     - 28,457
-     - 5,416
+     - 28,642
+     - 5,415
      - 40
-     - 14,841
-     - -10.9
+     - 14,870
+     - -6.8
    * - jr_nal
-     - 15,610
+     - 15,605
      - 3,908
      - 0
-     - 2,232
-     - 5.1
+     - 2,233
+     - 7.8
    * - jr_axi_wr_arb
      - 408
      - 59
@@ -113,20 +115,65 @@ The design has 2,266,574 cells, 276,111 of them registers, in 388,756 um2, and m
      - 54
      - 1.3
    * - jr_venc (clock gates and wiring)
-     - 76
+     - 82
+     - 1
      - 0
-     - 0
-     - 8
-     - -9.3
+     - 9
+     - -13.6
 
-Only one path misses by more than a few tens of picoseconds. It runs inside the rate estimator of the decision pass, from ``s4_rice_r`` to ``s5_bypass_r`` of ``jr_rate``, and is the stage that the known issues already name as too deep. The other negative figures sit on ports between kept units. There the estimate shares the cycle between the driving and the reading unit, and a few picoseconds go either way, for example where a unit reads ``i_cfg`` deep inside a stage instead of latching it at frame start (``jr_regs`` to ``o_cfg``) or where a wide command fans out to two units (``u_pred`` to ``u_xfm``).
+The worst path lies in rate control, from ``rpt_offset_r`` to ``rpt_product_r`` of ``jr_rc``. In one cycle of its report sequence it looks up the exponential table by the report's offset and multiplies the result by the reported bits. The timing of the whole design names only its one latest path, and the estimate per module does not see this one (it is added to ``jr_rc`` from the whole-design timing). A run with the same RTL in every unit but the idle terms named the NAL packer instead, at -118 ps from ``step_r`` to ``acc_r`` of ``jr_nal``, where one cycle looks up the next header field, turns it into its Exp-Golomb code (a negation, an increment and a leading-one search) and shifts the code into the bit accumulator. We take both paths as failing. The fixes are to look the table up in the report step before the multiply (step 0 already holds the offset), and to register a header field's code length and bits one cycle ahead of the accumulator, which costs a cycle per header field and nothing on slice data. Neither is made yet.
+
+The other negative figures are a few tens of picoseconds on ports between kept units, where the estimate splits the cycle between the driving and the reading unit. The largest are the commit pulse of ``jr_rdo`` (-42.8 ps, one flop that fans out into the reconstruction queue and neighbour store of ``jr_recon``), the neighbour read data of ``jr_recon`` into ``jr_pred`` (-32.9 ps) and a transpose-store read inside ``jr_xfm`` (-40.3 ps).
+
+Before the fix, the same design missed the clock by 199 ps in the rate estimator of the decision pass, from ``s4_rice_r`` to ``s5_bypass_r`` of ``jr_rate``. Each of stages 3 and 4 runs eight steps of the Rice parameter chain, and every step shifted the threshold by the current parameter, compared it and then counted the bins of ``coeff_abs_level_remaining`` with a variable shift. We now count the bins and take the threshold compares for all five parameter values next to the chain, so a step of the chain is only a small multiplexer and an increment. The results are the same bit for bit (``test-unit-rdo``), the latency is unchanged, and ``jr_rdo`` has no failing path inside it any more.
 
 The rough decision's candidate rank missed by 180 ps at the lowest synthesis effort. We moved the sum of SATD and mode cost one stage earlier (``best_list_cost_r``), so the rank stage holds only the pairwise compares, and the unit now meets the clock.
 
 Clock enables
 -------------
 
-Every unit except ``jr_regs`` and the write arbiter runs on a gated clock (``g_cg[u]`` in ``jr_venc``), whose enable is the unit's job enable ANDed with its activity. Synthesis turns no other enable into a gate, so these ten gates are the whole of clock gating in the netlist, and the registers behind each gate are the unit's registers from ``make synth``.
+Every unit except ``jr_regs`` and the write arbiter runs on a gated clock (``g_cg[u]`` in ``jr_venc``). The gate is open while the unit's job enable is set and the unit is either busy, which is its idle output low, or being woken. A wake is a request, handshake or read that reaches the unit's ports in the current cycle, so the unit's flops take it at the end of that cycle and no cycle is lost. Reset, abort and frame start open every gate. Synthesis turns no other enable into a gate, so these ten gates are the whole of clock gating in the netlist, and the registers behind each gate are the unit's registers from ``make synth``.
+
+A unit's idle output is high when it holds no valid output, has no transaction outstanding and nothing inside it can change without an input. The table lists what each unit waits for and what wakes it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Idle while
+     - Woken by
+   * - jr_fetch
+     - no frame is being fetched or held in its slots
+     - source reads, slot releases, read data
+   * - jr_rmd
+     - no CTU is between its acceptance and the end of the decision pipeline, no result waits for rate control and no line-buffer write is pending
+     - a CTU from fetch, or stage 2 busy (it reads the candidate RAM)
+   * - jr_rc
+     - no result waits, and the sequencer is idle or waits for a coder report that has not arrived
+     - a CTU from the rough decision, coder feedback
+   * - jr_rdo
+     - it is between CTUs, its commit, CTU-start and rollback pulses are out, and the context snapshot has finished its initialisation and dropped stale feedback
+     - a CTU from rate control, feedback, levels, TU and block results, a slot release
+   * - jr_pred
+     - its pipeline is empty and it is not in the cycle after a CTU start
+     - a command, a CTU start
+   * - jr_xfm
+     - its pipeline is empty
+     - a block
+   * - jr_recon
+     - the block queue, inverse transform, adder pipeline, same-depth edge writes, neighbour-store loads and reads and the TU-edge map update have all settled
+     - blocks, levels, keep verdicts, CUs, commit, rollback, CTU start, neighbour and loop-filter reads, the same-depth best
+   * - jr_lf
+     - no CTU is in progress, the write-back has drained, the SAO parameters have been taken and no frame end or abort is pending
+     - a CTU from stage 2, a write response
+   * - jr_cabac
+     - the ring is drained (commit pointer equal to read pointer), the walker, op register and coder are empty and no feedback pulse or abort is pending
+     - ring writes and commits, SAO parameters
+   * - jr_nal
+     - it is idle or waits for a token or for ring space, with no burst open, no write response outstanding and no bytes in the byte path
+     - a token, a write response, an APB write
+
+Two hazards decide most of these terms. A registered pulse output would stay high for as long as the gate is closed, so every such pulse keeps its unit busy for its cycle (``o_ring_commit`` and ``o_ctu_start`` of ``jr_rdo``, ``o_sd_done`` of ``jr_recon``). A read whose result is registered a second time inside the unit keeps the unit busy for that cycle, because the wake covers only the request (the neighbour store of ``jr_recon``). The NAL packer can wait for ring space with its clock stopped, but ring space appears when the host writes ``RING_RPTR``, which is no handshake on its ports. The top level therefore opens the packer's gate in the cycle after every APB write.
 
 ``make clock-enable`` runs four top-level tests (``frame-basic``, ``frame-416x240``, ``b2b`` and ``decision-64``) with ``+clock_enable_report``, which counts the cycles out of reset and the cycles in which each gate is enabled. The figure is the share of register-cycles with the clock enabled:
 
@@ -136,7 +183,7 @@ Every unit except ``jr_regs`` and the write arbiter runs on a gated clock (``g_c
 
 Registers on the free clock count as enabled in every cycle. For example, a unit of 1,000 registers that is enabled in half of 100,000 cycles adds 50 million enabled register-cycles. The target is at most 40%.
 
-Over 203,978 cycles the measured share is 70.3%, so the target is missed. Most units report idle only between frames, so their clocks run for the whole frame even while they wait for work. The transform, whose idle follows its pipeline, is the exception.
+Over 215,409 cycles the measured share is 43.1%, down from 70.3% when most units reported idle only between frames, so the target is still missed. The table gives each unit's share of cycles with its gate open, and its part of all enabled register-cycles. The register counts are those of ``make synth``.
 
 .. list-table::
    :header-rows: 1
@@ -144,51 +191,69 @@ Over 203,978 cycles the measured share is 70.3%, so the target is missed. Most u
    * - Unit
      - Registers
      - Clock enabled
+     - Part of the enabled register-cycles
    * - jr_regs (free clock)
-     - 2,844
+     - 2,850
      - 100.0%
+     - 2.8%
    * - jr_fetch
      - 3,460
-     - 89.1%
+     - 89.6%
+     - 3.1%
    * - jr_rmd
      - 48,117
-     - 87.2%
+     - 85.3%
+     - 40.5%
    * - jr_rc
-     - 112
-     - 81.3%
+     - 4,352
+     - 0.1%
+     - 0.0%
    * - jr_pred
-     - 8,727
-     - 87.2%
+     - 8,695
+     - 10.8%
+     - 0.9%
    * - jr_xfm
-     - 72,280
-     - 18.8%
+     - 25,556
+     - 19.0%
+     - 4.8%
    * - jr_recon
-     - 86,094
-     - 88.2%
+     - 52,263
+     - 32.8%
+     - 16.9%
    * - jr_rdo
-     - 34,299
-     - 87.2%
+     - 35,749
+     - 27.9%
+     - 9.8%
    * - jr_lf
-     - 10,795
-     - 91.9%
+     - 44,749
+     - 37.6%
+     - 16.6%
    * - jr_cabac
      - 5,416
-     - 98.7%
+     - 74.6%
+     - 4.0%
    * - jr_nal
      - 3,908
-     - 98.9%
+     - 12.4%
+     - 0.5%
+
+The rough decision alone holds 40% of the enabled register-cycles. Its slot pipeline runs for 4,096 cycles of every CTU, and in these tests it has a CTU in about 85% of the cycles, so its gate cannot close more often without less work. Most of its registers load in every slot, so load enables would save little there. The coder keeps its gate open while its walker waits for the loop filter's SAO parameters of a CTU whose records are already in the ring. Even if it idled in every one of those cycles, it holds only 5,416 registers, so the figure would drop by at most 1.7 points. The rest of the gap needs the load enables inside the units to count, which they do not, because synthesis builds no gate from them. That takes synthesis with clock gating and a measure of each inferred gate's enable in simulation, and neither is in place yet.
 
 Unit idle checks
 ----------------
 
-Every unit must idle within 16 cycles of running out of work. ``jr_venc`` has one assertion per gated unit (``g_idle_check[u].a_unit_idle``), enabled with ``+unit_idle_checks``. A unit has work while a request or handshake is on its ports, or while a CTU, block or burst it has taken has not yet been handed on. The counts are kept at the top level from the handshakes, for example blocks into ``jr_pred`` (``cmd_valid``) against blocks out (``blk_valid``). After 16 cycles without work the unit's idle output must be high. ``make test-top-unit-idle`` runs the checks on ``frame-basic``. It fails for ``jr_rmd``, ``jr_rc``, ``jr_pred``, ``jr_recon``, ``jr_rdo``, ``jr_lf``, ``jr_cabac`` and ``jr_nal``, which hold their idle low for the whole frame or, for ``jr_pred``, while the neighbour store of ``jr_recon`` is busy.
+Every unit must idle within 16 cycles of running out of work. ``jr_venc`` has one assertion per gated unit (``g_idle_check[u].a_unit_idle``), enabled with ``+unit_idle_checks``. A unit has work while a request or handshake is on its ports, or while a CTU, block or burst it has taken has not yet been handed on. The counts are kept at the top level from the handshakes, for example blocks into ``jr_pred`` (``cmd_valid``) against blocks out (``blk_valid``). After 16 cycles without work the unit's idle output must be high. ``make test-top-unit-idle`` runs the checks on ``frame-basic``.
+
+Some work shows on no port while it runs. At frame start the decision pass initialises its context states and the NAL packer writes the parameter sets, and a segment start or frame end token sets the packer writing a slice header or flushing its last beat. Such work ends when the unit first reports idle after it was given. Frame start also restarts every unit's count, because it opens every gate. The loop filter hands a CTU on at its CTU end (``lf_ctu_done``), not at the slot release, because the write-back and the line store come after the release. With these rules ``make test-top-unit-idle`` passes.
+
+The test runs a rough-only frame. With the fine decision, blocks of the decision pass leave ``jr_recon`` without a ``blk_done_valid``, so its count never returns to zero and its check holds only between frames. Counting those blocks out at ``tu_done_valid`` would close that gap.
 
 Power
 -----
 
 ``make power`` times each unit of the synthesized netlist for power with OpenSTA (``syn/power.tcl``) at the slow corner, with the unit's clock running in every cycle and its inputs toggling at 0.1 per cycle. A gated unit does not switch while its clock is stopped, so the unit's internal and switching power is scaled by the share of cycles its clock was enabled in ``make clock-enable``, and its leakage is taken whole. There is no clock tree yet, so the figure holds the clock pins of the flops but not the tree's buffers.
 
-``make power`` prints the table below (``build/power/units/power.txt``). It took about 96 minutes on a loaded machine, most of it in the three largest units. The design draws 1,204 mW at the slow corner: 192 mW of cell switching and internal power, 927 mW of macro internal power and 85 mW of leakage. The macro figure is an upper bound, because the fakeram libraries charge internal power on every clock edge whether or not the macro is selected, so selecting a macro only on access does not show in it.
+The table below is from the netlist and the clock enables as they were before the units idled inside a frame. ``make power`` has not been run again since, so its figures still carry the old enables. ``make power`` prints the table (``build/power/units/power.txt``). It took about 96 minutes on a loaded machine, most of it in the three largest units. The design draws 1,204 mW at the slow corner: 192 mW of cell switching and internal power, 927 mW of macro internal power and 85 mW of leakage. The macro figure is an upper bound, because the fakeram libraries charge internal power on every clock edge whether or not the macro is selected, so selecting a macro only on access does not show in it.
 
 .. list-table::
    :header-rows: 1

@@ -255,6 +255,6 @@ Not written yet
 Status
 ------
 
-At this landing every top-level test builds and runs in every shipped configuration, and every one passes its functional checks: each stream decodes in ffmpeg to the reconstruction the block wrote back, and equals the model's stream, reconstruction and per-CTU records. Every test reports its per-CTU cycle figures. ``test-top-cycle-targets-rough`` and ``test-top-cycle-targets-decision`` also hold every CTU to the 6,400-cycle target and fail, on the coder (about 8,000 cycles for 10,000 bins on a busy 64x64 CTU) and on stage 2 under the full decision (19,400 to 22,500 cycles with same-depth references, whose levels are not interleaved yet). The directed stage-2 tests (``test-top-decision-all4x4`` and the rest) fail on the same stage-2 figure, and ``test-top-unit-idle`` on the idle checks. All of them stand in the known issues and in ``dv/known_failures.txt``.
+At this landing every top-level test builds and runs in every shipped configuration, and every one passes its functional checks: each stream decodes in ffmpeg to the reconstruction the block wrote back, and equals the model's stream, reconstruction and per-CTU records. Every test reports its per-CTU cycle figures. ``test-top-cycle-targets-rough`` and ``test-top-cycle-targets-decision`` also hold every CTU to the 6,400-cycle target and fail, on the coder (about 8,000 cycles for 10,000 bins on a busy 64x64 CTU) and on stage 2 under the full decision (19,400 to 22,500 cycles with same-depth references, whose levels are not interleaved yet). The directed stage-2 tests (``test-top-decision-all4x4`` and the rest) fail on the same stage-2 figure. All of them stand in the known issues and in ``dv/known_failures.txt``.
 
 The rate-control tests compare the RTL with the model, whose rate control follows the algorithm document. In ``test-top-frame-sizes`` no frame passes its cap, and 26 of the 48 frames miss the 5% target, the worst by -63.3%. Every noise frame misses, by 34% to 63% under its target, because the coder floor and the top of the QP window hold its CTUs at job QP + 12. Ten of the 16 one- and two-CTU frames of testsrc2 and mandelbrot (64x64 and 100x58) end 5% to 16% under their targets, and every 200x120 and 416x240 frame of testsrc2 and mandelbrot is within 5%. In a single pass the 416x240 testsrc2 frame of ``test-top-rc-one-pass`` ends 17.4% under its target. The three tight-cap tests set a cap that rate control cannot meet on its own, and their frames end 8.4% (416x240), 7.2% (200x120) and 18.0% (last CTU NxN) over it. They fail until the hard bit allowance is built, and they stand in ``dv/known_failures.txt``.
