@@ -149,7 +149,8 @@ module jr_cabac_pack
 
   assign o_tok_valid = tok_valid_r;
   assign o_tok = tok_r;
-  assign o_idle = phase_r == PH_HEAD && cnt_r == '0 && !tok_valid_r;
+  // Fewer than eight bits wait for the next packet without a clock, so they leave us idle
+  assign o_idle = phase_r == PH_HEAD && cnt_r < CNT_W'(8) && !tok_valid_r;
 
 `ifndef SYNTHESIS
   a_buffer_bound :
