@@ -167,7 +167,7 @@ A unit's idle output is high when it holds no valid output, has no transaction o
      - no CTU is in progress, the write-back has drained, the SAO parameters have been taken and no frame end or abort is pending
      - a CTU from stage 2, a write response
    * - jr_cabac
-     - the ring is drained (commit pointer equal to read pointer), the walker, op register and coder are empty and no feedback pulse or abort is pending
+     - the ring is drained (commit pointer equal to read pointer), the walker, op register and coder are empty (the byte packer may hold fewer than eight bits for the next CTU) and no feedback pulse or abort is pending
      - ring writes and commits, SAO parameters
    * - jr_nal
      - it is idle or waits for a token or for ring space, with no burst open, no write response outstanding and no bytes in the byte path
@@ -183,7 +183,7 @@ Two hazards decide most of these terms. A registered pulse output would stay hig
 
 Registers on the free clock count as enabled in every cycle. For example, a unit of 1,000 registers that is enabled in half of 100,000 cycles adds 50 million enabled register-cycles. The target is at most 40%.
 
-Over 215,409 cycles the measured share is 43.1%, down from 70.3% when most units reported idle only between frames, so the target is still missed. The table gives each unit's share of cycles with its gate open, and its part of all enabled register-cycles. The register counts are those of ``make synth``.
+Over 215,409 cycles the measured share is 42.4%, down from 70.3% when most units reported idle only between frames, so the target is still missed. The table gives each unit's share of cycles with its gate open, and its part of all enabled register-cycles. The register counts are those of ``make synth``.
 
 .. list-table::
    :header-rows: 1
@@ -195,7 +195,7 @@ Over 215,409 cycles the measured share is 43.1%, down from 70.3% when most units
    * - jr_regs (free clock)
      - 2,850
      - 100.0%
-     - 2.8%
+     - 2.9%
    * - jr_fetch
      - 3,460
      - 89.6%
@@ -203,7 +203,7 @@ Over 215,409 cycles the measured share is 43.1%, down from 70.3% when most units
    * - jr_rmd
      - 48,117
      - 85.3%
-     - 40.5%
+     - 41.2%
    * - jr_rc
      - 4,352
      - 0.1%
@@ -215,36 +215,36 @@ Over 215,409 cycles the measured share is 43.1%, down from 70.3% when most units
    * - jr_xfm
      - 25,556
      - 19.0%
-     - 4.8%
+     - 4.9%
    * - jr_recon
      - 52,263
      - 32.8%
-     - 16.9%
+     - 17.2%
    * - jr_rdo
      - 35,749
      - 27.9%
-     - 9.8%
+     - 10.0%
    * - jr_lf
      - 44,749
      - 37.6%
-     - 16.6%
+     - 16.9%
    * - jr_cabac
      - 5,416
-     - 74.6%
-     - 4.0%
+     - 44.1%
+     - 2.4%
    * - jr_nal
      - 3,908
      - 12.4%
      - 0.5%
 
-The rough decision alone holds 40% of the enabled register-cycles. Its slot pipeline runs for 4,096 cycles of every CTU, and in these tests it has a CTU in about 85% of the cycles, so its gate cannot close more often without less work. Most of its registers load in every slot, so load enables would save little there. The coder keeps its gate open while its walker waits for the loop filter's SAO parameters of a CTU whose records are already in the ring. Even if it idled in every one of those cycles, it holds only 5,416 registers, so the figure would drop by at most 1.7 points. The rest of the gap needs the load enables inside the units to count, which they do not, because synthesis builds no gate from them. That takes synthesis with clock gating and a measure of each inferred gate's enable in simulation, and neither is in place yet.
+The rough decision alone holds 41% of the enabled register-cycles. Its slot pipeline runs for 4,096 cycles of every CTU, and in these tests it has a CTU in about 85% of the cycles, so its gate cannot close more often without less work. Most of its registers load in every slot, so load enables would save little there. The coder keeps its gate open while its walker waits for the loop filter's SAO parameters of a CTU whose records are already in the ring. Even if it idled in every one of those cycles, it holds only 5,416 registers, so the figure would drop by at most 1 point. The rest of the gap needs the load enables inside the units to count, which they do not, because synthesis builds no gate from them. That takes synthesis with clock gating and a measure of each inferred gate's enable in simulation, and neither is in place yet.
 
 Unit idle checks
 ----------------
 
 Every unit must idle within 16 cycles of running out of work. ``jr_venc`` has one assertion per gated unit (``g_idle_check[u].a_unit_idle``), enabled with ``+unit_idle_checks``. A unit has work while a request or handshake is on its ports, or while a CTU, block or burst it has taken has not yet been handed on. The counts are kept at the top level from the handshakes, for example blocks into ``jr_pred`` (``cmd_valid``) against blocks out (``blk_valid``). After 16 cycles without work the unit's idle output must be high. ``make test-top-unit-idle`` runs the checks on ``frame-basic``.
 
-Some work shows on no port while it runs. At frame start the decision pass initialises its context states and the NAL packer writes the parameter sets, and a segment start or frame end token sets the packer writing a slice header or flushing its last beat. Such work ends when the unit first reports idle after it was given. Frame start also restarts every unit's count, because it opens every gate. The loop filter hands a CTU on at its CTU end (``lf_ctu_done``), not at the slot release, because the write-back and the line store come after the release. With these rules ``make test-top-unit-idle`` passes.
+Some work shows on no port while it runs. At frame start the decision pass initialises its context states and the NAL packer writes the parameter sets, and a segment start or frame end token sets the packer writing a slice header or flushing its last beat. Such work ends when the unit first reports idle after it was given. Frame start also restarts every unit's count, because it opens every gate. The loop filter hands a CTU on at its CTU end (``lf_ctu_done``), not at the slot release, because the write-back and the line store come after the release. With these rules ``make test-top-unit-idle`` passes, and so do ``frame-416x240`` and ``b2b`` when run with ``+unit_idle_checks``.
 
 The test runs a rough-only frame. With the fine decision, blocks of the decision pass leave ``jr_recon`` without a ``blk_done_valid``, so its count never returns to zero and its check holds only between frames. Counting those blocks out at ``tu_done_valid`` would close that gap.
 
