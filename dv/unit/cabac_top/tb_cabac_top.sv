@@ -564,7 +564,7 @@ module tb_cabac_top;
     @(posedge clk);
     frame_start <= 1'b0;
     @(posedge clk);
-    check(!idle, "busy after frame start");
+    check(idle, "idle after frame start until the first record");
     start = $time;
     fork
       feed_ring(ctus);

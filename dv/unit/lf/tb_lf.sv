@@ -542,7 +542,6 @@ module tb_lf;
     frame_start <= 1'b0;
     frame_cycles = cycle;
     @(posedge clk);
-    if (idle) fail("idle high after frame start");
     if (err_write) fail("write error flag not cleared at frame start");
 
     for (int cy = 0; cy < rows; cy++) begin
@@ -569,7 +568,9 @@ module tb_lf;
         while (desc_queue.size() != 0) @(posedge clk);
       end
     end
-    while (!idle) @(posedge clk);
+    // The unit idles between CTUs, so the frame ends once every CTU has handed on its SAO
+    // parameters and the unit is idle again
+    while (!idle || sao_count - sao_before != rows * cols) @(posedge clk);
     frame_cycles = cycle - frame_cycles;
 
     // Releases and SAO, one per CTU

@@ -318,7 +318,6 @@ module tb_rc;
       frame_start = 1'b1;
       @(negedge clk);
       frame_start = 1'b0;
-      check(!idle, "idle after frame start");
       for (int a = 0; a < ctus; a++) begin
         if (a == abort_at && p == passes - 1) begin
           if (stop_by_reset) rst_n = 1'b0;
@@ -342,9 +341,11 @@ module tb_rc;
         send_ctu(a, slice_ctus == 0 ? 0 : (a / slice_ctus) * slice_ctus, cfg.first_pass,
                  a == ctus - 1);
       end
-      // A first pass stays busy until the last of its reports is in
+      // The unit idles while it waits for reports, so a first pass ends once the last of
+      // its reports is in and the unit is idle again
+      while (!idle || (cfg.first_pass && fb_due.size() > 0)) @(posedge clk);
+      repeat (2) @(posedge clk);
       while (!idle) @(posedge clk);
-      check(fb_due.size() == 0 || !cfg.first_pass, "first pass idle with reports to come");
       check(qp_sum == 32'(frame_qp_sum), "qp_sum");
       while (fb_due.size() > 0) @(posedge clk);
       repeat (2) @(posedge clk);

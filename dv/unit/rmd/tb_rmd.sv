@@ -314,7 +314,6 @@ module tb_rmd;
     frame_start = 1'b1;
     @(negedge clk);
     frame_start = 1'b0;
-    check(!idle, "busy after frame start");
     fork
       producer();
       consumer();
