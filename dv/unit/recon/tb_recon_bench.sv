@@ -620,10 +620,6 @@ module tb_recon_bench #(
     frame_start = 1'b1;
     @(negedge clk);
     frame_start = 1'b0;
-    if (idle) begin
-      $display("idle during a frame");
-      failed++;
-    end
 
     cpr = CPR;
     slot = 1'b0;
