@@ -735,6 +735,8 @@ module tb_rdo;
     ref_config(w, h, qp, qg_depth, BIT_DEPTH, seed * 131 + tag, int'(rough), RDO_CAND);
     new_rate_contexts();
     cfg = '0;
+    // The reference decides every candidate, so the work limit is left open
+    cfg.work_budget = '1;
     cfg.tag = FRAME_TAG_W'(tag);
     cfg.pic_w = PIC_DIM_W'(w);
     cfg.pic_h = PIC_DIM_W'(h);

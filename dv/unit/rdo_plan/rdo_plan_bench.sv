@@ -34,7 +34,7 @@ module rdo_plan_bench
   localparam int READY_LIMIT = 32;
 
   logic                                    frame_start = 1'b0;
-  logic       [          12:0]             budget = '0;
+  logic       [          15:0]             budget = '0;
   logic                                    start = 1'b0;
   logic                                    decided = 1'b1;
   logic                                    ts_en = 1'b0;
@@ -166,16 +166,16 @@ module rdo_plan_bench
     for (int k = 0; k < RDO_CAND; k++) lists[4][k] = MODE_W'(list64[k]);
 
     // Budget around the full plan, the default now and then
-    plan_model(RDO_CAND, int'(lim8_x), int'(lim8_y), list32, list64, qp_differs, int'(ts_en), 8191,
+    plan_model(RDO_CAND, int'(lim8_x), int'(lim8_y), list32, list64, qp_differs, int'(ts_en), 65535,
                full_cycles, steps, removed, rank, shared64_only);
     full_cycles += removed;
     case ($urandom % 8)
       0: budget = '0;
-      1: budget = 13'(full_cycles);
-      2: budget = 13'(8191);
+      1: budget = 16'(full_cycles);
+      2: budget = 16'(65535);
       default: begin
         int value = full_cycles - int'($urandom % 3200);
-        budget = 13'((value < 1) ? 1 : (value > 8191) ? 8191 : value);
+        budget = 16'((value < 1) ? 1 : (value > 65535) ? 65535 : value);
       end
     endcase
     plan_model(RDO_CAND, int'(lim8_x), int'(lim8_y), list32, list64, qp_differs, int'(ts_en),
