@@ -237,7 +237,7 @@ Frame quantities
 - ``TE = TC - HDR`` when ``TC > HDR``, otherwise 1.
 - ``F(k)`` is the sum of ``b'(j)`` over CTUs 0 to ``n - 1`` of the pass, and ``R(k) = TE - F(k)`` when ``TE > F(k)``, otherwise 1.
 
-A frame is coded in two passes when ``RC_ENABLE`` is set, ``JOB_QP.TWO_PASS`` is not 0 and ``N <= TWO_PASS``. Otherwise the frame has a single pass. The first pass runs the whole pipeline with the recon and stream writes suppressed, and the second codes the frame. Because the first pass writes no stream, the coder sees a segment size of 0 whenever it decides a dependent segment break in that pass.
+A frame is coded in two passes when ``RC_ENABLE`` is set, ``JOB_QP.TWO_PASS`` is not 0 and ``N <= TWO_PASS``. Otherwise the frame has a single pass. The first pass runs the whole pipeline with the recon and stream writes suppressed, and the second codes the frame. The coder decides dependent segment breaks in the first pass exactly as in the second (see Slices).
 
 Frame offset
 ~~~~~~~~~~~~
@@ -672,4 +672,27 @@ Note that the statistics saw some samples before their last deblocking, while th
 Slices
 ------
 
-A byte-limited dependent segment is ended before a CTU when the segment's size after emulation prevention plus that CTU's bound would pass the limit. A segment always holds at least one CTU.
+A slice starts every ``slice_ctus`` CTUs, so its first CTU can sit anywhere in a CTU row. Every unit that looks at a neighbouring CTU treats one with an address below the slice's first CTU as unavailable: intra prediction (clause 6.4.1, with the substitution of clause 8.4.4.2.2), the MPM derivation, the ``split_cu_flag`` contexts and the SAO merge candidates. The rough decision is the one exception (see Rough decision). Deblocking and SAO cross slice edges, because ``slice_loop_filter_across_slices_enabled_flag`` is 1 in every slice.
+
+For example, a 416x240 picture is 7 CTUs wide and 4 high. With ``slice_ctus`` 5 the slices start at CTUs 0, 5, 10, 15, 20 and 25. CTU 12 at (5, 1) belongs to the slice that starts at CTU 10. Its left neighbour CTU 11 is available, while CTU 5 above it and CTU 6 above-right are in the previous slice and CTU 4 above-left in the first, so all three are unavailable.
+
+Segment byte limit
+~~~~~~~~~~~~~~~~~~
+
+When ``JOB_SLICE.BYTES`` (the limit ``L``) is not 0, the PPS enables dependent slice segments and the coder cuts each slice into segments of at most ``L`` bytes. A dependent segment changes neither availability nor the contexts. The coder ends the segment after a CTU by coding its ``end_of_slice_segment_flag`` as 1 and flushing, and it starts the next segment with a dependent header, a fresh arithmetic coder (H.265 clause 9.3.2.5) and the context states it had at the end of the previous segment (clauses 9.3.1 and 9.3.2.4).
+
+The size of a segment counts its NAL unit header, its slice segment header and its slice data, after emulation prevention. The four-byte start code is not counted. The check runs before every CTU ``k`` that does not start a slice, after the last bin of CTU ``k - 1`` and before its ``end_of_slice_segment_flag``. At that point:
+
+- ``H`` is the number of bytes of the segment's NAL unit header and slice segment header, ``byte_alignment()`` included. Header fields here never produce two zero bytes in a row, so ``H`` needs no emulation prevention.
+- ``N`` is the number of slice data bits the arithmetic coder has put out for the segment, one per renormalization shift and one per bypass bin, over every bin of the segment so far (the ``end_of_slice_segment_flag`` bins of its earlier CTUs included), less 1 once the first bit has been put out, because that bit is never written.
+- ``S`` is the number of those bits that are settled (below), again without the first bit.
+- ``E`` is the number of emulation prevention bytes that clause 7.4.2 inserts into the first ``floor(S / 8)`` bytes of the segment's slice data. The header's last byte holds the alignment bit, so the count starts afresh at the slice data.
+- The segment's size is ``Z = H + ceil(N / 8) + E`` bytes.
+
+The segment is ended after CTU ``k - 1`` when ``8 * Z + bound(k) > 8 * L``, where ``bound(k)`` is the bound that stage 2 writes into CTU ``k``'s ``REC_CTU`` word (bits, after the 3/2 factor of Hard bit allowance). A CTU that starts a segment is always coded in it, so a segment holds at least one CTU. A CTU whose own coding passes the limit makes a segment over the limit, and the frame's result entry then has ``OVERSIZE_SEG`` set. Every segment is checked for this by jr_nal, from its size as written.
+
+A bit that the coder has put out can still change while a later carry can reach it. We keep track of the held bits as the coder does. There are none at the start of a segment. A 0 bit that is put out settles every held bit and is then the only one held. A 1 bit that is put out is held when any bit is held, and is settled otherwise. A carry turns the held bits ``0 1 ... 1`` into ``1 0 ... 0``, settles all of them but the last 0, and leaves that last 0 held, or nothing held when there was no 1 behind the 0. The carry of a bin arrives before the bits the bin puts out. Every bit that is not held is settled.
+
+For example, take the 416x240 picture above, a limit of 1,400 bytes and a dependent segment that starts at CTU 8 (``H`` is 2 + 2 bytes with a 5-bit address). Before CTU 10, the coder has put out 9,001 bits (so ``N`` = 9,000), and the last bits are ``... 1 0 1 1`` with the 0 put out after the latest carry. Those three bits are held, so ``S`` = 8,997 and ``E`` counts the emulation prevention bytes among the first 1,124 bytes, say 1. Then ``Z = 4 + 1,125 + 1 = 1,130``. With a bound of 2,200 bits for CTU 10, ``8 * 1,130 + 2,200 = 11,240`` passes ``8 * 1,400 = 11,200``, so CTU 9 ends the segment and CTU 10 starts a dependent one.
+
+The check needs CTU ``k``'s ``REC_CTU`` word, so the coder waits after CTU ``k - 1``'s last bin until stage 2 commits CTU ``k``, and then until every whole settled byte has left the coder. The first pass of a two-pass frame decides the same way, because nothing in the rule depends on the stream writes.
