@@ -217,18 +217,21 @@ module jr_nal
   logic src_valid;
   logic [7:0] src_byte;
   logic src_raw;
+  logic src_seg_first;
   logic tok_take;
 
   always_comb begin
     src_valid = 1'b0;
-    src_byte  = '0;
-    src_raw   = 1'b0;
-    acc_pop   = 1'b0;
-    tok_take  = 1'b0;
+    src_byte = '0;
+    src_raw = 1'b0;
+    src_seg_first = 1'b0;
+    acc_pop = 1'b0;
+    tok_take = 1'b0;
     if (seq_r == SQ_START_CODE) begin
       src_valid = 1'b1;
-      src_byte  = (start_byte_r == 2'd3) ? 8'h01 : 8'h00;
-      src_raw   = 1'b1;
+      src_byte = (start_byte_r == 2'd3) ? 8'h01 : 8'h00;
+      src_raw = 1'b1;
+      src_seg_first = kind_r == NAL_SLICE && start_byte_r == 2'd0;
     end else if (acc_cnt_r >= ACC_CNT_W'(8)) begin
       src_valid = 1'b1;
       src_byte  = acc_r[ACC_W-1-:8];
@@ -244,6 +247,7 @@ module jr_nal
   logic ep_valid_r;
   logic [7:0] ep_byte_r;
   logic ep_raw_r;
+  logic ep_seg_first_r;
   logic [1:0] zeros_r;
   logic ep_insert;
   logic out_valid;
@@ -279,7 +283,8 @@ module jr_nal
   always_ff @(posedge i_clk) begin
     if (ep_ready && src_valid) begin
       ep_byte_r <= src_byte;
-      ep_raw_r  <= src_raw;
+      ep_raw_r <= src_raw;
+      ep_seg_first_r <= src_seg_first;
     end
   end
 
@@ -629,11 +634,12 @@ module jr_nal
   logic [31:0] frame_bytes_r;
   logic [31:0] seg_bytes_r;
   logic [31:0] frame_offset_r;
+  logic in_slice_r;
+  logic oversize_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      frame_bytes_r <= '0;
-      seg_bytes_r <= '0;
+      frame_bytes_r  <= '0;
       frame_offset_r <= '0;
     end else begin
       if (i_frame_start && seq_r == SQ_IDLE) begin
@@ -642,10 +648,29 @@ module jr_nal
       end else if (byte_in) begin
         frame_bytes_r <= frame_bytes_r + 32'd1;
       end
-      if (i_frame_start || (seq_r == SQ_WAIT_TOK && i_tok_valid && i_tok.kind == TOK_SEG_START)) begin
+    end
+  end
+
+  // Segment size as the byte limit counts it: the NAL unit after emulation
+  // prevention, without its start code
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seg_bytes_r <= '0;
+      in_slice_r  <= 1'b0;
+      oversize_r  <= 1'b0;
+    end else if (i_frame_start && seq_r == SQ_IDLE) begin
+      seg_bytes_r <= '0;
+      in_slice_r  <= 1'b0;
+      oversize_r  <= 1'b0;
+    end else begin
+      if (byte_in && ep_seg_first_r) begin
         seg_bytes_r <= '0;
-      end else if (byte_in) begin
+        in_slice_r  <= 1'b1;
+      end else if (byte_in && !ep_raw_r) begin
         seg_bytes_r <= seg_bytes_r + 32'd1;
+      end
+      if (in_slice_r && i_cfg.slice_bytes != '0 && seg_bytes_r > 32'(i_cfg.slice_bytes)) begin
+        oversize_r <= 1'b1;
       end
     end
   end
@@ -653,7 +678,7 @@ module jr_nal
   assign o_frame_bytes = frame_bytes_r;
   assign o_frame_offset = frame_offset_r;
   assign o_seg_bytes = seg_bytes_r;
-  assign o_oversize_seg = 1'b0;
+  assign o_oversize_seg = oversize_r;
   assign o_idle = seq_r == SQ_IDLE && axi_drained && byte_path_empty && !drop_r;
 
 `ifndef SYNTHESIS

@@ -9,6 +9,14 @@ module tb_nal;
     input int sao_luma,
     input int sao_chroma
   );
+  import "DPI-C" function int nal_min_segment(
+    input int qp,
+    input int slice_start,
+    input int first,
+    input int count,
+    input int sao_luma,
+    input int sao_chroma
+  );
   import "DPI-C" function int ref_byte(input int i);
 
   localparam int WATCHDOG = 3_000_000;
@@ -17,6 +25,8 @@ module tb_nal;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #1 clk = ~clk;
+
+  int limits[2] = '{6, 1000};
 
   int passed = 0;
   int failed = 0;
@@ -230,6 +240,33 @@ module tb_nal;
     send(TOK_FRAME_END, 0, 0, 0);
   endtask
 
+  // A frame of one slice cut into segments of one CTU, all but the first dependent
+  task automatic segment_frame(input int ctus);
+    int n;
+    start_frame();
+    for (int c = 0; c < ctus; c++) begin
+      n = nal_min_segment(int'(cfg.qp), 0, c, 1, int'(cfg.sao_luma), int'(cfg.sao_chroma));
+      send(TOK_SEG_START, 0, c != 0, c);
+      for (int i = 0; i < n; i++) send(TOK_BYTE, ref_byte(i), 0, 0);
+      send(TOK_SEG_END, 0, 0, 0);
+    end
+    send(TOK_FRAME_END, 0, 0, 0);
+  endtask
+
+  // NAL unit sizes without start codes, from the stream's byte from on
+  function automatic void nal_sizes(input int from, output int sizes[$]);
+    int start;
+    start = -1;
+    sizes.delete();
+    for (int i = from; i + 3 < stream.size(); i++) begin
+      if (stream[i] == 0 && stream[i+1] == 0 && stream[i+2] == 0 && stream[i+3] == 1) begin
+        if (start >= 0) sizes.push_back(i - start);
+        start = i + 4;
+      end
+    end
+    if (start >= 0) sizes.push_back(stream.size() - start);
+  endfunction
+
   // A frame cut short by an abort after cut cycles. The packer must go idle
   // with every burst answered, and the next frame must start with its own
   // start code and decode.
@@ -422,6 +459,34 @@ module tb_nal;
       check(ok, "slice data after emulation prevention removal");
       check(seg_bytes == u_nal.seg_bytes_r, "");
     end
+
+    // Dependent segments under a byte limit. The packer writes their headers
+    // and flags the frame when a segment passes the limit.
+    cfg.slice_ctus = 12'd0;
+    foreach (limits[l]) begin
+      int sizes[$];
+      int largest;
+      cfg.slice_bytes = 16'(limits[l]);
+      from = stream.size();
+      segment_frame(3);
+      wait_idle();
+      check(forbidden_patterns(from) == 0, "no start-code emulation, dependent segments");
+      run_ffmpeg($sformatf("segments_%0d.hevc", limits[l]), from);
+      nal_sizes(from, sizes);
+      check(sizes.size() == 6, $sformatf(
+            "three parameter sets and three segments, %0d NAL units", sizes.size()));
+      largest = 0;
+      for (int i = 3; i < sizes.size(); i++) if (sizes[i] > largest) largest = sizes[i];
+      check(oversize_seg == (largest > limits[l]), $sformatf(
+            "oversize flag %0d with segments up to %0d bytes against a limit of %0d",
+            oversize_seg,
+            largest,
+            limits[l]
+            ));
+      check(seg_bytes == 32'(sizes[sizes.size()-1]), $sformatf(
+            "last segment of %0d bytes reported as %0d", sizes[sizes.size()-1], seg_bytes));
+    end
+    cfg.slice_bytes = '0;
 
     // A write error is flagged until the next frame
     err_inject = 1;
