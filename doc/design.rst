@@ -144,6 +144,8 @@ The SAO decision is reached at a fixed point of the pass, which the algorithm sp
 
 jr_cabac reads CTU records from the coefficient ring and SAO parameters from jr_lf, binarizes every syntax element and codes one regular bin and up to four bypass bins per cycle. After each CTU it publishes its context states and bit count. jr_nal writes the parameter sets and slice headers, applies emulation prevention and writes the byte stream into a ring in memory.
 
+Under a byte limit the coder also decides where dependent slice segments start. After the last bin of each CTU that does not end its slice, the walker reads the next CTU's record word for its bound, and jr_cabac_seg compares the open segment's size plus that bound with the limit. The size comes from the coder's own counts (header length, bits put out, emulation prevention bytes among the settled bytes), so the answer never depends on how far the stream writes have run. The check waits until stage 2 has committed the next CTU and the coder has drained its settled bytes. On a break the CTU ends with ``end_of_slice_segment_flag`` 1, and the next CTU starts a dependent segment with a fresh arithmetic coder and the same context states. jr_nal measures every written segment and sets the frame's OVERSIZE_SEG flag when one passes the limit.
+
 Storage
 -------
 

@@ -19,6 +19,7 @@ rtl/common/jr_ram_sp.sv
 rtl/cabac/jr_cabac.sv
 rtl/cabac/jr_cabac_bac.sv
 rtl/cabac/jr_cabac_pack.sv
+rtl/cabac/jr_cabac_seg.sv
 rtl/cabac/jr_cabac_resid.sv
 rtl/cabac/jr_cabac_sao.sv
 rtl/cabac/jr_cabac_walk.sv

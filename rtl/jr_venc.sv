@@ -193,7 +193,6 @@ module jr_venc
   logic                                 tok_valid;
   logic                                 tok_ready;
   jr_tok_t                              tok;
-  logic [31:0]                          seg_bytes;
 
   // Writers to the arbiter
   logic                                 lf_aw_valid;
@@ -622,7 +621,6 @@ module jr_venc
     .o_tok_valid       (tok_valid),
     .i_tok_ready       (tok_ready),
     .o_tok             (tok),
-    .i_seg_bytes       (seg_bytes),
     .o_idle            (unit_idle[UNIT_CABAC])
   );
 
@@ -637,7 +635,7 @@ module jr_venc
     .i_tok_valid    (tok_valid),
     .o_tok_ready    (tok_ready),
     .i_tok          (tok),
-    .o_seg_bytes    (seg_bytes),
+    .o_seg_bytes    (),
     .o_aw_valid     (nal_aw_valid),
     .i_aw_ready     (nal_aw_ready),
     .o_aw           (nal_aw),

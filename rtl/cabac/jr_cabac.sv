@@ -38,10 +38,9 @@ module jr_cabac
     output jr_ctx_set_t o_fb_ctx,
 
     // Tokens to the NAL packer
-    output logic           o_tok_valid,
-    input  logic           i_tok_ready,
-    output jr_tok_t        o_tok,
-    input  logic    [31:0] i_seg_bytes,
+    output logic    o_tok_valid,
+    input  logic    i_tok_ready,
+    output jr_tok_t o_tok,
 
     output logic o_idle
 );
@@ -127,6 +126,10 @@ module jr_cabac
   logic sao_done;
   logic sao_op_valid;
   jr_bin_op_t sao_op;
+  logic seg_check;
+  logic [31:0] seg_bound;
+  logic seg_done;
+  logic seg_break;
 
   jr_cabac_walk #(
       .MAX_PIC_WIDTH(MAX_PIC_WIDTH)
@@ -153,6 +156,10 @@ module jr_cabac
       .o_tb_base     (tb_base),
       .i_tb_done     (tb_done),
       .i_port_free   (port_free),
+      .o_seg_check   (seg_check),
+      .o_seg_bound   (seg_bound),
+      .i_seg_done    (seg_done),
+      .i_seg_break   (seg_break),
       .o_op_valid    (walk_op_valid),
       .i_op_ready    (op_take),
       .o_op          (walk_op),
@@ -223,25 +230,51 @@ module jr_cabac
   logic [23:0] ctu_bins;
   logic [FRAME_TAG_W-1:0] ctu_tag;
   logic [CTU_ADDR_W-1:0] ctu_addr;
+  logic [31:0] ctu_bits_run;
+  logic bac_drained;
   logic bac_empty;
 
   jr_cabac_bac u_bac (
-      .i_clk      (i_clk),
-      .i_rst_n    (core_rst_n),
-      .i_valid    (op_valid_r),
-      .o_ready    (bac_ready),
-      .i_op       (op_r),
-      .i_init_ctx (init_ctx),
-      .o_ctx      (o_fb_ctx),
-      .o_ctu_done (ctu_done),
-      .o_ctu_bits (ctu_bits),
-      .o_ctu_bins (ctu_bins),
-      .o_ctu_tag  (ctu_tag),
-      .o_ctu_addr (ctu_addr),
-      .o_tok_valid(o_tok_valid),
-      .i_tok_ready(i_tok_ready),
-      .o_tok      (o_tok),
-      .o_empty    (bac_empty)
+      .i_clk         (i_clk),
+      .i_rst_n       (core_rst_n),
+      .i_valid       (op_valid_r),
+      .o_ready       (bac_ready),
+      .i_op          (op_r),
+      .i_init_ctx    (init_ctx),
+      .o_ctx         (o_fb_ctx),
+      .o_ctu_done    (ctu_done),
+      .o_ctu_bits    (ctu_bits),
+      .o_ctu_bins    (ctu_bins),
+      .o_ctu_tag     (ctu_tag),
+      .o_ctu_addr    (ctu_addr),
+      .o_ctu_bits_run(ctu_bits_run),
+      .o_tok_valid   (o_tok_valid),
+      .i_tok_ready   (i_tok_ready),
+      .o_tok         (o_tok),
+      .o_drained     (bac_drained),
+      .o_empty       (bac_empty)
+  );
+
+  // Segment break decision
+  jr_cabac_seg u_seg (
+      .i_clk          (i_clk),
+      .i_rst_n        (core_rst_n),
+      .i_cfg          (i_cfg),
+      .i_seg_start    (op_take && walk_op_valid && walk_op.op == OP_SEG_START),
+      .i_seg_dependent(walk_op.dependent),
+      .i_seg_addr     (walk_op.addr),
+      .i_fb_valid     (ctu_done),
+      .i_fb_bits      (ctu_bits),
+      .i_ctu_bits     (ctu_bits_run),
+      .i_tok_valid    (o_tok_valid),
+      .i_tok_ready    (i_tok_ready),
+      .i_tok_kind     (o_tok.kind),
+      .i_tok_data     (o_tok.data),
+      .i_drained      (!op_valid_r && bac_drained),
+      .i_check        (seg_check),
+      .i_bound        (seg_bound),
+      .o_done         (seg_done),
+      .o_break        (seg_break)
   );
 
   // Feedback
@@ -269,9 +302,8 @@ module jr_cabac
 
   assign o_idle = !frame_busy_r;
 
-  // Byte-limited dependent segments are not decided here yet
   logic unused_inputs;
-  assign unused_inputs = ^{i_seg_bytes, bac_empty, walk_busy};
+  assign unused_inputs = ^{bac_empty, walk_busy};
 
 `ifndef SYNTHESIS
   a_one_producer :

@@ -27,10 +27,12 @@ module jr_cabac_bac
     output logic        [           23:0] o_ctu_bins,
     output logic        [FRAME_TAG_W-1:0] o_ctu_tag,
     output logic        [ CTU_ADDR_W-1:0] o_ctu_addr,
+    output logic        [           31:0] o_ctu_bits_run,
 
     output logic    o_tok_valid,
     input  logic    i_tok_ready,
     output jr_tok_t o_tok,
+    output logic    o_drained,
     output logic    o_empty
 );
 
@@ -510,6 +512,7 @@ module jr_cabac_bac
   );
 
   logic pack_idle;
+  logic pack_drained;
 
   jr_cabac_pack u_pack (
       .i_clk      (i_clk),
@@ -520,8 +523,14 @@ module jr_cabac_bac
       .o_tok_valid(o_tok_valid),
       .i_tok_ready(i_tok_ready),
       .o_tok      (o_tok),
+      .o_drained  (pack_drained),
       .o_idle     (pack_idle)
   );
+
+  // Every whole byte of the released bits has been taken as a token
+  assign o_drained = !a_valid_r && !b_valid_r && !c_valid_r && !d_valid_r && !e_valid_r &&
+                     fifo_empty && pack_drained;
+  assign o_ctu_bits_run = ctu_bits_r;
 
   assign o_empty = !a_valid_r && !b_valid_r && !c_valid_r && !d_valid_r && !e_valid_r &&
                    fifo_empty && pack_idle;

@@ -18,6 +18,7 @@ module jr_cabac_pack
     output logic    o_tok_valid,
     input  logic    i_tok_ready,
     output jr_tok_t o_tok,
+    output logic    o_drained,
     output logic    o_idle
 );
 
@@ -149,6 +150,7 @@ module jr_cabac_pack
 
   assign o_tok_valid = tok_valid_r;
   assign o_tok = tok_r;
+  assign o_drained = phase_r == PH_HEAD && cnt_r < CNT_W'(8) && !tok_valid_r;
   assign o_idle = phase_r == PH_HEAD && cnt_r == '0 && !tok_valid_r;
 
 `ifndef SYNTHESIS

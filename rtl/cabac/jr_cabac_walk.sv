@@ -45,6 +45,12 @@ module jr_cabac_walk
     input  logic                     i_tb_done,
     input  logic                     i_port_free,
 
+    // Segment check before each CTU under a byte limit
+    output logic        o_seg_check,
+    output logic [31:0] o_seg_bound,
+    input  logic        i_seg_done,
+    input  logic        i_seg_break,
+
     // Coder ops
     output logic       o_op_valid,
     input  logic       i_op_ready,
@@ -74,7 +80,10 @@ module jr_cabac_walk
     W_CTU_END,
     W_SEG_END,
     W_FRAME_END,
-    W_BYPASS
+    W_BYPASS,
+    W_SEG_PEEK,
+    W_SEG_READ,
+    W_SEG_WAIT
   } walk_state_e;
 
   walk_state_e state_r, state_nxt;
@@ -97,6 +106,8 @@ module jr_cabac_walk
   logic word_ready_r;
   logic [15:0] cycles_r;
   logic [15:0] fb_cycles_r;
+  logic seg_break_r;
+  logic [31:0] seg_bound_r;
 
   logic load_ctu;
   logic load_cu;
@@ -312,9 +323,14 @@ module jr_cabac_walk
 
   // Next state and ops
   logic seg_last;
+  logic seg_checked;
+  walk_state_e after_cus;
   logic [2:0] qp_prefix_bins;
 
+  // Under a byte limit the next CTU's bound decides whether this CTU ends its segment
   assign seg_last = ctu_r.last_in_slice || ctu_r.last_in_frame;
+  assign seg_checked = i_cfg.slice_bytes != '0 && !seg_last;
+  assign after_cus = seg_checked ? W_SEG_PEEK : W_TERM;
   assign qp_prefix_bins = (qp_abs < 7'd5) ? 3'(qp_abs) + 3'd1 : 3'd5;
 
   always_comb begin
@@ -357,14 +373,15 @@ module jr_cabac_walk
       W_CTU_RD: begin
         load_ctu = 1'b1;
         ctu_end_nxt = cursor_r - 1'b1 + PTR_W'(rd_ctu.words);
-        state_nxt = rd_ctu.first_in_slice ? W_SEG_START : W_SAO_WAIT;
+        state_nxt = (rd_ctu.first_in_slice || seg_break_r) ? W_SEG_START : W_SAO_WAIT;
       end
 
-      // Segment start and context initialisation
+      // Segment start, and context initialisation for a new slice only
       W_SEG_START: begin
         op_valid = 1'b1;
         op.op = OP_SEG_START;
-        if (i_op_ready) state_nxt = W_INIT;
+        op.dependent = !ctu_r.first_in_slice;
+        if (i_op_ready) state_nxt = ctu_r.first_in_slice ? W_INIT : W_SAO_WAIT;
       end
 
       W_INIT: begin
@@ -402,7 +419,7 @@ module jr_cabac_walk
         qp_done_nxt = 1'b0;
         done_nxt = '0;
         if (cursor_r == ctu_end_r) begin
-          state_nxt = W_TERM;
+          state_nxt = after_cus;
         end else if (word_ready_r) begin
           load_cu = 1'b1;
           cursor_nxt = cursor_r + 1'b1;
@@ -545,11 +562,27 @@ module jr_cabac_walk
         end
       end
 
+      // Segment check: the cursor already points at the next CTU's word
+      W_SEG_PEEK: begin
+        if (cursor_r != i_commit_ptr) begin
+          o_ring_rd_en = 1'b1;
+          state_nxt = W_SEG_READ;
+        end
+      end
+
+      W_SEG_READ: begin
+        state_nxt = W_SEG_WAIT;
+      end
+
+      W_SEG_WAIT: begin
+        if (i_seg_done) state_nxt = W_TERM;
+      end
+
       // CTU end, segment end and frame end
       W_TERM: begin
         op_valid = 1'b1;
         op.op = OP_TERM;
-        op.bin = seg_last;
+        op.bin = seg_last || seg_break_r;
         if (i_op_ready) state_nxt = W_CTU_END;
       end
 
@@ -558,7 +591,7 @@ module jr_cabac_walk
         op.op = OP_CTU_END;
         if (i_op_ready) begin
           ctu_done  = 1'b1;
-          state_nxt = seg_last ? W_SEG_END : W_IDLE;
+          state_nxt = (seg_last || seg_break_r) ? W_SEG_END : W_IDLE;
         end
       end
 
@@ -598,7 +631,7 @@ module jr_cabac_walk
       qp_done_nxt = 1'b0;
       done_nxt = '0;
       if (cursor_r == ctu_end_r) begin
-        state_nxt = W_TERM;
+        state_nxt = after_cus;
       end else if (word_ready_r) begin
         load_cu = 1'b1;
         cursor_nxt = cursor_r + 1'b1;
@@ -672,6 +705,23 @@ module jr_cabac_walk
     end
   end
 
+  // Segment break, from the check after this CTU to the start of the next one
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seg_break_r <= 1'b0;
+    end else if (i_abort || load_ctu) begin
+      seg_break_r <= 1'b0;
+    end else if (state_r == W_SEG_WAIT && i_seg_done) begin
+      seg_break_r <= i_seg_break;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == W_SEG_READ) begin
+      seg_bound_r <= rd_ctu.bound;
+    end
+  end
+
   // Depth line of the CTU row above and the left CTU's splits
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -703,6 +753,8 @@ module jr_cabac_walk
   logic unused_fields;
   assign unused_fields = ^{i_cfg, i_ring_rd_data, ctu_r, cu_r};
 
+  assign o_seg_check = state_r == W_SEG_WAIT;
+  assign o_seg_bound = seg_bound_r;
   assign o_left_ok = left_ok_r;
   assign o_up_ok = up_ok_r;
   assign o_op_valid = op_valid;
@@ -726,6 +778,12 @@ module jr_cabac_walk
   a_ctu_in_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load_cu |-> (ctu_end_r - cursor_r) < PTR_W'(RING_DEPTH));
+
+  a_seg_peek_ctu_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == W_SEG_READ |-> rd_kind == REC_CTU);
+
+  a_seg_break_not_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_break_r |-> !seg_last);
 
   a_bypass_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == W_BYPASS |-> bs_len_r != '0);

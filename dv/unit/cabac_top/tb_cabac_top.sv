@@ -122,7 +122,6 @@ module tb_cabac_top;
       .o_tok_valid      (tok_valid),
       .i_tok_ready      (tok_ready),
       .o_tok            (tok),
-      .i_seg_bytes      (seg_bytes),
       .o_idle           (idle)
   );
 
