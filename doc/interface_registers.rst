@@ -250,7 +250,7 @@ Fields
      - 4
      - RO
      - 0
-     - A slice segment passed the byte limit (one CTU larger than the limit).
+     - A slice segment of the frame passed the byte limit (counted without its start code, see the algorithm document's Slices section).
    * - RESULT_FLAGS
      - TAG
      - 9:8
@@ -316,7 +316,7 @@ Fields
      - 11:0, 31:16
      - RW
      - 0
-     - CTUs per slice (0 is one slice per frame) and segment byte limit.
+     - CTUs per slice (0 is one slice per frame) and segment byte limit (0 is no limit). A limit enables dependent slice segments.
    * - JOB_LF
      - DEBLOCK_DISABLE, BETA, TC, SAO_LUMA, SAO_CHROMA
      - 0, 7:4, 11:8, 16, 17
