@@ -38,10 +38,9 @@ module jr_cabac
     output jr_ctx_set_t o_fb_ctx,
 
     // Tokens to the NAL packer
-    output logic           o_tok_valid,
-    input  logic           i_tok_ready,
-    output jr_tok_t        o_tok,
-    input  logic    [31:0] i_seg_bytes,
+    output logic    o_tok_valid,
+    input  logic    i_tok_ready,
+    output jr_tok_t o_tok,
 
     output jr_coder_obs_t o_obs,
     output logic          o_stream_wait,
@@ -142,6 +141,8 @@ module jr_cabac
   logic ctu_close;
   logic sao_wait;
   logic init_wait;
+  logic ring_wait;
+  logic drain_wait;
   logic walk_busy;
   logic sao_start;
   logic left_ok;
@@ -149,6 +150,11 @@ module jr_cabac
   logic sao_done;
   logic sao_op_valid;
   jr_bin_op_t sao_op;
+  logic seg_check;
+  logic [31:0] seg_bound;
+  logic seg_drained;
+  logic seg_done;
+  logic seg_break;
 
   jr_cabac_walk #(
       .MAX_PIC_WIDTH(MAX_PIC_WIDTH)
@@ -174,6 +180,11 @@ module jr_cabac
       .o_tb_base     (tb_base),
       .i_tb_done     (tb_done),
       .i_port_free   (port_free),
+      .o_seg_check   (seg_check),
+      .o_seg_bound   (seg_bound),
+      .i_seg_drained (seg_drained),
+      .i_seg_done    (seg_done),
+      .i_seg_break   (seg_break),
       .o_op_valid    (walk_op_valid),
       .i_op_ready    (op_take),
       .o_op          (walk_op),
@@ -181,6 +192,8 @@ module jr_cabac
       .o_ctu_close   (ctu_close),
       .o_sao_wait    (sao_wait),
       .o_init_wait   (init_wait),
+      .o_ring_wait   (ring_wait),
+      .o_drain_wait  (drain_wait),
       .o_busy        (walk_busy)
   );
 
@@ -248,38 +261,71 @@ module jr_cabac
   logic [23:0] ctu_bins;
   logic [FRAME_TAG_W-1:0] ctu_tag;
   logic [CTU_ADDR_W-1:0] ctu_addr;
+  logic [31:0] ctu_bits_run;
+  logic bac_drained;
   logic bac_empty;
 
   jr_cabac_bac u_bac (
-      .i_clk      (i_clk),
-      .i_rst_n    (core_rst_n),
-      .i_valid    (op_valid_r),
-      .o_ready    (bac_ready),
-      .i_op       (op_r),
-      .i_init_ctx (init_ctx),
-      .o_ctx      (o_fb_ctx),
-      .o_ctu_done (ctu_done),
-      .o_ctu_bits (ctu_bits),
-      .o_ctu_bins (ctu_bins),
-      .o_ctu_tag  (ctu_tag),
-      .o_ctu_addr (ctu_addr),
-      .o_tok_valid(o_tok_valid),
-      .i_tok_ready(i_tok_ready),
-      .o_tok      (o_tok),
-      .o_empty    (bac_empty)
+      .i_clk         (i_clk),
+      .i_rst_n       (core_rst_n),
+      .i_valid       (op_valid_r),
+      .o_ready       (bac_ready),
+      .i_op          (op_r),
+      .i_init_ctx    (init_ctx),
+      .o_ctx         (o_fb_ctx),
+      .o_ctu_done    (ctu_done),
+      .o_ctu_bits    (ctu_bits),
+      .o_ctu_bins    (ctu_bins),
+      .o_ctu_tag     (ctu_tag),
+      .o_ctu_addr    (ctu_addr),
+      .o_ctu_bits_run(ctu_bits_run),
+      .o_tok_valid   (o_tok_valid),
+      .i_tok_ready   (i_tok_ready),
+      .o_tok         (o_tok),
+      .o_drained     (bac_drained),
+      .o_empty       (bac_empty)
+  );
+
+  // Segment break decision
+  assign seg_drained = !op_valid_r && bac_drained;
+
+  jr_cabac_seg u_seg (
+      .i_clk          (i_clk),
+      .i_rst_n        (core_rst_n),
+      .i_cfg          (i_cfg),
+      .i_seg_start    (op_take && walk_op_valid && walk_op.op == OP_SEG_START),
+      .i_seg_dependent(walk_op.dependent),
+      .i_seg_addr     (walk_op.addr),
+      .i_fb_valid     (ctu_done),
+      .i_fb_bits      (ctu_bits),
+      .i_ctu_bits     (ctu_bits_run),
+      .i_tok_valid    (o_tok_valid),
+      .i_tok_ready    (i_tok_ready),
+      .i_tok_kind     (o_tok.kind),
+      .i_tok_data     (o_tok.data),
+      .i_drained      (seg_drained),
+      .i_check        (seg_check),
+      .i_bound        (seg_bound),
+      .o_done         (seg_done),
+      .o_break        (seg_break)
   );
 
   // Where each CTU's cycles go. A counted cycle either hands an op to the
   // coder or is a bubble of the walker or the residual binarizer. The waits
   // for the ring, the SAO parameters, the context set and stream space are
-  // kept apart and left out of the CTU's count.
+  // kept apart and left out of the CTU's count. The segment check waits for
+  // the next CTU's commit and for the coder to drain, and those cycles go to
+  // the ring and stream waits.
   logic op_offer;
   logic count_cycle;
+  logic seg_checked_r;
+  logic checked_r;
   jr_coder_obs_t run_r;
   jr_coder_obs_t obs_r;
 
   assign op_offer = walk_op_valid || resid_op_valid || sao_op_valid;
-  assign count_cycle = ctu_open && !sao_wait && !init_wait && !(op_offer && !op_take);
+  assign count_cycle = ctu_open && !sao_wait && !init_wait && !ring_wait && !drain_wait &&
+      !(op_offer && !op_take);
 
   always_ff @(posedge i_clk) begin
     if (!core_rst_n) begin
@@ -294,9 +340,10 @@ module jr_cabac
       if (count_cycle && !op_offer && !resid_busy && run_r.walk_bubbles != '1)
         run_r.walk_bubbles <= run_r.walk_bubbles + 1'b1;
       if ((sao_wait || init_wait) && run_r.sao_wait != '1) run_r.sao_wait <= run_r.sao_wait + 1'b1;
-      if (op_offer && !op_take && run_r.stream_wait != '1)
+      if (((op_offer && !op_take) || drain_wait) && run_r.stream_wait != '1)
         run_r.stream_wait <= run_r.stream_wait + 1'b1;
-      if (!ctu_open && run_r.ring_wait != '1) run_r.ring_wait <= run_r.ring_wait + 1'b1;
+      if ((!ctu_open || ring_wait) && run_r.ring_wait != '1)
+        run_r.ring_wait <= run_r.ring_wait + 1'b1;
     end
   end
 
@@ -308,6 +355,21 @@ module jr_cabac
       obs_r <= run_r;
       obs_r.cycles <= run_r.cycles + 1'b1;
       obs_r.op_cycles <= run_r.op_cycles + 1'b1;
+    end
+  end
+
+  // Whether the CTU went through the segment check
+  always_ff @(posedge i_clk) begin
+    if (!core_rst_n) begin
+      seg_checked_r <= 1'b0;
+      checked_r <= 1'b0;
+    end else begin
+      if (ctu_close) begin
+        seg_checked_r <= 1'b0;
+      end else if (seg_done) begin
+        seg_checked_r <= 1'b1;
+      end
+      if (ctu_close) checked_r <= seg_checked_r;
     end
   end
 
@@ -338,9 +400,8 @@ module jr_cabac
 
   assign o_idle = !frame_busy_r;
 
-  // Byte-limited dependent segments are not decided here yet
   logic unused_inputs;
-  assign unused_inputs = ^{i_seg_bytes, bac_empty, walk_busy};
+  assign unused_inputs = ^{bac_empty, walk_busy};
 
 `ifndef SYNTHESIS
   a_one_producer :
@@ -351,7 +412,8 @@ module jr_cabac
   // Every counted cycle past the CTU start carries an op
   a_ctu_cycles :
   assert property (@(posedge i_clk) disable iff (!core_rst_n)
-    o_fb_valid |-> o_obs.cycles == o_obs.op_cycles + 16'(CTU_FIXED_CYCLES))
+    o_fb_valid |-> o_obs.cycles == o_obs.op_cycles + 16'(CTU_FIXED_CYCLES) +
+        (checked_r ? 16'(SEG_CHECK_CYCLES) : 16'd0))
   else
     $error(
         "CTU %0d: %0d cycles, %0d ops, %0d walker and %0d residual bubbles",

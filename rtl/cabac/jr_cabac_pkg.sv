@@ -42,6 +42,10 @@ package jr_cabac_pkg;
   // and the SAO parameters taken
   localparam int CTU_FIXED_CYCLES = 3;
 
+  // Cycles of the segment check under a byte limit, outside its waits: the
+  // peek and read of the next CTU word, and the size sum and compare
+  localparam int SEG_CHECK_CYCLES = 7;
+
   // Where the cycles of one CTU went. cycles is the coder's count, op_cycles
   // plus both bubble counts, and the CTU start is among the walker bubbles.
   // The waits are outside it, ring_wait running from the previous CTU's close.

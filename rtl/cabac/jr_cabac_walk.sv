@@ -7,6 +7,8 @@
 // cycle the first pending one goes out, so elements that are not coded cost no
 // cycle. Each coded TB is handed to jr_cabac_resid with its header and ring
 // address. The word at the ring cursor is read ahead whenever the port is free.
+// Under a byte limit we read the next CTU's word after the last CU and wait for
+// jr_cabac_seg to say whether this CTU ends its segment.
 module jr_cabac_walk
   import jr_pkg::*;
   import jr_cabac_pkg::*;
@@ -44,6 +46,13 @@ module jr_cabac_walk
     input  logic                     i_tb_done,
     input  logic                     i_port_free,
 
+    // Segment check before each CTU under a byte limit
+    output logic        o_seg_check,
+    output logic [31:0] o_seg_bound,
+    input  logic        i_seg_drained,
+    input  logic        i_seg_done,
+    input  logic        i_seg_break,
+
     // Coder ops
     output logic       o_op_valid,
     input  logic       i_op_ready,
@@ -54,6 +63,8 @@ module jr_cabac_walk
     output logic o_ctu_close,
     output logic o_sao_wait,
     output logic o_init_wait,
+    output logic o_ring_wait,
+    output logic o_drain_wait,
     output logic o_busy
 );
 
@@ -74,7 +85,10 @@ module jr_cabac_walk
     W_TERM,
     W_SEG_END,
     W_FRAME_END,
-    W_BYPASS
+    W_BYPASS,
+    W_SEG_PEEK,
+    W_SEG_READ,
+    W_SEG_WAIT
   } walk_state_e;
 
   walk_state_e state_r, state_nxt;
@@ -95,6 +109,8 @@ module jr_cabac_walk
   logic [7:0][1:0] above_r;
   logic [LINE_CTUS-1:0][7:0][1:0] line_r;
   logic word_ready_r;
+  logic seg_break_r;
+  logic [31:0] seg_bound_r;
 
   logic load_ctu;
   logic load_cu;
@@ -310,9 +326,16 @@ module jr_cabac_walk
 
   // Next state and ops
   logic seg_last;
+  logic seg_ends;
+  logic seg_checked;
+  walk_state_e after_cus;
   logic [2:0] qp_prefix_bins;
 
+  // Under a byte limit the next CTU's bound decides whether this CTU ends its segment
   assign seg_last = ctu_r.last_in_slice || ctu_r.last_in_frame;
+  assign seg_ends = seg_last || seg_break_r;
+  assign seg_checked = i_cfg.slice_bytes != '0 && !seg_last;
+  assign after_cus = seg_checked ? W_SEG_PEEK : W_TERM;
   assign qp_prefix_bins = (qp_abs < 7'd5) ? 3'(qp_abs) + 3'd1 : 3'd5;
 
   always_comb begin
@@ -356,14 +379,15 @@ module jr_cabac_walk
         load_ctu = 1'b1;
         o_ring_rd_en = 1'b1;
         ctu_end_nxt = cursor_r - 1'b1 + PTR_W'(rd_ctu.words);
-        state_nxt = rd_ctu.first_in_slice ? W_SEG_START : W_SAO_WAIT;
+        state_nxt = (rd_ctu.first_in_slice || seg_break_r) ? W_SEG_START : W_SAO_WAIT;
       end
 
-      // Segment start and the frame's context set
+      // Segment start. A dependent segment keeps the contexts it has.
       W_SEG_START: begin
         op_valid = 1'b1;
         op.op = OP_SEG_START;
-        if (i_op_ready) state_nxt = W_CTX_LOAD;
+        op.dependent = !ctu_r.first_in_slice;
+        if (i_op_ready) state_nxt = ctu_r.first_in_slice ? W_CTX_LOAD : W_SAO_WAIT;
       end
 
       W_CTX_LOAD: begin
@@ -398,7 +422,7 @@ module jr_cabac_walk
         qp_done_nxt = 1'b0;
         done_nxt = '0;
         if (cursor_r == ctu_end_r) begin
-          state_nxt = W_TERM;
+          state_nxt = after_cus;
         end else if (word_ready_r) begin
           load_cu = 1'b1;
           cursor_nxt = cursor_r + 1'b1;
@@ -541,15 +565,31 @@ module jr_cabac_walk
         end
       end
 
+      // Segment check. The cursor already points at the next CTU's word.
+      W_SEG_PEEK: begin
+        if (cursor_r != i_commit_ptr) begin
+          o_ring_rd_en = 1'b1;
+          state_nxt = W_SEG_READ;
+        end
+      end
+
+      W_SEG_READ: begin
+        state_nxt = W_SEG_WAIT;
+      end
+
+      W_SEG_WAIT: begin
+        if (i_seg_done) state_nxt = W_TERM;
+      end
+
       // CTU end, segment end and frame end. The last op of the CTU closes it.
       W_TERM: begin
         op_valid = 1'b1;
         op.op = OP_TERM;
-        op.bin = seg_last;
-        op.ctu_end = !seg_last;
+        op.bin = seg_ends;
+        op.ctu_end = !seg_ends;
         if (i_op_ready) begin
-          ctu_done  = !seg_last;
-          state_nxt = seg_last ? W_SEG_END : W_IDLE;
+          ctu_done  = !seg_ends;
+          state_nxt = seg_ends ? W_SEG_END : W_IDLE;
         end
       end
 
@@ -612,7 +652,7 @@ module jr_cabac_walk
       qp_done_nxt = 1'b0;
       done_nxt = '0;
       if (cursor_r == ctu_end_r) begin
-        state_nxt = W_TERM;
+        state_nxt = after_cus;
       end else if (word_ready_r) begin
         load_cu = 1'b1;
         cursor_nxt = cursor_r + 1'b1;
@@ -686,6 +726,23 @@ module jr_cabac_walk
     end
   end
 
+  // Segment break, held from the check to the next CTU's start
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seg_break_r <= 1'b0;
+    end else if (i_abort || load_ctu) begin
+      seg_break_r <= 1'b0;
+    end else if (state_r == W_SEG_WAIT && i_seg_done) begin
+      seg_break_r <= i_seg_break;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == W_SEG_READ) begin
+      seg_bound_r <= rd_ctu.bound;
+    end
+  end
+
   // Depth line of the CTU row above and the left CTU's splits
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -704,6 +761,8 @@ module jr_cabac_walk
   logic unused_fields;
   assign unused_fields = ^{i_cfg, i_ring_rd_data, ctu_r, cu_r};
 
+  assign o_seg_check = state_r == W_SEG_WAIT;
+  assign o_seg_bound = seg_bound_r;
   assign o_left_ok = left_ok_r;
   assign o_up_ok = up_ok_r;
   assign o_op_valid = op_valid;
@@ -715,6 +774,8 @@ module jr_cabac_walk
   assign o_ctu_close = ctu_done;
   assign o_sao_wait = state_r == W_SAO_WAIT && !i_sao_valid;
   assign o_init_wait = state_r == W_CTX_LOAD && i_init_busy;
+  assign o_ring_wait = state_r == W_SEG_PEEK && cursor_r == i_commit_ptr;
+  assign o_drain_wait = state_r == W_SEG_WAIT && !i_seg_drained;
   assign o_busy = state_r != W_IDLE;
 
 `ifndef SYNTHESIS
@@ -730,6 +791,12 @@ module jr_cabac_walk
   a_ctu_in_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load_cu |-> (ctu_end_r - cursor_r) < PTR_W'(RING_DEPTH));
+
+  a_seg_peek_ctu_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == W_SEG_READ |-> rd_kind == REC_CTU);
+
+  a_seg_break_not_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_break_r |-> !seg_last);
 
   a_bypass_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == W_BYPASS |-> bs_len_r != '0);
