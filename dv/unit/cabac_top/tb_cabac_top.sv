@@ -339,6 +339,7 @@ module tb_cabac_top;
   int fb_cycles_max;
   int ready_percent = 100;
   int gap_percent = 0;
+  int slice_limit = 0;
 
   // Ring writer: whole CTUs when they fit, then a commit
   logic [PTR_W-1:0] wr_ptr = '0;
@@ -506,6 +507,8 @@ module tb_cabac_top;
   int bins_total = 0;
   int frame_cycles = 0;
 
+  bit seg_ends[int];
+
   task automatic run_frame(input int frame_seed, input int w, input int h, input int p010,
                            input int sao_luma, input int sao_chroma, input int sdh, input int ts,
                            input int qp, input int slice_ctus, input int mode, input int qg_depth);
@@ -543,11 +546,20 @@ module tb_cabac_top;
       t.dependent = 1'b0;
       exp_tok.push_back(t);
     end
+    // Under a byte limit every CTU that does not end its slice pays the segment check
+    seg_ends.delete();
+    for (int i = 0; i < ref_word_count(); i++) begin
+      if (ref_word_kind(i) == REC_CTU) begin
+        seg_ends[ref_word_field(i, 1)] = ref_word_field(i, 6) != 0 || ref_word_field(i, 7) != 0;
+      end
+    end
     for (int c = 0; c < ctus; c++) begin
+      int check_cycles;
+      check_cycles = (slice_limit != 0 && !seg_ends[c]) ? jr_cabac_pkg::SEG_CHECK_CYCLES : 0;
       exp_ctu.push_back(c);
       exp_bits.push_back(ref_fb_bits(c));
       exp_bins.push_back(ref_fb_bins(c));
-      exp_cycles.push_back(ref_fb_cycles(c));
+      exp_cycles.push_back(ref_fb_cycles(c) + check_cycles);
       bins_total += ref_fb_bins(c);
     end
 
@@ -564,6 +576,7 @@ module tb_cabac_top;
     cfg.slice_ctus = CTU_ADDR_W'(slice_ctus);
     cfg.qg_depth = 2'(qg_depth);
     cfg.deblock_dis = 1'($urandom_range(1));
+    cfg.slice_bytes = 16'(slice_limit);
     cfg.beta_offset_div2 = 4'($urandom_range(12) - 6);
     cfg.tc_offset_div2 = 4'($urandom_range(12) - 6);
     cfg.cb_qp_offset = 5'($urandom_range(24) - 12);
@@ -745,6 +758,19 @@ module tb_cabac_top;
                 $urandom_range(1), $urandom_range(1), $urandom_range(51), $urandom_range(1
                 ) ? $urandom_range(5, 1) : 0, 0, $urandom_range(2));
     end
+
+    // A byte limit that no segment reaches. The check runs after every CTU that
+    // does not end its slice, under stream stalls and ring gaps, and the stream
+    // must not change.
+    slice_limit   = 16'hffff;
+    ready_percent = 40;
+    gap_percent   = 30;
+    run_frame(seed * 100 + frame++, 200, 130, 1, 1, 1, 1, 0, 27, 0, 0, 1);
+    run_frame(seed * 100 + frame++, 250, 70, 0, 0, 1, 0, 1, 35, 3, 0, 2);
+    ready_percent = 100;
+    gap_percent   = 0;
+    run_frame(seed * 100 + frame++, 130, 190, 1, 1, 0, 1, 1, 22, 2, 0, 0);
+    slice_limit = 0;
 
     $display("frames %0d, %0d decoded by ffmpeg, bins %0d in %0d cycles, longest CTU %0d cycles",
              frame, decoded, bins_total, frame_cycles, fb_cycles_max);
