@@ -9,84 +9,105 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - Item
      - Kind
      - Reason
-   * - Hard bit allowance and coder allowance in stage 2
+   * - The checks of the hard bit allowance and the coder allowance
      - not built
-     - Rate control sets the QG QPs and passes H.265's per-CTU limit as the allowance, but stage 2 neither charges the bit bound nor counts the coder's cycles, so no residual is dropped. A frame can pass its cap, and a CTU coded at its reserve (SAO off) never occurs.
-   * - ``test-top-rc-tight-416x240``, ``test-top-rc-tight-200x120`` and ``test-top-rc-tight-nxn``
+     - Stage 2 can refuse a TU's residual (cbf 0, reconstruction equal to the prediction, QpY and cu_qp_delta following), code a CTU minimally, and count each CTU's coder cycles exactly from the coder's cost table. Nothing decides a drop yet: the bit bound with adapted states, the start and quadrant charges, the frame room in jr_rc and the coder budget register (``JOB_CODER_BUDGET``) are not built, jr_rc never marks a CTU minimal, and the REC_CTU ``bound`` field is written as 0. The algorithm document fixes the rules and the reference model implements them as options.
+   * - A per-TU drop before reconstruction
+     - design gap
+     - jr_recon takes a TU's keep verdict with its first CG, but the TU's bound needs all of its levels, last CG first. jr_recon must hold a reconstruction-pass TU until the verdict comes, which lengthens that pass's TU latency.
+   * - ``test-top-rc-tight-416x240``, ``-200x120``, ``-nxn``, ``test-top-rc-noise-qp22``, ``test-top-rc-coder-qp0``, ``-coder-qp22``, ``test-top-rc-qg1-allow`` and ``-qg2-allow``
      - failing tests, listed in ``dv/known_failures.txt``
-     - Their caps lie below the size at the highest QP that rate control may pick, so only the hard bit allowance can hold them.
+     - They run the model with its allowances on, and the RTL drops nothing. The tight-cap frames end 10% to 17% over their caps, and the coder-allowance tests take up to 33,041 coder cycles per CTU where the model keeps 5,191.
    * - Frame sizes within 5% of target
      - target missed
-     - Over the 48 frames of ``make test-top-frame-sizes`` (two passes, job QP 32, measured before the same-depth decision was merged), 26 miss 5% and none passes its cap. Frames of four CTUs or more are within 5% (416x240 within 1.4%), but frames of one or two CTUs miss by up to 16% (mandelbrot 100x58 P010 at the QP 36 target, -15.9%), because one correction with a fixed slope cannot follow content whose size changes at another rate per QP. Noise frames come out 34% to 63% under target, because the coder floor holds them at the job QP plus 12. A single-pass frame (more CTUs than ``JOB_QP.TWO_PASS``) missed by 17.4% in ``test-top-rc-one-pass``.
+     - ``make test-top-frame-sizes`` (two passes, allowances off) puts 26 of 48 frames within 5% and none over its cap. Noise frames end 34% to 63% under target, because the coder floor holds them at the job QP plus 12, and six of the 16 one- and two-CTU frames end 10% to 19% under. With both allowances on, the model keeps every frame within its cap but only 8 of 48 within 5%, because the 3/2 emulation factor on the CTU's whole bound and the all-NxN charge of undecided quadrants leave too little room under a cap one eighth above target.
+   * - The cap with very tight caps
+     - specification limit
+     - The cap is only guaranteed when it covers the frame's minimal coding with the 3/2 factor (7,126 bits for 416x240 in one slice). ``test-top-rc-tight-nxn`` sets 1,490 bits, and the model's frame fits only because its real minimal frame is 952 bits.
    * - Rate-control ratios
      - differs from the architecture
      - The architecture names a reciprocal table for the ratios. jr_rc takes every ratio as a difference of log2 values from a table instead, which also needs no divider (algorithm document, Rate control).
-   * - Early termination, the transform-skip trial and the work limit in stage 2
-     - not built
-     - Their rules are fixed in the algorithm document and the model implements them as options. The work limit planned with today's TU latencies (chain constant 4,111 cycles) cuts every full CTU to one candidate per PU, which the model measures at 9.89% BD-rate, so it waits for the latency targets. The exact stop saves rate and comparison work but no datapath cycles.
    * - Stage-2 cycles with the full decision
      - target missed
-     - With same-depth references every PU waits for the decision of the PU before it, and the four levels are not interleaved yet, so a decided CTU takes 19,400 to 22,500 stage-2 cycles against the 6,400 target (``make test-top-decision-64`` and the other decision tests, per-CTU figures in ``build/tb/report-*.txt``). The first build, on source references, took up to 8,893.
-   * - ``test-top-decision-all4x4``, ``-all4x4-c4``, ``-all8x8``, ``-all8x8-c4``, ``-all4x4-ts``, ``-all4x4-ts-c4``, ``-cutoff`` and ``-seeds``, and ``test-top-cycle-targets-decision``
+     - The four levels now issue interleaved in dependency order, and a decided CTU takes 11,810 to 13,872 stage-2 cycles (was 19,400 to 22,500) against 6,400 (``make test-top-decision-64`` and the directed tests). The reconstruction pass still issues in z-order, so an all-4x4 CTU is reconstructed as 256 dependent 4x4 TUs (about 5,900 cycles), and it cannot start before quadrant 0 is decided. A parent PU waits for its four children, and a ready PU can wait behind a 32x32 PU with its 64x64 union or one quadrant's chroma walk.
+   * - ``test-top-decision-all4x4``, ``-all4x4-c4``, ``-all8x8``, ``-all8x8-c4``, ``-all4x4-ts``, ``-all4x4-ts-c4``, ``-cutoff``, ``-seeds``, ``test-top-decision-budget`` and ``test-top-cycle-targets-decision``
      - failing tests, listed in ``dv/known_failures.txt``
      - They hold every CTU to 6,400 stage-2 cycles and fail on the miss above. Their comparisons with the model and the decoder pass.
+   * - The work limit does not bound stage 2
+     - target missed
+     - jr_rdo_plan plans every CTU from data alone and the decision pass applies the plan, equal to the model's on every CTU. The chain constant of today's schedule is 6,392 cycles (algorithm document, Decision schedule), so a full CTU plans 8,440 cycles even with one candidate per PU, above the default budget of 6,336. At the register's default, every full CTU therefore keeps one candidate per PU, which costs picture quality (9.89% BD-rate in the model at the earlier constant of 4,111, ``make model-bdrate`` with ``--work-limit 1``; not measured at 6,392). The testbench writes the largest budget, so that the default tests run every candidate.
+   * - Early termination and the transform-skip trial
+     - not built
+     - Their rules are fixed in the algorithm document and the model implements them as options. The exact stop saves rate and comparison work in jr_rate, not issue cycles.
    * - BD-rate at most 3.0% against the exhaustive 35-mode full RDO
      - target missed
-     - No measured set reaches 3.0% (algorithm document, Measured choices). The adopted set, same-depth references alone, measured 5.05% (YUV 6:1:1) with ``make model-bdrate``, down from 7.72% for the first build. The best set, with the missing most probable modes added as candidates, measured 4.12%, but it does not fit a work limit planned from data alone. These figures were taken before SAO was built. With SAO, the adopted set measures 4.89%.
+     - No measured set reaches 3.0% (algorithm document, Measured choices). The adopted set, same-depth references, measures 4.89% with SAO (``make model-bdrate``, without the work limit). The best set, with the missing most probable modes added, measured 4.12%.
    * - TU latency of the transform path
      - target missed
-     - ``make test-unit-xfm`` measures 13, 34, 82 and 274 cycles for 4x4 to 32x32 from the first block into jr_xfm to the last residual out of jr_itx, against whole-TU budgets of 16, 28, 70 and 230 with prediction and reconstruction. Exact sign hiding holds a TU until its last group is quantized, and the inverse transform needs every group before its first block, so the waits alone are 4G - 4 cycles for a TU of G groups. 32x32 cannot reach 230 at 16 samples a cycle. An 8x8 path like the direct 4x4 one is not built.
-   * - Coder cycles per CTU
+     - ``make test-unit-xfm`` measures 13, 34, 82 and 274 cycles for 4x4 to 32x32 against whole-TU budgets of 16, 28, 70 and 230 with prediction and reconstruction. Exact sign hiding holds a TU until its last group is quantized, and the inverse transform needs every group before its first block.
+   * - Coder and stage-3 cycles per CTU
      - target missed
-     - The coder spends 7,972 cycles on the single CTU of ``make test-top-frame-basic`` (10,359 bins) against the 6,400 target. Where the time goes has not been measured, and the coder allowance that bounds it is not built.
-   * - ``test-top-cycle-targets-rough``
-     - failing test, listed in ``dv/known_failures.txt``
-     - It holds the coder to 6,400 cycles per CTU and fails on the miss above.
-   * - Stage 3 on one CTU
-     - not built
-     - The coder still lags the loop filter by a CTU, and the stage-3 count from the loop filter's start to the coder's last bin is not formed. The loop filter's own cycles are measured at the top level (1,600 to 2,600 per CTU, write-back stalls included).
+     - The coder now hands the arithmetic coder a step in every counted cycle but the three of the CTU start, so only the coder allowance can bound a busy CTU. ``test-top-frame-basic`` takes 7,932 coder and 7,936 stage-3 cycles (10,359 bins), noise at QP 0 27,377 coder cycles, noise at QP 22 17,615, and ``test-top-sao-frame-416x240`` up to 7,554 stage-3 cycles.
+   * - ``test-top-cycle-targets-rough``, ``test-top-stage3-qp0`` and ``test-top-stage3-decision-64``
+     - failing tests, listed in ``dv/known_failures.txt``
+     - They hold every CTU to 6,400 coder or stage-3 cycles and fail on the miss above.
+   * - Escape codes below the rated bypass rate
+     - weakness
+     - Each coeff_abs_level_remaining and each SAO offset starts a step of its own, so escape-heavy data runs below four bypass bins a cycle (noise at QP 0: 70,896 bins in 27,374 steps).
+   * - Stage-3 figure of the testbench
+     - test weakness
+     - The testbench's stage-3 figure runs to the coder's feedback for the CTU, which comes with or after its last bin, so it can only read high.
    * - SAO decision point
      - weakness
-     - The loop filter hands the SAO parameters to the coder at most 1,180 cycles after it accepts a CTU, within the specified D_max of 1,200 but above the aim of about 1,000 (loading 419, deblocking 400, statistics and decision 360).
-   * - Byte-limited dependent slice segments and the slice-start context load
-     - not built
-     - The coder always starts independent segments, and a slice start stalls it for about 35 cycles while the contexts are initialised.
+     - The loop filter hands the SAO parameters to the coder at most 1,180 cycles after it accepts a CTU, within the specified D_max of 1,200 but above the aim of about 1,000.
+   * - Byte-limited dependent slice segments
+     - partly built
+     - The coder ends a segment before a CTU from the segment's exact size and the CTU's REC_CTU bound, and jr_nal flags an over-limit segment. The bound is still 0 (see the first item), so multi-CTU segments pass the limit and OVERSIZE_SEG fires on ordinary frames. The model decides breaks with a stand-in bound of its own.
+   * - ``test-top-seg-mid-row``, ``-small``, ``-merge``, ``-noise`` and ``-slices``
+     - failing tests, listed in ``dv/known_failures.txt``
+     - The segment lists of the RTL and the model differ while the RTL's bound is 0 and the model's is its stand-in. Every stream decodes to the RTL's reconstruction.
+   * - ``test-top-work-qp0-c4``, ``-qp22-c4``, ``-seeds-qp0-c4`` and ``-seeds-qp22-c4``
+     - failing tests, listed in ``dv/known_failures.txt``
+     - They hold every CTU whose plan fits the default budget to 6,400 stage-2 cycles, and the stage does not finish within its plan (see the stage-2 item).
    * - Clock enables in at most 40% of register-cycles
      - target missed
-     - ``make clock-enable`` measures 70.3% over four top-level tests (doc implementation, Clock enables). Most units report idle only between frames, so their clocks run for the whole frame.
-   * - ``test-top-unit-idle``
-     - failing test, listed in ``dv/known_failures.txt``
-     - Eight units (jr_rmd, jr_rc, jr_pred, jr_recon, jr_rdo, jr_lf, jr_cabac, jr_nal) do not idle within 16 cycles of running out of work, for the reason above.
+     - ``make clock-enable`` measures 42.4% (was 70.3%), now that every unit idles within 16 cycles of running out of work. The rough decision accounts for 41% of the enabled register-cycles, because it has a CTU in about 85% of all cycles. The coder keeps its clock while it waits for the SAO parameters.
    * - Synthesis timing at 400 MHz
      - target missed
-     - ``make synth`` misses the 2,500 ps clock by 216 ps on the default build, in the rate estimator of the decision pass (``jr_rate``), and by up to 31 ps on ports between units. It was run before the same-depth decision and SAO were merged, and the units changed since then (jr_rdo, jr_recon, jr_pred, jr_lf) have not been synthesized again. Slack in jr_xfm is only a few picoseconds.
+     - ``make synth`` on the design before the coder, allowance and decision-issue merges misses 2,500 ps by 170 ps in jr_rc (a table look-up and a multiply in one cycle) and by 118 ps in jr_nal (field look-up, Exp-Golomb code and accumulator shift in one cycle), and by 30 to 43 ps on paths between units. The rate estimator's path is fixed. The units changed since (jr_cabac, jr_rdo_issue, jr_rdo_plan, jr_rdo_count, jr_recon_sd) have not been synthesized, and jr_rdo_count walks eight scan positions of the Rice chain per stage, which is likely too deep.
+   * - Power figure
+     - stale
+     - ``make power`` (1,204 mW) was last run with the clock enables of the earlier design, before units idled inside a frame.
    * - Layout and timing sign-off
      - not run
      - The router has not been run, and no equivalence check or gate-level test has been made.
    * - The macro configuration of the RAM wrappers
      - not tested
-     - The wrappers map arrays onto the PDK's macros only for synthesis. Simulation and the CI checks use their behavioural arrays, and no simulation models of the macros are written.
+     - The wrappers map arrays onto the PDK's macros only for synthesis. Simulation and the CI checks use their behavioural arrays.
    * - Out-of-range array reads that the design check reports
      - weakness
      - ``make elab`` still warns of reads that can pass the end of an array in jr_ram_sp, jr_ram_1r1w, jr_fifo, jr_rmd_lane_dir, jr_rmd_lane_ang, jr_rmd_decide and jr_ctx_init.
    * - Line and branch coverage
-     - not built
-     - The coverage target and its 90% check are not in place, so no coverage figure has been measured.
+     - target missed
+     - ``make coverage`` counts lines and branches in the unit tests only, because counting them in the top-level build takes that build about four times as long. The figure and the cover points never hit are in the README. ``coverage`` stands in ``dv/known_failures.txt``.
    * - Unit testbenches with their own C references
      - rule broken
-     - The unit testbenches of jr_pred, jr_recon, jr_rdo, jr_lf, jr_cabac and jr_rmd still take their expected values from C reimplementations of their own rather than from the reference model's functions. jr_xfm and jr_rc use the model.
+     - The unit testbenches of jr_pred, jr_recon, jr_rdo, jr_lf, jr_cabac and jr_rmd still take their expected values from C reimplementations of their own. jr_xfm, jr_rc and jr_rdo_plan use the model.
    * - SAO parameters of a two-pass frame in the testbench
      - test weakness
-     - The SAO monitor skips first-pass descriptors but not their SAO sets, so it would pair them wrongly on a two-pass frame with SAO on. No passing test runs that combination.
-   * - Six planted faults survive their unit tests
+     - The SAO monitor skips first-pass descriptors but not their SAO sets, so it would pair them wrongly on a two-pass frame with SAO on.
+   * - Five planted faults survive their unit tests
      - test weakness
-     - ``make mutants`` kills 24 of 30. Faults 6 and 11 (valid flags of a rough-decision lane set during reset or abort) and 17 (a chroma beat flag of the fetch tile assembler) need new unit checks. Faults 26, 27 and 29 are probably equivalent and have not been shown so. The list with reasons is ``dv/mutants/survivors.txt``.
+     - Faults 6 and 11 (valid flags of a rough-decision lane set during reset or abort) and 17 (a chroma beat flag of the fetch tile assembler) need new unit checks. Faults 27 and 29 (an extra loop iteration whose writes fall outside their arrays) are probably equivalent, but their equivalence proofs did not finish within 30 minutes. Fault 26 is proved equivalent by the mutant run. The list with reasons is ``dv/mutants/survivors.txt``.
    * - Rough-decision interval at the top level
      - not held
-     - The rough decision's 4,096-cycle interval is reported per CTU, but in the top-level tests stage 2 and the coder are slower, so no CTU runs back to back and the interval is held only in ``make test-unit-rmd``.
-   * - Job, abort, interrupt and unit-enable tests in the other builds
-     - not tested
-     - ``test-top-jobs``, ``test-top-abort-states``, ``test-top-irq`` and ``test-top-unit-en`` run only in the default build. A job with any unit enable clear is refused, so an enable change never reaches a running frame, and the tests check that staged changes reach neither the running frame nor queued jobs.
+     - The rough decision's 4,096-cycle interval is reported per CTU, but stage 2 and the coder are slower, so no CTU runs back to back and the interval is held only in ``make test-unit-rmd``.
+   * - Unit idle check of jr_recon and the idle test
+     - test weakness
+     - jr_recon's idle check holds only between frames in fine-decision frames, because decision-pass blocks never complete a block count. ``test-top-unit-idle`` runs one rough-only CTU.
+   * - Code and size of the decision issue side
+     - weakness
+     - jr_rdo_issue is about 800 lines, past the 600-line guideline, and the scorer's forwarding of left and above neighbours can no longer be reached now that a PU issues only after its neighbours are decided. The edge capture of jr_recon_sd holds three PUs in flight, and its area has not been measured.
    * - RING_SPACE after a write to RING_THRESH alone
      - specification gap
      - The register document does not say whether a write to RING_THRESH alone can raise RING_SPACE, so no test covers it.

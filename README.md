@@ -21,11 +21,13 @@ jr_rc            jr_pred             |  SAO parameters                          
 
 - 64x64 CTUs, CUs from 64x64 to 8x8 with the 4x4 NxN partition, TBs from 32x32 to 4x4.
 - Rough mode decision on source samples in a nine-lane engine.
-- A fine decision in stage 2 on same-depth reconstructed references, from the rough candidates of every PU from 4x4 to 32x32, with the 64x64 CU costed from the quadrants' 32x32 evaluations.
-- CABAC coding of every CTU syntax element, deblocking, and SAO with its own decision (band offset, four edge classes, merge left and up).
+- A fine decision in stage 2 on same-depth reconstructed references, from the rough candidates of every PU from 4x4 to 32x32, with the four levels issued side by side in dependency order and the 64x64 CU costed from the quadrants' 32x32 evaluations.
+- A work limit planned per CTU from its rough lists before stage 2 starts it (`JOB_WORK_BUDGET`).
+- CABAC coding of every CTU syntax element at one step a cycle with a fixed cycle cost per element, deblocking, and SAO with its own decision (band offset, four edge classes, merge left and up). Stage 3 holds one CTU, and the coder starts it as soon as its SAO parameters are decided.
+- Slices by CTU count, starting anywhere in a row.
 - Rate control: QG QPs from the rough SATD and the coded sizes, with cu_qp_delta, and small frames coded in two passes. Fixed-QP operation is kept.
 - A rough-only mode that skips the fine decision.
-- APB4 registers with a four-deep job queue, a result FIFO, level interrupts and abort.
+- APB4 registers with a four-deep job queue, a result FIFO, level interrupts and abort. Every unit's clock is gated within 16 cycles of running out of work.
 - Build parameters BIT_DEPTH (8, 10), MAX_PIC_WIDTH (1920, 4096) and RDO_CAND (2 to 4). The default build is 10, 4096 and 3.
 
 What is built, what is measured and what is still missing is listed in [doc/known_issues.rst](doc/known_issues.rst). The documents start at [doc/index.rst](doc/index.rst): the design, the ports and registers, the exact encoding algorithm, the review table and the test plan.
@@ -51,7 +53,7 @@ The test command, which CI runs through `.ci/run`, is:
 make ci
 ```
 
-It runs `make lint` (Verilator and slang on every shipped build), `make elab` (synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets), `make formal` (the proofs), `make mutants` (the planted faults, each against its unit test) and `make test` (every unit and top-level test, in parallel, ending with a `N passed, M failed, K known failures` line). `make synth`, `make clock-enable` and `make power` run outside CI. Tests named in `dv/known_failures.txt` run but do not fail the check, and each stands in the known issues. ffmpeg comes from Debian's package and `.ci/run` installs it. The tools and their versions are listed in [tools/README.rst](tools/README.rst).
+It runs `make lint` (Verilator and slang on every shipped build), `make elab` (synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets), `make formal` (the proofs), `make mutants` (the planted faults, each against its unit test) `make test` (every unit and top-level test, in parallel, ending with a `N passed, M failed, K known failures` line) and `make coverage` (line, branch and cover-point coverage of what the tests ran, against 90%). `make synth`, `make clock-enable` and `make power` run outside CI. Tests named in `dv/known_failures.txt` run but do not fail the check, and each stands in the known issues. ffmpeg comes from Debian's package and `.ci/run` installs it. The tools and their versions are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -64,16 +66,17 @@ Each figure was measured by the make target named beside it. The targets are the
 | Rough decision per CTU | 4,096 cycles initiation interval | 4,096 | `make test-unit-rmd` |
 | Prefetch per CTU at 100-cycle read latency | at most 1,334 (NV12) and 1,394 (P010) cycles | 1,600 | `make test-unit-fetch` |
 | Stage 2 per CTU, rough-only decision | 1,213 cycles for a 64x64 CU | 6,400 | `make test-top-frame-416x240` |
-| Stage 2 per CTU, full decision | 19,400 to 22,500 cycles | 6,400 (missed) | `make test-top-decision-64` |
-| Coder per CTU | up to 7,972 cycles (10,359 bins) | 6,400 (missed) | `make test-top-cycle-targets-rough` |
+| Stage 2 per CTU, full decision | 11,810 to 13,872 cycles | 6,400 (missed) | `make test-top-decision-64` and the directed decision tests |
+| Coder per CTU | 7,932 cycles for 10,359 bins, 27,377 on noise at QP 0 | 6,400 (missed) | `make test-top-cycle-targets-rough`, `make test-top-frame-qp0` |
+| Stage 3 per CTU, loop filter start to the coder's last bin | 7,936 cycles for 10,359 bins, up to 7,554 in a 416x240 picture with SAO | 6,400 (missed) | `make test-top-frame-basic`, `make test-top-sao-frame-416x240` |
 | Loop filter per CTU, SAO included | 1,600 to 2,600 cycles, write-back stalls included | 3,500 | `make test` (test-top-* report files) |
 | SAO decision after the loop filter takes a CTU | at most 1,180 cycles | 1,200 | `make test-top-sao-merge` |
 | Transform path latency, 4x4 / 8x8 / 16x16 / 32x32 | 13 / 34 / 82 / 274 cycles | 16 / 28 / 70 / 230 with prediction and reconstruction (missed from 8x8) | `make test-unit-xfm` |
-| BD-rate against the exhaustive 35-mode RDO, on the reference model | 4.89% (YUV 6:1:1) | 3.0% (missed) | `make model-bdrate` |
-| Frame size against target, two passes | 22 of 48 frames within 5% and none over the cap, measured before the same-depth decision was merged. Frames of four CTUs or more are within 5% except noise, which ends 34% to 63% under, and one- and two-CTU frames are up to 15.9% off | within 5%, never over the cap | `make test-top-frame-sizes` |
-| Clock enables asserted, share of register-cycles | 70.3% | at most 40% (missed) | `make clock-enable` |
-| Synthesis of the default build at 400 MHz, slow corner | 2,266,574 cells, worst slack -216 ps | no negative slack (missed) | `make synth` |
-| Power at the slow corner, from the unit timings scaled by the clock-enable shares | 1,204 mW (927 mW of it macros, an upper bound) | none stated | `make power` |
+| BD-rate against the exhaustive 35-mode RDO, on the reference model without the work limit | 4.89% (YUV 6:1:1) | 3.0% (missed) | `make model-bdrate` |
+| Frame size against target, two passes | 26 of 48 frames within 5%, none over the cap. Noise ends 34% to 63% under, and six one- and two-CTU frames 10% to 19% under | within 5%, never over the cap | `make test-top-frame-sizes` |
+| Clock enables asserted, share of register-cycles | 42.4% | at most 40% (missed) | `make clock-enable` |
+| Synthesis of the default build at 400 MHz, slow corner | 1,952,225 cells, 370,449 um2, worst slack -170 ps, on the design before the coder, allowance and decision-issue changes | no negative slack (missed) | `make synth` |
+| Power at the slow corner, from the unit timings scaled by the clock-enable shares | 1,204 mW (927 mW of it macros, an upper bound), with the clock enables of the earlier design | none stated | `make power` |
 | Formal proofs (scoreboard, slot FIFO order, coder range) | 3 of 3 proved, unbounded | all | `make formal` |
 | Planted faults caught | 24 of 30 | 30, at most two waived | `make mutants` |
 
