@@ -105,9 +105,12 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - Unit idle check of jr_recon and the idle test
      - test weakness
      - jr_recon's idle check holds only between frames in fine-decision frames, because decision-pass blocks never complete a block count. ``test-top-unit-idle`` runs one rough-only CTU.
-   * - Code and size of the decision issue side
+   * - The segment break in the coder
+     - not tested
+     - No passing test codes a break: the coder unit test's reference codes no dependent segments, and the top-level segment tests fail on their comparison with the model. The segment check costs 7 cycles per CTU under a byte limit, and the coder counts its drain wait in the stage-3 figure.
+   * - Code and size of the decision issue side and the coder walker
      - weakness
-     - jr_rdo_issue is about 800 lines, past the 600-line guideline, and the scorer's forwarding of left and above neighbours can no longer be reached now that a PU issues only after its neighbours are decided. The edge capture of jr_recon_sd holds three PUs in flight, and its area has not been measured.
+     - jr_rdo_issue and jr_cabac_walk are about 800 lines each, past the 600-line guideline, and the scorer's forwarding of left and above neighbours can no longer be reached now that a PU issues only after its neighbours are decided. The edge capture of jr_recon_sd holds three PUs in flight, and its area has not been measured.
    * - RING_SPACE after a write to RING_THRESH alone
      - specification gap
      - The register document does not say whether a write to RING_THRESH alone can raise RING_SPACE, so no test covers it.

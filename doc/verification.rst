@@ -343,12 +343,10 @@ Not written yet
 Status
 ------
 
-At this landing every top-level test builds and runs in every shipped configuration, and every one passes its functional checks: each stream decodes in ffmpeg to the reconstruction the block wrote back, and equals the model's stream, reconstruction and per-CTU records. Every test reports its per-CTU cycle figures. ``test-top-cycle-targets-rough`` and ``test-top-cycle-targets-decision`` also hold every CTU to the 6,400-cycle target and fail, on the coder and stage 3 (7,932 coder and 7,936 stage-3 cycles for 10,359 bins on the 64x64 CTU, every one of them a step but the 3 of the CTU start, until the coder allowance bounds them) and on stage 2 under the full decision (19,400 to 22,500 cycles with same-depth references, whose levels are not interleaved yet). The directed stage-2 tests (``test-top-decision-all4x4`` and the rest) fail on the same stage-2 figure. All of them stand in the known issues and in ``dv/known_failures.txt``.
+The figures below come from the runs made while this landing was integrated. Each branch's tests were run on that branch, and the merged design passed ``make lint`` in every build and the unit tests. The full run is ``make ci``.
 
-The rate-control tests compare the RTL with the model, whose rate control follows the algorithm document. In ``test-top-frame-sizes`` no frame passes its cap, and 22 of the 48 frames miss the 5% target, the worst by -63.3%. Every noise frame misses, by 34% to 63% under its target, because the coder floor and the top of the QP window hold its CTUs at job QP + 12. Six of the 16 one- and two-CTU frames of testsrc2 and mandelbrot (64x64 and 100x58) end 10% to 19% under their targets, and every 200x120 and 416x240 frame of testsrc2 and mandelbrot is within 5%. In a single pass the 416x240 testsrc2 frame of ``test-top-rc-one-pass`` ends 17.4% under its target. The three tight-cap tests set a cap that rate control cannot meet on its own, and their frames end 8.4% (416x240), 7.2% (200x120) and 18.0% (last CTU NxN) over it. They fail until the hard bit allowance is built, and they stand in ``dv/known_failures.txt``.
+Every stream of the top-level tests decodes in ffmpeg to the reconstruction the block wrote back. Outside the tests listed in ``dv/known_failures.txt``, every stream, reconstruction and per-CTU record also equals the model's.
 
-The tests of the allowances run the model with both allowances on and fail against today's RTL, which has neither, so they stand in ``dv/known_failures.txt``. In ``test-top-rc-coder-qp0`` and ``-coder-qp22`` the model keeps every CTU within 5,191 coder cycles while the RTL's CTUs take up to 33,041 (10-bit noise at QP 0) and 22,902 (8-bit noise at QP 22). ``test-top-rc-noise-qp22`` shows that the model's bit allowance drops nothing there, but its cap comes from the model's size with the coder allowance's drops (274,320 bits), which the RTL's 884,160 bits pass. In ``test-top-rc-qg1-allow`` and ``-qg2-allow`` the model drops 449 and 423 TBs at the frame room, and the QG coverage holds. The tight-cap tests end in the model at 9,128 bits (416x240, cap 11,210), 1,144 bits (200x120, cap 3,960) and 952 bits (last CTU NxN, cap 1,490, every CTU minimal), and in the RTL 11.1%, 9.9% and 16.5% over their caps. Stream, records and QP sums differ from the model's in every one of them.
+The listed tests fail for these reasons. The stage-2 tests hold every CTU to 6,400 cycles, and a decided CTU takes 11,810 to 13,872 with the levels interleaved, because the reconstruction pass still issues in z-order. ``test-top-decision-budget`` and the four ``test-top-work-*`` tests run the work limit at the default budget, where the plans equal the model's but the stage does not finish within them. The coder and stage-3 tests hold every CTU to 6,400 cycles, and busy CTUs take more (7,932 coder cycles on ``test-top-frame-basic``, 27,377 on noise at QP 0), because the coder allowance that would bound them has no check yet. The rate-control tests with the allowances run the model with its allowances on, and the RTL drops no residual. The five ``test-top-seg-*`` tests compare the block's segments with the model's, and the block decides breaks with a CTU bound of 0 while the model uses a stand-in bound.
 
-The allowances were measured in the model alone over the frame-size set (the same targets and caps, computed the same way). Without them 26 of the 48 frames are within 5% of their target. With both allowances no frame passes its cap, and 8 frames are within 5%, the 416x240 frames of testsrc2 and mandelbrot (-4.9% to +0.5%). The 200x120 frames end 15.8% to 19.7% under their targets and the 64x64 and 100x58 frames 27.6% to 38.6% under, because the cap is only 1/8 above the target while the room of the current CTU keeps the 3/2 emulation-prevention factor on its whole bound and reserves all-NxN syntax for its undecided quadrants. Noise frames drop most of their residuals at the coder budget and end 57% to 79% under.
-
-The segment, slice, work-limit and stage-3 tests were run against the RTL of this landing. The three ``test-top-slices-*`` tests pass. The five ``test-top-seg-*`` tests fail because the block still codes one segment per slice under a byte limit (one segment of 28 CTUs and 5,983 bytes in ``-mid-row``), without ``OVERSIZE_SEG``, while every decode and reconstruction check passes. The four ``test-top-work-*`` tests fail because the block does not plan the work limit yet: the records differ from the model's in both CTUs, and stage 2 takes up to 22,667 cycles. Their three memory seeds already give equal streams and records. The stage-3 figure passes 6,400 cycles in most pictures, at 28,587 on 10-bit noise at QP 0, 18,362 to 21,344 on 8-bit noise at QP 22 and 7,608 in ``test-top-decision-64``, so both stage-3 tests fail. All eleven are in ``dv/known_failures.txt``.
+In ``test-top-frame-sizes`` (allowances off) no frame passes its cap, and 26 of the 48 frames are within 5% of their target. Every noise frame misses, by 34% to 63% under its target, because the coder floor and the top of the QP window hold its CTUs at job QP + 12. With both allowances on, the model alone keeps every frame within its cap, but only 8 of the 48 within 5%.
