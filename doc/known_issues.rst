@@ -96,9 +96,9 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - SAO parameters of a two-pass frame in the testbench
      - test weakness
      - The SAO monitor skips first-pass descriptors but not their SAO sets, so it would pair them wrongly on a two-pass frame with SAO on.
-   * - Five planted faults survive their unit tests
+   * - Six planted faults survive their unit tests
      - test weakness
-     - Faults 6 and 11 (valid flags of a rough-decision lane set during reset or abort) and 17 (a chroma beat flag of the fetch tile assembler) need new unit checks. Faults 27 and 29 (an extra loop iteration whose writes fall outside their arrays) are probably equivalent, but their equivalence proofs did not finish within 30 minutes. Fault 26 is proved equivalent by the mutant run. The list with reasons is ``dv/mutants/survivors.txt``.
+     - ``make mutants`` kills 23 of 30 and proves fault 26 equivalent to the design. Faults 6 and 11 (valid flags of a rough-decision lane set during reset or abort) and 17 (a chroma beat flag of the fetch tile assembler) need new unit checks. Fault 3 (the chroma walk's end on a CU outside the picture, inverted) survives the decision-pass unit test since the issue side was rewritten, and whether its path can still be reached has not been analysed. Faults 27 and 29 (an extra loop iteration whose writes fall outside their arrays) are probably equivalent, but their equivalence proofs did not finish within 30 minutes. The list with reasons is ``dv/mutants/survivors.txt``.
    * - Rough-decision interval at the top level
      - not held
      - The rough decision's 4,096-cycle interval is reported per CTU, but stage 2 and the coder are slower, so no CTU runs back to back and the interval is held only in ``make test-unit-rmd``.

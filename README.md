@@ -78,7 +78,7 @@ Each figure was measured by the make target named beside it. The targets are the
 | Synthesis of the default build at 400 MHz, slow corner | 1,952,225 cells, 370,449 um2, worst slack -170 ps, on the design before the coder, allowance and decision-issue changes | no negative slack (missed) | `make synth` |
 | Power at the slow corner, from the unit timings scaled by the clock-enable shares | 1,204 mW (927 mW of it macros, an upper bound), with the clock enables of the earlier design | none stated | `make power` |
 | Formal proofs (scoreboard, slot FIFO order, coder range) | 3 of 3 proved, unbounded | all | `make formal` |
-| Planted faults caught | 24 of 30 killed, 1 proved equivalent, 5 survivors | 30, at most two waived (missed) | `make mutants` |
+| Planted faults caught | 23 of 30 killed, 1 proved equivalent, 6 survivors | 30, at most two waived (missed) | `make mutants` |
 | Line and branch coverage of the RTL, unit tests | figure printed by `make coverage`, below the target | 90% (missed) | `make coverage` after `make test` |
 
 Not measured yet: line and branch coverage of the top-level tests, and layout. The power figure has no clock tree, and the macro libraries charge every clock edge whether or not a macro is selected. The synthesis figures were taken before the coder, allowance and decision-issue changes were merged. The misses and their reasons are in [doc/known_issues.rst](doc/known_issues.rst).
