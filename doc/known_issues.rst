@@ -111,6 +111,9 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - Code and size of the decision issue side and the coder walker
      - weakness
      - jr_rdo_issue and jr_cabac_walk are about 800 lines each, past the 600-line guideline, and the scorer's forwarding of left and above neighbours can no longer be reached now that a PU issues only after its neighbours are decided. The edge capture of jr_recon_sd holds three PUs in flight, and its area has not been measured.
+   * - Top-level tests in the other shipped builds
+     - not tested
+     - The builds other than the default run the 64x64 testsrc2 frame with the full decision, with and without SAO, the APB test and the 8-bit SAO offsets. Mandelbrot, noise, the 416x240 picture and the job, abort, interrupt and unit-enable tests run only in the default build. ``test-top-jobs`` and the others check that staged unit-enable changes reach neither the running frame nor queued jobs.
    * - RING_SPACE after a write to RING_THRESH alone
      - specification gap
      - The register document does not say whether a write to RING_THRESH alone can raise RING_SPACE, so no test covers it.

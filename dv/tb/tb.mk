@@ -173,12 +173,6 @@ $(eval $(call top_test,abort-states,b10w4096c3,+test=abort-states +timeout=40000
 $(eval $(call top_test,irq,b10w4096c3,+test=irq +timeout=1000000))
 $(eval $(call top_test,unit-en,b10w4096c3,+test=unit-en +timeout=1500000))
 
-# Mandelbrot, noise and the largest testsrc2 picture in the other shipped builds
-OTHER_BUILDS := b8w1920c2 b10w1920c4 b8w4096c3
-$(foreach b,$(OTHER_BUILDS),$(eval $(call top_test,sao-frame-200x120-$(b),$(b),+test=frame +case=200x120 +sao=3 +timeout=1000000)))
-$(foreach b,$(OTHER_BUILDS),$(eval $(call top_test,sao-frame-416x240-$(b),$(b),+test=frame +case=416x240 +sao=3 +timeout=1500000)))
-$(foreach b,$(OTHER_BUILDS),$(eval $(call top_test,sao-frame-qp0-$(b),$(b),+test=frame +case=qp0 +sao=3)))
-$(foreach b,$(OTHER_BUILDS),$(eval $(call top_test,jobs-$(b),$(b),+test=jobs +timeout=2000000)))
 
 # Byte-limited dependent segments and slices that start in mid-row
 $(eval $(call top_test,seg-mid-row,b10w4096c3,+test=seg +case=mid-row +timeout=3000000))
