@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Runs every test target in parallel and prints one summary line.
 # Tests named in dv/known_failures.txt are counted as known failures and do not fail the run.
+# The wall-clock limit also covers waiting for a testbench build, which can take half an hour.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 build="${BUILD:-build}"
@@ -12,7 +13,7 @@ run_one() {
   local target="$1" build="$2"
   local log="$build/results/$target.log"
   local start=$SECONDS
-  if timeout 900 make --no-print-directory "$target" >"$log" 2>&1; then
+  if timeout 2700 make --no-print-directory "$target" >"$log" 2>&1; then
     echo "pass" >"$build/results/$target.status"
   else
     echo "fail" >"$build/results/$target.status"
