@@ -338,7 +338,7 @@ static void write_pps(encoder *enc)
     buffer_free(&bits.bytes);
 }
 
-static void write_slice_header(const encoder *enc, bit_writer *bits, int address, int dependent)
+void write_slice_header(const encoder *enc, bit_writer *bits, int address, int dependent)
 {
     const jr_model_job *job = &enc->job;
     int address_bits = 0;
@@ -399,7 +399,7 @@ static int64_t ctu_bound_bits(encoder *enc)
 /* Size of the segment so far as the algorithm document counts it: headers, the slice data
    bits put out without the first one, and the emulation prevention bytes among the whole
    bytes whose bits are all settled */
-static int64_t segment_bytes(const encoder *enc, const bit_writer *slice)
+int64_t segment_bytes(const encoder *enc, const bit_writer *slice)
 {
     const segment_bits *track = &enc->segment_track;
     size_t put = track->bits.size ? track->bits.size - 1 : 0;

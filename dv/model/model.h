@@ -500,6 +500,10 @@ void allowance_ctu_end(encoder *enc, const byte_buffer *slice_header, int last,
                        uint64_t coded_bits);
 void allowance_record(encoder *enc);
 
+/* Slice segments */
+void write_slice_header(const encoder *enc, bit_writer *bits, int address, int dependent);
+int64_t segment_bytes(const encoder *enc, const bit_writer *slice);
+
 /* Loop filter */
 void deblock_ctu(encoder *enc, plane *planes, int address);
 void loop_filter_ctu(encoder *enc);

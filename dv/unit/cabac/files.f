@@ -6,4 +6,4 @@ rtl/cabac/jr_ctx_init.sv
 rtl/cabac/jr_cabac_pack.sv
 rtl/cabac/jr_cabac_bac.sv
 dv/unit/cabac/tb_cabac.sv
-dv/unit/cabac/cabac_ref.c
+dv/unit/cabac/cabac_model.c

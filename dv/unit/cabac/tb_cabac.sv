@@ -1,26 +1,26 @@
-// Coder and context-initialisation tests against the C reference
+// Coder and context-initialisation tests against the reference model's coder
 module tb_cabac;
   import jr_pkg::*;
   import jr_cabac_pkg::*;
 
-  import "DPI-C" function int ref_init_state(
+  import "DPI-C" function int model_init_state(
     input int ctx,
     input int qp
   );
-  import "DPI-C" function void ref_clear();
-  import "DPI-C" function void ref_load_ctx(input int qp);
-  import "DPI-C" function int ref_ctx(input int ctx);
-  import "DPI-C" function void ref_decision(
+  import "DPI-C" function void model_clear();
+  import "DPI-C" function void model_load_ctx(input int qp);
+  import "DPI-C" function int model_ctx(input int ctx);
+  import "DPI-C" function void model_decision(
     input int ctx,
     input int bin
   );
-  import "DPI-C" function void ref_bypass(input int bin);
-  import "DPI-C" function void ref_terminate(input int bin);
-  import "DPI-C" function int ref_stall_bypass();
-  import "DPI-C" function int ref_byte_count();
-  import "DPI-C" function int ref_byte(input int i);
-  import "DPI-C" function int ref_take_bits();
-  import "DPI-C" function int ref_max_outstanding();
+  import "DPI-C" function void model_bypass(input int bin);
+  import "DPI-C" function void model_terminate(input int bin);
+  import "DPI-C" function int model_stall_bypass();
+  import "DPI-C" function int model_byte_count();
+  import "DPI-C" function int model_byte(input int i);
+  import "DPI-C" function int model_take_bits();
+  import "DPI-C" function int model_longest_held();
 
   localparam int WATCHDOG = 2_000_000;
 
@@ -128,19 +128,19 @@ module tb_cabac;
     o.ctx = CTX_IDX_W'($urandom_range(NUM_CTX - 1));
     if (o.regular) begin
       int st;
-      st = ref_ctx(int'(o.ctx));
+      st = model_ctx(int'(o.ctx));
       o.bin = ($urandom_range(99) < mps_percent) ? st[6] : ~st[6];
-      ref_decision(int'(o.ctx), int'(o.bin));
+      model_decision(int'(o.ctx), int'(o.bin));
     end
     o.byp_count = BYPASS_CNT_W'($urandom_range(4));
     for (int i = 0; i < int'(o.byp_count); i++) begin
       int b;
       b = $urandom_range(1);
       if (mode == 1) begin
-        stall = ref_stall_bypass();
+        stall = model_stall_bypass();
         if (stall >= 0) b = stall;
       end
-      ref_bypass(b);
+      model_bypass(b);
       o.byp_bits = {o.byp_bits[2:0], 1'(b)};
     end
     return o;
@@ -157,12 +157,12 @@ module tb_cabac;
     o.dependent = 1'(dep);
     ops.push_back(o);
     exp_tok.push_back(make_tok(TOK_SEG_START, 0, dep, addr));
-    first_byte = ref_byte_count();
+    first_byte = model_byte_count();
     if (!dep) begin
       o = '0;
       o.op = OP_CTX_LOAD;
       ops.push_back(o);
-      ref_load_ctx(qp);
+      model_load_ctx(qp);
     end
     for (int c = 0; c < ctus; c++) begin
       int nbins;
@@ -179,17 +179,17 @@ module tb_cabac;
       o.ctu_end = (c != ctus - 1);
       o.addr = CTU_ADDR_W'(addr + c);
       ops.push_back(o);
-      ref_terminate(int'(o.bin));
-      exp_bits.push_back(ref_take_bits());
+      model_terminate(int'(o.bin));
+      exp_bits.push_back(model_take_bits());
       exp_bins.push_back(-1);
       begin
         jr_ctx_set_t s;
-        for (int k = 0; k < NUM_CTX; k++) s[k] = CTX_STATE_W'(ref_ctx(k));
+        for (int k = 0; k < NUM_CTX; k++) s[k] = CTX_STATE_W'(model_ctx(k));
         exp_ctx.push_back(s);
       end
     end
-    for (int i = first_byte; i < ref_byte_count(); i++) begin
-      exp_tok.push_back(make_tok(TOK_BYTE, ref_byte(i), 0, 0));
+    for (int i = first_byte; i < model_byte_count(); i++) begin
+      exp_tok.push_back(make_tok(TOK_BYTE, model_byte(i), 0, 0));
     end
     o = '0;
     o.op = OP_SEG_END;
@@ -319,13 +319,13 @@ module tb_cabac;
       run_init(qp);
       ok = 1'b1;
       for (int k = 0; k < NUM_CTX; k++) begin
-        if (int'(init_ctx[k]) != ref_init_state(k, qp)) ok = 1'b0;
+        if (int'(init_ctx[k]) != model_init_state(k, qp)) ok = 1'b0;
       end
       check(ok, $sformatf("context init at QP %0d", qp));
     end
 
     // Random, outstanding-heavy and equiprobable bin streams
-    ref_clear();
+    model_clear();
     for (int seg = 0; seg < 24; seg++) begin
       int qp;
       int dep;
@@ -342,9 +342,9 @@ module tb_cabac;
       ops.push_back(o);
       exp_tok.push_back(make_tok(TOK_FRAME_END, 0, 0, 0));
     end
-    $display("reference: %0d bytes, longest outstanding run %0d", ref_byte_count(),
-             ref_max_outstanding());
-    check(ref_max_outstanding() >= 64, "outstanding runs of at least 64 bits exercised");
+    $display("model: %0d bytes, longest held run %0d", model_byte_count(),
+             model_longest_held());
+    check(model_longest_held() >= 64, "outstanding runs of at least 64 bits exercised");
     driving = 1;
     while (exp_tok.size() > 0) @(posedge clk);
     repeat (20) @(posedge clk);
