@@ -16,4 +16,4 @@ rtl/cabac/jr_cabac.sv
 rtl/nal/jr_nal_fields.sv
 rtl/nal/jr_nal.sv
 dv/unit/cabac_top/tb_cabac_top.sv
-dv/unit/cabac_top/cabac_top_ref.c
+dv/unit/cabac_top/cabac_top_stim.c

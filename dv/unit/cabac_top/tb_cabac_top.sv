@@ -1,4 +1,4 @@
-// Coder top tests: record streams from the C generator, tokens and feedback against the C reference
+// Coder top tests: random CTU syntax, tokens and feedback against the reference model
 
 // Other builds are run with +define+TB_BIT_DEPTH=8+TB_MAX_PIC_WIDTH=1920
 `ifndef TB_BIT_DEPTH
@@ -11,7 +11,7 @@
 module tb_cabac_top;
   import jr_pkg::*;
 
-  import "DPI-C" function int ref_frame_new(
+  import "DPI-C" function int stim_frame_new(
     input int seed,
     input int w,
     input int h,
@@ -24,35 +24,41 @@ module tb_cabac_top;
     input int slice_ctus,
     input int tag,
     input int mode,
-    input int qg_depth
+    input int qg_depth,
+    input int slice_bytes,
+    input int minimal_every,
+    input int merge_percent
   );
-  import "DPI-C" function int ref_word_count();
-  import "DPI-C" function int ref_word_kind(input int i);
-  import "DPI-C" function int ref_word_field(
+  import "DPI-C" function int stim_word_count();
+  import "DPI-C" function int stim_word_kind(input int i);
+  import "DPI-C" function int stim_word_field(
     input int i,
     input int f
   );
-  import "DPI-C" function int ref_word_level(
+  import "DPI-C" function int stim_word_level(
     input int i,
     input int k
   );
-  import "DPI-C" function int ref_ctu_words(input int c);
-  import "DPI-C" function int ref_sao_field(
+  import "DPI-C" function int stim_ctu_words(input int c);
+  import "DPI-C" function int stim_sao_field(
     input int c,
     input int f
   );
-  import "DPI-C" function int ref_token_count();
-  import "DPI-C" function int ref_token(input int i);
-  import "DPI-C" function int ref_fb_bits(input int c);
-  import "DPI-C" function int ref_fb_bins(input int c);
-  import "DPI-C" function int ref_fb_cycles(input int c);
-  import "DPI-C" function int ref_fb_ctx(
+  import "DPI-C" function int model_token_count();
+  import "DPI-C" function int model_token_kind(input int i);
+  import "DPI-C" function int model_token_data(input int i);
+  import "DPI-C" function int model_token_dependent(input int i);
+  import "DPI-C" function int model_token_address(input int i);
+  import "DPI-C" function int model_fb_bits(input int c);
+  import "DPI-C" function int model_fb_bins(input int c);
+  import "DPI-C" function int model_fb_cycles(input int c);
+  import "DPI-C" function int model_fb_ctx(
     input int c,
     input int k
   );
-  import "DPI-C" function int ref_init_value(input int k);
-  import "DPI-C" function int ref_trace_count();
-  import "DPI-C" function int ref_trace(input int i);
+  import "DPI-C" function int model_segment_count();
+  import "DPI-C" function int model_oversize();
+  import "DPI-C" function string model_segments();
 
   localparam int BIT_DEPTH = `TB_BIT_DEPTH;
   localparam int MAX_PIC_WIDTH = `TB_MAX_PIC_WIDTH;
@@ -254,61 +260,62 @@ module tb_cabac_top;
     jr_rec_tu_t t;
     int kind;
     w = '0;
-    kind = ref_word_kind(i);
+    kind = stim_word_kind(i);
     w[RING_KIND_LSB+:2] = 2'(kind);
     if (kind == REC_CTU) begin
       c = '0;
-      c.tag = FRAME_TAG_W'(ref_word_field(i, 0));
-      c.addr = CTU_ADDR_W'(ref_word_field(i, 1));
-      c.x = CTU_COORD_W'(ref_word_field(i, 2));
-      c.y = CTU_COORD_W'(ref_word_field(i, 3));
-      c.slice_addr = CTU_ADDR_W'(ref_word_field(i, 4));
-      c.first_in_slice = 1'(ref_word_field(i, 5));
-      c.last_in_slice = 1'(ref_word_field(i, 6));
-      c.last_in_frame = 1'(ref_word_field(i, 7));
-      c.pass1 = 1'(ref_word_field(i, 8));
-      c.minimal = 1'(ref_word_field(i, 9));
-      c.split = 21'(ref_word_field(i, 10));
-      c.ctu_qp = QP_W'(ref_word_field(i, 11));
-      c.bound = 32'(ref_word_field(i, 12));
-      c.words = 12'(ref_word_field(i, 13));
+      c.tag = FRAME_TAG_W'(stim_word_field(i, 0));
+      c.addr = CTU_ADDR_W'(stim_word_field(i, 1));
+      c.x = CTU_COORD_W'(stim_word_field(i, 2));
+      c.y = CTU_COORD_W'(stim_word_field(i, 3));
+      c.slice_addr = CTU_ADDR_W'(stim_word_field(i, 4));
+      c.first_in_slice = 1'(stim_word_field(i, 5));
+      c.last_in_slice = 1'(stim_word_field(i, 6));
+      c.last_in_frame = 1'(stim_word_field(i, 7));
+      c.pass1 = 1'(stim_word_field(i, 8));
+      c.minimal = 1'(stim_word_field(i, 9));
+      c.split = 21'(stim_word_field(i, 10));
+      c.ctu_qp = QP_W'(stim_word_field(i, 11));
+      c.cycles = 16'(stim_word_field(i, 25));
+      c.bound = 32'(stim_word_field(i, 12));
+      c.words = 12'(stim_word_field(i, 13));
       w[$bits(jr_rec_ctu_t)-1:0] = c;
     end else if (kind == REC_CU) begin
       u = '0;
-      u.x8 = 3'(ref_word_field(i, 0));
-      u.y8 = 3'(ref_word_field(i, 1));
-      u.log2_size_m3 = 2'(ref_word_field(i, 2));
-      u.part_nxn = 1'(ref_word_field(i, 3));
-      u.prev_intra_luma_pred_flag = 4'(ref_word_field(i, 4));
+      u.x8 = 3'(stim_word_field(i, 0));
+      u.y8 = 3'(stim_word_field(i, 1));
+      u.log2_size_m3 = 2'(stim_word_field(i, 2));
+      u.part_nxn = 1'(stim_word_field(i, 3));
+      u.prev_intra_luma_pred_flag = 4'(stim_word_field(i, 4));
       for (int p = 0; p < 4; p++) begin
-        u.mpm_idx[p]   = 2'(ref_word_field(i, 5 + p));
-        u.rem_mode[p]  = 5'(ref_word_field(i, 9 + p));
-        u.luma_mode[p] = MODE_W'(ref_word_field(i, 13 + p));
+        u.mpm_idx[p]   = 2'(stim_word_field(i, 5 + p));
+        u.rem_mode[p]  = 5'(stim_word_field(i, 9 + p));
+        u.luma_mode[p] = MODE_W'(stim_word_field(i, 13 + p));
       end
-      u.chroma_pred_mode = 3'(ref_word_field(i, 17));
-      u.chroma_mode = MODE_W'(ref_word_field(i, 18));
-      u.cbf_luma = 4'(ref_word_field(i, 19));
-      u.cbf_cb = 4'(ref_word_field(i, 20));
-      u.cbf_cr = 4'(ref_word_field(i, 21));
-      u.qp_delta_coded = 1'(ref_word_field(i, 22));
-      u.qp_delta = 7'(ref_word_field(i, 23));
-      u.qpy = QP_W'(ref_word_field(i, 24));
+      u.chroma_pred_mode = 3'(stim_word_field(i, 17));
+      u.chroma_mode = MODE_W'(stim_word_field(i, 18));
+      u.cbf_luma = 4'(stim_word_field(i, 19));
+      u.cbf_cb = 4'(stim_word_field(i, 20));
+      u.cbf_cr = 4'(stim_word_field(i, 21));
+      u.qp_delta_coded = 1'(stim_word_field(i, 22));
+      u.qp_delta = 7'(stim_word_field(i, 23));
+      u.qpy = QP_W'(stim_word_field(i, 24));
       w[$bits(jr_rec_cu_t)-1:0] = u;
     end else begin
       if (kind == REC_TU) begin
-        t.comp = 2'(ref_word_field(i, 0));
-        t.log2_size = 3'(ref_word_field(i, 1));
-        t.x4 = 4'(ref_word_field(i, 2));
-        t.y4 = 4'(ref_word_field(i, 3));
-        t.ts = 1'(ref_word_field(i, 4));
-        t.scan_idx = 2'(ref_word_field(i, 5));
-        t.last_x = 5'(ref_word_field(i, 6));
-        t.last_y = 5'(ref_word_field(i, 7));
-        t.num_cg = 7'(ref_word_field(i, 8));
+        t.comp = 2'(stim_word_field(i, 0));
+        t.log2_size = 3'(stim_word_field(i, 1));
+        t.x4 = 4'(stim_word_field(i, 2));
+        t.y4 = 4'(stim_word_field(i, 3));
+        t.ts = 1'(stim_word_field(i, 4));
+        t.scan_idx = 2'(stim_word_field(i, 5));
+        t.last_x = 5'(stim_word_field(i, 6));
+        t.last_y = 5'(stim_word_field(i, 7));
+        t.num_cg = 7'(stim_word_field(i, 8));
         w[RING_TU_LSB+:$bits(jr_rec_tu_t)] = t;
       end
       for (int k = 0; k < 16; k++) begin
-        w[k*COEF_W+:COEF_W] = COEF_W'(ref_word_level(i, k));
+        w[k*COEF_W+:COEF_W] = COEF_W'(stim_word_level(i, k));
       end
     end
     return w;
@@ -316,15 +323,15 @@ module tb_cabac_top;
 
   function automatic jr_sao_t make_sao(input int c);
     jr_sao_t s;
-    s.merge_left = 1'(ref_sao_field(c, 0));
-    s.merge_up = 1'(ref_sao_field(c, 1));
-    s.type_luma = 2'(ref_sao_field(c, 2));
-    s.type_chroma = 2'(ref_sao_field(c, 3));
-    s.eo_luma = 2'(ref_sao_field(c, 4));
-    s.eo_chroma = 2'(ref_sao_field(c, 5));
-    for (int k = 0; k < 3; k++) s.band_pos[k] = 5'(ref_sao_field(c, 6 + k));
+    s.merge_left = 1'(stim_sao_field(c, 0));
+    s.merge_up = 1'(stim_sao_field(c, 1));
+    s.type_luma = 2'(stim_sao_field(c, 2));
+    s.type_chroma = 2'(stim_sao_field(c, 3));
+    s.eo_luma = 2'(stim_sao_field(c, 4));
+    s.eo_chroma = 2'(stim_sao_field(c, 5));
+    for (int k = 0; k < 3; k++) s.band_pos[k] = 5'(stim_sao_field(c, 6 + k));
     for (int k = 0; k < 3; k++) begin
-      for (int i = 0; i < 4; i++) s.offset[k][i] = 6'(ref_sao_field(c, 9 + 4 * k + i));
+      for (int i = 0; i < 4; i++) s.offset[k][i] = 6'(stim_sao_field(c, 9 + 4 * k + i));
     end
     return s;
   endfunction
@@ -340,6 +347,8 @@ module tb_cabac_top;
   int ready_percent = 100;
   int gap_percent = 0;
   int slice_limit = 0;
+  int minimal_every = 0;
+  int merge_percent = 20;
 
   // Ring writer: whole CTUs when they fit, then a commit
   logic [PTR_W-1:0] wr_ptr = '0;
@@ -349,7 +358,7 @@ module tb_cabac_top;
     word = 0;
     for (int c = 0; c < ctus; c++) begin
       int n;
-      n = ref_ctu_words(c);
+      n = stim_ctu_words(c);
       while (int'(PTR_W'(wr_ptr - ring_rd_ptr)) + n > RING_DEPTH) begin
         @(posedge clk);
       end
@@ -394,41 +403,6 @@ module tb_cabac_top;
     sao_valid <= 1'b0;
   endtask
 
-  // Bin trace against the reference, to report the first differing bin
-  int trace_index = 0;
-  bit trace_reported = 0;
-
-  task automatic trace_check(input int kind, input int ctx, input int bin);
-    int want;
-    int got;
-    got  = (kind << 16) | (ctx << 1) | bin;
-    want = (trace_index < ref_trace_count()) ? ref_trace(trace_index) : -1;
-    if (got != want && !trace_reported) begin
-      trace_reported = 1;
-      $display(
-          "first differing bin %0d: got kind %0d ctx %0d bin %0d, want kind %0d ctx %0d bin %0d",
-          trace_index, kind, ctx, bin, want >> 16, (want >> 1) & 16'h7fff, want & 1);
-      for (int i = (trace_index > 24) ? trace_index - 24 : 0; i < trace_index; i++) begin
-        $display("  before: kind %0d ctx %0d bin %0d", ref_trace(i) >> 16, (ref_trace(i
-                 ) >> 1) & 16'h7fff, ref_trace(i) & 1);
-      end
-    end
-    trace_index++;
-  endtask
-
-  always @(posedge clk) begin
-    if (rst_n && u_dut.op_valid_r && u_dut.bac_ready) begin
-      if (u_dut.op_r.op == jr_cabac_pkg::OP_BINS) begin
-        if (u_dut.op_r.regular) trace_check(0, int'(u_dut.op_r.ctx), int'(u_dut.op_r.bin));
-        for (int b = int'(u_dut.op_r.byp_count) - 1; b >= 0; b--) begin
-          trace_check(1, 0, int'(u_dut.op_r.byp_bits[b]));
-        end
-      end else if (u_dut.op_r.op == jr_cabac_pkg::OP_TERM) begin
-        trace_check(2, 0, int'(u_dut.op_r.bin));
-      end
-    end
-  end
-
   // Token and feedback checks
   int tokens_seen = 0;
   bit loose = 0;
@@ -470,11 +444,11 @@ module tb_cabac_top;
                 "CTU %0d bins %0d", c, fb.bin_count));
           check(int'(fb.cycles) == exp_cycles.pop_front(), $sformatf(
                 "CTU %0d takes %0d coder cycles, %0d by the cost table", c, fb.cycles,
-                ref_fb_cycles(c)));
+                model_fb_cycles(c)));
           if (int'(fb.cycles) > fb_cycles_max) fb_cycles_max = int'(fb.cycles);
           ctx_ok = 1'b1;
           for (int k = 0; k < NUM_CTX; k++) begin
-            if (int'(fb_ctx[k]) != ref_fb_ctx(c, k)) ctx_ok = 1'b0;
+            if (int'(fb_ctx[k]) != model_fb_ctx(c, k)) ctx_ok = 1'b0;
           end
           check(ctx_ok, $sformatf("CTU %0d contexts", c));
         end
@@ -507,60 +481,46 @@ module tb_cabac_top;
   int bins_total = 0;
   int frame_cycles = 0;
 
-  bit seg_ends[int];
-
   task automatic run_frame(input int frame_seed, input int w, input int h, input int p010,
                            input int sao_luma, input int sao_chroma, input int sdh, input int ts,
                            input int qp, input int slice_ctus, input int mode, input int qg_depth);
     int ctus;
     int tag;
     int start;
+    int dependent;
     tag = frame_seed % 4;
     if (BIT_DEPTH == 8) p010 = 0;
-    ctus = ref_frame_new(frame_seed, w, h, p010, sao_luma, sao_chroma, sdh, ts, qp, slice_ctus, tag,
-                         mode, qg_depth);
+    ctus = stim_frame_new(frame_seed, w, h, p010, sao_luma, sao_chroma, sdh, ts, qp, slice_ctus,
+                          tag, mode, qg_depth, slice_limit, minimal_every, merge_percent);
     if (ctus < 0) $fatal(1, "generator refused the picture");
     $display(
         "frame %0d: %0dx%0d, %0d bits, SAO %0d%0d, SDH %0d, TS %0d, QP %0d, slices of %0d, mode %0d, QG depth %0d",
         frame_seed % 100, w, h, p010 ? 10 : 8, sao_luma, sao_chroma, sdh, ts, qp, slice_ctus, mode,
         qg_depth);
     exp_tag = tag;
-    if ($test$plusargs("dump")) begin
-      int fd;
-      fd = $fopen("expected.bin", "wb");
-      for (int i = 0; i < ref_token_count(); i++) begin
-        if ((ref_token(i) >> 20) == 0) $fwrite(fd, "%c", 8'(ref_token(i)));
-        else $fwrite(fd, "%c%c%c%c", 8'hAA, 8'hBB, 8'hCC, 8'(ref_token(i) >> 20));
-      end
-      $fclose(fd);
-    end
-    trace_index = 0;
-    trace_reported = 0;
-    for (int i = 0; i < ref_token_count(); i++) begin
+    dependent = 0;
+    for (int i = 0; i < model_token_count(); i++) begin
       jr_tok_t t;
-      int v;
-      v = ref_token(i);
-      t.kind = 2'(v >> 20);
-      t.addr = CTU_ADDR_W'(v >> 8);
-      t.data = 8'(v);
-      t.dependent = 1'b0;
+      t.kind = 2'(model_token_kind(i));
+      t.addr = CTU_ADDR_W'(model_token_address(i));
+      t.data = 8'(model_token_data(i));
+      t.dependent = 1'(model_token_dependent(i));
+      if (t.kind == TOK_SEG_START && t.dependent) dependent++;
       exp_tok.push_back(t);
     end
-    // Under a byte limit every CTU that does not end its slice pays the segment check
-    seg_ends.delete();
-    for (int i = 0; i < ref_word_count(); i++) begin
-      if (ref_word_kind(i) == REC_CTU) begin
-        seg_ends[ref_word_field(i, 1)] = ref_word_field(i, 6) != 0 || ref_word_field(i, 7) != 0;
-      end
+    if (slice_limit != 0) begin
+      string over;
+      over = model_oversize() ? ", one or more over the limit" : "";
+      $display("  byte limit %0d: %0d segments in the model, %0d of them dependent%s", slice_limit,
+               model_segment_count(), dependent, over);
+      if ($test$plusargs("segments")) $write("%s", model_segments());
     end
     for (int c = 0; c < ctus; c++) begin
-      int check_cycles;
-      check_cycles = (slice_limit != 0 && !seg_ends[c]) ? jr_cabac_pkg::SEG_CHECK_CYCLES : 0;
       exp_ctu.push_back(c);
-      exp_bits.push_back(ref_fb_bits(c));
-      exp_bins.push_back(ref_fb_bins(c));
-      exp_cycles.push_back(ref_fb_cycles(c) + check_cycles);
-      bins_total += ref_fb_bins(c);
+      exp_bits.push_back(model_fb_bits(c));
+      exp_bins.push_back(model_fb_bins(c));
+      exp_cycles.push_back(model_fb_cycles(c));
+      bins_total += model_fb_bins(c);
     end
 
     cfg = '0;
@@ -599,6 +559,8 @@ module tb_cabac_top;
     check(ring_rd_ptr == wr_ptr, "ring read pointer at the write pointer after the frame");
     while (!nal_idle || ring_rptr != ring_wptr) @(posedge clk);
     repeat (4) @(posedge clk);
+    check(oversize_seg == 1'(model_oversize()), $sformatf(
+          "over-limit segment flag %0d, model %0d", oversize_seg, model_oversize()));
     // The packer keeps a stream beat across a one-cycle abort and writes it ahead
     // of the next frame's parameter sets, so that frame is decoded only on request
     if (after_abort && !$test$plusargs("decode_after_abort")) begin
@@ -618,10 +580,8 @@ module tb_cabac_top;
 
   task automatic abort_frame(input int frame_seed, input int w, input int h, input int cut);
     int ctus;
-    ctus = ref_frame_new(frame_seed, w, h, 1, 1, 1, 1, 1, 30, 0, frame_seed % 4, 0, 1);
+    ctus = stim_frame_new(frame_seed, w, h, 1, 1, 1, 1, 1, 30, 0, frame_seed % 4, 0, 1, 0, 0, 20);
     exp_tag = frame_seed % 4;
-    trace_index = 0;
-    trace_reported = 1;
     loose = 1;
     cfg.tag = FRAME_TAG_W'(exp_tag);
     cfg.pic_w = PIC_DIM_W'(w);
@@ -771,6 +731,38 @@ module tb_cabac_top;
     gap_percent   = 0;
     run_frame(seed * 100 + frame++, 130, 190, 1, 1, 0, 1, 1, 22, 2, 0, 0);
     slice_limit = 0;
+
+    // Slices that start in mid-row, with merges asked for wherever the syntax has them
+    merge_percent = 60;
+    run_frame(seed * 100 + frame++, 256, 192, 1, 1, 1, 1, 0, 30, 3, 0, 1);
+    run_frame(seed * 100 + frame++, 416, 240, 0, 1, 1, 0, 1, 33, 5, 0, 0);
+
+    // Byte limits that break slices into dependent segments, in mid-row and next to
+    // slice starts, with SAO merges across the segment edges
+    slice_limit = 600;
+    run_frame(seed * 100 + frame++, 256, 192, 1, 1, 1, 1, 0, 30, 0, 0, 1);
+    slice_limit = 900;
+    ready_percent = 40;
+    gap_percent = 30;
+    run_frame(seed * 100 + frame++, 416, 240, 0, 1, 1, 0, 1, 33, 5, 0, 2);
+    ready_percent = 100;
+    gap_percent = 0;
+    slice_limit = 300;
+    run_frame(seed * 100 + frame++, 200, 120, 1, 1, 1, 1, 1, 37, 4, 4, 0);
+
+    // A limit below the size of one CTU: every CTU makes its own segment
+    slice_limit = 40;
+    run_frame(seed * 100 + frame++, 192, 128, 1, 1, 1, 0, 0, 27, 0, 0, 1);
+
+    // CTUs coded minimally among ordinary ones, with and without a byte limit
+    minimal_every = 3;
+    slice_limit = 0;
+    run_frame(seed * 100 + frame++, 200, 130, 1, 1, 1, 1, 0, 30, 4, 0, 1);
+    slice_limit = 500;
+    run_frame(seed * 100 + frame++, 256, 128, 0, 1, 1, 0, 1, 25, 0, 3, 0);
+    minimal_every = 0;
+    slice_limit = 0;
+    merge_percent = 20;
 
     $display("frames %0d, %0d decoded by ffmpeg, bins %0d in %0d cycles, longest CTU %0d cycles",
              frame, decoded, bins_total, frame_cycles, fb_cycles_max);
