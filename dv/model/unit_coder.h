@@ -2,11 +2,11 @@
 #ifndef UNIT_CODER_H
 #define UNIT_CODER_H
 
-#include "model.h"
-
 #ifdef __cplusplus
 extern "C" {
 #endif
+
+#include "model.h"
 
 /* Token kinds as the coder hands them to the NAL packer */
 enum {

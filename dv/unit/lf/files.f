@@ -16,4 +16,4 @@ rtl/lf/jr_lf_sao_walk.sv
 rtl/lf/jr_lf_sao.sv
 rtl/lf/jr_lf.sv
 dv/unit/lf/tb_lf.sv
-dv/unit/lf/lf_ref.c
+dv/unit/lf/lf_stim.c

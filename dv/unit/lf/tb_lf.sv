@@ -1,44 +1,62 @@
-// Unit testbench for jr_lf: recon buffer model, AXI write memory, C reference
+// Unit testbench for jr_lf: recon buffer model, AXI write memory, reference model
 module tb_lf;
   import jr_pkg::*;
 
-  import "DPI-C" function void lfr_init(
+  import "DPI-C" function void lfs_init(
     input int width,
     input int height,
     input int depth,
     input int seed,
     input int qp_min,
-    input int qp_max
+    input int qp_max,
+    input int extreme_levels
   );
-  import "DPI-C" function void lfr_deblock(
+  import "DPI-C" function void lfs_set_minimal(input int address);
+  import "DPI-C" function void lfs_filter(
     input int disable_flag,
     input int beta_offset,
     input int tc_offset,
     input int cb_offset,
-    input int cr_offset
+    input int cr_offset,
+    input int sao_luma,
+    input int sao_chroma,
+    input int pattern
   );
-  import "DPI-C" function int lfr_rec(
+  import "DPI-C" function int lfs_rec(
     input int comp,
     input int y,
     input int x
   );
-  import "DPI-C" function int lfr_qp(
-    input int cx,
-    input int cy,
-    input int index
-  );
-  import "DPI-C" function int lfr_edge(
-    input int cx,
-    input int cy,
-    input int index
-  );
-  import "DPI-C" function int lfr_out(
+  import "DPI-C" function int lfs_source(
     input int comp,
     input int y,
     input int x
   );
-  import "DPI-C" function int lfr_changed(input int comp);
-  import "DPI-C" function int lfr_segments(input int kind);
+  import "DPI-C" function int lfs_qp(
+    input int cx,
+    input int cy,
+    input int index
+  );
+  import "DPI-C" function int lfs_edge(
+    input int cx,
+    input int cy,
+    input int index
+  );
+  import "DPI-C" function int model_out(
+    input int comp,
+    input int y,
+    input int x
+  );
+  import "DPI-C" function int model_deblocked(
+    input int comp,
+    input int y,
+    input int x
+  );
+  import "DPI-C" function int model_sao_field(
+    input int address,
+    input int field
+  );
+  import "DPI-C" function int model_changed(input int comp);
 
   parameter int BIT_DEPTH = 10;
   parameter int MAX_PIC_WIDTH = 4096;
@@ -166,6 +184,15 @@ module tb_lf;
     end
   end
 
+  task automatic check_reached(input bit reached, input string what);
+    if (reached) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("ERROR: the SAO cases never reached %s", what);
+    end
+  endtask
+
   task automatic fail(input string msg);
     errors++;
     if (errors < 20) $display("ERROR @%0d: %s", cycle, msg);
@@ -193,17 +220,17 @@ module tb_lf;
         int c = e % 4;
         if (a < 256) begin
           slot_data[s][a][e] =
-              BIT_DEPTH'(lfr_rec(0, cy * 64 + (a / 16) * 4 + r, cx * 64 + (a % 16) * 4 + c));
+              BIT_DEPTH'(lfs_rec(0, cy * 64 + (a / 16) * 4 + r, cx * 64 + (a % 16) * 4 + c));
         end else begin
           int comp = (a < 320) ? 1 : 2;
           int b = (a - 256) % 64;
           slot_data[s][a][e] =
-              BIT_DEPTH'(lfr_rec(comp, cy * 32 + (b / 8) * 4 + r, cx * 32 + (b % 8) * 4 + c));
+              BIT_DEPTH'(lfs_rec(comp, cy * 32 + (b / 8) * 4 + r, cx * 32 + (b % 8) * 4 + c));
         end
       end
     end
-    for (int i = 0; i < 64; i++) slot_qp[s][i] = QP_W'(lfr_qp(cx, cy, i));
-    for (int i = 0; i < 256; i++) slot_edge[s][i] = 2'(lfr_edge(cx, cy, i));
+    for (int i = 0; i < 64; i++) slot_qp[s][i] = QP_W'(lfs_qp(cx, cy, i));
+    for (int i = 0; i < 256; i++) slot_edge[s][i] = 2'(lfs_edge(cx, cy, i));
   endtask
 
   // Wipe a released slot so that late reads show up
@@ -293,28 +320,19 @@ module tb_lf;
     end
   end
 
-  // Source store model: the reconstruction, edge-replicated beyond the
-  // picture, plus a small pattern when the SAO cases ask for one
+  // Source store model, from the picture that the model filtered against
   bit sao_luma_on = 0;
   bit sao_chroma_on = 0;
-  bit src_pattern = 0;
-  int src_width;
-  int src_height;
+  int src_pattern = 0;
+  int extreme_levels = 0;
+  int minimal_every = 0;
   int src_depth;
+  int frame_cols = 1;
   int src_ctu_x[4];
   int src_ctu_y[4];
 
   function automatic int src_sample(input int comp, input int y, input int x);
-    int pw = comp ? src_width / 2 : src_width;
-    int ph = comp ? src_height / 2 : src_height;
-    int value;
-    if (x >= pw) x = pw - 1;
-    if (y >= ph) y = ph - 1;
-    value = lfr_rec(comp, y, x);
-    if (src_pattern) value += ((x * 7 + y * 13 + comp * 5) % 9) - 4 + ((x / 16 + y / 16) % 3);
-    if (value < 0) value = 0;
-    if (value > (1 << src_depth) - 1) value = (1 << src_depth) - 1;
-    return value;
+    return lfs_source(comp, y, x);
   endfunction
 
   always_ff @(posedge clk) begin
@@ -342,45 +360,74 @@ module tb_lf;
     end
   end
 
-  // SAO consumer. With the slice flags clear every set is all off. With them
-  // set, each set must be one the syntax can carry, and when the source equals
-  // the reconstruction (deblocking off) every CTU merges where it can.
+  // SAO consumer: every set against the model's decision for its CTU. Fields that the
+  // syntax does not carry are left out, and with the slice flags clear every set is all off.
   int sao_count = 0;
   int sao_ctu_x[$];
   int sao_ctu_y[$];
   longint sao_accept_cycle[$];
   longint sao_valid_cycle = -1;
   int sao_decision_max = 0;
-  bit sao_exact_zero = 0;
+
+  // Decisions reached, for the directed SAO cases
+  bit [31:0] band_seen;
+  bit [3:0] luma_class_seen;
+  bit [3:0] chroma_class_seen;
+  bit limit_seen[int];
+  int merges_seen = 0;
+  int minimal_sets = 0;
+
+  function automatic jr_sao_t model_sao(input int address);
+    jr_sao_t s;
+    s.merge_left = 1'(model_sao_field(address, 0));
+    s.merge_up = 1'(model_sao_field(address, 1));
+    s.type_luma = 2'(model_sao_field(address, 2));
+    s.type_chroma = 2'(model_sao_field(address, 3));
+    s.eo_luma = 2'(model_sao_field(address, 4));
+    s.eo_chroma = 2'(model_sao_field(address, 5));
+    for (int c = 0; c < 3; c++) s.band_pos[c] = 5'(model_sao_field(address, 6 + c));
+    for (int c = 0; c < 3; c++) begin
+      for (int i = 0; i < 4; i++) s.offset[c][i] = 6'(model_sao_field(address, 9 + 4 * c + i));
+    end
+    return s;
+  endfunction
 
   task automatic check_sao(input jr_sao_t params, input int cx, input int cy);
+    int address = cy * frame_cols + cx;
     int omax = (src_depth == 10) ? 31 : 7;
+    jr_sao_t want;
+    bit same;
+    want = model_sao(address);
     if (!sao_luma_on && !sao_chroma_on) begin
       if (params != '0) fail("SAO parameters not all off");
       return;
     end
-    if (params.merge_left && cx == 0) fail("merge-left in the first column");
-    if (params.merge_up && cy == 0) fail("merge-up in the first row");
-    if (params.merge_left && params.merge_up) fail("both merge flags set");
-    if (sao_exact_zero) begin
-      if ((cx == 0 && cy == 0 && params != '0) || (cx != 0 && !params.merge_left) ||
-          (cx == 0 && cy != 0 && !params.merge_up)) begin
-        fail($sformatf(
-             "CTU (%0d,%0d): zero-error SAO set %h is not the merge or off", cx, cy, params));
-      end
+    same = params.merge_left == want.merge_left && params.merge_up == want.merge_up;
+    if (same && !want.merge_left && !want.merge_up) begin
+      same = params.type_luma == want.type_luma && params.type_chroma == want.type_chroma &&
+          params.offset == want.offset;
+      if (want.type_luma == 2'd1) same &= params.band_pos[0] == want.band_pos[0];
+      if (want.type_luma == 2'd2) same &= params.eo_luma == want.eo_luma;
+      if (want.type_chroma == 2'd1) same &= params.band_pos[2:1] == want.band_pos[2:1];
+      if (want.type_chroma == 2'd2) same &= params.eo_chroma == want.eo_chroma;
     end
-    if (params.merge_left || params.merge_up) return;
+    if (!same) begin
+      fail($sformatf("CTU %0d (%0d,%0d): SAO set %h, model %h", address, cx, cy, params, want));
+    end
+    if (want.merge_left || want.merge_up) begin
+      merges_seen++;
+      return;
+    end
+    if (want == '0 && minimal_every != 0 && address % minimal_every == minimal_every - 1) begin
+      minimal_sets++;
+    end
+    if (want.type_luma == 2'd1) band_seen[want.band_pos[0]] = 1'b1;
+    if (want.type_luma == 2'd2) luma_class_seen[want.eo_luma] = 1'b1;
+    if (want.type_chroma == 2'd2) chroma_class_seen[want.eo_chroma] = 1'b1;
     for (int c = 0; c < 3; c++) begin
-      logic [1:0] sao_type = c ? params.type_chroma : params.type_luma;
-      bit on = c ? sao_chroma_on : sao_luma_on;
-      if (sao_type == 2'd3 || (!on && sao_type != 2'd0)) fail("SAO type not allowed");
       for (int i = 0; i < 4; i++) begin
-        int value = int'($signed(params.offset[c][i]));
-        if (sao_type == 2'd0 && value != 0) fail("offset of a component that is off");
-        if (value > omax || value < -omax) fail("SAO offset past its limit");
-        if (sao_type == 2'd2 && ((i < 2 && value < 0) || (i >= 2 && value > 0))) begin
-          fail("edge offset sign against its category");
-        end
+        int value = int'($signed(want.offset[c][i]));
+        if (value == omax || value == -omax) limit_seen[src_depth] = 1'b1;
       end
     end
   endtask
@@ -506,8 +553,14 @@ module tb_lf;
     mem.delete();
     mem_writes.delete();
     frame_index++;
-    lfr_init(width, height, depth, int'(seed) * 1000 + frame_index, qp_min, qp_max);
-    lfr_deblock(int'(deblock_dis), beta_offset, tc_offset, cb_offset, cr_offset);
+    lfs_init(width, height, depth, int'(seed) * 1000 + frame_index, qp_min, qp_max,
+             extreme_levels);
+    if (minimal_every != 0) begin
+      for (int k = minimal_every - 1; k < rows * cols; k += minimal_every) lfs_set_minimal(k);
+    end
+    lfs_filter(int'(deblock_dis), beta_offset, tc_offset, cb_offset, cr_offset, int'(sao_luma_on),
+               int'(sao_chroma_on), src_pattern);
+    frame_cols = cols;
 
     cfg = '0;
     cfg.fmt_p010 = p010;
@@ -525,8 +578,6 @@ module tb_lf;
     cfg.qp = 6'd32;
     cfg.sao_luma = sao_luma_on;
     cfg.sao_chroma = sao_chroma_on;
-    src_width = width;
-    src_height = height;
     src_depth = depth;
     sao_decision_max = 0;
 
@@ -562,6 +613,7 @@ module tb_lf;
         next_desc.last_in_frame = (k == rows * cols - 1);
         next_desc.src_slot = SRC_SLOT_W'(k % 4);
         next_desc.recon_slot = s[0];
+        next_desc.minimal = minimal_every != 0 && k % minimal_every == minimal_every - 1;
         src_ctu_x[k%4] = cx;
         src_ctu_y[k%4] = cy;
         desc_queue.push_back(next_desc);
@@ -586,7 +638,7 @@ module tb_lf;
         int ph = c ? height / 2 : height;
         for (int y = 0; y < ph; y++) begin
           for (int x = 0; x < pw; x++) begin
-            int expected = lfr_out(c, y, x);
+            int expected = model_out(c, y, x);
             longint a;
             int got;
             if (c == 0) a = longint'(luma_base) + y * stride + x * bps;
@@ -597,18 +649,19 @@ module tb_lf;
             end
             got = p010 ? ((int'(mem[a+1]) << 8 | int'(mem[a])) >> 6) : int'(mem[a]);
             if (p010 && mem[a][5:0] != 0) fail("P010 low bits not zero");
-            // With SAO the values are checked at the top level against the
-            // decoder, except in the zero-error case where SAO changes nothing
-            if (got != expected && (!(sao_luma_on || sao_chroma_on) || sao_exact_zero)) begin
+            if (got != expected) begin
               fail($sformatf(
-                   "%s: comp %0d (%0d,%0d) got %0d expected %0d (recon %0d)",
+                   "%s: comp %0d (%0d,%0d) got %0d expected %0d (deblocked %0d, recon %0d)",
                    name,
                    c,
                    x,
                    y,
                    got,
                    expected,
-                   lfr_rec(
+                   model_deblocked(
+                       c, y, x
+                   ),
+                   lfs_rec(
                        c, y, x
                    )
                    ));
@@ -641,10 +694,9 @@ module tb_lf;
     end
     ok = (errors == errors_before);
     $display(
-        "%s %0dx%0d %s dbk %0d b%0d t%0d: segments %0d strong %0d weak %0d chroma, samples %0d/%0d/%0d changed, %0d cycles, %s",
-        name, width, height, p010 ? "P010" : "NV12", !deblock_dis, beta_offset, tc_offset,
-        lfr_segments(0), lfr_segments(1), lfr_segments(2), lfr_changed(0), lfr_changed(1),
-        lfr_changed(2), frame_cycles, ok ? "pass" : "FAIL");
+        "%s %0dx%0d %s dbk %0d b%0d t%0d: samples %0d/%0d/%0d changed, %0d cycles, %s", name,
+        width, height, p010 ? "P010" : "NV12", !deblock_dis, beta_offset, tc_offset,
+        model_changed(0), model_changed(1), model_changed(2), frame_cycles, ok ? "pass" : "FAIL");
     if (ok) passed++;
     else failed++;
   endtask
@@ -671,7 +723,8 @@ module tb_lf;
     mem.delete();
     mem_writes.delete();
     frame_index++;
-    lfr_init(width, height, 8, int'(seed) * 1000 + frame_index, 20, 51);
+    lfs_init(width, height, 8, int'(seed) * 1000 + frame_index, 20, 51, 0);
+    lfs_filter(0, 0, 0, 0, 0, 0, 0, 0);
     cfg = '0;
     cfg.pic_w = PIC_DIM_W'(width);
     cfg.pic_h = PIC_DIM_W'(height);
@@ -816,13 +869,11 @@ module tb_lf;
 
     end
 
-    // SAO decisions; their application is checked at the top level
+    // SAO decisions and their application, against the model
     sao_luma_on = 1;
     sao_chroma_on = 1;
-    sao_exact_zero = 1;
     run_frame("sao_zero", 192, 128, ten, 1, 0, 0, 0, 0, 20, 51, 32'h7000000, 32'h7100000, 512, 1, 1,
               0, 0);
-    sao_exact_zero = 0;
     src_pattern = 1;
     run_frame("sao_cif", 416, 240, ten, 0, 0, 0, 0, 0, 20, 51, 32'h7200000, 32'h7300000, 1024, 1, 0,
               0, 1);
@@ -835,8 +886,50 @@ module tb_lf;
     sao_chroma_on = 1;
     run_frame("sao_chroma", 200, 120, 0, 0, 0, 0, 0, 0, 20, 51, 32'h7600000, 32'h7620000, 512, 1, 1,
               0, 0);
+    sao_luma_on = 1;
+
+    // Samples at both ends of the range with errors past the largest offset, so that band
+    // offsets sit at both end positions with offsets at their limits
+    src_pattern = 2;
+    extreme_levels = 1;
+    run_frame("sao_bands8", 200, 120, 0, 0, 0, 0, 0, 0, 20, 40, 32'h7700000, 32'h7720000, 512, 1, 1,
+              0, 0);
+    if (ten) begin
+      run_frame("sao_bands10", 130, 66, 1, 0, 0, 0, 0, 0, 20, 40, 32'h7800004, 32'h7810008, 280, 1,
+                1, 0, 0);
+    end
+    extreme_levels = 0;
+
+    // The source smoothed along a different edge class in each CTU, in odd sizes whose last
+    // column and row keep their deferred regions at the picture edge
+    src_pattern = 3;
+    run_frame("sao_edges8", 264, 136, 0, 0, 0, 0, 0, 0, 20, 45, 32'h7900000, 32'h7920000, 512, 1, 0,
+              0, 0);
+    if (ten) begin
+      run_frame("sao_edges10", 200, 120, 1, 0, 1, 1, 0, 0, 20, 45, 32'h7a00000, 32'h7a20000, 512, 1,
+                1, 0, 0);
+    end
+
+    // CTUs coded minimally keep SAO off, and later CTUs may merge with them
+    src_pattern = 1;
+    minimal_every = 3;
+    run_frame("sao_minimal", 416, 240, ten, 0, 0, 0, 0, 0, 20, 51, 32'h7b00000, 32'h7b80000, 1024, 1,
+              1, 0, 0);
+    minimal_every = 0;
+    sao_luma_on = 0;
     sao_chroma_on = 0;
-    src_pattern   = 0;
+    src_pattern = 0;
+
+    $display("SAO decisions: band positions %b, luma classes %b, chroma classes %b, merges %0d",
+             band_seen, luma_class_seen, chroma_class_seen, merges_seen);
+    check_reached(band_seen[0], "band position 0");
+    check_reached(band_seen[31:28] != 0, "band position 28 or above");
+    check_reached(luma_class_seen == 4'hf, "every luma edge class");
+    check_reached(chroma_class_seen == 4'hf, "every chroma edge class");
+    check_reached(limit_seen.exists(8), "an 8-bit offset at its limit");
+    if (ten) check_reached(limit_seen.exists(10), "a 10-bit offset at its limit");
+    check_reached(merges_seen > 0, "a merged CTU");
+    check_reached(minimal_sets > 0, "a minimal CTU");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_lf failed");
