@@ -406,6 +406,46 @@ int stim_frame_new(int seed, int width, int height, int p010, int sao_luma, int 
   return coder.enc.ctb_count;
 }
 
+// Cases the frame reached: 0 dependent segments, 1 of them in mid-row, 2 slices that start in
+// mid-row, 3 and 4 merge-left and merge-up from another segment of the slice, 5 and 6 CTUs
+// whose left or upper neighbour is in an earlier slice, 7 minimal CTUs, 8 a segment over the
+// byte limit
+int stim_reached(int kind) {
+  const encoder *enc = &coder.enc;
+  int segment = 0;
+  int count = 0;
+  if (kind == 8) return enc->oversize_segment;
+  int *segment_of = (int *)calloc((size_t)enc->ctb_count, sizeof(int));
+  for (int address = 0; address < enc->ctb_count; address++) {
+    int x = address % enc->ctb_columns;
+    const sao_params *params = &enc->sao[address];
+    int dependent = coder.ctu[address].dependent_start;
+    if (address > 0 && (dependent || enc->slice_start[address] == address)) segment++;
+    segment_of[address] = segment;
+    switch (kind) {
+      case 0: count += dependent; break;
+      case 1: count += dependent && x != 0; break;
+      case 2: count += enc->slice_start[address] == address && x != 0; break;
+      case 3: count += params->merge_left && segment_of[address - 1] != segment; break;
+      case 4:
+        count += params->merge_up && segment_of[address - enc->ctb_columns] != segment;
+        break;
+      case 5: count += x != 0 && address - 1 < enc->slice_start[address]; break;
+      case 6:
+        count += address >= enc->ctb_columns &&
+                 address - enc->ctb_columns < enc->slice_start[address] &&
+                 address - 1 >= enc->slice_start[address];
+        break;
+      case 7:
+        count += minimal_every && address % minimal_every == minimal_every - 1;
+        break;
+      default: break;
+    }
+  }
+  free(segment_of);
+  return count;
+}
+
 int stim_word_count(void) { return word_count; }
 int stim_word_kind(int i) { return words[i].kind; }
 int stim_word_field(int i, int f) { return words[i].field[f]; }

@@ -29,6 +29,7 @@ module tb_cabac_top;
     input int minimal_every,
     input int merge_percent
   );
+  import "DPI-C" function int stim_reached(input int kind);
   import "DPI-C" function int stim_word_count();
   import "DPI-C" function int stim_word_kind(input int i);
   import "DPI-C" function int stim_word_field(
@@ -347,6 +348,19 @@ module tb_cabac_top;
   int ready_percent = 100;
   int gap_percent = 0;
   int slice_limit = 0;
+  localparam int REACHED_KINDS = 9;
+  int reached[REACHED_KINDS];
+  string reached_name[REACHED_KINDS] = '{
+      "a dependent segment",
+      "a dependent segment that starts in mid-row",
+      "a slice that starts in mid-row",
+      "merge-left across a segment edge",
+      "merge-up across a segment edge",
+      "a left neighbour in an earlier slice",
+      "an upper neighbour in an earlier slice beside a left one in the same slice",
+      "a minimal CTU",
+      "a segment over the byte limit"
+  };
   int minimal_every = 0;
   int merge_percent = 20;
 
@@ -515,6 +529,7 @@ module tb_cabac_top;
                model_segment_count(), dependent, over);
       if ($test$plusargs("segments")) $write("%s", model_segments());
     end
+    for (int k = 0; k < REACHED_KINDS; k++) reached[k] += stim_reached(k);
     for (int c = 0; c < ctus; c++) begin
       exp_ctu.push_back(c);
       exp_bits.push_back(model_fb_bits(c));
@@ -764,6 +779,10 @@ module tb_cabac_top;
     slice_limit = 0;
     merge_percent = 20;
 
+    for (int k = 0; k < REACHED_KINDS; k++) begin
+      $display("reached %0d times: %s", reached[k], reached_name[k]);
+      check(reached[k] > 0, $sformatf("the directed frames never reached %s", reached_name[k]));
+    end
     $display("frames %0d, %0d decoded by ffmpeg, bins %0d in %0d cycles, longest CTU %0d cycles",
              frame, decoded, bins_total, frame_cycles, fb_cycles_max);
     $display("coder ops %0d, walker and binarizer bubbles %0d, aborts %0d", ops_taken, bubbles,
