@@ -38,6 +38,8 @@ void unit_filter_start(unit_filter *filter, const jr_model_job *job)
     enc->tu_map = calloc(blocks, sizeof(int32_t));
     enc->slice_start = calloc((size_t)enc->ctb_count, sizeof(int));
     enc->sao = calloc((size_t)enc->ctb_count, sizeof(sao_params));
+    for (int i = 0; i < enc->ctb_count; i++)
+        enc->slice_start[i] = job->slice_ctus ? (i / job->slice_ctus) * job->slice_ctus : 0;
 }
 
 void unit_filter_free(unit_filter *filter)

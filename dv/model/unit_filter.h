@@ -14,7 +14,7 @@ typedef struct unit_filter {
 } unit_filter;
 
 /* Planes and maps of a frame; the job's width, height, p010, deblocking and chroma QP
-   offsets and SAO flags are used. The caller fills enc.recon, enc.source (edge-replicated
+   offsets, SAO flags and slice_ctus are used. The caller fills enc.recon, enc.source (edge-replicated
    up to the CTU grid), enc.qpy_map and enc.tu_map, which holds one number per TU. */
 void unit_filter_start(unit_filter *filter, const jr_model_job *job);
 void unit_filter_free(unit_filter *filter);

@@ -196,7 +196,8 @@ static int source_value(int c, int y, int x, int pattern) {
 
 // The reference model filters the picture with the job's settings
 DPI_EXPORT void lfs_filter(int deblock_disable, int beta_offset, int tc_offset, int cb_offset,
-                           int cr_offset, int sao_luma, int sao_chroma, int pattern) {
+                           int cr_offset, int sao_luma, int sao_chroma, int pattern,
+                           int slice_ctus) {
   jr_model_job job;
   jr_model_defaults(&job);
   job.width = pic_w;
@@ -209,6 +210,7 @@ DPI_EXPORT void lfs_filter(int deblock_disable, int beta_offset, int tc_offset, 
   job.cr_qp_offset = cr_offset;
   job.sao_luma = sao_luma;
   job.sao_chroma = sao_chroma;
+  job.slice_ctus = slice_ctus;
   if (filter_live) unit_filter_free(&filter);
   unit_filter_start(&filter, &job);
   filter_live = 1;

@@ -20,7 +20,8 @@ module tb_lf;
     input int cr_offset,
     input int sao_luma,
     input int sao_chroma,
-    input int pattern
+    input int pattern,
+    input int slice_ctus
   );
   import "DPI-C" function int lfs_rec(
     input int comp,
@@ -326,6 +327,7 @@ module tb_lf;
   int src_pattern = 0;
   int extreme_levels = 0;
   int minimal_every = 0;
+  int slice_ctus = 0;
   int src_depth;
   int frame_cols = 1;
   int src_ctu_x[4];
@@ -559,7 +561,7 @@ module tb_lf;
       for (int k = minimal_every - 1; k < rows * cols; k += minimal_every) lfs_set_minimal(k);
     end
     lfs_filter(int'(deblock_dis), beta_offset, tc_offset, cb_offset, cr_offset, int'(sao_luma_on),
-               int'(sao_chroma_on), src_pattern);
+               int'(sao_chroma_on), src_pattern, slice_ctus);
     frame_cols = cols;
 
     cfg = '0;
@@ -608,8 +610,10 @@ module tb_lf;
         next_desc.addr = CTU_ADDR_W'(k);
         next_desc.x = CTU_COORD_W'(cx);
         next_desc.y = CTU_COORD_W'(cy);
-        next_desc.first_in_slice = (k == 0);
-        next_desc.last_in_slice = (k == rows * cols - 1);
+        next_desc.slice_addr = CTU_ADDR_W'(slice_ctus != 0 ? k / slice_ctus * slice_ctus : 0);
+        next_desc.first_in_slice = int'(next_desc.slice_addr) == k;
+        next_desc.last_in_slice = (k == rows * cols - 1) ||
+            (slice_ctus != 0 && (k + 1) % slice_ctus == 0);
         next_desc.last_in_frame = (k == rows * cols - 1);
         next_desc.src_slot = SRC_SLOT_W'(k % 4);
         next_desc.recon_slot = s[0];
@@ -724,7 +728,7 @@ module tb_lf;
     mem_writes.delete();
     frame_index++;
     lfs_init(width, height, 8, int'(seed) * 1000 + frame_index, 20, 51, 0);
-    lfs_filter(0, 0, 0, 0, 0, 0, 0, 0);
+    lfs_filter(0, 0, 0, 0, 0, 0, 0, 0, 0);
     cfg = '0;
     cfg.pic_w = PIC_DIM_W'(width);
     cfg.pic_h = PIC_DIM_W'(height);
@@ -909,6 +913,17 @@ module tb_lf;
       run_frame("sao_edges10", 200, 120, 1, 0, 1, 1, 0, 0, 20, 45, 32'h7a00000, 32'h7a20000, 512, 1,
                 1, 0, 0);
     end
+
+    // Slices that start in mid-row, where a neighbour in an earlier slice is no merge
+    // candidate
+    src_pattern = 1;
+    slice_ctus = 5;
+    run_frame("sao_slices", 416, 240, ten, 0, 0, 0, 0, 0, 20, 51, 32'h7c00000, 32'h7c80000, 1024, 1,
+              1, 0, 0);
+    slice_ctus = 3;
+    run_frame("sao_slices3", 200, 130, 0, 1, 0, 0, 0, 0, 20, 51, 32'h7d00000, 32'h7d80000, 512, 1,
+              0, 0, 0);
+    slice_ctus = 0;
 
     // CTUs coded minimally keep SAO off, and later CTUs may merge with them
     src_pattern = 1;
