@@ -40,9 +40,11 @@ TEST_TARGETS = $(addprefix test-unit-,$(UNIT_TESTS)) test-model $(TOP_TESTS)
 test:
 	BUILD=$(BUILD) dv/run_tests.sh $(TEST_TARGETS)
 
-# A unit test lives in dv/unit/NAME: files.f lists its sources, tb_NAME is its top
+# A unit test lives in dv/unit/NAME: files.f lists its sources, tb_NAME is its top.
+# The simulator's own make does not know the model library, so the link is always redone.
 test-unit-%:
 	@mkdir -p $(BUILD)/unit/$*
+	@rm -f $(BUILD)/unit/$*/sim
 	$(VERILATOR) $(VLT_SIM) $(UNIT_VFLAGS_$*) -f dv/unit/$*/files.f --top-module tb_$* -Mdir $(BUILD)/unit/$* -o sim >$(BUILD)/unit/$*/build.log 2>&1 || (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
 	cd $(BUILD)/unit/$* && ./sim +seed=1
 

@@ -157,7 +157,19 @@ void unit_coder_resolve_sao(unit_coder *coder)
     sao_resolve(enc, enc->ctu_address, &enc->sao[enc->ctu_address]);
 }
 
-/* Bound of the CTU's syntax, with the SAO as given, at the current context states */
+/* Worst-case SAO syntax for the slice's SAO flags, in bits */
+static int64_t sao_charge(const encoder *enc)
+{
+    int limit = sao_offset_limit(enc->bit_depth);
+    int luma = enc->job.sao_luma, chroma = enc->job.sao_chroma;
+    int regular = (luma || chroma) ? 2 + luma + chroma : 0;
+
+    return 6 * regular + luma * (4 * limit + 10) + chroma * (8 * limit + 19);
+}
+
+/* Final bound of the CTU: its coding tree at the adapted states, the SAO charge, the
+   terminating bin and, under a byte limit, a segment header. The SAO bins are charged by
+   the worst case, so their share of the bound sink is taken out. */
 int64_t unit_coder_bound(unit_coder *coder)
 {
     encoder *enc = &coder->enc;
@@ -168,8 +180,16 @@ int64_t unit_coder_bound(unit_coder *coder)
     sink.contexts = contexts;
     sink.bound = 1;
     code_ctu(enc, &sink);
+    uint64_t tree_q8 = sink.bound_q8;
 
-    int64_t bits = (int64_t)((sink.bound_q8 + 255) >> 8) + TERMINATE_BITS;
+    memset(&sink, 0, sizeof(sink));
+    memcpy(contexts, enc->contexts, NUM_CTX);
+    sink.contexts = contexts;
+    sink.bound = 1;
+    code_sao(enc, &sink);
+    tree_q8 -= sink.bound_q8;
+
+    int64_t bits = (int64_t)((tree_q8 + 255) >> 8) + sao_charge(enc) + TERMINATE_BITS;
     if (enc->job.slice_bytes)
         bits += SEGMENT_HEADER_BITS;
     return (3 * bits + 1) / 2;
