@@ -342,8 +342,7 @@ module tb_cabac;
       ops.push_back(o);
       exp_tok.push_back(make_tok(TOK_FRAME_END, 0, 0, 0));
     end
-    $display("model: %0d bytes, longest held run %0d", model_byte_count(),
-             model_longest_held());
+    $display("model: %0d bytes, longest held run %0d", model_byte_count(), model_longest_held());
     check(model_longest_held() >= 64, "outstanding runs of at least 64 bits exercised");
     driving = 1;
     while (exp_tok.size() > 0) @(posedge clk);

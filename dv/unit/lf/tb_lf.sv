@@ -555,8 +555,7 @@ module tb_lf;
     mem.delete();
     mem_writes.delete();
     frame_index++;
-    lfs_init(width, height, depth, int'(seed) * 1000 + frame_index, qp_min, qp_max,
-             extreme_levels);
+    lfs_init(width, height, depth, int'(seed) * 1000 + frame_index, qp_min, qp_max, extreme_levels);
     if (minimal_every != 0) begin
       for (int k = minimal_every - 1; k < rows * cols; k += minimal_every) lfs_set_minimal(k);
     end
@@ -697,10 +696,10 @@ module tb_lf;
       if (ctu_over != 0) fail($sformatf("%s: %0d CTUs over budget", name, ctu_over));
     end
     ok = (errors == errors_before);
-    $display(
-        "%s %0dx%0d %s dbk %0d b%0d t%0d: samples %0d/%0d/%0d changed, %0d cycles, %s", name,
-        width, height, p010 ? "P010" : "NV12", !deblock_dis, beta_offset, tc_offset,
-        model_changed(0), model_changed(1), model_changed(2), frame_cycles, ok ? "pass" : "FAIL");
+    $display("%s %0dx%0d %s dbk %0d b%0d t%0d: samples %0d/%0d/%0d changed, %0d cycles, %s", name,
+             width, height, p010 ? "P010" : "NV12", !deblock_dis, beta_offset, tc_offset,
+             model_changed(0), model_changed(1), model_changed(2), frame_cycles,
+             ok ? "pass" : "FAIL");
     if (ok) passed++;
     else failed++;
   endtask
@@ -874,7 +873,7 @@ module tb_lf;
     end
 
     // SAO decisions and their application, against the model
-    sao_luma_on = 1;
+    sao_luma_on   = 1;
     sao_chroma_on = 1;
     run_frame("sao_zero", 192, 128, ten, 1, 0, 0, 0, 0, 20, 51, 32'h7000000, 32'h7100000, 512, 1, 1,
               0, 0);
@@ -917,7 +916,7 @@ module tb_lf;
     // Slices that start in mid-row, where a neighbour in an earlier slice is no merge
     // candidate
     src_pattern = 1;
-    slice_ctus = 5;
+    slice_ctus  = 5;
     run_frame("sao_slices", 416, 240, ten, 0, 0, 0, 0, 0, 20, 51, 32'h7c00000, 32'h7c80000, 1024, 1,
               1, 0, 0);
     slice_ctus = 3;
@@ -928,12 +927,12 @@ module tb_lf;
     // CTUs coded minimally keep SAO off, and later CTUs may merge with them
     src_pattern = 1;
     minimal_every = 3;
-    run_frame("sao_minimal", 416, 240, ten, 0, 0, 0, 0, 0, 20, 51, 32'h7b00000, 32'h7b80000, 1024, 1,
-              1, 0, 0);
+    run_frame("sao_minimal", 416, 240, ten, 0, 0, 0, 0, 0, 20, 51, 32'h7b00000, 32'h7b80000, 1024,
+              1, 1, 0, 0);
     minimal_every = 0;
-    sao_luma_on = 0;
+    sao_luma_on   = 0;
     sao_chroma_on = 0;
-    src_pattern = 0;
+    src_pattern   = 0;
 
     $display("SAO decisions: band positions %b, luma classes %b, chroma classes %b, merges %0d",
              band_seen, luma_class_seen, chroma_class_seen, merges_seen);
