@@ -275,7 +275,6 @@ static void close_ctu(unit_coder *coder, int end)
     cabac_terminate(&enc->coder, end);
     result->bits = (uint32_t)(cabac_shifts(&enc->coder) - coder->open_shifts + (end ? 3 : 0));
     result->bins = (uint32_t)(coded_bins(&enc->coder) - coder->open_bins + 1);
-    result->ends_segment = end;
     if (end)
         end_segment(coder);
     coder->open_address = -1;
@@ -295,7 +294,6 @@ void unit_coder_ctu(unit_coder *coder, int64_t bound)
     bin_sink sink = {0};
 
     memset(result, 0, sizeof(*result));
-    result->bound = bound;
 
     if (enc->slice_start[address] == address) {
         contexts_init(enc->contexts, enc->job.qp);
@@ -303,8 +301,6 @@ void unit_coder_ctu(unit_coder *coder, int64_t bound)
         result->cycles += SLICE_START_CYCLES;
     } else if (coder->open_address >= 0) {
         int split = 8 * segment_bytes(enc, &coder->header) + bound > 8 * (int64_t)enc->job.slice_bytes;
-        int held = enc->segment_track.held > 0 ? (int)enc->segment_track.held : 0;
-        coder->longest_held = held > coder->longest_held ? held : coder->longest_held;
         if (split)
             coder->ctu[coder->open_address].cycles++;
         close_ctu(coder, split);

@@ -29,8 +29,6 @@ typedef struct unit_ctu_result {
     uint32_t bins;
     int cycles;
     int tree_cycles;
-    int64_t bound;
-    int ends_segment;
     int dependent_start;
     uint8_t contexts[NUM_CTX];
 } unit_ctu_result;
@@ -45,7 +43,6 @@ typedef struct unit_coder {
     unit_token *tokens;
     int token_count;
     int token_capacity;
-    int longest_held;
 } unit_coder;
 
 /* Geometry, slices and maps of a frame; the job's width, height, p010, qp, slice_ctus,

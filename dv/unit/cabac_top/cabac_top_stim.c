@@ -446,7 +446,6 @@ int stim_reached(int kind) {
   return count;
 }
 
-int stim_word_count(void) { return word_count; }
 int stim_word_kind(int i) { return words[i].kind; }
 int stim_word_field(int i, int f) { return words[i].field[f]; }
 int stim_word_level(int i, int k) { return words[i].level[k]; }
@@ -464,11 +463,6 @@ int model_fb_cycles(int c) { return coder.ctu[c].cycles; }
 int model_fb_ctx(int c, int k) { return unit_coder_hardware_state(coder.ctu[c].contexts[k]); }
 int model_segment_count(void) { return coder.enc.segment_count; }
 int model_oversize(void) { return coder.enc.oversize_segment; }
-int model_ctx_init(int k, int qp) {
-  uint8_t contexts[NUM_CTX];
-  contexts_init(contexts, qp);
-  return unit_coder_hardware_state(contexts[k]);
-}
 
 const char *model_segments(void) {
   static byte_buffer text;

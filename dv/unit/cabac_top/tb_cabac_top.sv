@@ -30,7 +30,6 @@ module tb_cabac_top;
     input int merge_percent
   );
   import "DPI-C" function int stim_reached(input int kind);
-  import "DPI-C" function int stim_word_count();
   import "DPI-C" function int stim_word_kind(input int i);
   import "DPI-C" function int stim_word_field(
     input int i,
