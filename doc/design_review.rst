@@ -50,7 +50,7 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - The 6-bit-per-bin bound fills byte-limited slices to about a fifth.
      - serious
      - The byte limit uses dependent slice segments decided by the coder from exact sizes plus the next CTU's bound.
-     - ``test-top-seg-mid-row``, ``-small``, ``-merge``, ``-noise`` and ``-slices`` check every segment against the limit and the model and report each segment's fill. The model's bound is a stand-in until the allowance is modelled.
+     - ``test-top-seg-mid-row``, ``-small``, ``-merge``, ``-noise`` and ``-slices`` check every segment against the limit and the model and report each segment's fill. The model decides with the allowance's bound, and the RTL's bound is still 0.
    * - Stage-2 budget: the TU latency floors and the drain after the last 32x32 candidate were missing, and an all-4x4 CTU passes 6,400 cycles at a 4x4 latency of 22.
      - minor
      - Latency targets restated, the budget table completed, and a work limit keeps every build under 6,400 cycles.

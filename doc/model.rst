@@ -278,7 +278,7 @@ With ``--slice-bytes`` set, the PPS enables dependent slice segments and the mod
 
 The arithmetic coder of the model writes whole bytes and resolves carries late, so it cannot say on its own which bits are settled. With a byte limit the coder also keeps every bit it puts out in its carry form, one per renormalization shift and one per bypass bin, and counts the held bits as the rule describes.
 
-The model has no CTU bound of the hard bit allowance yet, so the segment decision uses a stand-in. It codes the CTU's syntax once more, SAO included, on a copy of the context states, and charges each regular bin ``bits_q15[pStateIdx][1]`` of its adapted state rounded up to whole bits and each bypass bin one bit. To that sum ``B`` it adds 18 bits for the terminating bin (7), the flush (3) and the trailing bits (8), and the bound is ``ceil(3 * (B + 18) / 2)`` bits plus eight times the bytes of a dependent segment's NAL header and slice segment header. Once the allowance is modelled, its bound takes the place of the stand-in.
+The CTU's bound in that comparison is the final bound ``Bd`` of the hard bit allowance with the 3/2 factor, ``ceil(3 * Bd / 2)``, which is what stage 2 writes into the ``REC_CTU`` word. The model keeps that bound on every CTU whether or not the allowances act, so a byte limit alone is enough. Under a byte limit the bound and the reserve include the 96 bits of a dependent segment header.
 
 A segment always holds at least one CTU, so only a segment of a single CTU can end over the limit, and it sets the result's oversize flag (``RESULT_FLAGS.OVERSIZE_SEG``). The segments file has one line per segment, with its address, CTU count and size as the stream has it (the NAL unit without its start code):
 
@@ -287,7 +287,7 @@ A segment always holds at least one CTU, so only a segment of a single CTU can e
    segment 0 address 0 ctus 1 bytes 4487 independent oversize
    segment 1 address 1 ctus 3 bytes 734 dependent
 
-For example, 8-bit noise 200x120 at QP 22 codes its full CTUs in 3,800 to 4,500 bytes, so with a limit of 1,400 bytes every CTU makes its own segment, and all but the two 8-sample-wide CTUs at the right edge are oversize. Mandelbrot 416x240 at QP 32 with the same limit splits into eight segments of 218 to 780 bytes, seven of them starting in mid-row. The stand-in bound is loose, because most regular bins are coded in their most probable state at a fraction of a bit, so segments end well short of the limit.
+For example, 8-bit noise 200x120 at QP 22 codes its full CTUs in 3,800 to 4,500 bytes, so with a limit of 1,400 bytes every CTU makes its own segment, and all but the two 8-sample-wide CTUs at the right edge are oversize. Mandelbrot 416x240 at QP 32 with the same limit splits into six segments of 548 to 993 bytes, five of them starting in mid-row. Segments end short of the limit because the bound charges every regular bin the most it can cost at any range and the SAO syntax at its worst.
 
 Rough candidates
 ----------------
@@ -370,7 +370,7 @@ The algorithm document leaves some details to the implementation. The model sett
 * The quantizer's ``qp`` is the component's QP with QpBdOffset added (``Qp'Y`` or ``Qp'C``), as in the scaling of H.265 clause 8.6.3.
 * The chroma deblocking index ``qPi`` is limited to 0 to 57 before the mapping of H.265 table 8-10, as for the residual's chroma QP. H.265 clause 8.7.2.5.5 states no limit, but common decoders apply it, and the two differ at QP 51 with a chroma QP offset above 6.
 * The SAO cost adds ``dD << 8`` and ``lambda * R`` in 64-bit arithmetic. The algorithm document bounds the sum to 40 bits, so the two agree.
-* The allowances act only with their options set (``--bit-allowance 1``, ``--coder-allowance 1``). The model takes the minimal check of a CTU before its reconstruction pass, from its decided partition, which gives what the RTL gets after its roll-back. The segment header charge of 96 bits is not applied, and the segment decision uses the stand-in bound of Slice segments, not the allowance's bound. With a byte limit, a CTU that does not end its slice is closed only when the next CTU decides the break, so its allowance figures take its terminating bin as 0.
+* The allowances act only with their options set (``--bit-allowance 1``, ``--coder-allowance 1``). The model takes the minimal check of a CTU before its reconstruction pass, from its decided partition, which gives what the RTL gets after its roll-back. With a byte limit, a CTU that does not end its slice is closed only when the next CTU decides the break, so its allowance figures take its terminating bin as 0.
 
 Tests
 -----

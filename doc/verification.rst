@@ -335,7 +335,7 @@ Not written yet
 
 * Noise CTUs at QP 0 and 22 in RDO_CAND 4 where the work limit acts. The plan itself is built and compared with the model's on every CTU. The directed all-4x4, all-8x8, transform-skip, cut-off and memory-seed tests exist and hold every CTU to 6,400 stage-2 cycles.
 * SAO at a CTU coded at its reserve, unit clock-enable changes under traffic, and the RING_SPACE interrupt with RING_THRESH. The testbench sets a wide-open work budget, so that the default tests run every candidate as the model's default does.
-* The segment decision against the allowance's own CTU bound. The model uses a stand-in bound until it has the allowance (see the reference model document, Slice segments).
+* The segment decision against the allowance's own CTU bound in the RTL. The model decides with that bound, and stage 2 still writes a bound of 0.
 * A 64x64 picture with a target of 8,000 bits and a cap of 10,000 that stays within 5% of its target with the bit allowance, and byte-limited noise at QP 22 with the coder allowance's segment-break charge.
 * Early termination, once it is built: quadrants in which 64x64 candidates would be stopped just above the best 32x32 cost must still give the 64x64 decision of the model without stop rules.
 * Frames of more than one picture per source file beyond the first frame, and the 4096x128 pictures, which take too long in simulation for CI.
@@ -347,6 +347,6 @@ The figures below come from the runs made while this landing was integrated. Eac
 
 Every stream of the top-level tests decodes in ffmpeg to the reconstruction the block wrote back. Outside the tests listed in ``dv/known_failures.txt``, every stream, reconstruction and per-CTU record also equals the model's.
 
-The listed tests fail for these reasons. The stage-2 tests hold every CTU to 6,400 cycles, and a decided CTU takes 11,810 to 13,872 with the levels interleaved, because the reconstruction pass still issues in z-order. ``test-top-decision-budget`` and the four ``test-top-work-*`` tests run the work limit at the default budget, where the plans equal the model's but the stage does not finish within them. The coder and stage-3 tests hold every CTU to 6,400 cycles, and busy CTUs take more (7,932 coder cycles on ``test-top-frame-basic``, 27,377 on noise at QP 0), because the coder allowance that would bound them has no check yet. The rate-control tests with the allowances run the model with its allowances on, and the RTL drops no residual. The five ``test-top-seg-*`` tests compare the block's segments with the model's, and the block decides breaks with a CTU bound of 0 while the model uses a stand-in bound.
+The listed tests fail for these reasons. The stage-2 tests hold every CTU to 6,400 cycles, and a decided CTU takes 11,810 to 13,872 with the levels interleaved, because the reconstruction pass still issues in z-order. ``test-top-decision-budget`` and the four ``test-top-work-*`` tests run the work limit at the default budget, where the plans equal the model's but the stage does not finish within them. The coder and stage-3 tests hold every CTU to 6,400 cycles, and busy CTUs take more (7,932 coder cycles on ``test-top-frame-basic``, 27,377 on noise at QP 0), because the coder allowance that would bound them has no check yet. The rate-control tests with the allowances run the model with its allowances on, and the RTL drops no residual. The five ``test-top-seg-*`` tests compare the block's segments with the model's, and the block decides breaks with a CTU bound of 0 while the model uses the allowance's bound.
 
 In ``test-top-frame-sizes`` (allowances off) no frame passes its cap, and 26 of the 48 frames are within 5% of their target. Every noise frame misses, by 34% to 63% under its target, because the coder floor and the top of the QP window hold its CTUs at job QP + 12. With both allowances on, the model alone keeps every frame within its cap, but only 8 of the 48 within 5%.

@@ -247,6 +247,12 @@ static int groups_inside(const encoder *enc)
     return count;
 }
 
+/* Under a byte limit any CTU may start a dependent segment */
+static int64_t segment_header_bits(const encoder *enc)
+{
+    return enc->job.slice_bytes ? SEGMENT_HEADER_BITS : 0;
+}
+
 /* Reserve of a CTU: the stateless bound of its minimal coding */
 static int64_t minimal_node_bits(const encoder *enc, int x, int y, int log2_size)
 {
@@ -270,7 +276,7 @@ static int64_t reserve_bits(const encoder *enc)
     int64_t sao_off = (luma || chroma) ? STATELESS_REGULAR_BITS * (2 + luma + chroma) : 0;
 
     return minimal_node_bits(enc, enc->ctu_x << CTB_LOG2, enc->ctu_y << CTB_LOG2, CTB_LOG2) +
-           sao_off + TERMINATE_BITS;
+           sao_off + TERMINATE_BITS + segment_header_bits(enc);
 }
 
 /* Frame set-up, after the parameter sets are written */
@@ -436,7 +442,8 @@ void allowance_ctu_start(encoder *enc)
     memset(allow->drops, 0, sizeof(allow->drops));
     allow->next_quadrant = 0;
 
-    int64_t fixed_bits = sao_bits(enc) + TERMINATE_BITS + (whole ? SPLIT_FLAG_BITS : 0);
+    int64_t fixed_bits = sao_bits(enc) + TERMINATE_BITS + segment_header_bits(enc) +
+                         (whole ? SPLIT_FLAG_BITS : 0);
     int fixed_cycles = 1 + (whole ? 1 : 0) + slice_cycles(enc);
     allow->bound = fixed_bits + (int64_t)QP_DELTA_BITS * groups;
     allow->cycles = fixed_cycles + QP_DELTA_CYCLES * groups;
@@ -612,4 +619,11 @@ void allowance_record(encoder *enc)
     buffer_printf(&enc->work_report, " minimal %d cycles %d tree %d dropped %d,%d,%d",
                   allow->minimal, allow->exact_cycles, allow->tree_cycles,
                   allow->drops[DROP_LIMIT], allow->drops[DROP_ROOM], allow->drops[DROP_CODER]);
+}
+
+/* Bound of the current CTU as its REC_CTU word carries it, which the coder adds to the
+   segment's size to decide a break */
+int64_t allowance_segment_bound(const encoder *enc)
+{
+    return scaled(enc->allow.final_bound[enc->ctu_address]);
 }

@@ -358,9 +358,7 @@ void sink_bin(bin_sink *sink, int context, int bin)
         sink_bound_bin(sink, context, bin);
         return;
     }
-    if (sink->estimate == SINK_BOUND) {
-        sink->bits_q15 += ((bits_q15(*state >> 1, 1) + 32767u) >> 15) << 15;
-    } else if (sink->estimate) {
+    if (sink->estimate) {
         sink->bits_q15 += bits_q15(*state >> 1, bin != (*state & 1));
         return;
     }
@@ -375,8 +373,7 @@ void sink_bypass(bin_sink *sink, uint32_t value, int count)
     }
     if (sink->estimate) {
         sink->bits_q15 += (uint64_t)count * 32768u;
-        if (sink->estimate != SINK_BOUND)
-            return;
+        return;
     }
     for (int i = count - 1; i >= 0; i--)
         cabac_bypass(sink->coder, (value >> i) & 1);

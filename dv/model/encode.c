@@ -365,37 +365,6 @@ static void write_slice_header(const encoder *enc, bit_writer *bits, int address
 }
 
 /* Byte-limited segments */
-static int dependent_header_bytes(const encoder *enc)
-{
-    bit_writer bits = {0};
-
-    write_slice_header(enc, &bits, enc->ctb_count - 1, 1);
-    int bytes = 2 + (int)bits.bytes.size;
-    buffer_free(&bits.bytes);
-    return bytes;
-}
-
-/* Stands in for the CTU bound of the bit allowance until the model has one, in bits: the
-   CTU's own bins at the largest cost of their adapted states, its end_of_slice_segment_flag,
-   the flush and trailing bits, all scaled by 3/2, plus a dependent segment's headers */
-static int64_t ctu_bound_bits(encoder *enc)
-{
-    uint8_t contexts[NUM_CTX];
-    cabac_coder scratch = {0};
-    bin_sink sink = {0};
-
-    memcpy(contexts, enc->contexts, NUM_CTX);
-    cabac_start(&scratch);
-    sink.coder = &scratch;
-    sink.contexts = contexts;
-    sink.estimate = SINK_BOUND;
-    code_ctu(enc, &sink);
-    buffer_free(&scratch.out);
-
-    uint64_t bits = (sink.bits_q15 >> 15) + 7 + 3 + 8;
-    return (int64_t)((3 * bits + 1) / 2) + 8 * dependent_header_bytes(enc);
-}
-
 /* Size of the segment so far as the algorithm document counts it: headers, the slice data
    bits put out without the first one, and the emulation prevention bytes among the whole
    bytes whose bits are all settled */
@@ -755,7 +724,7 @@ static void encode_picture(encoder *enc)
         if (open_address >= 0) {
             int split = 0;
             if (enc->job.slice_bytes)
-                split = 8 * segment_bytes(enc, &slice) + ctu_bound_bits(enc) >
+                split = 8 * segment_bytes(enc, &slice) + allowance_segment_bound(enc) >
                         8 * (int64_t)enc->job.slice_bytes;
             end_ctu(enc, &slice, open_address, open_shifts, split);
             if (split)

@@ -139,10 +139,6 @@ typedef struct bin_sink {
     int skip_residual;
 } bin_sink;
 
-/* Estimate mode of a sink that codes as usual and also adds up whole bits, each regular
-   bin at the largest cost of its state */
-#define SINK_BOUND 2
-
 void sink_bin(bin_sink *sink, int context, int bin);
 void sink_bypass(bin_sink *sink, uint32_t value, int count);
 void sink_bound_bin(bin_sink *sink, int context, int bin);
@@ -499,6 +495,7 @@ int allowance_block(encoder *enc, transform_block *block, int mode, int x_curren
 void allowance_ctu_end(encoder *enc, const byte_buffer *slice_header, int last,
                        uint64_t coded_bits);
 void allowance_record(encoder *enc);
+int64_t allowance_segment_bound(const encoder *enc);
 
 /* Loop filter */
 void deblock_ctu(encoder *enc, plane *planes, int address);
