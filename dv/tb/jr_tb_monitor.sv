@@ -85,6 +85,7 @@ module jr_tb_monitor
   ctu_fb_t               feedback          [int];
   int                    reuse             [int];
   s2_allow_t             allowance         [int];
+  longint                bounds            [int];
   string                 records           [int]                        [$];
   int                    record_errors = 0;
   longint                last_out          [NUM_STAGES];
@@ -129,6 +130,11 @@ module jr_tb_monitor
       int keys[$];
       foreach (allowance[k]) if (k / 8192 == tag) keys.push_back(k);
       foreach (keys[i]) allowance.delete(keys[i]);
+    end
+    begin
+      int keys[$];
+      foreach (bounds[k]) if (k / 8192 == tag) keys.push_back(k);
+      foreach (keys[i]) bounds.delete(keys[i]);
     end
     records.delete(tag);
   endfunction
@@ -339,6 +345,7 @@ module jr_tb_monitor
     end
     ctu = words[0][$bits(jr_rec_ctu_t)-1:0];
     if (ctu.pass1) return;
+    bounds[key(ctu.tag, ctu.addr)] = longint'(ctu.bound);
 
     cus = "";
     cu_count = 0;

@@ -148,6 +148,29 @@ task automatic check_qg_coverage(job_t job);
         "coverage: %0d CUs without cu_qp_delta at a QG start, off their QG's QP", flat_hits));
 endtask
 
+// Every coded CTU against the bound of its REC_CTU word. The coder reports its size before
+// emulation prevention, so we charge it the 3/2 factor of the bound, which can only overstate
+// what emulation prevention adds.
+task automatic check_ctu_bounds(string name);
+  int checked = 0;
+  int over = 0;
+
+  foreach (u_mon.bounds[k]) begin
+    longint bits;
+    if (!u_mon.feedback.exists(k) || !u_mon.feedback[k].seen) continue;
+    bits = longint'(u_mon.feedback[k].bits);
+    checked++;
+    if (3 * bits > 2 * u_mon.bounds[k]) begin
+      if (over < 3)
+        $display("  CTU %0d of frame %0d: %0d bits, %0d with the 3/2 factor, bound %0d",
+                 k % 8192, k / 8192, bits, (3 * bits + 1) / 2, u_mon.bounds[k]);
+      over++;
+    end
+  end
+  check(checked > 0, $sformatf("%s: %0d coded CTUs checked against their bound", name, checked));
+  check(over == 0, $sformatf("%s: %0d CTUs code more bits than their REC_CTU bound", name, over));
+endtask
+
 // The model's allowance bounds and drops, and the coder and loop-filter cycles of every CTU
 // that the RTL coded. With bits_kept the bit allowance must have dropped nothing.
 task automatic check_allowances(job_t job, bit bits_kept, bit must_act);
@@ -202,6 +225,7 @@ task automatic check_allowances(job_t job, bit bits_kept, bit must_act);
                                 job.name, missing));
   check(over_bound == 0, $sformatf("%s: %0d CTUs code more bits than their model bound",
                                    job.name, over_bound));
+  check_ctu_bounds(job.name);
   if (bits_kept)
     check(limit_total + room_total + minimal_count == 0, $sformatf(
           "%s: the bit allowance keeps every residual", job.name));

@@ -153,6 +153,7 @@ task automatic run_segment_frame(job_t job, string wanted[$]);
   wait_result(result);
   check_frame(job, result, model_ok);
   check_segments(job, result, wanted);
+  if (job.slice_bytes != 0) check_ctu_bounds(job.name);
 endtask
 
 // Byte-limited dependent segments. The 416x240 pictures take the rough decision only, to keep
