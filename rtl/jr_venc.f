@@ -52,6 +52,7 @@ rtl/rdo/jr_rate.sv
 rtl/rdo/jr_rdo.sv
 rtl/rdo/jr_rdo_ctx.sv
 rtl/rdo/jr_rdo_dec.sv
+rtl/rdo/jr_rdo_pick.sv
 rtl/rdo/jr_rdo_issue.sv
 rtl/rdo/jr_rdo_plan.sv
 rtl/rdo/jr_rdo_score.sv

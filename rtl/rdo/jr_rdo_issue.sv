@@ -1,16 +1,12 @@
-// Issue side of the decision pass. Each level walks its PUs in its own issue order
-// (quadrant by quadrant, wavefront order inside a quadrant) and keeps a scoreboard of
-// the PUs whose best candidate is decided and written to the level's edge store. A PU
-// may go once the PUs of its level that it reads and its four children are decided,
-// and we always take the ready PU of the earliest quadrant, smallest level first, so
-// the levels fill each other's waits. A quadrant's chroma walk goes out as soon as its
-// luma is settled, quadrant 3's (or the whole CTU's) after the 64x64 comparison.
+// Issue side of the decision pass. jr_rdo_pick offers the next ready PU in dependency
+// order, and we send its candidates to the datapath back to back, at 32x32 with the
+// 64x64 candidates that the quadrant does not share. A quadrant's chroma walk goes out
+// as soon as its luma is settled, quadrant 3's (or the whole CTU's) after the 64x64
+// comparison.
 module jr_rdo_issue
   import jr_pkg::*;
   import jr_rdo_pkg::*;
   import jr_rdo_dec_pkg::*;
-  import jr_rdo_order_pkg::*;
-  import jr_pred_pkg::SD_CONTEXTS;
 #(
     parameter int RDO_CAND = 3
 ) (
@@ -134,163 +130,36 @@ module jr_rdo_issue
     same_qp = (pu_qp == qp0);
   end
 
-  // Issue order of each level
-  function automatic logic [7:0] order_at(input logic [2:0] level, input logic [7:0] index);
-    case (level)
-      3'(LVL_4):  return ORDER4[index[7:0]];
-      3'(LVL_8):  return ORDER8[index[5:0]];
-      3'(LVL_16): return ORDER16[index[3:0]];
-      default:    return ORDER32[index[1:0]];
-    endcase
-  endfunction
-
-  function automatic logic [8:0] pu_total(input logic [2:0] level);
-    return 9'd256 >> (2 * level);
-  endfunction
-
-  function automatic logic [1:0] quad_of(input logic [2:0] level, input logic [7:0] z);
-    return z4_of(level, z) [7:6];
-  endfunction
-
-  // A PU is ready when every PU of its level that it reads is decided. Neighbours that
-  // z-scan decides later, or that are not evaluated because they cross the picture
-  // edge, are unavailable and never waited for.
-  function automatic logic neighbours_decided(input logic [2:0] level, input logic [7:0] z,
-                                              input logic [255:0] decided, input logic [3:0] lim_x,
-                                              input logic [3:0] lim_y);
-    logic [4:0] side;
-    logic [4:0] x;
-    logic [4:0] y;
-    logic [4:0] nx;
-    logic [4:0] ny;
-    logic [7:0] nz;
-    logic ok;
-    side = 5'd16 >> level;
-    x = {1'b0, x4_of(z)};
-    y = {1'b0, y4_of(z)};
-    ok = 1'b1;
-    for (int n = 0; n < 5; n++) begin
-      case (n)
-        0: begin
-          nx = x - 5'd1;
-          ny = y;
-        end
-        1: begin
-          nx = x;
-          ny = y - 5'd1;
-        end
-        2: begin
-          nx = x - 5'd1;
-          ny = y - 5'd1;
-        end
-        3: begin
-          nx = x + 5'd1;
-          ny = y - 5'd1;
-        end
-        default: begin
-          nx = x - 5'd1;
-          ny = y + 5'd1;
-        end
-      endcase
-      nz = zorder16(nx[3:0], ny[3:0]);
-      // Coordinates below zero wrap past the side and fall out here
-      if (nx < side && ny < side && nz < z && pu_inside_of(
-              level, nz, lim_x, lim_y
-          ) && !decided[nz]) begin
-        ok = 1'b0;
-      end
-    end
-    return ok;
-  endfunction
-
-  // Level scoreboards, cursors and the PUs whose edges are still being written
-  logic [255:0] decided4_r;
-  logic [63:0] decided8_r;
-  logic [15:0] decided16_r;
-  logic [3:0] decided32_r;
-  logic [3:0][8:0] cursor_r;
-  logic [3:0][7:0] cursor_pu;
-  logic [3:0][1:0] cursor_quad;
-  logic [3:0] cursor_end;
-  logic [3:0] cursor_inside;
-  logic [3:0] cursor_ready;
-  logic [3:0] ready_r;
-  logic [3:0] cursor_skip;
-  logic [3:0] cursor_take;
-
-  always_comb begin
-    for (int l = 0; l < 4; l++) begin
-      logic [255:0] same;
-      logic children;
-      cursor_pu[l] = order_at(3'(l), cursor_r[l][7:0]);
-      cursor_quad[l] = quad_of(3'(l), cursor_pu[l]);
-      cursor_end[l] = (cursor_r[l] == pu_total(3'(l)));
-      cursor_inside[l] = pu_inside_of(3'(l), cursor_pu[l], i_lim8_x, i_lim8_y);
-      case (l)
-        0: begin
-          same = decided4_r;
-          children = 1'b1;
-        end
-        1: begin
-          same = 256'(decided8_r);
-          children = &decided4_r[{cursor_pu[l][5:0], 2'b00}+:4];
-        end
-        2: begin
-          same = 256'(decided16_r);
-          children = &decided8_r[{cursor_pu[l][3:0], 2'b00}+:4];
-        end
-        default: begin
-          same = 256'(decided32_r);
-          children = &decided16_r[{cursor_pu[l][1:0], 2'b00}+:4];
-        end
-      endcase
-      cursor_ready[l] = !cursor_end[l] && cursor_inside[l] && children &&
-          neighbours_decided(3'(l), cursor_pu[l], same, i_lim8_x, i_lim8_y);
-      cursor_skip[l] = !cursor_end[l] && !cursor_inside[l];
-    end
-  end
-
-  // Decided PUs come back in issue order, so a short queue names them
-  localparam int FLIGHT_W = 2;
-
-  // The queue has four entries so that its wrapping pointers never pass its end
-  logic [3:0][2:0] flight_level_r;
-  logic [3:0][7:0] flight_pu_r;
-  logic [1:0] flight_wr_r;
-  logic [1:0] flight_rd_r;
-  logic [FLIGHT_W-1:0] flight_count_r;
-  logic [1:0] ctx_next_r;
-
-  // Pick between PUs: the ready PU of the earliest quadrant, the smaller level on a tie
-  logic pick_any;
+  // Next PU in dependency order
+  logic       pick_any;
   logic [1:0] pick_level;
+  logic [7:0] pick_pu;
+  logic [1:0] pick_ctx;
+  logic       pick;
+  logic       chroma_due;
+  logic       chroma_go;
+  logic       luma_end;
 
-  always_comb begin
-    pick_any   = 1'b0;
-    pick_level = '0;
-    for (int l = 0; l < 4; l++) begin
-      if (ready_r[l] && (!pick_any || cursor_quad[l] < cursor_quad[pick_level])) begin
-        pick_any   = 1'b1;
-        pick_level = 2'(l);
-      end
-    end
-    if (flight_count_r == FLIGHT_W'(SD_CONTEXTS)) pick_any = 1'b0;
-  end
+  jr_rdo_pick u_pick (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (i_start),
+      .i_lim8_x     (i_lim8_x),
+      .i_lim8_y     (i_lim8_y),
+      .o_ready      (pick_any),
+      .o_level      (pick_level),
+      .o_pu         (pick_pu),
+      .o_ctx        (pick_ctx),
+      .i_take       (pick),
+      .i_sd_done    (i_sd_done),
+      .i_chroma_next(chroma_next_r),
+      .o_chroma_due (chroma_due),
+      .o_luma_end   (luma_end)
+  );
 
-  // Chroma of quadrant q goes once every level's cursor has left it and its luma
-  // evaluations have all retired, so that its splits are known
-  logic chroma_due;
-  logic chroma_go;
-  logic luma_end;
-
-  always_comb begin
-    chroma_due = (chroma_next_r != 2'd3);
-    luma_end   = &cursor_end;
-    for (int l = 0; l < 4; l++) begin
-      if (!cursor_end[l] && cursor_quad[l] <= chroma_next_r) chroma_due = 1'b0;
-    end
-    chroma_go = chroma_due && (i_quad_pending[chroma_next_r] == '0);
-  end
+  // A quadrant's chroma also waits for its luma evaluations to retire, so that its splits
+  // are known
+  assign chroma_go = chroma_due && (i_quad_pending[chroma_next_r] == '0);
 
   // Work plan: candidates kept per PU, and the 64x64 candidates that still run
   logic [RDO_CAND-1:0] keep;
@@ -502,7 +371,7 @@ module jr_rdo_issue
       o_eval_in.pu_qp       = pu_qp;
       o_eval_in.slot        = slot_r;
       o_eval_in.ctx         = ctx_r;
-      o_eval_in.quad        = quad_of(level_r, pu_r);
+      o_eval_in.quad        = pu_z4[7:6];
     end
   end
 
@@ -510,7 +379,6 @@ module jr_rdo_issue
   // ready, so that the datapath sees no gap between PUs
   logic pu_end;
   logic chroma_walk_end;
-  logic pick;
 
   always_comb begin
     pu_end = (istate_r == I_EVAL || istate_r == I_BLK) && issue_blk && blk_r == cmd_last_blk &&
@@ -534,59 +402,7 @@ module jr_rdo_issue
       o_cand_rd_pu = (setup_r == '0) ? PU_IDX_W'(340) : PU_IDX_W'(335) + PU_IDX_W'(setup_r);
     end else if (pick) begin
       o_cand_rd_en = 1'b1;
-      o_cand_rd_pu = pu_index(3'(pick_level), cursor_pu[pick_level]);
-    end
-  end
-
-  // Cursors: a PU outside the picture is passed over, a picked PU leaves the cursor
-  always_comb begin
-    for (int l = 0; l < 4; l++) begin
-      cursor_take[l] = pick && (pick_level == 2'(l));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_start) begin
-      cursor_r <= '0;
-      ready_r  <= '0;
-    end else begin
-      for (int l = 0; l < 4; l++) begin
-        if (cursor_skip[l] || cursor_take[l]) cursor_r[l] <= cursor_r[l] + 1'b1;
-        ready_r[l] <= cursor_ready[l] && !cursor_take[l];
-      end
-    end
-  end
-
-  // Scoreboards and the PUs in flight
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_start) begin
-      decided4_r     <= '0;
-      decided8_r     <= '0;
-      decided16_r    <= '0;
-      decided32_r    <= '0;
-      flight_count_r <= '0;
-      ctx_next_r     <= '0;
-      flight_wr_r    <= '0;
-      flight_rd_r    <= '0;
-    end else begin
-      if (pick) begin
-        flight_level_r[flight_wr_r] <= 3'(pick_level);
-        flight_pu_r[flight_wr_r]    <= cursor_pu[pick_level];
-        flight_wr_r <= flight_wr_r + 1'b1;
-        ctx_next_r <= (ctx_next_r == 2'(SD_CONTEXTS - 1)) ? '0 : ctx_next_r + 1'b1;
-      end
-      if (i_sd_done) begin
-        case (flight_level_r[flight_rd_r])
-          3'(LVL_4): decided4_r[flight_pu_r[flight_rd_r]] <= 1'b1;
-          3'(LVL_8): decided8_r[flight_pu_r[flight_rd_r][5:0]] <= 1'b1;
-          3'(LVL_16): decided16_r[flight_pu_r[flight_rd_r][3:0]] <= 1'b1;
-          default: decided32_r[flight_pu_r[flight_rd_r][1:0]] <= 1'b1;
-        endcase
-        flight_rd_r <= flight_rd_r + 1'b1;
-      end
-      if (pick != i_sd_done) begin
-        flight_count_r <= pick ? flight_count_r + 1'b1 : flight_count_r - 1'b1;
-      end
+      o_cand_rd_pu = pu_index(3'(pick_level), pick_pu);
     end
   end
 
@@ -710,8 +526,8 @@ module jr_rdo_issue
       if (pick) begin
         istate_r <= I_EVAL;
         level_r  <= 3'(pick_level);
-        pu_r     <= cursor_pu[pick_level];
-        ctx_r    <= ctx_next_r;
+        pu_r     <= pick_pu;
+        ctx_r    <= pick_ctx;
         slot_r   <= '0;
         blk_r    <= '0;
       end
@@ -793,13 +609,5 @@ module jr_rdo_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start |-> (i_plan.cand_keep != '0 && i_plan.cand_keep <= 3'(RDO_CAND)))
   else $error("jr_rdo_issue: the work plan keeps no candidate or more than RDO_CAND");
-  a_decided_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sd_done |-> flight_count_r != '0)
-  else $error("jr_rdo_issue: a PU decided that was not in flight");
-  a_pu_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_eval_push && !o_eval_in.chroma && o_eval_in.first_of_pu |->
-      (level_r != 3'(LVL_4) || !decided4_r[pu_r]))
-  else $error("jr_rdo_issue: a 4x4 PU issued twice");
 `endif
 endmodule

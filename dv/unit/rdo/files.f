@@ -14,6 +14,7 @@ rtl/rdo/jr_rdo_walk.sv
 rtl/rdo/jr_rdo_count.sv
 rtl/rdo/jr_rdo_rec.sv
 rtl/rdo/jr_rdo_dec.sv
+rtl/rdo/jr_rdo_pick.sv
 rtl/rdo/jr_rdo_issue.sv
 rtl/rdo/jr_rdo_plan.sv
 rtl/rdo/jr_rdo_score.sv
