@@ -355,6 +355,20 @@ module tb_jr_venc;
       .i_r_id           (rid)
   );
 
+  jr_tb_s2_profile u_s2_profile (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_start     (u_dut.u_rdo.start_pulse),
+      .i_done      (u_dut.u_rdo.run_done),
+      .i_tag       (u_dut.u_rdo.desc_r.tag),
+      .i_addr      (u_dut.u_rdo.desc_r.addr),
+      .i_dec_valid (u_dut.u_rdo.dec_cmd_valid),
+      .i_dec_cmd   (u_dut.u_rdo.dec_cmd),
+      .i_walk_valid(u_dut.u_rdo.walk_cmd_valid),
+      .i_walk_cmd  (u_dut.u_rdo.walk_cmd),
+      .i_quad_ready(u_dut.u_rdo.dec_quad_ready)
+  );
+
   jr_tb_sao_monitor u_sao_mon (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
@@ -923,6 +937,8 @@ module tb_jr_venc;
                   plan_seen[k][0], plan_seen[k][1], plan_seen[k][2]);
       else $fdisplay(report, "  rtl work ctu %0d none", addr);
     end
+    for (int addr = 0; addr < ctus; addr++)
+      $fdisplay(report, "  stage2 use ctu %0d %s", addr, u_s2_profile.line(tag * 8192 + addr));
 
     check_stage3(job, tag);
 

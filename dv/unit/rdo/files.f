@@ -21,5 +21,6 @@ rtl/rdo/jr_rdo_score.sv
 rtl/rdo/jr_rdo.sv
 rtl/rdo/jr_rate.sv
 rtl/common/jr_ram_1r1w.sv
+dv/tb/jr_tb_s2_profile.sv
 dv/unit/rdo/tb_rdo.sv
 dv/unit/rdo/rdo_ref.c

@@ -885,6 +885,21 @@ module tb_rdo;
       $display("CTU %0d: decision blocks %0d, recon blocks %0d", cur_addr, busy_dec, busy_rec);
   end
 
+  // Datapath use per CTU and quadrant, printed with +verbose
+  jr_tb_s2_profile u_s2_profile (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_start     (dut.start_pulse),
+      .i_done      (dut.run_done),
+      .i_tag       (dut.desc_r.tag),
+      .i_addr      (dut.desc_r.addr),
+      .i_dec_valid (dut.dec_cmd_valid),
+      .i_dec_cmd   (dut.dec_cmd),
+      .i_walk_valid(dut.walk_cmd_valid),
+      .i_walk_cmd  (dut.walk_cmd),
+      .i_quad_ready(dut.dec_quad_ready)
+  );
+
   // CTU cycle measurement
   int max_ctu_cycles = 0;
 
@@ -901,6 +916,14 @@ module tb_rdo;
             dut.last_ctu_cycles_r,
             rollbacks,
             cu_seen
+        );
+      if (verbose)
+        $display(
+            "CTU %0d: stage-2 use %s",
+            cur_addr,
+            u_s2_profile.line(
+                int'(dut.desc_r.tag) * 8192 + cur_addr
+            )
         );
     end
   end
