@@ -357,7 +357,9 @@ A PU's candidates go out back to back, and the next PU is picked in the cycle of
 
 A ready PU can therefore wait for the piece of work already issuing, but not for anything that comes later. The longest pieces are the 32x32 PU with its 64x64 union, at most ``2 x RDO_CAND x 64`` blocks (256, 384 and 512 cycles at RDO_CAND 2, 3 and 4), and one quadrant's chroma decision, at most 160 blocks. The reconstruction pass can also hold it, one TU at a time.
 
-The worst case of this schedule is an all-4x4 CTU wholly inside the picture that shares none of its 64x64 candidates with the quadrants. ``scripts/stage2_schedule.py`` models the schedule cycle by cycle with the wait per link of the Work limit section (29, 54, 90 and 234 cycles after a PU's last block, and 23 cycles between the reconstruction pass's 4x4 TUs). It gives these figures, in which D is the issue cycles of the Work limit section:
+The reconstruction pass of quadrant q starts as soon as the quadrant's luma and chroma are decided, so it runs under the decision of quadrant q + 1 (quadrant 3's waits for the 64x64 comparison). The walker keeps z-order, but a TU goes into the datapath as soon as the reconstruction scoreboard shows every block it reads, so it need not wait for the TU before it unless it reads that TU's samples. In an all-4x4 CTU that is still most of them, because 224 of the 255 4x4 TUs read the TU just before them in z-order. The z-order chain is then 1,318 cycles per quadrant at 23 cycles a link (5,206 over the CTU), and quadrant 3's chain is the tail.
+
+The worst case of this schedule is an all-4x4 CTU wholly inside the picture that shares none of its 64x64 candidates with the quadrants. ``scripts/stage2_schedule.py`` models the schedule cycle by cycle with the wait per link of the Work limit section (29, 54, 90 and 234 cycles after a PU's last block, and 23 cycles from a reconstruction-pass 4x4 TU to a TU that reads it). It takes the reconstruction pass TU by TU as above, with 11 walker cycles per CU that overlap the datapath, and lets it in at every TU boundary of the decision. It gives these figures, in which D is the issue cycles of the Work limit section and RDO_CAND n keeps n candidates per PU:
 
 .. list-table:: Worst-case stage cycles of the schedule, today's datapath
    :header-rows: 1
@@ -367,25 +369,61 @@ The worst case of this schedule is an all-4x4 CTU wholly inside the picture that
      - D
      - Stall and tail
    * - 1
-     - 8,696
+     - 8,008
      - 2,304
-     - 6,392
-   * - 2
-     - 9,506
+     - 5,704
+   * - 2 (RDO_CAND 2)
+     - 9,041
      - 3,584
-     - 5,922
-   * - 3
-     - 10,455
+     - 5,457
+   * - 3 (RDO_CAND 3)
+     - 10,000
      - 4,864
-     - 5,591
-   * - 4
-     - 11,275
+     - 5,136
+   * - 4 (RDO_CAND 4)
+     - 10,996
      - 6,144
-     - 5,131
+     - 4,852
 
-Transform skip adds one block per 4x4 PU and changes the stall by less than 270 cycles. With the latency targets (waits of 21, 30, 60 and 172 cycles, and an assumed 15 cycles between reconstruction TUs) the stall and tail come down to 4,014 cycles at one candidate, 3,587 at two and 2,957 at four.
+Transform skip adds one block per 4x4 PU and changes the stall by less than 220 cycles. With the latency targets (waits of 21, 30, 60 and 172 cycles, and 15 cycles between dependent reconstruction TUs) the stall and tail come down to 3,784 cycles at one candidate, 3,497 at two, 3,228 at three and 2,972 at four. The constant ``C`` of the Work limit section (6,392 cycles) was taken from an earlier version of this model that chained all 256 reconstruction TUs. It is left as it is, because it still covers the model's worst case and a change would change every plan.
 
-Most of the stall is the reconstruction pass. An all-4x4 CTU is reconstructed as 256 dependent 4x4 TUs in z-order, 5,888 cycles at 23 cycles a link, and quadrant 0 can start only once its luma and chroma are decided. No decision schedule can bring such a CTU under 6,400 cycles until that link gets shorter or the reconstruction pass issues in dependency order as the decision does (90 links instead of 256).
+The script also prints the datapath's use per quadrant. At three candidates each quadrant issues 1,120 decision blocks and 96 reconstruction blocks, and the datapath idles 400 to 920 cycles per quadrant waiting for a decision dependency. Quadrant 3's reconstruction chain leaves a tail of 1,333 idle cycles. The decision of each quadrant takes about as long as the reconstruction chain of the one before it, so shortening only the reconstruction link gains little. The model moves from 10,000 to 9,473 cycles at three candidates with a 15-cycle link alone, and to 8,092 with every latency target.
+
+Measured use of the datapath
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbenches count, for every CTU, the decision and reconstruction blocks issued per quadrant, the idle cycles that end in a decision or a reconstruction block, the idle tail after the last block, and when each quadrant was decided. The top-level report lists them as ``stage2 use`` lines, and the jr_rdo unit testbench prints them with ``+verbose``. The unit testbench's datapath has TU latencies of 14, 26, 66 and 226 cycles (plus up to 4 by seed), and its 19 decided CTUs of seed 1 with more than 3,000 cycles give these means per quadrant:
+
+.. list-table:: Datapath use per quadrant, jr_rdo unit testbench, seed 1
+   :header-rows: 1
+
+   * - Quadrant
+     - Decision blocks
+     - Idle before a decision block
+     - Reconstruction blocks
+     - Idle before a reconstruction block
+   * - 0
+     - 1,075
+     - 1,851
+     - 101
+     - 130
+   * - 1
+     - 1,098
+     - 1,793
+     - 101
+     - 146
+   * - 2
+     - 1,031
+     - 1,691
+     - 97
+     - 161
+   * - 3
+     - 1,023
+     - 1,619
+     - 92
+     - 247
+
+These CTUs take 9,813 to 14,188 cycles in stage 2. Each quadrant is decided about 3,100 cycles after the one before it (at cycles 2,950, 6,100, 9,300 and 12,400 of a typical CTU), its reconstruction pass follows within a few cycles and ends a few hundred cycles later, and the tail after quadrant 3's decision is 400 to 500 cycles. The reconstruction pass is therefore not what holds these CTUs back. About 8,000 of their cycles are idle, and in about 5,900 of them no PU of any level is ready and fewer than three PUs are in flight, so the decision is waiting for its own scoreboards. Part of that wait comes from retirement in issue order, because a 4x4 PU issued behind a 32x32 PU with its 64x64 union is not marked decided until that PU has retired. The three-PU limit holds a ready PU back for only about 480 cycles per CTU.
 
 Rough-only decision
 ~~~~~~~~~~~~~~~~~~~
@@ -583,7 +621,7 @@ The 64x64 terms count only when the CTU lies wholly inside the picture. A rough-
      - 23
      - 1,472
 
-The chains do not simply add up. A quadrant's reconstruction waits for its decision and chroma, the four quadrants' reconstructions follow each other, and the levels share the datapath, so ``C`` is taken from the schedule model of the Decision schedule section. It is the largest stall and tail of the worst-case CTU, which comes at one candidate per PU, so ``C = 6,392`` cycles (4,014 with the latency targets). The chains with their issue cycles, which show how far each level alone is from the budget, are these (no transform skip, 32x32 with and without the 64x64 union):
+The chains do not simply add up. A quadrant's reconstruction waits for its decision and chroma, the four quadrants' reconstructions follow each other, and the levels share the datapath, so ``C`` is taken from the schedule model of the Decision schedule section. It is the largest stall and tail of the worst-case CTU in that model's first version, which came at one candidate per PU, so ``C = 6,392`` cycles (4,014 with the latency targets). The current model gives 5,704 (3,784). The chains with their issue cycles, which show how far each level alone is from the budget, are these (no transform skip, 32x32 with and without the 64x64 union):
 
 .. list-table:: Chain length with issue, per build
    :header-rows: 1
