@@ -351,6 +351,16 @@ module tb_fetch;
     end
   end
 
+  // Read beats held back by the fetch
+  longint read_stalls = 0;
+  longint chroma_stalls = 0;
+  always @(posedge clk) begin
+    if (rst_n && r_valid && !r_ready) begin
+      read_stalls++;
+      if (bursts.size() > 0 && bursts[0].addr >= cfg.src_chroma_base) chroma_stalls++;
+    end
+  end
+
   // Idle monitor: low from the cycle after frame start
   bit start_seen = 1'b0;
   always @(posedge clk) begin
@@ -384,7 +394,9 @@ module tb_fetch;
     released = 0;
     err_sent = 1'b0;
     desc_times.delete();
-    frame_start = 1'b1;
+    read_stalls   = 0;
+    chroma_stalls = 0;
+    frame_start   = 1'b1;
     @(negedge clk);
     frame_start = 1'b0;
   endtask
@@ -411,8 +423,8 @@ module tb_fetch;
       if (desc_times[i] - desc_times[i-1] > max_interval)
         max_interval = desc_times[i] - desc_times[i-1];
     end
-    $display("%s: %0d CTUs in %0d cycles, longest gap between descriptors %0d cycles", name, ctus,
-             n, max_interval);
+    $display("%s: %0d CTUs in %0d cycles, longest descriptor gap %0d, %0d beats held (%0d chroma)",
+             name, ctus, n, max_interval, read_stalls, chroma_stalls);
   endtask
 
   task automatic set_traffic(input int lat_min, input int lat_max, input int gaps, input int errors,
@@ -464,6 +476,30 @@ module tb_fetch;
     if (BIT_DEPTH == 10) begin
       run_frame("p010 budget 1024x128", 1024, 128, 1'b1, 2048 + 16 * 5, 0, gap);
       check(gap <= 1600, $sformatf("p010 prefetch %0d cycles per CTU, at most 1600", gap));
+    end
+
+    // Chroma rows from a bus that never pauses. Four CTUs fit the four slots, so only the
+    // tile writer can hold a beat back. It writes one tile per cycle from the first beat of
+    // a group's fourth row, so the next group's first row waits at most two cycles for the
+    // eight tiles of the group. The 32 chroma rows of a CTU make eight groups.
+    for (int latency = 0; latency <= 100; latency += 100) begin
+      set_traffic(latency, latency, 0, 0, 0, 0, 100);
+      run_frame($sformatf("nv12 256x64 latency %0d", latency), 256, 64, 1'b0, 256 + 16, 0, gap);
+      check(chroma_stalls <= 4 * 8 * 2, $sformatf(
+            "nv12 latency %0d: %0d chroma beats held back, at most %0d",
+            latency,
+            chroma_stalls,
+            4 * 8 * 2
+            ));
+      if (BIT_DEPTH == 10) begin
+        run_frame($sformatf("p010 256x64 latency %0d", latency), 256, 64, 1'b1, 512 + 16, 0, gap);
+        check(chroma_stalls <= 4 * 8 * 2, $sformatf(
+              "p010 latency %0d: %0d chroma beats held back, at most %0d",
+              latency,
+              chroma_stalls,
+              4 * 8 * 2
+              ));
+      end
     end
 
     // Abort in mid-frame, then a full frame
