@@ -164,29 +164,38 @@ def equivalence_proofs():
     return proofs
 
 
+# Wall-clock limit of one equivalence proof
+PROOF_SECONDS = 1800
+
+
 def prove_equivalent(row, work, top, needs):
-    """Runs an equivalence check of the faulty module against the design's own. Only a
-    proof is a pass, so an error or a time-out leaves the fault a survivor."""
+    """Proves the faulty module equal to the design's own with Yosys's equivalence passes,
+    five cycles deep. Only a proof is a pass, so an error or a time-out leaves the fault a
+    survivor."""
     here = os.getcwd()
     sources = " ".join(os.path.join(here, path) for path in needs)
     reads = {"gold": os.path.join(here, row["file"]), "gate": os.path.join(here, work, row["file"])}
     script = []
     for side, path in reads.items():
         # Out-of-range constant indices are errors to the reader unless it is told to warn
-        script += [f"[{side}]", f"read_slang -DSYNTHESIS --compat vcs {sources} {path} --top {top}",
-                   f"prep -top {top}", "memory_map", "opt -fast", ""]
-    script += ["[strategy sat]", "use sat", "depth 5", ""]
+        script += [f"read_slang -DSYNTHESIS --compat vcs {sources} {path} --top {top}",
+                   f"hierarchy -top {top}", "proc", "flatten", "memory_map", "opt -fast",
+                   f"rename {top} {side}", f"design -stash {side}"]
+    script += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+               "equiv_make gold gate equiv", "hierarchy -top equiv", "equiv_struct",
+               "equiv_simple -seq 5", "equiv_induct -seq 5", "equiv_status -assert"]
     proof_dir = os.path.join(here, "build", "mutants", row["id"] + "-equivalence")
     shutil.rmtree(proof_dir, ignore_errors=True)
     os.makedirs(proof_dir)
-    with open(os.path.join(proof_dir, "proof.eqy"), "w") as handle:
-        handle.write("\n".join(script))
+    with open(os.path.join(proof_dir, "proof.ys"), "w") as handle:
+        handle.write("\n".join(script) + "\n")
+    # Yosys's ABC hangs when TMPDIR is a long path
+    env = dict(os.environ, TMPDIR="/tmp")
     try:
-        result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=proof_dir, capture_output=True,
-                                text=True, timeout=3600)
+        result = subprocess.run(["yosys", "-q", "-l", "proof.log", "proof.ys"], cwd=proof_dir,
+                                capture_output=True, text=True, timeout=PROOF_SECONDS, env=env)
     except subprocess.TimeoutExpired:
         return "survived"
-    open(os.path.join(proof_dir, "eqy.log"), "w").write(result.stdout + result.stderr)
     return "equivalent" if result.returncode == 0 else "survived"
 
 
@@ -227,8 +236,10 @@ def known_survivors():
     return listed
 
 
-def run(units):
-    rows = [row for row in csv.DictReader(open(TABLE)) if row["unit"] in units]
+def run(selection):
+    """Runs the rows of the units named, or the rows given by id."""
+    rows = [row for row in csv.DictReader(open(TABLE))
+            if row["unit"] in selection or row["id"] in selection]
     listed = known_survivors()
     workers = max(1, (os.cpu_count() or 2) // 2)
     with multiprocessing.Pool(workers) as pool:
@@ -264,5 +275,5 @@ if __name__ == "__main__":
     elif len(sys.argv) >= 2 and sys.argv[1] == "run":
         sys.exit(run(set(sys.argv[2:]) or set(UNIT_TESTS)))
     else:
-        print("usage: mutants.py draw COUNT | run [UNIT...]")
+        print("usage: mutants.py draw COUNT | run [UNIT or ID...]")
         sys.exit(2)
