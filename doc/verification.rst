@@ -178,6 +178,9 @@ Each test is a make target, and ``make test`` runs them all. Tests of the defaul
    * - ``test-top-decision-cutoff``
      - Full decision on the 64x128 picture ``cutoff`` at QP 32. The second CTU must split into four 32x32 CUs, and the model's work report must show that a 64x64 sum cut off at the early stop would have won there.
      - 64x64 candidates exempt from the early stop inside a quadrant
+   * - ``test-top-decision-edge``
+     - Full decision on testsrc2 at 416x56 and QP 27. The bottom 16x16 nodes of every CTU cross the picture edge and are split, so the chroma walk ends on the 8x8 at (56, 56), which lies outside the picture and is skipped. The stream and the reconstruction must equal the model's.
+     - The chroma walk's end on a CU outside the picture
    * - ``test-top-decision-seeds``
      - The all-4x4 picture three times, with memory latency up to 0, 100 and 60 cycles and ready and valid rates of 100%, 70% and 25%. Every run must equal the model, and the runs' records must be equal.
      - Decisions and skips that do not depend on issue order (review case 15)

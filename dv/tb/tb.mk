@@ -87,6 +87,7 @@ $(eval $(call top_test,decision-all8x8-c4,b10w1920c4,+test=decision +case=all8x8
 $(eval $(call top_test,decision-all4x4-ts,b10w4096c3,+test=decision +case=all4x4-ts +stage2_target))
 $(eval $(call top_test,decision-all4x4-ts-c4,b10w1920c4,+test=decision +case=all4x4-ts +stage2_target))
 $(eval $(call top_test,decision-cutoff,b10w4096c3,+test=decision +case=cutoff +stage2_target))
+$(eval $(call top_test,decision-edge,b10w4096c3,+test=decision +case=edge +timeout=1000000))
 $(eval $(call top_test,decision-seeds,b10w4096c3,+test=seeds +stage2_target +timeout=1000000))
 $(eval $(call top_test,decision-budget,b10w4096c3,+test=decision +case=qg2 +work_budget=0 +work_limit=1 +timeout=1000000))
 $(eval $(call top_test,unit-idle,b10w4096c3,+test=frame +case=basic +unit_idle_checks))

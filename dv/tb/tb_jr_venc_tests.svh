@@ -580,6 +580,12 @@ task automatic test_decision(string name);
       job = default_job("decision-cutoff", "cutoff", 64, 128, 1'b0);
       wanted = "cutoff";
     end
+    // The bottom 16x16 nodes cross the picture edge and are split, so in every CTU the
+    // chroma walk ends on the 8x8 at (56, 56), which lies below the picture and is skipped
+    "edge": begin
+      job = default_job("decision-edge", "testsrc2", 416, 56, 1'b0);
+      job.qp = 27;
+    end
     default: begin
       check(1'b0, {"unknown decision case ", name});
       return;
