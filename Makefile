@@ -51,7 +51,8 @@ UNIT_MODEL_FLAGS = -CFLAGS -I$(CURDIR)/dv/model -LDFLAGS "$(CURDIR)/$(MODEL_BUIL
 UNIT_VFLAGS_xfm = $(UNIT_MODEL_FLAGS)
 UNIT_VFLAGS_rc = $(UNIT_MODEL_FLAGS)
 UNIT_VFLAGS_rdo_plan = $(UNIT_MODEL_FLAGS)
-test-unit-xfm test-unit-rc test-unit-rdo_plan: model
+UNIT_VFLAGS_rmd = $(UNIT_MODEL_FLAGS)
+test-unit-xfm test-unit-rc test-unit-rdo_plan test-unit-rmd: model
 
 # Coverage merged over every unit and top-level test that has run
 COVERAGE_DIR := $(BUILD)/coverage

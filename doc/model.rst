@@ -17,6 +17,8 @@ The model follows the block's stages, one CTU at a time in raster order.
      - Contents
    * - ``rough.c``
      - Rough decision over the 341 PUs, SATD, MPM bits, candidate lists, the 64x64 sums, and the rough-only partition
+   * - ``rough_ctu.c``
+     - The rough decision of one CTU from its own samples and neighbours, for the unit testbench of jr_rmd
    * - ``decide.c``
      - Decision pass (source or same-depth references inside the CTU), split and NxN decisions, the 64x64 union, chroma decision, the work counts
    * - ``encode.c``
@@ -356,6 +358,16 @@ The unit testbench of jr_rc gets its expected QPs from the same code through a f
    import "DPI-C" function int jr_model_rc_ctu(
      input int pass1, input int address, input int slice_start, input int unsigned satd_ctu,
      input int unsigned satd_qg[16], output int qg_qp[16]);
+
+The unit testbench of jr_rmd runs the rough decision of ``rough.c`` one CTU at a time through ``jr_model_rough``. It passes the CTU's 64x64 luma samples (replicated past the picture edge as the fetch replicates them), the 129 source samples of the row above from x0 - 1 to x0 + 127, the 64 of the column to the left, and the rough best modes of the CTU to the left. The model reads only the neighbours that availability allows. It returns the candidate list and the best mode of each of the 341 PUs, ``satd_ctu`` and ``satd_qg``. CTUs must come in raster order, because the left CTU's best modes enter the MPM lists.
+
+.. code-block:: c
+
+   jr_model_rough_ctu ctu = {.width = 200, .height = 120, .bit_depth = 8, .qp = 22,
+                             .candidates = 3, .ctu_x = 1, .ctu_y = 0, .samples = samples,
+                             .above = above, .left = left, .left_best = previous.best};
+   jr_model_rough_out out;
+   int status = jr_model_rough(&ctu, &out);   /* 0, or -1 for parameters out of range */
 
 Model choices
 -------------

@@ -130,6 +130,37 @@ int jr_model_rc_ctu(int pass1, int address, int slice_start, uint32_t satd_ctu,
 void jr_model_rc_feedback(int pass1, int address, uint32_t bits);
 int jr_model_rc_allowance(int p010);
 
+/* Rough decision of one CTU alone, for the unit testbench of jr_rmd. The CTU's 64x64
+   luma samples come row by row, replicated past the picture edge as the fetch does.
+   above holds p[-1][-1] then p[0..127][-1], left holds p[-1][0..63], and left_best the
+   rough best mode of each PU of the CTU to the left in PU order (NULL for none).
+   Neighbours outside the picture or not yet coded are not read. */
+typedef struct jr_model_rough_ctu {
+    int width;
+    int height;
+    int bit_depth;
+    int qp;
+    int candidates;
+    int ctu_x;
+    int ctu_y;
+    const uint16_t *samples;
+    const uint16_t *above;
+    const uint16_t *left;
+    const int *left_best;
+} jr_model_rough_ctu;
+
+/* Candidate lists and best modes of the 341 PUs in PU order (256 4x4, 64 8x8, 16 16x16,
+   4 32x32, then the 64x64), and the SATD sums that rate control reads */
+typedef struct jr_model_rough_out {
+    int modes[341][4];
+    int best[341];
+    uint32_t satd_ctu;
+    uint32_t satd_qg[16];
+} jr_model_rough_out;
+
+/* Returns 0, or -1 for parameters out of range */
+int jr_model_rough(const jr_model_rough_ctu *ctu, jr_model_rough_out *out);
+
 #ifdef __cplusplus
 }
 #endif

@@ -10,4 +10,4 @@ rtl/rmd/jr_rmd_satd.sv
 rtl/rmd/jr_rmd_decide.sv
 rtl/rmd/jr_rmd.sv
 dv/unit/rmd/tb_rmd.sv
-dv/unit/rmd/rmd_ref.c
+dv/unit/rmd/rmd_model.c

@@ -11,31 +11,31 @@ module tb_rmd;
   localparam int CTU_CYCLES = 4096;
   localparam longint WATCHDOG = 4_000_000;
 
-  import "DPI-C" function void rmd_ref_picture(
+  import "DPI-C" function void rmd_model_picture(
     input int w,
     input int h,
     input int bd,
     input int seed,
     input int kind
   );
-  import "DPI-C" function int rmd_ref_sample(
+  import "DPI-C" function int rmd_model_sample(
     input int x,
     input int y
   );
-  import "DPI-C" function void rmd_ref_ctu(
+  import "DPI-C" function int rmd_model_ctu(
     input int cx,
     input int cy,
     input int qp,
     input int keep
   );
-  import "DPI-C" function int rmd_ref_cand(
+  import "DPI-C" function int rmd_model_cand(
     input int pu,
     input int k
   );
-  import "DPI-C" function int rmd_ref_satd_ctu();
-  import "DPI-C" function int rmd_ref_satd_qg(input int i);
-  import "DPI-C" function int rmd_ref_ctus_w();
-  import "DPI-C" function int rmd_ref_ctus_h();
+  import "DPI-C" function int rmd_model_satd_ctu();
+  import "DPI-C" function int rmd_model_satd_qg(input int i);
+  import "DPI-C" function int rmd_model_ctus_w();
+  import "DPI-C" function int rmd_model_ctus_h();
 
   logic                                               clk;
   logic                                               rst_n;
@@ -117,6 +117,37 @@ module tb_rmd;
     end
   endtask
 
+  // Lane beats. A prediction lane never puts out more slots than have entered it. Slots
+  // in flight at a reset or an abort are dropped, so the counts start again there.
+  localparam int ANGULAR_LANES = jr_rmd_pkg::LANE_DIR;
+
+  logic [ANGULAR_LANES:0] lane_in;
+  logic [ANGULAR_LANES:0] lane_out;
+  int                     lane_entered[ANGULAR_LANES+1];
+  int                     lane_left   [ANGULAR_LANES+1];
+
+  for (genvar l = 0; l < ANGULAR_LANES; l++) begin : g_lane_probe
+    assign lane_in[l]  = dut.g_lane[l].u_lane.i_valid;
+    assign lane_out[l] = dut.g_lane[l].u_lane.o_valid;
+  end
+  assign lane_in[ANGULAR_LANES]  = dut.u_lane_dir.i_valid;
+  assign lane_out[ANGULAR_LANES] = dut.u_lane_dir.o_valid;
+
+  always @(posedge clk) begin
+    for (int l = 0; l <= ANGULAR_LANES; l++) begin
+      if (!rst_n || abort) begin
+        lane_entered[l] = 0;
+        lane_left[l] = 0;
+      end else begin
+        if (lane_in[l]) lane_entered[l]++;
+        if (lane_out[l]) lane_left[l]++;
+        if (lane_left[l] > lane_entered[l])
+          check(1'b0, $sformatf(
+                "lane %0d: %0d beats out for %0d in", l, lane_left[l], lane_entered[l]));
+      end
+    end
+  end
+
   // Source store: four slots of 8x4 luma tiles, one cycle read latency
   logic [SRC_TILE_SAMPLES-1:0][BIT_DEPTH-1:0] store[SRC_SLOTS][128];
 
@@ -132,7 +163,7 @@ module tb_rmd;
         for (int r = 0; r < 4; r++) begin
           for (int c = 0; c < 8; c++) begin
             store[slot][ty*8+tx][r*8+c] =
-                BIT_DEPTH'(rmd_ref_sample(cx * 64 + tx * 8 + c, cy * 64 + ty * 4 + r));
+                BIT_DEPTH'(rmd_model_sample(cx * 64 + tx * 8 + c, cy * 64 + ty * 4 + r));
           end
         end
       end
@@ -219,7 +250,8 @@ module tb_rmd;
       cx = a % ctus_w;
       cy = a / ctus_w;
       check(d.x == CTU_COORD_W'(cx) && d.y == CTU_COORD_W'(cy), "descriptor passed through");
-      rmd_ref_ctu(cx, cy, frame_qp, RDO_CAND);
+      check(rmd_model_ctu(cx, cy, frame_qp, RDO_CAND) == 0, $sformatf(
+            "CTU (%0d,%0d) taken by the model", cx, cy));
       check_satd(d, cx, cy);
       read_candidates(d, cx, cy);
       if (release_delay > 0)
@@ -248,14 +280,38 @@ module tb_rmd;
     logic [QG_PER_CTU-1:0][23:0] s_qg;
     s_ctu = satd_ctu_seen.pop_front();
     s_qg  = satd_qg_seen.pop_front();
-    check(s_ctu == 32'(rmd_ref_satd_ctu()), $sformatf(
-          "CTU (%0d,%0d) satd_ctu %0d, expected %0d", cx, cy, s_ctu, rmd_ref_satd_ctu()));
+    check(s_ctu == 32'(rmd_model_satd_ctu()), $sformatf(
+          "CTU (%0d,%0d) satd_ctu %0d, expected %0d", cx, cy, s_ctu, rmd_model_satd_ctu()));
     for (int q = 0; q < QG_PER_CTU; q++) begin
-      check(s_qg[q] == 24'(rmd_ref_satd_qg(q)), $sformatf(
-            "CTU (%0d,%0d) satd_qg[%0d] %0d, expected %0d", cx, cy, q, s_qg[q], rmd_ref_satd_qg(q)
+      check(s_qg[q] == 24'(rmd_model_satd_qg(q)), $sformatf(
+            "CTU (%0d,%0d) satd_qg[%0d] %0d, expected %0d", cx, cy, q, s_qg[q], rmd_model_satd_qg(q)
             ));
     end
   endtask
+
+  // Candidates of a PU that starts outside the W8 x H8 picture are never used, and their
+  // MPM lists differ from the model's, which takes the left and above PUs of the same CTU
+  // as available also outside the picture
+  function automatic bit pu_inside(input int pu, input int cx, input int cy);
+    int level;
+    int z;
+    int size;
+    int x;
+    int y;
+    if (pu == PU_PER_CTU - 1) return 1'b1;
+    level = pu < 256 ? 0 : pu < 320 ? 1 : pu < 336 ? 2 : 3;
+    z = pu - (level == 0 ? 0 : level == 1 ? 256 : level == 2 ? 320 : 336);
+    size = 4 << level;
+    x = 0;
+    y = 0;
+    for (int b = 0; b < 4; b++) begin
+      x |= ((z >> (2 * b)) & 1) << b;
+      y |= ((z >> (2 * b + 1)) & 1) << b;
+    end
+    x = cx * 64 + x * size;
+    y = cy * 64 + y * size;
+    return x < (frame_w + 7) / 8 * 8 && y < (frame_h + 7) / 8 * 8;
+  endfunction
 
   task automatic read_candidates(input jr_ctu_desc_t d, input int cx, input int cy);
     int mismatches;
@@ -266,17 +322,18 @@ module tb_rmd;
         bit ok;
         ok = 1'b1;
         for (int k = 0; k < RDO_CAND; k++) begin
-          if (int'(cand_rd_modes[k]) != rmd_ref_cand(pu - 1, k)) ok = 1'b0;
+          if (int'(cand_rd_modes[k]) != rmd_model_cand(pu - 1, k)) ok = 1'b0;
         end
-        if (!ok) begin
+        if (!ok && pu_inside(pu - 1, cx, cy)) begin
           mismatches++;
           if (mismatches <= 4) begin
             $display("CTU (%0d,%0d) PU %0d: got %0d %0d, expected %0d %0d", cx, cy, pu - 1,
-                     cand_rd_modes[0], cand_rd_modes[1], rmd_ref_cand(pu - 1, 0), rmd_ref_cand(
+                     cand_rd_modes[0], cand_rd_modes[1], rmd_model_cand(pu - 1, 0), rmd_model_cand(
                      pu - 1, 1));
           end
         end
-        check(ok, $sformatf("CTU (%0d,%0d) PU %0d candidates", cx, cy, pu - 1));
+        check(ok || !pu_inside(pu - 1, cx, cy), $sformatf(
+              "CTU (%0d,%0d) PU %0d candidates", cx, cy, pu - 1));
       end
       if (pu < PU_PER_CTU) begin
         cand_rd_en   = 1'b1;
@@ -292,12 +349,12 @@ module tb_rmd;
   task automatic run_frame(input int w, input int h, input int bd, input int qp, input int kind,
                            input int readiness, input int gap, input bit timed);
     if (BIT_DEPTH == 8) bd = 8;
-    rmd_ref_picture(w, h, bd, seed, kind);
+    rmd_model_picture(w, h, bd, seed, kind);
     frame_w = w;
     frame_h = h;
     frame_qp = qp;
-    ctus_w = rmd_ref_ctus_w();
-    frame_ctus = ctus_w * rmd_ref_ctus_h();
+    ctus_w = rmd_model_ctus_w();
+    frame_ctus = ctus_w * rmd_model_ctus_h();
     ready_pct = readiness;
     gap_max = gap;
     back_to_back = timed;
@@ -325,10 +382,12 @@ module tb_rmd;
   // Abort or reset in the middle of a frame; the next frame must run clean
   task automatic abort_frame(input int w, input int h, input int qp, input int after,
                              input bit by_reset);
-    rmd_ref_picture(w, h, 8, seed, 0);
+    rmd_model_picture(w, h, 8, seed, 0);
+    frame_w = w;
+    frame_h = h;
     frame_qp = qp;
-    ctus_w = rmd_ref_ctus_w();
-    frame_ctus = ctus_w * rmd_ref_ctus_h();
+    ctus_w = rmd_model_ctus_w();
+    frame_ctus = ctus_w * rmd_model_ctus_h();
     ready_pct = 100;
     gap_max = 0;
     back_to_back = 1'b0;
