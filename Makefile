@@ -56,7 +56,8 @@ UNIT_VFLAGS_rdo_plan = $(UNIT_MODEL_FLAGS)
 UNIT_VFLAGS_cabac = $(UNIT_MODEL_FLAGS)
 UNIT_VFLAGS_cabac_top = $(UNIT_MODEL_FLAGS)
 UNIT_VFLAGS_lf = $(UNIT_MODEL_FLAGS)
-test-unit-xfm test-unit-rc test-unit-rdo_plan test-unit-cabac test-unit-cabac_top test-unit-lf: model
+UNIT_VFLAGS_rmd = $(UNIT_MODEL_FLAGS)
+test-unit-xfm test-unit-rc test-unit-rdo_plan test-unit-cabac test-unit-cabac_top test-unit-lf test-unit-rmd: model
 
 # Coverage merged over every unit and top-level test that has run
 COVERAGE_DIR := $(BUILD)/coverage
