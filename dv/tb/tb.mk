@@ -194,3 +194,31 @@ $(eval $(call top_test,work-seeds-qp22-c4,b10w1920c4,+test=work-seeds +case=qp22
 # Stage-3 cycles of every CTU against 6,400, on noise at QP 0 and on the full decision
 $(eval $(call top_test,stage3-qp0,b10w4096c3,+test=frame +case=qp0 +sao=3 +stage3_target))
 $(eval $(call top_test,stage3-decision-64,b10w4096c3,+test=decision +case=64 +sao=3 +stage3_target))
+
+# Pictures in the build's own format with the full decision and SAO, the job queue, abort in
+# each state and the picture limits, in the builds other than the default
+TB_DEPS += $(TB_DIR)/tb_jr_venc_builds.svh
+define build_picture
+$(eval $(call top_test,$(1)-$(2)-$(3),$(3),+test=builds +case=picture +source=$(1) +size=$(2) \
+  +timeout=$(if $(filter 416x240,$(2)),6000000,2000000)))
+endef
+
+$(eval $(call build_picture,testsrc2,416x240,b8w1920c2))
+$(eval $(call build_picture,mandelbrot,200x120,b8w1920c2))
+$(eval $(call build_picture,noise,100x58,b8w1920c2))
+$(eval $(call build_picture,mandelbrot,64x64,b8w1920c2))
+
+$(eval $(call build_picture,mandelbrot,416x240,b10w1920c4))
+$(eval $(call build_picture,noise,200x120,b10w1920c4))
+$(eval $(call build_picture,testsrc2,100x58,b10w1920c4))
+$(eval $(call build_picture,testsrc2,64x200,b10w1920c4))
+
+$(eval $(call build_picture,noise,416x240,b8w4096c3))
+$(eval $(call build_picture,testsrc2,200x120,b8w4096c3))
+$(eval $(call build_picture,mandelbrot,100x58,b8w4096c3))
+$(eval $(call build_picture,noise,64x64,b8w4096c3))
+
+OTHER_BUILDS := b8w1920c2 b10w1920c4 b8w4096c3
+$(foreach build,$(OTHER_BUILDS),$(eval $(call top_test,jobs-$(build),$(build),+test=jobs +timeout=2000000)))
+$(foreach build,$(OTHER_BUILDS),$(eval $(call top_test,abort-states-$(build),$(build),+test=abort-states +timeout=4000000)))
+$(foreach build,$(OTHER_BUILDS),$(eval $(call top_test,limits-$(build),$(build),+test=builds +case=limits +timeout=3000000)))

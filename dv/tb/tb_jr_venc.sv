@@ -1090,6 +1090,7 @@ module tb_jr_venc;
   `include "tb_jr_venc_rc_tests.svh"
   `include "tb_jr_venc_jobs.svh"
   `include "tb_jr_venc_seg_tests.svh"
+  `include "tb_jr_venc_builds.svh"
 
   initial begin
     int seed = 1;
@@ -1172,6 +1173,7 @@ module tb_jr_venc;
       "slices": test_slices(case_name);
       "work": test_work_limit(case_name);
       "work-seeds": test_work_seeds(case_name);
+      "builds": test_builds(case_name);
       "idle": wait_cycles(50_000);
       default: check(1'b0, $sformatf("unknown test %s", name));
     endcase

@@ -175,6 +175,8 @@ CASES = [
     ("pixels", 128, 64, pixels, chroma_plain),
     ("ramps", 128, 64, ramps, chroma_plain),
     ("cutoff", 64, 128, cutoff, chroma_plain),
+    ("stripes", 1920, 16, stripes, chroma_ramp),
+    ("stripes", 4096, 16, stripes, chroma_ramp),
 ]
 
 
