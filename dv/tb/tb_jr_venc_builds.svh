@@ -7,11 +7,17 @@ task automatic test_build_picture();
   string size = "64x64";
   int width;
   int height;
+  int split = -1;
   job_t job;
 
   void'($value$plusargs("source=%s", source));
   void'($value$plusargs("size=%s", size));
-  if ($sscanf(size, "%dx%d", width, height) != 2) begin
+
+  // The simulator's %d takes x as a digit, so the size is split by hand
+  for (int i = 0; i < size.len(); i++) if (size.getc(i) == "x") split = i;
+  width  = size.substr(0, split - 1).atoi();
+  height = size.substr(split + 1, size.len() - 1).atoi();
+  if (split < 1 || width <= 0 || height <= 0) begin
     check(1'b0, {"picture size ", size, " is not WIDTHxHEIGHT"});
     return;
   end
