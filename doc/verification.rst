@@ -208,6 +208,15 @@ Each test is a make target, and ``make test`` runs them all. Tests of the defaul
    * - ``test-top-apb-b8w1920c2``
      - The APB test in an 8-bit build, including the FORMAT refusal of P010
      - Build parameters
+   * - ``test-top-<source>-<size>-<build>``
+     - One picture in the build's own format (NV12 in an 8-bit build, P010 in a 10-bit one) at QP 32 with the full decision, deblocking and both SAO flags, under every frame check. ``b8w1920c2`` runs testsrc2 416x240, mandelbrot 200x120, noise 100x58 and mandelbrot 64x64. ``b10w1920c4`` runs mandelbrot 416x240, noise 200x120, testsrc2 100x58 and testsrc2 64x200. ``b8w4096c3`` runs noise 416x240, testsrc2 200x120, mandelbrot 100x58 and noise 64x64. The picture test takes any source and size as ``+test=builds +case=picture +source=noise +size=200x120``.
+     - Picture sizes and content in every build
+   * - ``test-top-jobs-<build>``, ``test-top-abort-states-<build>``
+     - ``test-top-jobs`` and ``test-top-abort-states`` in each other build, with NV12 in place of P010 in an 8-bit build
+     - The job queue and abort in every build
+   * - ``test-top-limits-<build>``
+     - A ``stripes`` picture of ``MAX_PIC_WIDTH`` by 16 with the full decision and both SAO flags. While it runs, jobs of ``MAX_PIC_WIDTH`` + 2 and (in a 1920 build) 4096 samples are refused with SIZE alone, and P010 is refused with FORMAT alone in an 8-bit build, each leaving the queue empty. A noise 100x58 frame queued behind must then carry tag 1, and both frames pass every frame check.
+     - ``MAX_PIC_WIDTH`` and the line buffers at full width, in every other build
    * - ``test-top-frame-sizes``
      - Rate control in two passes (``TWO_PASS`` 64, job QP 32) on testsrc2, mandelbrot and noise at 64x64, 100x58, 200x120 and 416x240, in NV12 and P010, at two targets each: halfway between the model's fixed-QP sizes at QP 26 and 27, and at QP 36 and 37. The cap is 1/8 above the target. The six parts (``test-top-frame-sizes-testsrc2-nv12`` and so on) run ``JOBS`` at a time and take 6 to 11 minutes two at a time, then ``dv/tb/frame_sizes.py`` prints every frame's deviation and the worst one into ``build/tb/report-frame-sizes.txt``. It fails when a part fails or a frame passes its cap. ``make test`` runs the six parts as tests of their own, and each fails on a frame over its cap. The summary runs outside ``make test``.
      - Frame sizes against target and cap, two-pass frames (review case 9)
