@@ -160,6 +160,7 @@ module jr_rc
   logic signed  [  OFFSET_W-1:0]                rpt_offset_r;
   logic         [    BITS_W-1:0]                rpt_first_r;
   logic                                         rpt_is_first_r;
+  logic         [           8:0]                rpt_scale_r;
   logic         [ PRODUCT_W-1:0]                rpt_product_r;
   logic         [     SUM_W-1:0]                rpt_virtual_r;
 
@@ -468,7 +469,7 @@ module jr_rc
   end
 
   // ------------------------------------------------------------------
-  // Report steps: 0 take, 1 scale, 2 shift, 3 add
+  // Report steps: 0 take and look up the scale, 1 multiply, 2 shift, 3 add
   // ------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (state_r == S_REPORT) begin
@@ -478,9 +479,10 @@ module jr_rc
           rpt_offset_r   <= single_pass ? offset_head : '0;
           rpt_is_first_r <= first_pass;
           rpt_first_r    <= first_bits_r[FIRST_PASS_AW'(consumed_r)];
+          rpt_scale_r    <= single_pass ? exp_tab(offset_head[6:0]) : exp_tab(7'd0);
         end
         2'd1: begin
-          rpt_product_r <= PRODUCT_W'(rpt_bits_r * exp_tab(rpt_offset_r[6:0]));
+          rpt_product_r <= PRODUCT_W'(rpt_bits_r * rpt_scale_r);
         end
         2'd2: begin
           rpt_virtual_r <= virtual_bits(rpt_product_r, rpt_offset_r);
