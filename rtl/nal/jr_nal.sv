@@ -155,8 +155,12 @@ module jr_nal
   logic [31:0] put_bits;
   logic put_fits;
   logic put;
+  logic ep_ready;
 
   // Exp-Golomb codes are a value of len bits with len / 2 leading zeros
+  logic [5:0] code_len;
+  logic [31:0] code_bits;
+
   always_comb begin
     logic [31:0] code_num;
     logic [32:0] x;
@@ -175,13 +179,44 @@ module jr_nal
       if (x[b]) msb = b;
     end
     if (field.code == CODE_U) begin
-      put_len  = field.len;
-      put_bits = field.value;
+      code_len  = field.len;
+      code_bits = field.value;
     end else begin
-      put_len  = 6'(2 * msb + 1);
-      put_bits = x[31:0];
+      code_len  = 6'(2 * msb + 1);
+      code_bits = x[31:0];
     end
+  end
 
+  // We look up and code each field a cycle ahead of the bit writer, because
+  // look-up, code and accumulator shift do not fit one cycle. step_r runs one
+  // field ahead, and the first field loads on the last start-code byte, so the
+  // stage costs no cycle.
+  logic code_load;
+  logic code_end_r;
+  logic [5:0] code_len_r;
+  logic [31:0] code_bits_r;
+
+  assign code_load = (seq_r == SQ_START_CODE && start_byte_r == 2'd3 && ep_ready) ||
+                     (seq_r == SQ_FIELD && put);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      code_end_r <= 1'b0;
+    end else if (code_load) begin
+      code_end_r <= field.code == CODE_END;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (code_load) begin
+      code_len_r  <= code_len;
+      code_bits_r <= code_bits;
+    end
+  end
+
+  always_comb begin
+    put_len  = code_len_r;
+    put_bits = code_bits_r;
     if (seq_r == SQ_TRAIL) begin
       put_len  = 6'(4'd8 - {1'b0, acc_cnt_after[2:0]});
       put_bits = 32'd1 << (put_len - 6'd1);
@@ -191,7 +226,7 @@ module jr_nal
   assign acc_cnt_after = acc_pop ? acc_cnt_r - ACC_CNT_W'(8) : acc_cnt_r;
   assign acc_after = acc_pop ? acc_r << 8 : acc_r;
   assign put_fits = ACC_CNT_W'(acc_cnt_after) + ACC_CNT_W'(put_len) <= ACC_CNT_W'(ACC_W);
-  assign put = put_fits && ((seq_r == SQ_FIELD && field.code != CODE_END) || seq_r == SQ_TRAIL);
+  assign put = put_fits && ((seq_r == SQ_FIELD && !code_end_r) || seq_r == SQ_TRAIL);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -213,7 +248,6 @@ module jr_nal
   // ------------------------------------------------------------------
   // Byte source and emulation prevention
   // ------------------------------------------------------------------
-  logic ep_ready;
   logic src_valid;
   logic [7:0] src_byte;
   logic src_raw;
@@ -316,16 +350,17 @@ module jr_nal
           end
         end
         SQ_START_CODE: begin
+          step_r <= '0;
           if (ep_ready) begin
             start_byte_r <= start_byte_r + 2'd1;
             if (start_byte_r == 2'd3) begin
               seq_r  <= SQ_FIELD;
-              step_r <= '0;
+              step_r <= FIELD_STEP_W'(1);
             end
           end
         end
         SQ_FIELD: begin
-          if (field.code == CODE_END) begin
+          if (code_end_r) begin
             seq_r <= SQ_TRAIL;
           end else if (put) begin
             step_r <= step_r + 1'b1;
