@@ -16,7 +16,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_walk.sv" -match "*'i_blk_done
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_rec.sv" -match "*'s1_cmd_r'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_rec.sv" -match "*'s4_info_r'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_count.sv" -match "*'i_cu'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_count.sv" -match "*'c2_walk'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_dec.sv" -match "*'i_tu_done_cmd'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo_score.sv" -match "*'c_eval_r'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rate.sv" -match "*'i_cg_cmd'*"

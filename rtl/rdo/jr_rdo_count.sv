@@ -1,8 +1,9 @@
 // Coder cycle count of the reconstruction pass. We follow the records as the
 // record writer forms them and add up, per CTU, the cycles that jr_cabac will
 // spend on the CUs and TBs, from the coder's cost per syntax element and bin
-// group. The per-CG work runs over two pipeline stages of eight scan positions,
-// and the CTU-level syntax (split flags, slice starts and ends) is added by jr_rdo.
+// group. A CG takes two pipeline stages, one for the flags and remainder
+// lengths of all 16 levels and one for the Rice chain. The CTU-level syntax
+// (split flags, slice starts and ends) is added by jr_rdo.
 module jr_rdo_count
   import jr_pkg::*;
   import jr_rdo_pkg::*;
@@ -75,48 +76,94 @@ module jr_rdo_count
     return 6'd4 + 6'({order, 1'b0}) - 6'(rice);
   endfunction
 
-  // Level coding of a CG walked in reverse scan order
-  typedef struct packed {
-    logic [4:0]        seen;
-    logic              gt2_taken;
-    logic [2:0]        rice;
-    logic [PART_W-1:0] cycles;
-  } walk_t;
+  // Level coding of a CG walked in reverse scan order. Which levels take a
+  // greater1 or greater2 flag, and from which base the remainder counts, follow
+  // from the CG's own levels alone. We work those out for all 16 positions at
+  // once and keep only the Rice parameter chain serial, where a step is a
+  // multiplexer and an increment.
+  localparam int RICE_MAX = 4;
+  localparam int REM_W = 5;
 
-  function automatic walk_t walk_levels(input walk_t start, input logic [15:0][ABS_W-1:0] level,
-                                        input int top);
-    walk_t w;
+  typedef struct packed {
+    logic                         coded;
+    logic [RICE_MAX-1:0]          grow;
+    logic [RICE_MAX:0][REM_W-1:0] rem_cycles;
+  } level_t;
+
+  typedef struct packed {
+    level_t [15:0]     level;
+    logic [PART_W-1:0] flag_cycles;
+  } cg_walk_t;
+
+  function automatic cg_walk_t level_terms(input logic [15:0][ABS_W-1:0] level);
+    cg_walk_t walk;
+    level_t term;
+    logic [15:0] nz;
+    logic [4:0] seen;
+    logic flagged;
+    logic gt2_before;
     logic [ABS_W-1:0] base;
-    logic [ABS_W-1:0] value;
-    logic coded;
-    w = start;
-    for (int s = top; s > top - 8; s--) begin
-      if (level[s] != '0) begin
-        coded = 1'b1;
-        if (w.seen < 5'd8) begin
-          w.cycles = w.cycles + PART_W'(1);
-          if (level[s] == ABS_W'(1)) begin
-            coded = 1'b0;
-          end else if (!w.gt2_taken) begin
-            w.gt2_taken = 1'b1;
-            w.cycles = w.cycles + PART_W'(1);
-            base = ABS_W'(3);
-            coded = (level[s] >= base);
-          end else begin
-            base = ABS_W'(2);
-          end
+    walk = '0;
+    for (int s = 0; s < 16; s++) begin
+      nz[s] = level[s] != '0;
+    end
+    for (int s = 15; s >= 0; s--) begin
+      seen = '0;
+      gt2_before = 1'b0;
+      for (int t = 15; t > s; t--) begin
+        seen = seen + 5'(nz[t]);
+      end
+      for (int t = 15; t > s; t--) begin
+        if (nz[t] && level[t] != ABS_W'(1) && $countones(nz & (16'hffff << t)) <= 8) begin
+          gt2_before = 1'b1;
+        end
+      end
+      flagged = nz[s] && seen < 5'd8;
+      term = '0;
+      base = ABS_W'(1);
+      term.coded = nz[s];
+      if (flagged) begin
+        walk.flag_cycles = walk.flag_cycles + PART_W'(1);
+        if (level[s] == ABS_W'(1)) begin
+          term.coded = 1'b0;
+        end else if (!gt2_before) begin
+          walk.flag_cycles = walk.flag_cycles + PART_W'(1);
+          base = ABS_W'(3);
+          term.coded = level[s] >= base;
         end else begin
-          base = ABS_W'(1);
+          base = ABS_W'(2);
         end
-        if (coded) begin
-          value = level[s] - base;
-          w.cycles = w.cycles + ceil4(PART_W'(remaining_bins(value, w.rice)));
-          if (level[s] > (ABS_W'(3) << w.rice) && w.rice != 3'd4) w.rice = w.rice + 3'd1;
-        end
-        w.seen = w.seen + 5'd1;
+      end
+      for (int r = 0; r <= RICE_MAX; r++) begin
+        term.rem_cycles[r] = REM_W'(ceil4(PART_W'(remaining_bins(level[s] - base, 3'(r)))));
+      end
+      for (int r = 0; r < RICE_MAX; r++) begin
+        term.grow[r] = level[s] > (ABS_W'(3) << r);
+      end
+      walk.level[s] = term;
+    end
+    return walk;
+  endfunction
+
+  function automatic logic [PART_W-1:0] rice_chain(input cg_walk_t walk);
+    level_t term;
+    logic [2:0] rice;
+    logic [15:0][REM_W-1:0] taken;
+    logic [PART_W-1:0] sum;
+    rice = '0;
+    for (int s = 15; s >= 0; s--) begin
+      term = walk.level[s];
+      taken[s] = '0;
+      if (term.coded) begin
+        taken[s] = term.rem_cycles[rice];
+        if (rice != 3'(RICE_MAX) && term.grow[rice[1:0]]) rice = rice + 3'd1;
       end
     end
-    return w;
+    sum = walk.flag_cycles;
+    for (int s = 0; s < 16; s++) begin
+      sum = sum + PART_W'(taken[s]);
+    end
+    return sum;
   endfunction
 
   // Prefix bin_count and suffix bits of a last position coordinate
@@ -181,20 +228,19 @@ module jr_rdo_count
     end
   end
 
-  // C2: upper half of the walk, significance and sign hiding
-  logic                          c2_valid_r;
-  walk_t                         c2_walk_r;
-  logic  [      15:0][ABS_W-1:0] c2_abs_r;
-  logic                          c2_first_r;
-  logic                          c2_last_r;
-  logic  [       5:0]            c2_index_r;
-  logic  [PART_W-1:0]            c2_sig_r;
-  logic  [PART_W-1:0]            c2_signs_r;
-  logic  [      15:0]            c1_nz;
-  logic  [       3:0]            c1_high;
-  logic  [       3:0]            c1_low;
-  logic  [       4:0]            c1_count;
-  logic                          c1_hidden;
+  // C2: flags and remainder terms of every level, significance and sign hiding
+  logic                  c2_valid_r;
+  cg_walk_t              c2_walk_r;
+  logic                  c2_first_r;
+  logic                  c2_last_r;
+  logic     [       5:0] c2_index_r;
+  logic     [PART_W-1:0] c2_sig_r;
+  logic     [PART_W-1:0] c2_signs_r;
+  logic     [      15:0] c1_nz;
+  logic     [       3:0] c1_high;
+  logic     [       3:0] c1_low;
+  logic     [       4:0] c1_count;
+  logic                  c1_hidden;
 
   always_comb begin
     c1_high  = '0;
@@ -221,8 +267,7 @@ module jr_rdo_count
 
   always_ff @(posedge i_clk) begin
     if (c1_valid_r) begin
-      c2_walk_r  <= walk_levels('0, c1_abs_r, 15);
-      c2_abs_r   <= c1_abs_r;
+      c2_walk_r  <= level_terms(c1_abs_r);
       c2_first_r <= c1_first_r;
       c2_last_r  <= c1_last_r;
       c2_index_r <= c1_index_r;
@@ -236,22 +281,22 @@ module jr_rdo_count
     end
   end
 
-  // C3: lower half of the walk, then the TB sums
-  logic               c3_valid_r;
-  logic  [  TB_W-1:0] body_sum_r;
-  logic  [  TB_W-1:0] sig_sum_r;
-  logic  [PART_W-1:0] last_sig_r;
-  logic  [  TB_W-1:0] body_sum;
-  logic  [  TB_W-1:0] sig_sum;
-  logic  [PART_W-1:0] last_sig;
-  walk_t              c2_walk;
-  logic  [       9:0] c2_key;
-  logic  [       9:0] last_key_r;
+  // C3: the Rice chain, then the TB sums
+  logic              c3_valid_r;
+  logic [  TB_W-1:0] body_sum_r;
+  logic [  TB_W-1:0] sig_sum_r;
+  logic [PART_W-1:0] last_sig_r;
+  logic [  TB_W-1:0] body_sum;
+  logic [  TB_W-1:0] sig_sum;
+  logic [PART_W-1:0] last_sig;
+  logic [PART_W-1:0] c2_level_cycles;
+  logic [       9:0] c2_key;
+  logic [       9:0] last_key_r;
 
-  assign c2_walk = walk_levels(c2_walk_r, c2_abs_r, 7);
+  assign c2_level_cycles = rice_chain(c2_walk_r);
 
   always_comb begin
-    body_sum = (c2_first_r ? '0 : body_sum_r) + TB_W'(c2_walk.cycles) + TB_W'(c2_signs_r);
+    body_sum = (c2_first_r ? '0 : body_sum_r) + TB_W'(c2_level_cycles) + TB_W'(c2_signs_r);
     sig_sum  = (c2_first_r ? '0 : sig_sum_r) + ((c2_index_r != '0) ? TB_W'(c2_sig_r) : '0);
     c2_key   = {c2_index_r, 4'd0};
     // The significance of the last CG so far, which the TB end takes back out
