@@ -31,7 +31,7 @@ Results
 
 Since the SAO merge the loop filter holds its left CTU's columns in a 4,560-bit array of flops (``left_r`` in ``jr_lf_out``). That is over the synthesis tool's default limit for a memory built from flops, so the script raises the limit to 8,192 bits. The array is read several rows at a time, so a RAM macro would not fit it.
 
-The design has 1,952,225 cells, 235,176 of them registers, in 370,449 um2, and misses the 2,500 ps clock by 170 ps.
+The design has 1,995,305 cells, 242,667 of them registers, in 375,520 um2, and misses the 2,500 ps clock by 210 ps.
 
 .. list-table::
    :header-rows: 1
@@ -43,71 +43,71 @@ The design has 1,952,225 cells, 235,176 of them registers, in 370,449 um2, and m
      - Area (um2)
      - Worst slack (ps)
    * - jr_regs
-     - 10,566
-     - 2,850
+     - 10,564
+     - 2,868
      - 0
-     - 1,556
-     - -8.1
+     - 1,563
+     - 2.4
    * - jr_fetch
-     - 20,078
+     - 20,126
      - 3,460
      - 156
-     - 13,396
-     - 81.2
+     - 13,398
+     - 11.3
    * - jr_rmd
-     - 485,331
-     - 48,119
+     - 480,716
+     - 48,122
      - 46
-     - 72,949
-     - 8.0
+     - 72,042
+     - 8.4
    * - jr_rc
-     - 17,960
-     - 4,352
+     - 18,034
+     - 4,355
      - 0
-     - 2,580
-     - -170.0
+     - 2,587
+     - 1.7
    * - jr_rdo
-     - 194,926
-     - 35,749
+     - 214,372
+     - 37,463
      - 8
-     - 28,590
-     - -42.8
+     - 30,819
+     - -210.0
    * - jr_pred
-     - 112,310
+     - 110,320
      - 8,695
      - 32
-     - 17,435
-     - -2.3
+     - 17,237
+     - -1.6
    * - jr_xfm
-     - 262,321
+     - 262,343
      - 25,556
      - 69
-     - 42,310
-     - -40.3
+     - 42,333
+     - -26.9
    * - jr_recon (with jr_itx)
-     - 550,752
-     - 52,263
+     - 577,777
+     - 57,456
      - 381
-     - 112,342
-     - -32.9
+     - 115,840
+     - -28.9
    * - jr_lf
-     - 253,244
-     - 44,749
+     - 253,553
+     - 44,750
      - 202
-     - 62,127
-     - -11.0
+     - 62,155
+     - -1.2
    * - jr_cabac
-     - 28,642
-     - 5,415
+     - 31,076
+     - 5,940
      - 40
-     - 14,870
-     - -6.8
+     - 15,210
+     - -5.4
    * - jr_nal
-     - 15,605
-     - 3,908
+     - 15,929
+     - 3,941
      - 0
-     - 2,233
-     - 7.8
+     - 2,275
+     - 4.9
    * - jr_axi_wr_arb
      - 408
      - 59
@@ -115,17 +115,23 @@ The design has 1,952,225 cells, 235,176 of them registers, in 370,449 um2, and m
      - 54
      - 1.3
    * - jr_venc (clock gates and wiring)
-     - 82
-     - 1
+     - 87
+     - 2
      - 0
      - 9
-     - -13.6
+     - -16.8
 
-The worst path lies in rate control, from ``rpt_offset_r`` to ``rpt_product_r`` of ``jr_rc``. In one cycle of its report sequence it looks up the exponential table by the report's offset and multiplies the result by the reported bits. The timing of the whole design names only its one latest path, and the estimate per module does not see this one (it is added to ``jr_rc`` from the whole-design timing). A run with the same RTL in every unit but the idle terms named the NAL packer instead, at -118 ps from ``step_r`` to ``acc_r`` of ``jr_nal``, where one cycle looks up the next header field, turns it into its Exp-Golomb code (a negation, an increment and a leading-one search) and shifts the code into the bit accumulator. We take both paths as failing. The fixes are to look the table up in the report step before the multiply (step 0 already holds the offset), and to register a header field's code length and bits one cycle ahead of the accumulator, which costs a cycle per header field and nothing on slice data. Neither is made yet.
+The worst path is in the coder-cycle count of the reconstruction pass, from ``c2_walk_r`` to ``body_sum_r`` of ``jr_rdo_count`` (-210 ps). That stage runs the Rice parameter chain over the 16 levels of a CG, picks each level's remainder cycles by the parameter it reaches, and adds them into the TB sum. Each step of the chain only compares the parameter with a threshold and increments it, but sixteen such steps and the sum that depends on them are too deep for one cycle. The step takes the parameter up by one while it is below a bound that depends only on the level, so the chain can be built as a prefix of small functions of the parameter (five values), four levels deep, in place of sixteen steps. That is not made yet.
 
-The other negative figures are a few tens of picoseconds on ports between kept units, where the estimate splits the cycle between the driving and the reading unit. The largest are the commit pulse of ``jr_rdo`` (-42.8 ps, one flop that fans out into the reconstruction queue and neighbour store of ``jr_recon``), the neighbour read data of ``jr_recon`` into ``jr_pred`` (-32.9 ps) and a transpose-store read inside ``jr_xfm`` (-40.3 ps).
+A run with the same RTL in every unit but the rough decision (which carried an extra clock gate) named a second failing path in the decision pass, at -95 ps from the read pointer of the scorer's evaluation queue (``u_dec.u_eval_fifo.rd_ptr_r``) to ``b_rate_main_r`` of ``jr_rdo_score``. In stage A the scorer takes the queue head, looks up the bin costs of its context states and adds the rate of a PU. For a chroma evaluation the sum holds the residual rate so far, up to ten cbf bin costs and the chroma mode rate, so the head multiplexer, the look-ups and a long chain of adds share one cycle. The fix is to register the queue head ahead of stage A, or to add the chroma cbf costs in the cycle before. Either moves the scorer's timing, so it has to be made together with the decision schedule and the model's cycle count. The estimate per module does not list this path in the run of the table, and the timing of the whole design names only its one latest path, so we take it as failing.
 
-Before the fix, the same design missed the clock by 199 ps in the rate estimator of the decision pass, from ``s4_rice_r`` to ``s5_bypass_r`` of ``jr_rate``. Each of stages 3 and 4 runs eight steps of the Rice parameter chain, and every step shifted the threshold by the current parameter, compared it and then counted the bins of ``coeff_abs_level_remaining`` with a variable shift. We now count the bins and take the threshold compares for all five parameter values next to the chain, so a step of the chain is only a small multiplexer and an increment. The results are the same bit for bit (``test-unit-rdo``), the latency is unchanged, and ``jr_rdo`` has no failing path inside it any more.
+The other negative figures are a few tens of picoseconds on ports between kept units, where the estimate splits the cycle between the driving and the reading unit. The largest are the release of a candidate slot from ``jr_rdo`` (-41.3 ps), the neighbour read data of ``jr_recon`` into ``jr_pred`` (-28.9 ps), a transpose-store read inside ``jr_xfm`` (-26.9 ps) and the NAL packer's idle output into the frame-idle term of ``jr_regs`` (-16.8 ps).
+
+Rate control and the NAL packer meet the clock now. Rate control missed by 170 ps from ``rpt_offset_r`` to ``rpt_product_r`` of ``jr_rc``, where one step of its report sequence looked up the exponential table by the report's offset and multiplied the result by the reported bits. We look the table up in step 0, which already reads the offset, into ``rpt_scale_r``, so step 1 holds only the multiply. The NAL packer missed by 118 ps from ``step_r`` to ``acc_r`` of ``jr_nal``, where one cycle looked up the next header field, turned it into its Exp-Golomb code (a negation, an increment and a leading-one search) and shifted the code into the bit accumulator. The field's code length and bits are now registered a cycle ahead of the accumulator. The look-up runs one field ahead and loads its first field on the last start-code byte, so a header takes the same cycles as before and slice data is not touched.
+
+``jr_rdo_count`` used to walk eight levels of the Rice chain in each of two stages, each step with its own greater1 and greater2 decisions, remainder base, bin count and variable shift, which is how the rate estimator below had failed. That walk was not synthesized on its own. The first stage now works out the flags, the base and the remainder's cycles at each of the five Rice parameters for all 16 levels, so the second stage holds only the chain described above. The counts are the same (``test-unit-rdo``, and the ``counted`` column of the top-level reports), and the latency is unchanged.
+
+Before those changes, the same design missed the clock by 199 ps in the rate estimator of the decision pass, from ``s4_rice_r`` to ``s5_bypass_r`` of ``jr_rate``. Each of stages 3 and 4 runs eight steps of the Rice parameter chain, and every step shifted the threshold by the current parameter, compared it and then counted the bins of ``coeff_abs_level_remaining`` with a variable shift. We now count the bins and take the threshold compares for all five parameter values next to the chain, so a step of the chain is only a small multiplexer and an increment. The results are the same bit for bit (``test-unit-rdo``), the latency is unchanged, and ``jr_rdo`` has no failing path inside it from that estimator.
 
 The rough decision's candidate rank missed by 180 ps at the lowest synthesis effort. We moved the sum of SATD and mode cost one stage earlier (``best_list_cost_r``), so the rank stage holds only the pairwise compares, and the unit now meets the clock.
 
