@@ -349,6 +349,8 @@ module jr_recon
   logic [ 3:0]                sd_wr_by;
   logic [15:0][BIT_DEPTH-1:0] sd_wr_blk;
 
+  logic sd_busy;
+
   jr_recon_sd #(
       .BIT_DEPTH(BIT_DEPTH)
   ) u_sd (
@@ -362,6 +364,7 @@ module jr_recon
       .i_best_valid(i_sd_best_valid && !drop_r),
       .i_best      (i_sd_best),
       .o_done      (o_sd_done),
+      .o_busy      (sd_busy),
       .o_wr_en     (sd_wr_en),
       .o_wr_level  (sd_wr_level),
       .o_wr_bx     (sd_wr_bx),
@@ -509,7 +512,7 @@ module jr_recon
 
   assign o_nb_busy = frame_busy_r;
   assign o_idle = queue_empty && itx_idle && !nb_busy && !valid1_r && !valid2_r && !valid3_r &&
-      !tu_done_r && !sd_wr_en && !o_sd_done && !edge_tu_r && (discard_count_r == '0);
+      !tu_done_r && !sd_busy && !edge_tu_r && (discard_count_r == '0);
 
   logic unused_fields;
   assign unused_fields = ^{i_cfg, i_ctu, i_cu, keep_full, keep_count, itx_cmd};

@@ -25,6 +25,7 @@ module jr_recon_sd
     input  logic        i_best_valid,
     input  jr_sd_best_t i_best,
     output logic        o_done,
+    output logic        o_busy,
 
     // Edge blocks to the level stores
     output logic                       o_wr_en,
@@ -89,6 +90,9 @@ module jr_recon_sd
   );
 
   assign best_pop = !busy_r && !best_empty;
+
+  // A queued best keeps the unit's clock running until its copy is done
+  assign o_busy = busy_r || !best_empty || o_done;
 
   // Copy of the best candidate: the right column from the top, then the bottom row
   // from the left, with the corner block carrying both
