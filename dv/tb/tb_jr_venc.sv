@@ -459,7 +459,7 @@ module tb_jr_venc;
 
   always @(posedge clk) begin
     if (u_dut.s2_desc_valid && u_dut.s2_desc_ready && !u_dut.s2_desc.pass1) begin
-      int tag = int'(u_dut.s2_desc.tag);
+      automatic int tag = int'(u_dut.s2_desc.tag);
       if (u_dut.s2_desc.addr == 0) begin
         int keys[$];
         foreach (plan_seen[k]) if (k / 8192 == tag) keys.push_back(k);
