@@ -380,7 +380,7 @@ Model choices
 
 The algorithm document leaves some details to the implementation. The model settles them as follows, and the RTL must do the same.
 
-* The rough decision scores all 341 PUs of every CTU, including PUs outside the picture, on the source with its edge samples replicated. Their costs enter ``satd_ctu`` and the 64x64 sums but never a coded CU.
+* The rough decision scores all 341 PUs of every CTU, including PUs outside the picture, on the source with its edge samples replicated. Their costs enter the 64x64 sums but neither ``satd_ctu`` nor ``satd_qg`` (algorithm document, Rough decision), and never a coded CU.
 * A candidate's rate covers its residual syntax, its cbf_luma and its mode syntax. The part_mode and split_cu_flag rates are added once, in the comparisons of the decision order, and each rate term is turned into cost separately as ``(lambda_q8 * R) >> 19``. A node's cost is the cost of the side it chose, so a parent adds its children's split and part_mode rates with them.
 * A 32x32 candidate uses the cbf_luma context of a CU at transform depth 0, and a 64x64 candidate in a quadrant that of transform depth 1, without a mode rate. When a mode is in both lists it is evaluated once and costed twice.
 * Ties in the 64x64 decision go to the unsplit CU, as in the 16x16 and 32x32 decisions.
