@@ -29,7 +29,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The architecture names a reciprocal table for the ratios. jr_rc takes every ratio as a difference of log2 values from a table instead, which also needs no divider (algorithm document, Rate control).
    * - Stage-2 cycles with the full decision
      - target missed
-     - The four levels now issue interleaved in dependency order, and a decided CTU takes 11,810 to 13,872 stage-2 cycles (was 19,400 to 22,500) against 6,400 (``make test-top-decision-64`` and the directed tests). The reconstruction pass still issues in z-order, so an all-4x4 CTU is reconstructed as 256 dependent 4x4 TUs (about 5,900 cycles), and it cannot start before quadrant 0 is decided. A parent PU waits for its four children, and a ready PU can wait behind a 32x32 PU with its 64x64 union or one quadrant's chroma walk.
+     - The four levels issue interleaved in dependency order, and a decided CTU took 11,810 to 13,872 stage-2 cycles against 6,400 (``make test-top-decision-64`` and the directed tests). In the decision-pass unit testbench, whose datapath stand-in has TU latencies of 14, 26, 66 and 226 cycles, decided CTUs take 9,813 to 14,188 cycles, and about 8,000 of them are idle: in about 5,900 no PU is ready although fewer than three are in flight, in about 1,650 the three PUs in flight fill the window, and in about 480 the window holds back a ready PU (``stage2 use`` lines, ``make test-unit-rdo`` with ``+verbose``). PUs retire in issue order, so a 4x4 PU issued behind a 32x32 PU and its 64x64 union is marked decided only when that PU retires. The reconstruction pass of a quadrant already starts as soon as the quadrant is decided and takes the datapath at every TU boundary, but in an all-4x4 CTU 224 of the 255 z-order links read the TU before them, so at 23 cycles a link quadrant 3 leaves a tail of about 1,318 cycles, where 700 to 1,100 needs a link of 13 to 16 cycles.
    * - ``test-top-decision-all4x4``, ``-all4x4-c4``, ``-all8x8``, ``-all8x8-c4``, ``-all4x4-ts``, ``-all4x4-ts-c4``, ``-cutoff``, ``-seeds``, ``test-top-decision-budget`` and ``test-top-cycle-targets-decision``
      - failing tests, listed in ``dv/known_failures.txt``
      - They hold every CTU to 6,400 stage-2 cycles and fail on the miss above. Their comparisons with the model and the decoder pass.
@@ -62,19 +62,19 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The loop filter hands the SAO parameters to the coder at most 1,180 cycles after it accepts a CTU, within the specified D_max of 1,200 but above the aim of about 1,000.
    * - Byte-limited dependent slice segments
      - partly built
-     - The coder ends a segment before a CTU from the segment's exact size and the CTU's REC_CTU bound, and jr_nal flags an over-limit segment. The bound is still 0 (see the first item), so multi-CTU segments pass the limit and OVERSIZE_SEG fires on ordinary frames. The model decides breaks with a stand-in bound of its own.
+     - The coder ends a segment before a CTU from the segment's exact size and the CTU's REC_CTU bound, and jr_nal flags an over-limit segment. Stage 2 does not compute the bound yet and writes it as 0, so multi-CTU segments pass the limit and OVERSIZE_SEG fires on ordinary frames. The model now decides breaks with the specified bound (the final bound of the hard bit allowance with the 3/2 factor), and the segment and allowance tests check every coded CTU against its REC_CTU bound. With that bound, mandelbrot at 416x240, QP 32 and a 1,400-byte limit splits into segments of 548 to 993 bytes, so segments end well short of the limit.
    * - ``test-top-seg-mid-row``, ``-small``, ``-merge``, ``-noise`` and ``-slices``
      - failing tests, listed in ``dv/known_failures.txt``
-     - The segment lists of the RTL and the model differ while the RTL's bound is 0 and the model's is its stand-in. Every stream decodes to the RTL's reconstruction.
+     - The segment lists of the RTL and the model differ while the RTL's bound is 0, and every CTU fails the check against its bound.
    * - ``test-top-work-qp0-c4``, ``-qp22-c4``, ``-seeds-qp0-c4`` and ``-seeds-qp22-c4``
      - failing tests, listed in ``dv/known_failures.txt``
      - They hold every CTU whose plan fits the default budget to 6,400 stage-2 cycles, and the stage does not finish within its plan (see the stage-2 item).
    * - Clock enables in at most 40% of register-cycles
      - target missed
-     - ``make clock-enable`` measures 42.4% (was 70.3%), now that every unit idles within 16 cycles of running out of work. The rough decision accounts for 41% of the enabled register-cycles, because it has a CTU in about 85% of all cycles. The coder keeps its clock while it waits for the SAO parameters.
+     - ``make clock-enable`` measured 42.4% on the design before the last merges and was not rerun. The rough-only 416x240 frame alone measures 48.7%, because the rough decision is busy in 97% of its cycles, so more idle time cannot reach the target. It needs clock gating inside the units that synthesis builds and the simulation counts. The coder keeps its clock while it waits for the SAO parameters, which is worth at most about one point.
    * - Synthesis timing at 400 MHz
      - target missed
-     - ``make synth`` on the design before the coder, allowance and decision-issue merges misses 2,500 ps by 170 ps in jr_rc (a table look-up and a multiply in one cycle) and by 118 ps in jr_nal (field look-up, Exp-Golomb code and accumulator shift in one cycle), and by 30 to 43 ps on paths between units. The rate estimator's path is fixed. The units changed since (jr_cabac, jr_rdo_issue, jr_rdo_plan, jr_rdo_count, jr_recon_sd) have not been synthesized, and jr_rdo_count walks eight scan positions of the Rice chain per stage, which is likely too deep.
+     - ``make synth`` on the design with the rate-control, NAL and coder-count changes but before the issue-side split and the edge-copier idle fix gives 1,995,305 cells, 375,520 um2 and a worst slack of -210 ps (per-unit table in the implementation document). The worst path is in jr_rdo_count, from ``c2_walk_r`` to ``body_sum_r``, where sixteen Rice-chain steps and their sum share a cycle. It needs the chain built as a prefix over small functions of the Rice parameter. A second run put -95 ps in jr_rdo_score's stage A (the queue-head multiplexer, the bin-cost look-ups and up to ten chroma cbf costs in one cycle), which needs the scorer's timing changed with the decision schedule and the model. Between units, jr_rdo's ``o_cand_release`` misses by 41 ps, the neighbour data into jr_pred by 29 ps, the transpose store of jr_xfm by 27 ps and jr_nal's idle into the frame-idle term by 17 ps. jr_rc and jr_nal now meet timing.
    * - Power figure
      - stale
      - ``make power`` (1,204 mW) was last run with the clock enables of the earlier design, before units idled inside a frame.
@@ -92,28 +92,34 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - ``make coverage`` counts lines and branches in the unit tests only, because counting them in the top-level build takes that build about four times as long. The figure and the cover points never hit are in the README. ``coverage`` stands in ``dv/known_failures.txt``.
    * - Unit testbenches with their own C references
      - rule broken
-     - The unit testbenches of jr_pred, jr_recon, jr_rdo, jr_lf, jr_cabac and jr_rmd still take their expected values from C reimplementations of their own. jr_xfm, jr_rc and jr_rdo_plan use the model.
+     - The unit testbenches of jr_pred, jr_recon and jr_rdo still take their expected values from C reimplementations of their own. jr_xfm, jr_rc, jr_rdo_plan, jr_rmd, jr_lf and jr_cabac use the model.
    * - SAO parameters of a two-pass frame in the testbench
      - test weakness
      - The SAO monitor skips first-pass descriptors but not their SAO sets, so it would pair them wrongly on a two-pass frame with SAO on.
-   * - Six planted faults survive their unit tests
+   * - Planted faults that survive their unit tests
      - test weakness
-     - ``make mutants`` kills 23 of 30 and proves fault 26 equivalent to the design. Faults 6 and 11 (valid flags of a rough-decision lane set during reset or abort) and 17 (a chroma beat flag of the fetch tile assembler) need new unit checks. Fault 3 (the chroma walk's end on a CU outside the picture, inverted) survives the decision-pass unit test since the issue side was rewritten, and whether its path can still be reached has not been analysed. Faults 27 and 29 (an extra loop iteration whose writes fall outside their arrays) are probably equivalent, but their equivalence proofs did not finish within 30 minutes. The list with reasons is ``dv/mutants/survivors.txt``.
+     - Faults 6 and 11 are now killed by a check of each rough-decision lane's own ports, and fault 17 by a bound on the chroma beats the fetch tile writer holds back. Faults 26 and 29 are proved equivalent with Yosys's equivalence passes, five cycles deep; the proof of 29 takes about 17 of its 30 minutes, so both are also listed as survivors in case a proof runs out of time. Fault 3 is reachable: at 416x56 the chroma walk of every CTU ends on a skipped 8x8 CU outside the picture, and ``test-top-decision-edge`` codes that case, but it has not been run with the fault applied. Fault 27 is undecided: the equivalence passes proved about 3,200 of 17,587 points in 30 minutes. The list with reasons is ``dv/mutants/survivors.txt``.
    * - Rough-decision interval at the top level
      - not held
      - The rough decision's 4,096-cycle interval is reported per CTU, but stage 2 and the coder are slower, so no CTU runs back to back and the interval is held only in ``make test-unit-rmd``.
    * - Unit idle check of jr_recon and the idle test
      - test weakness
      - jr_recon's idle check holds only between frames in fine-decision frames, because decision-pass blocks never complete a block count. ``test-top-unit-idle`` runs one rough-only CTU.
-   * - The segment break in the coder
+   * - The segment break at the top level
      - not tested
-     - No passing test codes a break: the coder unit test's reference codes no dependent segments, and the top-level segment tests fail on their comparison with the model. The segment check costs 7 cycles per CTU under a byte limit, and the coder counts its drain wait in the stage-3 figure.
+     - The coder unit test now codes dependent-segment breaks in mid-row, merges across segment edges and an over-limit segment against the model, but no passing top-level test codes a break, because the top-level segment tests fail on the RTL's bound of 0. The segment check costs 7 cycles per CTU under a byte limit, and the coder counts its drain wait in the stage-3 figure.
    * - Code and size of the decision issue side and the coder walker
      - weakness
      - jr_rdo_issue and jr_cabac_walk are about 800 lines each, past the 600-line guideline, and the scorer's forwarding of left and above neighbours can no longer be reached now that a PU issues only after its neighbours are decided. The edge capture of jr_recon_sd holds three PUs in flight, and its area has not been measured.
    * - Top-level tests in the other shipped builds
      - not tested
      - The builds other than the default run the 64x64 testsrc2 frame with the full decision, with and without SAO, the APB test and the 8-bit SAO offsets. Mandelbrot, noise, the 416x240 picture and the job, abort, interrupt and unit-enable tests run only in the default build. ``test-top-jobs`` and the others check that staged unit-enable changes reach neither the running frame nor queued jobs.
+   * - Rough MPM lists of PUs outside the picture
+     - weakness
+     - The model treats the left and above PUs of the same CTU as available for a PU that starts outside the picture, and the RTL does not. Those candidates are never used, so the rough-decision unit test compares candidates only for PUs that start inside the picture.
+   * - Valid chain of the rough-decision lanes
+     - weakness
+     - Each lane's SATD valid chain drives nothing, so a stray valid after reset or abort never reaches an output. The unit test watches the lanes' own ports to catch it. An assertion tying each lane's prediction valid to its token, or the removal of the chain, is not done.
    * - RING_SPACE after a write to RING_THRESH alone
      - specification gap
      - The register document does not say whether a write to RING_THRESH alone can raise RING_SPACE, so no test covers it.
