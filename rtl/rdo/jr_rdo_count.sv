@@ -439,11 +439,12 @@ module jr_rdo_count
   a_last_cg :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (c3_valid_r && tb_c3_r.cbf) |-> (last_key_r[9:4] == tb_c3_r.last_cg))
   else $error("jr_rdo_count: last CG differs from the record writer's");
+  // The abort restart clears the count, and the cycle after it still sees the old value
   a_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       o_cycles
   ) <= o_cycles || $past(
-      i_ctu_open || i_rollback
+      i_ctu_open || i_rollback || !i_rst_n
   ))
   else $error("jr_rdo_count: CTU count wrapped");
 `endif
