@@ -57,7 +57,8 @@ UNIT_VFLAGS_cabac = $(UNIT_MODEL_FLAGS)
 UNIT_VFLAGS_cabac_top = $(UNIT_MODEL_FLAGS)
 UNIT_VFLAGS_lf = $(UNIT_MODEL_FLAGS)
 UNIT_VFLAGS_rmd = $(UNIT_MODEL_FLAGS)
-test-unit-xfm test-unit-rc test-unit-rdo_plan test-unit-cabac test-unit-cabac_top test-unit-lf test-unit-rmd: model
+UNIT_VFLAGS_nal = $(UNIT_MODEL_FLAGS)
+test-unit-xfm test-unit-rc test-unit-rdo_plan test-unit-cabac test-unit-cabac_top test-unit-lf test-unit-rmd test-unit-nal: model
 
 # Coverage merged over every unit and top-level test that has run
 COVERAGE_DIR := $(BUILD)/coverage

@@ -4,5 +4,4 @@ rtl/nal/jr_nal_pkg.sv
 rtl/nal/jr_nal_fields.sv
 rtl/nal/jr_nal.sv
 dv/unit/nal/tb_nal.sv
-dv/unit/cabac/cabac_ref.c
 dv/unit/nal/nal_slice.c
