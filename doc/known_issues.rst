@@ -86,7 +86,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The wrappers map arrays onto the PDK's macros only for synthesis. Simulation and the CI checks use their behavioural arrays.
    * - Out-of-range array reads that the design check reports
      - weakness
-     - ``make elab`` still warns of reads that can pass the end of an array in jr_ram_sp, jr_ram_1r1w, jr_fifo, jr_rmd_lane_dir, jr_rmd_lane_ang, jr_rmd_decide, jr_ctx_init, jr_rdo (the depth line), and the loop filter's jr_lf_sao_dec, jr_lf_sao_stat, jr_lf_sao_walk, jr_lf_out and jr_lf_wb.
+     - ``make elab`` still warns of reads that can pass the end of an array in jr_ram_sp, jr_ram_1r1w, jr_fifo, jr_rmd_lane_dir, jr_rmd_lane_ang, jr_rmd_decide, jr_ctx_init, jr_rdo (the depth line), jr_rdo_count, and the loop filter's jr_lf_sao_dec, jr_lf_sao_stat, jr_lf_sao_walk, jr_lf_out and jr_lf_wb.
    * - Line and branch coverage
      - target missed
      - ``make coverage`` counts lines and branches in the unit tests only, because counting them in the top-level build takes that build about four times as long. The figure and the cover points never hit are in the README. ``coverage`` stands in ``dv/known_failures.txt``.
