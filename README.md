@@ -74,11 +74,11 @@ Each figure was measured by the make target named beside it. The targets are the
 | Transform path latency, 4x4 / 8x8 / 16x16 / 32x32 | 13 / 34 / 82 / 274 cycles | 16 / 28 / 70 / 230 with prediction and reconstruction (missed from 8x8) | `make test-unit-xfm` |
 | BD-rate against the exhaustive 35-mode RDO, on the reference model without the work limit | 4.89% (YUV 6:1:1) | 3.0% (missed) | `make model-bdrate` |
 | Frame size against target, two passes | 26 of 48 frames within 5%, none over the cap. Noise ends 34% to 63% under, and six one- and two-CTU frames 10% to 19% under | within 5%, never over the cap | `make test-top-frame-sizes` |
-| Clock enables asserted, share of register-cycles | 42.4% | at most 40% (missed) | `make clock-enable` |
-| Synthesis of the default build at 400 MHz, slow corner | 1,952,225 cells, 370,449 um2, worst slack -170 ps, on the design before the coder, allowance and decision-issue changes | no negative slack (missed) | `make synth` |
+| Clock enables asserted, share of register-cycles | 42.4%, measured before the last merges | at most 40% (missed) | `make clock-enable` |
+| Synthesis of the default build at 400 MHz, slow corner | 1,995,305 cells, 375,520 um2, worst slack -210 ps (jr_rdo_count), on the design before the issue-side split and the edge-copier idle fix | no negative slack (missed) | `make synth` |
 | Power at the slow corner, from the unit timings scaled by the clock-enable shares | 1,204 mW (927 mW of it macros, an upper bound), with the clock enables of the earlier design | none stated | `make power` |
 | Formal proofs (scoreboard, slot FIFO order, coder range) | 3 of 3 proved, unbounded | all | `make formal` |
 | Planted faults caught | 23 of 30 killed, 1 proved equivalent, 6 survivors | 30, at most two waived (missed) | `make mutants` |
 | Line and branch coverage of the RTL, unit tests | figure printed by `make coverage`, below the target | 90% (missed) | `make coverage` after `make test` |
 
-Not measured yet: line and branch coverage of the top-level tests, and layout. The power figure has no clock tree, and the macro libraries charge every clock edge whether or not a macro is selected. The synthesis figures were taken before the coder, allowance and decision-issue changes were merged. The misses and their reasons are in [doc/known_issues.rst](doc/known_issues.rst).
+Not measured yet: line and branch coverage of the top-level tests, and layout. The power figure has no clock tree, and the macro libraries charge every clock edge whether or not a macro is selected. The synthesis figures were taken before the decision pass's PU picker was split out of its issue side and before the reconstruction unit's idle fix. The misses and their reasons are in [doc/known_issues.rst](doc/known_issues.rst).
