@@ -78,7 +78,7 @@ Each figure was measured by the make target named beside it. The targets are the
 | Synthesis of the default build at 400 MHz, slow corner | 1,995,305 cells, 375,520 um2, worst slack -210 ps (jr_rdo_count), on the design before the issue-side split and the edge-copier idle fix | no negative slack (missed) | `make synth` |
 | Power at the slow corner, from the unit timings scaled by the clock-enable shares | 1,204 mW (927 mW of it macros, an upper bound), with the clock enables of the earlier design | none stated | `make power` |
 | Formal proofs (scoreboard, slot FIFO order, coder range) | 3 of 3 proved, unbounded | all | `make formal` |
-| Planted faults caught | 23 of 30 killed, 1 proved equivalent, 6 survivors | 30, at most two waived (missed) | `make mutants` |
+| Planted faults caught | 26 of 30 killed, 2 proved equivalent, 2 survivors (faults 3 and 27, each with its reason in `dv/mutants/survivors.txt`) | 30, at most two waived, each with a reason | `make mutants` |
 | Line and branch coverage of the RTL, unit tests | figure printed by `make coverage`, below the target | 90% (missed) | `make coverage` after `make test` |
 
 Not measured yet: line and branch coverage of the top-level tests, and layout. The power figure has no clock tree, and the macro libraries charge every clock edge whether or not a macro is selected. The synthesis figures were taken before the decision pass's PU picker was split out of its issue side and before the reconstruction unit's idle fix. The misses and their reasons are in [doc/known_issues.rst](doc/known_issues.rst).
