@@ -471,6 +471,9 @@ module tb_jr_venc;
   // the CTU is handed on. A frame's first CTU clears what its tag held.
   int plan_seen[int][3];
 
+  // CTUs of the frame under check whose plan fits a bounding work budget
+  int plans_held;
+
   always @(posedge clk) begin
     if (u_dut.s2_desc_valid && u_dut.s2_desc_ready && !u_dut.s2_desc.pass1) begin
       automatic int tag = int'(u_dut.s2_desc.tag);
@@ -849,6 +852,7 @@ module tb_jr_venc;
     columns = (job.width + 63) / 64;
     run_after = (u_mon.stages[0].exists(tag * 8192) && u_mon.stages[0][tag*8192].seen) ?
         u_mon.run_start(u_mon.stages[0][tag*8192].out_time) : -1;
+    plans_held = 0;
     for (int addr = 0; addr < ctus; addr++) begin
       int k = tag * 8192 + addr;
       longint cycles[5];
@@ -926,6 +930,13 @@ module tb_jr_venc;
     end
     check(unmeasured == 0, $sformatf(
           "%s: %0d CTUs have a stage figure missing", job.name, unmeasured));
+
+    // Under the model's work limit at a budget that bounds the stage, at least one CTU must
+    // have a plan within the budget, or the stage-2 check above held nothing
+    if (model_ok && model_work_limit && (host.work_budget == 0 || host.work_budget <= 6336))
+      check(plans_held > 0, $sformatf(
+            "%s: %0d CTUs plan within the work budget, so their stage-2 cycles were checked",
+            job.name, plans_held));
     if (job.rc_enable) check_frame_size(job, result);
     if (model_ok)
       for (int addr = 0; addr < ctus; addr++)
@@ -977,6 +988,7 @@ module tb_jr_venc;
       check(seen[0] + seen[2] == plan && seen[0] >= 0, $sformatf(
             "%s: CTU %0d plans %0d cycles before its steps, model %0d", job.name, addr,
             seen[0] + seen[2], plan));
+    if (seen[0] >= 0 && seen[0] <= budget && budget <= 6336) plans_held++;
     if (seen[0] >= 0 && seen[0] <= budget && budget <= 6336)
       check(stage2_cycles >= 0 && stage2_cycles <= 6400, $sformatf(
             "%s: CTU %0d takes %0d stage-2 cycles with a plan of %0d, target 6400", job.name,
