@@ -541,9 +541,9 @@ static void plane_alloc(plane *target, int width, int height)
     target->samples = calloc((size_t)width * (size_t)height, sizeof(uint16_t));
 }
 
-static void encoder_init(encoder *enc, const jr_model_job *job, const jr_model_source *source)
+/* Job and picture geometry of an encoder */
+void encoder_geometry(encoder *enc, const jr_model_job *job)
 {
-    memset(enc, 0, sizeof(*enc));
     enc->job = *job;
     enc->bit_depth = job->p010 ? 10 : 8;
     enc->width8 = (job->width + 7) & ~7;
@@ -551,6 +551,12 @@ static void encoder_init(encoder *enc, const jr_model_job *job, const jr_model_s
     enc->ctb_columns = (job->width + 63) >> 6;
     enc->ctb_rows = (job->height + 63) >> 6;
     enc->ctb_count = enc->ctb_columns * enc->ctb_rows;
+}
+
+static void encoder_init(encoder *enc, const jr_model_job *job, const jr_model_source *source)
+{
+    memset(enc, 0, sizeof(*enc));
+    encoder_geometry(enc, job);
 
     int padded_width = enc->ctb_columns * CTB_SIZE, padded_height = enc->ctb_rows * CTB_SIZE;
     for (int c = 0; c < 3; c++) {

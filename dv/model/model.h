@@ -497,6 +497,9 @@ void allowance_ctu_end(encoder *enc, const byte_buffer *slice_header, int last,
 void allowance_record(encoder *enc);
 int64_t allowance_segment_bound(const encoder *enc);
 
+/* Job and picture geometry of an encoder */
+void encoder_geometry(encoder *enc, const jr_model_job *job);
+
 /* Slice segments */
 void write_slice_header(const encoder *enc, bit_writer *bits, int address, int dependent);
 int64_t segment_bytes(const encoder *enc, const bit_writer *slice);

@@ -16,13 +16,7 @@ void unit_filter_start(unit_filter *filter, const jr_model_job *job)
     encoder *enc = &filter->enc;
 
     memset(filter, 0, sizeof(*filter));
-    enc->job = *job;
-    enc->bit_depth = job->p010 ? 10 : 8;
-    enc->width8 = (job->width + 7) & ~7;
-    enc->height8 = (job->height + 7) & ~7;
-    enc->ctb_columns = (job->width + 63) >> 6;
-    enc->ctb_rows = (job->height + 63) >> 6;
-    enc->ctb_count = enc->ctb_columns * enc->ctb_rows;
+    encoder_geometry(enc, job);
     enc->blocks_per_row = enc->ctb_columns * CTB_SIZE / 4;
 
     int width = enc->ctb_columns * CTB_SIZE, height = enc->ctb_rows * CTB_SIZE;
