@@ -89,7 +89,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - ``make elab`` still warns of reads that can pass the end of an array in jr_ram_sp, jr_ram_1r1w, jr_fifo, jr_rmd_lane_dir, jr_rmd_lane_ang, jr_rmd_decide, jr_ctx_init, jr_rdo (the depth line), jr_rdo_count, and the loop filter's jr_lf_sao_dec, jr_lf_sao_stat, jr_lf_sao_walk, jr_lf_out and jr_lf_wb.
    * - Line and branch coverage
      - target missed
-     - ``make coverage`` counts lines and branches in the unit tests only, because counting them in the top-level build takes that build about four times as long. The figure and the cover points never hit are in the README. ``coverage`` stands in ``dv/known_failures.txt``.
+     - ``make coverage`` counts lines and branches in the unit tests only, because counting them in the top-level build takes that build about four times as long. It measures 98.6% of lines and 97.6% of branches there, but three of the 27 cover points are never hit: a CTU coded minimally (nothing marks one yet), a 16-beat read burst, and a transform-skip TU. ``coverage`` stands in ``dv/known_failures.txt``.
    * - Unit testbenches with their own C references
      - rule broken
      - The unit testbenches of jr_pred, jr_recon and jr_rdo still take their expected values from C reimplementations of their own. jr_xfm, jr_rc, jr_rdo_plan, jr_rmd, jr_lf and jr_cabac use the model.
@@ -112,8 +112,11 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - weakness
      - jr_rdo_issue and jr_cabac_walk are about 800 lines each, past the 600-line guideline, and the scorer's forwarding of left and above neighbours can no longer be reached now that a PU issues only after its neighbours are decided. The edge capture of jr_recon_sd holds three PUs in flight, and its area has not been measured.
    * - Top-level tests in the other shipped builds
-     - not tested
-     - The builds other than the default run the 64x64 testsrc2 frame with the full decision, with and without SAO, the APB test and the 8-bit SAO offsets. Mandelbrot, noise, the 416x240 picture and the job, abort, interrupt and unit-enable tests run only in the default build. ``test-top-jobs`` and the others check that staged unit-enable changes reach neither the running frame nor queued jobs.
+     - partly tested
+     - Each build other than the default now runs testsrc2, mandelbrot and noise pictures from 64x64 to 416x240 in its own format with the full decision and SAO, the job-queue and abort tests, and a limits test, and every picture, job and abort test passes. The interrupt, unit-enable and reset tests still run only in the default build.
+   * - ``test-top-limits-b8w1920c2``, ``-b10w1920c4`` and ``-b8w4096c3``
+     - failing tests, listed in ``dv/known_failures.txt``
+     - A frame of MAX_PIC_WIDTH by 16 samples (the stripes picture, full decision, SAO on) decodes to the block's reconstruction and equals the model, but the block writes reconstruction bytes outside the picture: the guard bytes right of the rows or below the last row are changed, in luma or chroma, in every build. Jobs wider than the build's limit and P010 in an 8-bit build are refused as specified. Which writes land outside has not been traced.
    * - Rough MPM lists of PUs outside the picture
      - weakness
      - The model treats the left and above PUs of the same CTU as available for a PU that starts outside the picture, and the RTL does not. Those candidates are never used, so the rough-decision unit test compares candidates only for PUs that start inside the picture.

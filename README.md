@@ -79,6 +79,6 @@ Each figure was measured by the make target named beside it. The targets are the
 | Power at the slow corner, from the unit timings scaled by the clock-enable shares | 1,204 mW (927 mW of it macros, an upper bound), with the clock enables of the earlier design | none stated | `make power` |
 | Formal proofs (scoreboard, slot FIFO order, coder range) | 3 of 3 proved, unbounded | all | `make formal` |
 | Planted faults caught | 26 of 30 killed, 2 proved equivalent, 2 survivors (faults 3 and 27, each with its reason in `dv/mutants/survivors.txt`) | 30, at most two waived, each with a reason | `make mutants` |
-| Line and branch coverage of the RTL, unit tests | figure printed by `make coverage`, below the target | 90% (missed) | `make coverage` after `make test` |
+| Line and branch coverage of the RTL in the unit tests, and the test plan's cover points in the top-level tests | lines 98.6%, branches 97.6%, 24 of 27 cover points hit | 90% and every cover point (missed) | `make coverage` after `make test` |
 
 Not measured yet: line and branch coverage of the top-level tests, and layout. The power figure has no clock tree, and the macro libraries charge every clock edge whether or not a macro is selected. The synthesis figures were taken before the decision pass's PU picker was split out of its issue side and before the reconstruction unit's idle fix. The misses and their reasons are in [doc/known_issues.rst](doc/known_issues.rst).
