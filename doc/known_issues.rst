@@ -29,7 +29,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The architecture names a reciprocal table for the ratios. jr_rc takes every ratio as a difference of log2 values from a table instead, which also needs no divider (algorithm document, Rate control).
    * - Stage-2 cycles with the full decision
      - target missed
-     - The four levels issue interleaved in dependency order, and a decided CTU took 11,810 to 13,872 stage-2 cycles against 6,400 (``make test-top-decision-64`` and the directed tests). In the decision-pass unit testbench, whose datapath stand-in has TU latencies of 14, 26, 66 and 226 cycles, decided CTUs take 9,813 to 14,188 cycles, and about 8,000 of them are idle: in about 5,900 no PU is ready although fewer than three are in flight, in about 1,650 the three PUs in flight fill the window, and in about 480 the window holds back a ready PU (``stage2 use`` lines, ``make test-unit-rdo`` with ``+verbose``). PUs retire in issue order, so a 4x4 PU issued behind a 32x32 PU and its 64x64 union is marked decided only when that PU retires. The reconstruction pass of a quadrant already starts as soon as the quadrant is decided and takes the datapath at every TU boundary, but in an all-4x4 CTU 224 of the 255 z-order links read the TU before them, so at 23 cycles a link quadrant 3 leaves a tail of about 1,318 cycles, where 700 to 1,100 needs a link of 13 to 16 cycles.
+     - The four levels issue interleaved in dependency order, and a full decided CTU takes 11,820 to 13,882 stage-2 cycles against 6,400 (``make test-top-decision-64`` and the directed tests). In the decision-pass unit testbench, whose datapath stand-in has TU latencies of 14, 26, 66 and 226 cycles, decided CTUs take 9,813 to 14,188 cycles, and about 8,000 of them are idle: in about 5,900 no PU is ready although fewer than three are in flight, in about 1,650 the three PUs in flight fill the window, and in about 480 the window holds back a ready PU (``stage2 use`` lines, ``make test-unit-rdo`` with ``+verbose``). PUs retire in issue order, so a 4x4 PU issued behind a 32x32 PU and its 64x64 union is marked decided only when that PU retires. The reconstruction pass of a quadrant already starts as soon as the quadrant is decided and takes the datapath at every TU boundary, but in an all-4x4 CTU 224 of the 255 z-order links read the TU before them, so at 23 cycles a link quadrant 3 leaves a tail of about 1,318 cycles, where 700 to 1,100 needs a link of 13 to 16 cycles.
    * - ``test-top-decision-all4x4``, ``-all4x4-c4``, ``-all8x8``, ``-all8x8-c4``, ``-all4x4-ts``, ``-all4x4-ts-c4``, ``-cutoff``, ``-seeds``, ``test-top-decision-budget`` and ``test-top-cycle-targets-decision``
      - failing tests, listed in ``dv/known_failures.txt``
      - They hold every CTU to 6,400 stage-2 cycles and fail on the miss above. Their comparisons with the model and the decoder pass. ``test-top-decision-budget`` runs at the default work budget, where no full CTU's plan fits, so it fails on the check that at least one CTU's stage-2 cycles were held to its plan.

@@ -66,7 +66,7 @@ Each figure was measured by the make target named beside it. The targets are the
 | Rough decision per CTU | 4,096 cycles initiation interval | 4,096 | `make test-unit-rmd` |
 | Prefetch per CTU at 100-cycle read latency | at most 1,334 (NV12) and 1,394 (P010) cycles | 1,600 | `make test-unit-fetch` |
 | Stage 2 per CTU, rough-only decision | 1,213 cycles for a 64x64 CU | 6,400 | `make test-top-frame-416x240` |
-| Stage 2 per CTU, full decision | 11,810 to 13,872 cycles | 6,400 (missed) | `make test-top-decision-64` and the directed decision tests |
+| Stage 2 per CTU, full decision | 12,675 cycles on the 64x64 test, 11,820 to 13,882 on full CTUs of the directed tests | 6,400 (missed) | `make test-top-decision-64` and the directed decision tests |
 | Coder per CTU | 7,932 cycles for 10,359 bins, 27,377 on noise at QP 0 | 6,400 (missed) | `make test-top-cycle-targets-rough`, `make test-top-frame-qp0` |
 | Stage 3 per CTU, loop filter start to the coder's last bin | 7,936 cycles for 10,359 bins, up to 7,554 in a 416x240 picture with SAO | 6,400 (missed) | `make test-top-frame-basic`, `make test-top-sao-frame-416x240` |
 | Loop filter per CTU, SAO included | 1,600 to 2,600 cycles, write-back stalls included | 3,500 | `make test` (test-top-* report files) |
