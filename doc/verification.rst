@@ -355,7 +355,7 @@ Not written yet
 Status
 ------
 
-The figures below come from the runs made while this landing was integrated. The merged design passed ``make lint``, ``make elab``, ``make formal`` and ``make mutants``, and a clean clone of it ran ``make test`` (107 passed, 31 known failures, and the three limits tests and one unit test then fixed or listed) and ``make coverage``. The full run is ``make ci``.
+The figures below come from the runs made while this landing was integrated. The merged design passed ``make lint``, ``make elab``, ``make formal`` and ``make mutants``, and a clean clone of it ran ``make test`` and ``make coverage``. That run gave 107 passes, 31 known failures and two other failures: the NAL unit test, which was then moved onto the model's coder and passes, and ``test-top-limits-b8w4096c3``, which was then listed with the other two limits tests. The full run is ``make ci``.
 
 Every stream of the top-level tests decodes in ffmpeg to the reconstruction the block wrote back. Outside the tests listed in ``dv/known_failures.txt``, every stream, reconstruction and per-CTU record also equals the model's.
 
