@@ -98,7 +98,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The SAO monitor skips first-pass descriptors but not their SAO sets, so it would pair them wrongly on a two-pass frame with SAO on.
    * - Planted faults that survive their unit tests
      - test weakness
-     - Faults 6 and 11 are now killed by a check of each rough-decision lane's own ports, and fault 17 by a bound on the chroma beats the fetch tile writer holds back. Faults 26 and 29 are proved equivalent with Yosys's equivalence passes, five cycles deep, rather than with eqy, whose partitioned runs on faults 27 and 29 did not finish; the proof of 29 takes about 17 of its 30 minutes, so both are also listed as survivors in case a proof runs out of time. Fault 3 is reachable: at 416x56 the chroma walk of every CTU ends on a skipped 8x8 CU outside the picture, and ``test-top-decision-edge`` codes that case, but it has not been run with the fault applied. Fault 27 is undecided: the equivalence passes proved about 3,200 of 17,587 points in 30 minutes. The list with reasons is ``dv/mutants/survivors.txt``.
+     - Faults 6 and 11 are now killed by a check of each rough-decision lane's own ports, and fault 17 by a bound on the chroma beats the fetch tile writer holds back. Faults 26 and 29 are proved equivalent with Yosys's equivalence passes, five cycles deep, rather than with eqy, whose partitioned runs on faults 27 and 29 did not finish; the proof of 29 takes about 17 of its 30 minutes, so both are also listed as survivors in case a proof runs out of time. Fault 3 is reachable: at 416x56 the chroma walk of every CTU ends on a skipped 8x8 CU outside the picture, and ``test-top-decision-edge`` codes that case, but with the fault applied in a copy it still passes its 38 checks, so the fault survives it too and whether it can change an output is not known. Fault 27 is undecided: the equivalence passes proved about 3,200 of 17,587 points in 30 minutes. The list with reasons is ``dv/mutants/survivors.txt``.
    * - Rough-decision interval at the top level
      - not held
      - The rough decision's 4,096-cycle interval is reported per CTU, but stage 2 and the coder are slower, so no CTU runs back to back and the interval is held only in ``make test-unit-rmd``.
