@@ -552,7 +552,7 @@ int allowance_block(encoder *enc, transform_block *block, int mode, int x_curren
 }
 
 /* Bytes of an RBSP after emulation prevention, the header's zeros carried into the data */
-static size_t escaped_size(const byte_buffer *header, const uint8_t *data, size_t size)
+size_t escaped_size(const byte_buffer *header, const uint8_t *data, size_t size)
 {
     size_t total = 0;
     int zeros = 0;

@@ -497,6 +497,9 @@ void allowance_ctu_end(encoder *enc, const byte_buffer *slice_header, int last,
 void allowance_record(encoder *enc);
 int64_t allowance_segment_bound(const encoder *enc);
 
+/* Size after emulation prevention of a slice header followed by slice data */
+size_t escaped_size(const byte_buffer *header, const uint8_t *data, size_t size);
+
 /* Job and picture geometry of an encoder */
 void encoder_geometry(encoder *enc, const jr_model_job *job);
 

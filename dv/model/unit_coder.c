@@ -199,22 +199,6 @@ void unit_coder_flush(cabac_coder *coder, byte_buffer *out)
     buffer_free(&bits.bytes);
 }
 
-static size_t escaped_size(const uint8_t *data, size_t size)
-{
-    size_t total = 0;
-    int zeros = 0;
-
-    for (size_t i = 0; i < size; i++) {
-        if (zeros >= 2 && data[i] <= 3) {
-            total++;
-            zeros = 0;
-        }
-        total++;
-        zeros = data[i] == 0 ? zeros + 1 : 0;
-    }
-    return total;
-}
-
 static void start_segment(unit_coder *coder, int address, int dependent)
 {
     encoder *enc = &coder->enc;
@@ -245,7 +229,8 @@ static void end_segment(unit_coder *coder)
         push_token(coder, UNIT_TOKEN_BYTE, rbsp.data[i], 0, 0);
     push_token(coder, UNIT_TOKEN_SEGMENT_END, 0, 0, 0);
 
-    int bytes = 2 + (int)escaped_size(rbsp.data, rbsp.size);
+    const byte_buffer no_header = {0};
+    int bytes = 2 + (int)escaped_size(&no_header, rbsp.data, rbsp.size);
     int oversize = enc->job.slice_bytes && bytes > enc->job.slice_bytes;
     enc->oversize_segment |= oversize;
     buffer_printf(&enc->segment_report, "segment %d address %d ctus %d bytes %d %s%s\n",
