@@ -123,6 +123,9 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - Valid chain of the rough-decision lanes
      - weakness
      - Each lane's SATD valid chain drives nothing, so a stray valid after reset or abort never reaches an output. The unit test watches the lanes' own ports to catch it. An assertion tying each lane's prediction valid to its token, or the removal of the chain, is not done.
+   * - Run time of ``make ci``
+     - target missed
+     - A clean clone's ``make test`` took 49 minutes on the eight-core machine, most of it in the four top-level testbench builds, and ``make mutants`` 10 minutes, so the whole check takes over an hour against the half-hour aim.
    * - RING_SPACE after a write to RING_THRESH alone
      - specification gap
      - The register document does not say whether a write to RING_THRESH alone can raise RING_SPACE, so no test covers it.
