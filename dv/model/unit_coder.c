@@ -161,12 +161,10 @@ static int64_t sao_charge(const encoder *enc)
     return 6 * regular + luma * (4 * limit + 10) + chroma * (8 * limit + 19);
 }
 
-/* Final bound of the CTU: its coding tree at the adapted states, the SAO charge, the
-   terminating bin and, under a byte limit, a segment header. The SAO bins are charged by
-   the worst case, so their share of the bound sink is taken out. */
-int64_t unit_coder_bound(unit_coder *coder)
+/* Bound passes over a copy of the adapted states: the whole CTU, then its SAO syntax alone.
+   Gives the CTU's bound without the SAO bins, in 1/256 bit, and the cycles of both passes. */
+static void bound_passes(encoder *enc, uint64_t *tree_q8, int *all_cycles, int *sao_cycles)
 {
-    encoder *enc = &coder->enc;
     uint8_t contexts[NUM_CTX];
     bin_sink sink = {0};
 
@@ -174,14 +172,28 @@ int64_t unit_coder_bound(unit_coder *coder)
     sink.contexts = contexts;
     sink.bound = 1;
     code_ctu(enc, &sink);
-    uint64_t tree_q8 = sink.bound_q8;
+    *tree_q8 = sink.bound_q8;
+    *all_cycles = sink.cycles;
 
     memset(&sink, 0, sizeof(sink));
     memcpy(contexts, enc->contexts, NUM_CTX);
     sink.contexts = contexts;
     sink.bound = 1;
     code_sao(enc, &sink);
-    tree_q8 -= sink.bound_q8;
+    *tree_q8 -= sink.bound_q8;
+    *sao_cycles = sink.cycles;
+}
+
+/* Final bound of the CTU: its coding tree at the adapted states, the SAO charge, the
+   terminating bin and, under a byte limit, a segment header. The SAO bins are charged by
+   the worst case, so their share of the bound sink is taken out. */
+int64_t unit_coder_bound(unit_coder *coder)
+{
+    encoder *enc = &coder->enc;
+    uint64_t tree_q8;
+    int all_cycles, sao_cycles;
+
+    bound_passes(enc, &tree_q8, &all_cycles, &sao_cycles);
 
     int64_t bits = (int64_t)((tree_q8 + 255) >> 8) + sao_charge(enc) + TERMINATE_BITS;
     if (enc->job.slice_bytes)
@@ -291,18 +303,10 @@ void unit_coder_ctu(unit_coder *coder, int64_t bound)
     }
 
     /* Cycles by the cost table, from a copy of the states */
-    uint8_t contexts[NUM_CTX];
-    memcpy(contexts, enc->contexts, NUM_CTX);
-    sink.contexts = contexts;
-    sink.bound = 1;
-    code_ctu(enc, &sink);
-    int all = sink.cycles;
-    memset(&sink, 0, sizeof(sink));
-    memcpy(contexts, enc->contexts, NUM_CTX);
-    sink.contexts = contexts;
-    sink.bound = 1;
-    code_sao(enc, &sink);
-    result->tree_cycles = CTU_START_CYCLES + all - sink.cycles + 1 +
+    uint64_t tree_q8;
+    int all, sao_cycles;
+    bound_passes(enc, &tree_q8, &all, &sao_cycles);
+    result->tree_cycles = CTU_START_CYCLES + all - sao_cycles + 1 +
                           (enc->slice_start[address] == address ? SLICE_START_CYCLES : 0) +
                           (last ? (address + 1 == enc->ctb_count ? 2 : 1) : 0);
     result->cycles += CTU_START_CYCLES + all + 1;
