@@ -3,7 +3,8 @@
 // the decision pass, jr_recon otherwise), works out availability and
 // substitution, filters them and leaves a TU context that the block engine
 // reads for every block of the TU. Every block leaves PRED_LAT cycles after its
-// command with its source block, read from the source store on the way.
+// command (PRED_LAT_SHORT for a 4x4 TU after an idle cycle) with its source
+// block, read from the source store on the way.
 module jr_pred
   import jr_pkg::*;
   import jr_pred_pkg::*;
@@ -48,6 +49,7 @@ module jr_pred
 );
 
   localparam int LAST = PRED_LAT - 1;
+  localparam int SKIP_STAGE = 5;
   localparam int COORD_W = 16;
 
   typedef logic signed [COORD_W-1:0] coord_t;
@@ -56,6 +58,11 @@ module jr_pred
   logic [LAST:1] valid_r;
   jr_blk_cmd_t cmd_r[LAST:1];
   logic [LAST:1] first_r;
+  logic [SKIP_STAGE-1:1] short_r;
+  logic short_in;
+  logic short_jump;
+  logic [LAST:1] valid_nxt;
+  logic [LAST:1] first_nxt;
   logic [15:0][BIT_DEPTH-1:0] src_r[LAST:2];
   logic [3:0] bx0;
   logic [3:0] by0;
@@ -241,17 +248,34 @@ module jr_pred
     avail1[REF_UNITS] = sample_avail(x0 - 1, y0 - 1, cur, level_log2);
   end
 
-  // Command pipeline
+  // Command pipeline. A 4x4 TU with no command in the cycle before it skips
+  // stage 5, since none of its references are filtered. The gap keeps it
+  // clear of the block ahead in the engine and of that TU's context.
+  assign short_in   = i_cmd_valid && (i_cmd.log2_size == 3'd2) && !valid_r[1];
+  assign short_jump = valid_r[SKIP_STAGE-1] && short_r[SKIP_STAGE-1];
+
+  always_comb begin
+    valid_nxt = {valid_r[LAST-1:1], i_cmd_valid};
+    first_nxt = {first_r[LAST-1:1], i_cmd_valid && (i_cmd.blk == '0)};
+    valid_nxt[SKIP_STAGE] = valid_r[SKIP_STAGE-1] && !short_jump;
+    first_nxt[SKIP_STAGE] = first_r[SKIP_STAGE-1] && !short_jump;
+    valid_nxt[SKIP_STAGE+1] = valid_r[SKIP_STAGE] || short_jump;
+    first_nxt[SKIP_STAGE+1] = first_r[SKIP_STAGE] || short_jump;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
       first_r <= '0;
+      short_r <= '0;
     end else if (i_abort) begin
       valid_r <= '0;
       first_r <= '0;
+      short_r <= '0;
     end else begin
-      valid_r <= {valid_r[LAST-1:1], i_cmd_valid};
-      first_r <= {first_r[LAST-1:1], i_cmd_valid && (i_cmd.blk == '0)};
+      valid_r <= valid_nxt;
+      first_r <= first_nxt;
+      short_r <= {short_r[SKIP_STAGE-2:1], short_in};
     end
   end
 
@@ -264,6 +288,9 @@ module jr_pred
         cmd_r[s] <= cmd_r[s-1];
       end
     end
+    if (short_jump) begin
+      cmd_r[SKIP_STAGE+1] <= cmd_r[SKIP_STAGE-1];
+    end
     if (valid_r[1]) begin
       src_r[2] <= src1;
     end
@@ -271,6 +298,9 @@ module jr_pred
       if (valid_r[s-1]) begin
         src_r[s] <= src_r[s-1];
       end
+    end
+    if (short_jump) begin
+      src_r[SKIP_STAGE+1] <= src_r[SKIP_STAGE-1];
     end
   end
 
@@ -364,6 +394,7 @@ module jr_pred
       .i_rst_n     (i_rst_n),
       .i_bd10      (bd10_r),
       .i_first     (first_r[5:3]),
+      .i_short     (short_r[4]),
       .i_cmd3      (cmd_r[3]),
       .i_cmd4      (cmd_r[4]),
       .i_cmd5      (cmd_r[5]),
@@ -469,6 +500,9 @@ module jr_pred
 
   a_no_block_after_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |=> !o_blk_valid);
+
+  a_short_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) short_jump |-> !valid_r[SKIP_STAGE]);
 
   a_tu_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,8 +1,10 @@
 // Stage-2 prediction and reconstruction constants
 package jr_pred_pkg;
 
-  // Command in to o_blk_valid out
+  // Command in to o_blk_valid out, and for a 4x4 TU that follows a cycle
+  // without a command
   localparam int PRED_LAT = 9;
+  localparam int PRED_LAT_SHORT = 8;
 
   // Neighbour read request to data, jr_pred to jr_recon and back
   localparam int NB_LAT = 2;

@@ -12,6 +12,7 @@ module jr_pred_ref
     input logic              i_rst_n,
     input logic              i_bd10,
     input logic        [5:3] i_first,
+    input logic              i_short,
     input jr_blk_cmd_t       i_cmd3,
     input jr_blk_cmd_t       i_cmd4,
     input jr_blk_cmd_t       i_cmd5,
@@ -38,6 +39,7 @@ module jr_pred_ref
   localparam int SUM_W = BIT_DEPTH + 8;
   localparam int DC_GROUPS = 8;
   localparam int GROUP_W = BIT_DEPTH + 3;
+  localparam int SHORT_PROJ = 4;
 
   typedef logic [BIT_DEPTH-1:0] sample_t;
 
@@ -64,6 +66,8 @@ module jr_pred_ref
 
   logic [PROJ_LEN-1:0][BIT_DEPTH-1:0] proj5;
   logic [BIT_DEPTH-1:0] dc5;
+  logic [PROJ_LEN-1:0][BIT_DEPTH-1:0] proj4;
+  logic [BIT_DEPTH-1:0] dc4;
 
   // Stage 3: pick source or reconstruction, then substitute
   always_comb begin
@@ -209,16 +213,35 @@ module jr_pred_ref
     end
   end
 
+  function automatic logic [PROJ_LEN-1:0][BIT_DEPTH-1:0] project(
+      input logic [MODE_W-1:0] mode, input logic [REF_SIDE-1:0][BIT_DEPTH-1:0] top,
+      input logic [REF_SIDE-1:0][BIT_DEPTH-1:0] left);
+    logic [PROJ_LEN-1:0][BIT_DEPTH-1:0] proj;
+    logic [5:0] index;
+    for (int k = 1; k <= PROJ_LEN; k++) begin
+      index = proj_side_index(mode, k);
+      proj[k-1] = (mode >= 6'd18) ? left[index] : top[index];
+    end
+    return proj;
+  endfunction
+
+  // Stage 4 of a short 4x4 TU: its context straight from the unfiltered
+  // references, with the DC of group 0 alone. A 4x4 block reads at most the
+  // first three projected samples, so only four are formed here.
+  always_comb begin
+    logic [PROJ_LEN-1:0][BIT_DEPTH-1:0] proj;
+    proj  = project(i_cmd4.mode, top4_r, left4_r);
+    proj4 = '0;
+    for (int k = 0; k < SHORT_PROJ; k++) begin
+      proj4[k] = proj[k];
+    end
+    dc4 = sample_t'((SUM_W'(dc_part4[0]) + SUM_W'(4)) >> 3);
+  end
+
   // Stage 5: projected main reference and DC value
   always_comb begin
-    logic vertical;
-    logic [5:0] index;
     logic [SUM_W-1:0] dc_sum;
-    vertical = (i_cmd5.mode >= 6'd18);
-    for (int k = 1; k <= PROJ_LEN; k++) begin
-      index = proj_side_index(i_cmd5.mode, k);
-      proj5[k-1] = vertical ? left5_r[index] : top5_r[index];
-    end
+    proj5  = project(i_cmd5.mode, top5_r, left5_r);
     dc_sum = SUM_W'(1) << i_cmd5.log2_size;
     for (int g = 0; g < DC_GROUPS; g++) begin
       dc_sum = dc_sum + SUM_W'(dc_part5_r[g]);
@@ -234,6 +257,13 @@ module jr_pred_ref
       o_ctx_proj <= proj5;
       o_ctx_dc <= dc5;
       o_ctx_bd10 <= i_bd10;
+    end else if (i_first[4] && i_short) begin
+      o_ctx_top <= top4_r;
+      o_ctx_left <= left4_r;
+      o_ctx_corner <= corner4_r;
+      o_ctx_proj <= proj4;
+      o_ctx_dc <= dc4;
+      o_ctx_bd10 <= i_bd10;
     end
   end
 
@@ -243,6 +273,9 @@ module jr_pred_ref
 `ifndef SYNTHESIS
   a_first_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_first[4] |-> i_cmd4.blk == '0);
+  a_short_4x4 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_first[4] && i_short |-> i_cmd4.log2_size == 3'd2 && !i_first[5]);
 `endif
 
 endmodule

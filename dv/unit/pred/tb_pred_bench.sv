@@ -55,7 +55,11 @@ module tb_pred_bench #(
     logic [15:0][BIT_DEPTH-1:0] pred;
     logic [15:0][BIT_DEPTH-1:0] src;
     longint cycle;
+    int latency;
   } expect_t;
+
+  longint last_cmd_cycle = -2;
+  int short_blocks = 0;
 
   logic rst_n;
   jr_cfg_t cfg;
@@ -192,7 +196,7 @@ module tb_pred_bench #(
       end else begin
         e = expected.pop_front();
         if (blk_cmd !== e.cmd || blk_pred !== e.pred || blk_src !== e.src ||
-            cycle != e.cycle + PRED_LAT) begin
+            cycle != e.cycle + e.latency) begin
           failed++;
           if (failed < 10) begin
             $display(
@@ -260,6 +264,9 @@ module tb_pred_bench #(
       cmd_valid = 1'b1;
       cmd = e.cmd;
       e.cycle = cycle;
+      e.latency = (log2n == 2 && last_cmd_cycle != cycle - 1) ? PRED_LAT_SHORT : PRED_LAT;
+      short_blocks += int'(e.latency == PRED_LAT_SHORT);
+      last_cmd_cycle = cycle;
       expected.push_back(e);
       @(negedge clk);
     end
@@ -480,6 +487,10 @@ module tb_pred_bench #(
           end
         end
       end
+    end
+    if (short_blocks == 0) begin
+      $display("bench %0d: no 4x4 TU took the short path", BENCH);
+      failed++;
     end
     done = 1'b1;
   end
