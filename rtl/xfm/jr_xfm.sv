@@ -48,9 +48,7 @@ module jr_xfm
   logic                                sdh_idle;
 
   logic                                fast_in;
-  logic                                fast_in_r;
-  jr_blk_cmd_t                         fast_cmd_r;
-  logic signed [15:0][      RES_W-1:0] fast_res_r;
+  logic signed [15:0][      RES_W-1:0] fast_res;
   logic signed [15:0][      RES_W-1:0] res_nxt;
   logic                                fast_valid;
   jr_blk_cmd_t                         fast_cmd;
@@ -62,30 +60,17 @@ module jr_xfm
   jr_qstep_t                           fast_step_r;
 
   // Residual. A 4x4 TU that will find both passes empty takes the direct
-  // path, which has its own register so that each path's multipliers only
-  // see their own blocks. Nothing is ahead of it there, and any TU behind it
-  // reaches the quantizer later. The row pass registers the residual itself.
+  // path. Nothing is ahead of it there, and any TU behind it reaches the
+  // quantizer later. Both passes register the residual themselves, and the
+  // direct path sees it only for its own blocks so that its multipliers stay
+  // still otherwise.
   assign fast_in = i_blk_valid && i_blk_cmd.log2_size == 3'd2 && row_idle && col_idle;
   assign row_in_valid = i_blk_valid && !fast_in;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fast_in_r <= 1'b0;
-    end else begin
-      fast_in_r <= fast_in;
-    end
-  end
-
   always_comb begin
     for (int e = 0; e < 16; e++) begin
-      res_nxt[e] = RES_W'({1'b0, i_blk_src[e]}) - RES_W'({1'b0, i_blk_pred[e]});
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (fast_in) begin
-      fast_cmd_r <= i_blk_cmd;
-      fast_res_r <= res_nxt;
+      res_nxt[e]  = RES_W'({1'b0, i_blk_src[e]}) - RES_W'({1'b0, i_blk_pred[e]});
+      fast_res[e] = fast_in ? res_nxt[e] : '0;
     end
   end
 
@@ -140,9 +125,9 @@ module jr_xfm
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_cfg  (i_cfg),
-      .i_valid(fast_in_r),
-      .i_cmd  (fast_cmd_r),
-      .i_data (fast_res_r),
+      .i_valid(fast_in),
+      .i_cmd  (i_blk_cmd),
+      .i_data (fast_res),
       .o_valid(fast_valid),
       .o_cmd  (fast_cmd),
       .o_data (fast_data),
@@ -153,7 +138,7 @@ module jr_xfm
   always_comb begin
     logic [3:0] bd;
     bd = bit_depth(i_cfg.fmt_p010, BIT_DEPTH);
-    fast_step = quant_step(qp_prime(fast_cmd_r.qp, fast_cmd_r.comp, i_cfg.cb_qp_offset,
+    fast_step = quant_step(qp_prime(i_blk_cmd.qp, i_blk_cmd.comp, i_cfg.cb_qp_offset,
                                     i_cfg.cr_qp_offset, bd), 3'd2, bd);
   end
 
@@ -161,12 +146,12 @@ module jr_xfm
     if (!i_rst_n) begin
       fast_mid_r <= 1'b0;
     end else begin
-      fast_mid_r <= fast_in_r;
+      fast_mid_r <= fast_in;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (fast_in_r) begin
+    if (fast_in) begin
       fast_step_mid_r <= fast_step;
     end
     if (fast_mid_r) begin
@@ -211,7 +196,7 @@ module jr_xfm
       .o_idle (sdh_idle)
   );
 
-  assign o_idle = !fast_in_r && row_idle && col_idle && fast_idle && quant_idle && sdh_idle;
+  assign o_idle = row_idle && col_idle && fast_idle && quant_idle && sdh_idle;
 
 `ifndef SYNTHESIS
   logic       blk_valid_r;

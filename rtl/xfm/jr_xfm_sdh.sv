@@ -113,6 +113,7 @@ module jr_xfm_sdh
   logic         [    AW-1:0]                rd_addr;
   logic                                     rd_last_cg;
   logic                                     rd_bypass;
+  logic                                     skip;
   logic         [WORD_W-1:0]                rd_word;
 
   logic                                     rd_valid_r;
@@ -122,6 +123,7 @@ module jr_xfm_sdh
   jr_sdh_word_t                             rd_data;
 
   logic         [      15:0][   COEF_W-1:0] lvl_nxt;
+  logic         [      15:0][   COEF_W-1:0] skip_lvl;
   logic                                     out_valid_r;
   jr_blk_cmd_t                              out_cmd_r;
   logic         [      15:0][   COEF_W-1:0] out_lvl_r;
@@ -336,6 +338,10 @@ module jr_xfm_sdh
     rd_bypass = cost_valid_r && rd_addr == wr_ptr_r;
   end
 
+  // A lone 4x4 TU taken from the write port while the read stage is empty
+  // skips that stage, so its search and its change share one cycle
+  assign skip = immediate && rd_bypass && head_len == 7'd1 && !rd_valid_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r     <= 1'b0;
@@ -373,7 +379,7 @@ module jr_xfm_sdh
     if (!i_rst_n) begin
       rd_valid_r <= 1'b0;
     end else begin
-      rd_valid_r <= rd_en;
+      rd_valid_r <= rd_en && !skip;
     end
   end
 
@@ -390,38 +396,56 @@ module jr_xfm_sdh
   assign rd_data = rd_bypass_r ? bypass_word_r : jr_sdh_word_t'(rd_word);
 
   // Apply the change, away from the clip limit
-  always_comb begin
-    logic [XFM_MAG_W-1:0] mag;
-    logic                 at_limit;
-    logic [          3:0] pos;
-    logic                 up;
-    pos = rd_last_cg_r ? rd_data.last_pos : rd_data.full_pos;
-    up  = rd_last_cg_r ? rd_data.last_up : rd_data.full_up;
+  function automatic logic [15:0][COEF_W-1:0] hidden_levels(
+      input logic [15:0] sign, input logic [15:0][XFM_MAG_W-1:0] magnitude, input logic hide,
+      input logic [3:0] pos, input logic up);
+    logic [         15:0][COEF_W-1:0] lvl;
+    logic [XFM_MAG_W-1:0]             mag;
+    logic                             at_limit;
     for (int e = 0; e < 16; e++) begin
-      mag      = rd_data.mag[e];
+      mag      = magnitude[e];
       at_limit = 1'b0;
-      if (rd_data.hide && 4'(e) == pos) begin
-        at_limit = rd_data.sign[e] ? (mag == 16'd32768) : (mag == 16'd32767);
+      if (hide && 4'(e) == pos) begin
+        at_limit = sign[e] ? (mag == 16'd32768) : (mag == 16'd32767);
         if (up && !at_limit) begin
           mag = mag + 16'd1;
         end else begin
           mag = mag - 16'd1;
         end
       end
-      lvl_nxt[e] = rd_data.sign[e] ? COEF_W'(-mag) : COEF_W'(mag);
+      lvl[e] = sign[e] ? COEF_W'(-mag) : COEF_W'(mag);
     end
-  end
+    return lvl;
+  endfunction
+
+  assign lvl_nxt = hidden_levels(
+      rd_data.sign,
+      rd_data.mag,
+      rd_data.hide,
+      rd_last_cg_r ? rd_data.last_pos : rd_data.full_pos,
+      rd_last_cg_r ? rd_data.last_up : rd_data.full_up
+  );
+  assign skip_lvl = hidden_levels(
+      wr_word.sign,
+      wr_word.mag,
+      wr_word.hide,
+      rd_last_cg ? wr_word.last_pos : wr_word.full_pos,
+      rd_last_cg ? wr_word.last_up : wr_word.full_up
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
     end else begin
-      out_valid_r <= rd_valid_r;
+      out_valid_r <= rd_valid_r || skip;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (rd_valid_r) begin
+    if (skip) begin
+      out_cmd_r <= wr_word.cmd;
+      out_lvl_r <= skip_lvl;
+    end else if (rd_valid_r) begin
       out_cmd_r <= rd_data.cmd;
       out_lvl_r <= lvl_nxt;
     end
@@ -456,6 +480,8 @@ module jr_xfm_sdh
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r <= (AW + 1)'(DEPTH));
   a_info_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) info_count_r <= (AW + 1)'(DEPTH));
+  a_skip_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skip |-> !rd_valid_r);
   a_one_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(push_early && push_late));
   // A group must be written before it is read, or be read from the write port

@@ -120,11 +120,13 @@ module tb_xfm;
   int fast_itx = 0;
   int slow4_xfm = 0;
   int slow4_itx = 0;
+  int sdh_skips = 0;
   always @(posedge clk) begin
-    if (rst_n && u_xfm.fast_in_r) fast_xfm++;
+    if (rst_n && u_xfm.fast_in) fast_xfm++;
     if (rst_n && u_xfm.row_in_valid && u_xfm.i_blk_cmd.log2_size == 3'd2) slow4_xfm++;
     if (rst_n && u_itx.fast_in_r) fast_itx++;
     if (rst_n && u_itx.scale_valid_r && u_itx.scale_cmd_r.log2_size == 3'd2) slow4_itx++;
+    if (rst_n && u_xfm.u_sdh.skip) sdh_skips++;
   end
   tu_t itx_queue[$];
 
@@ -655,6 +657,10 @@ module tb_xfm;
         fast_xfm, slow4_xfm, fast_itx, slow4_itx);
     if (fast_xfm == 0 || slow4_xfm == 0 || fast_itx == 0 || slow4_itx == 0) begin
       fail("a 4x4 route was never taken");
+    end
+    $display("sign hiding read stage skipped by %0d 4x4 TUs", sdh_skips);
+    if (sdh_skips == 0) begin
+      fail("no 4x4 TU skipped the sign hiding read stage");
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
