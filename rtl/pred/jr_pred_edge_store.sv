@@ -7,7 +7,8 @@ module jr_pred_edge_store
   import jr_pkg::*;
   import jr_pred_pkg::*;
 #(
-    parameter int BIT_DEPTH = 10
+    parameter int BIT_DEPTH = 10,
+    parameter bit FORWARD   = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -42,6 +43,8 @@ module jr_pred_edge_store
   logic [1:0] rd_comp_r;
   logic [3:0] rd_bx_r;
   logic [3:0] rd_by_r;
+  logic [NB_BANKS-1:0][3:0][BIT_DEPTH-1:0] row_data;
+  logic [NB_BANKS-1:0][3:0][BIT_DEPTH-1:0] col_data;
 
   // Write side
   always_comb begin
@@ -96,6 +99,73 @@ module jr_pred_edge_store
     end
   end
 
+  // Write forwarding. With FORWARD set, a read returns a block written in
+  // its own cycle or in the cycle after it, which the RAM would miss. This
+  // lets jr_recon report a block done before it is written.
+  if (FORWARD) begin : g_forward
+    logic [NB_ADDR_W-1:0] wr_row_addr;
+    logic [NB_ADDR_W-1:0] wr_col_addr;
+    logic [NB_ADDR_W-1:0] rd_row_addr_r;
+    logic [NB_ADDR_W-1:0] rd_col_addr_r;
+    logic row_held_r;
+    logic col_held_r;
+    logic [3:0] row_held_bank_r;
+    logic [3:0] col_held_bank_r;
+    logic [WORD_W-1:0] row_held_data_r;
+    logic [WORD_W-1:0] col_held_data_r;
+    logic row_now;
+    logic col_now;
+
+    assign wr_row_addr = nb_word(i_wr_comp, i_wr_by);
+    assign wr_col_addr = nb_word(i_wr_comp, i_wr_bx);
+
+    // Write in the cycle of the read
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        row_held_r <= 1'b0;
+        col_held_r <= 1'b0;
+      end else begin
+        row_held_r <= i_rd_en && wr_row_en && (wr_row_addr == rd_row_addr);
+        col_held_r <= i_rd_en && wr_col_en && (wr_col_addr == rd_col_addr);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_rd_en) begin
+        rd_row_addr_r   <= rd_row_addr;
+        rd_col_addr_r   <= rd_col_addr;
+        row_held_bank_r <= wr_row_bank;
+        col_held_bank_r <= wr_col_bank;
+        row_held_data_r <= wr_row_data;
+        col_held_data_r <= wr_col_data;
+      end
+    end
+
+    // Write in the cycle after the read, ahead of the held one
+    assign row_now = wr_row_en && (wr_row_addr == rd_row_addr_r);
+    assign col_now = wr_col_en && (wr_col_addr == rd_col_addr_r);
+
+    always_comb begin
+      for (int bank = 0; bank < NB_BANKS; bank++) begin
+        row_data[bank] = row_q[bank];
+        col_data[bank] = col_q[bank];
+        if (row_now && wr_row_bank == 4'(bank)) begin
+          row_data[bank] = wr_row_data;
+        end else if (row_held_r && row_held_bank_r == 4'(bank)) begin
+          row_data[bank] = row_held_data_r;
+        end
+        if (col_now && wr_col_bank == 4'(bank)) begin
+          col_data[bank] = wr_col_data;
+        end else if (col_held_r && col_held_bank_r == 4'(bank)) begin
+          col_data[bank] = col_held_data_r;
+        end
+      end
+    end
+  end else begin : g_direct
+    assign row_data = row_q;
+    assign col_data = col_q;
+  end
+
   // Only the last row and column of a block are kept
   logic unused_inner;
   assign unused_inner = ^{i_wr_blk[11:8], i_wr_blk[6:4], i_wr_blk[2:0]};
@@ -108,12 +178,12 @@ module jr_pred_edge_store
     base = (rd_comp_r == COMP_CR) ? 4'd8 : 4'd0;
     mask = (rd_comp_r == COMP_Y) ? 4'd15 : 4'd7;
     bank = base | ((rd_bx_r - 4'd1) & mask);
-    o_top[0] = row_q[bank][3];
+    o_top[0] = row_data[bank][3];
     for (int i = 0; i < REF_SIDE; i++) begin
       bank = base | ((rd_bx_r + 4'(i / 4)) & mask);
-      o_top[i+1] = row_q[bank][i%4];
+      o_top[i+1] = row_data[bank][i%4];
       bank = base | ((rd_by_r + 4'(i / 4)) & mask);
-      o_left[i] = col_q[bank][i%4];
+      o_left[i] = col_data[bank][i%4];
     end
   end
 

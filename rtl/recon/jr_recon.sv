@@ -6,6 +6,7 @@
 module jr_recon
   import jr_pkg::*;
   import jr_pred_pkg::*;
+  import jr_xfm_pkg::*;
 #(
     parameter int BIT_DEPTH = 10,
     parameter int MAX_PIC_WIDTH = 4096
@@ -110,7 +111,11 @@ module jr_recon
   logic itx_valid;
   jr_blk_cmd_t itx_cmd;
   logic signed [15:0][15:0] itx_resid;
+  logic itx_direct;
   logic itx_idle;
+  logic [ITX_DIRECT_LAT:1] direct_r;
+  logic done_early;
+  logic done_late;
 
   // Block queue
   logic queue_valid;
@@ -239,16 +244,17 @@ module jr_recon
   end
 
   jr_itx u_itx (
-      .i_clk  (i_clk),
-      .i_rst_n(work_rst_n),
-      .i_cfg  (i_cfg),
-      .i_valid(cg_in),
-      .i_cmd  (i_cg_cmd),
-      .i_lvl  (itx_lvl),
-      .o_valid(itx_valid),
-      .o_cmd  (itx_cmd),
-      .o_resid(itx_resid),
-      .o_idle (itx_idle)
+      .i_clk   (i_clk),
+      .i_rst_n (work_rst_n),
+      .i_cfg   (i_cfg),
+      .i_valid (cg_in),
+      .i_cmd   (i_cg_cmd),
+      .i_lvl   (itx_lvl),
+      .o_valid (itx_valid),
+      .o_cmd   (itx_cmd),
+      .o_resid (itx_resid),
+      .o_direct(itx_direct),
+      .o_idle  (itx_idle)
   );
 
   // Prediction waits here for its residual
@@ -321,8 +327,23 @@ module jr_recon
     endcase
   end
 
-  assign o_blk_done_valid = valid1_r && cmd1_r.recon && !drop_r;
-  assign o_blk_done_cmd = cmd1_r;
+  // Block done. A block on the direct path of jr_itx is reported with its
+  // levels, four cycles before its recon write, and any other block as its
+  // residual leaves jr_itx. The next TU's reference read comes at least three
+  // cycles after the report, and the edge store forwards writes that late.
+  always_ff @(posedge i_clk) begin
+    if (!work_rst_n) begin
+      direct_r <= '0;
+    end else begin
+      direct_r <= {direct_r[ITX_DIRECT_LAT-1:1], itx_direct};
+    end
+  end
+
+  assign done_early = itx_direct && i_cg_cmd.recon;
+  assign done_late = itx_valid && !direct_r[ITX_DIRECT_LAT] && head_cmd.recon;
+
+  assign o_blk_done_valid = (done_early || done_late) && !drop_r;
+  assign o_blk_done_cmd = done_early ? i_cg_cmd : head_cmd;
 
   // Slot 1 starts at word REC_WORDS
   assign buffer_wr_addr = (BUFFER_ADDR_W)'(word1) + (recon_slot_r ? BUFFER_ADDR_W'(REC_WORDS) : '0);
@@ -535,12 +556,15 @@ module jr_recon
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     tu_start_cg |-> !keep_empty || i_keep_valid);
 
+  a_one_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(done_early && done_late));
+
   a_commit_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> queue_empty && !valid1_r);
 
   // The published latencies must match the pipeline above
   initial begin
-    assert (NB_LAT == 2 && RECON_LAT == 1 && RECON_SSE_LAT == 4 && TOP_LINE_LOAD_CYCLES == 3);
+    assert (NB_LAT == 2 && RECON_LAT == 0 && RECON_SSE_LAT == 4 && TOP_LINE_LOAD_CYCLES == 3);
   end
 `endif
 

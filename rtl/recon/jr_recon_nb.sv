@@ -113,7 +113,8 @@ module jr_recon_nb
 
   // Edges of the blocks inside the CTU
   jr_pred_edge_store #(
-      .BIT_DEPTH(BIT_DEPTH)
+      .BIT_DEPTH(BIT_DEPTH),
+      .FORWARD  (1'b1)
   ) u_edges (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),

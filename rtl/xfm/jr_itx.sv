@@ -18,6 +18,9 @@ module jr_itx
     output jr_blk_cmd_t              o_cmd,
     output logic signed [15:0][15:0] o_resid,
 
+    // Input block takes the direct path and leaves ITX_DIRECT_LAT cycles later
+    output logic o_direct,
+
     output logic o_idle
 );
   localparam int SCALED_W = COEF_W + 11;
@@ -200,14 +203,18 @@ module jr_itx
   );
 
   assign o_valid = row_valid || fast_valid;
-  assign o_cmd   = fast_valid ? fast_cmd : row_cmd;
+  assign o_cmd = fast_valid ? fast_cmd : row_cmd;
   assign o_resid = fast_valid ? fast_data : row_data;
 
-  assign o_idle  = !scale_valid_r && !fast_in_r && col_idle && row_idle && fast_idle;
+  assign o_direct = fast_in;
+
+  assign o_idle = !scale_valid_r && !fast_in_r && col_idle && row_idle && fast_idle;
 
 `ifndef SYNTHESIS
   a_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(row_valid && fast_valid));
+  a_direct_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_direct |-> ##ITX_DIRECT_LAT fast_valid);
 `endif
 
 endmodule

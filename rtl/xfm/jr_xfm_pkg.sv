@@ -17,6 +17,9 @@ package jr_xfm_pkg;
   localparam int ITX_LAT_16 = 24;
   localparam int ITX_LAT_32 = 72;
 
+  // Block in to residual out on the direct 4x4 path of jr_itx
+  localparam int ITX_DIRECT_LAT = 3;
+
   // Datapath widths
   localparam int XFM_COEF_W = 8;
   localparam int XFM_ACC_W = 32;

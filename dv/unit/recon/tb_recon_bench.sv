@@ -98,7 +98,40 @@ module tb_recon_bench #(
   // Expected results
   tu_done_t tu_expect[$];
   jr_blk_cmd_t blk_expect[$];
+  logic [15:0][BIT_DEPTH-1:0] rec_expect[$];
   logic [31:0] sse_acc;
+
+  // Earliest reference reads. Three cycles after a block is reported done,
+  // as soon as the walker and jr_pred could read it, we read the position to
+  // its right or below it and check the block's own edge samples there.
+  typedef struct packed {
+    logic                      valid;
+    logic                      below;
+    logic [1:0]                comp;
+    logic [3:0]                x4;
+    logic [3:0]                y4;
+    logic [3:0][BIT_DEPTH-1:0] samples;
+  } early_read_t;
+
+  localparam int EARLY_ISSUE = 3;
+  localparam int EARLY_CHECK = EARLY_ISSUE + NB_LAT;
+
+  early_read_t early_r[EARLY_CHECK:1];
+  early_read_t early_new;
+  int early_checks = 0;
+  int forwarded = 0;
+  logic rd_en;
+  logic [1:0] rd_comp;
+  logic [3:0] rd_x4;
+  logic [3:0] rd_y4;
+
+  // A read of the tasks below takes the port from an early read
+  always_comb begin
+    rd_en   = nb_rd_en || early_r[EARLY_ISSUE].valid;
+    rd_comp = nb_rd_en ? nb_rd_comp : early_r[EARLY_ISSUE].comp;
+    rd_x4   = nb_rd_en ? nb_rd_x4 : early_r[EARLY_ISSUE].x4;
+    rd_y4   = nb_rd_en ? nb_rd_y4 : early_r[EARLY_ISSUE].y4;
+  end
 
   jr_recon #(
       .BIT_DEPTH    (BIT_DEPTH),
@@ -132,12 +165,12 @@ module tb_recon_bench #(
       .o_tu_sse        (tu_sse),
       .o_blk_done_valid(blk_done_valid),
       .o_blk_done_cmd  (blk_done_cmd),
-      .i_nb_rd_en      (nb_rd_en),
+      .i_nb_rd_en      (rd_en),
       .i_nb_rd_sd      (1'b0),
       .i_nb_rd_level   (2'd0),
-      .i_nb_rd_comp    (nb_rd_comp),
-      .i_nb_rd_x4      (nb_rd_x4),
-      .i_nb_rd_y4      (nb_rd_y4),
+      .i_nb_rd_comp    (rd_comp),
+      .i_nb_rd_x4      (rd_x4),
+      .i_nb_rd_y4      (rd_y4),
       .o_nb_rd_top     (nb_top),
       .o_nb_rd_left    (nb_left),
       .o_nb_busy       (nb_busy),
@@ -175,15 +208,66 @@ module tb_recon_bench #(
 
   // Results in order
   always_ff @(posedge clk) begin
+    early_new = '0;
     if (blk_done_valid) begin
       if (blk_expect.size() == 0) begin
         $display("unexpected block done");
         failed++;
       end else begin
         jr_blk_cmd_t e;
-        e = blk_expect.pop_front();
+        logic [15:0][BIT_DEPTH-1:0] rec;
+        e   = blk_expect.pop_front();
+        rec = rec_expect.pop_front();
         if (e !== blk_done_cmd) begin
           $display("block done mismatch");
+          failed++;
+        end else begin
+          int width;
+          int bx;
+          int by;
+          int last;
+          passed++;
+          width = 1 << (e.log2_size - 2);
+          bx = int'(e.x4) + int'(e.blk) % width;
+          by = int'(e.y4) + int'(e.blk) / width;
+          last = (e.comp == 0) ? 15 : 7;
+          early_new.comp = e.comp;
+          early_new.below = (bx == last) || (by != last && $urandom_range(0, 1) == 1);
+          early_new.valid = !(bx == last && by == last);
+          if (early_new.below) begin
+            early_new.x4 = 4'(bx);
+            early_new.y4 = 4'(by + 1);
+            for (int c = 0; c < 4; c++) early_new.samples[c] = rec[12+c];
+          end else begin
+            early_new.x4 = 4'(bx + 1);
+            early_new.y4 = 4'(by);
+            for (int r = 0; r < 4; r++) early_new.samples[r] = rec[r*4+3];
+          end
+        end
+      end
+    end
+
+    // Early reads in flight; one that meets a task's read is dropped
+    if (!rst_n || abort) begin
+      early_r <= '{default: '0};
+    end else begin
+      early_r[1] <= early_new;
+      for (int s = 2; s <= EARLY_CHECK; s++) early_r[s] <= early_r[s-1];
+      if (early_r[EARLY_ISSUE].valid && nb_rd_en) early_r[EARLY_ISSUE+1].valid <= 1'b0;
+    end
+    if (dut.u_nb.rd_valid_r && (dut.u_nb.u_edges.g_forward.row_now ||
+        dut.u_nb.u_edges.g_forward.col_now || dut.u_nb.u_edges.g_forward.row_held_r ||
+        dut.u_nb.u_edges.g_forward.col_held_r)) begin
+      forwarded++;
+    end
+    if (early_r[EARLY_CHECK].valid) begin
+      early_read_t q;
+      q = early_r[EARLY_CHECK];
+      early_checks++;
+      for (int i = 0; i < 4; i++) begin
+        if ((q.below ? nb_top[i+1] : nb_left[i]) !== q.samples[i]) begin
+          $display("early read comp %0d x4 %0d y4 %0d sample %0d: %0d expected %0d", q.comp, q.x4,
+                   q.y4, i, q.below ? nb_top[i+1] : nb_left[i], q.samples[i]);
           failed++;
         end else begin
           passed++;
@@ -290,6 +374,11 @@ module tb_recon_bench #(
           written[comp][by*4+i/4][bx*4+i%4] = 1'b1;
         end
       end
+      if (recon) begin
+        logic [15:0][BIT_DEPTH-1:0] rec_block;
+        for (int i = 0; i < 16; i++) rec_block[i] = BIT_DEPTH'(cur[comp][by*4+i/4][bx*4+i%4]);
+        rec_expect.push_back(rec_block);
+      end
       blk_valid = 1'b1;
       blk_cmd = c;
       keep_valid_early = recon && (b == 0);
@@ -386,6 +475,7 @@ module tb_recon_bench #(
       $display("results missing: %0d blocks, %0d TUs", blk_expect.size(), tu_expect.size());
       failed++;
       blk_expect.delete();
+      rec_expect.delete();
       tu_expect.delete();
     end
   endtask
@@ -576,6 +666,7 @@ module tb_recon_bench #(
       @(negedge clk);
       abort = 1'b0;
       blk_expect.delete();
+      rec_expect.delete();
       tu_expect.delete();
       // The next frame starts only once jr_xfm is idle as well
       repeat (CG_DELAY + 2) @(negedge clk);
@@ -608,6 +699,7 @@ module tb_recon_bench #(
       end
     join
     blk_expect.delete();
+    rec_expect.delete();
     tu_expect.delete();
     repeat (3) @(negedge clk);
     if (blk_done_valid || tu_done_valid) begin
@@ -728,6 +820,12 @@ module tb_recon_bench #(
       failed++;
     end else begin
       passed++;
+    end
+    $display("%0d early reference reads checked, %0d cycles with a forwarded write", early_checks,
+             forwarded);
+    if (early_checks == 0 || forwarded == 0) begin
+      $display("no early reference read, or none that needed a forwarded write");
+      failed++;
     end
     done = 1'b1;
   end
