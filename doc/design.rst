@@ -120,7 +120,7 @@ For a TU of G = (N/4)^2 blocks, the waits alone add up to 4G - 4 cycles from the
      - Latency (cycles)
      - Budget with prediction and reconstruction (cycles)
    * - 4x4
-     - 13
+     - 11
      - 16
    * - 8x8
      - 34
@@ -131,6 +131,33 @@ For a TU of G = (N/4)^2 blocks, the waits alone add up to 4G - 4 cycles from the
    * - 32x32
      - 274
      - 230
+
+Reconstruction link
+~~~~~~~~~~~~~~~~~~~
+
+In the reconstruction pass most TUs read the TU just before them, and the pass then moves at the pace of the link, which is the time from one TU's command to the command of the TU that reads it. When a 4x4 TU waits only for the TU before it, the link takes 16 cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Unit
+     - Cycles
+   * - Stage 1 (availability, reference read request) to the block's output register, with stage 5 skipped
+     - jr_pred
+     - 8
+   * - Direct 4x4 transform (two stages), quantization (two stages), sign hiding cost and change
+     - jr_xfm
+     - 6
+   * - Scoreboard update and the walker's command register
+     - jr_rdo
+     - 2
+
+jr_recon reports a block of the direct 4x4 path of jr_itx done as soon as its levels arrive, four cycles before the block is written. jr_itx (three cycles) and the add and clip (one cycle) then run under the next TU's first prediction stages. The next TU's reference read then comes at the earliest one cycle before the write. The recon edge store therefore forwards a write made in the cycle of a read or in the cycle after it into the read's result. Blocks that take the separable passes of jr_itx are reported as their residual leaves jr_itx. The TU's SSE and ``o_tu_done_valid`` keep their timing, and the commit and the rollback wait for the last of them, so neither can overtake a write.
+
+A 4x4 TU's references are never filtered, so jr_pred lets a 4x4 TU skip stage 5 and load its TU context from stage 4. It does so only when no command came in the cycle before, because the block ahead could otherwise meet it in the block engine or still read the context it replaces. A 4x4 TU issued right behind another command takes the full nine cycles. In jr_xfm the direct path takes the residual without a register of its own, and a lone 4x4 TU that sign hiding takes from the ring's write port skips the read stage when that stage is empty, so its search and its change share a cycle.
+
+A larger TU's link is its prediction latency (nine cycles), its transform latency from the table above and the two cycles of jr_rdo, since its last block is reported done as its residual leaves jr_itx.
 
 Stage 3
 -------
