@@ -1,14 +1,17 @@
 // Stage-2 prediction and reconstruction constants
 package jr_pred_pkg;
 
-  // Command in to o_blk_valid out
+  // Command in to o_blk_valid out, and for a 4x4 TU that follows a cycle
+  // without a command
   localparam int PRED_LAT = 9;
+  localparam int PRED_LAT_SHORT = 8;
 
   // Neighbour read request to data, jr_pred to jr_recon and back
   localparam int NB_LAT = 2;
 
-  // Residual block in from jr_itx to o_blk_done_valid out
-  localparam int RECON_LAT = 1;
+  // Residual block in from jr_itx to o_blk_done_valid out, for a block off
+  // the direct 4x4 path. A direct block is reported with its levels.
+  localparam int RECON_LAT = 0;
 
   // Residual block in to o_tu_done_valid, for the TU's last block
   localparam int RECON_SSE_LAT = 4;
