@@ -174,7 +174,7 @@ The rough decision runs on source samples of luma only, at the slice QP. Its ava
 For every PU of every size from 4x4 to 32x32 (PU index 0 to 255 for the 4x4 PUs in z-order, 256 to 319 for 8x8, 320 to 335 for 16x16, 336 to 339 for 32x32, 340 for the 64x64 PU), all 35 modes are predicted and scored:
 
 - ``SATD``: for a 4x4 PU, the sum of absolute values of the unnormalized 4x4 Hadamard transform of the residual, then ``(sum + 1) >> 1``. For larger PUs, the sum over the PU's 8x8 blocks of ``(sum8 + 2) >> 2``, where ``sum8`` is that block's unnormalized 8x8 Hadamard sum.
-- ``bits``: 2 when the mode is the first MPM, 3 when it is the second or third, 6 otherwise. The MPM list is H.265 clause 8.4.2 built from the rough best modes of the left and above PUs of the same size. A neighbour above the CTU counts as DC (as in clause 8.4.2). A neighbour in the left CTU uses that CTU's rough best mode at the same PU size. An unavailable neighbour counts as DC.
+- ``bits``: 2 when the mode is the first MPM, 3 when it is the second or third, 6 otherwise. The MPM list is H.265 clause 8.4.2 built from the rough best modes of the left and above PUs of the same size. A neighbour above the CTU counts as DC (as in clause 8.4.2). A neighbour in the left CTU uses that CTU's rough best mode at the same PU size. A neighbour whose position lies outside the picture is unavailable, even when it is a PU of the same CTU, and an unavailable neighbour counts as DC. This only changes the lists of PUs that start outside the picture.
 - ``cost = SATD + ((sqrt_lambda * bits + 128) >> 8)`` with ``sqrt_lambda`` from the table below (Q8).
 
 Every one of the 341 PUs is scored on the edge-replicated source, also where it lies outside the picture, but the candidates of such a PU are never used. The 64x64 PU's SATD for mode m is the sum of the four 32x32 PUs' SATDs for mode m. Its MPM list uses the left CTU's 64x64 rough best mode and DC above.

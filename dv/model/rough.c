@@ -142,14 +142,19 @@ static void rough_pu(encoder *enc, int log2_size, int column, int row,
     if (log2_size > 2)
         filter_references(references, log2_size, enc->bit_depth, filtered, &strong);
 
-    /* Neighbours at the same PU size */
-    if (column > 0)
+    /* Neighbours at the same PU size. A neighbour position outside the picture is
+       unavailable, as in H.265 6.4.1, which only matters for PUs that start outside it. */
+    int left_inside = x > 0 && x - 1 < enc->width8 && y < enc->height8;
+    int above_inside = row > 0 && x < enc->width8 && y - 1 < enc->height8;
+    if (!left_inside)
+        left = 1;
+    else if (column > 0)
         left = rough->best[pu_index(log2_size, column - 1, row)];
-    else if (x0 > 0 && enc->rough_left.valid)
+    else if (enc->rough_left.valid)
         left = enc->rough_left.best[pu_index(log2_size, grid - 1, row)];
     else
         left = 1;
-    above = row > 0 ? rough->best[pu_index(log2_size, column, row - 1)] : 1;
+    above = above_inside ? rough->best[pu_index(log2_size, column, row - 1)] : 1;
     mpm_list(left, above, list);
 
     for (int mode = 0; mode < NUM_MODES; mode++) {

@@ -171,8 +171,6 @@ module tb_rmd;
   endtask
 
   // Frame state shared by the producer and the consumer
-  int frame_w;
-  int frame_h;
   int frame_qp;
   int frame_ctus;
   int ctus_w;
@@ -289,30 +287,6 @@ module tb_rmd;
     end
   endtask
 
-  // Candidates of a PU that starts outside the W8 x H8 picture are never used, and their
-  // MPM lists differ from the model's, which takes the left and above PUs of the same CTU
-  // as available also outside the picture
-  function automatic bit pu_inside(input int pu, input int cx, input int cy);
-    int level;
-    int z;
-    int size;
-    int x;
-    int y;
-    if (pu == PU_PER_CTU - 1) return 1'b1;
-    level = pu < 256 ? 0 : pu < 320 ? 1 : pu < 336 ? 2 : 3;
-    z = pu - (level == 0 ? 0 : level == 1 ? 256 : level == 2 ? 320 : 336);
-    size = 4 << level;
-    x = 0;
-    y = 0;
-    for (int b = 0; b < 4; b++) begin
-      x |= ((z >> (2 * b)) & 1) << b;
-      y |= ((z >> (2 * b + 1)) & 1) << b;
-    end
-    x = cx * 64 + x * size;
-    y = cy * 64 + y * size;
-    return x < (frame_w + 7) / 8 * 8 && y < (frame_h + 7) / 8 * 8;
-  endfunction
-
   task automatic read_candidates(input jr_ctu_desc_t d, input int cx, input int cy);
     int mismatches;
     mismatches = 0;
@@ -324,7 +298,7 @@ module tb_rmd;
         for (int k = 0; k < RDO_CAND; k++) begin
           if (int'(cand_rd_modes[k]) != rmd_model_cand(pu - 1, k)) ok = 1'b0;
         end
-        if (!ok && pu_inside(pu - 1, cx, cy)) begin
+        if (!ok) begin
           mismatches++;
           if (mismatches <= 4) begin
             $display("CTU (%0d,%0d) PU %0d: got %0d %0d, expected %0d %0d", cx, cy, pu - 1,
@@ -332,7 +306,7 @@ module tb_rmd;
                      pu - 1, 1));
           end
         end
-        check(ok || !pu_inside(pu - 1, cx, cy), $sformatf(
+        check(ok, $sformatf(
               "CTU (%0d,%0d) PU %0d candidates", cx, cy, pu - 1));
       end
       if (pu < PU_PER_CTU) begin
@@ -350,8 +324,6 @@ module tb_rmd;
                            input int readiness, input int gap, input bit timed);
     if (BIT_DEPTH == 8) bd = 8;
     rmd_model_picture(w, h, bd, seed, kind);
-    frame_w = w;
-    frame_h = h;
     frame_qp = qp;
     ctus_w = rmd_model_ctus_w();
     frame_ctus = ctus_w * rmd_model_ctus_h();
@@ -383,8 +355,6 @@ module tb_rmd;
   task automatic abort_frame(input int w, input int h, input int qp, input int after,
                              input bit by_reset);
     rmd_model_picture(w, h, 8, seed, 0);
-    frame_w = w;
-    frame_h = h;
     frame_qp = qp;
     ctus_w = rmd_model_ctus_w();
     frame_ctus = ctus_w * rmd_model_ctus_h();
