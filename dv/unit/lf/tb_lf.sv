@@ -924,6 +924,11 @@ module tb_lf;
               0, 0, 0);
     slice_ctus = 0;
 
+    // One CTU row of the widest picture, with a stride pad so that a write past a row end or
+    // below the last row shows up in the byte count
+    run_frame("sao_maxwidth", MAX_PIC_WIDTH, 16, ten, 0, 0, 0, 0, 0, 20, 51, 32'h8000000,
+              32'h8400000, MAX_PIC_WIDTH * (ten ? 2 : 1) + 48, 1, 1, 0, 0);
+
     // CTUs coded minimally keep SAO off, and later CTUs may merge with them
     src_pattern = 1;
     minimal_every = 3;
