@@ -20,6 +20,9 @@ The testbench instantiates ``jr_venc`` with the parameters of the build and surr
    * - AXI4 checks
      - ``jr_tb_axi_mem.sv``
      - Assertions on every request: no 4 KB crossing, ``len`` at most 15, size 4 (16 bytes), INCR, 16-byte alignment, WLAST on the last beat only, payload stable while valid and not ready, read ID 0 and write IDs 1 and 2, at most eight source reads outstanding, and no request valid from the second cycle of a reset.
+   * - Write bounds
+     - ``jr_tb_axi_mem.sv``, ``tb_jr_venc.sv``
+     - Every strobed byte of every write beat is checked as the memory takes it. A stream write (ID 2) must land inside the ring that the test set up, and a reconstruction write (ID 1) inside the picture rows of the running frame's two planes, taken from the frame's configuration at frame start. A beat with a byte outside counts as a test failure, and the first eight are printed with their burst address, length and strobes.
    * - APB4 host
      - ``jr_tb_pkg.sv``, ``jr_tb_apb_if.sv``
      - Register reads and writes with random PPROT and read PWDATA. Register offsets and field masks come only from ``sw/include/jr_venc_regs.h``, which the C helper includes and hands to SystemVerilog by name, so the two cannot drift. Assertions check that PREADY is high and the response is known in every access phase.

@@ -81,6 +81,17 @@ module jr_tb_axi_mem (
   int            write_errors = 0;
   int            max_fetch_outstanding = 0;
 
+  // Write bounds, set by the testbench: stream writes land in the ring, recon writes in the
+  // planes of the running frame
+  logic   [31:0] ring_lo = '0;
+  int unsigned   ring_bytes = 0;
+  logic          planes_on = 1'b0;
+  logic   [31:0] plane_base                [2];
+  int unsigned   plane_rows                [2];
+  int unsigned   plane_row_bytes = 0;
+  int unsigned   plane_stride = 1;
+  int            bounds_errors = 0;
+
   longint        now = 0;
   burst_t        read_queue                [NUM_IDS] [$];
   burst_t        aw_queue                  [      $];
@@ -96,6 +107,57 @@ module jr_tb_axi_mem (
     logic [31:0] last;
     last = addr + 32'(len * 16 + 15);
     return !(last < lo || addr > hi);
+  endfunction
+
+  function automatic void set_ring_bounds(logic [31:0] base, int unsigned size);
+    ring_lo = base;
+    ring_bytes = size;
+  endfunction
+
+  function automatic void set_plane_bounds(logic on, logic [31:0] luma, logic [31:0] chroma,
+                                           int unsigned stride, int unsigned row_bytes,
+                                           int unsigned rows);
+    planes_on = on;
+    plane_base[0] = luma;
+    plane_base[1] = chroma;
+    plane_rows[0] = rows;
+    plane_rows[1] = rows / 2;
+    plane_row_bytes = row_bytes;
+    plane_stride = (stride == 0) ? 1 : stride;
+  endfunction
+
+  function automatic bit in_plane(logic [31:0] addr, int plane);
+    int unsigned offset;
+    if (addr < plane_base[plane]) return 1'b0;
+    offset = addr - plane_base[plane];
+    return offset / plane_stride < plane_rows[plane] && offset % plane_stride < plane_row_bytes;
+  endfunction
+
+  function automatic bit in_bounds(int id, logic [31:0] addr);
+    if (id == 2) return ring_bytes != 0 && addr >= ring_lo && addr - ring_lo < ring_bytes;
+    return planes_on && (in_plane(addr, 0) || in_plane(addr, 1));
+  endfunction
+
+  // A beat with any byte outside counts once, and the first few are printed
+  function automatic void check_bounds(burst_t aw, int beat, logic [15:0] strb);
+    logic [31:0] addr;
+    logic [15:0] outside = '0;
+    addr = aw.addr + 32'(beat * 16);
+    for (int lane = 0; lane < 16; lane++)
+      outside[lane] = strb[lane] && !in_bounds(aw.id, addr + 32'(lane));
+    if (outside != '0) begin
+      bounds_errors++;
+      if (bounds_errors <= 8)
+        $display(
+            "axi: write ID %0d at %h, beat %0d of %0d, strobes %h, outside its bounds in lanes %h",
+            aw.id,
+            aw.addr,
+            beat,
+            aw.len + 1,
+            strb,
+            outside
+        );
+    end
   endfunction
 
   function automatic int latency();
@@ -218,6 +280,7 @@ module jr_tb_axi_mem (
         aw   = aw_queue[0];
         beat = w_queue.pop_front();
         jr_tb_mem_write_beat(aw.addr + 32'(w_beat * 16), beat.data, 32'(beat.strb));
+        check_bounds(aw, w_beat, beat.strb);
         assert (beat.last == (w_beat == aw.len))
         else
           $error(

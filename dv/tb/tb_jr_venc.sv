@@ -287,6 +287,19 @@ module tb_jr_venc;
       .i_rready (rready)
   );
 
+  // Recon writes must stay in the planes of the frame that is running
+  always @(posedge clk) begin
+    if (rst_n && u_dut.frame_start)
+      u_mem.set_plane_bounds(
+          u_dut.cfg.rec_en,
+          u_dut.cfg.rec_luma_base,
+          u_dut.cfg.rec_chroma_base,
+          int'(u_dut.cfg.rec_stride),
+          int'(u_dut.cfg.pic_w) * (u_dut.cfg.fmt_p010 ? 2 : 1),
+          int'(u_dut.cfg.pic_h)
+      );
+  end
+
   // No request may be valid from the second cycle of a reset on
   logic in_reset_r = 1'b0;
   always @(posedge clk) begin
@@ -506,7 +519,8 @@ module tb_jr_venc;
   endfunction
 
   task automatic finish();
-    int assertion_errors = jr_tb_error_count() + u_mon.record_errors + u_sao_mon.orphans;
+    int assertion_errors = jr_tb_error_count() + u_mon.record_errors + u_sao_mon.orphans +
+        u_mem.bounds_errors;
     if (assertion_errors > 0) begin
       $display("FAIL %0d assertion or monitor errors", assertion_errors);
       host.failed++;
@@ -566,6 +580,7 @@ module tb_jr_venc;
   task automatic ring_setup(logic [31:0] base, int unsigned size);
     ring_base = base;
     ring_size = size;
+    u_mem.set_ring_bounds(base, size);
     ring_rptr = 0;
     wr(REG_RING_BASE, base);
     wr(REG_RING_SIZE, size);
