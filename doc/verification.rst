@@ -45,7 +45,7 @@ When a frame's result entry arrives, the testbench checks:
 
 * the result entry: VALID, the expected error flags, the CTU count, the QP sum (the sum of the CTU QPs in the model's records), and that ``RESULT_OFFSET`` follows the previous frame's last byte in the ring;
 * the decode: the frame's bytes from the ring are written to a file and decoded with ``ffmpeg -v error -i frame.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``). The test fails when ffmpeg prints anything, and the decoded picture must equal the reconstruction that the block wrote back, bit for bit;
-* the reconstruction area: the pad between the picture rows and the stride, filled with a guard pattern beforehand, must be untouched;
+* the reconstruction area: the pad between the picture rows and the stride, and the row below the last row, filled with a guard pattern beforehand, must be untouched. The testbench places the chroma plane past that row, so the guard of the luma plane never holds chroma samples;
 * the model: the stream must equal the model's byte for byte, the reconstruction must equal the model's, and every CTU record must equal the model's line. When the model cannot run, these comparisons count as failures;
 * the SAO parameters, in a job with a slice SAO flag set: the parameters of every CTU at the ``sao`` observation point must equal the model's SAO record, their fields must follow the rules of the interface document (a merged set carries its neighbour's parameters, a component that is off is all zero), and ``sao_valid`` must rise within D_max of the algorithm document after the CTU's ``s2_desc`` handshake (the worst delay goes into the report file);
 * the per-CTU size: every CTU's coded bits from the coder feedback must be at most 5 x RawCtuBits / 3 (81,920 bits at 8 bits and 102,400 at 10 bits);

@@ -72,8 +72,9 @@ package jr_tb_pkg;
     job.rec_stride = 32'((row + 15) / 16 * 16 + 48);
     job.src_luma = 32'h1000_0000;
     job.src_chroma = 32'h1000_0000 + ((job.src_stride * 32'(height) + 32'hFFF) & ~32'hFFF);
+    // The guard row below the luma plane must not reach into the chroma plane
     job.rec_luma = 32'h2000_0000;
-    job.rec_chroma = 32'h2000_0000 + ((job.rec_stride * 32'(height) + 32'hFFF) & ~32'hFFF);
+    job.rec_chroma = 32'h2000_0000 + ((job.rec_stride * 32'(height + 1) + 32'hFFF) & ~32'hFFF);
     job.slot = 0;
     return job;
   endfunction
