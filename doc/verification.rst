@@ -20,6 +20,9 @@ The testbench instantiates ``jr_venc`` with the parameters of the build and surr
    * - AXI4 checks
      - ``jr_tb_axi_mem.sv``
      - Assertions on every request: no 4 KB crossing, ``len`` at most 15, size 4 (16 bytes), INCR, 16-byte alignment, WLAST on the last beat only, payload stable while valid and not ready, read ID 0 and write IDs 1 and 2, at most eight source reads outstanding, and no request valid from the second cycle of a reset.
+   * - Write bounds
+     - ``jr_tb_axi_mem.sv``, ``tb_jr_venc.sv``
+     - Every strobed byte of every write beat is checked as the memory takes it. A stream write (ID 2) must land inside the ring that the test set up, and a reconstruction write (ID 1) inside the picture rows of the running frame's two planes, taken from the frame's configuration at frame start. A beat with a byte outside counts as a test failure, and the first eight are printed with their burst address, length and strobes.
    * - APB4 host
      - ``jr_tb_pkg.sv``, ``jr_tb_apb_if.sv``
      - Register reads and writes with random PPROT and read PWDATA. Register offsets and field masks come only from ``sw/include/jr_venc_regs.h``, which the C helper includes and hands to SystemVerilog by name, so the two cannot drift. Assertions check that PREADY is high and the response is known in every access phase.
@@ -42,7 +45,7 @@ When a frame's result entry arrives, the testbench checks:
 
 * the result entry: VALID, the expected error flags, the CTU count, the QP sum (the sum of the CTU QPs in the model's records), and that ``RESULT_OFFSET`` follows the previous frame's last byte in the ring;
 * the decode: the frame's bytes from the ring are written to a file and decoded with ``ffmpeg -v error -i frame.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``). The test fails when ffmpeg prints anything, and the decoded picture must equal the reconstruction that the block wrote back, bit for bit;
-* the reconstruction area: the pad between the picture rows and the stride, filled with a guard pattern beforehand, must be untouched;
+* the reconstruction area: the pad between the picture rows and the stride, and the row below the last row, filled with a guard pattern beforehand, must be untouched. The testbench places the chroma plane past that row, so the guard of the luma plane never holds chroma samples;
 * the model: the stream must equal the model's byte for byte, the reconstruction must equal the model's, and every CTU record must equal the model's line. When the model cannot run, these comparisons count as failures;
 * the SAO parameters, in a job with a slice SAO flag set: the parameters of every CTU at the ``sao`` observation point must equal the model's SAO record, their fields must follow the rules of the interface document (a merged set carries its neighbour's parameters, a component that is off is all zero), and ``sao_valid`` must rise within D_max of the algorithm document after the CTU's ``s2_desc`` handshake (the worst delay goes into the report file);
 * the per-CTU size: every CTU's coded bits from the coder feedback must be at most 5 x RawCtuBits / 3 (81,920 bits at 8 bits and 102,400 at 10 bits);
