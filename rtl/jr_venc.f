@@ -1,5 +1,6 @@
 rtl/pkg/jr_pkg.sv
 rtl/pkg/jr_lambda_pkg.sv
+rtl/common/jr_clk_gate_pkg.sv
 rtl/cabac/jr_cabac_pkg.sv
 rtl/cabac/jr_ctx_init_pkg.sv
 rtl/lf/jr_lf_pkg.sv

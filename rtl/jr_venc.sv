@@ -860,6 +860,7 @@ module jr_venc
   end
 
   // Clock-enable counts for the power figures, written with +clock_enable_report=FILE.
+  // Every clock gate adds a line with its own count.
   // The testbench leaves without running final blocks, so the file is rewritten
   // at every frame end and every 4,096 cycles.
   string enable_report;
@@ -889,6 +890,10 @@ module jr_venc
     $fdisplay(handle, "cycles %0d", enable_cycles);
     for (int u = 0; u < NUM_UNITS; u++) begin
       $fdisplay(handle, "unit %0d %0d", u, enable_count[u]);
+    end
+    foreach (jr_clk_gate_pkg::gates[g]) begin
+      $fdisplay(handle, "gate %s %0d", jr_clk_gate_pkg::gates[g].name,
+                jr_clk_gate_pkg::gates[g].cycles);
     end
     $fclose(handle);
   endfunction

@@ -22,4 +22,18 @@ module jr_clk_gate (
       .GCLK(o_clk)
   );
 `endif
+
+`ifndef SYNTHESIS
+  // Cycles with the gate open, counted on the incoming clock so that an
+  // inner gate counts only while its unit's own gate is open
+  jr_clk_gate_pkg::gate_count count;
+
+  initial count = jr_clk_gate_pkg::add_gate($sformatf("%m"));
+
+  always @(posedge i_clk) begin
+    if (i_en && count != null) begin
+      count.add_cycle();
+    end
+  end
+`endif
 endmodule
