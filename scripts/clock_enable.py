@@ -22,7 +22,33 @@ TARGET = 0.40
 # registers behind each. Synthesis reports registers per unit only, so these
 # counts are the declared widths of the default build (BIT_DEPTH 10, RDO_CAND 3).
 # A lane index in the path is written as [*].
-INNER_GATES = {}
+INNER_GATES = {
+    "jr_rmd": {
+        "u_ctx_cg": 146,
+        "u_tile_cg": 320,
+        "u_queue_cg": 926,
+        "u_ref.u_store_cg": 4010,
+        "u_ref.u_gather_cg": 1325,
+        "u_ref.u_subst_cg": 1292,
+        "u_ref.u_filter_cg": 2694,
+        "g_satd[*].u_satd.u_hold_cg": 240,
+        "g_satd[*].u_satd.u_pair_cg": 512,
+        "g_satd[*].u_satd.u_s6_cg": 1089,
+        "g_satd[*].u_satd.u_s7_cg": 577,
+        "g_satd[*].u_satd.u_s8_cg": 85,
+        "g_satd[*].u_satd.u_s9_cg": 25,
+        "u_decide.g_acc[*].u_cg": 225,
+        "u_decide.u_snap_cg": 966,
+        "u_decide.u_whole_cg": 946,
+        "u_decide.u_cmp_cg": 1264,
+        "u_decide.u_rank_cg": 249,
+        "u_decide.u_list_cg": 402,
+        "u_decide.u_best_cg": 1134,
+        "u_decide.u_sum_cg": 416,
+        "u_decide.u_merge_cg": 120,
+        "u_decide.u_out_cg": 39,
+    },
+}
 # Instance names of the units in jr_venc
 UNIT_INSTANCES = {f"u_{module[3:]}": module for module in UNIT_MODULES}
 

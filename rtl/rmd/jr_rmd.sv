@@ -162,7 +162,16 @@ module jr_rmd
   assign accept = i_desc_valid && o_desc_ready;
   assign start = next_ready_r && (!run_r || cnt_r == LAST_SLOT);
 
-  always_ff @(posedge i_clk) begin
+  logic ctx_clk;
+
+  jr_clk_gate u_ctx_cg (
+      .i_clk    (i_clk),
+      .i_en     (accept),
+      .i_test_en(1'b0),
+      .o_clk    (ctx_clk)
+  );
+
+  always_ff @(posedge ctx_clk) begin
     if (accept) begin
       ctx_desc_r[ctx_next_r]           <= i_desc;
       ctx_desc_r[ctx_next_r].cand_slot <= alloc_slot_r;
@@ -372,7 +381,16 @@ module jr_rmd
 
   assign tile = lane_rd_r ? i_src_rd_data : tile_hold_r;
 
-  always_ff @(posedge i_clk) begin
+  logic tile_clk;
+
+  jr_clk_gate u_tile_cg (
+      .i_clk    (i_clk),
+      .i_en     (lane_rd_r),
+      .i_test_en(1'b0),
+      .o_clk    (tile_clk)
+  );
+
+  always_ff @(posedge tile_clk) begin
     if (lane_rd_r) begin
       tile_hold_r <= i_src_rd_data;
     end
@@ -625,7 +643,16 @@ module jr_rmd
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  logic queue_clk;
+
+  jr_clk_gate u_queue_cg (
+      .i_clk    (i_clk),
+      .i_en     (ctu_done),
+      .i_test_en(1'b0),
+      .o_clk    (queue_clk)
+  );
+
+  always_ff @(posedge queue_clk) begin
     if (ctu_done) begin
       out_r[out_tail_r] <= out_push_entry;
     end

@@ -6,7 +6,9 @@
 // the PU's MPM list is formed, which is the loop that has to close before the
 // next 4x4 PU. The candidate
 // list is merged from the ranked modes and the three MPMs afterwards. The
-// 64x64 PU is decided from the sum of the four 32x32 SATD sets.
+// 64x64 PU is decided from the sum of the four 32x32 SATD sets. A PU ends at
+// most every fourth slot, so the data of each stage sits behind a clock gate
+// that opens only with the stage's valid.
 module jr_rmd_decide
   import jr_pkg::*;
   import jr_rmd_pkg::*;
@@ -61,7 +63,7 @@ module jr_rmd_decide
   } pu_tok_t;
 
   // Per-mode SATD sums of the current PU
-  logic [SATD_W-1:0] acc_r    [LANES] [BATCHES];
+  logic [SATD_W-1:0] acc      [LANES] [BATCHES];
   logic [SATD_W-1:0] acc_new  [LANES];
   logic              acc_load;
 
@@ -70,18 +72,36 @@ module jr_rmd_decide
       if (i_info.level == 2'd0 || i_info.region_first) begin
         acc_new[l] = i_satd[l];
       end else begin
-        acc_new[l] = acc_r[l][i_info.batch] + i_satd[l];
+        acc_new[l] = acc[l][i_info.batch] + i_satd[l];
       end
     end
   end
 
   assign acc_load = i_valid && i_info.satd_out;
 
-  always_ff @(posedge i_clk) begin
-    if (acc_load) begin
-      for (int l = 0; l < LANES; l++) begin
-        acc_r[l][i_info.batch] <= acc_new[l];
+  // Each batch loads in one slot of four, so each has its own clock gate
+  for (genvar b = 0; b < BATCHES; b++) begin : g_acc
+    logic              load;
+    logic              batch_clk;
+    logic [SATD_W-1:0] acc_r     [LANES];
+
+    assign load = acc_load && i_info.batch == 2'(b);
+
+    jr_clk_gate u_cg (
+        .i_clk    (i_clk),
+        .i_en     (load),
+        .i_test_en(1'b0),
+        .o_clk    (batch_clk)
+    );
+
+    always_ff @(posedge batch_clk) begin
+      if (load) begin
+        acc_r <= acc_new;
       end
+    end
+
+    for (genvar l = 0; l < LANES; l++) begin : g_lane
+      assign acc[l][b] = acc_r[l];
     end
   end
 
@@ -89,17 +109,29 @@ module jr_rmd_decide
   logic    snap_valid_r;
   pu_tok_t snap_tok_r;
   satd_t   snap_r       [MODES];
+  logic    snap_load;
+
+  assign snap_load = i_valid && i_info.pu_last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       snap_valid_r <= 1'b0;
     end else begin
-      snap_valid_r <= i_valid && i_info.pu_last;
+      snap_valid_r <= snap_load;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_valid && i_info.pu_last) begin
+  logic snap_clk;
+
+  jr_clk_gate u_snap_cg (
+      .i_clk    (i_clk),
+      .i_en     (snap_load),
+      .i_test_en(1'b0),
+      .o_clk    (snap_clk)
+  );
+
+  always_ff @(posedge snap_clk) begin
+    if (snap_load) begin
       snap_tok_r.ctx   <= i_ctx;
       snap_tok_r.level <= i_info.level;
       snap_tok_r.pu    <= i_info.pu;
@@ -110,7 +142,7 @@ module jr_rmd_decide
         if (mode_batch(m) == BATCHES - 1) begin
           snap_r[m] <= satd_t'(acc_new[mode_lane(m)]);
         end else begin
-          snap_r[m] <= satd_t'(acc_r[mode_lane(m)][mode_batch(m)]);
+          snap_r[m] <= satd_t'(acc[mode_lane(m)][mode_batch(m)]);
         end
       end
     end
@@ -124,7 +156,16 @@ module jr_rmd_decide
 
   assign snap_is32 = snap_valid_r && snap_tok_r.level == 2'd3;
 
-  always_ff @(posedge i_clk) begin
+  logic whole_clk;
+
+  jr_clk_gate u_whole_cg (
+      .i_clk    (i_clk),
+      .i_en     (snap_is32),
+      .i_test_en(1'b0),
+      .o_clk    (whole_clk)
+  );
+
+  always_ff @(posedge whole_clk) begin
     if (snap_is32) begin
       for (int m = 0; m < MODES; m++) begin
         whole_r[m] <= (snap_tok_r.pu == PU_IDX_W'(PU_BASE_32) ? '0 : whole_r[m]) + snap_r[m];
@@ -140,7 +181,7 @@ module jr_rmd_decide
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge whole_clk) begin
     if (snap_is32) begin
       whole_ctx_r <= snap_tok_r.ctx;
     end
@@ -262,7 +303,16 @@ module jr_rmd_decide
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  logic cmp_clk;
+
+  jr_clk_gate u_cmp_cg (
+      .i_clk    (i_clk),
+      .i_en     (rank_in_valid),
+      .i_test_en(1'b0),
+      .o_clk    (cmp_clk)
+  );
+
+  always_ff @(posedge cmp_clk) begin
     if (rank_in_valid) begin
       cmp_tok_r   <= rank_in_tok;
       cmp_beats_r <= beats;
@@ -278,7 +328,16 @@ module jr_rmd_decide
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  logic rank_clk;
+
+  jr_clk_gate u_rank_cg (
+      .i_clk    (i_clk),
+      .i_en     (cmp_valid_r),
+      .i_test_en(1'b0),
+      .o_clk    (rank_clk)
+  );
+
+  always_ff @(posedge rank_clk) begin
     if (cmp_valid_r) begin
       rank_tok_r <= cmp_tok_r;
       rank_r     <= rank;
@@ -310,7 +369,16 @@ module jr_rmd_decide
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  logic list_clk;
+
+  jr_clk_gate u_list_cg (
+      .i_clk    (i_clk),
+      .i_en     (rank_valid_r),
+      .i_test_en(1'b0),
+      .o_clk    (list_clk)
+  );
+
+  always_ff @(posedge list_clk) begin
     if (rank_valid_r) begin
       list_tok_r <= rank_tok_r;
       for (int p = 0; p < TOP; p++) begin
@@ -391,7 +459,16 @@ module jr_rmd_decide
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  logic best_clk;
+
+  jr_clk_gate u_best_cg (
+      .i_clk    (i_clk),
+      .i_en     (list_valid_r),
+      .i_test_en(1'b0),
+      .o_clk    (best_clk)
+  );
+
+  always_ff @(posedge best_clk) begin
     if (list_valid_r) begin
       best_tok_r       <= list_tok_r;
       best_other_r     <= other;
@@ -407,7 +484,7 @@ module jr_rmd_decide
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge best_clk) begin
     if (list_valid_r) begin
       if (list_tok_r.whole) begin
         mode_whole_r <= best_mode;
@@ -434,8 +511,21 @@ module jr_rmd_decide
     (i_ctu_y0[best_tok_r.ctx] + PIC_DIM_W'({best_tok_r.pu_y, 2'b00}) < i_pic_h8);
   assign block8_satd = block8_inside ? CTU_SATD_W'(best_satd_r) : '0;
 
-  always_ff @(posedge i_clk) begin
-    if (best_valid_r && best_tok_r.level == 2'd1) begin
+  logic sum_load;
+
+  assign sum_load = best_valid_r && best_tok_r.level == 2'd1;
+
+  logic sum_clk;
+
+  jr_clk_gate u_sum_cg (
+      .i_clk    (i_clk),
+      .i_en     (sum_load),
+      .i_test_en(1'b0),
+      .o_clk    (sum_clk)
+  );
+
+  always_ff @(posedge sum_clk) begin
+    if (sum_load) begin
       satd_ctu_r <= (block8 == 6'd0 ? '0 : satd_ctu_r) + block8_satd;
       satd_qg_r[block8[5:2]] <= (block8[1:0] == 2'd0 ? '0 : satd_qg_r[block8[5:2]]) +
         QG_SATD_W'(block8_satd);
@@ -485,7 +575,16 @@ module jr_rmd_decide
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  logic merge_clk;
+
+  jr_clk_gate u_merge_cg (
+      .i_clk    (i_clk),
+      .i_en     (best_valid_r),
+      .i_test_en(1'b0),
+      .o_clk    (merge_clk)
+  );
+
+  always_ff @(posedge merge_clk) begin
     if (best_valid_r) begin
       merge_tok_r  <= best_tok_r;
       merge_mode_r <= item_mode;
@@ -507,7 +606,16 @@ module jr_rmd_decide
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  logic out_clk;
+
+  jr_clk_gate u_out_cg (
+      .i_clk    (i_clk),
+      .i_en     (merge_valid_r),
+      .i_test_en(1'b0),
+      .o_clk    (out_clk)
+  );
+
+  always_ff @(posedge out_clk) begin
     if (merge_valid_r) begin
       out_tok_r <= merge_tok_r;
       for (int k = 0; k < RDO_CAND; k++) begin

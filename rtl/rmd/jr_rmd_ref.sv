@@ -6,7 +6,9 @@
 // Inside the CTU the samples come from a skyline (the bottom row of the last
 // PU committed in each column), a left line (the right column of the last PU
 // in each row) and one saved corner per row. Outside it they come from the
-// CTU's copy of the row above and of the left CTU's last column.
+// CTU's copy of the row above and of the left CTU's last column. The stores
+// and each stage have their own clock gate, since they load only on commits
+// and gathers.
 module jr_rmd_ref
   import jr_pkg::*;
   import jr_rmd_pkg::*;
@@ -64,17 +66,30 @@ module jr_rmd_ref
   sample_t left_r[CTB_SIZE];
   sample_t left_next_r[CTB_SIZE];
 
+  // The stores load only on setup and commit slots, so they get their own clock gate
+  logic store_clk_en;
+  logic store_clk;
+
+  assign store_clk_en = i_setup_start || i_above_wr || i_commit;
+
+  jr_clk_gate u_store_cg (
+      .i_clk    (i_clk),
+      .i_en     (store_clk_en),
+      .i_test_en(1'b0),
+      .o_clk    (store_clk)
+  );
+
   // Setup copies. The left CTU has already written its bottom row over the
   // line buffer at x0 - 1, so the corner comes from that CTU's own copy of
   // the row above.
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge store_clk) begin
     if (i_setup_start) begin
       above_r[0] <= above_r[REF_CORNER];
     end
   end
 
   for (genvar i = 0; i < CTB_SIZE; i++) begin : g_setup_left
-    always_ff @(posedge i_clk) begin
+    always_ff @(posedge store_clk) begin
       if (i_setup_start) begin
         left_r[i] <= left_next_r[i];
       end
@@ -82,7 +97,7 @@ module jr_rmd_ref
   end
 
   for (genvar i = 1; i < REF_N; i++) begin : g_setup_above
-    always_ff @(posedge i_clk) begin
+    always_ff @(posedge store_clk) begin
       if (i_above_wr && i_above_word == 4'((i - 1) / SRC_TILE_W)) begin
         above_r[i] <= i_above_data[(i-1)%SRC_TILE_W];
       end
@@ -104,7 +119,7 @@ module jr_rmd_ref
         end
       end
     end
-    always_ff @(posedge i_clk) begin
+    always_ff @(posedge store_clk) begin
       if (write) begin
         skyline_r[x] <= data;
       end
@@ -124,12 +139,12 @@ module jr_rmd_ref
         data = i_commit_tile[(y%SRC_TILE_H)*SRC_TILE_W+SRC_TILE_W-1];
       end
     end
-    always_ff @(posedge i_clk) begin
+    always_ff @(posedge store_clk) begin
       if (write) begin
         leftline_r[y] <= data;
       end
     end
-    always_ff @(posedge i_clk) begin
+    always_ff @(posedge store_clk) begin
       if (write_next) begin
         left_next_r[y] <= data;
       end
@@ -154,7 +169,7 @@ module jr_rmd_ref
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge store_clk) begin
     if (corner_write) begin
       corner_r[corner_row] <= skyline_r[corner_col];
     end
@@ -263,7 +278,16 @@ module jr_rmd_ref
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  logic gather_clk;
+
+  jr_clk_gate u_gather_cg (
+      .i_clk    (i_clk),
+      .i_en     (i_gather),
+      .i_test_en(1'b0),
+      .o_clk    (gather_clk)
+  );
+
+  always_ff @(posedge gather_clk) begin
     if (i_gather) begin
       gather_level_r <= i_level;
       gather_avail_r <= avail;
@@ -347,7 +371,16 @@ module jr_rmd_ref
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  logic subst_clk;
+
+  jr_clk_gate u_subst_cg (
+      .i_clk    (i_clk),
+      .i_en     (gather_valid_r),
+      .i_test_en(1'b0),
+      .o_clk    (subst_clk)
+  );
+
+  always_ff @(posedge subst_clk) begin
     if (gather_valid_r) begin
       subst_level_r <= gather_level_r;
       subst_r       <= subst;
@@ -435,7 +468,16 @@ module jr_rmd_ref
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  logic filter_clk;
+
+  jr_clk_gate u_filter_cg (
+      .i_clk    (i_clk),
+      .i_en     (subst_valid_r),
+      .i_test_en(1'b0),
+      .o_clk    (filter_clk)
+  );
+
+  always_ff @(posedge filter_clk) begin
     if (subst_valid_r) begin
       filter_level_r <= subst_level_r;
       ref_r          <= subst_r;

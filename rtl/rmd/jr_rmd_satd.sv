@@ -145,17 +145,41 @@ module jr_rmd_satd
   pair_t plus_r      [16];
   pair_t minus_r     [16];
   logic  s6_load;
+  logic  hold_load;
+  logic  pair_load;
 
-  assign s6_load = s5_valid_r && (!s5_block8_r || s5_sub_r == 2'd3);
+  assign s6_load   = s5_valid_r && (!s5_block8_r || s5_sub_r == 2'd3);
+  assign hold_load = s5_valid_r && s5_block8_r && (s5_sub_r == 2'd0 || s5_sub_r == 2'd2);
+  assign pair_load = s5_valid_r && s5_block8_r && s5_sub_r == 2'd1;
 
-  always_ff @(posedge i_clk) begin
-    if (s5_valid_r && s5_block8_r && (s5_sub_r == 2'd0 || s5_sub_r == 2'd2)) begin
+  // From here on the stages load once per 8x8 block above level 0, and the
+  // quarter stores never at level 0, so each has its own clock gate
+  logic hold_clk;
+
+  jr_clk_gate u_hold_cg (
+      .i_clk    (i_clk),
+      .i_en     (hold_load),
+      .i_test_en(1'b0),
+      .o_clk    (hold_clk)
+  );
+
+  always_ff @(posedge hold_clk) begin
+    if (hold_load) begin
       hold_r <= s5_r;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (s5_valid_r && s5_block8_r && s5_sub_r == 2'd1) begin
+  logic pair_clk;
+
+  jr_clk_gate u_pair_cg (
+      .i_clk    (i_clk),
+      .i_en     (pair_load),
+      .i_test_en(1'b0),
+      .o_clk    (pair_clk)
+  );
+
+  always_ff @(posedge pair_clk) begin
+    if (pair_load) begin
       for (int i = 0; i < 16; i++) begin
         plus_r[i]  <= pair_t'(hold_r[i]) + pair_t'(s5_r[i]);
         minus_r[i] <= pair_t'(hold_r[i]) - pair_t'(s5_r[i]);
@@ -171,7 +195,16 @@ module jr_rmd_satd
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  logic s6_clk;
+
+  jr_clk_gate u_s6_cg (
+      .i_clk    (i_clk),
+      .i_en     (s6_load),
+      .i_test_en(1'b0),
+      .o_clk    (s6_clk)
+  );
+
+  always_ff @(posedge s6_clk) begin
     if (s6_load) begin
       s6_block8_r <= s5_block8_r;
       for (int i = 0; i < 16; i++) begin
@@ -207,7 +240,16 @@ module jr_rmd_satd
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  logic s7_clk;
+
+  jr_clk_gate u_s7_cg (
+      .i_clk    (i_clk),
+      .i_en     (s6_valid_r),
+      .i_test_en(1'b0),
+      .o_clk    (s7_clk)
+  );
+
+  always_ff @(posedge s7_clk) begin
     if (s6_valid_r) begin
       s7_block8_r <= s6_block8_r;
       for (int i = 0; i < 32; i++) begin
@@ -233,7 +275,16 @@ module jr_rmd_satd
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  logic s8_clk;
+
+  jr_clk_gate u_s8_cg (
+      .i_clk    (i_clk),
+      .i_en     (s7_valid_r),
+      .i_test_en(1'b0),
+      .o_clk    (s8_clk)
+  );
+
+  always_ff @(posedge s8_clk) begin
     if (s7_valid_r) begin
       s8_block8_r <= s7_block8_r;
       for (int p = 0; p < 4; p++) begin
@@ -264,7 +315,16 @@ module jr_rmd_satd
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  logic s9_clk;
+
+  jr_clk_gate u_s9_cg (
+      .i_clk    (i_clk),
+      .i_en     (s8_valid_r),
+      .i_test_en(1'b0),
+      .o_clk    (s9_clk)
+  );
+
+  always_ff @(posedge s9_clk) begin
     if (s8_valid_r) begin
       s9_r <= SATD_W'(rounded);
     end
@@ -272,5 +332,24 @@ module jr_rmd_satd
 
   assign o_valid = s9_valid_r;
   assign o_satd  = s9_r;
+
+`ifndef SYNTHESIS
+  // The quarters of an 8x8 block come in four consecutive cycles, so the held
+  // quarters are loaded exactly when the next one needs them
+  logic       hold_loaded_r;
+  logic [1:0] pair_loaded_r;
+
+  always_ff @(posedge i_clk) begin
+    hold_loaded_r <= hold_load;
+    pair_loaded_r <= {pair_loaded_r[0], pair_load};
+  end
+
+  a_pair_after_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) pair_load |-> hold_loaded_r);
+
+  a_block8_after_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+    s6_load && s5_block8_r |-> hold_loaded_r && pair_loaded_r[1]);
+`endif
 
 endmodule

@@ -1,6 +1,8 @@
 rtl/pkg/jr_pkg.sv
 rtl/pkg/jr_lambda_pkg.sv
 rtl/rmd/jr_rmd_pkg.sv
+rtl/common/jr_clk_gate_pkg.sv
+rtl/common/jr_clk_gate.sv
 rtl/common/jr_ram_sp.sv
 rtl/common/jr_ram_1r1w.sv
 rtl/rmd/jr_rmd_ref.sv
