@@ -698,5 +698,30 @@ module jr_rmd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ctu_done |-> open_ctus_r != '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     setup_busy_r || next_ready_r || run_r || (tok_valid_r != '0) |-> !o_idle);
+
+  // The lanes' valid chains open their stage clock gates, so each must follow
+  // the slot tokens exactly, also after reset and abort
+  slot_info_t             acc_info;
+  logic       [LANES-1:0] pred_expected;
+  logic       [LANES-1:0] satd_expected;
+  logic                   unused_acc_info;
+
+  assign acc_info = slot_decode(tok_slot_r[TOK_ACC]);
+  assign unused_acc_info = ^acc_info;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      pred_expected[l] = tok_valid_r[TOK_SATD] &&
+          (l == LANE_DIR || lane_active(l, int'(satd_info.batch)));
+      satd_expected[l] = tok_valid_r[TOK_ACC] && acc_info.satd_out &&
+          (l == LANE_DIR || lane_active(l, int'(acc_info.batch)));
+    end
+  end
+
+  a_pred_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pred_valid == pred_expected);
+
+  a_satd_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) satd_valid == satd_expected);
 `endif
 endmodule
