@@ -23,6 +23,10 @@ TARGET = 0.40
 # counts are the declared widths of the default build (BIT_DEPTH 10, RDO_CAND 3).
 # A lane index in the path is written as [*].
 INNER_GATES = {
+    "jr_fetch": {
+        "u_rx.g_row[*].u_cg": 640,
+        "u_rx.u_write_cg": 330,
+    },
     "jr_rmd": {
         "u_ctx_cg": 146,
         "u_tile_cg": 320,

@@ -66,7 +66,8 @@ module jr_fetch_rx
   logic [TILES-1:0] completed;
 
   // Row buffer
-  sample_t buf_r[ROWS][LANES];
+  sample_t buffer[ROWS][LANES];
+  logic row_load;
 
   // Tile writer
   logic tw_active_r;
@@ -186,14 +187,34 @@ module jr_fetch_rx
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (beat_fire && beat_lane[lane]) begin
-        buf_r[group_row][lane] <= beat_sample[lane];
-      end else if (copy_fire) begin
-        buf_r[group_row][lane] <= buf_r[last_group_row][lane];
+  // A buffer row loads only while its own row arrives, so each row has its own clock gate
+  assign row_load = beat_fire || copy_fire;
+
+  for (genvar r = 0; r < ROWS; r++) begin : g_row
+    logic    load;
+    logic    row_clk;
+    sample_t samples_r[LANES];
+
+    assign load = row_load && group_row == 2'(r);
+
+    jr_clk_gate u_cg (
+        .i_clk    (i_clk),
+        .i_en     (load),
+        .i_test_en(1'b0),
+        .o_clk    (row_clk)
+    );
+
+    always_ff @(posedge row_clk) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (load && beat_fire && beat_lane[lane]) begin
+          samples_r[lane] <= beat_sample[lane];
+        end else if (load && copy_fire) begin
+          samples_r[lane] <= buffer[last_group_row][lane];
+        end
       end
     end
+
+    assign buffer[r] = samples_r;
   end
 
   // Tile writer. Chroma walks Cb and Cr alternately, in the order row 3 completes them.
@@ -251,7 +272,7 @@ module jr_fetch_rx
         col = tw_chroma_r ? {1'b0, lane[4:0]} : lane;
         edge_lane = tw_chroma_r ? {lane[5], tw_last_col_r[4:0]} : tw_last_col_r;
         tile_data[(r*SRC_TILE_W+i)*BIT_DEPTH+:BIT_DEPTH] =
-          (col > tw_last_col_r) ? buf_r[r][edge_lane] : buf_r[r][lane];
+          (col > tw_last_col_r) ? buffer[r][edge_lane] : buffer[r][lane];
       end
     end
     if (!tw_chroma_r) begin
@@ -273,7 +294,16 @@ module jr_fetch_rx
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  logic write_clk;
+
+  jr_clk_gate u_write_cg (
+      .i_clk    (i_clk),
+      .i_en     (tw_fire),
+      .i_test_en(1'b0),
+      .o_clk    (write_clk)
+  );
+
+  always_ff @(posedge write_clk) begin
     if (tw_fire) begin
       wr_slot_r <= tw_slot_r;
       wr_addr_r <= tile_addr;

@@ -1,4 +1,6 @@
 rtl/pkg/jr_pkg.sv
+rtl/common/jr_clk_gate_pkg.sv
+rtl/common/jr_clk_gate.sv
 rtl/common/jr_ram_sp.sv
 rtl/fetch/jr_fetch_store.sv
 rtl/fetch/jr_fetch_rx.sv
