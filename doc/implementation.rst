@@ -138,7 +138,7 @@ The rough decision's candidate rank missed by 180 ps at the lowest synthesis eff
 Clock enables
 -------------
 
-Every unit except ``jr_regs`` and the write arbiter runs on a gated clock (``g_cg[u]`` in ``jr_venc``). The gate is open while the unit's job enable is set and the unit is either busy, which is its idle output low, or being woken. A wake is a request, handshake or read that reaches the unit's ports in the current cycle, so the unit's flops take it at the end of that cycle and no cycle is lost. Reset, abort and frame start open every gate. Synthesis turns no other enable into a gate, so these ten gates are the whole of clock gating in the netlist, and the registers behind each gate are the unit's registers from ``make synth``.
+Every unit except ``jr_regs`` and the write arbiter runs on a gated clock (``g_cg[u]`` in ``jr_venc``). The gate is open while the unit's job enable is set and the unit is either busy, which is its idle output low, or being woken. A wake is a request, handshake or read that reaches the unit's ports in the current cycle, so the unit's flops take it at the end of that cycle and no cycle is lost. Reset, abort and frame start open every gate. Inside the fetch and the rough decision, register groups that load in few of their unit's cycles have gates of their own, described below. Synthesis turns no other enable into a gate, so these gates are the whole of clock gating in the netlist.
 
 A unit's idle output is high when it holds no valid output, has no transaction outstanding and nothing inside it can change without an input. The table lists what each unit waits for and what wakes it.
 
@@ -181,15 +181,89 @@ A unit's idle output is high when it holds no valid output, has no transaction o
 
 Two hazards decide most of these terms. A registered pulse output would stay high for as long as the gate is closed, so every such pulse keeps its unit busy for its cycle (``o_ring_commit`` and ``o_ctu_start`` of ``jr_rdo``, ``o_sd_done`` of ``jr_recon``). A read whose result is registered a second time inside the unit keeps the unit busy for that cycle, because the wake covers only the request (the neighbour store of ``jr_recon``). The NAL packer can wait for ring space with its clock stopped, but ring space appears when the host writes ``RING_RPTR``, which is no handshake on its ports. The top level therefore opens the packer's gate in the cycle after every APB write.
 
-``make clock-enable`` runs four top-level tests (``frame-basic``, ``frame-416x240``, ``b2b`` and ``decision-64``) with ``+clock_enable_report``, which counts the cycles out of reset and the cycles in which each gate is enabled. The figure is the share of register-cycles with the clock enabled:
+Gates inside the units
+~~~~~~~~~~~~~~~~~~~~~~
+
+A unit's gate stays open for whole CTUs, but many of its registers load only now and then. In the rough decision the reference stores load on setup and commit slots, a PU's reference stages once per PU (every fourth slot at 4x4, every 256th at 32x32), and the SATD stages after the quarter combination once per 8x8 block above the 4x4 level. Each such group has a load enable and its own ``jr_clk_gate``, placed on the unit's gated clock, so its clock runs only while both gates are open. The group's registers keep their load condition too, so the gate removes only edges on which nothing would load and every output stays the same. Valid bits and other reset state stay on the unit's clock, because a synchronous reset needs clock edges.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Group (gate instance)
+     - Registers
+     - Gate opens on
+   * - jr_fetch
+     - each of the four row-buffer rows (``u_rx.g_row[r].u_cg``)
+     - 640
+     - a beat or a row copy into that row
+   * - jr_fetch
+     - tile write stage (``u_rx.u_write_cg``)
+     - 330
+     - a tile write
+   * - jr_rmd
+     - CTU contexts (``u_ctx_cg``)
+     - 146
+     - a CTU's acceptance
+   * - jr_rmd
+     - held source tile (``u_tile_cg``)
+     - 320
+     - a lane read
+   * - jr_rmd
+     - output queue (``u_queue_cg``)
+     - 926
+     - a CTU's last candidate list
+   * - jr_rmd_ref
+     - reference stores (``u_store_cg``)
+     - 4,010
+     - CTU setup, a word of the row above, a commit
+   * - jr_rmd_ref
+     - gather, substitution and filter stages
+     - 1,325, 1,292 and 2,694
+     - a gather, then the valid of the stage before
+   * - jr_rmd_satd (each of 9 lanes)
+     - held quarters (``u_hold_cg``) and quarter pairs (``u_pair_cg``)
+     - 240 and 512
+     - quarters 0 and 2, and quarter 1, of an 8x8 block
+   * - jr_rmd_satd (each of 9 lanes)
+     - stages 6 to 9 (``u_s6_cg`` to ``u_s9_cg``)
+     - 1,089, 577, 85 and 25
+     - a 4x4 block or the last quarter of an 8x8 block, then the valid of the stage before
+   * - jr_rmd_decide
+     - SATD sums of each batch (``g_acc[b].u_cg``)
+     - 225 each
+     - a SATD of that batch
+   * - jr_rmd_decide
+     - PU snapshot and 64x64 sums
+     - 966 and 946
+     - a PU's last slot, a 32x32 snapshot
+   * - jr_rmd_decide
+     - compare, rank, list, best (with the neighbour modes), merge and candidate stages
+     - 1,264, 249, 402, 1,134, 120 and 39
+     - the valid of the stage before
+   * - jr_rmd_decide
+     - 8x8 SATD sums for rate control (``u_sum_cg``)
+     - 416
+     - a best 8x8 mode
+
+Together these hold 39,901 of the rough decision's registers and 2,890 of the fetch's, by declared width in the default build.
+
+The lanes' valid chains now open the SATD stage gates, so a stray valid would clock a stage for nothing. ``jr_rmd`` asserts that every lane's prediction valid and SATD valid follow the slot tokens exactly (``a_pred_valid`` and ``a_satd_valid``), also after reset and abort, and ``jr_rmd_satd`` asserts that the held quarters and the quarter pairs were loaded in the cycles before the stage that uses them. ``make test-unit-rmd`` runs with these assertions.
+
+Measurement
+~~~~~~~~~~~
+
+``make clock-enable`` runs four top-level tests (``frame-basic``, ``frame-416x240``, ``b2b`` and ``decision-64``) with ``+clock_enable_report``, which counts the cycles out of reset and the cycles in which each unit's gate is enabled. Every ``jr_clk_gate`` also counts the edges of its input clock on which its enable is high, and the report lists each gate by its instance path. The input clock of a gate inside a unit is the unit's gated clock, so such a gate counts only cycles in which both gates are open. The figure is the share of register-cycles with the clock enabled:
 
 .. code-block:: text
 
    share = sum over units (registers x enabled cycles) / (all registers x cycles)
 
-Registers on the free clock count as enabled in every cycle. For example, a unit of 1,000 registers that is enabled in half of 100,000 cycles adds 50 million enabled register-cycles. The target is at most 40%.
+Registers on the free clock count as enabled in every cycle, and registers behind a gate inside a unit count in the cycles that gate counted. For example, a unit of 1,000 registers that is enabled in half of 100,000 cycles adds 50 million enabled register-cycles. If 400 of those registers sit behind an inner gate that is open in 10,000 of the cycles, the unit adds 30 million for its other 600 registers and 4 million for the 400, so 34 million. The target is at most 40%.
 
-Over 215,409 cycles the measured share is 42.4%, down from 70.3% when most units reported idle only between frames, so the target is still missed. The table gives each unit's share of cycles with its gate open, and its part of all enabled register-cycles. The register counts are those of ``make synth``.
+The unit register counts are those of the last ``make synth`` (table above), because synthesis reports registers per unit only. The counts of the inner groups are their declared widths in the default build, listed in ``scripts/clock_enable.py``, and are taken out of their unit's count. The script fails if the report holds a gate that has no count, or lacks one that has.
+
+Before the gates inside the units, ``make clock-enable`` measured 43.3% over 208,478 cycles, so the target was missed. The table gives each unit's share of cycles with its gate open, and its part of all enabled register-cycles in that run.
 
 .. list-table::
    :header-rows: 1
@@ -199,51 +273,53 @@ Over 215,409 cycles the measured share is 42.4%, down from 70.3% when most units
      - Clock enabled
      - Part of the enabled register-cycles
    * - jr_regs (free clock)
-     - 2,850
+     - 2,868
      - 100.0%
-     - 2.9%
+     - 2.7%
    * - jr_fetch
      - 3,460
-     - 89.6%
-     - 3.1%
+     - 89.3%
+     - 2.9%
    * - jr_rmd
-     - 48,117
-     - 85.3%
-     - 41.2%
+     - 48,122
+     - 84.8%
+     - 38.8%
    * - jr_rc
-     - 4,352
+     - 4,355
      - 0.1%
      - 0.0%
    * - jr_pred
      - 8,695
-     - 10.8%
-     - 0.9%
+     - 10.3%
+     - 0.8%
    * - jr_xfm
      - 25,556
-     - 19.0%
-     - 4.9%
+     - 18.7%
+     - 4.5%
    * - jr_recon
-     - 52,263
-     - 32.8%
-     - 17.2%
+     - 57,456
+     - 31.4%
+     - 17.1%
    * - jr_rdo
-     - 35,749
-     - 27.9%
-     - 10.0%
+     - 37,463
+     - 31.4%
+     - 11.2%
    * - jr_lf
-     - 44,749
-     - 37.6%
-     - 16.9%
+     - 44,750
+     - 43.9%
+     - 18.7%
    * - jr_cabac
-     - 5,416
-     - 44.1%
-     - 2.4%
+     - 5,940
+     - 45.3%
+     - 2.6%
    * - jr_nal
-     - 3,908
-     - 12.4%
+     - 3,941
+     - 12.8%
      - 0.5%
 
-The rough decision alone holds 41% of the enabled register-cycles. Its slot pipeline runs for 4,096 cycles of every CTU, and in these tests it has a CTU in about 85% of the cycles, so its gate cannot close more often without less work. Most of its registers load in every slot, so load enables would save little there. The coder keeps its gate open while its walker waits for the loop filter's SAO parameters of a CTU whose records are already in the ring. Even if it idled in every one of those cycles, it holds only 5,416 registers, so the figure would drop by at most 1 point. The rest of the gap needs the load enables inside the units to count, which they do not, because synthesis builds no gate from them. That takes synthesis with clock gating and a measure of each inferred gate's enable in simulation, and neither is in place yet.
+The rough decision held 39% of the enabled register-cycles. Its slot pipeline runs for 4,096 cycles of every CTU, and in these tests it has a CTU in about 85% of the cycles, so its own gate cannot close more often without less work. That is why the gates inside it matter most. The lanes and the first three SATD stages load in every slot and stay on the unit's clock.
+
+The figure with the gates inside the units has not been measured. ``make clock-enable`` needs a top-level testbench build of the design with them, and none has been run, so the target still counts as missed.
 
 Unit idle checks
 ----------------
@@ -257,7 +333,7 @@ The test runs a rough-only frame. With the fine decision, blocks of the decision
 Power
 -----
 
-``make power`` times each unit of the synthesized netlist for power with OpenSTA (``syn/power.tcl``) at the slow corner, with the unit's clock running in every cycle and its inputs toggling at 0.1 per cycle. A gated unit does not switch while its clock is stopped, so the unit's internal and switching power is scaled by the share of cycles its clock was enabled in ``make clock-enable``, and its leakage is taken whole. There is no clock tree yet, so the figure holds the clock pins of the flops but not the tree's buffers.
+``make power`` times each unit of the synthesized netlist for power with OpenSTA (``syn/power.tcl``) at the slow corner, with the unit's clock running in every cycle and its inputs toggling at 0.1 per cycle. A gated unit does not switch while its clock is stopped, so the unit's internal and switching power is scaled by the share of cycles its clock was enabled in ``make clock-enable``, and its leakage is taken whole. There is no clock tree yet, so the figure holds the clock pins of the flops but not the tree's buffers. The scaling uses each unit's own gate only, so the gates inside the fetch and the rough decision do not show in it yet.
 
 The table below is from the netlist and the clock enables as they were before the units idled inside a frame. ``make power`` has not been run again since, so its figures still carry the old enables. ``make power`` prints the table (``build/power/units/power.txt``). It took about 96 minutes on a loaded machine, most of it in the three largest units. The design draws 1,204 mW at the slow corner: 192 mW of cell switching and internal power, 927 mW of macro internal power and 85 mW of leakage. The macro figure is an upper bound, because the fakeram libraries charge internal power on every clock edge whether or not the macro is selected, so selecting a macro only on access does not show in it.
 
