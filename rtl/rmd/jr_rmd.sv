@@ -162,7 +162,16 @@ module jr_rmd
   assign accept = i_desc_valid && o_desc_ready;
   assign start = next_ready_r && (!run_r || cnt_r == LAST_SLOT);
 
-  always_ff @(posedge i_clk) begin
+  logic ctx_clk;
+
+  jr_clk_gate u_ctx_cg (
+      .i_clk    (i_clk),
+      .i_en     (accept),
+      .i_test_en(1'b0),
+      .o_clk    (ctx_clk)
+  );
+
+  always_ff @(posedge ctx_clk) begin
     if (accept) begin
       ctx_desc_r[ctx_next_r]           <= i_desc;
       ctx_desc_r[ctx_next_r].cand_slot <= alloc_slot_r;
@@ -372,7 +381,16 @@ module jr_rmd
 
   assign tile = lane_rd_r ? i_src_rd_data : tile_hold_r;
 
-  always_ff @(posedge i_clk) begin
+  logic tile_clk;
+
+  jr_clk_gate u_tile_cg (
+      .i_clk    (i_clk),
+      .i_en     (lane_rd_r),
+      .i_test_en(1'b0),
+      .o_clk    (tile_clk)
+  );
+
+  always_ff @(posedge tile_clk) begin
     if (lane_rd_r) begin
       tile_hold_r <= i_src_rd_data;
     end
@@ -625,7 +643,16 @@ module jr_rmd
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  logic queue_clk;
+
+  jr_clk_gate u_queue_cg (
+      .i_clk    (i_clk),
+      .i_en     (ctu_done),
+      .i_test_en(1'b0),
+      .o_clk    (queue_clk)
+  );
+
+  always_ff @(posedge queue_clk) begin
     if (ctu_done) begin
       out_r[out_tail_r] <= out_push_entry;
     end
@@ -671,5 +698,30 @@ module jr_rmd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ctu_done |-> open_ctus_r != '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     setup_busy_r || next_ready_r || run_r || (tok_valid_r != '0) |-> !o_idle);
+
+  // The lanes' valid chains open their stage clock gates, so each must follow
+  // the slot tokens exactly, also after reset and abort
+  slot_info_t             acc_info;
+  logic       [LANES-1:0] pred_expected;
+  logic       [LANES-1:0] satd_expected;
+  logic                   unused_acc_info;
+
+  assign acc_info = slot_decode(tok_slot_r[TOK_ACC]);
+  assign unused_acc_info = ^acc_info;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      pred_expected[l] = tok_valid_r[TOK_SATD] &&
+          (l == LANE_DIR || lane_active(l, int'(satd_info.batch)));
+      satd_expected[l] = tok_valid_r[TOK_ACC] && acc_info.satd_out &&
+          (l == LANE_DIR || lane_active(l, int'(acc_info.batch)));
+    end
+  end
+
+  a_pred_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pred_valid == pred_expected);
+
+  a_satd_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) satd_valid == satd_expected);
 `endif
 endmodule
