@@ -121,7 +121,7 @@ The design has 1,995,305 cells, 242,667 of them registers, in 375,520 um2, and m
      - 9
      - -16.8
 
-The worst path is in the coder-cycle count of the reconstruction pass, from ``c2_walk_r`` to ``body_sum_r`` of ``jr_rdo_count`` (-210 ps). That stage runs the Rice parameter chain over the 16 levels of a CG, picks each level's remainder cycles by the parameter it reaches, and adds them into the TB sum. Each step of the chain only compares the parameter with a threshold and increments it, but sixteen such steps and the sum that depends on them are too deep for one cycle. The step takes the parameter up by one while it is below a bound that depends only on the level, so the chain can be built as a prefix of small functions of the parameter (five values), four levels deep, in place of sixteen steps. That is not made yet.
+The worst path is in the coder-cycle count of the reconstruction pass, from ``c2_walk_r`` to ``body_sum_r`` of ``jr_rdo_count`` (-210 ps). That stage runs the Rice parameter chain over the 16 levels of a CG, picks each level's remainder cycles by the parameter it reaches, and adds them into the TB sum. Each step of the chain only compares the parameter with a threshold and increments it, but sixteen such steps and the sum that depends on them are too deep for one cycle. The step takes the parameter up by one while it is below a bound that depends only on the level, so we now build the chain as a prefix of small functions of the parameter. Each level's step is a table of five values, two tables compose by a 5-to-1 multiplexer per entry, and a prefix over the 16 levels is four compositions deep. The counts are the same as the serial chain's (``test-unit-rdo``, and two million random CGs against the serial version). Synthesized on its own at ``medium`` effort, the old jr_rdo_count met the clock on this path with 83 ps to spare. The new one no longer has it among its four worst paths, which now end in ``c2_walk_r`` with under 1 ps to spare because the synthesis trades spare time for area, and it is 30 um2 smaller. The whole design has not been synthesized again with this change.
 
 A run with the same RTL in every unit but the rough decision (which carried an extra clock gate) named a second failing path in the decision pass, at -95 ps from the read pointer of the scorer's evaluation queue (``u_dec.u_eval_fifo.rd_ptr_r``) to ``b_rate_main_r`` of ``jr_rdo_score``. In stage A the scorer takes the queue head, looks up the bin costs of its context states and adds the rate of a PU. For a chroma evaluation the sum holds the residual rate so far, up to ten cbf bin costs and the chroma mode rate, so the head multiplexer, the look-ups and a long chain of adds share one cycle. The fix is to register the queue head ahead of stage A, or to add the chroma cbf costs in the cycle before. Either moves the scorer's timing, so it has to be made together with the decision schedule and the model's cycle count. The estimate per module does not list this path in the run of the table, and the timing of the whole design names only its one latest path, so we take it as failing.
 

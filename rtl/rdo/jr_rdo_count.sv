@@ -79,8 +79,8 @@ module jr_rdo_count
   // Level coding of a CG walked in reverse scan order. Which levels take a
   // greater1 or greater2 flag, and from which base the remainder counts, follow
   // from the CG's own levels alone. We work those out for all 16 positions at
-  // once and keep only the Rice parameter chain serial, where a step is a
-  // multiplexer and an increment.
+  // once, with the remainder's cycles at every Rice parameter, and leave only
+  // the choice of parameter to the next stage.
   localparam int RICE_MAX = 4;
   localparam int REM_W = 5;
 
@@ -145,23 +145,59 @@ module jr_rdo_count
     return walk;
   endfunction
 
+  // The Rice parameter after a run of levels, as a table over the parameter before it
+  typedef logic [RICE_MAX:0][2:0] rice_map_t;
+
+  function automatic rice_map_t rice_step(input logic coded, input logic [RICE_MAX-1:0] grow);
+    rice_map_t map;
+    for (int r = 0; r < RICE_MAX; r++) begin
+      map[r] = (coded && grow[r]) ? 3'(r + 1) : 3'(r);
+    end
+    map[RICE_MAX] = 3'(RICE_MAX);
+    return map;
+  endfunction
+
+  function automatic rice_map_t rice_then(input rice_map_t first, input rice_map_t second);
+    rice_map_t map;
+    for (int r = 0; r <= RICE_MAX; r++) begin
+      map[r] = second[first[r]];
+    end
+    return map;
+  endfunction
+
+  // A serial chain of 16 steps missed the clock, so we form the parameter at each
+  // level as a prefix of the step tables, four compositions deep.
   function automatic logic [PART_W-1:0] rice_chain(input cg_walk_t walk);
-    level_t term;
-    logic [2:0] rice;
+    rice_map_t [15:0] prefix;
+    logic [15:0][2:0] rice;
     logic [15:0][REM_W-1:0] taken;
     logic [PART_W-1:0] sum;
-    rice = '0;
-    for (int s = 15; s >= 0; s--) begin
-      term = walk.level[s];
-      taken[s] = '0;
-      if (term.coded) begin
-        taken[s] = term.rem_cycles[rice];
-        if (rice != 3'(RICE_MAX) && term.grow[rice[1:0]]) rice = rice + 3'd1;
+    int source;
+
+    // Levels in coding order, position 15 first
+    for (int i = 0; i < 16; i++) begin
+      prefix[i] = rice_step(walk.level[15-i].coded, walk.level[15-i].grow);
+    end
+    for (int l = 0; l < 4; l++) begin
+      for (int i = 0; i < 16; i++) begin
+        if (((i >> l) & 1) == 1) begin
+          source = ((i >> (l + 1)) << (l + 1)) + (1 << l) - 1;
+          prefix[i] = rice_then(prefix[source], prefix[i]);
+        end
       end
     end
+
+    rice[0] = '0;
+    for (int i = 1; i < 16; i++) begin
+      rice[i] = prefix[i-1][0];
+    end
+
+    for (int i = 0; i < 16; i++) begin
+      taken[i] = walk.level[15-i].coded ? walk.level[15-i].rem_cycles[rice[i]] : '0;
+    end
     sum = walk.flag_cycles;
-    for (int s = 0; s < 16; s++) begin
-      sum = sum + PART_W'(taken[s]);
+    for (int i = 0; i < 16; i++) begin
+      sum = sum + PART_W'(taken[i]);
     end
     return sum;
   endfunction
