@@ -6,6 +6,7 @@ rtl/lf/jr_lf_pkg.sv
 rtl/nal/jr_nal_pkg.sv
 rtl/pred/jr_pred_pkg.sv
 rtl/rdo/jr_rate_pkg.sv
+rtl/rdo/jr_rdo_cost_pkg.sv
 rtl/rdo/jr_rdo_pkg.sv
 rtl/rdo/jr_rdo_dec_pkg.sv
 rtl/rdo/jr_rdo_order_pkg.sv
@@ -57,6 +58,7 @@ rtl/rdo/jr_rdo_issue.sv
 rtl/rdo/jr_rdo_plan.sv
 rtl/rdo/jr_rdo_score.sv
 rtl/rdo/jr_rdo_count.sv
+rtl/rdo/jr_rdo_allow.sv
 rtl/rdo/jr_rdo_rec.sv
 rtl/rdo/jr_rdo_walk.sv
 rtl/rdo/jr_sb.sv

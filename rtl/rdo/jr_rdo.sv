@@ -126,19 +126,25 @@ module jr_rdo
   logic                 sdh_en_r;
   logic                 ts_en_r;
   logic                 bd10_r;
+  logic                 sao_luma_r;
+  logic                 sao_chroma_r;
+  logic                 byte_limit_r;
   logic [          6:0] ctus_x_r;
 
   always_ff @(posedge i_clk) begin
     if (i_frame_start) begin
-      pic_w8_r   <= (i_cfg.pic_w + PIC_DIM_W'(7)) & ~PIC_DIM_W'(7);
-      pic_h8_r   <= (i_cfg.pic_h + PIC_DIM_W'(7)) & ~PIC_DIM_W'(7);
-      slice_qp_r <= i_cfg.qp;
-      qg_depth_r <= i_cfg.qg_depth;
-      decided_r  <= !i_cfg.rough_only;
-      sdh_en_r   <= i_cfg.sdh_en;
-      ts_en_r    <= i_cfg.ts_en;
-      bd10_r     <= (BIT_DEPTH == 10) && i_cfg.fmt_p010;
-      ctus_x_r   <= 7'((i_cfg.pic_w + PIC_DIM_W'(63)) >> 6);
+      pic_w8_r     <= (i_cfg.pic_w + PIC_DIM_W'(7)) & ~PIC_DIM_W'(7);
+      pic_h8_r     <= (i_cfg.pic_h + PIC_DIM_W'(7)) & ~PIC_DIM_W'(7);
+      slice_qp_r   <= i_cfg.qp;
+      qg_depth_r   <= i_cfg.qg_depth;
+      decided_r    <= !i_cfg.rough_only;
+      sdh_en_r     <= i_cfg.sdh_en;
+      ts_en_r      <= i_cfg.ts_en;
+      bd10_r       <= (BIT_DEPTH == 10) && i_cfg.fmt_p010;
+      sao_luma_r   <= i_cfg.sao_luma;
+      sao_chroma_r <= i_cfg.sao_chroma;
+      byte_limit_r <= i_cfg.slice_bytes != '0;
+      ctus_x_r     <= 7'((i_cfg.pic_w + PIC_DIM_W'(63)) >> 6);
     end
   end
 
@@ -175,6 +181,11 @@ module jr_rdo
   logic         [     PTR_W-1:0]           rec_end_ptr;
   logic                                    cu_info_empty;
   logic                                    run_done;
+  logic                                    allow_idle;
+  logic                                    rec_cu_slot;
+  logic         [   RING_AW-1:0]           rec_cu_slot_addr;
+  logic         [          31:0]           allow_bound;
+  jr_ctx_set_t                             init_ctx;
   logic                                    commit;
 
   assign ring_used = commit_ptr_r - i_ring_rd_ptr;
@@ -190,8 +201,8 @@ module jr_rdo
   always_comb begin
     accept = (state_r == C_IDLE) && frame_active_r && i_desc_valid && ring_room &&
         (slots_used_r != 2'd2) && !i_abort;
-    run_done = (state_r == C_RUN) && walk_done && !walk_busy && rec_idle && cu_info_empty &&
-        (!ctu_decided || dec_done) && !rb_pending_r &&
+    run_done = (state_r == C_RUN) && walk_done && !walk_busy && rec_idle && allow_idle &&
+        cu_info_empty && (!ctu_decided || dec_done) && !rb_pending_r &&
         (tu_done_count_r == walk_tu_count);
     commit = (state_r == C_COMMIT) && !out_valid_r;
   end
@@ -261,7 +272,7 @@ module jr_rdo
 
   // Idle between CTUs once the hand-off pulses have gone out
   assign o_idle = (state_r == C_IDLE) && !out_valid_r && !o_ring_commit && !o_ctu_start &&
-      !o_rollback && !rb_pending_r && rec_idle && !ctx_busy;
+      !o_rollback && !rb_pending_r && rec_idle && allow_idle && !ctx_busy;
 
   // Lag-3 context snapshot
   jr_rdo_ctx u_ctx (
@@ -277,6 +288,7 @@ module jr_rdo
       .i_slice_addr (i_desc.slice_addr),
       .o_ready      (ctx_ready),
       .o_ctx        (ctx_snapshot),
+      .o_init_ctx   (init_ctx),
       .o_busy       (ctx_busy)
   );
 
@@ -574,6 +586,7 @@ module jr_rdo
     ctu_rec.cycles         = ctu_cycles_fixed + rec_cycles;
     ctu_rec.split          = split;
     ctu_rec.ctu_qp         = ctu_qp_r;
+    ctu_rec.bound          = allow_bound;
   end
 
   jr_rdo_rec #(
@@ -607,9 +620,44 @@ module jr_rdo
       .o_cycles        (rec_cycles),
       .o_cu_valid      (o_cu_valid),
       .o_cu            (o_cu),
+      .o_cu_slot       (rec_cu_slot),
+      .o_cu_slot_addr  (rec_cu_slot_addr),
       .o_ring_wr_en    (o_ring_wr_en),
       .o_ring_wr_addr  (o_ring_wr_addr),
       .o_ring_wr_data  (o_ring_wr_data)
+  );
+
+  // Hard bit bound of the CTU as written
+  jr_rdo_allow #(
+      .MAX_PIC_WIDTH(MAX_PIC_WIDTH)
+  ) u_allow (
+      .i_clk           (i_clk),
+      .i_rst_n         (unit_rst_n),
+      .i_sdh_en        (sdh_en_r),
+      .i_ts_en         (ts_en_r),
+      .i_bd10          (bd10_r),
+      .i_sao_luma      (sao_luma_r),
+      .i_sao_chroma    (sao_chroma_r),
+      .i_byte_limit    (byte_limit_r),
+      .i_init_ctx      (init_ctx),
+      .i_ctu_open      (start_pulse),
+      .i_base_ptr      (commit_ptr_r),
+      .i_first_in_slice(desc_r.first_in_slice),
+      .i_minimal       (desc_r.minimal),
+      .i_ctu_x         (desc_r.x),
+      .i_lim8_x        (lim8_x_r),
+      .i_lim8_y        (lim8_y_r),
+      .i_left_avail    (left_avail_r),
+      .i_above_avail   (above_avail_r),
+      .i_rollback      (rollback),
+      .i_commit        (commit),
+      .i_cu_slot       (rec_cu_slot),
+      .i_cu_slot_addr  (rec_cu_slot_addr),
+      .i_wr_en         (o_ring_wr_en),
+      .i_wr_addr       (o_ring_wr_addr),
+      .i_wr_data       (o_ring_wr_data),
+      .o_bound         (allow_bound),
+      .o_idle          (allow_idle)
   );
 
   // TU results from jr_recon
@@ -644,8 +692,8 @@ module jr_rdo
 
   assign o_ring_commit_ptr = commit_ptr_r;
   // A 64x64 win discards the speculative quadrants once their blocks are back
-  assign rollback = rb_pending_r && walk_at_boundary && !walk_busy && rec_idle && cu_info_empty &&
-      (tu_done_count_r == walk_tu_count);
+  assign rollback = rb_pending_r && walk_at_boundary && !walk_busy && rec_idle && allow_idle &&
+      cu_info_empty && (tu_done_count_r == walk_tu_count);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

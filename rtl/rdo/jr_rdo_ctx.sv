@@ -21,6 +21,9 @@ module jr_rdo_ctx
     output logic                         o_ready,
     output jr_ctx_set_t                  o_ctx,
 
+    // Initial states of the slice QP, valid once a first snapshot was given
+    output jr_ctx_set_t o_init_ctx,
+
     output logic o_busy
 );
 
@@ -181,6 +184,8 @@ module jr_rdo_ctx
       o_ctx <= init_ctx;
     end
   end
+
+  assign o_init_ctx = init_ctx;
 
   // Initialisation, the frame-start flush and stale entries run without a request
   assign o_busy = init_start_r || init_busy || init_busy_r || flush_r || fb_pop;

@@ -48,6 +48,10 @@ module jr_rdo_rec
     output logic       o_cu_valid,
     output jr_rec_cu_t o_cu,
 
+    // Word reserved for each CU, written once its TBs are done
+    output logic               o_cu_slot,
+    output logic [RING_AW-1:0] o_cu_slot_addr,
+
     // Ring port
     output logic               o_ring_wr_en,
     output logic [RING_AW-1:0] o_ring_wr_addr,
@@ -246,7 +250,9 @@ module jr_rdo_rec
     s2_cg_word.data = {REC_CG, {(RING_KIND_LSB - RING_PAYLOAD_W) {1'b0}}, s1_lvl_r};
   end
 
-  assign o_cu_info_pop = s2_cu_start;
+  assign o_cu_info_pop  = s2_cu_start;
+  assign o_cu_slot      = s2_cu_start;
+  assign o_cu_slot_addr = free_r[RING_AW-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

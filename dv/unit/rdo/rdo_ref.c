@@ -233,6 +233,15 @@ static int mpm_fields(int x4, int y4, int mode, int *flag, int *idx, int *rem) {
 /* Coder cycles of the CTU's syntax, from the coder's cost per element and bin group */
 static int ctu_cycles;
 static int minimal_now;
+
+/* Hard bit bound of the CTU, from bins at their adapted states (defined at the end) */
+static long long bound_bits;
+static uint32_t cur_split;
+static void bound_residual(int comp, int log2, int mode, int ts, int lv[32][32]);
+static void bound_cu(int x8, int y8, int log2, int nxn, const int *flag, const int *idx, int pm,
+                     int cbf_l, int cbf_cb, int cbf_cr, int delta_here, int delta);
+static void bound_ctu_start(int first_in_slice);
+static long long bound_ctu_end(void);
 static int sdh_now, ts_now;
 
 /* A bypass string that rides with a regular bin, and one that does not */
@@ -342,6 +351,7 @@ static int code_tb(int comp, int log2, int x4, int y4, int mode, int qp) {
     }
   if (last_x < 0) return 0;
   ctu_cycles += tb_cycles(lv, log2, sub, in, last_x, last_y);
+  bound_residual(comp, log2, mode, 0, lv);
   for (int cg = 0; cg < m * m; cg++) {
     uint32_t *w = words[nwords++];
     memset(w, 0, sizeof(words[0]));
@@ -463,6 +473,7 @@ static void code_cu(int x8, int y8, int log2, int nxn, const int *modes, int pm)
     }
     ctu_cycles += (a < 5 ? a + 1 : 5) + ride4(tail);
   }
+  bound_cu(x8, y8, log2, nxn, flag, idx, pm, cbf_l, cbf_cb, cbf_cr, delta_here, qg_delta);
 
   int off = 6 * (cfg.bit_depth - 8);
   int dval = qg_delta_coded ? qg_delta : 0;
@@ -901,6 +912,8 @@ int ref_ctu(int tag, int addr, int x, int y, int slice_addr, int first_in_slice,
     decide(&split);
     chroma_tree(0, 0, 6, split);
   }
+  cur_split = split;
+  bound_ctu_start(first_in_slice);
   quadtree(0, 0, 6, split);
   split_cycles(0, 0, 6, split);
   ctu_cycles += 3 + 1 + (first_in_slice ? 2 : 0) + (last_in_slice ? 1 : 0) + (last_in_frame ? 1 : 0);
@@ -924,7 +937,7 @@ int ref_ctu(int tag, int addr, int x, int y, int slice_addr, int first_in_slice,
   put(&pk, 21, split);
   put(&pk, 6, ctu_qp);
   put(&pk, 16, ctu_cycles);
-  put(&pk, 32, 0);
+  put(&pk, 32, bound_ctu_end());
   put(&pk, 12, nwords);
   set_bits(words[0], 294, 2, KIND_CTU);
   return nwords;
@@ -1091,6 +1104,265 @@ long long ref_rate(int comp, int log2, int mode, int ts, const int *lv, const in
     }
   }
   return r + (long long)bypass * 32768;
+}
+
+/* Hard bit bound: every regular bin at the largest cost its adapted state allows, in
+ * 1/256 bit, bypass bins at 256, each CU and TB rounded up on its own (algorithm
+ * document, Hard bit allowance). The states start from the slice QP's initial states
+ * at every slice and run on from CTU to CTU. */
+static const int range_lps[64][4] = {
+  {128, 176, 208, 240}, {128, 167, 197, 227}, {128, 158, 187, 216}, {123, 150, 178, 205},
+  {116, 142, 169, 195}, {111, 135, 160, 185}, {105, 128, 152, 175}, {100, 122, 144, 166},
+  {95, 116, 137, 158},  {90, 110, 130, 150},  {85, 104, 123, 142},  {81, 99, 117, 135},
+  {77, 94, 111, 128},   {73, 89, 105, 122},   {69, 85, 100, 116},   {66, 80, 95, 110},
+  {62, 76, 90, 104},    {59, 72, 86, 99},     {56, 69, 81, 94},     {53, 65, 77, 89},
+  {51, 62, 73, 85},     {48, 59, 69, 80},     {46, 56, 66, 76},     {43, 53, 63, 72},
+  {41, 50, 59, 69},     {39, 48, 56, 65},     {37, 45, 54, 62},     {35, 43, 51, 59},
+  {33, 41, 48, 56},     {32, 39, 46, 53},     {30, 37, 43, 50},     {29, 35, 41, 48},
+  {27, 33, 39, 45},     {26, 31, 37, 43},     {24, 30, 35, 41},     {23, 28, 33, 39},
+  {22, 27, 32, 37},     {21, 26, 30, 35},     {20, 24, 29, 33},     {19, 23, 27, 31},
+  {18, 22, 26, 30},     {17, 21, 25, 28},     {16, 20, 23, 27},     {15, 19, 22, 25},
+  {14, 18, 21, 24},     {14, 17, 20, 23},     {13, 16, 19, 22},     {12, 15, 18, 21},
+  {12, 14, 17, 20},     {11, 14, 16, 19},     {11, 13, 15, 18},     {10, 12, 15, 17},
+  {10, 12, 14, 16},     {9, 11, 13, 15},      {9, 11, 12, 14},      {8, 10, 12, 14},
+  {8, 9, 11, 13},       {7, 9, 11, 12},       {7, 9, 10, 12},       {7, 8, 10, 11},
+  {6, 8, 9, 11},        {6, 7, 9, 10},        {6, 7, 8, 9},         {2, 2, 2, 2}};
+static const int lps_next[64] = {
+  0,  0,  1,  2,  2,  4,  4,  5,  6,  7,  8,  9,  9,  11, 11, 12, 13, 13, 15, 15, 16, 16,
+  18, 18, 19, 19, 21, 21, 22, 22, 23, 24, 24, 25, 26, 26, 27, 27, 28, 29, 29, 30, 30, 30,
+  31, 32, 32, 33, 33, 33, 34, 34, 35, 35, 35, 36, 36, 36, 37, 37, 37, 38, 38, 63};
+
+static int bin_cost[63][2];
+static int bound_init[130], bound_ctx[130], bound_start_ctx[130];
+static int allow_sao_luma, allow_sao_chroma, allow_bytes, allow_bd10;
+static long long bound_acc;
+
+void ref_allow_config(int sao_luma, int sao_chroma, int byte_limit, int bd10, const int *init) {
+  allow_sao_luma = sao_luma;
+  allow_sao_chroma = sao_chroma;
+  allow_bytes = byte_limit;
+  allow_bd10 = bd10;
+  for (int i = 0; i < 130; i++) bound_init[i] = init[i];
+  for (int state = 0; state < 63; state++)
+    for (int lps = 0; lps < 2; lps++) {
+      int worst = 0;
+      for (int range = 256; range < 511; range++) {
+        int r = range_lps[state][(range >> 6) & 3];
+        int after = lps ? r : range - r;
+        int cost = (int)ceil(256.0 * log2((double)range / after) - 1e-9);
+        if (cost > worst) worst = cost;
+      }
+      bin_cost[state][lps] = worst;
+    }
+}
+
+static void bound_bin(int ctx, int bin) {
+  int p = bound_ctx[ctx] & 63, mps = (bound_ctx[ctx] >> 6) & 1;
+  bound_acc += bin_cost[p][bin != mps];
+  if (bin != mps) {
+    if (p == 0) mps = 1 - mps;
+    p = lps_next[p];
+  } else if (p < 62) {
+    p++;
+  }
+  bound_ctx[ctx] = (mps << 6) | p;
+}
+
+static void bound_close(long long bits) {
+  bound_bits += ((bound_acc + 255) >> 8) + bits;
+  bound_acc = 0;
+}
+
+static void bound_ctu_start(int first_in_slice) {
+  int flags = (allow_sao_luma || allow_sao_chroma) ? 2 + allow_sao_luma + allow_sao_chroma : 0;
+  int omax = allow_bd10 ? 31 : 7;
+  if (first_in_slice) memcpy(bound_ctx, bound_init, sizeof(bound_ctx));
+  memcpy(bound_start_ctx, bound_ctx, sizeof(bound_ctx));
+  bound_acc = 0;
+  bound_bits = 26 + (allow_bytes ? 96 : 0) + 6 * flags;
+  if (!minimal_now)
+    bound_bits += allow_sao_luma * (4 * omax + 10) + allow_sao_chroma * (8 * omax + 19);
+}
+
+static long long bound_ctu_end(void) { return (3 * bound_bits + 1) / 2; }
+
+static void bound_residual(int comp, int log2, int mode, int ts, int lv[32][32]) {
+  int n = 1 << log2, m = n / 4, chroma = comp != 0;
+  int scan = scan_index(comp, log2, mode);
+  int sub[64][2], in[16][2];
+  int flat[1024];
+  make_scan(scan, m, sub);
+  make_scan(scan, 4, in);
+  for (int y = 0; y < n; y++)
+    for (int x = 0; x < n; x++) flat[y * n + x] = lv[y][x];
+  const int *v = flat;
+  int bypass = 0;
+  int last_sb = -1, last_n = -1;
+  for (int s = m * m - 1; s >= 0 && last_sb < 0; s--)
+    for (int k = 15; k >= 0; k--)
+      if (v[(sub[s][1] * 4 + in[k][1]) * n + sub[s][0] * 4 + in[k][0]]) {
+        last_sb = s;
+        last_n = k;
+        break;
+      }
+  if (ts_now && log2 == 2) bound_bin(CTX_TS + chroma, ts);
+  int lx = sub[last_sb][0] * 4 + in[last_n][0], ly = sub[last_sb][1] * 4 + in[last_n][1];
+  if (scan == 2) {
+    int t = lx;
+    lx = ly;
+    ly = t;
+  }
+  for (int axis = 0; axis < 2; axis++) {
+    static const int group[32] = {0, 1, 2, 3, 4, 4, 5, 5, 6, 6, 6, 6, 7, 7, 7, 7,
+                                  8, 8, 8, 8, 8, 8, 8, 8, 9, 9, 9, 9, 9, 9, 9, 9};
+    int pos = axis ? ly : lx, base = axis ? CTX_LY : CTX_LX;
+    int prefix = group[pos], cmax = (log2 << 1) - 1;
+    int off = chroma ? 15 : 3 * (log2 - 2) + ((log2 - 1) >> 2);
+    int shift = chroma ? log2 - 2 : (log2 + 1) >> 2;
+    for (int i = 0; i < prefix; i++) bound_bin(base + off + (i >> shift), 1);
+    if (prefix < cmax) bound_bin(base + off + (prefix >> shift), 0);
+    if (prefix > 3) bypass += (prefix >> 1) - 1;
+  }
+
+  int csbf[8][8];
+  memset(csbf, 0, sizeof(csbf));
+  int greater1_prev = 1;
+  for (int i = last_sb; i >= 0; i--) {
+    int xs = sub[i][0], ys = sub[i][1];
+    int a[16], any = 0;
+    for (int k = 0; k < 16; k++) {
+      a[k] = v[(ys * 4 + in[k][1]) * n + xs * 4 + in[k][0]];
+      any |= a[k] != 0;
+    }
+    int infer_dc = 0;
+    int right = (xs + 1 < m) ? csbf[xs + 1][ys] : 0, below = (ys + 1 < m) ? csbf[xs][ys + 1] : 0;
+    if (i < last_sb && i > 0) {
+      bound_bin(CTX_CSBF + ((right | below) ? 1 : 0) + (chroma ? 2 : 0), any);
+      csbf[xs][ys] = any;
+      infer_dc = 1;
+    } else {
+      csbf[xs][ys] = 1;
+    }
+    int prev = right + 2 * below;
+    for (int k = (i == last_sb) ? last_n - 1 : 15; k >= 0; k--) {
+      int xc = xs * 4 + in[k][0], yc = ys * 4 + in[k][1];
+      if (csbf[xs][ys] && (k > 0 || !infer_dc)) {
+        int sig;
+        if (log2 == 2) {
+          static const int map[16] = {0, 1, 4, 5, 2, 3, 4, 5, 6, 6, 8, 8, 7, 7, 8, 0};
+          sig = map[(yc << 2) + xc];
+        } else if (xc + yc == 0) {
+          sig = 0;
+        } else {
+          int xp = xc & 3, yp = yc & 3;
+          if (prev == 0) sig = (xp + yp == 0) ? 2 : (xp + yp < 3) ? 1 : 0;
+          else if (prev == 1) sig = (yp == 0) ? 2 : (yp == 1) ? 1 : 0;
+          else if (prev == 2) sig = (xp == 0) ? 2 : (xp == 1) ? 1 : 0;
+          else sig = 2;
+          if (!chroma && (xs > 0 || ys > 0)) sig += 3;
+          if (log2 == 3) sig += (scan == 0) ? 9 : 15;
+          else sig += chroma ? 12 : 21;
+        }
+        bound_bin(CTX_SIG + (chroma ? 27 : 0) + sig, a[k] != 0);
+        if (a[k]) infer_dc = 0;
+      }
+    }
+    if (!any) continue;
+    int ctx_set = (i == 0 || chroma) ? 0 : 2;
+    if (greater1_prev == 0) ctx_set++;
+    int g1 = 1, count = 0, g2_done = 0, first = -1, last = -1;
+    int base[16];
+    for (int k = 15; k >= 0; k--) {
+      if (!a[k]) continue;
+      int mag = abs(a[k]);
+      if (last < 0) last = k;
+      first = k;
+      base[k] = 1;
+      if (count < 8) {
+        bound_bin(CTX_G1 + (chroma ? 16 : 0) + ctx_set * 4 + g1, mag > 1);
+        base[k] = 2;
+        if (mag > 1) {
+          if (!g2_done) {
+            bound_bin(CTX_G2 + (chroma ? 4 : 0) + ctx_set, mag > 2);
+            g2_done = 1;
+            base[k] = 3;
+          }
+          g1 = 0;
+        } else if (g1 > 0 && g1 < 3) {
+          g1++;
+        }
+      }
+      count++;
+    }
+    greater1_prev = g1;
+    bypass += count;
+    if (sdh_now && last - first > 3) bypass--;
+    int rice = 0;
+    for (int k = 15; k >= 0; k--) {
+      if (!a[k]) continue;
+      int mag = abs(a[k]);
+      if (mag >= base[k]) {
+        bypass += rem_bins(mag - base[k], rice);
+        if (mag > 3 * (1 << rice) && rice < 4) rice++;
+      }
+    }
+  }
+  bound_acc += 256ll * bypass;
+  bound_close(0);
+}
+
+enum { CTX_SPLIT = 2, CTX_PART = 5, CTX_PREV = 6, CTX_CHROMA = 7, CTX_CBF_L = 8, CTX_CBF_C = 10,
+       CTX_DQP = 14 };
+
+static void bound_cu(int x8, int y8, int log2, int nxn, const int *flag, const int *idx, int pm,
+                     int cbf_l, int cbf_cb, int cbf_cr, int delta_here, int delta) {
+  int depth = 6 - log2;
+  if (minimal_now) {
+    bound_close(6 * (log2 == 6 ? 9 : 6) + 5);
+    return;
+  }
+
+  /* Split flags of the nodes that share the CU's corner */
+  int dl = x8 > 0 ? final_depth(cur_split, x8 - 1, y8) : left_depth[y8];
+  int du = y8 > 0 ? final_depth(cur_split, x8, y8 - 1) : above_line[8 * cur_ctu_x + x8];
+  int al = x8 > 0 || left_avail, au = y8 > 0 || above_avail;
+  for (int d = 0; d < 3 && d <= depth; d++) {
+    int cells = 8 >> d;
+    if ((x8 & (cells - 1)) || (y8 & (cells - 1)) || x8 + cells > lim8x || y8 + cells > lim8y)
+      continue;
+    bound_bin(CTX_SPLIT + (al && dl > d) + (au && du > d), d != depth);
+  }
+
+  if (log2 == 3) bound_bin(CTX_PART, !nxn);
+  int pus = nxn ? 4 : 1, bypass = 0;
+  for (int p = 0; p < pus; p++) bound_bin(CTX_PREV, flag[p]);
+  for (int p = 0; p < pus; p++) bypass += flag[p] ? (idx[p] ? 2 : 1) : 5;
+  bound_bin(CTX_CHROMA, pm != 4);
+  if (pm != 4) bypass += 2;
+
+  int root_cb = cbf_cb != 0, root_cr = cbf_cr != 0;
+  bound_bin(CTX_CBF_C, root_cb);
+  bound_bin(CTX_CBF_C, root_cr);
+  if (log2 == 6)
+    for (int t = 0; t < 4; t++) {
+      if (root_cb) bound_bin(CTX_CBF_C + 1, (cbf_cb >> t) & 1);
+      if (root_cr) bound_bin(CTX_CBF_C + 1, (cbf_cr >> t) & 1);
+    }
+  int tus = (log2 == 6 || nxn) ? 4 : 1;
+  for (int t = 0; t < tus; t++) bound_bin(CTX_CBF_L + (tus == 1), (cbf_l >> t) & 1);
+
+  if (delta_here) {
+    int a = abs(delta);
+    for (int b = 0; b < (a < 5 ? a + 1 : 5); b++) bound_bin(CTX_DQP + (b != 0), b < a);
+    if (a >= 5) {
+      int k = 0;
+      while ((a - 5 + 1) >> (k + 1)) k++;
+      bypass += 2 * k + 1;
+    }
+    if (a > 0) bypass++;
+  }
+  bound_acc += 256ll * bypass;
+  bound_close(0);
 }
 
 #ifdef __cplusplus

@@ -79,6 +79,13 @@ module tb_rdo;
     output bit [319:0] w
   );
   import "DPI-C" function int ref_num_cus();
+  import "DPI-C" function void ref_allow_config(
+    input int sao_luma,
+    input int sao_chroma,
+    input int byte_limit,
+    input int bd10,
+    input int init[NUM_CTX]
+  );
   import "DPI-C" function void ref_cu(
     input int i,
     output bit [127:0] w
@@ -746,6 +753,10 @@ module tb_rdo;
     cfg.sdh_en = 1'($urandom);
     cfg.ts_en = 1'($urandom);
     cfg.fmt_p010 = (BIT_DEPTH == 10);
+    // SAO and the byte limit reach stage 2 only through the bound's fixed charges
+    cfg.sao_luma = 1'($urandom);
+    cfg.sao_chroma = 1'($urandom);
+    cfg.slice_bytes = ($urandom % 2) ? 16'd1400 : '0;
     for (int a = 0; a < ((w + 63) / 64) * ((h + 63) / 64); a++) begin
       for (int c = 0; c < NUM_CTX; c++) fb_ctx_of[a][c] = CTX_STATE_W'($urandom % 128);
     end
@@ -753,6 +764,12 @@ module tb_rdo;
     @(posedge clk);
     init_start <= 1'b0;
     repeat (80) @(posedge clk);
+    begin
+      int init[NUM_CTX];
+      for (int c = 0; c < NUM_CTX; c++) init[c] = int'(init_ctx[c]);
+      ref_allow_config(int'(cfg.sao_luma), int'(cfg.sao_chroma), int'(cfg.slice_bytes != 0),
+                       int'(BIT_DEPTH == 10), init);
+    end
     @(posedge clk);
     frame_start <= 1'b1;
     @(posedge clk);
@@ -939,7 +956,7 @@ module tb_rdo;
     if (!idle) fail("not idle after reset");
     run_frame(64, 64, 32, 0, 0, 100, 0);
     run_frame(200, 120, 27, 1, 0, 300, 1);
-    run_frame(416, 240, 22, 2, 5, 2000, 2);
+    run_frame(416, 240, 22, 2, 5, 8000, 2);
     run_frame(136, 200, 37, 1, 3, 50, 3);
     // A slow loop filter holds both recon slots
     lf_hold = 3000;
