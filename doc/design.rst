@@ -89,7 +89,7 @@ The top line is written only from a committed CTU, and the above-left corner sam
 
 Every TU of the reconstruction pass gets a residual verdict from the walker when it is issued. jr_recon and the record writer both take it with the TU's first CG. A refused TU is reconstructed as its prediction and written with cbf 0, so the CU's QpY and cu_qp_delta follow the drop. The record writer counts the refused TUs that had levels, per CTU. A CTU whose rate-control result is marked minimal skips the decision. The walker then takes the partition that the picture edge forces, with the rough best modes, every verdict refuses, and jr_lf replaces the CTU's SAO decision with all-off parameters before the coder or the write-back see it. Rate control does not mark any CTU yet, and no verdict refuses a single TU yet, because the allowances' checks against the CTU limit, the frame room and the coder budget are not built.
 
-Stage 2 also works out the CTU's final bound of the hard bit allowance (algorithm document, Hard bit allowance) and writes it, with the 3/2 emulation-prevention factor, into the ``bound`` field of the REC_CTU word, where the coder reads it for its segment decision. jr_rdo_allow keeps a copy of the CTU's ring words as the record writer writes them (512 words, indexed by the low ring address bits, which holds the largest CTU of 449 words) and walks it in coding order with its own set of context states. Each coded TB goes through an instance of the coder's residual binarizer (jr_cabac_resid), and each CU word is turned into its split flags, part_mode, mode flags, chroma mode, cbf flags and cu_qp_delta bins. Every regular bin adds the worst-case cost of its state from a table in 1/256 bit (``jr_rdo_cost_pkg``, written by ``scripts/gen_bin_cost.py``) and adapts the state as the coder does, every bypass bin adds 256, and each CU and TB is rounded up to whole bits on its own. The states take the slice QP's initial states at the first CTU of a slice and run on from CTU to CTU. They are saved when a CTU opens and restored, with the bound, when the 64x64 CU wins. A CU word is written only after the CU's TBs, so the walk skips the word that the record writer reserves for it and comes back once it is written, and the TBs are charged while the CU is still being reconstructed. A minimal CTU charges its reserve instead and leaves the states alone. The CTU closes only when the walk has caught up with the last word, which adds the bins of the CTU's last TBs to its stage-2 cycles.
+Stage 2 also works out the CTU's final bound of the hard bit allowance (algorithm document, Hard bit allowance) and writes it, with the 3/2 emulation-prevention factor, into the ``bound`` field of the REC_CTU word, where the coder reads it for its segment decision. jr_rdo_allow keeps a copy of the CTU's ring words as the record writer writes them (512 words, indexed by the low ring address bits, which holds the largest CTU of 449 words) and walks it in coding order with its own set of context states. Each coded TB goes through an instance of the coder's residual binarizer (jr_cabac_resid), and each CU word is turned into its split flags, part_mode, mode flags, chroma mode, cbf flags and cu_qp_delta bins. Every regular bin adds the worst-case cost of its state from a table in 1/256 bit (``jr_rdo_cost_pkg``, written by ``scripts/gen_bin_cost.py``) and adapts the state as the coder does, every bypass bin adds 256, and each CU and TB is rounded up to whole bits on its own. The states take the slice QP's initial states at the first CTU of a slice and run on from CTU to CTU. They are saved when a CTU opens and restored, with the bound, when the 64x64 CU wins. A CU word is written only after the CU's TBs, so the walk skips the word that the record writer reserves for it and comes back once it is written, and the TBs are charged while the CU is still being reconstructed. A minimal CTU charges its reserve instead and leaves the states alone. The CTU closes only when the walk has caught up with the last word. The walk charges one regular bin a cycle, so a CTU with many bins now takes longer in stage 2. In the unit testbench a rough-only 64x64 CTU at QP 32 went from 1,266 to 3,515 cycles.
 
 The record writer also counts the coder cycles of the CTU, from the coder's cost per syntax element and bin group. jr_rdo_count follows the CG words as they are written and walks each CG's levels in reverse scan order over two pipeline stages (significance, greater-1 and greater-2 flags, signs and the Rice chain of the remaining levels). The TB's last position, transform skip flag and CU syntax are added at the TB and CU ends, and jr_rdo adds the CTU-level syntax (the CTU start, split flags, terminating bin and any slice start or end). The count goes into the ``cycles`` field of the REC_CTU word. It leaves out the SAO syntax and any dependent segment break, which only stage 3 knows. For example, a CTU coded as one 64x64 CU without residual, in the middle of a slice with its mode coded as ``mpm_idx`` 0, counts 3 + 1 (split flag) + 1 (``prev_intra_luma_pred_flag``, with ``mpm_idx`` riding on it) + 1 (chroma mode) + 2 (chroma cbf, 0, so the second depth codes none) + 4 (``cbf_luma``) + 1 (terminating bin) = 13 cycles. Its cu_qp_delta is not coded.
 
