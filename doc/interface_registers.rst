@@ -119,7 +119,7 @@ Access types: RO read-only, RW read-write, WO write-only (reads 0), W1C write on
      - RW
      - 0
      - Free space at which RING_SPACE is raised.
-   * - 0x100 to 0x13C
+   * - 0x100 to 0x140
      - JOB_*
      - RW
      - 0, JOB_UNIT_EN 0x7FF
@@ -341,6 +341,12 @@ Fields
      - RW
      - 0x7FF
      - One clock enable per unit, in the unit order of the package.
+   * - JOB_CODER_BUDGET
+     - budget
+     - 15:0
+     - RW
+     - 0
+     - Coder cycles that stage 2 lets a CTU's coding tree take, 0 for the default (see below).
 
 Job checks
 ----------
@@ -375,7 +381,33 @@ A push is refused, with PSLVERR and the reason bits in ``JOB_REFUSE``, when any 
      - RANGE
      - BETA or TC outside -6 to 6, or CB_OFFSET or CR_OFFSET outside -12 to 12.
 
-Width and height must be even because the chroma planes are subsampled by two. Other fields (target, cap, slice limits, work budget) take any value.
+Width and height must be even because the chroma planes are subsampled by two. Other fields (target, cap, slice limits, work budget, coder budget) take any value.
+
+Coder budget
+------------
+
+Stage 2 drops a TB's residual when its coder cycles would take the CTU past ``JOB_CODER_BUDGET`` (see the algorithm document's Coder allowance). The budget covers the coding tree, the terminating bin and the slice and segment steps. The SAO syntax and the 3 cycles of the CTU start are left out, and so is the time jr_lf may take to hand over its SAO parameters (``D_max``, 1,200 cycles). With the register at 0 the block takes 6,400 less those three parts, where the SAO part is the worst case for the job's SAO flags and bit depth:
+
+.. list-table::
+   :header-rows: 1
+
+   * - SAO flags
+     - Budget at 8 bits
+     - Budget at 10 bits
+   * - neither
+     - 5,197
+     - 5,197
+   * - luma only
+     - 5,183
+     - 5,159
+   * - chroma only
+     - 5,172
+     - 5,124
+   * - both
+     - 5,160
+     - 5,088
+
+A nonzero value is taken as it is. A budget above the default can let stage 3 pass 6,400 cycles on a CTU, and one below it drops more residual than needed.
 
 Frames
 ------

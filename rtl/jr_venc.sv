@@ -415,6 +415,7 @@ module jr_venc
     .i_fb_valid    (fb_valid),
     .i_fb          (fb),
     .o_qp_sum      (qp_sum),
+    .o_coder_budget(),
     .o_idle        (unit_idle[UNIT_RC])
   );
 

@@ -87,11 +87,15 @@ package jr_tb_pkg;
     int passed;
     int failed;
     int unsigned work_budget;
+    int unsigned coder_budget;
 
     function new(virtual jr_tb_apb_if vif);
       this.vif = vif;
       work_budget = jr_tb_reg("JR_WORK_BUDGET_MASK");
       void'($value$plusargs("work_budget=%d", work_budget));
+      // 0 selects the default budget, as in the model
+      coder_budget = 0;
+      void'($value$plusargs("coder_budget=%d", coder_budget));
     endfunction
 
     function void check(bit ok, string what);
@@ -200,6 +204,7 @@ package jr_tb_pkg;
          )) | (32'(job.quant_offset) << jr_tb_reg("JR_CODING_QOFFSET_SHIFT")));
       // The work limit is left wide open, because the decision does not apply the plan yet
       wr(jr_tb_reg("JR_REG_JOB_WORK_BUDGET"), work_budget);
+      wr(jr_tb_reg("JR_REG_JOB_CODER_BUDGET"), coder_budget);
       wr(jr_tb_reg("JR_REG_JOB_UNIT_EN"), jr_tb_reg("JR_UNIT_EN_ALL"));
     endtask
 

@@ -43,7 +43,8 @@ function automatic void reset_values(ref reg_value_t entries[$]);
       '{REG_JOB_LF, 0, "JOB_LF"},
       '{REG_JOB_CODING, 32'h5580_0000, "JOB_CODING"},
       '{REG_JOB_WORK_BUDGET, 0, "JOB_WORK_BUDGET"},
-      '{REG_JOB_UNIT_EN, jr_tb_reg("JR_UNIT_EN_ALL"), "JOB_UNIT_EN"}
+      '{REG_JOB_UNIT_EN, jr_tb_reg("JR_UNIT_EN_ALL"), "JOB_UNIT_EN"},
+      '{REG_JOB_CODER_BUDGET, 0, "JOB_CODER_BUDGET"}
   };
 endfunction
 
@@ -157,7 +158,8 @@ function automatic void writable_masks(ref reg_value_t entries[$]);
           "JOB_CODING"
       },
       '{REG_JOB_WORK_BUDGET, jr_tb_reg("JR_WORK_BUDGET_MASK"), "JOB_WORK_BUDGET"},
-      '{REG_JOB_UNIT_EN, jr_tb_reg("JR_UNIT_EN_ALL"), "JOB_UNIT_EN"}
+      '{REG_JOB_UNIT_EN, jr_tb_reg("JR_UNIT_EN_ALL"), "JOB_UNIT_EN"},
+      '{REG_JOB_CODER_BUDGET, jr_tb_reg("JR_CODER_BUDGET_MASK"), "JOB_CODER_BUDGET"}
   };
 endfunction
 
@@ -233,7 +235,7 @@ task automatic test_apb();
       32'h058,
       32'h080,
       32'h0FC,
-      32'h140,
+      32'h144,
       32'h200,
       32'h7F0,
       32'hFFC,

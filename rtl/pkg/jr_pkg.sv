@@ -151,6 +151,7 @@ package jr_pkg;
     logic                   rough_only;
     logic [8:0]             quant_offset;
     logic [15:0]            work_budget;
+    logic [15:0]            coder_budget;
     logic [NUM_UNITS-1:0]   unit_en;
   } jr_cfg_t;
 

@@ -31,8 +31,9 @@ module jr_rc
     input logic   i_fb_valid,
     input jr_fb_t i_fb,
 
-    output logic [31:0] o_qp_sum,
-    output logic        o_idle
+    output logic [        31:0] o_qp_sum,
+    output logic [BUDGET_W-1:0] o_coder_budget,
+    output logic                o_idle
 );
 
   localparam int FB_LAG = 3;
@@ -216,6 +217,12 @@ module jr_rc
   end
 
   assign ctu_limit = i_cfg.fmt_p010 ? CTU_LIMIT_10 : CTU_LIMIT_8;
+
+  // The shadow set holds still through the frame, so the budget needs no
+  // register, and it stays right while our clock is gated
+  assign o_coder_budget = coder_budget(
+      i_cfg.coder_budget, i_cfg.fmt_p010, i_cfg.sao_luma, i_cfg.sao_chroma
+  );
 
   // Fixed QP from the job
   always_comb begin

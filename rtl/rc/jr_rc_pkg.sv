@@ -10,6 +10,10 @@ package jr_rc_pkg;
   localparam int LG_W = 12;
   localparam int QP_MAX = 51;
   localparam logic [SUM_W-1:0] SUM_MAX = '1;
+  localparam int BUDGET_W = 16;
+  localparam int STAGE3_CYCLES = 6400;
+  localparam int SAO_DECISION_CYCLES = 1200;
+  localparam int CTU_START_CYCLES = 3;
 
   function automatic logic [SUM_W-1:0] add_sat(input logic [SUM_W-1:0] a,
                                                input logic [SUM_W-1:0] b);
@@ -81,6 +85,21 @@ package jr_rc_pkg;
     scaled = (DIFF_W + 4)'(excess) * 10 + 127;
     scaled = scaled >> 7;
     return (scaled > (DIFF_W + 4)'(QP_MAX)) ? QP_W'(QP_MAX) : QP_W'(scaled);
+  endfunction
+
+  // Coder budget of a job whose register is 0. The worst-case SAO syntax comes
+  // off, because jr_lf decides it after stage 2 has counted the CTU.
+  function automatic logic [BUDGET_W-1:0] coder_budget(input logic [BUDGET_W-1:0] job_budget,
+                                                       input logic p010, input logic sao_luma,
+                                                       input logic sao_chroma);
+    int offsets;
+    int sao;
+    if (job_budget != '0) return job_budget;
+    offsets = p010 ? 4 * 8 + 3 : 4 * 2 + 3;
+    sao = (sao_luma || sao_chroma) ? 2 : 0;
+    if (sao_luma) sao += 1 + offsets;
+    if (sao_chroma) sao += 1 + 2 * offsets;
+    return BUDGET_W'(STAGE3_CYCLES - SAO_DECISION_CYCLES - CTU_START_CYCLES - sao);
   endfunction
 
   function automatic logic [3:0] dither_index(input logic [1:0] qg_depth, input logic [3:0] addr,

@@ -73,7 +73,8 @@ module jr_regs
   localparam logic [WORD_W-1:0] W_JOB_FIRST = WORD_W'(12'h100 >> 2);
 
   // Job staging registers, in address order from 0x100
-  localparam int NUM_JOB_REGS = 16;
+  localparam int NUM_JOB_REGS = 17;
+  localparam int JOB_INDEX_W = 5;
   localparam int J_SRC_LUMA = 0;
   localparam int J_SRC_CHROMA = 1;
   localparam int J_SRC_STRIDE = 2;
@@ -90,8 +91,10 @@ module jr_regs
   localparam int J_CODING = 13;
   localparam int J_WORK_BUDGET = 14;
   localparam int J_UNIT_EN = 15;
+  localparam int J_CODER_BUDGET = 16;
 
   localparam logic [NUM_JOB_REGS-1:0][31:0] JOB_MASK = {
+    32'h0000_FFFF,  // CODER_BUDGET
     32'h0000_07FF,  // UNIT_EN
     32'h0000_FFFF,  // WORK_BUDGET
     32'hFF9F_1F07,  // CODING
@@ -290,7 +293,7 @@ module jr_regs
       W_RING_THRESH: rd_data = ring_thresh_r;
       default:
       if (mapped_r && word_r >= W_JOB_FIRST) begin
-        rd_data = job_r[4'(word_r-W_JOB_FIRST)];
+        rd_data = job_r[JOB_INDEX_W'(word_r-W_JOB_FIRST)];
       end
     endcase
   end
@@ -337,9 +340,9 @@ module jr_regs
       ring_thresh_r <= '0;
     end else if (wr_access) begin
       if (word_r >= W_JOB_FIRST) begin
-        job_r[4'(word_r-W_JOB_FIRST)] <=
-          (job_r[4'(word_r-W_JOB_FIRST)] & ~wr_mask) |
-          (i_pwdata & wr_mask & JOB_MASK[4'(word_r-W_JOB_FIRST)]);
+        job_r[JOB_INDEX_W'(word_r-W_JOB_FIRST)] <=
+          (job_r[JOB_INDEX_W'(word_r-W_JOB_FIRST)] & ~wr_mask) |
+          (i_pwdata & wr_mask & JOB_MASK[JOB_INDEX_W'(word_r-W_JOB_FIRST)]);
       end
       if (word_r == W_IRQ_ENABLE) begin
         irq_enable_r <= (irq_enable_r & ~wr_mask[IRQ_W-1:0]) | (i_pwdata[IRQ_W-1:0] & wr_mask[IRQ_W-1:0]);
@@ -401,6 +404,7 @@ module jr_regs
     staged_cfg.cr_qp_offset     = job_r[J_CODING][20:16];
     staged_cfg.quant_offset     = job_r[J_CODING][31:23];
     staged_cfg.work_budget      = job_r[J_WORK_BUDGET][15:0];
+    staged_cfg.coder_budget     = job_r[J_CODER_BUDGET][15:0];
     staged_cfg.unit_en          = job_r[J_UNIT_EN][NUM_UNITS-1:0];
   end
 

@@ -45,6 +45,7 @@
 #define JR_REG_JOB_CODING           0x134u
 #define JR_REG_JOB_WORK_BUDGET      0x138u
 #define JR_REG_JOB_UNIT_EN          0x13Cu
+#define JR_REG_JOB_CODER_BUDGET     0x140u
 
 /* BUILD fields */
 #define JR_BUILD_BIT_DEPTH_SHIFT    0
@@ -142,6 +143,9 @@
 
 /* JOB_WORK_BUDGET fields */
 #define JR_WORK_BUDGET_MASK         0x0000FFFFu
+
+/* JOB_CODER_BUDGET fields */
+#define JR_CODER_BUDGET_MASK        0x0000FFFFu
 
 /* JOB_UNIT_EN: one bit per unit, in jr_pkg's unit order */
 #define JR_UNIT_EN_ALL              0x000007FFu

@@ -172,6 +172,7 @@ module tb_regs;
     int unsigned lf;
     int unsigned coding;
     int unsigned work_budget;
+    int unsigned coder_budget;
     int unsigned unit_en;
   } job_t;
 
@@ -221,6 +222,7 @@ module tb_regs;
         int'(rnd(0, 24)) - 12, h("JR_CODING_CR_OFFSET_SHIFT"), h("JR_CODING_CR_OFFSET_MASK")) |
         field(int'(rnd(0, 511)), h("JR_CODING_QOFFSET_SHIFT"), h("JR_CODING_QOFFSET_MASK"));
     j.work_budget = rnd(0, 8191);
+    j.coder_budget = rnd(0, 65535);
     j.unit_en = h("JR_UNIT_EN_ALL");
     return j;
   endfunction
@@ -242,11 +244,12 @@ module tb_regs;
       12: return j.lf;
       13: return j.coding;
       14: return j.work_budget;
-      default: return j.unit_en;
+      15: return j.unit_en;
+      default: return j.coder_budget;
     endcase
   endfunction
 
-  string job_names[16] = '{
+  string job_names[17] = '{
       "JR_REG_JOB_SRC_LUMA",
       "JR_REG_JOB_SRC_CHROMA",
       "JR_REG_JOB_SRC_STRIDE",
@@ -262,11 +265,12 @@ module tb_regs;
       "JR_REG_JOB_LF",
       "JR_REG_JOB_CODING",
       "JR_REG_JOB_WORK_BUDGET",
-      "JR_REG_JOB_UNIT_EN"
+      "JR_REG_JOB_UNIT_EN",
+      "JR_REG_JOB_CODER_BUDGET"
   };
 
   task automatic stage_job(input job_t j);
-    for (int i = 0; i < 16; i++) wr_ok(h(job_names[i]), job_word(j, i));
+    for (int i = 0; i < 17; i++) wr_ok(h(job_names[i]), job_word(j, i));
   endtask
 
   // Expected shadow-set fields, decoded from the header masks and shifts
@@ -324,6 +328,7 @@ module tb_regs;
         )))
       s = {s, " qoffset"};
     if (c.work_budget != 13'(j.work_budget & h("JR_WORK_BUDGET_MASK"))) s = {s, " budget"};
+    if (c.coder_budget != 16'(j.coder_budget & h("JR_CODER_BUDGET_MASK"))) s = {s, " coder_budget"};
     if (c.unit_en != NUM_UNITS'(j.unit_en)) s = {s, " unit_en"};
     return s;
   endfunction
@@ -622,6 +627,7 @@ module tb_regs;
                    1});
     regs.push_back('{"JR_REG_JOB_WORK_BUDGET", 0, h("JR_WORK_BUDGET_MASK"), 1});
     regs.push_back('{"JR_REG_JOB_UNIT_EN", h("JR_UNIT_EN_ALL"), h("JR_UNIT_EN_ALL"), 1});
+    regs.push_back('{"JR_REG_JOB_CODER_BUDGET", 0, h("JR_CODER_BUDGET_MASK"), 1});
   endfunction
 
   task automatic check_reset_values(input string when);
@@ -701,7 +707,7 @@ module tb_regs;
         32'h03C,
         32'h054,
         32'h0FC,
-        32'h140,
+        32'h144,
         32'h800,
         32'hFFC,
         32'h001,
