@@ -73,7 +73,9 @@ jr_fetch reads NV12 or P010 with one INCR burst per CTU row segment, splitting a
 
 jr_rmd is the nine-lane rough-decision engine of "Parallel Pipeline Hardware Design of Intra Rate-Distortion Optimization Prediction Mode in HEVC" (sections 2.1 to 2.4). It predicts from source samples, walks the 256 4x4 blocks of the CTU in z-order for each PU size from 4x4 to 32x32, and runs the 35 modes as four batches of nine lanes. Each size takes 1,024 cycles and the CTU 4,096. Costs are SATD plus sqrt(lambda) times the MPM-based mode bits. The 64x64 cost of a mode is the sum of the four 32x32 SATDs of that mode, which is exact because a 64x64 intra CU is predicted as four 32x32 TUs. The best RDO_CAND modes of each of the 341 PUs go into a two-slot RAM, and the SATD sums go to jr_rc.
 
-jr_rc gives every quantization group a QP before the CTU enters stage 2, and passes H.265's per-CTU limit on as the CTU's bit allowance. With rate control off every QG takes the job QP. With it on, a small sequencer sets each CTU's QPs from the coded sizes of the CTUs up to three places back in the same pass, from the rough SATD, and from a floor that keeps busy CTUs within the coder's cycle budget. Every ratio is a difference of log2 values read from a 128-entry table, so there is no divider, and the two multiplies (the QP slope and the virtual bits of a single pass) each get a sequencer step of their own. The sequencer takes about 140 cycles per CTU. A small frame (up to ``TWO_PASS`` CTUs) runs through the pipeline twice: the first run measures every CTU's size with the stream and recon writes off, and the second corrects the QPs from it. The QP that the decoder derives for a CU is computed in stage 2.
+jr_rc gives every quantization group a QP before the CTU enters stage 2, together with the CTU's bit allowance and the coder budget. With rate control off every QG takes the job QP. With it on, a small sequencer sets each CTU's QPs from the coded sizes of the CTUs up to three places back in the same pass, from the rough SATD, and from a floor that keeps busy CTUs within the coder's cycle budget. Every ratio is a difference of log2 values read from a 128-entry table, so there is no divider, and the two multiplies (the QP slope and the virtual bits of a single pass) each get a sequencer step of their own. The sequencer takes about 140 cycles per CTU. A small frame (up to ``TWO_PASS`` CTUs) runs through the pipeline twice: the first run measures every CTU's size with the stream and recon writes off, and the second corrects the QPs from it. The QP that the decoder derives for a CU is computed in stage 2.
+
+The allowance is H.265's per-CTU limit, cut down to the frame room when the job has a cap (see the algorithm document's Frame room). jr_rc_room walks the frame's CTUs once at frame start to sum the reserves and slice headers still to come, about one cycle per CTU, so each CTU then needs only a few subtractions. It takes each CTU's bound from the REC_CTU word as stage 2 writes it into the coefficient ring, and holds a CTU's QPs back until the bound of the CTU before it has arrived. This costs stage 2 a gap of about 12 cycles per CTU, between the close of a CTU and the hand-over of the next. With a cap, the sequencer runs also when rate control is off, and a CTU whose minimal coding does not fit is marked minimal. Note that the coder and jr_nal do not report the frame's coded bits and the parameter sets' size yet, so at the top level the room leaves both out and is larger than the algorithm document's. The coder budget is ``JOB_CODER_BUDGET``, or the default of the Coder allowance section when the register is 0.
 
 Stage 2
 -------
@@ -87,7 +89,7 @@ The stage makes two passes over a CTU that share the datapath.
 
 The top line is written only from a committed CTU, and the above-left corner samples are held in registers, because the next CTU still reads them.
 
-Every TU of the reconstruction pass gets a residual verdict from the walker when it is issued. jr_recon and the record writer both take it with the TU's first CG. A refused TU is reconstructed as its prediction and written with cbf 0, so the CU's QpY and cu_qp_delta follow the drop. The record writer counts the refused TUs that had levels, per CTU. A CTU whose rate-control result is marked minimal skips the decision. The walker then takes the partition that the picture edge forces, with the rough best modes, every verdict refuses, and jr_lf replaces the CTU's SAO decision with all-off parameters before the coder or the write-back see it. Rate control does not mark any CTU yet, and no verdict refuses a single TU yet, because the bit and cycle bounds of the allowances are not built.
+Every TU of the reconstruction pass gets a residual verdict from the walker when it is issued. jr_recon and the record writer both take it with the TU's first CG. A refused TU is reconstructed as its prediction and written with cbf 0, so the CU's QpY and cu_qp_delta follow the drop. The record writer counts the refused TUs that had levels, per CTU. A CTU whose rate-control result is marked minimal skips the decision. The walker then takes the partition that the picture edge forces, with the rough best modes, every verdict refuses, and jr_lf replaces the CTU's SAO decision with all-off parameters before the coder or the write-back see it. No verdict refuses a single TU yet, because the bit and cycle bounds of the allowances are not built.
 
 The record writer also counts the coder cycles of the CTU, from the coder's cost per syntax element and bin group. jr_rdo_count follows the CG words as they are written and walks each CG's levels in reverse scan order over two pipeline stages (significance, greater-1 and greater-2 flags, signs and the Rice chain of the remaining levels). The TB's last position, transform skip flag and CU syntax are added at the TB and CU ends, and jr_rdo adds the CTU-level syntax (the CTU start, split flags, terminating bin and any slice start or end). The count goes into the ``cycles`` field of the REC_CTU word. It leaves out the SAO syntax and any dependent segment break, which only stage 3 knows. For example, a CTU coded as one 64x64 CU without residual, in the middle of a slice with its mode coded as ``mpm_idx`` 0, counts 3 + 1 (split flag) + 1 (``prev_intra_luma_pred_flag``, with ``mpm_idx`` riding on it) + 1 (chroma mode) + 2 (chroma cbf, 0, so the second depth codes none) + 4 (``cbf_luma``) + 1 (terminating bin) = 13 cycles. Its cu_qp_delta is not coded.
 
