@@ -168,8 +168,6 @@ module jr_venc
   logic [RING_W-1:0]                    ring_wr_data;
   logic                                 ring_commit;
   logic [RING_AW:0]                     ring_commit_ptr;
-  jr_rec_ctu_t                          ring_ctu;
-  logic                                 ring_ctu_valid;
   logic [RING_AW:0]                     ring_rd_ptr;
 
   // Stage 2 to loop filter
@@ -261,7 +259,7 @@ module jr_venc
   // Stage 2 reads candidates only while jr_rdo is busy, so its registered idle
   // wakes the rough decision in place of the late candidate read enable.
   assign unit_wake[UNIT_RMD]   = fetch_desc_valid | ~unit_idle[UNIT_RDO];
-  assign unit_wake[UNIT_RC]    = rmd_desc_valid | fb_valid | ring_ctu_valid;
+  assign unit_wake[UNIT_RC]    = rmd_desc_valid | fb_valid;
   assign unit_wake[UNIT_PRED]  = cmd_valid | s2_ctu_start;
   assign unit_wake[UNIT_XFM]   = blk_valid;
   assign unit_wake[UNIT_RECON] = blk_valid | cg_valid | keep_valid | cu_valid | recon_commit |
@@ -399,12 +397,6 @@ module jr_venc
     .o_idle          (unit_idle[UNIT_RMD])
   );
 
-  // Rate control takes each CTU's bound from its REC_CTU word as stage 2 writes it.
-  // The coder and jr_nal do not report the frame's coded bits and parameter-set bits
-  // yet, so the frame room counts neither.
-  assign ring_ctu       = jr_rec_ctu_t'(ring_wr_data[$bits(jr_rec_ctu_t)-1:0]);
-  assign ring_ctu_valid = ring_wr_en && (ring_wr_data[RING_KIND_LSB+:2] == REC_CTU);
-
   jr_rc u_rc (
     .i_clk         (unit_clk[UNIT_RC]),
     .i_rst_n       (i_rst_n),
@@ -422,10 +414,6 @@ module jr_venc
     .o_qp_set      (rc_qp_set),
     .i_fb_valid    (fb_valid),
     .i_fb          (fb),
-    .i_coded_bits  ('0),
-    .i_bound_valid (ring_ctu_valid),
-    .i_bound       (ring_ctu.bound),
-    .i_header_bits ('0),
     .o_qp_sum      (qp_sum),
     .o_coder_budget(),
     .o_idle        (unit_idle[UNIT_RC])

@@ -6,8 +6,6 @@ lint_off -rule PINCONNECTEMPTY
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*'i_cfg'*"
 // The register block runs on the free clock, so the gate vectors leave its index unused
 lint_off -rule UNUSEDSIGNAL -file "*rtl/jr_venc.sv" -match "*'unit_*'[0]*"
-// Rate control reads only the bound of the REC_CTU word it taps from the ring write
-lint_off -rule UNUSEDSIGNAL -file "*rtl/jr_venc.sv" -match "*'ring_ctu'*"
 // Packages publish constants (latencies, geometry) that not every unit reads
 lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 // Stage 2: struct ports and pipeline records of which a unit uses only some fields

@@ -1,11 +1,11 @@
 // Rate control: CTU and QG QPs
 //
-// Each CTU descriptor from the rough decision gets its QG QPs and its bit
-// allowance here and goes on to stage 2 through a one-entry output register.
-// With rate control off and no cap every QG takes the job QP. Otherwise a small
-// sequencer takes in the coder reports the CTU may use, works through its log2
-// look-ups, offsets and QG QPs one step at a time, and ends with the frame room,
-// about 150 cycles against the rough decision's 4,096 per CTU.
+// Each CTU descriptor from the rough decision gets its QG QPs here and goes on
+// to stage 2 through a one-entry output register. With rate control off every
+// QG takes the job QP. With it on, a small sequencer takes in the coder reports
+// the CTU may use, then works through its log2 look-ups, offsets and QG QPs one
+// step at a time, which costs about 140 cycles against the rough decision's
+// 4,096 per CTU.
 module jr_rc
   import jr_pkg::*;
   import jr_rc_tab_pkg::*;
@@ -28,13 +28,8 @@ module jr_rc
     output jr_ctu_desc_t o_desc,
     output jr_qp_set_t   o_qp_set,
 
-    input logic          i_fb_valid,
-    input jr_fb_t        i_fb,
-    input logic   [31:0] i_coded_bits,
-
-    input logic        i_bound_valid,
-    input logic [31:0] i_bound,
-    input logic [31:0] i_header_bits,
+    input logic   i_fb_valid,
+    input jr_fb_t i_fb,
 
     output logic [        31:0] o_qp_sum,
     output logic [BUDGET_W-1:0] o_coder_budget,
@@ -48,7 +43,6 @@ module jr_rc
   localparam int FIRST_PASS_AW = 7;
   localparam int REPORT_DEPTH = 4;
   localparam int SATD_QG_W = 24;
-  localparam int REPORT_W = SUM_W + BITS_W;
 
   localparam logic [BITS_W-1:0] BITS_MAX = '1;
   localparam logic [SUM_W-1:0] HDR_FRAME_BITS = 32'd560;
@@ -68,8 +62,6 @@ module jr_rc
     S_WAIT,
     S_REPORT,
     S_STEP,
-    S_ROOM_START,
-    S_ROOM,
     S_DONE
   } state_e;
 
@@ -151,8 +143,8 @@ module jr_rc
   logic         [      LG_W-1:0]                lg_out;
 
   // Report intake
-  logic         [  REPORT_W-1:0]                report_in;
-  logic         [  REPORT_W-1:0]                report_head;
+  logic         [    BITS_W-1:0]                report_in;
+  logic         [    BITS_W-1:0]                report_head;
   logic                                         report_empty;
   logic                                         report_full;
   logic                                         report_pop;
@@ -166,8 +158,6 @@ module jr_rc
   logic         [           2:0]                offset_count;
   logic                                         queue_rst_n;
   logic         [    BITS_W-1:0]                rpt_bits_r;
-  logic         [     SUM_W-1:0]                rpt_coded_r;
-  logic         [     SUM_W-1:0]                coded_r;
   logic signed  [  OFFSET_W-1:0]                rpt_offset_r;
   logic         [    BITS_W-1:0]                rpt_first_r;
   logic                                         rpt_is_first_r;
@@ -176,13 +166,6 @@ module jr_rc
   logic         [     SUM_W-1:0]                rpt_virtual_r;
 
   logic                                         rc_on;
-  logic                                         room_on;
-  logic                                         room_checked;
-  logic                                         seq_on;
-  logic                                         room_done;
-  logic         [          31:0]                room_allowance;
-  logic                                         room_minimal;
-  logic                                         room_idle;
   logic                                         lag_met;
   logic         [FB_COUNT_W-1:0]                ctu_in_slice;
   logic         [FB_COUNT_W-1:0]                fb_needed;
@@ -200,12 +183,7 @@ module jr_rc
   jr_qp_set_t                                   qp_rc;
   logic         [          31:0]                ctu_limit;
 
-  // The sequencer runs with rate control or a cap. With a cap we give each CTU its frame
-  // room, except in the first pass of a two-pass frame.
   assign rc_on = i_cfg.rc_en;
-  assign room_on = i_cfg.cap_bits != '0;
-  assign room_checked = room_on && !i_cfg.first_pass;
-  assign seq_on = rc_on || room_on;
 
   // Lag-3 check with rate control off. Feedback arrives in CTU order, so CTU a
   // needs a - 2 reports unless it is among the first three of its slice.
@@ -213,10 +191,10 @@ module jr_rc
   assign fb_needed = FB_COUNT_W'(i_desc.addr) - FB_COUNT_W'(FB_LAG - 1);
   assign lag_met = (ctu_in_slice < FB_COUNT_W'(FB_LAG)) || (fb_count_r >= fb_needed);
 
-  // The sequencer does its own frame-wide wait
+  // With rate control on, the sequencer does its own frame-wide wait
   assign out_fire = out_valid_r && i_desc_ready;
   always_comb begin
-    if (seq_on) begin
+    if (rc_on) begin
       o_desc_ready = frame_active_r && (state_r == S_IDLE);
     end else begin
       o_desc_ready = frame_active_r && lag_met && (!out_valid_r || i_desc_ready);
@@ -255,10 +233,10 @@ module jr_rc
   end
 
   always_comb begin
-    qp_rc.ctu_qp    = rc_on ? qg_qp_r[0] : i_cfg.qp;
-    qp_rc.qg_qp     = rc_on ? qg_qp_r : {QG_PER_CTU{i_cfg.qp}};
-    qp_rc.allowance = room_allowance;
-    qp_rc.minimal   = room_minimal;
+    qp_rc.ctu_qp    = qg_qp_r[0];
+    qp_rc.qg_qp     = qg_qp_r;
+    qp_rc.allowance = ctu_limit;
+    qp_rc.minimal   = 1'b0;
   end
 
   always_comb begin
@@ -286,7 +264,7 @@ module jr_rc
       out_valid_r <= 1'b0;
     end else if (i_abort || i_frame_start) begin
       out_valid_r <= 1'b0;
-    end else if ((in_fire && !seq_on) || seq_load) begin
+    end else if ((in_fire && !rc_on) || seq_load) begin
       out_valid_r <= 1'b1;
     end else if (out_fire) begin
       out_valid_r <= 1'b0;
@@ -294,7 +272,7 @@ module jr_rc
   end
 
   always_ff @(posedge i_clk) begin
-    if (in_fire && !seq_on) begin
+    if (in_fire && !rc_on) begin
       out_desc_r <= i_desc;
       out_qp_r   <= qp_fixed;
     end else if (seq_load) begin
@@ -331,15 +309,15 @@ module jr_rc
   // Reports wait here until a CTU may use them. A CTU takes the reports up to
   // three places back, so at most three are ever queued.
   assign queue_rst_n = i_rst_n && !i_frame_start && !i_abort;
-  assign report_in   = {i_coded_bits, (|i_fb.bits[31:BITS_W]) ? BITS_MAX : i_fb.bits[BITS_W-1:0]};
-  assign report_push = fb_take && seq_on;
+  assign report_in   = (|i_fb.bits[31:BITS_W]) ? BITS_MAX : i_fb.bits[BITS_W-1:0];
+  assign report_push = fb_take && rc_on;
   assign report_pop  = (state_r == S_REPORT) && (phase_r == 2'd0);
   assign offset_push = seq_load && single_pass;
   assign offset_pop  = report_pop && single_pass;
 
   jr_fifo #(
       .DEPTH(REPORT_DEPTH),
-      .WIDTH(REPORT_W)
+      .WIDTH(BITS_W)
   ) u_report_fifo (
       .i_clk  (i_clk),
       .i_rst_n(queue_rst_n),
@@ -389,7 +367,7 @@ module jr_rc
     end else begin
       case (state_r)
         S_IDLE: begin
-          if (in_fire && seq_on) begin
+          if (in_fire && rc_on) begin
             state_r <= S_WAIT;
           end
         end
@@ -417,16 +395,10 @@ module jr_rc
             phase_r <= '0;
             step_r  <= step_r + 1'b1;
             if (step_r == STEP_LAST) begin
-              state_r <= S_ROOM_START;
+              state_r <= S_DONE;
             end
           end else begin
             phase_r <= phase_r + 1'b1;
-          end
-        end
-        S_ROOM_START: state_r <= S_ROOM;
-        S_ROOM: begin
-          if (room_done) begin
-            state_r <= S_DONE;
           end
         end
         S_DONE: begin
@@ -441,7 +413,7 @@ module jr_rc
 
   // CTU intake
   always_ff @(posedge i_clk) begin
-    if (in_fire && seq_on) begin
+    if (in_fire && rc_on) begin
       desc_r    <= i_desc;
       satd_r    <= i_satd_ctu;
       satd_qg_r <= i_satd_qg;
@@ -453,7 +425,7 @@ module jr_rc
   // of a first pass we wait for all of them, because the coded pass needs the
   // whole first-pass sum at its first CTU.
   always_ff @(posedge i_clk) begin
-    if (in_fire && seq_on) begin
+    if (in_fire && rc_on) begin
       need_r <= in_seen;
     end else if (seq_load && first_pass && desc_r.last_in_frame) begin
       need_r <= ctus_total_r;
@@ -491,7 +463,7 @@ module jr_rc
       satd_sum_r <= '0;
     end else if (i_frame_start) begin
       satd_sum_r <= '0;
-    end else if (in_fire && seq_on) begin
+    end else if (in_fire && rc_on) begin
       if (i_desc.first_in_slice && !second_r) begin
         slices_r <= slices_r + 1'b1;
       end
@@ -510,8 +482,7 @@ module jr_rc
     if (state_r == S_REPORT) begin
       case (phase_r)
         2'd0: begin
-          rpt_bits_r     <= report_head[BITS_W-1:0];
-          rpt_coded_r    <= report_head[REPORT_W-1:BITS_W];
+          rpt_bits_r     <= report_head;
           rpt_offset_r   <= single_pass ? offset_head : '0;
           rpt_is_first_r <= first_pass;
           rpt_first_r    <= first_bits_r[FIRST_PASS_AW'(consumed_r)];
@@ -555,17 +526,6 @@ module jr_rc
           virtual_r <= add_sat(virtual_r, rpt_virtual_r);
         end
       end
-    end
-  end
-
-  // Frame bits once the CTU before the lag window is coded
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      coded_r <= '0;
-    end else if (i_frame_start || i_abort) begin
-      coded_r <= '0;
-    end else if (state_r == S_REPORT && phase_r == 2'd3) begin
-      coded_r <= rpt_coded_r;
     end
   end
 
@@ -718,31 +678,6 @@ module jr_rc
   end
 
   // ------------------------------------------------------------------
-  // Frame room
-  // ------------------------------------------------------------------
-  jr_rc_room u_room (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_cfg           (i_cfg),
-      .i_frame_start   (i_frame_start),
-      .i_abort         (i_abort),
-      .i_bound_valid   (i_bound_valid),
-      .i_bound         (i_bound),
-      .i_header_bits   (i_header_bits),
-      .i_start         (state_r == S_ROOM_START),
-      .i_checked       (room_checked),
-      .i_addr          (desc_r.addr),
-      .i_x             (desc_r.x),
-      .i_y             (desc_r.y),
-      .i_first_in_slice(desc_r.first_in_slice),
-      .i_coded_bits    (coded_r),
-      .o_done          (room_done),
-      .o_allowance     (room_allowance),
-      .o_minimal       (room_minimal),
-      .o_idle          (room_idle)
-  );
-
-  // ------------------------------------------------------------------
   // Helpers
 
   function automatic logic [SUM_W-1:0] lg_operand(input logic [STEP_W-1:0] index);
@@ -780,14 +715,13 @@ module jr_rc
   // feedback opens our gate at the top level
   logic report_wait;
 
-  assign report_wait = (state_r == S_WAIT) && report_empty && (consumed_r != need_r);
+  assign report_wait  = (state_r == S_WAIT) && report_empty && (consumed_r != need_r);
 
   assign o_desc_valid = out_valid_r;
-  assign o_desc = out_desc_r;
-  assign o_qp_set = out_qp_r;
-  assign o_qp_sum = qp_sum_r;
-  assign o_idle = !out_valid_r && room_idle &&
-      (state_r == S_IDLE || state_r == S_ROOM || report_wait);
+  assign o_desc       = out_desc_r;
+  assign o_qp_set     = out_qp_r;
+  assign o_qp_sum     = qp_sum_r;
+  assign o_idle       = !out_valid_r && (state_r == S_IDLE || report_wait);
 
   // Only the bit count of the feedback is used here
   logic unused_inputs;

@@ -15,17 +15,6 @@ package jr_rc_pkg;
   localparam int SAO_DECISION_CYCLES = 1200;
   localparam int CTU_START_CYCLES = 3;
 
-  // Frame room of the hard bit allowance
-  localparam int ROOM_W = 36;
-  localparam int RESERVE_W = 13;
-  localparam int EIGHTHS_W = 4;
-  localparam int STATELESS_BITS = 6;
-  localparam int TERMINATE_BITS = 26;
-  localparam int SEGMENT_HEADER_BITS = 96;
-  localparam int SLICE_START_BITS = 96;
-  localparam int CU_RESERVE_BITS = 6 * STATELESS_BITS + 5;
-  localparam int CU64_RESERVE_BITS = 9 * STATELESS_BITS + 5;
-
   function automatic logic [SUM_W-1:0] add_sat(input logic [SUM_W-1:0] a,
                                                input logic [SUM_W-1:0] b);
     logic [SUM_W:0] sum;
@@ -111,33 +100,6 @@ package jr_rc_pkg;
     if (sao_luma) sao += 1 + offsets;
     if (sao_chroma) sao += 1 + 2 * offsets;
     return BUDGET_W'(STAGE3_CYCLES - SAO_DECISION_CYCLES - CTU_START_CYCLES - sao);
-  endfunction
-
-  // Reserve of a CTU that covers width8 x height8 blocks of 8x8 in the picture. Its minimal
-  // partition has a8 - 3 * a16 - 3 * a32 - 4 * a64 CUs below 64x64, where aN counts the
-  // NxN nodes wholly inside.
-  function automatic logic [RESERVE_W-1:0] reserve_bits(
-      input logic [EIGHTHS_W-1:0] width8, input logic [EIGHTHS_W-1:0] height8, input logic sao_luma,
-      input logic sao_chroma, input logic limit_on);
-    int a8;
-    int a16;
-    int a32;
-    int a64;
-    int bits;
-    a8 = int'(width8) * int'(height8);
-    a16 = (int'(width8) >> 1) * (int'(height8) >> 1);
-    a32 = (int'(width8) >> 2) * (int'(height8) >> 2);
-    a64 = int'(width8[3] && height8[3]);
-    bits = CU64_RESERVE_BITS * a64 + CU_RESERVE_BITS * (a8 - 3 * a16 - 3 * a32 - 4 * a64) +
-        TERMINATE_BITS;
-    if (sao_luma || sao_chroma) bits += STATELESS_BITS * (2 + int'(sao_luma) + int'(sao_chroma));
-    if (limit_on) bits += SEGMENT_HEADER_BITS;
-    return RESERVE_W'(bits);
-  endfunction
-
-  // Bits after emulation prevention, ceil(3 * bits / 2)
-  function automatic logic [RESERVE_W:0] scaled_reserve(input logic [RESERVE_W-1:0] bits);
-    return (RESERVE_W + 1)'((3 * int'(bits) + 1) >> 1);
   endfunction
 
   function automatic logic [3:0] dither_index(input logic [1:0] qg_depth, input logic [3:0] addr,

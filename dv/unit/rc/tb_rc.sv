@@ -29,28 +29,6 @@ module tb_rc;
     input int unsigned bits
   );
   import "DPI-C" function int jr_model_rc_allowance(input int p010);
-  // Expected allowances come from the model's frame room
-  import "DPI-C" function void jr_model_rc_room_frame(
-    input int width,
-    input int height,
-    input int p010,
-    input int slice_ctus,
-    input int slice_bytes,
-    input int sao_luma,
-    input int sao_chroma,
-    input int unsigned cap_bits,
-    input int unsigned parameter_bits
-  );
-  import "DPI-C" function void jr_model_rc_room_coded(
-    input int address,
-    input int unsigned coded_bits,
-    input int unsigned final_bound
-  );
-  import "DPI-C" function int jr_model_rc_room(
-    input  int address,
-    input  int checked,
-    output int minimal
-  );
 
   localparam int WATCHDOG = 2_000_000;
   localparam int MAX_CTUS = 128;
@@ -73,44 +51,31 @@ module tb_rc;
   jr_fb_t                              fb;
   logic         [          31:0]       qp_sum;
   logic                                idle;
-  logic         [          31:0]       coded_bits;
-  logic                                bound_valid;
-  logic         [          31:0]       bound;
-  logic         [          31:0]       header_bits;
-  logic         [          15:0]       coder_budget;
 
   int                                  passed = 0;
-  int                                  room_checks = 0;
-  int                                  minimal_seen = 0;
-  int                                  cut_seen = 0;
   int                                  failed = 0;
   int                                  seed = 1;
   longint                              cycle = 0;
 
   jr_rc dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_cfg         (cfg),
-      .i_frame_start (frame_start),
-      .i_abort       (abort),
-      .i_desc_valid  (in_valid),
-      .o_desc_ready  (in_ready),
-      .i_desc        (in_desc),
-      .i_satd_ctu    (satd_ctu),
-      .i_satd_qg     (satd_qg),
-      .o_desc_valid  (out_valid),
-      .i_desc_ready  (out_ready),
-      .o_desc        (out_desc),
-      .o_qp_set      (qp_set),
-      .i_fb_valid    (fb_valid),
-      .i_fb          (fb),
-      .i_coded_bits  (coded_bits),
-      .i_bound_valid (bound_valid),
-      .i_bound       (bound),
-      .i_header_bits (header_bits),
-      .o_qp_sum      (qp_sum),
-      .o_coder_budget(coder_budget),
-      .o_idle        (idle)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_cfg        (cfg),
+      .i_frame_start(frame_start),
+      .i_abort      (abort),
+      .i_desc_valid (in_valid),
+      .o_desc_ready (in_ready),
+      .i_desc       (in_desc),
+      .i_satd_ctu   (satd_ctu),
+      .i_satd_qg    (satd_qg),
+      .o_desc_valid (out_valid),
+      .i_desc_ready (out_ready),
+      .o_desc       (out_desc),
+      .o_qp_set     (qp_set),
+      .i_fb_valid   (fb_valid),
+      .i_fb         (fb),
+      .o_qp_sum     (qp_sum),
+      .o_idle       (idle)
   );
 
   initial clk = 1'b0;
@@ -164,7 +129,6 @@ module tb_rc;
           fb.bits      <= 32'($urandom_range(bits_lo, bits_hi));
           fb.bin_count <= '0;
           fb.cycles    <= '0;
-          coded_bits   <= ctu_coded[fb_sent];
           fb_sent++;
         end
       end
@@ -176,38 +140,6 @@ module tb_rc;
       jr_model_rc_feedback(int'(cfg.first_pass), int'(fb.addr), fb.bits);
     end
   end
-
-  // Stage-2 model: the bound of each CTU comes in order, a random time after it left
-  int bound_sent;
-  int bound_due[$];
-  int room_bits;
-  int unsigned ctu_coded[MAX_CTUS];
-  int unsigned ctu_bound[MAX_CTUS];
-  int unsigned coded_total;
-  int frame_cols;
-
-  always @(posedge clk) begin
-    if (!rst_n || frame_start || abort) begin
-      bound_valid <= 1'b0;
-    end else begin
-      bound_valid <= 1'b0;
-      if (bound_due.size() > 0 && bound_due[0] <= cycle) begin
-        void'(bound_due.pop_front());
-        bound_valid <= 1'b1;
-        bound <= (3 * ctu_bound[bound_sent] + 1) / 2;
-        bound_sent++;
-      end
-    end
-  end
-
-  // Coded bits and final bound of a CTU that leaves, entered in the model at once because
-  // the room of a later CTU reads them only after they have reached the unit
-  function automatic void stage2_figures(input int addr);
-    coded_total += $urandom_range(0, room_bits);
-    ctu_coded[addr] = coded_total;
-    ctu_bound[addr] = $urandom_range(0, room_bits);
-    jr_model_rc_room_coded(addr, ctu_coded[addr], ctu_bound[addr]);
-  endfunction
 
   // SATD given with each CTU of the pass, for the model
   int unsigned sent_satd[MAX_CTUS];
@@ -254,50 +186,20 @@ module tb_rc;
         check(qp_set.ctu_qp == cfg.qp, "ctu_qp");
         check(qp_set.qg_qp == {QG_PER_CTU{cfg.qp}}, "qg_qp");
       end
-      if (cfg.cap_bits == '0 || cfg.first_pass) begin
-        check(qp_set.allowance == 32'(jr_model_rc_allowance(int'(cfg.fmt_p010))) && !qp_set.minimal,
-              $sformatf("CTU %0d: allowance without a room", out_desc.addr));
-      end else begin
-        int expected_allowance;
-        int expected_minimal;
-        expected_allowance = jr_model_rc_room(int'(out_desc.addr), 1, expected_minimal);
-        check(qp_set.allowance == 32'(expected_allowance) && qp_set.minimal == 1'(expected_minimal),
-              $sformatf(
-              "CTU %0d: allowance %0d minimal %0d, model %0d and %0d",
-              out_desc.addr,
-              qp_set.allowance,
-              qp_set.minimal,
-              expected_allowance,
-              expected_minimal
-              ));
-        room_checks++;
-        minimal_seen += int'(qp_set.minimal);
-        if (!qp_set.minimal && qp_set.allowance != 32'(jr_model_rc_allowance(int'(cfg.fmt_p010))))
-          cut_seen++;
-      end
+      check(qp_set.allowance == 32'(jr_model_rc_allowance(int'(cfg.fmt_p010))) && !qp_set.minimal,
+            "allowance");
       check(!idle, "idle while a CTU is valid");
       if (!out_desc.pass1) frame_qp_sum += qp_set.ctu_qp;
       out_count++;
-      stage2_figures(int'(out_desc.addr));
-      begin
-        int bound_at;
-        bound_at = int'(cycle) + $urandom_range(1, 20);
-        if (bound_due.size() > 0 && bound_due[$] > bound_at) bound_at = bound_due[$];
-        bound_due.push_back(bound_at);
-        fb_due.push_back(bound_at + $urandom_range(1, 40));
-      end
+      fb_due.push_back(int'(cycle) + $urandom_range(1, 40));
     end
   end
 
-  // Rate control or a cap sends every CTU through the sequencer
-  logic sequenced;
-  assign sequenced = cfg.rc_en || cfg.cap_bits != '0;
-
-  // Lag-3 rule on the direct path, checked on every accepted descriptor
+  // Lag-3 rule with rate control off, checked on every accepted descriptor
   bit stop_by_reset;
   always @(posedge clk) begin
     int pos;
-    if (rst_n && in_valid && in_ready && !abort && !frame_start && !sequenced) begin
+    if (rst_n && in_valid && in_ready && !abort && !frame_start && !cfg.rc_en) begin
       pos = int'(in_desc.addr) - int'(in_desc.slice_addr);
       check(pos < 3 || fb_seen >= int'(in_desc.addr) - 2, $sformatf(
             "descriptor %0d slice %0d pass1 %0d taken with %0d reports",
@@ -309,25 +211,22 @@ module tb_rc;
     end
   end
 
-  // Through the sequencer, a CTU leaves only once the reports of its pass up to three
-  // places back are in, and with the room checked, the bound of the CTU before it
+  // With rate control on, a CTU leaves only once the reports of its pass up to
+  // three places back are in
   always @(posedge clk) begin
     int need;
-    if (rst_n && out_valid && out_ready && !abort && sequenced) begin
+    if (rst_n && out_valid && out_ready && !abort && cfg.rc_en) begin
       need = (int'(out_desc.addr) >= 3) ? int'(out_desc.addr) - 2 : 0;
       check(out_desc.pass1 == cfg.first_pass, "pass flag");
       check(fb_seen >= need, $sformatf(
             "CTU %0d pass1 %0d left with %0d reports", out_desc.addr, out_desc.pass1, fb_seen));
-      if (cfg.cap_bits != '0 && !cfg.first_pass)
-        check(bound_sent >= int'(out_desc.addr), $sformatf(
-              "CTU %0d left with %0d bounds", out_desc.addr, bound_sent));
     end
   end
 
   // A descriptor that may go must not wait more than two cycles
   int stall;
   always @(posedge clk) begin
-    if (!rst_n || !in_valid || in_ready || out_valid || sequenced) begin
+    if (!rst_n || !in_valid || in_ready || out_valid || cfg.rc_en) begin
       stall <= 0;
     end else begin
       if (int'(in_desc.addr) - int'(in_desc.slice_addr) < 3 ||
@@ -358,8 +257,6 @@ module tb_rc;
     in_desc = '0;
     in_desc.tag = cfg.tag;
     in_desc.addr = CTU_ADDR_W'(addr);
-    in_desc.x = CTU_COORD_W'(addr % frame_cols);
-    in_desc.y = CTU_COORD_W'(addr / frame_cols);
     in_desc.slice_addr = CTU_ADDR_W'(slice_addr);
     in_desc.first_in_slice = (addr == slice_addr);
     in_desc.last_in_frame = last;
@@ -378,18 +275,6 @@ module tb_rc;
     repeat ($urandom_range(0, 3)) @(negedge clk);
   endtask
 
-  // Coder budget with the register at 0: 6,400 - 1,200 - 3 less the worst-case SAO cycles
-  function automatic int expected_budget();
-    int offsets;
-    int sao;
-    if (cfg.coder_budget != '0) return int'(cfg.coder_budget);
-    offsets = cfg.fmt_p010 ? 35 : 11;
-    sao = (cfg.sao_luma || cfg.sao_chroma) ? 2 : 0;
-    if (cfg.sao_luma) sao += 1 + offsets;
-    if (cfg.sao_chroma) sao += 1 + 2 * offsets;
-    return 5197 - sao;
-  endfunction
-
   // One job of cols x rows CTUs. With two passes the job runs as two frames,
   // the first with first_pass set, as the register block starts them.
   task automatic run_frame(input int cols, input int rows, input int slice_ctus, input int qp,
@@ -398,7 +283,6 @@ module tb_rc;
     int ctus;
     bit two_pass;
     ctus = cols * rows;
-    frame_cols = cols;
     cfg.qp = QP_W'(qp);
     cfg.tag = cfg.tag + 1'b1;
     cfg.rc_en = rc;
@@ -413,22 +297,6 @@ module tb_rc;
     bits_lo = $urandom_range(0, 2000);
     bits_hi = bits_lo + $urandom_range(0, 60_000);
     if ($urandom_range(0, 15) == 0) bits_hi = 1_500_000;
-    cfg.sao_luma = 1'($urandom_range(0, 1));
-    cfg.sao_chroma = 1'($urandom_range(0, 1));
-    cfg.slice_ctus = CTU_ADDR_W'(slice_ctus);
-    cfg.slice_bytes = ($urandom_range(0, 2) == 0) ? 16'($urandom_range(1, 5000)) : '0;
-    header_bits = 32'($urandom_range(0, 2000));
-    // Coded bits and bounds that spend about the cap, so that the room runs out in some
-    // frames and CTUs go minimal
-    room_bits = 2 * int'(cfg.cap_bits / 32'(ctus)) / ($urandom_range(0, 1) ? 1 : 2) + 1;
-    if (cfg.cap_bits > 32'd100_000_000) room_bits = 200_000;
-    jr_model_rc_room_frame(int'(cfg.pic_w), int'(cfg.pic_h), int'(cfg.fmt_p010), slice_ctus,
-                           int'(cfg.slice_bytes), int'(cfg.sao_luma), int'(cfg.sao_chroma),
-                           cfg.cap_bits, header_bits);
-    cfg.coder_budget = ($urandom_range(0, 3) == 0) ? 16'($urandom_range(1, 65535)) : '0;
-    #1;
-    check(coder_budget == 16'(expected_budget()), $sformatf(
-          "coder budget %0d, expected %0d", coder_budget, expected_budget()));
     two_pass = rc && cfg.two_pass_ctus != 0 && ctus <= int'(cfg.two_pass_ctus);
     passes = jr_model_rc_frame(
         int'(rc),
@@ -446,9 +314,6 @@ module tb_rc;
       frame_qp_sum = 0;
       fb_sent = 0;
       fb_due.delete();
-      bound_sent = 0;
-      bound_due.delete();
-      coded_total = 0;
       @(negedge clk);
       frame_start = 1'b1;
       @(negedge clk);
@@ -531,11 +396,6 @@ module tb_rc;
                 0, 51), 1'($urandom_range(0, 3) != 0), -1);
     end
 
-    // The frames must have exercised the room: some CTUs minimal, some allowances cut
-    check(room_checks > 0 && minimal_seen > 0 && cut_seen > 0, $sformatf(
-          "room checked on %0d CTUs, %0d minimal, %0d cut", room_checks, minimal_seen, cut_seen));
-    $display("room checked on %0d CTUs, %0d minimal, %0d with a cut allowance", room_checks,
-             minimal_seen, cut_seen);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
