@@ -802,8 +802,6 @@ jr_rc forms the room ``V(k)`` of CTU ``k`` when it gives the CTU its QPs, from t
 
 ``Q(n)`` counts, after emulation prevention, every stream byte of the frame after the parameter sets that is final when the coder has coded the terminating bin of CTU ``n - 1``, and its flush when that CTU ends a segment (start codes, NAL and slice headers, and slice data). The bits the coder holds back at that point (the bits of the low register and the outstanding bytes that a carry can still change, ``u`` bits in all) are counted as ``ceil(3 * u / 2)``. In the terms of Rate control, ``u = b - 8F`` for a segment of ``b`` shifts so far of which ``F`` whole bytes are final.
 
-jr_rc hands the room to stage 2 as the CTU's allowance, ``min(L, floor(2 * V(k) / 3))`` (0 when ``V(k)`` is 0 or less, and ``L`` when the room is not checked), so a bound fits exactly when it is at most the allowance. When even the CTU's minimal coding does not fit (``2 * V(k) < 3 * R(k)``), jr_rc marks the CTU minimal and stage 2 codes it minimally from the start, without a decision. A CTU that is not marked can still end minimal in step 5 below.
-
 The 3/2 factor is the most that emulation prevention can add, one byte for every two. It applies to the bounds of CTUs in flight, to the reserves, to the pending bits and to the CTU's own bound, and never to the per-CTU limit, which H.265 sets on the coded CTU before emulation prevention. Each ceiling is taken on its own term. With a cap of 0 the frame room is not checked and only the per-CTU limit acts. Nor is it checked in the first pass of a two-pass frame, whose sizes rate control uses to set the second pass's QPs. A first pass cut down to the cap would make rate control lower the QPs and leave the second pass to drop residuals instead. The per-CTU limit and the coder budget act in both passes.
 
 The allowance guarantees a cap only when the cap leaves room for the frame's minimal coding, ``8 * PS + 96 * S(0)`` and the reserves of all CTUs with the 3/2 factor. Below that every CTU is minimal and the frame may pass the cap. A 416x240 frame in one slice with both SAO flags needs 7,126 bits (560 for the parameter sets, 96 for the slice and 6,470 for the 28 reserves), although its minimal coding is only about 950 bits.

@@ -26,7 +26,7 @@ The model follows the block's stages, one CTU at a time in raster order.
    * - ``ratectl.c``
      - Rate control: frame offset, SATD offsets, coder floor, QG QPs, and the flat entry for the unit testbench of jr_rc
    * - ``allowance.c``
-     - Hard bit allowance and coder allowance: charges, frame room, reserves, minimal CTUs, the residual drops and the exact coder cycles, and the flat entry of the frame room for the unit testbench of jr_rc
+     - Hard bit allowance and coder allowance: charges, frame room, reserves, minimal CTUs, the residual drops and the exact coder cycles
    * - ``predict.c``
      - Availability (H.265 clause 6.4.1), reference substitution and filtering, intra prediction
    * - ``transform.c``
@@ -357,13 +357,7 @@ The unit testbench of jr_rc gets its expected QPs from the same code through a f
    * - ``jr_model_rc_feedback(pass1, address, bits)``
      - For each coder report, in any order.
    * - ``jr_model_rc_allowance(p010)``
-     - The allowance that jr_rc passes on without a frame room, H.265's per-CTU limit.
-   * - ``jr_model_rc_room_frame(width, height, p010, slice_ctus, slice_bytes, sao_luma, sao_chroma, cap_bits, parameter_bits)``
-     - At frame start, from the job and the parameter sets' bits. Computes every CTU's reserve.
-   * - ``jr_model_rc_room_coded(address, coded_bits, final_bound)``
-     - For each CTU that stage 2 and the coder have finished: the frame's bits after the parameter sets once it is coded, and its final bound before the 3/2 factor.
-   * - ``jr_model_rc_room(address, checked, minimal)``
-     - The allowance of a CTU, ``min(L, floor(2 * V / 3))`` (0 for a room of 0 or less), and its minimal flag. With ``checked`` 0 (a first pass) or a cap of 0 it returns ``L``.
+     - The allowance that jr_rc passes on, H.265's per-CTU limit.
 
 .. code-block:: systemverilog
 

@@ -279,8 +279,8 @@ static int64_t reserve_bits(const encoder *enc)
            sao_off + TERMINATE_BITS + segment_header_bits(enc);
 }
 
-/* Reserves of every CTU */
-static void allowance_reserves(encoder *enc)
+/* Frame set-up, after the parameter sets are written */
+void allowance_frame_start(encoder *enc)
 {
     allowance *allow = &enc->allow;
     int x = enc->ctu_x, y = enc->ctu_y;
@@ -288,6 +288,7 @@ static void allowance_reserves(encoder *enc)
     allow->final_bound = calloc((size_t)enc->ctb_count, sizeof(int64_t));
     allow->reserve = calloc((size_t)enc->ctb_count, sizeof(int64_t));
     allow->coded = calloc((size_t)enc->ctb_count, sizeof(int64_t));
+    allow->parameter_bits = 8 * (int64_t)enc->stream.size;
     for (int k = 0; k < enc->ctb_count; k++) {
         enc->ctu_x = k % enc->ctb_columns;
         enc->ctu_y = k / enc->ctb_columns;
@@ -295,13 +296,6 @@ static void allowance_reserves(encoder *enc)
     }
     enc->ctu_x = x;
     enc->ctu_y = y;
-}
-
-/* Frame set-up, after the parameter sets are written */
-void allowance_frame_start(encoder *enc)
-{
-    allowance_reserves(enc);
-    enc->allow.parameter_bits = 8 * (int64_t)enc->stream.size;
 }
 
 void allowance_free(encoder *enc)
@@ -444,9 +438,6 @@ void allowance_ctu_start(encoder *enc)
     /* The first of two passes measures sizes for rate control, so the cap does not cut them */
     allow->has_room = enc->job.cap_bits != 0 && !(enc->rc && enc->rc->pass == 1);
     allow->room = allow->has_room ? frame_room(enc) : 0;
-    /* When even the minimal coding does not fit, rate control marks the CTU minimal at once */
-    allow->starts_minimal = enc->job.bit_allowance && allow->has_room &&
-                            2 * allow->room < 3 * allow->reserve[address];
     allow->minimal = 0;
     memset(allow->drops, 0, sizeof(allow->drops));
     allow->next_quadrant = 0;
@@ -486,7 +477,7 @@ void allowance_ctu_finish(encoder *enc)
     allowance *allow = &enc->allow;
 
     allow->final_bound[enc->ctu_address] = allow->bound;
-    if (!allow->starts_minimal && refusal(enc, allow->bound, allow->cycles) < 0)
+    if (refusal(enc, allow->bound, allow->cycles) < 0)
         return;
     memcpy(allow->contexts, allow->start_contexts, NUM_CTX);
     enc->last_qpy = allow->start_qpy;
@@ -635,67 +626,4 @@ void allowance_record(encoder *enc)
 int64_t allowance_segment_bound(const encoder *enc)
 {
     return scaled(enc->allow.final_bound[enc->ctu_address]);
-}
-
-/* Flat entry for the unit testbench of jr_rc: the frame room of each CTU from the figures
-   that jr_rc takes in (the parameter sets' bits, each CTU's coded bits and final bound), in
-   one global state like the rate-control entry */
-static encoder room_unit;
-
-void jr_model_rc_room_frame(int width, int height, int p010, int slice_ctus, int slice_bytes,
-                            int sao_luma, int sao_chroma, uint32_t cap_bits,
-                            uint32_t parameter_bits)
-{
-    jr_model_job job;
-
-    allowance_free(&room_unit);
-    free(room_unit.slice_start);
-    memset(&room_unit, 0, sizeof(room_unit));
-    jr_model_defaults(&job);
-    job.width = width;
-    job.height = height;
-    job.p010 = p010;
-    job.slice_ctus = slice_ctus;
-    job.slice_bytes = slice_bytes;
-    job.sao_luma = sao_luma;
-    job.sao_chroma = sao_chroma;
-    job.cap_bits = cap_bits;
-    job.bit_allowance = 1;
-    encoder_geometry(&room_unit, &job);
-    room_unit.slice_start = calloc((size_t)room_unit.ctb_count, sizeof(int));
-    for (int i = 0; i < room_unit.ctb_count; i++)
-        room_unit.slice_start[i] = slice_ctus ? (i / slice_ctus) * slice_ctus : 0;
-    allowance_reserves(&room_unit);
-    room_unit.allow.parameter_bits = parameter_bits;
-}
-
-/* CTU address as coded: its frame bits after the parameter sets and its final bound */
-void jr_model_rc_room_coded(int address, uint32_t coded_bits, uint32_t final_bound)
-{
-    if (address < 0 || address >= room_unit.ctb_count)
-        return;
-    room_unit.allow.coded[address] = coded_bits;
-    room_unit.allow.final_bound[address] = final_bound;
-}
-
-/* The allowance and minimal flag that rate control gives CTU address. The allowance is the
-   largest bound that fits: min(L, floor(2 * V / 3)) with the room checked, L without. */
-int jr_model_rc_room(int address, int checked, int *minimal)
-{
-    encoder *enc = &room_unit;
-    int64_t limit = ctu_limit(enc);
-
-    *minimal = 0;
-    if (address < 0 || address >= enc->ctb_count)
-        return -1;
-    if (!checked || enc->job.cap_bits == 0)
-        return (int)limit;
-    enc->ctu_address = address;
-    enc->ctu_x = address % enc->ctb_columns;
-    enc->ctu_y = address / enc->ctb_columns;
-    int64_t room = frame_room(enc);
-    *minimal = 2 * room < 3 * enc->allow.reserve[address];
-    if (room <= 0)
-        return 0;
-    return (int)(2 * room / 3 < limit ? 2 * room / 3 : limit);
 }

@@ -130,17 +130,6 @@ int jr_model_rc_ctu(int pass1, int address, int slice_start, uint32_t satd_ctu,
 void jr_model_rc_feedback(int pass1, int address, uint32_t bits);
 int jr_model_rc_allowance(int p010);
 
-/* Frame room of the hard bit allowance alone, for the same testbench. jr_model_rc_room_frame
-   sets up the picture, jr_model_rc_room_coded enters a CTU's coded bits (the frame's bits
-   after the parameter sets once it is coded) and its final bound before the 3/2 factor, and
-   jr_model_rc_room gives the allowance and minimal flag of a CTU (checked 0 for a first
-   pass, whose room is not checked). */
-void jr_model_rc_room_frame(int width, int height, int p010, int slice_ctus, int slice_bytes,
-                            int sao_luma, int sao_chroma, uint32_t cap_bits,
-                            uint32_t parameter_bits);
-void jr_model_rc_room_coded(int address, uint32_t coded_bits, uint32_t final_bound);
-int jr_model_rc_room(int address, int checked, int *minimal);
-
 /* Rough decision of one CTU alone, for the unit testbench of jr_rmd. The CTU's 64x64
    luma samples come row by row, replicated past the picture edge as the fetch does.
    above holds p[-1][-1] then p[0..127][-1], left holds p[-1][0..63], and left_best the

@@ -299,7 +299,6 @@ typedef struct allowance {
     int budget;
     int has_room;
     int64_t room;
-    int starts_minimal;
     int minimal;
     int64_t bound;
     int cycles;
