@@ -73,7 +73,7 @@ jr_fetch reads NV12 or P010 with one INCR burst per CTU row segment, splitting a
 
 jr_rmd is the nine-lane rough-decision engine of "Parallel Pipeline Hardware Design of Intra Rate-Distortion Optimization Prediction Mode in HEVC" (sections 2.1 to 2.4). It predicts from source samples, walks the 256 4x4 blocks of the CTU in z-order for each PU size from 4x4 to 32x32, and runs the 35 modes as four batches of nine lanes. Each size takes 1,024 cycles and the CTU 4,096. Costs are SATD plus sqrt(lambda) times the MPM-based mode bits. The 64x64 cost of a mode is the sum of the four 32x32 SATDs of that mode, which is exact because a 64x64 intra CU is predicted as four 32x32 TUs. The best RDO_CAND modes of each of the 341 PUs go into a two-slot RAM, and the SATD sums go to jr_rc.
 
-jr_rc gives every quantization group a QP before the CTU enters stage 2, and passes H.265's per-CTU limit on as the CTU's bit allowance. With rate control off every QG takes the job QP. With it on, a small sequencer sets each CTU's QPs from the coded sizes of the CTUs up to three places back in the same pass, from the rough SATD, and from a floor that keeps busy CTUs within the coder's cycle budget. Every ratio is a difference of log2 values read from a 128-entry table, so there is no divider, and the two multiplies (the QP slope and the virtual bits of a single pass) each get a sequencer step of their own. The sequencer takes about 140 cycles per CTU. A small frame (up to ``TWO_PASS`` CTUs) runs through the pipeline twice: the first run measures every CTU's size with the stream and recon writes off, and the second corrects the QPs from it. The QP that the decoder derives for a CU is computed in stage 2.
+jr_rc gives every quantization group a QP before the CTU enters stage 2, and passes H.265's per-CTU limit on as the CTU's bit allowance, with the coder budget. With rate control off every QG takes the job QP. With it on, a small sequencer sets each CTU's QPs from the coded sizes of the CTUs up to three places back in the same pass, from the rough SATD, and from a floor that keeps busy CTUs within the coder's cycle budget. Every ratio is a difference of log2 values read from a 128-entry table, so there is no divider, and the two multiplies (the QP slope and the virtual bits of a single pass) each get a sequencer step of their own. The sequencer takes about 140 cycles per CTU. A small frame (up to ``TWO_PASS`` CTUs) runs through the pipeline twice: the first run measures every CTU's size with the stream and recon writes off, and the second corrects the QPs from it. The QP that the decoder derives for a CU is computed in stage 2.
 
 Stage 2
 -------
@@ -87,7 +87,7 @@ The stage makes two passes over a CTU that share the datapath.
 
 The top line is written only from a committed CTU, and the above-left corner samples are held in registers, because the next CTU still reads them.
 
-Every TU of the reconstruction pass gets a residual verdict from the walker when it is issued. jr_recon and the record writer both take it with the TU's first CG. A refused TU is reconstructed as its prediction and written with cbf 0, so the CU's QpY and cu_qp_delta follow the drop. The record writer counts the refused TUs that had levels, per CTU. A CTU whose rate-control result is marked minimal skips the decision. The walker then takes the partition that the picture edge forces, with the rough best modes, every verdict refuses, and jr_lf replaces the CTU's SAO decision with all-off parameters before the coder or the write-back see it. Rate control does not mark any CTU yet, and no verdict refuses a single TU yet, because the allowances' checks against the CTU limit, the frame room and the coder budget are not built.
+Every TU of the reconstruction pass gets a residual verdict from the walker when it is issued. jr_recon and the record writer both take it with the TU's first CG. A refused TU is reconstructed as its prediction and written with cbf 0, so the CU's QpY and cu_qp_delta follow the drop. The record writer counts the refused TUs that had levels, per CTU. A CTU whose rate-control result is marked minimal skips the decision. The walker then takes the partition that the picture edge forces, with the rough best modes, every verdict refuses, and jr_lf replaces the CTU's SAO decision with all-off parameters before the coder or the write-back see it. No verdict refuses a single TU yet, because the allowances' checks against the CTU limit, the frame room and the coder budget are not built.
 
 Stage 2 also works out the CTU's final bound of the hard bit allowance (algorithm document, Hard bit allowance) and writes it, with the 3/2 emulation-prevention factor, into the ``bound`` field of the REC_CTU word, where the coder reads it for its segment decision. jr_rdo_allow keeps a copy of the CTU's ring words as the record writer writes them (512 words, indexed by the low ring address bits, which holds the largest CTU of 449 words) and walks it in coding order with its own set of context states. Each coded TB goes through an instance of the coder's residual binarizer (jr_cabac_resid), and each CU word is turned into its split flags, part_mode, mode flags, chroma mode, cbf flags and cu_qp_delta bins. Every regular bin adds the worst-case cost of its state from a table in 1/256 bit (``jr_rdo_cost_pkg``, written by ``scripts/gen_bin_cost.py``) and adapts the state as the coder does, every bypass bin adds 256, and each CU and TB is rounded up to whole bits on its own. The states take the slice QP's initial states at the first CTU of a slice and run on from CTU to CTU. They are saved when a CTU opens and restored, with the bound, when the 64x64 CU wins. A CU word is written only after the CU's TBs, so the walk skips the word that the record writer reserves for it and comes back once it is written, and the TBs are charged while the CU is still being reconstructed. A minimal CTU charges its reserve instead and leaves the states alone. The CTU closes only when the walk has caught up with the last word. The walk charges one regular bin a cycle, so a CTU with many bins now takes longer in stage 2. In the unit testbench a rough-only 64x64 CTU at QP 32 went from 1,266 to 3,515 cycles.
 
