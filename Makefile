@@ -58,7 +58,10 @@ UNIT_VFLAGS_cabac_top = $(UNIT_MODEL_FLAGS)
 UNIT_VFLAGS_lf = $(UNIT_MODEL_FLAGS)
 UNIT_VFLAGS_rmd = $(UNIT_MODEL_FLAGS)
 UNIT_VFLAGS_nal = $(UNIT_MODEL_FLAGS)
-test-unit-xfm test-unit-rc test-unit-rdo_plan test-unit-cabac test-unit-cabac_top test-unit-lf test-unit-rmd test-unit-nal: model
+UNIT_VFLAGS_pred = $(UNIT_MODEL_FLAGS)
+UNIT_VFLAGS_recon = $(UNIT_MODEL_FLAGS)
+test-unit-xfm test-unit-rc test-unit-rdo_plan test-unit-cabac test-unit-cabac_top test-unit-lf test-unit-rmd test-unit-nal \
+  test-unit-pred test-unit-recon: model
 
 # Coverage merged over every unit and top-level test that has run
 COVERAGE_DIR := $(BUILD)/coverage

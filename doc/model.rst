@@ -45,8 +45,12 @@ The model follows the block's stages, one CTU at a time in raster order.
      - Coding of given CTU syntax and SAO parameters for the unit testbenches of jr_cabac: tokens, per-CTU feedback, cycles by the cost table, and segment breaks from a given bound
    * - ``unit_filter.c``
      - Loop filter of a given reconstruction, QpY map and TU map for the unit testbench of jr_lf
+   * - ``unit_pred.c``
+     - Intra prediction of given source and reconstruction planes for the unit testbench of jr_pred, in either pass, with counts of strong filtering and substitution
+   * - ``unit_recon.c``
+     - Scaling, inverse transform and reconstruction of a given TU for the unit testbench of jr_recon
 
-The unit testbenches of jr_cabac and jr_lf bring their own random stimulus and take every expected value from ``unit_coder.c`` and ``unit_filter.c``, which run the same code as the picture loop. The coder's entry takes the CTU syntax as the ring records carry it and the SAO parameters as jr_lf hands them over. It decides segment breaks with the bound that the testbench writes into the REC_CTU word, where the picture loop uses its stand-in bound. The filter's entry deblocks CTU by CTU, takes the SAO statistics and decision after each CTU's pass, and applies SAO to the whole picture, as the picture loop does.
+The unit testbenches of jr_cabac, jr_lf, jr_pred and jr_recon bring their own random stimulus and take every expected value from ``unit_coder.c``, ``unit_filter.c``, ``unit_pred.c`` and ``unit_recon.c``, which run the same code as the picture loop. The coder's entry takes the CTU syntax as the ring records carry it and the SAO parameters as jr_lf hands them over. It decides segment breaks with the bound that the testbench writes into the REC_CTU word, where the picture loop uses its stand-in bound. The filter's entry deblocks CTU by CTU, takes the SAO statistics and decision after each CTU's pass, and applies SAO to the whole picture, as the picture loop does. The prediction entry predicts a decision-pass TU as the block does, with source references inside the CTU for chroma and the CTU's reconstruction standing in for the luma level being decided.
 
 The rate estimator and the coder call the same binarization code through a bin sink. A sink either codes a bin with the arithmetic coder and adapts its context, or adds the bin's fractional cost from a frozen set of context states. Context selection and Rice parameter updates are therefore the same in both by construction.
 

@@ -394,6 +394,9 @@ void predict_block(const encoder *enc, int component, int x, int y,
 void build_references(const encoder *enc, int component, int x, int y,
                       int log2_size, enum reference_source source,
                       int x_current, int y_current, int32_t *references);
+int reference_availability(const encoder *enc, int component, int x, int y,
+                           int log2_size, enum reference_source source,
+                           int x_current, int y_current, uint8_t *available);
 void predict_from_references(const int32_t *references, int component,
                              int log2_size, int mode, int bit_depth,
                              int32_t *prediction);

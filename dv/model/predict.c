@@ -62,36 +62,56 @@ static int level_sample_available(const encoder *enc, int component, int x, int 
     return block_x + size <= enc->width8 && block_y + size <= enc->height8;
 }
 
+static void reference_position(int x, int y, int size, int i, int *xn, int *yn)
+{
+    if (i < 2 * size) {
+        *xn = x - 1;
+        *yn = y + 2 * size - 1 - i;
+    } else if (i == 2 * size) {
+        *xn = x - 1;
+        *yn = y - 1;
+    } else {
+        *xn = x + i - 2 * size - 1;
+        *yn = y - 1;
+    }
+}
+
+int reference_availability(const encoder *enc, int component, int x, int y,
+                           int log2_size, enum reference_source source,
+                           int x_current, int y_current, uint8_t *available)
+{
+    int size = 1 << log2_size;
+    int scale = component ? 2 : 1;
+    int use_slices = source != REFS_SOURCE;
+    int total = 0;
+
+    for (int i = 0; i < 4 * size + 1; i++) {
+        int xn, yn;
+        reference_position(x, y, size, i, &xn, &yn);
+        available[i] = (uint8_t)block_available(enc, x_current, y_current, xn * scale,
+                                                yn * scale, use_slices);
+        if (available[i] && source == REFS_DECISION)
+            available[i] = (uint8_t)level_sample_available(enc, component, xn * scale, yn * scale);
+        total += available[i];
+    }
+    return total;
+}
+
 void build_references(const encoder *enc, int component, int x, int y,
                       int log2_size, enum reference_source source,
                       int x_current, int y_current, int32_t *references)
 {
     int size = 1 << log2_size;
     int count = 4 * size + 1;
-    int scale = component ? 2 : 1;
-    int use_slices = source != REFS_SOURCE;
     uint8_t available[129];
-    int any = 0;
+    int any = reference_availability(enc, component, x, y, log2_size, source, x_current,
+                                     y_current, available);
 
     for (int i = 0; i < count; i++) {
-        int xn, yn;
-        if (i < 2 * size) {
-            xn = x - 1;
-            yn = y + 2 * size - 1 - i;
-        } else if (i == 2 * size) {
-            xn = x - 1;
-            yn = y - 1;
-        } else {
-            xn = x + i - 2 * size - 1;
-            yn = y - 1;
-        }
-        available[i] = (uint8_t)block_available(enc, x_current, y_current, xn * scale,
-                                                yn * scale, use_slices);
-        if (available[i] && source == REFS_DECISION)
-            available[i] = (uint8_t)level_sample_available(enc, component, xn * scale, yn * scale);
         if (available[i]) {
+            int xn, yn;
+            reference_position(x, y, size, i, &xn, &yn);
             references[i] = reference_sample(enc, component, xn, yn, source);
-            any = 1;
         }
     }
 

@@ -7,4 +7,4 @@ rtl/pred/jr_pred_blk.sv
 rtl/pred/jr_pred.sv
 dv/unit/pred/tb_pred_bench.sv
 dv/unit/pred/tb_pred.sv
-dv/unit/pred/tb_pred_ref.c
+dv/unit/pred/pred_stim.c

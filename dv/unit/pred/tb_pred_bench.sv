@@ -33,18 +33,20 @@ module tb_pred_bench #(
     input int x,
     input int y
   );
-  import "DPI-C" function void pred_ref(
+  import "DPI-C" function void pred_ctu(
     input int bench,
-    input int comp,
-    input int x0,
-    input int y0,
-    input int log2n,
-    input int mode,
-    input int recon,
-    input int ctu_x,
-    input int ctu_y,
-    input int slice_addr,
-    output int out[1024]
+    input int address,
+    input int slice_address
+  );
+  import "DPI-C" function void pred_expected(
+    input  int bench,
+    input  int comp,
+    input  int x0,
+    input  int y0,
+    input  int log2n,
+    input  int mode,
+    input  int recon,
+    output int out  [1024]
   );
 
   import "DPI-C" function int pred_strong_count(input int bench);
@@ -232,7 +234,7 @@ module tb_pred_bench #(
     n = 1 << log2n;
     width = n / 4;
     size = (comp == 0) ? 64 : 32;
-    pred_ref(BENCH, comp, x4 * 4, y4 * 4, log2n, mode, recon, ctu_x, ctu_y, slice_addr, out);
+    pred_expected(BENCH, comp, x4 * 4, y4 * 4, log2n, mode, recon, out);
     hit[comp!=0][log2n][mode][recon]++;
     for (int b = 0; b < width * width; b++) begin
       expect_t e;
@@ -344,6 +346,7 @@ module tb_pred_bench #(
       if (slice_addr > addr) slice_addr = addr;
       kind = $urandom_range(0, 2);
       pred_gen(BENCH, n + 1000 * BENCH, pic_sizes[sel][0], pic_sizes[sel][1], bd, kind);
+      pred_ctu(BENCH, addr, slice_addr);
 
       if (!just_reset) @(negedge clk);
       just_reset = 1'b0;

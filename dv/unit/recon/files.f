@@ -16,4 +16,4 @@ rtl/recon/jr_recon_sd.sv
 rtl/recon/jr_recon.sv
 dv/unit/recon/tb_recon_bench.sv
 dv/unit/recon/tb_recon.sv
-dv/unit/recon/tb_recon_ref.c
+dv/unit/recon/recon_model.c

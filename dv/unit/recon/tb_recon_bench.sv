@@ -20,16 +20,18 @@ module tb_recon_bench #(
   localparam int PIC_H = CTU_ROWS * 64;
   localparam int CPR = PIC_W / 64;
 
-  import "DPI-C" function void recon_resid(
+  import "DPI-C" function longint recon_expected(
+    input int bd,
+    input int cb_offset,
+    input int cr_offset,
     input int comp,
     input int log2n,
     input int qpy,
-    input int cb_offset,
-    input int cr_offset,
-    input int bd,
     input int ts,
     input int levels[1024],
-    output int resid[1024]
+    input int pred[1024],
+    input int src[1024],
+    output int rec[1024]
   );
 
   typedef struct {
@@ -221,7 +223,10 @@ module tb_recon_bench #(
     int mode;
     int ts;
     int levels[1024];
-    int resid[1024];
+    int kept[1024];
+    int pred[1024];
+    int src[1024];
+    int rec[1024];
     logic [31:0] sse;
     n = 1 << log2n;
     width = n / 4;
@@ -239,14 +244,35 @@ module tb_recon_bench #(
         default: levels[i] = 0;
       endcase
     end
-    if (recon && !keep_tu) begin
-      for (int i = 0; i < n * n; i++) resid[i] = 0;
-    end else begin
-      recon_resid(comp, log2n, qp, int'(cfg.cb_qp_offset), int'(cfg.cr_qp_offset), bd, ts, levels,
-                  resid);
+
+    // Predictions often at either end of the range
+    for (int i = 0; i < n * n; i++) begin
+      case ($urandom_range(
+          0, 3
+      ))
+        0: pred[i] = 0;
+        1: pred[i] = sample_max();
+        default: pred[i] = $urandom_range(0, sample_max());
+      endcase
+      src[i] = $urandom_range(0, sample_max());
     end
 
-    sse = 0;
+    // A TU of the reconstruction pass that is not kept goes back to its prediction
+    for (int i = 0; i < n * n; i++) kept[i] = (recon && !keep_tu) ? 0 : levels[i];
+    sse = 32'(recon_expected(
+        bd,
+        int'(cfg.cb_qp_offset),
+        int'(cfg.cr_qp_offset),
+        comp,
+        log2n,
+        qp,
+        ts,
+        kept,
+        pred,
+        src,
+        rec
+    ));
+
     for (int b = 0; b < width * width; b++) begin
       jr_blk_cmd_t c;
       int bx;
@@ -265,28 +291,13 @@ module tb_recon_bench #(
       c.ts = 1'(ts);
       c.tag = 4'($urandom);
       for (int i = 0; i < 16; i++) begin
-        int p;
-        int src;
         int pos;
-        int rec;
-        case ($urandom_range(
-            0, 3
-        ))
-          0: p = 0;
-          1: p = sample_max();
-          default: p = $urandom_range(0, sample_max());
-        endcase
-        src = $urandom_range(0, sample_max());
         pos = ((b / width) * 4 + i / 4) * n + (b % width) * 4 + i % 4;
-        blk_pred[i] = BIT_DEPTH'(p);
-        blk_src[i] = BIT_DEPTH'(src);
+        blk_pred[i] = BIT_DEPTH'(pred[pos]);
+        blk_src[i] = BIT_DEPTH'(src[pos]);
         lvl_in[i] = COEF_W'(levels[pos]);
-        rec = p + resid[pos];
-        if (rec < 0) rec = 0;
-        if (rec > sample_max()) rec = sample_max();
-        sse += 32'((src - rec) * (src - rec));
         if (recon) begin
-          cur[comp][by*4+i/4][bx*4+i%4] = rec;
+          cur[comp][by*4+i/4][bx*4+i%4] = rec[pos];
           written[comp][by*4+i/4][bx*4+i%4] = 1'b1;
         end
       end
