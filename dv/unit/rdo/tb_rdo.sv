@@ -814,6 +814,32 @@ module tb_rdo;
              qp, qg_depth, slices, num_ctus, dut.last_ctu_cycles_r);
   endtask
 
+  // Every decision-pass chroma TU of a CTU (component, size, place and mode) goes out once.
+  // A rollback starts the count again, because the decision may then revisit its 32x32 CUs.
+  bit chroma_tried[int];
+  int chroma_checked;
+
+  always @(posedge clk) begin
+    if (ctu_start || rollback) chroma_tried.delete();
+    if (cmd_valid && !cmd.recon && cmd.comp != 2'd0 && cmd.blk == 6'd0) begin
+      int key;
+      key = ((int'(cmd.comp) * 8 + int'(cmd.log2_size)) * 256 + int'(cmd.x4) * 16 + int'(cmd.y4))
+          * 64 + int'(cmd.mode);
+      if (chroma_tried.exists(key))
+        fail($sformatf(
+             "chroma TU comp %0d log2 %0d at %0d,%0d mode %0d tried twice in CTU %0d",
+             cmd.comp,
+             cmd.log2_size,
+             cmd.x4,
+             cmd.y4,
+             cmd.mode,
+             cur_addr
+             ));
+      chroma_tried[key] = 1'b1;
+      chroma_checked++;
+    end
+  end
+
   // Progress trace
   bit verbose;
 
@@ -957,6 +983,8 @@ module tb_rdo;
     $display("stall cycles: ring %0d, lag-3 feedback %0d, recon slots %0d", ring_waits, fb_waits,
              slot_waits);
     if (ring_waits == 0 || fb_waits == 0 || slot_waits == 0) fail("a stall case was never reached");
+    $display("%0d decision-pass chroma TUs checked for repeats", chroma_checked);
+    if (chroma_checked == 0) fail("no decision-pass chroma TU was checked");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_rdo failed");
     $finish;
