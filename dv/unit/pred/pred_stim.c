@@ -16,6 +16,7 @@
 static unit_pred benches[BENCHES];
 static int live[BENCHES];
 static uint32_t rng_state[BENCHES];
+static int strong_by_depth[BENCHES][2];
 
 static uint32_t next_random(int bench) {
   uint32_t x = rng_state[bench];
@@ -96,12 +97,15 @@ DPI_EXPORT void pred_ctu(int bench, int address, int slice_address) {
 
 DPI_EXPORT void pred_expected(int bench, int comp, int x0, int y0, int log2n, int mode, int recon,
                               int *out) {
+  unit_pred *pred = &benches[bench];
   int32_t prediction[1024];
   int n = 1 << log2n;
-  unit_pred_block(&benches[bench], comp, x0, y0, log2n, mode, recon, prediction);
+  int strong = pred->strong_count;
+  unit_pred_block(pred, comp, x0, y0, log2n, mode, recon, prediction);
+  strong_by_depth[bench][pred->enc.bit_depth > 8] += pred->strong_count - strong;
   for (int i = 0; i < n * n; i++) out[i] = prediction[i];
 }
 
-DPI_EXPORT int pred_strong_count(int bench) { return benches[bench].strong_count; }
+DPI_EXPORT int pred_strong_count(int bench, int bd) { return strong_by_depth[bench][bd > 8]; }
 
 DPI_EXPORT int pred_substitute_count(int bench) { return benches[bench].substitute_count; }

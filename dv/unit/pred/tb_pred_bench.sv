@@ -49,7 +49,10 @@ module tb_pred_bench #(
     output int out  [1024]
   );
 
-  import "DPI-C" function int pred_strong_count(input int bench);
+  import "DPI-C" function int pred_strong_count(
+    input int bench,
+    input int bd
+  );
   import "DPI-C" function int pred_substitute_count(input int bench);
 
   typedef struct {
@@ -279,6 +282,9 @@ module tb_pred_bench #(
         '{96, 96}
     };
     bit just_reset = 1'b0;
+    int strong8;
+    int strong10;
+    int substituted;
     done = 1'b0;
     passed = 0;
     failed = 0;
@@ -462,10 +468,13 @@ module tb_pred_bench #(
       end
     end
 
-    // Strong filtering and substitution must have been exercised
-    $display("bench %0d: %0d strong-filtered TUs, %0d substituted samples", BENCH,
-             pred_strong_count(BENCH), pred_substitute_count(BENCH));
-    if (pred_strong_count(BENCH) == 0 || pred_substitute_count(BENCH) == 0) begin
+    // Strong filtering at every bit depth the build runs, and substitution
+    strong8 = pred_strong_count(BENCH, 8);
+    strong10 = pred_strong_count(BENCH, 10);
+    substituted = pred_substitute_count(BENCH);
+    $display("bench %0d: strong-filtered TUs %0d at 8 bits and %0d at 10, %0d substituted samples",
+             BENCH, strong8, strong10, substituted);
+    if (strong8 == 0 || (BIT_DEPTH > 8 && strong10 == 0) || substituted == 0) begin
       $display("bench %0d: strong filter or substitution not exercised", BENCH);
       failed++;
     end
