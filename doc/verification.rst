@@ -202,6 +202,9 @@ Each test is a make target, and ``make test`` runs them all. Tests of the defaul
    * - ``test-top-irq``
      - Each of FRAME_DONE, QUEUE_SPACE, RING_SPACE, ERROR and ABORT_DONE is made pending and then checked against ``o_irq`` with no enable, with every other enable, and with its own enable, and cleared by write-one-to-clear (a W1C of other bits or without byte 0 must leave it). QUEUE_SPACE must rise when a job starts and not while one waits in the queue. RING_SPACE, with the threshold at the ring size, must stay clear while the ring fills and with half the bytes read, and rise once the ring is empty.
      - Every interrupt source
+   * - ``test-top-ring-thresh``
+     - A 64x64 frame fills the ring with the host reader off and the threshold at the ring size. With the pointers still, a threshold one byte above the free space must leave RING_SPACE clear, and a write of exactly the free space must set it and raise ``o_irq``. Lowering the threshold further and clearing it to 0 must set nothing. A raise to the ring size followed by a write of 1 must set it again, and with the threshold back at the ring size, emptying the ring must set it once more.
+     - RING_SPACE from a write of RING_THRESH alone
    * - ``test-top-unit-en``
      - While a 200x120 frame codes and a second job waits in the queue, each unit enable in turn is cleared in the staging set and the push refused with UNIT_EN. Both frames and a later job must pass every frame check.
      - Software clock enables under traffic (review case 8)
@@ -217,6 +220,9 @@ Each test is a make target, and ``make test`` runs them all. Tests of the defaul
    * - ``test-top-jobs-<build>``, ``test-top-abort-states-<build>``
      - ``test-top-jobs`` and ``test-top-abort-states`` in each other build, with NV12 in place of P010 in an 8-bit build
      - The job queue and abort in every build
+   * - ``test-top-irq-<build>``, ``test-top-ring-thresh-<build>``, ``test-top-unit-en-<build>``, ``test-top-reset-<build>``
+     - ``test-top-irq``, ``test-top-ring-thresh``, ``test-top-unit-en`` and ``test-top-reset`` in each other build, with NV12 in place of P010 in an 8-bit build
+     - Interrupts, unit enables and reset in every build
    * - ``test-top-limits-<build>``
      - A ``stripes`` picture of ``MAX_PIC_WIDTH`` by 16 with the full decision and both SAO flags. While it runs, jobs of ``MAX_PIC_WIDTH`` + 2 and (in a 1920 build) 4096 samples are refused with SIZE alone, and P010 is refused with FORMAT alone in an 8-bit build, each leaving the queue empty. A noise 100x58 frame queued behind must then carry tag 1, and both frames pass every frame check.
      - ``MAX_PIC_WIDTH`` and the line buffers at full width, in every other build
@@ -346,7 +352,7 @@ Not written yet
 ---------------
 
 * Noise CTUs at QP 0 and 22 in RDO_CAND 4 where the work limit acts. The plan itself is built and compared with the model's on every CTU. The directed all-4x4, all-8x8, transform-skip, cut-off and memory-seed tests exist and hold every CTU to 6,400 stage-2 cycles.
-* SAO at a CTU coded at its reserve, unit clock-enable changes under traffic, and the RING_SPACE interrupt with RING_THRESH. The testbench sets a wide-open work budget, so that the default tests run every candidate as the model's default does.
+* SAO at a CTU coded at its reserve, and unit clock-enable changes under traffic. The testbench sets a wide-open work budget, so that the default tests run every candidate as the model's default does.
 * The segment decision against the allowance's own CTU bound in the RTL. The model decides with that bound, and stage 2 still writes a bound of 0.
 * A 64x64 picture with a target of 8,000 bits and a cap of 10,000 that stays within 5% of its target with the bit allowance, and byte-limited noise at QP 22 with the coder allowance's segment-break charge.
 * Early termination, once it is built: quadrants in which 64x64 candidates would be stopped just above the best 32x32 cost must still give the 64x64 decision of the model without stop rules.

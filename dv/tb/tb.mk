@@ -173,6 +173,7 @@ $(eval $(call top_test,jobs,b10w4096c3,+test=jobs +timeout=2000000))
 $(eval $(call top_test,abort-states,b10w4096c3,+test=abort-states +timeout=4000000))
 $(eval $(call top_test,irq,b10w4096c3,+test=irq +timeout=1000000))
 $(eval $(call top_test,unit-en,b10w4096c3,+test=unit-en +timeout=1500000))
+$(eval $(call top_test,ring-thresh,b10w4096c3,+test=ring-thresh +timeout=1000000))
 
 
 # Byte-limited dependent segments and slices that start in mid-row
@@ -222,4 +223,8 @@ $(eval $(call build_picture,noise,64x64,b8w4096c3))
 OTHER_BUILDS := b8w1920c2 b10w1920c4 b8w4096c3
 $(foreach build,$(OTHER_BUILDS),$(eval $(call top_test,jobs-$(build),$(build),+test=jobs +timeout=2000000)))
 $(foreach build,$(OTHER_BUILDS),$(eval $(call top_test,abort-states-$(build),$(build),+test=abort-states +timeout=4000000)))
+$(foreach build,$(OTHER_BUILDS),$(eval $(call top_test,irq-$(build),$(build),+test=irq +timeout=1000000)))
+$(foreach build,$(OTHER_BUILDS),$(eval $(call top_test,ring-thresh-$(build),$(build),+test=ring-thresh +timeout=1000000)))
+$(foreach build,$(OTHER_BUILDS),$(eval $(call top_test,unit-en-$(build),$(build),+test=unit-en +timeout=1500000)))
+$(foreach build,$(OTHER_BUILDS),$(eval $(call top_test,reset-$(build),$(build),+test=reset +verilator+rand+reset+2 +verilator+seed+7 +timeout=1500000)))
 $(foreach build,$(OTHER_BUILDS),$(eval $(call top_test,limits-$(build),$(build),+test=builds +case=limits +timeout=3000000)))

@@ -1196,6 +1196,7 @@ module tb_jr_venc;
       "jobs": test_job_queue();
       "abort-states": test_abort_states();
       "irq": test_interrupts();
+      "ring-thresh": test_ring_threshold();
       "unit-en": test_unit_enables();
       "seg": test_segments(case_name);
       "slices": test_slices(case_name);

@@ -469,6 +469,71 @@ task automatic test_interrupts();
   check_irq_source(IRQ_ABORT_DONE, "ABORT_DONE");
 endtask
 
+// RING_SPACE from writes of RING_THRESH alone, with both pointers still
+task automatic expect_ring_space(bit expected, string what);
+  logic [31:0] value;
+  wait_cycles(6);
+  rd(REG_IRQ_STATUS, value);
+  check(((value & IRQ_RING_SPACE) != 0) == expected, $sformatf(
+        "%s: RING_SPACE %s (IRQ_STATUS %h)", what, expected ? "set" : "clear", value));
+  check(irq == expected, $sformatf("%s: o_irq %0d with RING_SPACE enabled", what, expected));
+  if (expected) wr(REG_IRQ_STATUS, IRQ_RING_SPACE);
+endtask
+
+task automatic test_ring_threshold();
+  job_t job = placed_job("ring-thresh", "testsrc2", 64, 64, 1'b0, 0);
+  bit job_ok;
+  logic [31:0] wptr;
+  int unsigned used;
+  int unsigned space;
+
+  wr(REG_IRQ_ENABLE, 0);
+  ring_setup(32'h4000_0000, 65536);
+  reader_on = 1'b0;
+  wr(REG_RING_THRESH, ring_size);
+  prepare_job(job, job_ok);
+  push_job(job);
+  wait_results(1, 200_000, "ring-thresh frame");
+  wr(REG_IRQ_STATUS,
+     IRQ_FRAME_DONE | IRQ_QUEUE_SPACE | IRQ_RING_SPACE | IRQ_ERROR | IRQ_ABORT_DONE);
+  wr(REG_IRQ_ENABLE, IRQ_RING_SPACE);
+
+  rd(REG_RING_WPTR, wptr);
+  used  = (wptr + ring_size - ring_rptr) % ring_size;
+  space = ring_size - used;
+  check(used > 64, $sformatf("the frame left %0d bytes in the ring", used));
+  expect_ring_space(1'b0, "threshold above the free space");
+
+  // The comparison turns true by the threshold alone
+  wr(REG_RING_THRESH, space + 1);
+  expect_ring_space(1'b0, "threshold one byte above the free space");
+  wr(REG_RING_THRESH, space);
+  expect_ring_space(1'b1, "threshold lowered to the free space");
+
+  // Lower still while it holds: no new event
+  wr(REG_RING_THRESH, space / 2);
+  expect_ring_space(1'b0, "threshold lowered further");
+  wr(REG_RING_THRESH, 0);
+  expect_ring_space(1'b0, "threshold cleared");
+
+  // From above the free space straight to 1
+  wr(REG_RING_THRESH, ring_size);
+  expect_ring_space(1'b0, "threshold raised to the ring size");
+  wr(REG_RING_THRESH, 1);
+  expect_ring_space(1'b1, "threshold lowered from the ring size to 1");
+
+  // The pointers still raise it
+  wr(REG_RING_THRESH, ring_size);
+  expect_ring_space(1'b0, "threshold at the ring size again");
+  take_bytes(used);
+  expect_ring_space(1'b1, "ring emptied by the reader");
+
+  wr(REG_RING_THRESH, 0);
+  wr(REG_IRQ_ENABLE, 0);
+  wr(REG_RESULT_POP, 0);
+  reader_on = 1'b1;
+endtask
+
 // Unit enables: staged changes under traffic reach only jobs pushed after them
 task automatic test_unit_enables();
   job_t running = placed_job("unit-en-running", "mandelbrot", 200, 120, 1'b0, 0);
