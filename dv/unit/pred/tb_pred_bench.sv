@@ -33,21 +33,26 @@ module tb_pred_bench #(
     input int x,
     input int y
   );
-  import "DPI-C" function void pred_ref(
+  import "DPI-C" function void pred_ctu(
     input int bench,
-    input int comp,
-    input int x0,
-    input int y0,
-    input int log2n,
-    input int mode,
-    input int recon,
-    input int ctu_x,
-    input int ctu_y,
-    input int slice_addr,
-    output int out[1024]
+    input int address,
+    input int slice_address
+  );
+  import "DPI-C" function void pred_expected(
+    input  int bench,
+    input  int comp,
+    input  int x0,
+    input  int y0,
+    input  int log2n,
+    input  int mode,
+    input  int recon,
+    output int out  [1024]
   );
 
-  import "DPI-C" function int pred_strong_count(input int bench);
+  import "DPI-C" function int pred_strong_count(
+    input int bench,
+    input int bd
+  );
   import "DPI-C" function int pred_substitute_count(input int bench);
 
   typedef struct {
@@ -236,7 +241,7 @@ module tb_pred_bench #(
     n = 1 << log2n;
     width = n / 4;
     size = (comp == 0) ? 64 : 32;
-    pred_ref(BENCH, comp, x4 * 4, y4 * 4, log2n, mode, recon, ctu_x, ctu_y, slice_addr, out);
+    pred_expected(BENCH, comp, x4 * 4, y4 * 4, log2n, mode, recon, out);
     hit[comp!=0][log2n][mode][recon]++;
     for (int b = 0; b < width * width; b++) begin
       expect_t e;
@@ -284,6 +289,9 @@ module tb_pred_bench #(
         '{96, 96}
     };
     bit just_reset = 1'b0;
+    int strong8;
+    int strong10;
+    int substituted;
     done = 1'b0;
     passed = 0;
     failed = 0;
@@ -351,6 +359,7 @@ module tb_pred_bench #(
       if (slice_addr > addr) slice_addr = addr;
       kind = $urandom_range(0, 2);
       pred_gen(BENCH, n + 1000 * BENCH, pic_sizes[sel][0], pic_sizes[sel][1], bd, kind);
+      pred_ctu(BENCH, addr, slice_addr);
 
       if (!just_reset) @(negedge clk);
       just_reset = 1'b0;
@@ -466,10 +475,13 @@ module tb_pred_bench #(
       end
     end
 
-    // Strong filtering and substitution must have been exercised
-    $display("bench %0d: %0d strong-filtered TUs, %0d substituted samples", BENCH,
-             pred_strong_count(BENCH), pred_substitute_count(BENCH));
-    if (pred_strong_count(BENCH) == 0 || pred_substitute_count(BENCH) == 0) begin
+    // Strong filtering at every bit depth the build runs, and substitution
+    strong8 = pred_strong_count(BENCH, 8);
+    strong10 = pred_strong_count(BENCH, 10);
+    substituted = pred_substitute_count(BENCH);
+    $display("bench %0d: strong-filtered TUs %0d at 8 bits and %0d at 10, %0d substituted samples",
+             BENCH, strong8, strong10, substituted);
+    if (strong8 == 0 || (BIT_DEPTH > 8 && strong10 == 0) || substituted == 0) begin
       $display("bench %0d: strong filter or substitution not exercised", BENCH);
       failed++;
     end
