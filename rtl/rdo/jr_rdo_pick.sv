@@ -1,8 +1,9 @@
-// PU picker of the decision pass. Each level walks its PUs in its issue order and keeps
-// a scoreboard of the PUs whose best candidate is decided and whose edges are written.
-// A level's next PU is ready once the PUs of its level that it reads and its four
-// children are decided, and we offer the ready PU of the earliest quadrant, the
-// smaller level on a tie, while fewer PUs are in flight than jr_recon_sd has contexts.
+// PU picker of the decision pass. Each level walks its PUs in its issue order with one
+// cursor per quadrant, so a quadrant whose PUs are ready need not wait for the last
+// PUs of the quadrant before it. A cursor's PU is ready once the PUs of its level that
+// it reads and its four children are decided, and we offer the ready PU of the earliest
+// quadrant, the smaller level on a tie, while fewer PUs are in flight than jr_recon_sd
+// has contexts.
 module jr_rdo_pick
   import jr_rdo_pkg::*;
   import jr_rdo_dec_pkg::*;
@@ -43,12 +44,9 @@ module jr_rdo_pick
     endcase
   endfunction
 
-  function automatic logic [8:0] pu_total(input logic [2:0] level);
-    return 9'd256 >> (2 * level);
-  endfunction
-
-  function automatic logic [1:0] quad_of(input logic [2:0] level, input logic [7:0] z);
-    return z4_of(level, z) [7:6];
+  // PUs of one quadrant of a level, the stretch of its issue order that the cursor walks
+  function automatic logic [6:0] quadrant_total(input logic [2:0] level);
+    return 7'd64 >> (2 * level);
   endfunction
 
   // A PU is ready when every PU of its level that it reads is decided. Neighbours that
@@ -102,50 +100,52 @@ module jr_rdo_pick
     return ok;
   endfunction
 
-  // Level scoreboards, cursors and the PUs whose edges are still being written
+  // Level scoreboards and cursors
   logic [255:0] decided4_r;
   logic [63:0] decided8_r;
   logic [15:0] decided16_r;
   logic [3:0] decided32_r;
-  logic [3:0][8:0] cursor_r;
-  logic [3:0][7:0] cursor_pu;
-  logic [3:0][1:0] cursor_quad;
-  logic [3:0] cursor_end;
-  logic [3:0] cursor_inside;
-  logic [3:0] cursor_ready;
-  logic [3:0] ready_r;
-  logic [3:0] cursor_skip;
-  logic [3:0] cursor_take;
+  logic [3:0][3:0][6:0] cursor_r;
+  logic [3:0][3:0][7:0] cursor_pu;
+  logic [3:0][3:0] cursor_end;
+  logic [3:0][3:0] cursor_inside;
+  logic [3:0][3:0] cursor_ready;
+  logic [3:0][3:0] ready_r;
+  logic [3:0][3:0] cursor_skip;
+  logic [3:0][3:0] cursor_take;
 
   always_comb begin
     for (int l = 0; l < 4; l++) begin
-      logic [255:0] same;
-      logic children;
-      cursor_pu[l] = order_at(3'(l), cursor_r[l][7:0]);
-      cursor_quad[l] = quad_of(3'(l), cursor_pu[l]);
-      cursor_end[l] = (cursor_r[l] == pu_total(3'(l)));
-      cursor_inside[l] = pu_inside_of(3'(l), cursor_pu[l], i_lim8_x, i_lim8_y);
-      case (l)
-        0: begin
-          same = decided4_r;
-          children = 1'b1;
-        end
-        1: begin
-          same = 256'(decided8_r);
-          children = &decided4_r[{cursor_pu[l][5:0], 2'b00}+:4];
-        end
-        2: begin
-          same = 256'(decided16_r);
-          children = &decided8_r[{cursor_pu[l][3:0], 2'b00}+:4];
-        end
-        default: begin
-          same = 256'(decided32_r);
-          children = &decided16_r[{cursor_pu[l][1:0], 2'b00}+:4];
-        end
-      endcase
-      cursor_ready[l] = !cursor_end[l] && cursor_inside[l] && children &&
-          neighbours_decided(3'(l), cursor_pu[l], same, i_lim8_x, i_lim8_y);
-      cursor_skip[l] = !cursor_end[l] && !cursor_inside[l];
+      for (int q = 0; q < 4; q++) begin
+        logic [255:0] same;
+        logic children;
+        logic [7:0] index;
+        index = 8'(q * (64 >> (2 * l))) + 8'(cursor_r[l][q]);
+        cursor_pu[l][q] = order_at(3'(l), index);
+        cursor_end[l][q] = (cursor_r[l][q] == quadrant_total(3'(l)));
+        cursor_inside[l][q] = pu_inside_of(3'(l), cursor_pu[l][q], i_lim8_x, i_lim8_y);
+        case (l)
+          0: begin
+            same = decided4_r;
+            children = 1'b1;
+          end
+          1: begin
+            same = 256'(decided8_r);
+            children = &decided4_r[{cursor_pu[l][q][5:0], 2'b00}+:4];
+          end
+          2: begin
+            same = 256'(decided16_r);
+            children = &decided8_r[{cursor_pu[l][q][3:0], 2'b00}+:4];
+          end
+          default: begin
+            same = 256'(decided32_r);
+            children = &decided16_r[{cursor_pu[l][q][1:0], 2'b00}+:4];
+          end
+        endcase
+        cursor_ready[l][q] = !cursor_end[l][q] && cursor_inside[l][q] && children &&
+            neighbours_decided(3'(l), cursor_pu[l][q], same, i_lim8_x, i_lim8_y);
+        cursor_skip[l][q] = !cursor_end[l][q] && !cursor_inside[l][q];
+      end
     end
   end
 
@@ -163,33 +163,39 @@ module jr_rdo_pick
   // Pick between PUs: the ready PU of the earliest quadrant, the smaller level on a tie
   logic pick_any;
   logic [1:0] pick_level;
+  logic [1:0] pick_quad;
 
   always_comb begin
     pick_any   = 1'b0;
     pick_level = '0;
-    for (int l = 0; l < 4; l++) begin
-      if (ready_r[l] && (!pick_any || cursor_quad[l] < cursor_quad[pick_level])) begin
-        pick_any   = 1'b1;
-        pick_level = 2'(l);
+    pick_quad  = '0;
+    for (int q = 3; q >= 0; q--) begin
+      for (int l = 3; l >= 0; l--) begin
+        if (ready_r[l][q]) begin
+          pick_any   = 1'b1;
+          pick_level = 2'(l);
+          pick_quad  = 2'(q);
+        end
       end
     end
     if (flight_count_r == FLIGHT_W'(SD_CONTEXTS)) pick_any = 1'b0;
   end
 
-  // Every level's cursor has left the quadrant whose chroma is next
+  // Every level has left the quadrant whose chroma is next
   always_comb begin
     o_chroma_due = (i_chroma_next != 2'd3);
     o_luma_end   = &cursor_end;
     for (int l = 0; l < 4; l++) begin
-      if (!cursor_end[l] && cursor_quad[l] <= i_chroma_next) o_chroma_due = 1'b0;
+      for (int q = 0; q < 4; q++) begin
+        if (!cursor_end[l][q] && 2'(q) <= i_chroma_next) o_chroma_due = 1'b0;
+      end
     end
   end
 
-  // Cursors: a PU outside the picture is passed over, a picked PU leaves the cursor
+  // Cursors: a PU outside the picture is passed over, a picked PU leaves its cursor
   always_comb begin
-    for (int l = 0; l < 4; l++) begin
-      cursor_take[l] = i_take && (pick_level == 2'(l));
-    end
+    cursor_take = '0;
+    cursor_take[pick_level][pick_quad] = i_take;
   end
 
   always_ff @(posedge i_clk) begin
@@ -198,8 +204,10 @@ module jr_rdo_pick
       ready_r  <= '0;
     end else begin
       for (int l = 0; l < 4; l++) begin
-        if (cursor_skip[l] || cursor_take[l]) cursor_r[l] <= cursor_r[l] + 1'b1;
-        ready_r[l] <= cursor_ready[l] && !cursor_take[l];
+        for (int q = 0; q < 4; q++) begin
+          if (cursor_skip[l][q] || cursor_take[l][q]) cursor_r[l][q] <= cursor_r[l][q] + 1'b1;
+          ready_r[l][q] <= cursor_ready[l][q] && !cursor_take[l][q];
+        end
       end
     end
   end
@@ -218,7 +226,7 @@ module jr_rdo_pick
     end else begin
       if (i_take) begin
         flight_level_r[flight_wr_r] <= 3'(pick_level);
-        flight_pu_r[flight_wr_r]    <= cursor_pu[pick_level];
+        flight_pu_r[flight_wr_r]    <= cursor_pu[pick_level][pick_quad];
         flight_wr_r <= flight_wr_r + 1'b1;
         ctx_next_r <= (ctx_next_r == 2'(SD_CONTEXTS - 1)) ? '0 : ctx_next_r + 1'b1;
       end
@@ -239,7 +247,7 @@ module jr_rdo_pick
 
   assign o_ready = pick_any;
   assign o_level = pick_level;
-  assign o_pu    = cursor_pu[pick_level];
+  assign o_pu    = cursor_pu[pick_level][pick_quad];
   assign o_ctx   = ctx_next_r;
 
 `ifndef SYNTHESIS
@@ -251,7 +259,7 @@ module jr_rdo_pick
   else $error("jr_rdo_pick: PU taken while none was ready");
   a_pu_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_take && pick_level == 2'(LVL_4) |-> !decided4_r[cursor_pu[0]])
+      i_take && pick_level == 2'(LVL_4) |-> !decided4_r[cursor_pu[0][pick_quad]])
   else $error("jr_rdo_pick: a 4x4 PU issued twice");
 `endif
 endmodule
