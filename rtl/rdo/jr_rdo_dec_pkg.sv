@@ -80,10 +80,11 @@ package jr_rdo_dec_pkg;
     return qps[{qy[1], qx[1], qy[0], qx[0]}];
   endfunction
 
-  // MPM syntax rate of a mode given its neighbours (H.265 clause 8.4.2)
+  // MPM syntax rate of a mode given its neighbours (H.265 clause 8.4.2), from the two
+  // bin costs of prev_intra_luma_pred_flag
   function automatic logic [RATE_W-1:0] mode_rate(
       input logic [MODE_W-1:0] a, input logic [MODE_W-1:0] b, input logic [MODE_W-1:0] mode,
-      input logic [CTX_STATE_W-1:0] state);
+      input logic [1:0][RATE_W-1:0] flag_cost);
     logic [2:0][MODE_W-1:0] mpm;
     logic hit;
     logic [1:0] index;
@@ -110,8 +111,8 @@ package jr_rdo_dec_pkg;
         index = 2'(i);
       end
     end
-    if (!hit) return bin_cost(state, 1'b0) + RATE_W'(5 * 32768);
-    return bin_cost(state, 1'b1) + ((index == 2'd0) ? RATE_W'(32768) : RATE_W'(2 * 32768));
+    if (!hit) return flag_cost[0] + RATE_W'(5 * 32768);
+    return flag_cost[1] + ((index == 2'd0) ? RATE_W'(32768) : RATE_W'(2 * 32768));
   endfunction
 
   // Geometry of a PU by level and CTU-wide z index, in 4x4 units

@@ -144,6 +144,40 @@ module jr_rdo_score
 
   assign o_take = !i_eval_empty && !i_rate_empty && !i_sse_empty && !a_busy;
 
+  // Bin costs of the CTU's context snapshot. The snapshot holds still for the whole
+  // pass, so we look the costs up once at the start and keep the table off stage A.
+  logic [1:0][       1:0][RATE_W-1:0] cost_cbf_luma_r;
+  logic [1:0][RATE_W-1:0]             cost_prev_intra_r;
+  logic [1:0][RATE_W-1:0]             cost_part_mode_r;
+  logic [2:0][       1:0][RATE_W-1:0] cost_split_r;
+  logic [1:0][RATE_W-1:0]             cost_cbf_chroma_r;
+  logic [1:0][RATE_W-1:0]             cost_chroma_mode_r;
+
+  // cbf_cb or cbf_cr of a 64x64 CU by the number of its four TUs with a cbf: the flag
+  // at depth 0, then one flag per TU when any is set
+  logic [4:0][RATE_W-1:0]             cost_cbf_chroma64_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      for (int b = 0; b < 2; b++) begin
+        cost_cbf_luma_r[0][b] <= bin_cost(i_ctx[CTX_CBF_LUMA], 1'(b));
+        cost_cbf_luma_r[1][b] <= bin_cost(i_ctx[CTX_CBF_LUMA+1], 1'(b));
+        cost_prev_intra_r[b]  <= bin_cost(i_ctx[CTX_PREV_INTRA], 1'(b));
+        cost_part_mode_r[b]   <= bin_cost(i_ctx[CTX_PART_MODE], 1'(b));
+        cost_cbf_chroma_r[b]  <= bin_cost(i_ctx[CTX_CBF_CHROMA], 1'(b));
+        for (int c = 0; c < 3; c++) cost_split_r[c][b] <= bin_cost(i_ctx[CTX_SPLIT_CU+c], 1'(b));
+      end
+      cost_chroma_mode_r[0]  <= bin_cost(i_ctx[CTX_CHROMA_MODE], 1'b0);
+      cost_chroma_mode_r[1]  <= bin_cost(i_ctx[CTX_CHROMA_MODE], 1'b1) + RATE_W'(2 * 32768);
+      cost_cbf_chroma64_r[0] <= bin_cost(i_ctx[CTX_CBF_CHROMA], 1'b0);
+      for (int n = 1; n < 5; n++) begin
+        cost_cbf_chroma64_r[n] <= bin_cost(i_ctx[CTX_CBF_CHROMA], 1'b1) +
+            RATE_W'(n) * bin_cost(i_ctx[CTX_CBF_CHROMA+1], 1'b1) +
+            RATE_W'(4 - n) * bin_cost(i_ctx[CTX_CBF_CHROMA+1], 1'b0);
+      end
+    end
+  end
+
   // Decided state
   logic [     255:0][MODE_W-1:0] map4_r;
   logic [      63:0][MODE_W-1:0] map8_r;
@@ -178,6 +212,8 @@ module jr_rdo_score
   logic [RATE_W-1:0]             racc_r;
   logic [RATE_W-1:0]             a_racc;
   logic [RATE_W-1:0]             a_cbf_chroma;
+  logic [       2:0]             a_cbf_count_cb;
+  logic [       2:0]             a_cbf_count_cr;
   logic [RATE_W-1:0]             a_cmode_rate;
   logic [       1:0]             a_split_ctx_64;
   logic [COST_W-1:0]             s64_split0_r;
@@ -209,12 +245,11 @@ module jr_rdo_score
     if (a_x4 == '0 && i_left_avail && i_left_depth[a_y4[3:1]] > a_depth) a_split_ctx += 2'd1;
     if (a_y4 == '0 && i_above_avail && i_above_depth[a_x4[3:1]] > a_depth) a_split_ctx += 2'd1;
 
-    a_rate_luma = a_resid +
-        bin_cost(i_ctx[CTX_CBF_LUMA+((i_eval_head.level==3'(LVL_4))?0 : 1)], a_cbf);
+    a_rate_luma = a_resid + cost_cbf_luma_r[i_eval_head.level!=3'(LVL_4)][a_cbf];
     a_rate_keep = a_rate_luma +
-        mode_rate(a_left_keep, a_above_keep, i_eval_head.mode, i_ctx[CTX_PREV_INTRA]);
+        mode_rate(a_left_keep, a_above_keep, i_eval_head.mode, cost_prev_intra_r);
     a_rate_new = a_rate_luma +
-        mode_rate(a_left_new, a_above_new, i_eval_head.mode, i_ctx[CTX_PREV_INTRA]);
+        mode_rate(a_left_new, a_above_new, i_eval_head.mode, cost_prev_intra_r);
     a_rate_main = ((fwd_left || fwd_above) && c_take) ? a_rate_new : a_rate_keep;
 
     // Structure rates, kept apart from the candidate and converted on their own
@@ -222,12 +257,12 @@ module jr_rdo_score
     a_rate_struct1 = '0;
     case (i_eval_head.level)
       3'(LVL_8): begin
-        a_rate_struct0 = bin_cost(i_ctx[CTX_PART_MODE], 1'b1);
-        a_rate_struct1 = bin_cost(i_ctx[CTX_PART_MODE], 1'b0);
+        a_rate_struct0 = cost_part_mode_r[1];
+        a_rate_struct1 = cost_part_mode_r[0];
       end
       3'(LVL_16), 3'(LVL_32): begin
-        a_rate_struct0 = bin_cost(i_ctx[CTX_SPLIT_CU+int'(a_split_ctx)], 1'b0);
-        a_rate_struct1 = bin_cost(i_ctx[CTX_SPLIT_CU+int'(a_split_ctx)], 1'b1);
+        a_rate_struct0 = cost_split_r[a_split_ctx][0];
+        a_rate_struct1 = cost_split_r[a_split_ctx][1];
       end
       default: ;
     endcase
@@ -237,28 +272,26 @@ module jr_rdo_score
       i_left_avail ? i_left_modes[0] : MODE_W'(MODE_DC),
       MODE_W'(MODE_DC),
       i_eval_head.mode,
-      i_ctx[CTX_PREV_INTRA]
+      cost_prev_intra_r
     );
-    a_rate64 = a_resid + bin_cost(i_ctx[CTX_CBF_LUMA], a_cbf);
+    a_rate64 = a_resid + cost_cbf_luma_r[0][a_cbf];
 
     // Chroma: residual rates add up over the TUs of one mode
     a_racc = (i_eval_head.comp == COMP_CB && i_eval_head.tu == 2'd0 ? '0 : racc_r) + a_resid;
     a_cbf_mask = (i_eval_head.comp == COMP_CB && i_eval_head.tu == 2'd0) ? '0 : cbf_mask_r;
     a_cbf_mask[{i_eval_head.comp==COMP_CR, i_eval_head.tu}] = a_cbf;
-    if (i_eval_head.cu_log2m3 == 2'd3) begin
-      a_cbf_chroma = bin_cost(i_ctx[CTX_CBF_CHROMA], a_cbf_mask[3:0] != '0) +
-          bin_cost(i_ctx[CTX_CBF_CHROMA], a_cbf_mask[7:4] != '0);
-      for (int t = 0; t < 4; t++) begin
-        if (a_cbf_mask[3:0] != '0) a_cbf_chroma += bin_cost(i_ctx[CTX_CBF_CHROMA+1], a_cbf_mask[t]);
-        if (a_cbf_mask[7:4] != '0)
-          a_cbf_chroma += bin_cost(i_ctx[CTX_CBF_CHROMA+1], a_cbf_mask[4+t]);
-      end
-    end else begin
-      a_cbf_chroma = bin_cost(i_ctx[CTX_CBF_CHROMA], a_cbf_mask[0]) +
-          bin_cost(i_ctx[CTX_CBF_CHROMA], a_cbf_mask[4]);
+    a_cbf_count_cb = '0;
+    a_cbf_count_cr = '0;
+    for (int t = 0; t < 4; t++) begin
+      a_cbf_count_cb += 3'(a_cbf_mask[t]);
+      a_cbf_count_cr += 3'(a_cbf_mask[4+t]);
     end
-    a_cmode_rate = (i_eval_head.cmode == 3'd0) ? bin_cost(i_ctx[CTX_CHROMA_MODE], 1'b0) :
-        bin_cost(i_ctx[CTX_CHROMA_MODE], 1'b1) + RATE_W'(2 * 32768);
+    if (i_eval_head.cu_log2m3 == 2'd3) begin
+      a_cbf_chroma = cost_cbf_chroma64_r[a_cbf_count_cb] + cost_cbf_chroma64_r[a_cbf_count_cr];
+    end else begin
+      a_cbf_chroma = cost_cbf_chroma_r[a_cbf_mask[0]] + cost_cbf_chroma_r[a_cbf_mask[4]];
+    end
+    a_cmode_rate = cost_chroma_mode_r[i_eval_head.cmode!=3'd0];
     if (i_eval_head.chroma) begin
       a_rate_main = a_racc + a_cbf_chroma + a_cmode_rate;
     end
@@ -320,8 +353,8 @@ module jr_rdo_score
       b_rate_mode64_r <= a_mode64;
       b_rate_s0_r     <= a_rate_struct0;
       b_rate_s1_r     <= a_rate_struct1;
-      b_rate_s64_0_r  <= bin_cost(i_ctx[CTX_SPLIT_CU+int'(a_split_ctx_64)], 1'b0);
-      b_rate_s64_1_r  <= bin_cost(i_ctx[CTX_SPLIT_CU+int'(a_split_ctx_64)], 1'b1);
+      b_rate_s64_0_r  <= cost_split_r[a_split_ctx_64][0];
+      b_rate_s64_1_r  <= cost_split_r[a_split_ctx_64][1];
       b_sse_r         <= i_sse_head;
       b_sse_acc_r     <= a_sse_acc;
       b_lambda_r      <= lambda_of(i_eval_head.qp, i_bd10);
