@@ -900,6 +900,32 @@ module tb_rdo;
       .i_quad_ready(dut.dec_quad_ready)
   );
 
+  // Idle datapath cycles of a decided CTU by what the issue side waits for, printed with
+  // +verbose. The states are compared by value (3 is the run of the CTU, and the issue
+  // side's 3 is the wait for the next PU).
+  int idle_none_ready;
+  int idle_window_full;
+  int idle_held_back;
+  int idle_other;
+  bit idle_counted;
+
+  always @(posedge clk) begin
+    if (ctu_start) begin
+      idle_counted     = 0;
+      idle_none_ready  = 0;
+      idle_window_full = 0;
+      idle_held_back   = 0;
+      idle_other       = 0;
+    end else if (dut.state_r == 3'd3 && dut.ctu_decided && !cmd_valid) begin
+      idle_counted = 1;
+      if (dut.u_dec.u_issue.istate_r != 4'd3) idle_other++;
+      else if (dut.u_dec.u_issue.u_pick.flight_count_r != 2'(jr_pred_pkg::SD_CONTEXTS))
+        idle_none_ready++;
+      else if (dut.u_dec.u_issue.u_pick.ready_r != '0) idle_held_back++;
+      else idle_window_full++;
+    end
+  end
+
   // CTU cycle measurement
   int max_ctu_cycles = 0;
 
@@ -916,6 +942,15 @@ module tb_rdo;
             dut.last_ctu_cycles_r,
             rollbacks,
             cu_seen
+        );
+      if (verbose && idle_counted)
+        $display(
+            "CTU %0d: idle with no PU ready %0d, with the window full %0d, holding back a ready PU %0d, other %0d",
+            cur_addr,
+            idle_none_ready,
+            idle_window_full,
+            idle_held_back,
+            idle_other
         );
       if (verbose)
         $display(
