@@ -339,27 +339,29 @@ The RTL does not follow the model's order. It keeps the datapath busy by running
 
 Each level walks its PUs in a fixed issue order (``scripts/gen_rdo_order.py`` writes the tables). The order goes quadrant by quadrant, and inside a quadrant by the length of the longest chain of same-level neighbours that leads to the PU, with z-order on a tie. The 4x4 level, for example, starts 0, 1, 2, 3, 4, 8, 5, 6, 7, 9, 10, 16, so PU 8 (the first 4x4 PU of the 8x8 block below PU 0) goes before PU 5, which waits for PU 4. The longest chains over the CTU are 90, 38, 14 and 4 PUs.
 
-Every level has a scoreboard with one bit per PU (256, 64, 16 and 4 bits), cleared at CTU start. A PU's bit is set when its best candidate's edges have been copied into the level's edge store, so the bit means that any PU of the level can now read it. A PU at the head of its level's order is ready when all of these hold:
+A level walks each quadrant's part of its order with a cursor of its own, so the CTU has sixteen cursors. The quadrants of a level wait for each other only through the PUs they read. In the 4x4 level, for example, PU 128 (the first PU of quadrant 2) reads only PUs 42 and 43 of quadrant 0, so it can issue while quadrant 1 is still at work. With one cursor per level it waited for the last 4x4 PU of quadrant 1.
+
+Every level has a scoreboard with one bit per PU (256, 64, 16 and 4 bits), cleared at CTU start. A PU's bit is set when its best candidate's edges have been copied into the level's edge store, so the bit means that any PU of the level can now read it. The PU at a cursor is ready when all of these hold:
 
 - Every PU of its level that it reads is decided (left, above, above-left, and above-right or below-left when z-scan decides them earlier). A neighbour that is not evaluated, because it lies outside or crosses the picture edge, is unavailable and never waited for.
 - For an 8x8, 16x16 or 32x32 PU, its four children are decided, because its comparison reads their costs when it retires.
 - Fewer than three PUs are in flight (issued and not yet decided), because the reconstruction side holds the candidate edges of three PUs at a time.
 
-A PU outside the picture is passed over. A level issues its PUs strictly in its order, so a ready PU behind a waiting one waits too. This costs little, because PUs of equal chain length sit next to each other in the order.
+A PU outside the picture is passed over. A cursor offers its PUs strictly in order, so a ready PU behind a waiting one of the same quadrant and level waits too.
 
 Between two PUs the issue side picks the next piece of work in this priority:
 
 1. The reconstruction pass, as before. It takes the datapath at any TU boundary.
-2. The chroma decision of the next quadrant (0, 1, then 2), as one piece, once every level's order has passed the quadrant and all of the quadrant's luma evaluations have retired. Quadrant 3's chroma (or the whole CTU's when the 64x64 CU wins) still follows the 64x64 comparison.
-3. The ready PU of the earliest quadrant, and of the smaller level when two quadrants are equal.
+2. The chroma decision of the next quadrant (0, 1, then 2), as one piece, once every cursor of that quadrant and of the quadrants before it has reached its end and all of the quadrant's luma evaluations have retired. Quadrant 3's chroma (or the whole CTU's when the 64x64 CU wins) still follows the 64x64 comparison.
+3. The ready PU of the earliest quadrant, and of the smaller level when two are in the same quadrant.
 
-A PU's candidates go out back to back, and the next PU is picked in the cycle of the previous PU's last block, so that the datapath sees no gap between PUs. Evaluations retire in issue order, and the scoring side keeps each PU's best candidate as before because no PU's candidates are split.
+A PU's candidates go out back to back, and the next PU is picked in the cycle of the previous PU's last block, so that the datapath sees no gap between PUs. The datapath returns TUs in the order they went in, so evaluations also come back, retire and are marked decided in issue order. A 4x4 PU issued behind a 32x32 PU with its 64x64 union gets its results only after that union's, whatever its own latency. Retiring out of issue order would therefore gain nothing until a small TU's result can overtake a larger one in the datapath.
 
-A ready PU can therefore wait for the piece of work already issuing, but not for anything that comes later. The longest pieces are the 32x32 PU with its 64x64 union, at most ``2 x RDO_CAND x 64`` blocks (256, 384 and 512 cycles at RDO_CAND 2, 3 and 4), and one quadrant's chroma decision, at most 160 blocks. The reconstruction pass can also hold it, one TU at a time.
+A ready PU can wait for the piece of work already issuing, but not for anything that comes later. The longest pieces are the 32x32 PU with its 64x64 union, at most ``2 x RDO_CAND x 64`` blocks (256, 384 and 512 cycles at RDO_CAND 2, 3 and 4), and one quadrant's chroma decision, at most 160 blocks. The reconstruction pass can also hold it, one TU at a time. We tried in the schedule model to let a ready 4x4 or 8x8 PU go in between two TUs of such a piece. With results in issue order the PU still gets its result after the TU ahead of it, and the model gained nothing (11,724 cycles at RDO_CAND 3 against 11,704), so the pieces stay whole.
 
 The reconstruction pass of quadrant q starts as soon as the quadrant's luma and chroma are decided, so it runs under the decision of quadrant q + 1 (quadrant 3's waits for the 64x64 comparison). The walker keeps z-order, but a TU goes into the datapath as soon as the reconstruction scoreboard shows every block it reads, so it need not wait for the TU before it unless it reads that TU's samples. In an all-4x4 CTU that is still most of them, because 224 of the 255 4x4 TUs read the TU just before them in z-order. The z-order chain is then 1,318 cycles per quadrant at 23 cycles a link (5,206 over the CTU), and quadrant 3's chain is the tail.
 
-The worst case of this schedule is an all-4x4 CTU wholly inside the picture that shares none of its 64x64 candidates with the quadrants. ``scripts/stage2_schedule.py`` models the schedule cycle by cycle with the wait per link of the Work limit section (29, 54, 90 and 234 cycles after a PU's last block, and 23 cycles from a reconstruction-pass 4x4 TU to a TU that reads it). It takes the reconstruction pass TU by TU as above, with 11 walker cycles per CU that overlap the datapath, and lets it in at every TU boundary of the decision. It gives these figures, in which D is the issue cycles of the Work limit section and RDO_CAND n keeps n candidates per PU:
+The worst case of this schedule is an all-4x4 CTU wholly inside the picture that shares none of its 64x64 candidates with the quadrants. ``scripts/stage2_schedule.py`` models the schedule cycle by cycle with the wait per link of the Work limit section (29, 54, 90 and 234 cycles after a PU's last block, of which 7 are scoring and the edge copy, and 23 cycles from a reconstruction-pass 4x4 TU to a TU that reads it). A TU's result never comes before the result of the TU issued ahead of it. The model takes the reconstruction pass TU by TU as above, with 11 walker cycles per CU that overlap the datapath, and lets it in at every TU boundary of the decision. It gives these figures, in which D is the issue cycles of the Work limit section and RDO_CAND n keeps n candidates per PU:
 
 .. list-table:: Worst-case stage cycles of the schedule, today's datapath
    :header-rows: 1
@@ -368,31 +370,67 @@ The worst case of this schedule is an all-4x4 CTU wholly inside the picture that
      - Stage cycles
      - D
      - Stall and tail
+     - Stage cycles with transform skip
    * - 1
-     - 8,008
+     - 9,975
      - 2,304
-     - 5,704
+     - 7,671
+     - 10,049
    * - 2 (RDO_CAND 2)
-     - 9,041
+     - 10,921
      - 3,584
-     - 5,457
+     - 7,337
+     - 10,936
    * - 3 (RDO_CAND 3)
-     - 10,000
+     - 11,704
      - 4,864
-     - 5,136
+     - 6,840
+     - 11,826
    * - 4 (RDO_CAND 4)
-     - 10,996
+     - 12,619
      - 6,144
-     - 4,852
+     - 6,475
+     - 12,652
 
-Transform skip adds one block per 4x4 PU and changes the stall by less than 220 cycles. With the latency targets (waits of 21, 30, 60 and 172 cycles, and 15 cycles between dependent reconstruction TUs) the stall and tail come down to 3,784 cycles at one candidate, 3,497 at two, 3,228 at three and 2,972 at four. The constant ``C`` of the Work limit section (6,392 cycles) was taken from an earlier version of this model that chained all 256 reconstruction TUs. It is left as it is, because it still covers the model's worst case and a change would change every plan.
+With one cursor per level the same model gives 11,175, 12,290 and 13,419 cycles at RDO_CAND 2, 3 and 4. The model's two options show what the datapath would have to change. ``--any-order`` lets a TU's result come after its own latency alone, and ``--waits 21,30,60,172 --recon-link 15`` takes the latency targets:
 
-The script also prints the datapath's use per quadrant. At three candidates each quadrant issues 1,120 decision blocks and 96 reconstruction blocks, and the datapath idles 400 to 920 cycles per quadrant waiting for a decision dependency. Quadrant 3's reconstruction chain leaves a tail of 1,333 idle cycles. The decision of each quadrant takes about as long as the reconstruction chain of the one before it, so shortening only the reconstruction link gains little. The model moves from 10,000 to 9,473 cycles at three candidates with a 15-cycle link alone, and to 8,092 with every latency target.
+.. list-table:: Worst-case stage cycles under datapath changes
+   :header-rows: 1
+
+   * - TU latencies
+     - TU results
+     - RDO_CAND 2
+     - RDO_CAND 3
+     - RDO_CAND 4
+   * - today's
+     - in issue order
+     - 10,921
+     - 11,704
+     - 12,619
+   * - today's
+     - in any order
+     - 8,632
+     - 9,592
+     - 10,636
+   * - targets
+     - in issue order
+     - 7,723
+     - 8,806
+     - 9,839
+   * - targets
+     - in any order
+     - 6,774
+     - 7,755
+     - 8,851
+
+No row reaches 6,400. The constant ``C`` of the Work limit section (6,392 cycles) was taken from an earlier version of this model, in which results came back in any order and each level had one cursor. It no longer covers the model's worst case of 7,671 cycles. It is left as it is for now, because at the default budget no full CTU's plan fits with either value, and a new value changes the plans of CTUs at the picture edge in the RTL and the model alike.
+
+The script also prints the datapath's use per quadrant. At three candidates each quadrant issues 1,120 decision blocks and 96 reconstruction blocks. The datapath idles 360 to 1,141 cycles per quadrant before a decision block and 918 to 1,304 before a reconstruction block, so the reconstruction pass's chain now causes as many idle cycles as the decision's own chains.
 
 Measured use of the datapath
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The testbenches count, for every CTU, the decision and reconstruction blocks issued per quadrant, the idle cycles that end in a decision or a reconstruction block, the idle tail after the last block, and when each quadrant was decided. The top-level report lists them as ``stage2 use`` lines, and the jr_rdo unit testbench prints them with ``+verbose``. The unit testbench's datapath has TU latencies of 14, 26, 66 and 226 cycles (plus up to 4 by seed), and its 19 decided CTUs of seed 1 with more than 3,000 cycles give these means per quadrant:
+The testbenches count, for every CTU, the decision and reconstruction blocks issued per quadrant, the idle cycles that end in a decision or a reconstruction block, the idle tail after the last block, and when each quadrant was decided. The top-level report lists them as ``stage2 use`` lines, and the jr_rdo unit testbench prints them with ``+verbose``. The unit testbench also sorts a decided CTU's idle cycles by what the issue side waits for. The unit testbench's datapath has TU latencies of 14, 26, 66 and 226 cycles (plus up to 4 by seed), and its 19 decided CTUs of seed 1 with more than 3,000 cycles give these means per quadrant:
 
 .. list-table:: Datapath use per quadrant, jr_rdo unit testbench, seed 1
    :header-rows: 1
@@ -402,28 +440,55 @@ The testbenches count, for every CTU, the decision and reconstruction blocks iss
      - Idle before a decision block
      - Reconstruction blocks
      - Idle before a reconstruction block
+     - Decided at cycle
    * - 0
      - 1,075
-     - 1,851
+     - 1,341
      - 101
-     - 130
+     - 120
+     - 3,165
    * - 1
      - 1,098
-     - 1,793
+     - 1,314
      - 101
-     - 146
+     - 138
+     - 6,021
    * - 2
      - 1,031
-     - 1,691
+     - 1,488
      - 97
-     - 161
+     - 171
+     - 8,236
    * - 3
      - 1,023
-     - 1,619
+     - 1,631
      - 92
-     - 247
+     - 250
+     - 10,753
 
-These CTUs take 9,813 to 14,188 cycles in stage 2. Each quadrant is decided about 3,100 cycles after the one before it (at cycles 2,950, 6,100, 9,300 and 12,400 of a typical CTU), its reconstruction pass follows within a few cycles and ends a few hundred cycles later, and the tail after quadrant 3's decision is 400 to 500 cycles. The reconstruction pass is therefore not what holds these CTUs back. About 8,000 of their cycles are idle, and in about 5,900 of them no PU of any level is ready and fewer than three PUs are in flight, so the decision is waiting for its own scoreboards. Part of that wait comes from retirement in issue order, because a 4x4 PU issued behind a 32x32 PU with its 64x64 union is not marked decided until that PU has retired. The three-PU limit holds a ready PU back for only about 480 cycles per CTU.
+These CTUs take 8,529 to 13,037 cycles in stage 2, against 9,813 to 14,188 with one cursor per level. About 6,600 of their cycles are idle:
+
+.. list-table:: Idle cycles per CTU by cause, jr_rdo unit testbench, seed 1, mean of the same CTUs
+   :header-rows: 1
+
+   * - The issue side waits
+     - One cursor per level
+     - One cursor per level and quadrant
+   * - with no PU ready and fewer than three in flight
+     - 4,934
+     - 1,168
+   * - with three PUs in flight and no other PU ready
+     - 1,543
+     - 1,383
+   * - with three PUs in flight and a ready PU held back
+     - 457
+     - 3,208
+   * - in another state (64x64 comparison, chroma walk, full evaluation queue)
+     - 840
+     - 829
+
+The three-PU window is now the largest cause. With three PUs in flight the datapath idles in about 4,600 cycles of a CTU, in 3,200 of them with a ready PU waiting, because the PUs in flight wait for their results behind the TUs issued before them.
+
 
 Rough-only decision
 ~~~~~~~~~~~~~~~~~~~
@@ -621,7 +686,7 @@ The 64x64 terms count only when the CTU lies wholly inside the picture. A rough-
      - 23
      - 1,472
 
-The chains do not simply add up. A quadrant's reconstruction waits for its decision and chroma, the four quadrants' reconstructions follow each other, and the levels share the datapath, so ``C`` is taken from the schedule model of the Decision schedule section. It is the largest stall and tail of the worst-case CTU in that model's first version, which came at one candidate per PU, so ``C = 6,392`` cycles (4,014 with the latency targets). The current model gives 5,704 (3,784). The chains with their issue cycles, which show how far each level alone is from the budget, are these (no transform skip, 32x32 with and without the 64x64 union):
+The chains do not simply add up. A quadrant's reconstruction waits for its decision and chroma, the four quadrants' reconstructions follow each other, and the levels share the datapath, so ``C`` is taken from the schedule model of the Decision schedule section. It is the largest stall and tail of the worst-case CTU in that model's first version, which came at one candidate per PU, so ``C = 6,392`` cycles (4,014 with the latency targets). The current model, with one cursor per level and quadrant and TU results in issue order, gives 7,671 (4,634), which ``C`` no longer covers. The chains with their issue cycles, which show how far each level alone is from the budget, are these (no transform skip, 32x32 with and without the 64x64 union):
 
 .. list-table:: Chain length with issue, per build
    :header-rows: 1
