@@ -178,6 +178,28 @@ module jr_rdo_score
     end
   end
 
+  // A split context never passes 2 and a cbf count never passes 4, so the last entry of
+  // each table also answers the values above, which keeps every read inside its table
+  function automatic logic [1:0][RATE_W-1:0] split_costs(input logic [1:0] ctx_inc,
+                                                         input logic [2:0][1:0][RATE_W-1:0] costs);
+    case (ctx_inc)
+      2'd0: return costs[0];
+      2'd1: return costs[1];
+      default: return costs[2];
+    endcase
+  endfunction
+
+  function automatic logic [RATE_W-1:0] cbf_chroma64_cost(input logic [2:0] count,
+                                                          input logic [4:0][RATE_W-1:0] costs);
+    case (count)
+      3'd0: return costs[0];
+      3'd1: return costs[1];
+      3'd2: return costs[2];
+      3'd3: return costs[3];
+      default: return costs[4];
+    endcase
+  endfunction
+
   // Decided state
   logic [     255:0][MODE_W-1:0] map4_r;
   logic [      63:0][MODE_W-1:0] map8_r;
@@ -261,8 +283,8 @@ module jr_rdo_score
         a_rate_struct1 = cost_part_mode_r[0];
       end
       3'(LVL_16), 3'(LVL_32): begin
-        a_rate_struct0 = cost_split_r[a_split_ctx][0];
-        a_rate_struct1 = cost_split_r[a_split_ctx][1];
+        a_rate_struct0 = split_costs(a_split_ctx, cost_split_r) [0];
+        a_rate_struct1 = split_costs(a_split_ctx, cost_split_r) [1];
       end
       default: ;
     endcase
@@ -287,7 +309,8 @@ module jr_rdo_score
       a_cbf_count_cr += 3'(a_cbf_mask[4+t]);
     end
     if (i_eval_head.cu_log2m3 == 2'd3) begin
-      a_cbf_chroma = cost_cbf_chroma64_r[a_cbf_count_cb] + cost_cbf_chroma64_r[a_cbf_count_cr];
+      a_cbf_chroma = cbf_chroma64_cost(a_cbf_count_cb, cost_cbf_chroma64_r) +
+          cbf_chroma64_cost(a_cbf_count_cr, cost_cbf_chroma64_r);
     end else begin
       a_cbf_chroma = cost_cbf_chroma_r[a_cbf_mask[0]] + cost_cbf_chroma_r[a_cbf_mask[4]];
     end
@@ -353,8 +376,8 @@ module jr_rdo_score
       b_rate_mode64_r <= a_mode64;
       b_rate_s0_r     <= a_rate_struct0;
       b_rate_s1_r     <= a_rate_struct1;
-      b_rate_s64_0_r  <= cost_split_r[a_split_ctx_64][0];
-      b_rate_s64_1_r  <= cost_split_r[a_split_ctx_64][1];
+      b_rate_s64_0_r  <= split_costs(a_split_ctx_64, cost_split_r) [0];
+      b_rate_s64_1_r  <= split_costs(a_split_ctx_64, cost_split_r) [1];
       b_sse_r         <= i_sse_head;
       b_sse_acc_r     <= a_sse_acc;
       b_lambda_r      <= lambda_of(i_eval_head.qp, i_bd10);
