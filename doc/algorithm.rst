@@ -487,6 +487,24 @@ These CTUs take 8,529 to 13,037 cycles in stage 2, against 9,813 to 14,188 with 
      - 840
      - 829
 
+The same testbench built with RDO_CAND 2 and 4 as well gives these stage-2 cycles for its 19 largest decided CTUs (the CTU cycle register):
+
+.. list-table:: Stage-2 cycles of the decided CTUs, jr_rdo unit testbench, seed 1
+   :header-rows: 1
+
+   * - Build
+     - One cursor per level
+     - One cursor per level and quadrant
+   * - RDO_CAND 2
+     - 9,014 to 13,063
+     - 7,851 to 11,829
+   * - RDO_CAND 3
+     - 9,831 to 14,206
+     - 8,547 to 13,055
+   * - RDO_CAND 4
+     - 10,256 to 15,238
+     - 9,075 to 14,028
+
 The three-PU window is now the largest cause. With three PUs in flight the datapath idles in about 4,600 cycles of a CTU, in 3,200 of them with a ready PU waiting, because the PUs in flight wait for their results behind the TUs issued before them.
 
 
