@@ -357,7 +357,7 @@ Between two PUs the issue side picks the next piece of work in this priority:
 
 A PU's candidates go out back to back, and the next PU is picked in the cycle of the previous PU's last block, so that the datapath sees no gap between PUs. The datapath returns TUs in the order they went in, so evaluations also come back, retire and are marked decided in issue order. A 4x4 PU issued behind a 32x32 PU with its 64x64 union gets its results only after that union's, whatever its own latency. Retiring out of issue order would therefore gain nothing until a small TU's result can overtake a larger one in the datapath.
 
-A ready PU can wait for the piece of work already issuing, but not for anything that comes later. The longest pieces are the 32x32 PU with its 64x64 union, at most ``2 x RDO_CAND x 64`` blocks (256, 384 and 512 cycles at RDO_CAND 2, 3 and 4), and one quadrant's chroma decision, at most 160 blocks. The reconstruction pass can also hold it, one TU at a time. We tried in the schedule model to let a ready 4x4 or 8x8 PU go in between two TUs of such a piece. With results in issue order the PU still gets its result after the TU ahead of it, and the model gained nothing (11,724 cycles at RDO_CAND 3 against 11,704), so the pieces stay whole.
+A ready PU can wait for the piece of work already issuing, but not for anything that comes later. The longest pieces are the 32x32 PU with its 64x64 union, at most ``2 x RDO_CAND x 64`` blocks (256, 384 and 512 cycles at RDO_CAND 2, 3 and 4), and one quadrant's chroma decision, at most 160 blocks. The reconstruction pass can also hold it, one TU at a time. The pieces stay whole. A ready 4x4 or 8x8 PU let in between two TUs of a 32x32 piece would still get its result after the TU ahead of it, because results come back in issue order, so splitting the piece would shorten no chain.
 
 The reconstruction pass of quadrant q starts as soon as the quadrant's luma and chroma are decided, so it runs under the decision of quadrant q + 1 (quadrant 3's waits for the 64x64 comparison). The walker keeps z-order, but a TU goes into the datapath as soon as the reconstruction scoreboard shows every block it reads, so it need not wait for the TU before it unless it reads that TU's samples. In an all-4x4 CTU that is still most of them, because 224 of the 255 4x4 TUs read the TU just before them in z-order. The z-order chain is then 1,318 cycles per quadrant at 23 cycles a link (5,206 over the CTU), and quadrant 3's chain is the tail.
 
