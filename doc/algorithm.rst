@@ -466,7 +466,7 @@ The testbenches count, for every CTU, the decision and reconstruction blocks iss
      - 250
      - 10,753
 
-These CTUs take 8,529 to 13,037 cycles in stage 2, against 9,813 to 14,188 with one cursor per level. About 6,600 of their cycles are idle:
+These CTUs take 8,547 to 13,055 cycles in stage 2 by the CTU cycle register, against 9,831 to 14,206 with one cursor per level. About 6,600 of their cycles are idle:
 
 .. list-table:: Idle cycles per CTU by cause, jr_rdo unit testbench, seed 1, mean of the same CTUs
    :header-rows: 1
@@ -487,7 +487,7 @@ These CTUs take 8,529 to 13,037 cycles in stage 2, against 9,813 to 14,188 with 
      - 840
      - 829
 
-The same testbench built with RDO_CAND 2 and 4 as well gives these stage-2 cycles for its 19 largest decided CTUs (the CTU cycle register):
+The same testbench built with RDO_CAND 2 and 4 as well gives these stage-2 cycles for its 19 largest decided CTUs:
 
 .. list-table:: Stage-2 cycles of the decided CTUs, jr_rdo unit testbench, seed 1
    :header-rows: 1
