@@ -505,6 +505,42 @@ The same testbench built with RDO_CAND 2 and 4 as well gives these stage-2 cycle
      - 10,256 to 15,238
      - 9,075 to 14,028
 
+At the top level, with the full datapath, the largest CTU of each decided test moves as follows (default build unless named):
+
+.. list-table:: Largest stage-2 cycles per CTU, top-level tests, seed 1
+   :header-rows: 1
+
+   * - Test
+     - One cursor per level
+     - One cursor per level and quadrant
+   * - ``test-top-decision-64``
+     - 12,675
+     - 11,461
+   * - ``test-top-decision-all4x4``
+     - 12,845
+     - 11,850
+   * - ``test-top-decision-all8x8``
+     - 11,884
+     - 10,752
+   * - ``test-top-decision-cutoff``
+     - 13,498
+     - 12,393
+   * - ``test-top-decision-nxn``
+     - 12,985
+     - 11,876
+   * - ``test-top-decision-qg2``
+     - 12,595
+     - 11,411
+   * - ``test-top-decision-edge``
+     - 9,732
+     - 8,541
+   * - ``test-top-decision-all4x4-c4`` (RDO_CAND 4)
+     - not measured
+     - 12,728
+   * - ``test-top-decision-all8x8-c4`` (RDO_CAND 4)
+     - not measured
+     - 11,837
+
 The three-PU window is now the largest cause. With three PUs in flight the datapath idles in about 4,600 cycles of a CTU, in 3,200 of them with a ready PU waiting, because the PUs in flight wait for their results behind the TUs issued before them.
 
 
