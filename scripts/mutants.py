@@ -177,9 +177,11 @@ def prove_equivalent(row, work, top, needs):
     reads = {"gold": os.path.join(here, row["file"]), "gate": os.path.join(here, work, row["file"])}
     script = []
     for side, path in reads.items():
-        # Out-of-range constant indices are errors to the reader unless it is told to warn
+        # Out-of-range constant indices are errors to the reader unless it is told to warn.
+        # The clock-gate latches become flops for the SAT solver, alike on both sides.
         script += [f"read_slang -DSYNTHESIS --compat vcs {sources} {path} --top {top}",
-                   f"hierarchy -top {top}", "proc", "flatten", "memory_map", "opt -fast",
+                   f"hierarchy -top {top}", "proc", "flatten", "async2sync", "memory_map",
+                   "opt -fast",
                    f"rename {top} {side}", f"design -stash {side}"]
     script += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
                "equiv_make gold gate equiv", "hierarchy -top equiv", "equiv_struct",
