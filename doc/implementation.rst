@@ -31,7 +31,7 @@ Results
 
 Since the SAO merge the loop filter holds its left CTU's columns in a 4,560-bit array of flops (``left_r`` in ``jr_lf_out``). That is over the synthesis tool's default limit for a memory built from flops, so the script raises the limit to 8,192 bits. The array is read several rows at a time, so a RAM macro would not fit it.
 
-The design has 1,995,305 cells, 242,667 of them registers, in 375,520 um2, and misses the 2,500 ps clock by 210 ps.
+The design has 2,044,100 cells, 247,920 of them registers, in 386,944 um2, and misses the 2,500 ps clock by 73 ps (``make synth`` on the design with the bound of the hard bit allowance, the per-quadrant cursors of the decision pass, the shorter 4x4 link and the gates inside the rough decision and the fetch).
 
 .. list-table::
    :header-rows: 1
@@ -43,71 +43,71 @@ The design has 1,995,305 cells, 242,667 of them registers, in 375,520 um2, and m
      - Area (um2)
      - Worst slack (ps)
    * - jr_regs
-     - 10,564
-     - 2,868
+     - 10,818
+     - 2,964
      - 0
-     - 1,563
-     - 2.4
+     - 1,608
+     - 1.8
    * - jr_fetch
-     - 20,126
+     - 20,118
      - 3,460
      - 156
-     - 13,398
-     - 11.3
+     - 13,295
+     - 127.6
    * - jr_rmd
-     - 480,716
-     - 48,122
+     - 485,103
+     - 48,143
      - 46
-     - 72,042
-     - 8.4
+     - 72,584
+     - -13.6
    * - jr_rc
-     - 18,034
+     - 18,050
      - 4,355
      - 0
-     - 2,587
-     - 1.7
+     - 2,588
+     - 0.2
    * - jr_rdo
-     - 214,372
-     - 37,463
-     - 8
-     - 30,819
-     - -210.0
+     - 245,715
+     - 42,706
+     - 28
+     - 40,413
+     - -42.0
    * - jr_pred
-     - 110,320
-     - 8,695
+     - 118,775
+     - 8,699
      - 32
-     - 17,237
-     - -1.6
+     - 18,090
+     - 1.5
    * - jr_xfm
-     - 262,343
-     - 25,556
+     - 264,963
+     - 25,342
      - 69
-     - 42,333
-     - -26.9
+     - 42,484
+     - -73.0
    * - jr_recon (with jr_itx)
-     - 577,777
-     - 57,456
+     - 580,004
+     - 57,559
      - 381
-     - 115,840
-     - -28.9
+     - 116,193
+     - -32.6
    * - jr_lf
-     - 253,553
+     - 253,373
      - 44,750
      - 202
-     - 62,155
-     - -1.2
+     - 62,132
+     - -2.1
    * - jr_cabac
-     - 31,076
+     - 30,756
      - 5,940
      - 40
-     - 15,210
-     - -5.4
+     - 15,209
+     - -10.9
    * - jr_nal
      - 15,929
      - 3,941
      - 0
-     - 2,275
-     - 4.9
+     - 2,286
+     - 4.3
    * - jr_axi_wr_arb
      - 408
      - 59
@@ -115,17 +115,15 @@ The design has 1,995,305 cells, 242,667 of them registers, in 375,520 um2, and m
      - 54
      - 1.3
    * - jr_venc (clock gates and wiring)
-     - 87
+     - 88
      - 2
      - 0
      - 9
-     - -16.8
+     - -17.2
 
-The worst path is in the coder-cycle count of the reconstruction pass, from ``c2_walk_r`` to ``body_sum_r`` of ``jr_rdo_count`` (-210 ps). That stage runs the Rice parameter chain over the 16 levels of a CG, picks each level's remainder cycles by the parameter it reaches, and adds them into the TB sum. Each step of the chain only compares the parameter with a threshold and increments it, but sixteen such steps and the sum that depends on them are too deep for one cycle. The step takes the parameter up by one while it is below a bound that depends only on the level, so we now build the chain as a prefix of small functions of the parameter. Each level's step is a table of five values, two tables compose by a 5-to-1 multiplexer per entry, and a prefix over the 16 levels is four compositions deep. The counts are the same as the serial chain's (``test-unit-rdo``, and two million random CGs against the serial version). Synthesized on its own at ``medium`` effort, the old jr_rdo_count met the clock on this path with 83 ps to spare. The new one no longer has it among its four worst paths, which now end in ``c2_walk_r`` with under 1 ps to spare because the synthesis trades spare time for area, and it is 30 um2 smaller. The whole design has not been synthesized again with this change.
+The worst path is now in the forward transform's row pass, from the row length register ``len_r`` to the matrix stage's data registers of ``jr_xfm`` (-73 ps). The next are the release of a candidate slot from ``jr_rdo`` (-42.0 ps, a port between kept units), the scorer's stage C into its 16x16 costs (``c_eval_r`` to ``cost16_r`` of ``jr_rdo_score``, -36.2 ps), the neighbour read data of ``jr_recon`` into ``jr_pred`` (-32.6 ps), the NAL packer's idle output into the frame-idle term of ``jr_regs`` (-17.2 ps), the rough decision's descriptor output (-13.6 ps) and the coder's token output (-10.9 ps). The port figures split the cycle between the driving and the reading unit, so they move from run to run by a few tens of picoseconds.
 
-A run with the same RTL in every unit but the rough decision (which carried an extra clock gate) named a second failing path in the decision pass, at -95 ps from the read pointer of the scorer's evaluation queue (``u_dec.u_eval_fifo.rd_ptr_r``) to ``b_rate_main_r`` of ``jr_rdo_score``. In stage A the scorer takes the queue head, looks up the bin costs of its context states and adds the rate of a PU. For a chroma evaluation the sum holds the residual rate so far, up to ten cbf bin costs and the chroma mode rate, so the head multiplexer, the look-ups and a long chain of adds share one cycle. The fix is to register the queue head ahead of stage A, or to add the chroma cbf costs in the cycle before. Either moves the scorer's timing, so it has to be made together with the decision schedule and the model's cycle count. The estimate per module does not list this path in the run of the table, and the timing of the whole design names only its one latest path, so we take it as failing.
-
-The other negative figures are a few tens of picoseconds on ports between kept units, where the estimate splits the cycle between the driving and the reading unit. The largest are the release of a candidate slot from ``jr_rdo`` (-41.3 ps), the neighbour read data of ``jr_recon`` into ``jr_pred`` (-28.9 ps), a transpose-store read inside ``jr_xfm`` (-26.9 ps) and the NAL packer's idle output into the frame-idle term of ``jr_regs`` (-16.8 ps).
+Two paths that failed in earlier runs now meet the clock. In the coder-cycle count of the reconstruction pass (``jr_rdo_count``), sixteen steps of the Rice parameter chain and their sum shared one cycle (-210 ps). Each step takes the parameter up by one while it is below a bound that depends only on the level, so we now build the chain as a prefix of small functions of the parameter. Each level's step is a table of five values, two tables compose by a 5-to-1 multiplexer per entry, and a prefix over the 16 levels is four compositions deep. The counts are the same as the serial chain's (``test-unit-rdo``, and two million random CGs against the serial version). In the scorer's stage A (``jr_rdo_score``, -95 ps), the queue head, the bin-cost look-ups of the context states and up to ten chroma cbf costs shared one cycle. The snapshot of the context states holds still for a whole CTU, so the scorer now looks the bin costs up once at the CTU start, and takes a 64x64 CU's chroma cbf cost from the count of its coded TUs.
 
 Rate control and the NAL packer meet the clock now. Rate control missed by 170 ps from ``rpt_offset_r`` to ``rpt_product_r`` of ``jr_rc``, where one step of its report sequence looked up the exponential table by the report's offset and multiplied the result by the reported bits. We look the table up in step 0, which already reads the offset, into ``rpt_scale_r``, so step 1 holds only the multiply. The NAL packer missed by 118 ps from ``step_r`` to ``acc_r`` of ``jr_nal``, where one cycle looked up the next header field, turned it into its Exp-Golomb code (a negation, an increment and a leading-one search) and shifted the code into the bit accumulator. The field's code length and bits are now registered a cycle ahead of the accumulator. The look-up runs one field ahead and loads its first field on the last start-code byte, so a header takes the same cycles as before and slice data is not touched.
 
@@ -263,7 +261,7 @@ Registers on the free clock count as enabled in every cycle, and registers behin
 
 The unit register counts are those of the last ``make synth`` (table above), because synthesis reports registers per unit only. The counts of the inner groups are their declared widths in the default build, listed in ``scripts/clock_enable.py``, and are taken out of their unit's count. The script fails if the report holds a gate that has no count, or lacks one that has.
 
-Before the gates inside the units, ``make clock-enable`` measured 43.3% over 208,478 cycles, so the target was missed. The table gives each unit's share of cycles with its gate open, and its part of all enabled register-cycles in that run.
+Before the gates inside the units, ``make clock-enable`` measured 43.3% over 208,478 cycles, so the target was missed then. The table gives each unit's share of cycles with its gate open, and its part of all enabled register-cycles in that run.
 
 .. list-table::
    :header-rows: 1
@@ -319,7 +317,73 @@ Before the gates inside the units, ``make clock-enable`` measured 43.3% over 208
 
 The rough decision held 39% of the enabled register-cycles. Its slot pipeline runs for 4,096 cycles of every CTU, and in these tests it has a CTU in about 85% of the cycles, so its own gate cannot close more often without less work. That is why the gates inside it matter most. The lanes and the first three SATD stages load in every slot and stay on the unit's clock.
 
-The figure with the gates inside the units has not been measured. ``make clock-enable`` needs a top-level testbench build of the design with them, and none has been run, so the target still counts as missed.
+With the gates inside the rough decision and the fetch, ``make clock-enable`` measures 33.2% over 233,732 cycles, within the target of 40%. It was run on the design whose synthesis table is above, with that table's register counts. The inner column gives the share of the unit's registers that sit behind gates of their own, and the script also prints each inner gate's share of cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Registers
+     - Clock enabled
+     - Registers behind inner gates
+     - Part of the enabled register-cycles
+   * - jr_regs (free clock)
+     - 2,964
+     - 100.0%
+     - none
+     - 3.6%
+   * - jr_fetch
+     - 3,460
+     - 90.5%
+     - 83.5%
+     - 0.7%
+   * - jr_rmd
+     - 48,143
+     - 86.6%
+     - 82.9%
+     - 17.0%
+   * - jr_rc
+     - 4,355
+     - 6.7%
+     - none
+     - 0.4%
+   * - jr_pred
+     - 8,699
+     - 9.0%
+     - none
+     - 1.0%
+   * - jr_xfm
+     - 25,342
+     - 16.5%
+     - none
+     - 5.1%
+   * - jr_recon
+     - 57,559
+     - 25.9%
+     - none
+     - 18.1%
+   * - jr_rdo
+     - 42,706
+     - 56.0%
+     - none
+     - 29.0%
+   * - jr_lf
+     - 44,750
+     - 40.0%
+     - none
+     - 21.7%
+   * - jr_cabac
+     - 5,940
+     - 40.1%
+     - none
+     - 2.9%
+   * - jr_nal
+     - 3,941
+     - 11.2%
+     - none
+     - 0.5%
+
+The inner groups are counted at their declared widths, and synthesis keeps about 1,950 fewer registers in them (for example 5,710 of the 6,436 declared in ``jr_rmd_decide``), so the figure reads about half a point low.
 
 Unit idle checks
 ----------------
@@ -335,7 +399,7 @@ Power
 
 ``make power`` times each unit of the synthesized netlist for power with OpenSTA (``syn/power.tcl``) at the slow corner, with the unit's clock running in every cycle and its inputs toggling at 0.1 per cycle. A gated unit does not switch while its clock is stopped, so the unit's internal and switching power is scaled by the share of cycles its clock was enabled in ``make clock-enable``, and its leakage is taken whole. There is no clock tree yet, so the figure holds the clock pins of the flops but not the tree's buffers. The scaling uses each unit's own gate only, so the gates inside the fetch and the rough decision do not show in it yet.
 
-The table below is from the netlist and the clock enables as they were before the units idled inside a frame. ``make power`` has not been run again since, so its figures still carry the old enables. ``make power`` prints the table (``build/power/units/power.txt``). It took about 96 minutes on a loaded machine, most of it in the three largest units. The design draws 1,204 mW at the slow corner: 192 mW of cell switching and internal power, 927 mW of macro internal power and 85 mW of leakage. The macro figure is an upper bound, because the fakeram libraries charge internal power on every clock edge whether or not the macro is selected, so selecting a macro only on access does not show in it.
+The table below is from ``make power`` on the design before the bound of the hard bit allowance, the per-quadrant cursors of the decision pass, the shorter 4x4 link and the gates inside the rough decision and the fetch, with that design's netlist and its clock enables (43.3% of register-cycles). ``make power`` prints the table (``build/power/units/power.txt``). It took about 96 minutes on a loaded machine, most of it in the three largest units. The design draws 879 mW at the slow corner: 81 mW of cell switching and internal power, 674 mW of macro internal power and 124 mW of leakage. The macro figure is an upper bound, because the fakeram libraries charge internal power on every clock edge whether or not the macro is selected, so selecting a macro only on access does not show in it.
 
 .. list-table::
    :header-rows: 1
@@ -351,67 +415,67 @@ The table below is from the netlist and the clock enables as they were before th
      - 1.17
      - 0.00
      - 0.02
-     - 1.19
+     - 1.18
    * - jr_fetch
-     - 89.1%
-     - 2.56
-     - 149.56
+     - 89.3%
+     - 1.55
+     - 150.01
      - 20.15
-     - 172.26
+     - 171.71
    * - jr_rmd
-     - 87.2%
-     - 16.43
-     - 63.83
-     - 6.86
-     - 87.12
+     - 84.8%
+     - 15.97
+     - 62.08
+     - 6.89
+     - 84.93
    * - jr_rc
-     - 81.3%
-     - 0.04
+     - 0.1%
      - 0.00
      - 0.00
-     - 0.04
+     - 0.03
+     - 0.03
    * - jr_pred
-     - 87.2%
-     - 3.49
-     - 60.08
+     - 10.3%
+     - 0.42
+     - 7.08
      - 4.31
-     - 67.88
+     - 11.82
    * - jr_xfm
-     - 18.8%
-     - 15.25
-     - 17.79
-     - 6.66
-     - 39.70
+     - 18.7%
+     - 8.54
+     - 27.77
+     - 9.33
+     - 45.64
    * - jr_recon
-     - 88.2%
-     - 129.17
-     - 369.24
-     - 26.84
-     - 525.25
+     - 31.4%
+     - 36.69
+     - 255.51
+     - 49.88
+     - 342.08
    * - jr_rdo
-     - 87.2%
-     - 15.10
-     - 15.03
-     - 1.33
-     - 31.47
+     - 31.4%
+     - 7.06
+     - 5.42
+     - 1.38
+     - 13.86
    * - jr_lf
-     - 91.9%
-     - 4.82
-     - 166.19
-     - 13.49
-     - 184.50
+     - 43.9%
+     - 8.33
+     - 126.60
+     - 26.52
+     - 161.46
    * - jr_cabac
-     - 98.7%
-     - 2.30
-     - 85.01
-     - 5.20
-     - 92.52
+     - 45.3%
+     - 1.25
+     - 39.06
+     - 5.21
+     - 45.52
    * - jr_nal
-     - 98.9%
-     - 1.57
+     - 12.8%
+     - 0.20
      - 0.00
-     - 0.02
-     - 1.59
+     - 0.03
+     - 0.23
    * - jr_axi_wr_arb
      - 100.0%
      - 0.06

@@ -10,11 +10,14 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - Kind
      - Reason
    * - The checks of the hard bit allowance and the coder allowance
-     - not built
-     - Stage 2 can refuse a TU's residual (cbf 0, reconstruction equal to the prediction, QpY and cu_qp_delta following), code a CTU minimally, and count each CTU's coder cycles exactly from the coder's cost table. Nothing decides a drop yet: the bit bound with adapted states, the start and quadrant charges, the frame room in jr_rc and the coder budget register (``JOB_CODER_BUDGET``) are not built, jr_rc never marks a CTU minimal, and the REC_CTU ``bound`` field is written as 0. The algorithm document fixes the rules and the reference model implements them as options.
+     - partly built
+     - Stage 2 can refuse a TU's residual (cbf 0, reconstruction equal to the prediction, QpY and cu_qp_delta following), code a CTU minimally, count each CTU's coder cycles exactly from the coder's cost table, and now writes each CTU's final bound into the REC_CTU ``bound`` field (jr_rdo_allow, unit-tested against a C count of its own in ``make test-unit-rdo``). jr_rc works out the coder budget from ``JOB_CODER_BUDGET``, but jr_rdo has no input for it yet. Nothing decides a drop: the per-TU checks against the per-CTU limit, the frame room and the coder budget, the start and quadrant charges, and the frame room in jr_rc are not built, and jr_rc never marks a CTU minimal. The frame room also needs the coder's count of the frame's bits and the parameter sets' size, which the coder does not report yet.
    * - A per-TU drop before reconstruction
      - design gap
-     - jr_recon takes a TU's keep verdict with its first CG, but the TU's bound needs all of its levels, last CG first. jr_recon must hold a reconstruction-pass TU until the verdict comes, which lengthens that pass's TU latency.
+     - jr_recon takes a TU's keep verdict with its first CG, but the TU's bound needs all of its levels, last CG first. jr_recon must hold a reconstruction-pass TU until the verdict comes, which lengthens that pass's TU latency. The final bound is worked out by a walk over the CTU's ring words after they are written, which gives no verdict before reconstruction, so the per-TU charge has to be counted as the levels come out of the quantizer.
+   * - Stage-2 cycles of the bound's walk
+     - target missed
+     - A CTU closes only when jr_rdo_allow's walk has caught up with its last ring word, at about one regular bin a cycle, so a busy CTU now spends about its coder cycles in stage 2 even with the rough-only decision. ``make test-top-frame-basic`` takes 8,209 stage-2 cycles on its CTU of 10,359 bins (1,213 before the walk), and ``make test-top-frame-416x240`` up to 6,619 against 6,400. The coder allowance would bound the walk with the coder, and a bound counted per TU as the levels leave the quantizer would take the walk out of the CTU's close. jr_rdo_allow holds a 512-word copy of the ring words, 27,288 cells and 9,121 um2 when synthesized alone.
    * - ``test-top-rc-tight-416x240``, ``-200x120``, ``-nxn``, ``test-top-rc-noise-qp22``, ``test-top-rc-coder-qp0``, ``-coder-qp22``, ``test-top-rc-qg1-allow`` and ``-qg2-allow``
      - failing tests, listed in ``dv/known_failures.txt``
      - They run the model with its allowances on, and the RTL drops nothing. The tight-cap frames end 10% to 17% over their caps, and the coder-allowance tests take up to 33,041 coder cycles per CTU where the model keeps 5,191.
@@ -29,13 +32,13 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The architecture names a reciprocal table for the ratios. jr_rc takes every ratio as a difference of log2 values from a table instead, which also needs no divider (algorithm document, Rate control).
    * - Stage-2 cycles with the full decision
      - target missed
-     - The four levels issue interleaved in dependency order, and a full decided CTU takes 11,820 to 13,882 stage-2 cycles against 6,400 (``make test-top-decision-64`` and the directed tests). In the decision-pass unit testbench, whose datapath stand-in has TU latencies of 14, 26, 66 and 226 cycles, decided CTUs take 9,813 to 14,188 cycles, and about 8,000 of them are idle: in about 5,900 no PU is ready although fewer than three are in flight, in about 1,650 the three PUs in flight fill the window, and in about 480 the window holds back a ready PU (``stage2 use`` lines, ``make test-unit-rdo`` with ``+verbose``). PUs retire in issue order, so a 4x4 PU issued behind a 32x32 PU and its 64x64 union is marked decided only when that PU retires. The reconstruction pass of a quadrant already starts as soon as the quadrant is decided and takes the datapath at every TU boundary, but in an all-4x4 CTU 224 of the 255 z-order links read the TU before them, so at 23 cycles a link quadrant 3 leaves a tail of about 1,318 cycles, where 700 to 1,100 needs a link of 13 to 16 cycles.
+     - The four levels issue interleaved in dependency order, each level with one cursor per quadrant, and a full decided CTU takes 10,561 to 13,064 stage-2 cycles against 6,400 (12,147 in ``make test-top-decision-64``, and the directed decision tests). In the decision-pass unit testbench, decided CTUs take 8,547 to 13,055 cycles at RDO_CAND 3 (``make test-unit-rdo`` with ``+verbose``, which prints the idle cycles by cause). The largest idle cause is now the window of three PUs in flight, which jr_recon_sd's three capture contexts set: about 4,600 cycles a CTU with the window full, 3,208 of them holding back a ready PU. A copy of the picker with a window of 4 brought the unit testbench's mean from 11,228 to 10,160 cycles, and one of 6 to 9,684. The datapath also returns TU results in issue order, which ties every short link to the long TUs ahead of it. The schedule model (``scripts/stage2_schedule.py``) gives 11,704 cycles at RDO_CAND 3, 9,592 if results could return in any order, and still 7,755 with the TU latency targets as well, so no change to the issue side alone reaches 6,400. In all-4x4 CTUs the reconstruction of a quadrant takes 1,400 to 2,500 cycles and quadrant 3 leaves a tail of about 940 cycles after it is decided.
    * - ``test-top-decision-all4x4``, ``-all4x4-c4``, ``-all8x8``, ``-all8x8-c4``, ``-all4x4-ts``, ``-all4x4-ts-c4``, ``-cutoff``, ``-seeds``, ``test-top-decision-budget`` and ``test-top-cycle-targets-decision``
      - failing tests, listed in ``dv/known_failures.txt``
      - They hold every CTU to 6,400 stage-2 cycles and fail on the miss above. Their comparisons with the model and the decoder pass. ``test-top-decision-budget`` runs at the default work budget, where no full CTU's plan fits, so it fails on the check that at least one CTU's stage-2 cycles were held to its plan.
    * - The work limit does not bound stage 2
      - target missed
-     - jr_rdo_plan plans every CTU from data alone and the decision pass applies the plan, equal to the model's on every CTU. The chain constant of today's schedule is 6,392 cycles (algorithm document, Decision schedule), so a full CTU plans 8,440 cycles even with one candidate per PU, above the default budget of 6,336. At the register's default, every full CTU therefore keeps one candidate per PU, which costs picture quality (9.89% BD-rate in the model at the earlier constant of 4,111, ``make model-bdrate`` with ``--work-limit 1``; not measured at 6,392). The testbench writes the largest budget, so that the default tests run every candidate.
+     - jr_rdo_plan plans every CTU from data alone and the decision pass applies the plan, equal to the model's on every CTU. The chain constant of the plan is 6,392 cycles (algorithm document, Decision schedule), so a full CTU plans 8,440 cycles even with one candidate per PU, above the default budget of 6,336. At the register's default, every full CTU therefore keeps one candidate per PU, which costs picture quality (9.89% BD-rate in the model at the earlier constant of 4,111, ``make model-bdrate`` with ``--work-limit 1``; not measured at 6,392). The testbench writes the largest budget, so that the default tests run every candidate. The schedule model now gives up to 7,671 stall and tail cycles at one candidate per PU, so the constant no longer covers the worst case. It was left as it is, because changing it changes the plan of every CTU at the picture edge in the RTL and the model together.
    * - Early termination and the transform-skip trial
      - not built
      - Their rules are fixed in the algorithm document and the model implements them as options. The exact stop saves rate and comparison work in jr_rate, not issue cycles.
@@ -44,7 +47,10 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - No measured set reaches 3.0% (algorithm document, Measured choices). The adopted set, same-depth references, measures 4.89% with SAO (``make model-bdrate``, without the work limit). The best set, with the missing most probable modes added, measured 4.12%.
    * - TU latency of the transform path
      - target missed
-     - ``make test-unit-xfm`` measures 13, 34, 82 and 274 cycles for 4x4 to 32x32 against whole-TU budgets of 16, 28, 70 and 230 with prediction and reconstruction. Exact sign hiding holds a TU until its last group is quantized, and the inverse transform needs every group before its first block.
+     - ``make test-unit-xfm`` measures 11, 34, 82 and 274 cycles for 4x4 to 32x32 against whole-TU budgets of 16, 28, 70 and 230 with prediction and reconstruction. Exact sign hiding holds a TU until its last group is quantized, and the inverse transform needs every group before its first block. The 4x4 link of the reconstruction pass (one TU's command to the command of the TU that reads it) is 16 cycles, down from 23: jr_pred skips a stage for a 4x4 TU after an idle cycle, the direct forward path lost two registers, and jr_recon reports a direct-path 4x4 block done with its levels, four cycles before its write, while its edge store forwards the late write. The links of 8x8 to 32x32 TUs are 43, 91 and 283 cycles.
+   * - Early block report of jr_recon
+     - weakness
+     - The early report is safe only while the next TU's reference read comes at least three cycles after the block done. Today jr_rdo's two registers and jr_pred's first stage give that, but no assertion checks it across the units. jr_pred's short 4x4 path applies only after a cycle without a command, so a Cr TB right behind its Cb TB takes 9 cycles.
    * - Coder and stage-3 cycles per CTU
      - target missed
      - The coder now hands the arithmetic coder a step in every counted cycle but the three of the CTU start, so only the coder allowance can bound a busy CTU. ``test-top-frame-basic`` takes 7,932 coder and 7,936 stage-3 cycles (10,359 bins), noise at QP 0 27,377 coder cycles, noise at QP 22 17,615, and ``test-top-sao-frame-416x240`` up to 7,554 stage-3 cycles.
@@ -60,24 +66,21 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - SAO decision point
      - weakness
      - The loop filter hands the SAO parameters to the coder at most 1,180 cycles after it accepts a CTU, within the specified D_max of 1,200 but above the aim of about 1,000.
-   * - Byte-limited dependent slice segments
-     - partly built
-     - The coder ends a segment before a CTU from the segment's exact size and the CTU's REC_CTU bound, and jr_nal flags an over-limit segment. Stage 2 does not compute the bound yet and writes it as 0, so multi-CTU segments pass the limit and OVERSIZE_SEG fires on ordinary frames. The model now decides breaks with the specified bound (the final bound of the hard bit allowance with the 3/2 factor), and the segment and allowance tests check every coded CTU against its REC_CTU bound. With that bound, mandelbrot at 416x240, QP 32 and a 1,400-byte limit splits into segments of 548 to 993 bytes, so segments end well short of the limit.
-   * - ``test-top-seg-mid-row``, ``-small``, ``-merge``, ``-noise`` and ``-slices``
-     - failing tests, listed in ``dv/known_failures.txt``
-     - The segment lists of the RTL and the model differ while the RTL's bound is 0, and every CTU fails the check against its bound.
+   * - Segment fill under a byte limit
+     - weakness
+     - The coder ends a segment before a CTU from the segment's exact size and the CTU's REC_CTU bound, which stage 2 now writes, and the five segment tests (``make test-top-seg-mid-row``, ``-small``, ``-merge``, ``-noise`` and ``-slices``) equal the model and hold every coded CTU within its bound. The bound is the final bound of the hard bit allowance with the 3/2 factor, so segments end well short of the limit: mandelbrot at 416x240, QP 32 and a 1,400-byte limit splits into segments of 548 to 993 bytes in the model. The segment check costs 7 cycles per CTU under a byte limit, and the coder counts its drain wait in the stage-3 figure.
    * - ``test-top-work-qp0-c4``, ``-qp22-c4``, ``-seeds-qp0-c4`` and ``-seeds-qp22-c4``
      - failing tests, listed in ``dv/known_failures.txt``
      - They hold every CTU whose plan fits the default budget to 6,400 stage-2 cycles, and the stage does not finish within its plan (see the stage-2 item).
-   * - Clock enables in at most 40% of register-cycles
-     - target missed
-     - ``make clock-enable`` measured 42.4% on the design before the last merges and was not rerun. The rough-only 416x240 frame alone measures 48.7%, because the rough decision is busy in 97% of its cycles, so more idle time cannot reach the target. It needs clock gating inside the units that synthesis builds and the simulation counts. The coder keeps its clock while it waits for the SAO parameters, which is worth at most about one point.
+   * - Register counts of the clock-enable figure
+     - weakness
+     - ``make clock-enable`` (33.2%) counts the register groups behind the gates inside the rough decision and the fetch at their declared widths, and synthesis keeps about 1,950 fewer registers in them, so the figure reads about half a point low. The gates' enables are new timing paths that only the whole-design synthesis times, and the design check now names them among its warnings of gated blocks that read registers of the same clock edge, the class that the unit gates already raise.
    * - Synthesis timing at 400 MHz
      - target missed
      - ``make synth`` on the design with the rate-control, NAL and coder-count changes but before the issue-side split and the edge-copier idle fix gives 1,995,305 cells, 375,520 um2 and a worst slack of -210 ps (per-unit table in the implementation document). The worst path is in jr_rdo_count, from ``c2_walk_r`` to ``body_sum_r``, where sixteen Rice-chain steps and their sum share a cycle. It needs the chain built as a prefix over small functions of the Rice parameter. A second run put -95 ps in jr_rdo_score's stage A (the queue-head multiplexer, the bin-cost look-ups and up to ten chroma cbf costs in one cycle), which needs the scorer's timing changed with the decision schedule and the model. Between units, jr_rdo's ``o_cand_release`` misses by 41 ps, the neighbour data into jr_pred by 29 ps, the transpose store of jr_xfm by 27 ps and jr_nal's idle into the frame-idle term by 17 ps. jr_rc and jr_nal now meet timing.
    * - Power figure
-     - stale
-     - ``make power`` (1,204 mW) was last run with the clock enables of the earlier design, before units idled inside a frame.
+     - not current
+     - ``make power`` (879 mW) was run on the design before the gates inside the rough decision and the fetch and before the allowance bound, with that design's clock enables. It scales each unit by its own gate only, so the gates inside the units would not show in it even on a new run.
    * - Layout and timing sign-off
      - not run
      - The router has not been run, and no equivalence check or gate-level test has been made.
@@ -86,46 +89,37 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The wrappers map arrays onto the PDK's macros only for synthesis. Simulation and the CI checks use their behavioural arrays.
    * - Out-of-range array reads that the design check reports
      - weakness
-     - ``make elab`` still warns of reads that can pass the end of an array in jr_ram_sp, jr_ram_1r1w, jr_fifo, jr_rmd_lane_dir, jr_rmd_lane_ang, jr_rmd_decide, jr_ctx_init, jr_rdo (the depth line), jr_rdo_count, and the loop filter's jr_lf_sao_dec, jr_lf_sao_stat, jr_lf_sao_walk, jr_lf_out and jr_lf_wb.
+     - ``make elab`` still warns of reads that can pass the end of an array in jr_ram_sp, jr_ram_1r1w, jr_fifo, jr_rmd_lane_dir, jr_rmd_lane_ang, jr_rmd_decide, jr_ctx_init, jr_rdo (the depth line), jr_rdo_count (its Rice tables), jr_rdo_allow (its slot table, context set and cost table), and the loop filter's jr_lf_sao_dec, jr_lf_sao_stat, jr_lf_sao_walk, jr_lf_out and jr_lf_wb.
    * - Line and branch coverage
      - target missed
      - ``make coverage`` counts lines and branches in the unit tests only, because counting them in the top-level build takes that build about four times as long. It measures 98.6% of lines and 97.6% of branches there, but three of the 27 cover points are never hit: a CTU coded minimally (nothing marks one yet), a 16-beat read burst, and a transform-skip TU. ``coverage`` stands in ``dv/known_failures.txt``.
-   * - Unit testbenches with their own C references
+   * - Unit testbench of jr_rdo with its own C reference
      - rule broken
-     - The unit testbenches of jr_pred, jr_recon and jr_rdo still take their expected values from C reimplementations of their own. jr_xfm, jr_rc, jr_rdo_plan, jr_rmd, jr_lf and jr_cabac use the model.
+     - The unit testbench of jr_rdo still takes its expected values from a C reimplementation of its own, and so does its check of the new REC_CTU bound. jr_pred, jr_recon, jr_xfm, jr_rc, jr_rdo_plan, jr_rmd, jr_lf and jr_cabac use the model.
    * - SAO parameters of a two-pass frame in the testbench
      - test weakness
      - The SAO monitor skips first-pass descriptors but not their SAO sets, so it would pair them wrongly on a two-pass frame with SAO on.
    * - Planted faults that survive their unit tests
      - test weakness
-     - Faults 6 and 11 are now killed by a check of each rough-decision lane's own ports, and fault 17 by a bound on the chroma beats the fetch tile writer holds back. Faults 26 and 29 are proved equivalent with Yosys's equivalence passes, five cycles deep, rather than with eqy, whose partitioned runs on faults 27 and 29 did not finish; the proof of 29 takes about 17 of its 30 minutes, so both are also listed as survivors in case a proof runs out of time. Fault 3 is reachable: at 416x56 the chroma walk of every CTU ends on a skipped 8x8 CU outside the picture, and ``test-top-decision-edge`` codes that case, but with the fault applied in a copy it still passes its 38 checks, so the fault survives it too and whether it can change an output is not known. Fault 27 is undecided: the equivalence passes proved about 3,200 of 17,587 points in 30 minutes. The list with reasons is ``dv/mutants/survivors.txt``.
+     - Fault 3 is now killed by a check in the jr_rdo unit testbench that no decision-pass chroma TU goes out twice in a CTU (the fault issues an extra chroma decision on edge CTUs, which costs about 130 stage-2 cycles but changes no record). Faults 26 and 29 are proved equivalent with Yosys's equivalence passes, five cycles deep, rather than with eqy, whose partitioned runs on faults 27 and 29 did not finish; both are also listed as survivors in case a proof runs out of its 30 minutes. The proof of 29 now also reads the clock-gate wrapper, because jr_rmd_decide holds clock gates of its own. Fault 27 is undecided: the equivalence passes proved about 3,200 of 17,587 points in 30 minutes. The list with reasons is ``dv/mutants/survivors.txt``.
+   * - Chroma TUs issued again after a roll-back
+     - weakness
+     - After a roll-back the decision pass issues the chroma TUs of the top two 32x32 CUs again (16 repeated TUs in CTU 5 of the jr_rdo unit testbench's 256x128 frame), which costs stage-2 cycles. The new check of repeated chroma TUs lets repeats after a roll-back pass, so it does not catch this.
    * - Rough-decision interval at the top level
      - not held
      - The rough decision's 4,096-cycle interval is reported per CTU, but stage 2 and the coder are slower, so no CTU runs back to back and the interval is held only in ``make test-unit-rmd``.
    * - Unit idle check of jr_recon and the idle test
      - test weakness
      - jr_recon's idle check holds only between frames in fine-decision frames, because decision-pass blocks never complete a block count. ``test-top-unit-idle`` runs one rough-only CTU.
-   * - The segment break at the top level
-     - not tested
-     - The coder unit test now codes dependent-segment breaks in mid-row, merges across segment edges and an over-limit segment against the model, but no passing top-level test codes a break, because the top-level segment tests fail on the RTL's bound of 0. The segment check costs 7 cycles per CTU under a byte limit, and the coder counts its drain wait in the stage-3 figure.
-   * - Code and size of the decision issue side and the coder walker
+   * - Code size of the coder walker, and the scorer's forwarding
      - weakness
-     - jr_rdo_issue and jr_cabac_walk are about 800 lines each, past the 600-line guideline, and the scorer's forwarding of left and above neighbours can no longer be reached now that a PU issues only after its neighbours are decided. The edge capture of jr_recon_sd holds three PUs in flight, and its area has not been measured.
+     - jr_cabac_walk is 805 lines, past the 600-line guideline (jr_rdo_issue is down to 613 and jr_rdo_allow is 656 with comments, 558 without), and the scorer's forwarding of left and above neighbours can no longer be reached now that a PU issues only after its neighbours are decided. The edge capture of jr_recon_sd holds three PUs in flight, and its area has not been measured.
    * - Top-level tests in the other shipped builds
      - partly tested
-     - Each build other than the default now runs testsrc2, mandelbrot and noise pictures from 64x64 to 416x240 in its own format with the full decision and SAO, the job-queue and abort tests, and a limits test, and every picture, job and abort test passes. The interrupt, unit-enable and reset tests still run only in the default build.
-   * - ``test-top-limits-b8w1920c2``, ``-b10w1920c4`` and ``-b8w4096c3``
-     - failing tests, listed in ``dv/known_failures.txt``
-     - A frame of MAX_PIC_WIDTH by 16 samples (the stripes picture, full decision, SAO on) decodes to the block's reconstruction and equals the model, but the block writes reconstruction bytes outside the picture: the guard bytes right of the rows or below the last row are changed, in luma or chroma, in every build. Jobs wider than the build's limit and P010 in an 8-bit build are refused as specified. Which writes land outside has not been traced.
-   * - Rough MPM lists of PUs outside the picture
-     - weakness
-     - The model treats the left and above PUs of the same CTU as available for a PU that starts outside the picture, and the RTL does not. Those candidates are never used, so the rough-decision unit test compares candidates only for PUs that start inside the picture.
-   * - Valid chain of the rough-decision lanes
-     - weakness
-     - Each lane's SATD valid chain drives nothing, so a stray valid after reset or abort never reaches an output. The unit test watches the lanes' own ports to catch it. An assertion tying each lane's prediction valid to its token, or the removal of the chain, is not done.
+     - Each build other than the default runs testsrc2, mandelbrot and noise pictures from 64x64 to 416x240 in its own format with the full decision and SAO, the job-queue, abort, interrupt, RING_THRESH, unit-enable and reset tests, and a limits test of a MAX_PIC_WIDTH by 16 picture. The default build's widest picture (4096 by 16, P010) passed when run by hand but is not in ``make test``.
+   * - Write-bounds check of the testbench
+     - test weakness
+     - Every strobed byte of a top-level AXI write must land in the stream ring or in the picture rows of the running frame's planes. The planes are read from the block's own frame configuration, so a wrong copy there would be caught only by the guard-byte and reconstruction checks.
    * - Run time of ``make ci``
      - target missed
-     - A clean clone's ``make test`` took 49 minutes on the eight-core machine, most of it in the four top-level testbench builds, and ``make mutants`` 10 minutes, so the whole check takes over an hour against the half-hour aim.
-   * - RING_SPACE after a write to RING_THRESH alone
-     - specification gap
-     - The register document does not say whether a write to RING_THRESH alone can raise RING_SPACE, so no test covers it.
+     - The last clean run of the whole check took 62 minutes against the half-hour aim, 49 of them in ``make test`` and 10 in ``make mutants``. Two things hold ``make test`` up. The top-level tests start in list order, eight at a time, so the first eight wait on the default build while the other three builds start only as slots free up. Each build also spends about 15 minutes in one C++ compile, the testbench's test program, into which the simulator inlines every task at every call (about 180,000 lines in one function). The simulator refuses to keep those tasks apart, because they read the testbench's module variables.

@@ -356,7 +356,6 @@ Not written yet
 
 * Noise CTUs at QP 0 and 22 in RDO_CAND 4 where the work limit acts. The plan itself is built and compared with the model's on every CTU. The directed all-4x4, all-8x8, transform-skip, cut-off and memory-seed tests exist and hold every CTU to 6,400 stage-2 cycles.
 * SAO at a CTU coded at its reserve, and unit clock-enable changes under traffic. The testbench sets a wide-open work budget, so that the default tests run every candidate as the model's default does.
-* The segment decision against the allowance's own CTU bound in the RTL. The model decides with that bound, and stage 2 still writes a bound of 0.
 * A 64x64 picture with a target of 8,000 bits and a cap of 10,000 that stays within 5% of its target with the bit allowance, and byte-limited noise at QP 22 with the coder allowance's segment-break charge.
 * Early termination, once it is built: quadrants in which 64x64 candidates would be stopped just above the best 32x32 cost must still give the 64x64 decision of the model without stop rules.
 * Frames of more than one picture per source file beyond the first frame, and the 4096x128 pictures, which take too long in simulation for CI.

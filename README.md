@@ -24,7 +24,7 @@ jr_rc            jr_pred             |  SAO parameters                          
 - A fine decision in stage 2 on same-depth reconstructed references, from the rough candidates of every PU from 4x4 to 32x32, with the four levels issued side by side in dependency order and the 64x64 CU costed from the quadrants' 32x32 evaluations.
 - A work limit planned per CTU from its rough lists before stage 2 starts it (`JOB_WORK_BUDGET`).
 - CABAC coding of every CTU syntax element at one step a cycle with a fixed cycle cost per element, deblocking, and SAO with its own decision (band offset, four edge classes, merge left and up). Stage 3 holds one CTU, and the coder starts it as soon as its SAO parameters are decided.
-- Slices by CTU count, starting anywhere in a row.
+- Slices by CTU count, starting anywhere in a row, and dependent slice segments under a byte limit, which the coder ends from the exact segment size and each CTU's bound from stage 2.
 - Rate control: QG QPs from the rough SATD and the coded sizes, with cu_qp_delta, and small frames coded in two passes. Fixed-QP operation is kept.
 - A rough-only mode that skips the fine decision.
 - APB4 registers with a four-deep job queue, a result FIFO, level interrupts and abort. Every unit's clock is gated within 16 cycles of running out of work.
@@ -65,20 +65,20 @@ Each figure was measured by the make target named beside it. The targets are the
 | Streams, reconstructions, per-CTU records and SAO parameters equal to the reference model | every frame of the top-level tests | every frame | `make test` (test-top-*) |
 | Rough decision per CTU | 4,096 cycles initiation interval | 4,096 | `make test-unit-rmd` |
 | Prefetch per CTU at 100-cycle read latency | at most 1,334 (NV12) and 1,394 (P010) cycles | 1,600 | `make test-unit-fetch` |
-| Stage 2 per CTU, rough-only decision | 1,213 cycles for a 64x64 CU | 6,400 | `make test-top-frame-416x240` |
-| Stage 2 per CTU, full decision | 12,675 cycles on the 64x64 test, 11,820 to 13,882 on full CTUs of the directed tests | 6,400 (missed) | `make test-top-decision-64` and the directed decision tests |
+| Stage 2 per CTU, rough-only decision | up to 6,619 cycles in a 416x240 picture, 8,209 on a CTU of 10,359 bins, because the allowance bound is walked after the CTU | 6,400 (missed) | `make test-top-frame-416x240`, `make test-top-frame-basic` |
+| Stage 2 per CTU, full decision | 12,147 cycles on the 64x64 test, 10,561 to 13,064 on full CTUs of the directed tests | 6,400 (missed) | `make test-top-decision-64` and the directed decision tests |
 | Coder per CTU | 7,932 cycles for 10,359 bins, 27,377 on noise at QP 0 | 6,400 (missed) | `make test-top-cycle-targets-rough`, `make test-top-frame-qp0` |
 | Stage 3 per CTU, loop filter start to the coder's last bin | 7,936 cycles for 10,359 bins, up to 7,554 in a 416x240 picture with SAO | 6,400 (missed) | `make test-top-frame-basic`, `make test-top-sao-frame-416x240` |
 | Loop filter per CTU, SAO included | 1,600 to 2,600 cycles, write-back stalls included | 3,500 | `make test` (test-top-* report files) |
 | SAO decision after the loop filter takes a CTU | at most 1,180 cycles | 1,200 | `make test-top-sao-merge` |
-| Transform path latency, 4x4 / 8x8 / 16x16 / 32x32 | 13 / 34 / 82 / 274 cycles | 16 / 28 / 70 / 230 with prediction and reconstruction (missed from 8x8) | `make test-unit-xfm` |
+| Transform path latency, 4x4 / 8x8 / 16x16 / 32x32 | 11 / 34 / 82 / 274 cycles | 16 / 28 / 70 / 230 with prediction and reconstruction (missed from 8x8) | `make test-unit-xfm` |
 | BD-rate against the exhaustive 35-mode RDO, on the reference model without the work limit | 4.89% (YUV 6:1:1) | 3.0% (missed) | `make model-bdrate` |
 | Frame size against target, two passes | 26 of 48 frames within 5%, none over the cap. Noise ends 34% to 63% under, and six one- and two-CTU frames 10% to 19% under | within 5%, never over the cap | `make test-top-frame-sizes` |
-| Clock enables asserted, share of register-cycles | 42.4%, measured before the last merges | at most 40% (missed) | `make clock-enable` |
-| Synthesis of the default build at 400 MHz, slow corner | 1,995,305 cells, 375,520 um2, worst slack -210 ps (jr_rdo_count), on the design before the issue-side split and the edge-copier idle fix | no negative slack (missed) | `make synth` |
-| Power at the slow corner, from the unit timings scaled by the clock-enable shares | 1,204 mW (927 mW of it macros, an upper bound), with the clock enables of the earlier design | none stated | `make power` |
+| Clock enables asserted, share of register-cycles | 33.2% | at most 40% | `make clock-enable` |
+| Synthesis of the default build at 400 MHz, slow corner | 2,044,100 cells, 386,944 um2, worst slack -73 ps (jr_xfm's row pass) | no negative slack (missed) | `make synth` |
+| Power at the slow corner, from the unit timings scaled by the clock-enable shares | 879 mW (674 mW of it macros, an upper bound), on the design before the gates inside the rough decision and the fetch | none stated | `make power` |
 | Formal proofs (scoreboard, slot FIFO order, coder range) | 3 of 3 proved, unbounded | all | `make formal` |
-| Planted faults caught | 26 of 30 killed, 2 proved equivalent, 2 survivors (faults 3 and 27, each with its reason in `dv/mutants/survivors.txt`) | 30, at most two waived, each with a reason | `make mutants` |
+| Planted faults caught | 27 of 30 killed, 2 proved equivalent (fault 29 in a run of its own after the proof learnt to read clock gates), 1 survivor (fault 27, with its reason in `dv/mutants/survivors.txt`) | 30, at most two waived, each with a reason | `make mutants` |
 | Line and branch coverage of the RTL in the unit tests, and the test plan's cover points in the top-level tests | lines 98.6%, branches 97.6%, 24 of 27 cover points hit | 90% and every cover point (missed) | `make coverage` after `make test` |
 
-Not measured yet: line and branch coverage of the top-level tests, and layout. The power figure has no clock tree, and the macro libraries charge every clock edge whether or not a macro is selected. The synthesis figures were taken before the decision pass's PU picker was split out of its issue side and before the reconstruction unit's idle fix. The misses and their reasons are in [doc/known_issues.rst](doc/known_issues.rst).
+Not measured yet: line and branch coverage of the top-level tests, and layout. The power figure has no clock tree, and the macro libraries charge every clock edge whether or not a macro is selected. The misses and their reasons are in [doc/known_issues.rst](doc/known_issues.rst).
