@@ -363,10 +363,10 @@ Not written yet
 Status
 ------
 
-The figures below come from the runs made while this landing was integrated. The merged design passed ``make lint``, ``make elab``, ``make formal`` and ``make mutants``, and a clean clone of it ran ``make test`` and ``make coverage``. That run gave 107 passes, 31 known failures and two other failures: the NAL unit test, which was then moved onto the model's coder and passes, and ``test-top-limits-b8w4096c3``, which was then listed with the other two limits tests. The full run is ``make ci``.
+The figures below come from the runs made while this landing was integrated. A clean clone of the merged design passed ``make lint``, ``make elab`` and ``make formal``, ran ``make mutants`` (27 killed, 26 proved equivalent, 27 and 29 known survivors; the proof of 29 failed on the clock-gate latches and passed once the proof script turned them into flops, in a run of its own) and ``make test``, which gave 128 passes, no other failures and 25 known failures in 52 minutes. The five segment tests passed there while still listed, and were then taken off the list. The full run is ``make ci``.
 
 Every stream of the top-level tests decodes in ffmpeg to the reconstruction the block wrote back. Outside the tests listed in ``dv/known_failures.txt``, every stream, reconstruction and per-CTU record also equals the model's.
 
-The listed tests fail for these reasons. The stage-2 tests hold every CTU to 6,400 cycles, and a full decided CTU takes 11,820 to 13,882 with the levels interleaved, most of it with the datapath idle while the decision waits on its own scoreboards (the ``stage2 use`` lines of the report files split each CTU's cycles per quadrant). ``test-top-decision-budget`` and the four ``test-top-work-*`` tests run the work limit at the default budget, where the plans equal the model's but the stage does not finish within them. The coder and stage-3 tests hold every CTU to 6,400 cycles, and busy CTUs take more (7,932 coder cycles on ``test-top-frame-basic``, 27,377 on noise at QP 0), because the coder allowance that would bound them has no check yet. The rate-control tests with the allowances run the model with its allowances on, and the RTL drops no residual. The five ``test-top-seg-*`` tests compare the block's segments with the model's, and the block decides breaks with a CTU bound of 0 while the model uses the allowance's bound.
+The listed tests fail for these reasons. The stage-2 tests hold every CTU to 6,400 cycles, and a full decided CTU takes 10,561 to 13,064 with the levels interleaved, most of it with the datapath idle while the decision waits on the three-PU window or on TU results that return in issue order (the ``stage2 use`` lines of the report files split each CTU's cycles per quadrant). ``test-top-decision-budget`` and the four ``test-top-work-*`` tests run the work limit at the default budget, where the plans equal the model's but the stage does not finish within them. The coder and stage-3 tests hold every CTU to 6,400 cycles, and busy CTUs take more (7,932 coder cycles on ``test-top-frame-basic``, 27,377 on noise at QP 0), because the coder allowance that would bound them has no check yet. The rate-control tests with the allowances run the model with its allowances on, and the RTL drops no residual.
 
 In ``test-top-frame-sizes`` (allowances off) no frame passes its cap, and 26 of the 48 frames are within 5% of their target. Every noise frame misses, by 34% to 63% under its target, because the coder floor and the top of the QP window hold its CTUs at job QP + 12. With both allowances on, the model alone keeps every frame within its cap, but only 8 of the 48 within 5%.
