@@ -79,6 +79,6 @@ Each figure was measured by the make target named beside it. The targets are the
 | Power at the slow corner, from the unit timings scaled by the clock-enable shares | 879 mW (674 mW of it macros, an upper bound), on the design before the gates inside the rough decision and the fetch | none stated | `make power` |
 | Formal proofs (scoreboard, slot FIFO order, coder range) | 3 of 3 proved, unbounded | all | `make formal` |
 | Planted faults caught | 27 of 30 killed, 2 proved equivalent (fault 29 in a run of its own after the proof learnt to read clock gates), 1 survivor (fault 27, with its reason in `dv/mutants/survivors.txt`) | 30, at most two waived, each with a reason | `make mutants` |
-| Line and branch coverage of the RTL in the unit tests, and the test plan's cover points in the top-level tests | lines 98.6%, branches 97.6%, 24 of 27 cover points hit | 90% and every cover point (missed) | `make coverage` after `make test` |
+| Line and branch coverage of the RTL in the unit tests, and the test plan's cover points in the top-level tests | lines 98.6%, branches 97.1%, 24 of 27 cover points hit | 90% and every cover point (missed) | `make coverage` after `make test` |
 
 Not measured yet: line and branch coverage of the top-level tests, and layout. The power figure has no clock tree, and the macro libraries charge every clock edge whether or not a macro is selected. The misses and their reasons are in [doc/known_issues.rst](doc/known_issues.rst).
