@@ -157,6 +157,23 @@ static void make_scan(int scan, int size, int order[][2]) {
   }
 }
 
+/* sig_coeff_flag context increment within its luma or chroma set (H.265 9.3.4.2.5) */
+static int sig_ctx_inc(int log2, int xc, int yc, int prev, int chroma, int not_first_sb, int scan) {
+  static const int map[16] = {0, 1, 4, 5, 2, 3, 4, 5, 6, 6, 8, 8, 7, 7, 8, 0};
+  int sig;
+  if (log2 == 2) return map[(yc << 2) + xc];
+  if (xc + yc == 0) return 0;
+  int xp = xc & 3, yp = yc & 3;
+  if (prev == 0) sig = (xp + yp == 0) ? 2 : (xp + yp < 3) ? 1 : 0;
+  else if (prev == 1) sig = (yp == 0) ? 2 : (yp == 1) ? 1 : 0;
+  else if (prev == 2) sig = (xp == 0) ? 2 : (xp == 1) ? 1 : 0;
+  else sig = 2;
+  if (!chroma && not_first_sb) sig += 3;
+  if (log2 == 3) sig += (scan == 0) ? 9 : 15;
+  else sig += chroma ? 12 : 21;
+  return sig;
+}
+
 static int scan_index(int comp, int log2, int mode) {
   if (log2 == 2 || (log2 == 3 && comp == 0)) {
     if (mode >= 6 && mode <= 14) return 2;
@@ -1043,22 +1060,7 @@ long long ref_rate(int comp, int log2, int mode, int ts, const int *lv, const in
     for (int k = (i == last_sb) ? last_n - 1 : 15; k >= 0; k--) {
       int xc = xs * 4 + in[k][0], yc = ys * 4 + in[k][1];
       if (csbf[xs][ys] && (k > 0 || !infer_dc)) {
-        int sig;
-        if (log2 == 2) {
-          static const int map[16] = {0, 1, 4, 5, 2, 3, 4, 5, 6, 6, 8, 8, 7, 7, 8, 0};
-          sig = map[(yc << 2) + xc];
-        } else if (xc + yc == 0) {
-          sig = 0;
-        } else {
-          int xp = xc & 3, yp = yc & 3;
-          if (prev == 0) sig = (xp + yp == 0) ? 2 : (xp + yp < 3) ? 1 : 0;
-          else if (prev == 1) sig = (yp == 0) ? 2 : (yp == 1) ? 1 : 0;
-          else if (prev == 2) sig = (xp == 0) ? 2 : (xp == 1) ? 1 : 0;
-          else sig = 2;
-          if (!chroma && (xs > 0 || ys > 0)) sig += 3;
-          if (log2 == 3) sig += (scan == 0) ? 9 : 15;
-          else sig += chroma ? 12 : 21;
-        }
+        int sig = sig_ctx_inc(log2, xc, yc, prev, chroma, xs > 0 || ys > 0, scan);
         r += bin_q15(ctx[CTX_SIG + (chroma ? 27 : 0) + sig], a[k] != 0);
         if (a[k]) infer_dc = 0;
       }
@@ -1247,22 +1249,7 @@ static void bound_residual(int comp, int log2, int mode, int ts, int lv[32][32])
     for (int k = (i == last_sb) ? last_n - 1 : 15; k >= 0; k--) {
       int xc = xs * 4 + in[k][0], yc = ys * 4 + in[k][1];
       if (csbf[xs][ys] && (k > 0 || !infer_dc)) {
-        int sig;
-        if (log2 == 2) {
-          static const int map[16] = {0, 1, 4, 5, 2, 3, 4, 5, 6, 6, 8, 8, 7, 7, 8, 0};
-          sig = map[(yc << 2) + xc];
-        } else if (xc + yc == 0) {
-          sig = 0;
-        } else {
-          int xp = xc & 3, yp = yc & 3;
-          if (prev == 0) sig = (xp + yp == 0) ? 2 : (xp + yp < 3) ? 1 : 0;
-          else if (prev == 1) sig = (yp == 0) ? 2 : (yp == 1) ? 1 : 0;
-          else if (prev == 2) sig = (xp == 0) ? 2 : (xp == 1) ? 1 : 0;
-          else sig = 2;
-          if (!chroma && (xs > 0 || ys > 0)) sig += 3;
-          if (log2 == 3) sig += (scan == 0) ? 9 : 15;
-          else sig += chroma ? 12 : 21;
-        }
+        int sig = sig_ctx_inc(log2, xc, yc, prev, chroma, xs > 0 || ys > 0, scan);
         bound_bin(CTX_SIG + (chroma ? 27 : 0) + sig, a[k] != 0);
         if (a[k]) infer_dc = 0;
       }
