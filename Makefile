@@ -105,5 +105,10 @@ clock-enable: tb-prepare-b10w4096c3
 power: clock-enable
 	python3 scripts/power.py $(BUILD)/synth/$(TOP).v $(POWER_DIR)/enable_share.csv $(POWER_DIR)/units
 
+# Worst-case stage-2 cycles per build, from the cycle model of the schedule
+.PHONY: stage2-schedule
+stage2-schedule:
+	python3 scripts/stage2_schedule.py --search
+
 clean:
 	rm -rf $(BUILD)
