@@ -361,7 +361,7 @@ A ready PU can wait for the piece of work already issuing, but not for anything 
 
 The reconstruction pass of quadrant q starts as soon as the quadrant's luma and chroma are decided, so it runs under the decision of quadrant q + 1 (quadrant 3's waits for the 64x64 comparison). The walker keeps z-order, but a TU goes into the datapath as soon as the reconstruction scoreboard shows every block it reads, so it need not wait for the TU before it unless it reads that TU's samples. In an all-4x4 CTU that is still most of them, because 224 of the 255 4x4 TUs read the TU just before them in z-order. The z-order chain is then 1,318 cycles per quadrant at 23 cycles a link (5,206 over the CTU), and quadrant 3's chain is the tail.
 
-The worst case of this schedule is an all-4x4 CTU wholly inside the picture that shares none of its 64x64 candidates with the quadrants. ``scripts/stage2_schedule.py`` models the schedule cycle by cycle with the wait per link of the Work limit section (29, 54, 90 and 234 cycles after a PU's last block, of which 7 are scoring and the edge copy, and 23 cycles from a reconstruction-pass 4x4 TU to a TU that reads it). A TU's result never comes before the result of the TU issued ahead of it. The model takes the reconstruction pass TU by TU as above, with 11 walker cycles per CU that overlap the datapath, and lets it in at every TU boundary of the decision. It gives these figures, in which D is the issue cycles of the Work limit section and RDO_CAND n keeps n candidates per PU:
+The worst case of this schedule is an all-4x4 CTU wholly inside the picture that shares none of its 64x64 candidates with the quadrants. ``scripts/stage2_schedule.py`` models the schedule cycle by cycle. Run as ``scripts/stage2_schedule.py --lanes 1 --in-flight 3 --links measured --recon-link 23 --candidates 1,2,3,4 --case losing``, it models the datapath of today: one lane, three PUs in flight, the wait per link of the Work limit section (29, 54, 90 and 234 cycles after a PU's last block, of which 7 are scoring and the edge copy) and 23 cycles from a reconstruction-pass 4x4 TU to a TU that reads it, the link as it was measured when these figures were taken. A TU's result never comes before the result of the TU issued ahead of it. The model takes the reconstruction pass TU by TU as above, with 11 walker cycles per CU that overlap the datapath, and lets it in at every TU boundary of the decision. It gives these figures, in which D is the issue cycles of the Work limit section and RDO_CAND n keeps n candidates per PU:
 
 .. list-table:: Worst-case stage cycles of the schedule, today's datapath
    :header-rows: 1
@@ -392,9 +392,9 @@ The worst case of this schedule is an all-4x4 CTU wholly inside the picture that
      - 6,475
      - 12,652
 
-With one cursor per level the same model gives 11,175, 12,290 and 13,419 cycles at RDO_CAND 2, 3 and 4. The model's two options show what the datapath would have to change. ``--any-order`` lets a TU's result come after its own latency alone, and ``--waits 21,30,60,172 --recon-link 15`` takes the latency targets:
+An earlier version of the model with one cursor per level gave 11,175, 12,290 and 13,419 cycles at RDO_CAND 2, 3 and 4. The next table shows what the one-lane datapath would have to change. With the one-lane options above, ``--any-order`` lets a TU's result come after its own latency alone, and ``--waits 21,30,60,172 --recon-link 15`` in place of ``--links measured --recon-link 23`` takes the latency targets of that time:
 
-.. list-table:: Worst-case stage cycles under datapath changes
+.. list-table:: Worst-case stage cycles under datapath changes, one lane
    :header-rows: 1
 
    * - TU latencies
@@ -423,9 +423,240 @@ With one cursor per level the same model gives 11,175, 12,290 and 13,419 cycles 
      - 7,755
      - 8,851
 
-No row reaches 6,400. The constant ``C`` of the Work limit section (6,392 cycles) was taken from an earlier version of this model, in which results came back in any order and each level had one cursor. It no longer covers the model's worst case of 7,671 cycles. It is left as it is for now, because at the default budget no full CTU's plan fits with either value, and a new value changes the plans of CTUs at the picture edge in the RTL and the model alike.
+No row reaches 6,400. The constant ``C`` of the Work limit section (6,392 cycles) was taken from an earlier version of this model, in which results came back in any order and each level had one cursor. It no longer covers the one-lane worst case of 7,671 cycles. It is left as it is for now, because at the default budget no full CTU's plan fits with either value, and a new value changes the plans of CTUs at the picture edge in the RTL and the model alike.
 
-The script also prints the datapath's use per quadrant. At three candidates each quadrant issues 1,120 decision blocks and 96 reconstruction blocks. The datapath idles 360 to 1,141 cycles per quadrant before a decision block and 918 to 1,304 before a reconstruction block, so the reconstruction pass's chain now causes as many idle cycles as the decision's own chains.
+Two lanes
+^^^^^^^^^
+
+The datapath is therefore being split into two lanes by TB size. The small lane takes every 4x4 and 8x8 TB, luma and chroma, and the large lane every 16x16 and 32x32 TB. Each lane takes one 4x4 block a cycle and returns its results in its own issue order, and the two lanes retire independently, so a 4x4 PU never waits for a 32x32 TB. The script models this by default. Each lane follows the rules above on its own: at every TU boundary it takes the reconstruction pass's next TB if that TB is its own, then the rest of its piece, then the next chroma decision whose TBs it carries, then the ready PU of the earliest quadrant among its own two levels. Eight PUs can be in flight over both lanes, and when both lanes pick in the same cycle the small lane takes the free place first.
+
+The links are the design's targets (``--links targets``). A decision link runs from a PU's last block to its decided edges, and takes 21, 30, 60 and 172 cycles for 4x4 to 32x32. A reconstruction link runs from a TU's command to the command of a TU that reads it. Only its 4x4 target (12 cycles) is set, but the winning 64x64 CU below needs the 32x32 one, so we take the larger links as the decision link counted from the TU's first block less 9 cycles, which is the gap between the two 4x4 targets. That gives 24, 66 and 226 cycles. ``--links measured`` takes today's one-lane links instead (decision links of 29, 54, 90 and 234 cycles and reconstruction links of 16, 43, 91 and 283).
+
+In the reconstruction pass the walker keeps z-order and sends each TB to its own lane once the scoreboard shows every 4x4 block it reads (left, below-left, above-left, above and above-right, where z-scan has coded them). One count unit gives the keep or drop verdicts in coding order for both lanes, and a TB writes its samples only after its own verdict. The model puts a TB's verdict no earlier than its samples could be read and at least one cycle per block after the verdict of the TB before it, so a TB that finishes ahead of an earlier TB in the other lane waits for it. This is on the safe side, because the count really ends within the lane's inverse-transform latency. In an all-4x4 CTU every TB is in the small lane and the wait costs nothing. With 16x16 or 32x32 CUs it costs 8 to 30 cycles a CTU, most of it the count of the last Cb and Cr TBs after the last luma TB.
+
+When the 64x64 CU loses, quadrant 3's chroma decision and reconstruction follow the comparison, as in one lane. When it wins, the reconstruction work of the speculative epoch that has not issued yet is dropped, and the 64x64 CU's chroma decision follows the comparison as one piece of 640 large-lane blocks (its 16x16 Cb and Cr TBs in four TUs, five modes each). The CU's reconstruction waits for that decision and for the last TB of the old epoch. It then runs the four 32x32 luma TUs in coding order, each followed by its Cb and Cr TBs, and each luma TU reads the one before it. The winning tail is therefore 700 cycles of chroma decision, 11 walker cycles, four 32x32 links of 226 cycles and the verdicts of the last two chroma TBs, 1,646 cycles in every build. Every cycle of the 32x32 reconstruction link adds four. The first luma TU could start under the chroma decision, but the second one's verdict would still wait for the first TU's chroma, so that saves at most one link, and the model does not do it.
+
+The options of the script are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Effect
+   * - ``--lanes 1``
+     - every TB goes through one lane
+   * - ``--in-flight N``
+     - PUs issued and not yet decided, 8 by default
+   * - ``--links targets`` or ``measured``, ``--waits``, ``--recon-links``, ``--recon-link``
+     - the link set, or the decision links, the reconstruction links or the 4x4 reconstruction link alone, 4x4 to 32x32
+   * - ``--any-order``
+     - a TU's result may overtake the results of TUs issued before it in its lane
+   * - ``--source-below-left``
+     - the decision pass stops waiting for same-level below-left neighbours and reads source samples there, which cuts the chains to 46, 22, 10 and 4 PUs
+   * - ``--mpm N``
+     - the first N MPMs are added to every candidate list, the 64x64 list included, and none of them is already in the list
+   * - ``--no-mpm-64x64``
+     - no MPMs are added to the 64x64 list
+   * - ``--shared-64x64``
+     - every 64x64 candidate is also a candidate of each quadrant's 32x32 PU
+   * - ``--partition``
+     - the luma TB size of every CU of each quadrant when the 64x64 CU loses (4 for NxN CUs, the default), one value or four
+   * - ``--search``
+     - the worst over quadrants of NxN CUs, 16x16 CUs and 32x32 CUs, and the stall and tail constants below
+   * - ``--candidates``, ``--case``, ``--verbose``
+     - the RDO_CAND values, the 64x64 case, and each lane's blocks and idle cycles
+
+Every run is made with and without transform skip, which adds the rank-1 candidate's 4x4 trial to each 4x4 PU's piece.
+
+Worst case per build
+^^^^^^^^^^^^^^^^^^^^
+
+With two lanes the all-4x4 CTU is no longer the worst. Its small-lane chains fit at the targets, but a quadrant of 32x32 CUs puts its chroma decision (160 blocks) and its reconstruction (96 blocks) into the large lane, under the decision of the next quadrant, where the 16x16 and 32x32 chains already keep the lane busy. ``make stage2-schedule`` (``scripts/stage2_schedule.py --search``) therefore tries every quadrant with NxN, 16x16 or 32x32 CUs, 81 CTUs when the 64x64 CU loses and 27 when it wins (quadrant 3's partition is then never coded), and keeps the worst. CUs of 8x8 TBs put the same blocks into the same lane as NxN CUs with fewer TBs in the chain, so they are left out. Partitions that mix CU sizes inside a quadrant are not tried.
+
+.. list-table:: Worst-case stage cycles per build, two lanes at the link targets (``make stage2-schedule``)
+   :header-rows: 1
+
+   * - RDO_CAND
+     - Transform skip
+     - 64x64 CU loses
+     - Quadrants' CUs
+     - Comparison at
+     - Tail
+     - 64x64 CU wins
+     - Worst
+   * - 2
+     - no
+     - 5,291
+     - 32, 32, 32, NxN
+     - 4,300
+     - 991
+     - 5,946
+     - 5,946
+   * - 2
+     - yes
+     - 5,374
+     - all NxN
+     - 3,745
+     - 1,629
+     - 5,984
+     - 5,984
+   * - 3
+     - no
+     - 5,968
+     - 32, 32, 32, NxN
+     - 4,977
+     - 991
+     - 6,623
+     - 6,623
+   * - 3
+     - yes
+     - 6,003
+     - 32, 32, 32, NxN
+     - 5,012
+     - 991
+     - 6,658
+     - 6,658
+   * - 4
+     - no
+     - 6,602
+     - 32, 32, 32, NxN
+     - 5,611
+     - 991
+     - 7,257
+     - 7,257
+   * - 4
+     - yes
+     - 6,680
+     - 32, 32, 32, NxN
+     - 5,689
+     - 991
+     - 7,335
+     - 7,335
+
+The winning case is the worse one in every build, with the same quadrants 0 to 2 of 32x32 CUs, and its tail is 1,646 cycles. RDO_CAND 2 meets 6,400, and RDO_CAND 3 and 4 do not. The figure is set chain by chain as follows. The script walks back from the last 32x32 PU to be decided through the neighbour or child that each PU waited for last:
+
+- With 32x32 CUs in quadrants 0 to 2 the comparison waits for the 16x16 chain. The path runs over 38 links of the 4x4 chain, one 8x8 PU, 11 links of the 16x16 chain (1,347 to 1,549 cycles) and quadrant 3's 32x32 PU with its 64x64 union (427 to 683 cycles). Its ready PUs wait another 1,539 to 2,312 cycles in all for the large lane, which carries 2,304 decision blocks at RDO_CAND 3 and 768 chroma and reconstruction blocks of quadrants 0 to 2 before the comparison. Giving the large lane's ready PUs priority over its chroma and reconstruction work gained 36 cycles in a modified copy of the script, so the lane's work, not its order, sets these figures.
+- The tail after the comparison is quadrant 3's all-4x4 reconstruction (991 cycles) when the 64x64 CU loses, and the winning CU's tail (1,646 cycles) when it wins.
+- In the all-4x4 CTU (next table) the 4x4 chain sets the comparison at RDO_CAND 2, over 88 of its 90 links (all 90 with transform skip), and at RDO_CAND 3 the path runs over 68 4x4 links into five 16x16 links. At RDO_CAND 4 it runs over 38 4x4 links into 11 16x16 links, as above. The 8x8 chain of 38 PUs and the 32x32 chain of 4 are on no worst path.
+
+.. list-table:: Stage cycles of the all-4x4 CTU, two lanes at the link targets (``scripts/stage2_schedule.py``)
+   :header-rows: 1
+
+   * - RDO_CAND
+     - Transform skip
+     - 64x64 CU loses
+     - Comparison at
+     - Tail when it loses
+     - 64x64 CU wins
+   * - 2
+     - no
+     - 5,258
+     - 3,675
+     - 1,583
+     - 5,321
+   * - 2
+     - yes
+     - 5,374
+     - 3,745
+     - 1,629
+     - 5,391
+   * - 3
+     - no
+     - 5,551
+     - 4,200
+     - 1,351
+     - 5,846
+   * - 3
+     - yes
+     - 5,681
+     - 4,237
+     - 1,444
+     - 5,883
+   * - 4
+     - no
+     - 5,971
+     - 4,974
+     - 997
+     - 6,620
+   * - 4
+     - yes
+     - 6,052
+     - 5,052
+     - 1,000
+     - 6,698
+
+With today's one-lane links on two lanes (``--links measured``) the all-4x4 CTU takes 7,653 cycles at RDO_CAND 3 when the 64x64 CU loses and 7,517 when it wins.
+
+The stage-2 plan gives figures for the two lanes, and this model gives them exactly for the all-4x4 CTU when the 64x64 CU loses: 5,551 and 5,971 cycles at RDO_CAND 3 and 4, 6,448 at RDO_CAND 4 with the large lane's decision links at 90 and 234 cycles (``--waits 21,30,90,234``), and 5,221 and 5,648 at RDO_CAND 3 and 4 with the below-left option and those links (``--source-below-left --waits 21,30,90,234``). They differ in four places:
+
+- The plan's MPM figures (5,798 cycles with the first MPM added at RDO_CAND 3, 6,783 with all three and 6,128 with all three and the below-left option) count no added MPM in the 64x64 list, and the model gives exactly those with ``--no-mpm-64x64``. The 64x64 list takes an MPM list of its own (Decision order), so in the worst case it also gains N candidates that no quadrant shares, and the model counts them by default: 5,971, 7,551 and 6,856 cycles.
+- Transform skip on the rank-1 candidate adds 116, 130 and 81 cycles in the all-4x4 CTU at RDO_CAND 2, 3 and 4, not about 80, because at RDO_CAND 2 and 3 the 4x4 chain is on the worst path and each of its links gets a block longer.
+- The winning tail is 295 cycles longer than the losing one at RDO_CAND 3 and 649 at RDO_CAND 4 in the all-4x4 CTU, against the estimate of 300 to 500. At RDO_CAND 4 the losing tail is quadrant 3's reconstruction alone, while at RDO_CAND 2 and 3 quadrant 2's is still running at the comparison and quadrant 3's waits for it. The winning tail rests on the assumed 32x32 reconstruction link of 226 cycles.
+- The all-4x4 CTU is not the worst, as shown above, and RDO_CAND 3 misses 6,400 even at the link targets.
+
+Lane work and the work limit
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The issue cycles of each lane in the worst-case CTU of the default build (all NxN, sharing no 64x64 candidate, no early termination) are these, one cycle per 4x4 block:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Work
+     - Small lane
+     - Large lane
+   * - Luma candidates, 256 blocks x 3 per level
+     - 768 at 4x4, 768 at 8x8
+     - 768 at 16x16, 768 at 32x32
+   * - 64x64 candidates that no quadrant shares
+     -
+     - at most 768
+   * - Transform skip on the rank-1 candidate of each 4x4 PU
+     - 256
+     -
+   * - Chroma decision, five modes, Cb and Cr, on 4x4 chroma TBs
+     - 640
+     -
+   * - Reconstruction pass, every TB 4x4
+     - 384
+     -
+   * - Total
+     - 2,560 to 2,816
+     - 2,304
+
+The sums hold, and the two lanes together give the 4,864 issue cycles (5,120 with transform skip) of the Work limit section. A CTU of 32x32 CUs moves the 640 chroma-decision blocks and the 384 reconstruction blocks into the large lane, 3,328 in all, and leaves the small lane 1,536 to 1,792. At RDO_CAND n the small lane's luma work is 512 x n blocks and the large lane's 768 x n. The work limit plans a CTU before its partition is known, so each lane's ``D`` counts the chroma decision and the reconstruction pass in full: 512 x n + 1,024 (plus 256 with transform skip) in the small lane, and 768 x n + 1,024 in the large one, with 256 x n less when every 64x64 candidate is shared.
+
+The work limit then charges ``W`` as the larger of the two lanes' ``D`` plus that lane's stall and tail constant. A constant must cover every CTU the plan can leave, so ``--search`` takes it over the build's own candidate count and every count that the plan's drops lead to (ranks 3 and above dropped, then the unshared 64x64 candidates, then rank 2), with and without transform skip, in both 64x64 cases and over the quadrant partitions above. MPM candidates are not in this search.
+
+.. list-table:: Stall and tail constants per lane (``make stage2-schedule``)
+   :header-rows: 1
+
+   * - RDO_CAND
+     - Small lane
+     - Set by
+     - Large lane
+     - Set by
+     - ``W`` of a full CTU, no transform skip
+   * - 2
+     - 3,898
+     - 2 kept, 64x64 CU wins
+     - 3,534
+     - 1 kept, 64x64 candidates shared, transform skip, 64x64 CU wins
+     - 6,094
+   * - 3
+     - 4,063
+     - 3 kept, 64x64 CU wins
+     - 3,534
+     - as above
+     - 6,862
+   * - 4
+     - 4,185
+     - 4 kept, 64x64 CU wins
+     - 3,534
+     - as above
+     - 7,630
+
+``W`` of a full CTU is set by the large lane in every build. At RDO_CAND 3 and 4 it passes the default budget of 6,336, so a full CTU of the default build cannot keep every candidate. The constants are a plan for the two-lane RTL and are not used by the block or the model yet.
 
 Measured use of the datapath
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
