@@ -39,6 +39,9 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - The work limit does not bound stage 2
      - target missed
      - jr_rdo_plan plans every CTU from data alone and the decision pass applies the plan, equal to the model's on every CTU. The chain constant of the plan is 6,392 cycles (algorithm document, Decision schedule), so a full CTU plans 8,440 cycles even with one candidate per PU, above the default budget of 6,336. At the register's default, every full CTU therefore keeps one candidate per PU, which costs picture quality (9.89% BD-rate in the model at the earlier constant of 4,111, ``make model-bdrate`` with ``--work-limit 1``; not measured at 6,392). The testbench writes the largest budget, so that the default tests run every candidate. The schedule model now gives up to 7,671 stall and tail cycles at one candidate per PU, so the constant no longer covers the worst case. It was left as it is, because changing it changes the plan of every CTU at the picture edge in the RTL and the model together.
+   * - Worst case of the two-lane stage-2 schedule
+     - target missed in the plan
+     - The schedule model of the two lanes at the link targets (``make stage2-schedule``) gives a worst case of 5,946 cycles at RDO_CAND 2, 6,623 at RDO_CAND 3 and 7,257 at RDO_CAND 4 (6,658 and 7,335 with transform skip), against 6,400. The worst CTU has 32x32 CUs in quadrants 0 to 2, whose chroma decision and reconstruction load the large lane during the decision, and a winning 64x64 CU, whose tail is 1,646 cycles. With every quadrant of NxN CUs the figures are 5,846 and 6,620 cycles at RDO_CAND 3 and 4. The winning tail rests on a 32x32 reconstruction link of 226 cycles, which no target sets yet. With the model's stall and tail constants, ``W`` of a full CTU of the default build is 6,862 cycles, above the default budget of 6,336 (algorithm document, Decision schedule).
    * - Early termination and the transform-skip trial
      - not built
      - Their rules are fixed in the algorithm document and the model implements them as options. The exact stop saves rate and comparison work in jr_rate, not issue cycles.
