@@ -2,15 +2,12 @@
 """Cycle model of the stage-2 schedule for the worst-case CTU.
 
 The CTU lies wholly inside the picture and shares none of its 64x64 candidates with a
-quadrant's 32x32 list. Every level walks each quadrant with its own cursor. The small
-lane takes the 4x4 and 8x8 TBs and the large lane the 16x16 and 32x32 TBs, and each lane
-returns its TU results in its own issue order. When the 64x64 CU loses, the quadrants
-are decided as all 4x4 PUs (the longest reconstruction chain) unless --partition says
-otherwise. When it wins, its chroma decision and its reconstruction follow the 64x64
-comparison. With --lanes 1 every TB goes through one lane, as in the first datapath.
+quadrant's 32x32 list. The small lane takes the 4x4 and 8x8 TBs and the large lane the
+16x16 and 32x32 TBs, and each lane returns its TU results in its own issue order.
 """
 import argparse
 import functools
+import multiprocessing
 import sys
 
 sys.path.insert(0, "scripts")
@@ -347,23 +344,27 @@ def partitions(case, search):
     """Luma TB sizes of the quadrants' CUs to try, all 4x4 PUs unless searching."""
     if not search:
         return [None]
-    sizes = (4, 16, 32)
+    sizes = (4, 8, 16, 32)
     if case == "winning":
         return [(a, b, c, 4) for a in sizes for b in sizes for c in sizes]
     return [(a, b, c, d) for a in sizes for b in sizes for c in sizes for d in sizes]
 
 
-def worst_run(candidates, cfg, transform_skip, case):
-    worst = None
-    given = cfg.partition
+def run_partition(job):
+    candidates, cfg, transform_skip, wins = job
+    run = schedule(candidates, cfg, transform_skip, wins)
+    run["partition"] = cfg.partition
+    return run
+
+
+def worst_run(candidates, cfg, transform_skip, case, pool=None):
+    jobs = []
     for partition in partitions(case, cfg.search):
-        cfg.partition = partition or given
-        run = schedule(candidates, cfg, transform_skip, case == "winning")
-        run["partition"] = cfg.partition
-        if worst is None or run["cycles"] > worst["cycles"]:
-            worst = run
-    cfg.partition = given
-    return worst
+        job_cfg = argparse.Namespace(**vars(cfg))
+        job_cfg.partition = partition or cfg.partition
+        jobs.append((candidates, job_cfg, transform_skip, case == "winning"))
+    runs = pool.map(run_partition, jobs) if pool else [run_partition(job) for job in jobs]
+    return max(runs, key=lambda run: run["cycles"])
 
 
 def describe(run):
@@ -399,6 +400,7 @@ def main():
     parser.add_argument("--search", action="store_true",
                         help="take the worst of 4x4, 16x16 and 32x32 TBs per quadrant, and the "
                              "stall and tail constants")
+    parser.add_argument("--jobs", type=int, default=2, help="processes of the search")
     parser.add_argument("--candidates", default="2,3,4", help="RDO_CAND values to run")
     parser.add_argument("--case", choices=("losing", "winning", "both"), default="both")
     parser.add_argument("--verbose", action="store_true", help="print each lane's use")
@@ -413,6 +415,7 @@ def main():
     if len(cfg.partition) == 1:
         cfg.partition *= 4
     cases = ("losing", "winning") if cfg.case == "both" else (cfg.case,)
+    pool = multiprocessing.Pool(cfg.jobs) if cfg.search else None
     lanes = ("",) if cfg.lanes == 1 else (" small", " large")
 
     print(f"decision links {cfg.waits}, reconstruction links {cfg.recon_links}, "
@@ -428,7 +431,7 @@ def main():
         for transform_skip in (False, True):
             work = plan_work(candidates, cfg, transform_skip)
             for case in cases:
-                run = worst_run(candidates, cfg, transform_skip, case)
+                run = worst_run(candidates, cfg, transform_skip, case, pool)
                 cycles = run["cycles"]
                 print(f"| {candidates} | {'yes' if transform_skip else 'no'} | {CASE_NAMES[case]} "
                       f"| {cycles} | {run['compare']} | {cycles - run['compare']} "
@@ -455,7 +458,7 @@ def main():
                 for case in cases:
                     key = (k, shared, transform_skip, case)
                     if key not in stalls:
-                        cycles = worst_run(k, cfg, transform_skip, case)["cycles"]
+                        cycles = worst_run(k, cfg, transform_skip, case, pool)["cycles"]
                         work = plan_work(k, cfg, transform_skip)
                         stalls[key] = [cycles - d for d in work]
         row = []
@@ -467,6 +470,8 @@ def main():
                        f"{'with' if state[2] else 'no'} transform skip, "
                        f"64x64 CU {CASE_NAMES[state[3]]}")
         print(f"| {candidates} | " + " | ".join(row) + " |")
+    pool.close()
+
 
 if __name__ == "__main__":
     main()
