@@ -462,7 +462,7 @@ The options of the script are these:
    * - ``--partition``
      - the luma TB size of every CU of each quadrant when the 64x64 CU loses (4 for NxN CUs, the default), one value or four
    * - ``--search``
-     - the worst over quadrants of NxN CUs, 16x16 CUs and 32x32 CUs, and the stall and tail constants below
+     - the worst over quadrants of NxN, 8x8, 16x16 and 32x32 CUs, and the stall and tail constants below, in ``--jobs`` processes (2)
    * - ``--candidates``, ``--case``, ``--verbose``
      - the RDO_CAND values, the 64x64 case, and each lane's blocks and idle cycles
 
@@ -471,7 +471,7 @@ Every run is made with and without transform skip, which adds the rank-1 candida
 Worst case per build
 ^^^^^^^^^^^^^^^^^^^^
 
-With two lanes the all-4x4 CTU is no longer the worst. Its small-lane chains fit at the targets, but a quadrant of 32x32 CUs puts its chroma decision (160 blocks) and its reconstruction (96 blocks) into the large lane, under the decision of the next quadrant, where the 16x16 and 32x32 chains already keep the lane busy. ``make stage2-schedule`` (``scripts/stage2_schedule.py --search``) therefore tries every quadrant with NxN, 16x16 or 32x32 CUs, 81 CTUs when the 64x64 CU loses and 27 when it wins (quadrant 3's partition is then never coded), and keeps the worst. CUs of 8x8 TBs put the same blocks into the same lane as NxN CUs with fewer TBs in the chain, so they are left out. Partitions that mix CU sizes inside a quadrant are not tried.
+With two lanes the all-4x4 CTU is no longer the worst. Its small-lane chains fit at the targets, but a quadrant of 32x32 CUs puts its chroma decision (160 blocks) and its reconstruction (96 blocks) into the large lane, under the decision of the next quadrant, where the 16x16 and 32x32 chains already keep the lane busy. ``make stage2-schedule`` (``scripts/stage2_schedule.py --search``) therefore tries every quadrant with NxN, 8x8, 16x16 or 32x32 CUs, 256 CTUs when the 64x64 CU loses and 64 when it wins (quadrant 3's partition is then never coded), and keeps the worst. Partitions that mix CU sizes inside a quadrant are not tried.
 
 .. list-table:: Worst-case stage cycles per build, two lanes at the link targets (``make stage2-schedule``)
    :header-rows: 1
