@@ -32,13 +32,16 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The architecture names a reciprocal table for the ratios. jr_rc takes every ratio as a difference of log2 values from a table instead, which also needs no divider (algorithm document, Rate control).
    * - Stage-2 cycles with the full decision
      - target missed
-     - The four levels issue interleaved in dependency order, each level with one cursor per quadrant, and a full decided CTU takes 10,561 to 13,064 stage-2 cycles against 6,400 (12,147 in ``make test-top-decision-64``, and the directed decision tests). In the decision-pass unit testbench, decided CTUs take 8,547 to 13,055 cycles at RDO_CAND 3 (``make test-unit-rdo`` with ``+verbose``, which prints the idle cycles by cause). The largest idle cause is now the window of three PUs in flight, which jr_recon_sd's three capture contexts set: about 4,600 cycles a CTU with the window full, 3,208 of them holding back a ready PU. A copy of the picker with a window of 4 brought the unit testbench's mean from 11,228 to 10,160 cycles, and one of 6 to 9,684. The datapath also returns TU results in issue order, which ties every short link to the long TUs ahead of it. The schedule model (``scripts/stage2_schedule.py``) gives 11,704 cycles at RDO_CAND 3, 9,592 if results could return in any order, and still 7,755 with the TU latency targets as well, so no change to the issue side alone reaches 6,400. In all-4x4 CTUs the reconstruction of a quadrant takes 1,400 to 2,500 cycles and quadrant 3 leaves a tail of about 940 cycles after it is decided.
+     - The four levels issue interleaved in dependency order, each level with one cursor per quadrant, and a full decided CTU takes 10,561 to 13,064 stage-2 cycles against 6,400 (12,147 in ``make test-top-decision-64``, and the directed decision tests). In the decision-pass unit testbench, decided CTUs take 8,547 to 13,055 cycles at RDO_CAND 3 (``make test-unit-rdo`` with ``+verbose``, which prints the idle cycles by cause). The largest idle cause is now the window of three PUs in flight, which jr_recon_sd's three capture contexts set: about 4,600 cycles a CTU with the window full, 3,208 of them holding back a ready PU. A copy of the picker with a window of 4 brought the unit testbench's mean from 11,228 to 10,160 cycles, and one of 6 to 9,684. The datapath also returns TU results in issue order, which ties every short link to the long TUs ahead of it. The schedule model of one lane (``scripts/stage2_schedule.py --lanes 1 --in-flight 3 --links measured --recon-link 23``) gives 11,704 cycles at RDO_CAND 3, 9,592 if results could return in any order, and still 7,755 with the TU latency targets as well, so no change to the issue side alone reaches 6,400. In all-4x4 CTUs the reconstruction of a quadrant takes 1,400 to 2,500 cycles and quadrant 3 leaves a tail of about 940 cycles after it is decided.
    * - ``test-top-decision-all4x4``, ``-all4x4-c4``, ``-all8x8``, ``-all8x8-c4``, ``-all4x4-ts``, ``-all4x4-ts-c4``, ``-cutoff``, ``-seeds``, ``test-top-decision-budget`` and ``test-top-cycle-targets-decision``
      - failing tests, listed in ``dv/known_failures.txt``
      - They hold every CTU to 6,400 stage-2 cycles and fail on the miss above. Their comparisons with the model and the decoder pass. ``test-top-decision-budget`` runs at the default work budget, where no full CTU's plan fits, so it fails on the check that at least one CTU's stage-2 cycles were held to its plan.
    * - The work limit does not bound stage 2
      - target missed
      - jr_rdo_plan plans every CTU from data alone and the decision pass applies the plan, equal to the model's on every CTU. The chain constant of the plan is 6,392 cycles (algorithm document, Decision schedule), so a full CTU plans 8,440 cycles even with one candidate per PU, above the default budget of 6,336. At the register's default, every full CTU therefore keeps one candidate per PU, which costs picture quality (9.89% BD-rate in the model at the earlier constant of 4,111, ``make model-bdrate`` with ``--work-limit 1``; not measured at 6,392). The testbench writes the largest budget, so that the default tests run every candidate. The schedule model now gives up to 7,671 stall and tail cycles at one candidate per PU, so the constant no longer covers the worst case. It was left as it is, because changing it changes the plan of every CTU at the picture edge in the RTL and the model together.
+   * - Worst case of the two-lane stage-2 schedule
+     - target missed in the plan
+     - The schedule model of the two lanes at the link targets (``make stage2-schedule``) gives a worst case of 5,946 cycles at RDO_CAND 2, 6,623 at RDO_CAND 3 and 7,257 at RDO_CAND 4 (6,658 and 7,335 with transform skip), against 6,400. The worst CTU has 32x32 CUs in quadrants 0 to 2, whose chroma decision and reconstruction load the large lane during the decision, and a winning 64x64 CU, whose tail is 1,646 cycles. With every quadrant of NxN CUs the figures are 5,846 and 6,620 cycles at RDO_CAND 3 and 4. The winning tail rests on a 32x32 reconstruction link of 226 cycles, which no target sets yet. With the model's stall and tail constants, ``W`` of a full CTU of the default build is 6,862 cycles, above the default budget of 6,336 (algorithm document, Decision schedule).
    * - Early termination and the transform-skip trial
      - not built
      - Their rules are fixed in the algorithm document and the model implements them as options. The exact stop saves rate and comparison work in jr_rate, not issue cycles.
