@@ -296,7 +296,7 @@ The cover points sit in ``jr_tb_cover.sv`` and watch the ports and the observati
    * - Group
      - Cover points
    * - Registers and memory
-     - PSLVERR, a rising interrupt, an AXI read error and a write error, ARREADY and WREADY held low, a 16-beat read
+     - PSLVERR, a rising interrupt, an AXI read error and a write error, ARREADY and WREADY held low, an 8-beat read (a P010 row segment, the fetch's longest burst)
    * - Slices
      - a slice start at the left edge below the first row, a slice start in mid-row, a first-pass CTU of a two-pass frame
    * - Coding tree

@@ -69,8 +69,10 @@ module jr_tb_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_bvalid && i_bready && i_bresp != 2'b00);
   cov_read_stall : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_arvalid && !i_arready);
   cov_write_stall : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_wvalid && !i_wready);
-  cov_read_burst16 :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_arvalid && i_arready && i_arlen == 8'd15);
+  // The fetch's longest burst is one P010 row segment of 64 samples (128 bytes, 8 beats), so
+  // the interface's 16-beat limit is never reached on reads
+  cov_read_burst8 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_arvalid && i_arready && i_arlen == 8'd7);
 
   // Slices
   cov_slice_start_row :
