@@ -1,56 +1,5 @@
 // Job queue, abort, interrupt and unit-enable tests of tb_jr_venc
 
-// AXI bookkeeping
-int axi_writes_open = 0;
-int axi_reads_open = 0;
-longint axi_addresses = 0;
-int w_burst_ids[$];
-int w_beat = 0;
-bit abort_in_stream_burst = 1'b0;
-bit abort_seen = 1'b0;
-
-function automatic bit stream_burst_open();
-  return w_beat > 0 && w_burst_ids.size() > 0 && w_burst_ids[0] == 2;
-endfunction
-
-always @(posedge clk) begin
-  if (!mem_rst_n) begin
-    axi_writes_open = 0;
-    axi_reads_open  = 0;
-    w_burst_ids.delete();
-    w_beat = 0;
-  end else begin
-    if (awvalid && awready) begin
-      axi_writes_open++;
-      axi_addresses++;
-      w_burst_ids.push_back(int'(awid));
-    end
-    if (bvalid && bready) axi_writes_open--;
-    if (arvalid && arready) begin
-      axi_reads_open++;
-      axi_addresses++;
-    end
-    if (rvalid && rready && rlast) axi_reads_open--;
-
-    // The abort takes effect at the end of its access phase
-    if (psel && penable && pwrite && paddr == 12'(REG_CTRL) && pwdata[0] && pstrb[0]) begin
-      abort_in_stream_burst = stream_burst_open();
-      abort_seen = 1'b1;
-    end
-
-    if (wvalid && wready) begin
-      if (wlast) begin
-        w_beat = 0;
-        if (w_burst_ids.size() > 0) begin
-          void'(w_burst_ids.pop_front());
-        end
-      end else begin
-        w_beat++;
-      end
-    end
-  end
-end
-
 // Job placement
 function automatic job_t placed_job(string name, string source, int width, int height, bit p010,
                                     int place);

@@ -1,4 +1,4 @@
-// Rate-control test sequences of tb_jr_venc, included into the testbench module
+// Rate-control test sequences of tb_jr_venc, methods of its test class
 
 // Frame bits of the model at a fixed QP, with rate control off
 task automatic model_bits_at_qp(job_t job, int qp, output longint bits);

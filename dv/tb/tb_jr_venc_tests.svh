@@ -1,4 +1,4 @@
-// Test sequences of tb_jr_venc, included into the testbench module
+// Test sequences of tb_jr_venc, methods of its test class
 
 // Registers and reset values
 typedef struct {
