@@ -22,12 +22,9 @@ VLT_SIM := --binary --timing --assert -j 2 -O2 -CFLAGS "-O2 -std=c++17" -Wno-fat
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
-.PHONY: all ci lint test elab clean mutants coverage ci-coverage
+.PHONY: all ci lint test elab clean mutants mutants-report coverage ci-coverage
 
 all: lint test elab
-
-# The continuous-integration command. Coverage reads what the tests left, so it runs last.
-ci: lint elab formal mutants test ci-coverage
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -37,8 +34,40 @@ lint-%:
 
 TEST_TARGETS = $(addprefix test-unit-,$(UNIT_TESTS)) test-model $(TOP_TESTS)
 
+# make test and make ci hand a list of jobs to dv/run_tests.py, which runs them side by side
+# on JOBS cores. A line gives the target, whether it counts as a test or a check, the cores it
+# takes, and the targets it waits for: one that must pass, or with a + one that must only have
+# ended. The testbench builds start first and the rest in the order of dv/job_times.txt,
+# slowest first, so that the longest jobs do not end the run alone.
+TB_BUILD_CORES ?= 2
+define newline
+
+
+endef
+test_job = $(1) test $(if $(filter test-model,$(1)),2,1) $(if $(TOP_TEST_BUILD_$(1)),tb-prepare-$(TOP_TEST_BUILD_$(1)))
+TEST_JOBS = $(foreach build,$(BUILDS),tb-prepare-$(build) check $(TB_BUILD_CORES)$(newline)) \
+  $(foreach target,$(TEST_TARGETS),$(call test_job,$(target))$(newline))
+MUTANT_IDS = $(shell python3 scripts/mutants.py ids)
+CI_JOBS = $(TEST_JOBS) \
+  $(foreach build,$(BUILDS),lint-$(build) check 1$(newline)elab-$(build) check 1$(newline)) \
+  $(foreach proof,$(FORMAL_PROOFS),formal-$(proof) check 1$(newline)) \
+  $(foreach id,$(MUTANT_IDS),mutant-$(id) check 1$(newline)) \
+  mutants-report check 1 $(addprefix +mutant-,$(MUTANT_IDS))$(newline) \
+  ci-coverage check 1 $(addprefix +,$(TEST_TARGETS))
+RUN_TESTS = python3 dv/run_tests.py --cores $(JOBS) --results $(BUILD)/results --times dv/job_times.txt \
+  $(if $(RECORD_TIMES),--record dv/job_times.txt)
+
 test:
-	BUILD=$(BUILD) dv/run_tests.sh $(TEST_TARGETS)
+	@mkdir -p $(BUILD)
+	$(file >$(BUILD)/jobs-test.txt,$(TEST_JOBS))
+	$(RUN_TESTS) $(BUILD)/jobs-test.txt
+
+# The continuous-integration command: lint, elab, formal proofs, mutants, every test and the
+# coverage of what the tests left, in one run
+ci:
+	@mkdir -p $(BUILD)
+	$(file >$(BUILD)/jobs-ci.txt,$(CI_JOBS))
+	$(RUN_TESTS) $(BUILD)/jobs-ci.txt
 
 # A unit test lives in dv/unit/NAME: files.f lists its sources, tb_NAME is its top.
 # The simulator's own make does not know the model library, so the link is always redone.
@@ -89,6 +118,13 @@ include formal/formal.mk
 MUTANT_UNITS ?=
 mutants:
 	python3 scripts/mutants.py run $(MUTANT_UNITS)
+
+# One row of the table, and the sum of the rows run that way
+mutant-%:
+	python3 scripts/mutants.py one $*
+
+mutants-report:
+	python3 scripts/mutants.py report
 
 # Clock-enable share and power over a set of top-level tests, after make synth
 POWER_DIR := $(BUILD)/power

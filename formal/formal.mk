@@ -23,3 +23,12 @@ formal:
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+# One proof on its own, as the CI run schedules them
+formal-%: formal/%.sby
+	@mkdir -p $(FORMAL_DIR)
+	@if (cd $(FORMAL_DIR) && $(SBY) -f --prefix $* ../../formal/$*.sby >$*.log 2>&1); then \
+	  echo "$*: pass"; \
+	else \
+	  tail -20 $(FORMAL_DIR)/$*.log; echo "$*: fail, see $(FORMAL_DIR)/$*.log"; exit 1; \
+	fi

@@ -242,10 +242,45 @@ def run(selection):
     """Runs the rows of the units named, or the rows given by id."""
     rows = [row for row in csv.DictReader(open(TABLE))
             if row["unit"] in selection or row["id"] in selection]
-    listed = known_survivors()
     workers = max(1, (os.cpu_count() or 2) // 2)
     with multiprocessing.Pool(workers) as pool:
         outcomes = dict(pool.map(run_one, rows))
+    return summarize(rows, outcomes)
+
+
+OUTCOMES = os.path.join("build", "mutants", "outcomes")
+
+
+def run_single(number):
+    """Runs one row and keeps its outcome for the report, so that a scheduler can run the rows
+    as jobs of their own."""
+    rows = [row for row in csv.DictReader(open(TABLE)) if row["id"] == number]
+    if not rows:
+        print(f"mutant {number} is not in {TABLE}")
+        return 1
+    os.makedirs(OUTCOMES, exist_ok=True)
+    path = os.path.join(OUTCOMES, number)
+    if os.path.exists(path):
+        os.remove(path)
+    _, outcome = run_one(rows[0])
+    with open(path, "w") as handle:
+        handle.write(outcome + "\n")
+    print(f"mutant {number}: {outcome}")
+    return 0
+
+
+def report():
+    """Sums the outcomes that run_single left. A row without one counts as a survivor."""
+    rows = list(csv.DictReader(open(TABLE)))
+    outcomes = {}
+    for row in rows:
+        path = os.path.join(OUTCOMES, row["id"])
+        outcomes[row["id"]] = open(path).read().strip() if os.path.exists(path) else "not run"
+    return summarize(rows, outcomes)
+
+
+def summarize(rows, outcomes):
+    listed = known_survivors()
     killed = 0
     failed = 0
     known = 0
@@ -276,6 +311,12 @@ if __name__ == "__main__":
         draw(int(sys.argv[2]))
     elif len(sys.argv) >= 2 and sys.argv[1] == "run":
         sys.exit(run(set(sys.argv[2:]) or set(UNIT_TESTS)))
+    elif len(sys.argv) == 3 and sys.argv[1] == "one":
+        sys.exit(run_single(sys.argv[2]))
+    elif len(sys.argv) == 2 and sys.argv[1] == "report":
+        sys.exit(report())
+    elif len(sys.argv) == 2 and sys.argv[1] == "ids":
+        print(" ".join(row["id"] for row in csv.DictReader(open(TABLE))))
     else:
-        print("usage: mutants.py draw COUNT | run [UNIT or ID...]")
+        print("usage: mutants.py draw COUNT | run [UNIT or ID...] | one ID | report | ids")
         sys.exit(2)

@@ -42,6 +42,7 @@ tb-build-%:
 MODEL_PLUSARGS ?=
 define top_test
 TOP_TESTS += test-top-$(1)
+TOP_TEST_BUILD_test-top-$(1) := $(2)
 .PHONY: test-top-$(1)
 test-top-$(1): tb-prepare-$(2)
 	@mkdir -p $(TB_OUT)/$(2)/$(1)
@@ -112,6 +113,7 @@ $(foreach part,$(FRAME_SIZE_PARTS),$(eval $(call frame_size_part,$(part))))
 # The parts run as tests of their own, so each gets the test runner's time limit. The
 # summary runs them again and prints the deviations.
 TOP_TESTS += $(addprefix test-top-frame-sizes-,$(FRAME_SIZE_PARTS))
+$(foreach part,$(FRAME_SIZE_PARTS),$(eval TOP_TEST_BUILD_test-top-frame-sizes-$(part) := b10w4096c3))
 .PHONY: test-top-frame-sizes
 test-top-frame-sizes: tb-prepare-b10w4096c3
 	@rm -f $(addprefix $(TB_OUT)/sizes-,$(addsuffix .txt,$(FRAME_SIZE_PARTS))) \
