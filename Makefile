@@ -57,16 +57,15 @@ CI_JOBS = $(TEST_JOBS) \
 RUN_TESTS = python3 dv/run_tests.py --cores $(JOBS) --results $(BUILD)/results --times dv/job_times.txt \
   $(if $(RECORD_TIMES),--record dv/job_times.txt)
 
+# The job list is written while the recipe is expanded, before any of its lines runs
 test:
-	@mkdir -p $(BUILD)
-	$(file >$(BUILD)/jobs-test.txt,$(TEST_JOBS))
+	$(shell mkdir -p $(BUILD))$(file >$(BUILD)/jobs-test.txt,$(TEST_JOBS))
 	$(RUN_TESTS) $(BUILD)/jobs-test.txt
 
 # The continuous-integration command: lint, elab, formal proofs, mutants, every test and the
 # coverage of what the tests left, in one run
 ci:
-	@mkdir -p $(BUILD)
-	$(file >$(BUILD)/jobs-ci.txt,$(CI_JOBS))
+	$(shell mkdir -p $(BUILD))$(file >$(BUILD)/jobs-ci.txt,$(CI_JOBS))
 	$(RUN_TESTS) $(BUILD)/jobs-ci.txt
 
 # A unit test lives in dv/unit/NAME: files.f lists its sources, tb_NAME is its top.
