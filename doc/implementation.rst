@@ -251,7 +251,7 @@ The lanes' valid chains now open the SATD stage gates, so a stray valid would cl
 Measurement
 ~~~~~~~~~~~
 
-``make clock-enable`` runs four top-level tests (``frame-basic``, ``frame-416x240``, ``b2b`` and ``decision-64``) with ``+clock_enable_report``, which counts the cycles out of reset and the cycles in which each unit's gate is enabled. Every ``jr_clk_gate`` also counts the edges of its input clock on which its enable is high, and the report lists each gate by its instance path. The input clock of a gate inside a unit is the unit's gated clock, so such a gate counts only cycles in which both gates are open. The figure is the share of register-cycles with the clock enabled:
+``make clock-enable`` runs four top-level tests (``frame-basic``, ``frame-416x240``, ``b2b`` and ``decision-64``) with ``+clock_enable_report``, with which the testbench's checker of ``jr_venc`` counts the cycles out of reset and the cycles in which each unit's gate is enabled. Every ``jr_clk_gate`` also counts the edges of its input clock on which its enable is high, and the report lists each gate by its instance path. The input clock of a gate inside a unit is the unit's gated clock, so such a gate counts only cycles in which both gates are open. The figure is the share of register-cycles with the clock enabled:
 
 .. code-block:: text
 
@@ -388,7 +388,7 @@ The inner groups are counted at their declared widths, and synthesis keeps about
 Unit idle checks
 ----------------
 
-Every unit must idle within 16 cycles of running out of work. ``jr_venc`` has one assertion per gated unit (``g_idle_check[u].a_unit_idle``), enabled with ``+unit_idle_checks``. A unit has work while a request or handshake is on its ports, or while a CTU, block or burst it has taken has not yet been handed on. The counts are kept at the top level from the handshakes, for example blocks into ``jr_pred`` (``cmd_valid``) against blocks out (``blk_valid``). After 16 cycles without work the unit's idle output must be high. ``make test-top-unit-idle`` runs the checks on ``frame-basic``.
+Every unit must idle within 16 cycles of running out of work. The testbench binds a checker to ``jr_venc`` (``jr_tb_venc_checker`` in ``dv/tb/``) that has one assertion per gated unit (``g_idle_check[u].a_unit_idle``), enabled with ``+unit_idle_checks``. A unit has work while a request or handshake is on its ports, or while a CTU, block or burst it has taken has not yet been handed on. The checker keeps the counts from the handshakes at the top level, for example blocks into ``jr_pred`` (``cmd_valid``) against blocks out (``blk_valid``). After 16 cycles without work the unit's idle output must be high. ``make test-top-unit-idle`` runs the checks on ``frame-basic``.
 
 Some work shows on no port while it runs. At frame start the decision pass initialises its context states and the NAL packer writes the parameter sets, and a segment start or frame end token sets the packer writing a slice header or flushing its last beat. Such work ends when the unit first reports idle after it was given. Frame start also restarts every unit's count, because it opens every gate. The loop filter hands a CTU on at its CTU end (``lf_ctu_done``), not at the slot release, because the write-back and the line store come after the release. With these rules ``make test-top-unit-idle`` passes, and so do ``frame-416x240`` and ``b2b`` when run with ``+unit_idle_checks``.
 

@@ -162,8 +162,8 @@ The testbench measures stage cycles and reads the syntax records through these s
      - Coder feedback per CTU, with its bit, bin and cycle counts
    * - ``coder_obs``
      - Where the coder's cycles of the CTU in ``fb`` went (``jr_coder_obs_t`` in ``jr_cabac_pkg``), valid with ``fb_valid``
-   * - ``s3_cycles``
-     - Stage-3 cycles of the CTU in ``fb``, from its ``s2_desc`` handshake to the coder's feedback, less the coder's waits for stream space, valid with ``fb_valid``
+   * - ``coder_stream_wait``
+     - The coder offers a step that it cannot hand on for lack of stream space
    * - ``sao_valid``, ``sao_ready``, ``sao``
      - SAO parameters per CTU
 

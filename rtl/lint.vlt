@@ -36,7 +36,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lf/jr_lf_sao_walk.sv" -match "*'ahead'*"
 // Observation-point signals that only the testbench reads
 lint_off -rule UNUSEDSIGNAL -file "*rtl/jr_venc.sv" -match "*'lf_ctu_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/jr_venc.sv" -match "*'coder_obs'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/jr_venc.sv" -match "*'s3_cycles'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/jr_venc.sv" -match "*'coder_stream_wait'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo.sv" -match "*'last_reuse_blocks_r'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo.sv" -match "*'last_bit_drops_r'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/jr_rdo.sv" -match "*'last_minimal_r'*"

@@ -7,7 +7,8 @@ TOP_COVERAGE_VFLAGS ?= --coverage-user
 TB_DIR := dv/tb
 TB_OUT := $(BUILD)/tb
 TB_SV := $(TB_DIR)/jr_tb_pkg.sv $(TB_DIR)/jr_tb_apb_if.sv $(TB_DIR)/jr_tb_axi_mem.sv $(TB_DIR)/jr_tb_monitor.sv \
-         $(TB_DIR)/jr_tb_sao_monitor.sv $(TB_DIR)/jr_tb_cover.sv $(TB_DIR)/jr_tb_s2_profile.sv $(TB_DIR)/tb_jr_venc.sv
+         $(TB_DIR)/jr_tb_sao_monitor.sv $(TB_DIR)/jr_tb_cover.sv $(TB_DIR)/jr_tb_s2_profile.sv \
+         $(TB_DIR)/jr_tb_venc_checker.sv $(TB_DIR)/tb_jr_venc.sv
 TB_CSRC := $(TB_DIR)/jr_tb_dpi.c $(TB_DIR)/jr_tb_errors.cpp
 TB_DEPS := $(TB_SV) $(TB_CSRC) $(TB_DIR)/tb_jr_venc_common.svh $(TB_DIR)/tb_jr_venc_tests.svh $(TB_DIR)/tb_jr_venc_rc_tests.svh \
            $(TB_DIR)/tb_jr_venc_jobs.svh $(TB_DIR)/tb_jr_venc_seg_tests.svh \
