@@ -7,8 +7,11 @@ import subprocess
 import sys
 import time
 
-# Wall-clock limit of one target, after the targets it waits for are done
+# Wall-clock limit of one target, after the targets it waits for are done. A testbench build
+# gets twice as long, because every test of its configuration waits for it and on a shared
+# machine its compile can take longer than any one test.
 TIME_LIMIT = 2700
+BUILD_TIME_LIMIT = 5400
 
 STAGES = [
     ("tb-prepare-", "testbench builds"),
@@ -124,7 +127,9 @@ def run(jobs, cores, results, began):
             env = dict(os.environ, JOBS=str(need))
             job.start = time.time()
             process = subprocess.Popen(
-                ["timeout", "-k", "30", str(TIME_LIMIT), "make", "--no-print-directory", job.name,
+                ["timeout", "-k", "30",
+                 str(BUILD_TIME_LIMIT if job.name.startswith("tb-prepare-") else TIME_LIMIT),
+                 "make", "--no-print-directory", job.name,
                  f"JOBS={need}"], stdout=log, stderr=subprocess.STDOUT, env=env)
             log.close()
             job.pid = process.pid
