@@ -53,16 +53,13 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The early report is safe only while the next TU's reference read comes at least three cycles after the block done. Today jr_rdo's two registers and jr_pred's first stage give that, but no assertion checks it across the units. jr_pred's short 4x4 path applies only after a cycle without a command, so a Cr TB right behind its Cb TB takes 9 cycles.
    * - Coder and stage-3 cycles per CTU
      - target missed
-     - The coder now hands the arithmetic coder a step in every counted cycle but the three of the CTU start, so only the coder allowance can bound a busy CTU. ``test-top-frame-basic`` takes 7,932 coder and 7,936 stage-3 cycles (10,359 bins), noise at QP 0 27,377 coder cycles, noise at QP 22 17,615, and ``test-top-sao-frame-416x240`` up to 7,554 stage-3 cycles.
+     - The coder now hands the arithmetic coder a step in every counted cycle but the three of the CTU start, so only the coder allowance can bound a busy CTU. ``test-top-frame-basic`` takes 7,932 coder and 7,933 stage-3 cycles (10,359 bins), noise at QP 0 27,377 coder cycles, noise at QP 22 17,615, and ``test-top-sao-frame-416x240`` up to 7,553 stage-3 cycles.
    * - ``test-top-cycle-targets-rough``, ``test-top-stage3-qp0`` and ``test-top-stage3-decision-64``
      - failing tests, listed in ``dv/known_failures.txt``
      - They hold every CTU to 6,400 coder or stage-3 cycles and fail on the miss above.
    * - Escape codes below the rated bypass rate
      - weakness
      - Each coeff_abs_level_remaining and each SAO offset starts a step of its own, so escape-heavy data runs below four bypass bins a cycle (noise at QP 0: 70,896 bins in 27,374 steps).
-   * - Stage-3 figure of the testbench
-     - test weakness
-     - The testbench's stage-3 figure runs to the coder's feedback for the CTU, which comes with or after its last bin, so it can only read high.
    * - SAO decision point
      - weakness
      - The loop filter hands the SAO parameters to the coder at most 1,180 cycles after it accepts a CTU, within the specified D_max of 1,200 but above the aim of about 1,000.

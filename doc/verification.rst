@@ -93,10 +93,10 @@ A stage starts CTU k when the descriptor of k has been handed to it and it has p
      - at most 6,400
    * - stage3
      - ``s2_desc``
-     - from ``s3_cycles`` at ``fb_valid``
+     - the coder's last bin of the CTU, read from ``s3_cycles`` at ``fb_valid``
      - at most 6,400
 
-When a CTU finds the rough decision idle (the first CTU of a frame, or after the stage waited for input, or waited more than 32 cycles for its previous output to be taken), its rough figure is the latency from the handover, and it is reported with a ``*`` and without the 4,096 target, only with the 6,400 limit. Back to back, the figure is the initiation interval and must be 4,096 cycles. Every CTU's figures go into ``build/tb/report-<test>.txt`` with its bits and bins and the datapath blocks that the 64x64 reuse saved it (``reuse``, 64 for every 64x64 candidate that a quadrant shares with its 32x32 list, 0 for a rough-only CTU), which must equal ``reuse64`` in the model's work report, and a CTU that misses a target is marked ``MISS`` there and counts as a failure of the test. The work plan that stage 2 made for each CTU (planned cycles, steps and removed cycles) is read from jr_rdo_plan when the CTU is handed to the loop filter. When the model runs with ``+work_limit=1`` and the budget of the job (``+work_budget=N``, the largest value by default), the three figures must equal the model's. Without it the model takes no step, so only the plan before any step (planned plus removed cycles) is compared. When the job's budget is at most the default of 6,336, every CTU whose plan ends at or below it must take at most 6,400 stage-2 cycles, in every test. The wide-open budget of the other tests bounds nothing, so there the check does not apply. ``test-top-decision-budget`` runs the 200x120 decision case at the default budget with the model's work limit, and it fails until the stage finishes within its plan. The loop filter's figure runs from the CTU's handoff to the cycle in which ``lf_ctu_done`` names it, so it includes the SAO decision and the write-back with any AXI stalls. The stage-3 figure runs from the same handoff to the coder's feedback for the CTU, which follows its last bin, less the cycles in which the coder waited for stream space. The loop filter takes a CTU only once the coder has coded the one before, so the figure holds one CTU and includes the coder's wait for the SAO parameters.
+When a CTU finds the rough decision idle (the first CTU of a frame, or after the stage waited for input, or waited more than 32 cycles for its previous output to be taken), its rough figure is the latency from the handover, and it is reported with a ``*`` and without the 4,096 target, only with the 6,400 limit. Back to back, the figure is the initiation interval and must be 4,096 cycles. Every CTU's figures go into ``build/tb/report-<test>.txt`` with its bits and bins and the datapath blocks that the 64x64 reuse saved it (``reuse``, 64 for every 64x64 candidate that a quadrant shares with its 32x32 list, 0 for a rough-only CTU), which must equal ``reuse64`` in the model's work report, and a CTU that misses a target is marked ``MISS`` there and counts as a failure of the test. The work plan that stage 2 made for each CTU (planned cycles, steps and removed cycles) is read from jr_rdo_plan when the CTU is handed to the loop filter. When the model runs with ``+work_limit=1`` and the budget of the job (``+work_budget=N``, the largest value by default), the three figures must equal the model's. Without it the model takes no step, so only the plan before any step (planned plus removed cycles) is compared. When the job's budget is at most the default of 6,336, every CTU whose plan ends at or below it must take at most 6,400 stage-2 cycles, in every test. The wide-open budget of the other tests bounds nothing, so there the check does not apply. ``test-top-decision-budget`` runs the 200x120 decision case at the default budget with the model's work limit, and it fails until the stage finishes within its plan. The loop filter's figure runs from the CTU's handoff to the cycle in which ``lf_ctu_done`` names it, so it includes the SAO decision and the write-back with any AXI stalls. The stage-3 figure runs from the same handoff to the coder's last bin of the CTU, less the cycles in which the coder waited for stream space. The loop filter takes a CTU only once the coder has coded the one before, so the figure holds one CTU and includes the coder's wait for the SAO parameters.
 
 The coder's figure is its own count, which must equal the cost table of the algorithm document (the coder asserts that every counted cycle after the CTU start carries a step). The report gives the split of each CTU's coder cycles that ``coder_obs`` carries:
 
@@ -122,7 +122,7 @@ The coder's figure is its own count, which must equal the cost table of the algo
 
 Two more columns of the report come from stage 2. ``drops`` is the number of the CTU's TBs that had levels and were coded with cbf 0 because an allowance refused them, or ``min`` for a CTU coded minimally. ``counted`` is the coder cycles that stage 2 counted for the CTU, the ``cycles`` field of its REC_CTU word. It leaves out the SAO syntax and any dependent segment break, so it is below the ``coder`` column by those cycles when the coder follows its cost table. The testbench reads both at the CTU's ``s2_desc`` handshake from ``u_rdo`` (``last_bit_drops_r``, ``last_minimal_r`` and ``last_coder_cycles_r``), as it reads ``reuse``. Neither is compared with the model yet.
 
-The stage-3 figure runs from the loop filter's start on a CTU (its start in the loop filter column) to the coder's feedback for the CTU (``fb_valid`` naming it). The architecture ends stage 3 at the coder's last bin of the CTU, and the feedback comes with or after that bin, so the figure can only be too high. Every report lists it per CTU with the worst value, and a test run with ``+stage3_target`` fails when a CTU takes more than 6,400 cycles or has no figure.
+The stage-3 figure runs from the loop filter's start on a CTU (its start in the loop filter column) to the coder's last bin of the CTU, which is its ``end_of_slice_segment_flag`` in the range stage of the arithmetic coder (``u_cabac.u_bac``, read by the checker bound into the block), and the cycles in which the coder waited for stream space are left out. The coder's feedback for the CTU comes one cycle after that bin, or a few cycles later when segment and frame markers follow it, and the checker asserts that every feedback follows its own CTU's last bin. Every report lists the figure per CTU with the worst value, and a test run with ``+stage3_target`` fails when a CTU takes more than 6,400 cycles or has no figure.
 
 Tests
 -----

@@ -2,6 +2,8 @@
 // counts and the stage-3 cycles of each CTU
 module jr_tb_venc_checker
   import jr_pkg::*;
+  import jr_cabac_pkg::jr_bin_op_t;
+  import jr_cabac_pkg::OP_TERM;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -58,6 +60,8 @@ module jr_tb_venc_checker
     input logic [RING_AW:0] i_ring_rd_ptr,
     input logic         i_fb_valid,
     input logic         i_coder_stream_wait,
+    input logic         i_bin_valid,
+    input jr_bin_op_t   i_bin_op,
     input logic         i_tok_valid,
     input logic         i_tok_ready,
     input jr_tok_t      i_tok,
@@ -232,8 +236,10 @@ module jr_tb_venc_checker
   endfunction
 
   // Stage-3 cycles of the CTU named by fb, valid with fb_valid. They run from the
-  // loop filter's start on the CTU to the coder's feedback for it, on a clock that
-  // stops while the coder waits for stream space.
+  // loop filter's start on the CTU to the coder's last bin of it, its
+  // end_of_slice_segment_flag in the range stage of the arithmetic coder, on a clock
+  // that stops while the coder waits for stream space. The feedback comes one cycle
+  // after that bin, or later when segment and frame markers follow it.
   localparam int S3_DEPTH = 4;
 
   logic [15:0] s3_clock_r;
@@ -242,36 +248,58 @@ module jr_tb_venc_checker
   logic [1:0] s3_rd_r;
   logic [2:0] s3_count_r;
   logic [15:0] s3_cycles;
+  logic last_bin;
+  logic fb_owed_r;
+  logic abort_d_r;
+
+  // The coder's clock is gated, so a bin counts only on an edge that reaches it. The
+  // coder holds its reset in the cycle after an abort, so no bin is coded then.
+  always_ff @(posedge i_clk) abort_d_r <= i_abort;
+
+  assign last_bin = i_bin_valid && i_bin_op.op == OP_TERM && i_unit_clk_en[UNIT_CABAC] &&
+      !abort_d_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort || i_frame_start) begin
+    if (!i_rst_n || i_abort || abort_d_r || i_frame_start) begin
       s3_clock_r <= '0;
       s3_wr_r    <= '0;
       s3_rd_r    <= '0;
       s3_count_r <= '0;
+      fb_owed_r  <= 1'b0;
     end else begin
       s3_clock_r <= s3_clock_r + 16'(!i_coder_stream_wait);
       if (i_s2_desc_valid && i_s2_desc_ready) begin
         s3_start_r[s3_wr_r] <= s3_clock_r;
         s3_wr_r <= s3_wr_r + 1'b1;
       end
-      if (i_fb_valid) s3_rd_r <= s3_rd_r + 1'b1;
-      s3_count_r <= s3_count_r + 3'(i_s2_desc_valid && i_s2_desc_ready) - 3'(i_fb_valid);
+      if (last_bin) begin
+        s3_cycles <= s3_clock_r - s3_start_r[s3_rd_r];
+        s3_rd_r   <= s3_rd_r + 1'b1;
+      end
+      s3_count_r <= s3_count_r + 3'(i_s2_desc_valid && i_s2_desc_ready) - 3'(last_bin);
+      fb_owed_r  <= (fb_owed_r && !i_fb_valid) || last_bin;
     end
   end
 
-  assign s3_cycles = s3_clock_r - s3_start_r[s3_rd_r];
-
   a_s3_one_ctu :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort || abort_d_r)
     i_s2_desc_valid && i_s2_desc_ready |-> s3_count_r == '0);
 
   a_s3_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-    i_fb_valid |-> s3_count_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort || abort_d_r)
+    last_bin |-> s3_count_r != '0);
 
   a_s3_depth :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort || abort_d_r)
     i_s2_desc_valid && i_s2_desc_ready |-> s3_count_r < 3'(S3_DEPTH));
+
+  // Every feedback follows the last bin of its CTU, before the next CTU's last bin
+  a_s3_feedback :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort || abort_d_r)
+    i_fb_valid |-> fb_owed_r);
+
+  a_s3_one_bin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort || abort_d_r)
+    last_bin |-> !fb_owed_r || i_fb_valid);
 
 endmodule

@@ -305,6 +305,8 @@ module tb_jr_venc;
       .i_ring_rd_ptr      (ring_rd_ptr),
       .i_fb_valid         (fb_valid),
       .i_coder_stream_wait(coder_stream_wait),
+      .i_bin_valid        (u_cabac.u_bac.b_valid_r),
+      .i_bin_op           (u_cabac.u_bac.b_op_r),
       .i_tok_valid        (tok_valid),
       .i_tok_ready        (tok_ready),
       .i_tok              (tok),

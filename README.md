@@ -68,7 +68,7 @@ Each figure was measured by the make target named beside it. The targets are the
 | Stage 2 per CTU, rough-only decision | up to 6,619 cycles in a 416x240 picture, 8,209 on a CTU of 10,359 bins, because the allowance bound is walked after the CTU | 6,400 (missed) | `make test-top-frame-416x240`, `make test-top-frame-basic` |
 | Stage 2 per CTU, full decision | 12,147 cycles on the 64x64 test, 10,561 to 13,064 on full CTUs of the directed tests | 6,400 (missed) | `make test-top-decision-64` and the directed decision tests |
 | Coder per CTU | 7,932 cycles for 10,359 bins, 27,377 on noise at QP 0 | 6,400 (missed) | `make test-top-cycle-targets-rough`, `make test-top-frame-qp0` |
-| Stage 3 per CTU, loop filter start to the coder's last bin | 7,936 cycles for 10,359 bins, up to 7,554 in a 416x240 picture with SAO | 6,400 (missed) | `make test-top-frame-basic`, `make test-top-sao-frame-416x240` |
+| Stage 3 per CTU, loop filter start to the coder's last bin | 7,933 cycles for 10,359 bins, up to 7,553 in a 416x240 picture with SAO | 6,400 (missed) | `make test-top-frame-basic`, `make test-top-sao-frame-416x240` |
 | Loop filter per CTU, SAO included | 1,600 to 2,600 cycles, write-back stalls included | 3,500 | `make test` (test-top-* report files) |
 | SAO decision after the loop filter takes a CTU | at most 1,180 cycles | 1,200 | `make test-top-sao-merge` |
 | Transform path latency, 4x4 / 8x8 / 16x16 / 32x32 | 11 / 34 / 82 / 274 cycles | 16 / 28 / 70 / 230 with prediction and reconstruction (missed from 8x8) | `make test-unit-xfm` |
