@@ -93,9 +93,6 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - Unit testbench of jr_rdo with its own C reference
      - rule broken
      - The unit testbench of jr_rdo still takes its expected values from a C reimplementation of its own, and so does its check of the new REC_CTU bound. jr_pred, jr_recon, jr_xfm, jr_rc, jr_rdo_plan, jr_rmd, jr_lf and jr_cabac use the model.
-   * - SAO parameters of a two-pass frame in the testbench
-     - test weakness
-     - The SAO monitor skips first-pass descriptors but not their SAO sets, so it would pair them wrongly on a two-pass frame with SAO on.
    * - Planted faults that survive their unit tests
      - test weakness
      - Fault 3 is now killed by a check in the jr_rdo unit testbench that no decision-pass chroma TU goes out twice in a CTU (the fault issues an extra chroma decision on edge CTUs, which costs about 130 stage-2 cycles but changes no record). Faults 26 and 29 are proved equivalent with Yosys's equivalence passes, five cycles deep, rather than with eqy, whose partitioned runs on faults 27 and 29 did not finish; both are also listed as survivors in case a proof runs out of its 30 minutes. The proof of 29 now also reads the clock-gate wrapper, because jr_rmd_decide holds clock gates of its own. Fault 27 is undecided: the equivalence passes proved about 3,200 of 17,587 points in 30 minutes. The list with reasons is ``dv/mutants/survivors.txt``.

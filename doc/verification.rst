@@ -242,6 +242,9 @@ A new top-level test is a task in one of the ``tb_jr_venc_*.svh`` files, which h
    * - ``test-top-rc-one-pass``, ``-slices``
      - Testsrc2 416x240 with ``TWO_PASS`` 0, and mandelbrot 200x120 in slices of three CTUs with QG depth 1 in two passes
      - The single-pass frame offset with its virtual bits, header bits per slice
+   * - ``test-top-rc-sao-two-pass``
+     - Mandelbrot 200x120 (P010 in a 10-bit build) in two passes with both SAO flags, a target halfway between the model's sizes at QP 30 and 31, and a cap of twice the target. The SAO monitor must have dropped one set for every CTU of the first pass, and the second pass's sets must equal the model's.
+     - SAO parameters at the observation point in a two-pass frame
    * - ``test-top-rc-qg1``, ``-qg2``
      - A flat 136x72 picture with faint texture that grows from the first quadrant of each CTU to the last and leaves the first 16x16 block of each quadrant flat, in one pass at QG depth 1 (NV12, QP 32) and 2 (P010, QP 37). The test fails unless the RTL's records hold a 64x64 CU in a CTU whose QG QPs differ, and a CU at a QG start without ``cu_qp_delta`` whose QpY is not its QG's QP.
      - Differing QG QPs, QpY and the 64x64 QP rule (review case 1)

@@ -29,6 +29,7 @@ module jr_tb_sao_monitor
   int       addrs       [int][$];
   longint   delays      [int][$];
   int       orphans = 0;
+  int       first_pass_sets = 0;
   longint   now = 0;
 
   // The delay of a CTU runs from its descriptor handshake into the loop filter to the
@@ -49,6 +50,7 @@ module jr_tb_sao_monitor
           orphans++;
         end else if (pending[0].pass1) begin
           void'(pending.pop_front());
+          first_pass_sets++;
         end else begin
           ctu = pending.pop_front();
           if (ctu.addr == 0) begin

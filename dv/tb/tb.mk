@@ -134,6 +134,7 @@ $(eval $(call top_test,rc-tight-nxn,b10w4096c3,+test=rc +case=tight-nxn $(ALLOWA
 $(eval $(call top_test,rc-noise-qp0,b10w4096c3,+test=rc +case=noise-qp0 +timeout=6000000))
 $(eval $(call top_test,rc-one-pass,b10w4096c3,+test=rc +case=one-pass +timeout=3000000))
 $(eval $(call top_test,rc-slices,b10w4096c3,+test=rc +case=slices +timeout=2000000))
+$(eval $(call top_test,rc-sao-two-pass,b10w4096c3,+test=rc +case=sao-two-pass +timeout=2000000))
 $(eval $(call top_test,rc-qg1,b10w4096c3,+test=rc +case=qg1 +timeout=1000000))
 $(eval $(call top_test,rc-qg2,b10w4096c3,+test=rc +case=qg2 +timeout=1000000))
 

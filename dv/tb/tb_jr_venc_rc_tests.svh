@@ -236,6 +236,15 @@ task automatic check_allowances(job_t job, bit bits_kept, bit must_act);
                              job.name, slow));
 endtask
 
+// Every CTU of the first pass must have handed its SAO set over and seen it dropped, so that
+// the second pass's sets were compared with the model CTU by CTU
+task automatic check_first_pass_sao(job_t job);
+  int ctus = ((job.width + 63) / 64) * ((job.height + 63) / 64);
+  check(u_sao_mon.first_pass_sets == ctus, $sformatf(
+        "%s: %0d SAO sets of the first pass seen, %0d CTUs", job.name, u_sao_mon.first_pass_sets,
+        ctus));
+endtask
+
 // Rate-control cases, each against the decoder and the model
 task automatic test_rc(string name);
   job_t job;
@@ -300,6 +309,14 @@ task automatic test_rc(string name);
       set_target(job, 30);
       job.cap_bits = job.target_bits * 2;
     end
+    // Two passes with SAO on, so that the SAO sets of the first pass reach the SAO monitor
+    "sao-two-pass": begin
+      job = rc_job("rc-sao-two-pass", "mandelbrot", 200, 120, BIT_DEPTH == 10);
+      job.sao_luma = 1'b1;
+      job.sao_chroma = 1'b1;
+      set_target(job, 30);
+      job.cap_bits = job.target_bits * 2;
+    end
     "slices": begin
       job = rc_job("rc-slices", "mandelbrot", 200, 120, 1'b0);
       job.slice_ctus = 3;
@@ -324,6 +341,7 @@ task automatic test_rc(string name);
   endcase
   rc_setup();
   run_frame(job);
+  if (name == "sao-two-pass") check_first_pass_sao(job);
   if (name == "qg1" || name == "qg2" || name == "qg1-allow" || name == "qg2-allow")
     check_qg_coverage(job);
   case (name)
