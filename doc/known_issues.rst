@@ -110,7 +110,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - jr_cabac_walk is 805 lines, past the 600-line guideline (jr_rdo_issue is down to 613 and jr_rdo_allow is 656 with comments, 558 without), and the scorer's forwarding of left and above neighbours can no longer be reached now that a PU issues only after its neighbours are decided. The edge capture of jr_recon_sd holds three PUs in flight, and its area has not been measured.
    * - Top-level tests in the other shipped builds
      - partly tested
-     - Each build other than the default runs testsrc2, mandelbrot and noise pictures from 64x64 to 416x240 in its own format with the full decision and SAO, the job-queue, abort, interrupt, RING_THRESH, unit-enable and reset tests, and a limits test of a MAX_PIC_WIDTH by 16 picture. The default build's widest picture (4096 by 16, P010) passed when run by hand but is not in ``make test``.
+     - Each build other than the default runs testsrc2, mandelbrot and noise pictures from 64x64 to 416x240 in its own format with the full decision and SAO, the job-queue, abort, interrupt, RING_THRESH, unit-enable and reset tests, and a limits test of a MAX_PIC_WIDTH by 16 picture, which the default build also runs on its widest picture (4096 by 16, P010).
    * - Write-bounds check of the testbench
      - test weakness
      - Every strobed byte of a top-level AXI write must land in the stream ring or in the picture rows of the running frame's planes. The planes are read from the block's own frame configuration, so a wrong copy there would be caught only by the guard-byte and reconstruction checks.

@@ -235,7 +235,7 @@ A new top-level test is a task in one of the ``tb_jr_venc_*.svh`` files, which h
      - Interrupts, unit enables and reset in every build
    * - ``test-top-limits-<build>``
      - A ``stripes`` picture of ``MAX_PIC_WIDTH`` by 16 with the full decision and both SAO flags. While it runs, jobs of ``MAX_PIC_WIDTH`` + 2 and (in a 1920 build) 4096 samples are refused with SIZE alone, and P010 is refused with FORMAT alone in an 8-bit build, each leaving the queue empty. A noise 100x58 frame queued behind must then carry tag 1, and both frames pass every frame check.
-     - ``MAX_PIC_WIDTH`` and the line buffers at full width, in every other build
+     - ``MAX_PIC_WIDTH`` and the line buffers at full width, in every build (``test-top-limits-b10w4096c3`` is the default build's 4096 by 16 picture in P010)
    * - ``test-top-frame-sizes``
      - Rate control in two passes (``TWO_PASS`` 64, job QP 32) on testsrc2, mandelbrot and noise at 64x64, 100x58, 200x120 and 416x240, in NV12 and P010, at two targets each: halfway between the model's fixed-QP sizes at QP 26 and 27, and at QP 36 and 37. The cap is 1/8 above the target. The six parts (``test-top-frame-sizes-testsrc2-nv12`` and so on) run ``JOBS`` at a time and take 6 to 11 minutes two at a time, then ``dv/tb/frame_sizes.py`` prints every frame's deviation and the worst one into ``build/tb/report-frame-sizes.txt``. It fails when a part fails or a frame passes its cap. ``make test`` runs the six parts as tests of their own, and each fails on a frame over its cap. The summary runs outside ``make test``.
      - Frame sizes against target and cap, two-pass frames (review case 9)

@@ -202,7 +202,7 @@ $(eval $(call top_test,stage3-qp0,b10w4096c3,+test=frame +case=qp0 +sao=3 +stage
 $(eval $(call top_test,stage3-decision-64,b10w4096c3,+test=decision +case=64 +sao=3 +stage3_target))
 
 # Pictures in the build's own format with the full decision and SAO, the job queue, abort in
-# each state and the picture limits, in the builds other than the default
+# each state, in the builds other than the default, and the picture limits in every build
 TB_DEPS += $(TB_DIR)/tb_jr_venc_builds.svh
 define build_picture
 $(eval $(call top_test,$(1)-$(2)-$(3),$(3),+test=builds +case=picture +source=$(1) +size=$(2) \
@@ -231,4 +231,4 @@ $(foreach build,$(OTHER_BUILDS),$(eval $(call top_test,irq-$(build),$(build),+te
 $(foreach build,$(OTHER_BUILDS),$(eval $(call top_test,ring-thresh-$(build),$(build),+test=ring-thresh +timeout=1000000)))
 $(foreach build,$(OTHER_BUILDS),$(eval $(call top_test,unit-en-$(build),$(build),+test=unit-en +timeout=1500000)))
 $(foreach build,$(OTHER_BUILDS),$(eval $(call top_test,reset-$(build),$(build),+test=reset +verilator+rand+reset+2 +verilator+seed+7 +timeout=1500000)))
-$(foreach build,$(OTHER_BUILDS),$(eval $(call top_test,limits-$(build),$(build),+test=builds +case=limits +timeout=3000000)))
+$(foreach build,$(BUILDS),$(eval $(call top_test,limits-$(build),$(build),+test=builds +case=limits +timeout=3000000)))
