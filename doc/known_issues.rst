@@ -56,16 +56,13 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The early report is safe only while the next TU's reference read comes at least three cycles after the block done. Today jr_rdo's two registers and jr_pred's first stage give that, but no assertion checks it across the units. jr_pred's short 4x4 path applies only after a cycle without a command, so a Cr TB right behind its Cb TB takes 9 cycles.
    * - Coder and stage-3 cycles per CTU
      - target missed
-     - The coder now hands the arithmetic coder a step in every counted cycle but the three of the CTU start, so only the coder allowance can bound a busy CTU. ``test-top-frame-basic`` takes 7,932 coder and 7,936 stage-3 cycles (10,359 bins), noise at QP 0 27,377 coder cycles, noise at QP 22 17,615, and ``test-top-sao-frame-416x240`` up to 7,554 stage-3 cycles.
+     - The coder now hands the arithmetic coder a step in every counted cycle but the three of the CTU start, so only the coder allowance can bound a busy CTU. ``test-top-frame-basic`` takes 7,932 coder and 7,933 stage-3 cycles (10,359 bins), noise at QP 0 27,377 coder cycles, noise at QP 22 17,615, and ``test-top-sao-frame-416x240`` up to 7,553 stage-3 cycles.
    * - ``test-top-cycle-targets-rough``, ``test-top-stage3-qp0`` and ``test-top-stage3-decision-64``
      - failing tests, listed in ``dv/known_failures.txt``
      - They hold every CTU to 6,400 coder or stage-3 cycles and fail on the miss above.
    * - Escape codes below the rated bypass rate
      - weakness
      - Each coeff_abs_level_remaining and each SAO offset starts a step of its own, so escape-heavy data runs below four bypass bins a cycle (noise at QP 0: 70,896 bins in 27,374 steps).
-   * - Stage-3 figure of the testbench
-     - test weakness
-     - The testbench's stage-3 figure runs to the coder's feedback for the CTU, which comes with or after its last bin, so it can only read high.
    * - SAO decision point
      - weakness
      - The loop filter hands the SAO parameters to the coder at most 1,180 cycles after it accepts a CTU, within the specified D_max of 1,200 but above the aim of about 1,000.
@@ -99,9 +96,6 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - Unit testbench of jr_rdo with its own C reference
      - rule broken
      - The unit testbench of jr_rdo still takes its expected values from a C reimplementation of its own, and so does its check of the new REC_CTU bound. jr_pred, jr_recon, jr_xfm, jr_rc, jr_rdo_plan, jr_rmd, jr_lf and jr_cabac use the model.
-   * - SAO parameters of a two-pass frame in the testbench
-     - test weakness
-     - The SAO monitor skips first-pass descriptors but not their SAO sets, so it would pair them wrongly on a two-pass frame with SAO on.
    * - Planted faults that survive their unit tests
      - test weakness
      - Fault 3 is now killed by a check in the jr_rdo unit testbench that no decision-pass chroma TU goes out twice in a CTU (the fault issues an extra chroma decision on edge CTUs, which costs about 130 stage-2 cycles but changes no record). Faults 26 and 29 are proved equivalent with Yosys's equivalence passes, five cycles deep, rather than with eqy, whose partitioned runs on faults 27 and 29 did not finish; both are also listed as survivors in case a proof runs out of its 30 minutes. The proof of 29 now also reads the clock-gate wrapper, because jr_rmd_decide holds clock gates of its own. Fault 27 is undecided: the equivalence passes proved about 3,200 of 17,587 points in 30 minutes. The list with reasons is ``dv/mutants/survivors.txt``.
@@ -119,7 +113,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - jr_cabac_walk is 805 lines, past the 600-line guideline (jr_rdo_issue is down to 613 and jr_rdo_allow is 656 with comments, 558 without), and the scorer's forwarding of left and above neighbours can no longer be reached now that a PU issues only after its neighbours are decided. The edge capture of jr_recon_sd holds three PUs in flight, and its area has not been measured.
    * - Top-level tests in the other shipped builds
      - partly tested
-     - Each build other than the default runs testsrc2, mandelbrot and noise pictures from 64x64 to 416x240 in its own format with the full decision and SAO, the job-queue, abort, interrupt, RING_THRESH, unit-enable and reset tests, and a limits test of a MAX_PIC_WIDTH by 16 picture. The default build's widest picture (4096 by 16, P010) passed when run by hand but is not in ``make test``.
+     - Each build other than the default runs testsrc2, mandelbrot and noise pictures from 64x64 to 416x240 in its own format with the full decision and SAO, the job-queue, abort, interrupt, RING_THRESH, unit-enable and reset tests, and a limits test of a MAX_PIC_WIDTH by 16 picture, which the default build also runs on its widest picture (4096 by 16, P010).
    * - Write-bounds check of the testbench
      - test weakness
      - Every strobed byte of a top-level AXI write must land in the stream ring or in the picture rows of the running frame's planes. The planes are read from the block's own frame configuration, so a wrong copy there would be caught only by the guard-byte and reconstruction checks.
