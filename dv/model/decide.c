@@ -39,9 +39,14 @@ typedef struct decision_state {
     int shared64_only;
     uint16_t level_luma[LEVELS][CTB_SIZE * CTB_SIZE];
     uint16_t level_chroma[LEVELS][2][32 * 32];
+    int chroma_choice[LEVELS][256];
+    int chroma64;
+    uint16_t plane64[CTB_SIZE * CTB_SIZE];
+    uint16_t chroma_plane64[2][32 * 32];
 } decision_state;
 
 static const int level_base[4] = {0, 256, 320, 336};
+static const int chroma_order[5] = {4, 0, 1, 2, 3};
 
 uint64_t bin_bits(const encoder *enc, int context, int bin)
 {
@@ -269,16 +274,31 @@ static int64_t chroma_trial(encoder *enc, int x, int y, int log2_size, int luma_
     return trial_cost(lambda, sse, bits);
 }
 
-/* DM on the level's best luma candidate, added to the level's side of a split decision */
+/* DM on the level's best luma candidate, or the best of the five chroma modes, added to
+   the level's side of a split decision */
 static int64_t level_chroma(decision_state *state, int x, int y, int log2_size, int level,
                             int luma_mode)
 {
+    encoder *enc = state->enc;
     uint16_t *planes[2] = {state->level_chroma[level][0], state->level_chroma[level][1]};
+    int z = z_index((x & 63) >> log2_size, (y & 63) >> log2_size);
+    int chosen = 4;
 
-    if (!state->enc->job.split_chroma)
+    if (!enc->job.split_chroma)
         return 0;
     use_level(state, level, 1, log2_size);
-    return chroma_trial(state->enc, x, y, log2_size, luma_mode, 4, planes);
+    if (enc->job.split_chroma == 2) {
+        int64_t best = INT64_MAX;
+        for (int k = 0; k < 5; k++) {
+            int64_t cost = chroma_trial(enc, x, y, log2_size, luma_mode, chroma_order[k], NULL);
+            if (cost < best) {
+                best = cost;
+                chosen = chroma_order[k];
+            }
+        }
+    }
+    state->chroma_choice[level][z] = chosen;
+    return chroma_trial(enc, x, y, log2_size, luma_mode, chosen, planes);
 }
 
 /* Candidates of one PU of 4x4 to 16x16, or of a 32x32 PU with the 64x64 candidates */
@@ -475,6 +495,73 @@ static void choose_ctu64(decision_state *state, int64_t (*costs)[MAX_LIST], cons
     *choose = !(split < own);
 }
 
+/* The 64x64 CU as the reconstruction pass codes it, four 32x32 TUs in z-order that
+   predict from the ones before them, with its own chroma when the split decisions count
+   chroma. The model uses it to measure what the 64x64 reuse costs. */
+static void choose_exact64(decision_state *state)
+{
+    encoder *enc = state->enc;
+    int x0 = state->x0, y0 = state->y0;
+    int qp64 = intended_qp(enc, x0, y0);
+    int lambda = lambda_q8(qp64, enc->bit_depth);
+    int list[3];
+    int64_t best = INT64_MAX, quadrants = 0, chroma = 0;
+    luma_trial *trial = malloc(sizeof(luma_trial));
+
+    mpm_list(decision_neighbour(state, x0, y0, x0 - 1, y0, 6), 1, list);
+    enc->level_plane[0] = state->plane64;
+    enc->level_plane[1] = enc->level_plane[2] = NULL;
+    enc->level_log2 = CTB_LOG2;
+    state->mode64 = state->list64[0];
+    for (int k = 0; k < state->count64; k++) {
+        int64_t cost = rate_cost(lambda, mode_bits(enc, state->list64[k], list));
+        for (int t = 0; t < 4; t++) {
+            int tx = x0 + (t & 1) * 32, ty = y0 + (t >> 1) * 32;
+            try_luma(enc, tx, ty, 5, state->list64[k], qp64, 0, trial);
+            cost += trial_cost(lambda, trial->sse,
+                               trial->residual_bits + bin_bits(enc, CTX_CBF_LUMA + 0, trial->cbf));
+            for (int j = 0; j < 32; j++)
+                memcpy(&state->plane64[((ty & 63) + j) * CTB_SIZE + (tx & 63)],
+                       &trial->recon[j * 32], sizeof(uint16_t) * 32);
+        }
+        if (cost < best) {
+            best = cost;
+            state->mode64 = state->list64[k];
+        }
+    }
+    free(trial);
+
+    /* Its chroma TUs also predict from the ones before them, so every trial writes them */
+    state->chroma64 = -1;
+    if (enc->job.split_chroma && best != INT64_MAX) {
+        uint16_t *planes[2] = {state->chroma_plane64[0], state->chroma_plane64[1]};
+        int count = enc->job.split_chroma == 2 ? 5 : 1;
+        enc->level_plane[0] = NULL;
+        enc->level_plane[1] = state->chroma_plane64[0];
+        enc->level_plane[2] = state->chroma_plane64[1];
+        chroma = INT64_MAX;
+        for (int k = 0; k < count; k++) {
+            int64_t cost = chroma_trial(enc, x0, y0, 6, state->mode64, chroma_order[k], planes);
+            if (cost < chroma) {
+                chroma = cost;
+                state->chroma64 = chroma_order[k];
+            }
+        }
+    }
+    for (int c = 0; c < 3; c++)
+        enc->level_plane[c] = NULL;
+
+    for (int q = 0; q < 4; q++)
+        quadrants += state->quadrant_cost[q];
+    if (best == INT64_MAX) {
+        state->choose64 = 0;
+        return;
+    }
+    int64_t own = best + chroma + rate_cost(lambda, split_bits(state, x0, y0, 6, 0));
+    int64_t split = quadrants + rate_cost(lambda, split_bits(state, x0, y0, 6, 1));
+    state->choose64 = !(split < own);
+}
+
 /* Between quadrants a 64x64 candidate is dropped once its running sum, its mode
    rate and the unsplit flag pass the quadrants' costs so far and the split flag */
 static void drop_ctu64(decision_state *state, int *dropped)
@@ -559,11 +646,22 @@ static void emit_node(decision_state *state, int x, int y, int log2_size)
    chroma built, a CU reads the chroma plane of the level it was decided at. */
 static void decide_chroma(decision_state *state, cu_decision *cu)
 {
-    static const int order[5] = {4, 0, 1, 2, 3};
+    const int *order = chroma_order;
     encoder *enc = state->enc;
     int64_t best = INT64_MAX;
 
     int level = cu->log2_size == 6 ? 3 : cu->nxn ? 0 : cu->log2_size - 2;
+
+    /* A CU whose chroma mode was chosen inside the split decisions keeps it */
+    if (enc->job.split_chroma == 2 && cu->log2_size < 6) {
+        cu->chroma_index = state->chroma_choice[level][z_index((cu->x & 63) >> cu->log2_size,
+                                                               (cu->y & 63) >> cu->log2_size)];
+        return;
+    }
+    if (enc->job.split_chroma == 2 && state->chroma64 >= 0) {
+        cu->chroma_index = state->chroma64;
+        return;
+    }
 
     use_level(state, level, 1, cu->log2_size == 6 ? 5 : cu->log2_size);
     if (!enc->job.split_chroma)
@@ -679,6 +777,7 @@ void fine_decide(encoder *enc)
     int mpm64[3];
 
     state->enc = enc;
+    state->chroma64 = -1;
     state->x0 = enc->ctu_x << CTB_LOG2;
     state->y0 = enc->ctu_y << CTB_LOG2;
     state->whole64 = state->x0 + CTB_SIZE <= enc->width8 && state->y0 + CTB_SIZE <= enc->height8;
@@ -718,6 +817,8 @@ void fine_decide(encoder *enc)
             state->choose64 = choose;
             state->mode64 = mode;
         }
+        if (enc->job.exact64)
+            choose_exact64(state);
     }
 
     enc->decision.cu_count = 0;

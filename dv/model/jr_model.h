@@ -46,8 +46,9 @@ typedef struct jr_model_job {
     int sao_pattern;
     /* Decision-pass options, 0 for the decision that the RTL makes today: predict
        from the reconstruction of the same PU size inside the CTU, add the DM chroma
-       cost to every split decision, add those of the first 0 to 3 most probable
-       modes that a candidate list lacks, and drop 64x64 candidates between quadrants */
+       cost to every split decision (2: the best of the five chroma modes, which the CU
+       keeps), add those of the first 0 to 3 most probable modes that a candidate list
+       lacks, and drop 64x64 candidates between quadrants */
     int same_depth;
     int split_chroma;
     int mpm_candidates;
@@ -66,6 +67,14 @@ typedef struct jr_model_job {
     int coder_budget;
     /* JOB_SLICE.BYTES, the byte limit of a slice segment (0 for none) */
     int slice_bytes;
+    /* Model only, for measuring the decision's losses: the exhaustive search on
+       same-depth references and with the rates of the lag-3 snapshot, the 64x64 CU
+       evaluated exactly in the decision pass, and the weight of the mode bits in the
+       rough cost in quarters (0 for the algorithm's weight of 4) */
+    int search_same_depth;
+    int search_snapshot;
+    int exact64;
+    int rough_weight;
 } jr_model_job;
 
 /* Source planes in the layout the block reads (NV12 or P010) */

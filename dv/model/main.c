@@ -45,6 +45,10 @@ static const option_entry job_options[] = {
     {"--bit-allowance", offsetof(jr_model_job, bit_allowance)},
     {"--coder-allowance", offsetof(jr_model_job, coder_allowance)},
     {"--coder-budget", offsetof(jr_model_job, coder_budget)},
+    {"--search-same-depth", offsetof(jr_model_job, search_same_depth)},
+    {"--search-snapshot", offsetof(jr_model_job, search_snapshot)},
+    {"--exact64", offsetof(jr_model_job, exact64)},
+    {"--rough-weight", offsetof(jr_model_job, rough_weight)},
 };
 
 static void usage(void)

@@ -105,6 +105,14 @@ static int rough_mode_bits(int mode, const int *list)
     return 6;
 }
 
+/* The model can weigh the mode bits differently, in quarters; the block's weight is 4 */
+static uint32_t rough_rate(const encoder *enc, int sqrt_lambda, int mode, const int *list)
+{
+    int weight = enc->job.rough_weight ? enc->job.rough_weight : 4;
+
+    return (uint32_t)(((int64_t)sqrt_lambda * rough_mode_bits(mode, list) * weight + 512) >> 10);
+}
+
 static void keep_candidates(rough_result *rough, int index, const uint32_t *cost, int keep)
 {
     uint8_t taken[NUM_MODES] = {0};
@@ -169,7 +177,7 @@ static void rough_pu(encoder *enc, int log2_size, int column, int row,
             satd32[z_index(column, row)][mode] = satd;
         if (log2_size == 3)
             enc->rough_satd8[z_index(column, row)][mode] = satd;
-        cost[mode] = satd + (uint32_t)((sqrt_lambda * rough_mode_bits(mode, list) + 128) >> 8);
+        cost[mode] = satd + rough_rate(enc, sqrt_lambda, mode, list);
     }
     keep_candidates(rough, index, cost, enc->job.rdo_candidates);
 }
@@ -197,7 +205,7 @@ void rough_decide(encoder *enc)
     mpm_list(left, 1, list);
     for (int mode = 0; mode < NUM_MODES; mode++) {
         uint32_t satd = satd32[0][mode] + satd32[1][mode] + satd32[2][mode] + satd32[3][mode];
-        cost[mode] = satd + (uint32_t)((sqrt_lambda * rough_mode_bits(mode, list) + 128) >> 8);
+        cost[mode] = satd + rough_rate(enc, sqrt_lambda, mode, list);
     }
     keep_candidates(rough, PU_64, cost, enc->job.rdo_candidates);
 
