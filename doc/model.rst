@@ -118,6 +118,9 @@ Command line
    * - ``--exhaustive``
      - model only: 1 for the exhaustive decision described below, 2 for the same search over the rough candidates only
      - 0
+   * - ``--search-same-depth``, ``--search-snapshot``
+     - model only: the exhaustive search on same-depth references, and with the rates of the lag-3 snapshot
+     - 0, 0
    * - ``--sao-pattern``
      - model only: SAO parameters from a fixed table of cases in place of the decision, starting at case N (see SAO records)
      - 0
@@ -125,13 +128,22 @@ Command line
      - decision pass on same-depth reconstruction inside the CTU (0 for the first build's source references)
      - 1
    * - ``--split-chroma``
-     - DM chroma cost of each level's best luma candidate in the split decisions
+     - chroma cost in the split decisions: 1 for DM on each level's best luma candidate, 2 for the best of the five chroma modes, which the CU then keeps, and 3 for DM with the chroma decision on source samples, as without the option
      - 0
    * - ``--mpm-candidates``
      - 0 to 3: the first N most probable modes that a candidate list lacks are added to it
      - 0
    * - ``--drop64``
      - 64x64 candidates dropped between quadrants
+     - 0
+   * - ``--exact64``
+     - model only: the 64x64 CU evaluated as it is coded, each of its four TUs predicted from the ones before it
+     - 0
+   * - ``--decided-refs``
+     - model only: 3, 4 or 5 to predict luma from the decided CUs outside the PU's own 8x8, 16x16 or 32x32 node instead of the level's plane (see below)
+     - 0
+   * - ``--rough-weight``
+     - model only: weight of the mode bits in the rough cost in quarters, 0 for the algorithm's weight of 4
      - 0
    * - ``--work-limit``, ``--work-budget``
      - the work limit's per-CTU plan, and its budget (``JOB_WORK_BUDGET``, 0 for the default)
@@ -309,7 +321,11 @@ The candidates file has, per CTU, a line ``ctu ADDR satd SATD qg S0 ... S15`` wi
 Exhaustive decision
 -------------------
 
-For rate comparisons the model has a decision of its own that the block does not make, in the way of a software encoder (``--exhaustive 1``). It walks the coding tree depth first in coding order, with every prediction made from reconstructed samples. Each PU tries all 35 luma modes with the full residual path (a 4x4 PU each mode with and without transform skip when the job enables it), and each CU then tries the five chroma modes. A node compares its four children, already reconstructed, against the unsplit CU, and an 8x8 CU compares 2Nx2N with NxN. Costs are ``J`` of the algorithm document, with luma and chroma both counted in the split and NxN decisions, and with the rate estimated from the coder's context states at the start of the CTU rather than the lag-3 snapshot. The region of the losing variant is restored before the search goes on. The reconstruction pass and the coder then run on the result as usual, so the decode check covers this mode too. With ``--exhaustive 2`` the same search tries only each PU's rough candidates, which separates the loss of the rough preselection from that of the decision pass.
+For rate comparisons the model has a decision of its own that the block does not make, in the way of a software encoder (``--exhaustive 1``). It walks the coding tree depth first in coding order, with every prediction made from reconstructed samples. Each PU tries all 35 luma modes with the full residual path (a 4x4 PU each mode with and without transform skip when the job enables it), and each CU then tries the five chroma modes. A node compares its four children, already reconstructed, against the unsplit CU, and an 8x8 CU compares 2Nx2N with NxN. Costs are ``J`` of the algorithm document, with luma and chroma both counted in the split and NxN decisions, and with the rate estimated from the coder's context states at the start of the CTU rather than the lag-3 snapshot. The region of the losing variant is restored before the search goes on. The reconstruction pass and the coder then run on the result as usual, so the decode check covers this mode too. With ``--exhaustive 2`` the same search tries only each PU's rough candidates, which separates the loss of the rough preselection from that of the decision pass, and ``--mpm-candidates N`` then adds the first N most probable modes that a rough list lacks, as in the decision pass.
+
+Two more options move the search towards the decision pass one step at a time. With ``--search-same-depth 1`` every level of the search (the 64x64 CU included) keeps a luma and a chroma plane of the CTU, as the decision pass does. A PU predicts from its own level's plane inside the CTU, and the reconstruction of its best mode (and of its CU's best chroma mode) is written there whether or not its level wins. The MPM lists and split flag contexts still come from the partition decided so far, and the reconstruction pass codes the result. With ``--search-snapshot 1`` the search estimates its rates from the lag-3 snapshot, as the block does.
+
+The decision pass has one option of this kind. With ``--decided-refs N`` every node of size 1 << N and larger copies, once its comparison is made, the luma of the CUs it decided from their levels' planes into a plane of decided CUs. A PU then reads its luma references inside the CTU from that plane wherever they lie outside its own node of that size, and from its level's plane inside it. The model's bottom-up z-order always decides such a node before a PU outside it reads it. ``--decided-refs 3`` comes close to the references of the exhaustive search, and 5 takes the decided CUs of the earlier quadrants only.
 
 ``make model-bdrate`` encodes four test pictures at QP 22, 27, 32 and 37 with the block's decision and with the exhaustive one, and prints the Bjontegaard rate difference per picture (cubic fit of log rate over PSNR, for luma PSNR and for the 6:1:1 weighted YUV PSNR) and the mean. It passes when the mean YUV value is at most 3.0%. ``dv/model/bdrate.py --options`` passes extra job options to both encodes, and ``--test-options`` to the tested one only. The make variable ``MODEL_OPTIONS`` passes job options to the tested encodes (``make model-bdrate MODEL_OPTIONS="--same-depth 1"``) and ``BDRATE_OPTIONS`` to both, and each set of options has its own work folder under ``build/model/``, so two runs can go at once. One run takes about a minute and a half.
 
@@ -399,6 +415,6 @@ Tests
 
 ``make sources`` writes the test pictures into ``build/cases/`` with ffmpeg's lavfi sources (testsrc2, mandelbrot and a 10-bit noise picture, in NV12 and P010). The sizes are 64x64, 72x40, 100x58, 200x120, 64x200 (one CTU wide), 416x56 (one CTU high), 416x240 (two frames of testsrc2) and 4096x128. ``dv/tests/cases/make_cases.py`` adds ten directed pictures of its own, in both formats: an almost flat picture (64x64 CUs, CUs without residual at QG starts), diagonal stripes that change direction every CTU (modes 11 to 25 at CTU starts), a 4x4 checkerboard, full-swing samples alternating every pixel (NxN CUs, the largest levels at QP 0, long escape codes), three SAO pictures, and three pictures for the stage-2 tests. ``saosteps`` (200x120) has flat CTUs near black and near white with 32x32 tiles 100 steps (10-bit) away, which the quantizer leaves as large flat errors, so at QP 32 the decision takes band positions at both ends and offsets at ``+omax`` and ``-omax``. ``saoedges`` (256x128) has square-wave stripes of one orientation per CTU column, which give every luma edge class at QP 27. ``saorepeat`` (320x192) repeats every CTU row in the row below and holds the same texture in its last two CTU columns. In slices of seven CTUs with the full decision at QP 32, merge-up then occurs in the left CTU column and below a slice start in mid-row, and merge-left in the first CTU row of a slice. The stage-2 pictures hold at QP 32 in NV12, with and without same-depth references and at RDO_CAND 3 and 4: ``pixels`` (128x64, the second CTU all NxN), ``ramps`` (128x64, every CU 8x8 2Nx2N) and ``cutoff`` (64x128, the second CTU splits into four 32x32 CUs, and a cut-off 64x64 sum would win, which the work report shows as ``truncated64 1``). Nothing generated is committed.
 
-``make test-model`` encodes every picture under eighteen jobs: full and rough-only decision, QP 0, 17, 22, 27, 32, 37 and 51, sign hiding, transform skip, one to three CTUs per slice, deblocking on and off with offsets, SAO flags on and off, chroma QP offsets, QG depths 0 to 2 with spread QG QPs (so ``cu_qp_delta`` takes nonzero values and the 64x64 candidates run at QG 0's QP), rounding offset 85, RDO_CAND 2 to 4, rate control in one and two passes, and the decision options (same-depth references with one added MPM and spread QG QPs, all four options with transform-skip trials on every candidate at RDO_CAND 4, and the work limit with the rank-1 transform-skip trial and spread QG QPs). Two of the sixteen set a segment byte limit (900 bytes with slices of five CTUs, and 400 bytes under two-pass rate control), and there the test also fails when a segment of more than one CTU passes the limit or an oversize segment is not marked. Three more jobs take their SAO parameters from ``--sao-pattern`` (both components in slices of four CTUs, luma alone, chroma alone). SAO flags are on by default, so most jobs also run the SAO decision. The 4096x128 pictures run five of the nineteen jobs. Each stream is decoded with ``ffmpeg -i stream.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``), and the test fails when the decoder prints anything or its picture differs from the model's reconstruction in any byte. The small pictures also run the exhaustive decision. It also runs ``build/model/test_library``, which encodes four pictures in sequence and again in four concurrent threads and requires identical outputs, compares the flat entry with the structured one, checks rate control against the worked example of the algorithm document, and checks that a short buffer and a job with QP 52 are refused. One of the four threaded encodes runs rate control in two passes. The last line is ``N passed, M failed``.
+``make test-model`` encodes every picture under twenty-five jobs: full and rough-only decision, QP 0, 17, 22, 27, 32, 37 and 51, sign hiding, transform skip, one to three CTUs per slice, deblocking on and off with offsets, SAO flags on and off, chroma QP offsets, QG depths 0 to 2 with spread QG QPs (so ``cu_qp_delta`` takes nonzero values and the 64x64 candidates run at QG 0's QP), rounding offset 85, RDO_CAND 2 to 4, rate control in one and two passes, and the decision options (same-depth references with one added MPM and spread QG QPs, all four options with transform-skip trials on every candidate at RDO_CAND 4, the work limit with the rank-1 transform-skip trial and spread QG QPs, and the exact 64x64 CU with five chroma modes in the split decisions and a doubled rough mode weight). Two of them set a segment byte limit (900 bytes with slices of five CTUs, and 400 bytes under two-pass rate control), and there the test also fails when a segment of more than one CTU passes the limit or an oversize segment is not marked. Three more jobs take their SAO parameters from ``--sao-pattern`` (both components in slices of four CTUs, luma alone, chroma alone). SAO flags are on by default, so most jobs also run the SAO decision. The 4096x128 pictures run five of the jobs. Each stream is decoded with ``ffmpeg -i stream.hevc -f rawvideo -pix_fmt nv12`` (or ``p010le``), and the test fails when the decoder prints anything or its picture differs from the model's reconstruction in any byte. The small pictures also run the exhaustive decision, over all modes, over the rough candidates, and over the rough candidates and MPMs on same-depth references with the lag-3 rates. It also runs ``build/model/test_library``, which encodes four pictures in sequence and again in four concurrent threads and requires identical outputs, compares the flat entry with the structured one, checks rate control against the worked example of the algorithm document, and checks that a short buffer and a job with QP 52 are refused. One of the four threaded encodes runs rate control in two passes. The last line is ``N passed, M failed``.
 
 The decode check covers the stream syntax and every sample the model writes. It cannot show that a decision follows the algorithm document; that is shown only by the RTL matching the records.

@@ -69,6 +69,8 @@ def main():
                         help="job options for both encodes, for example '--rdo-candidates 4'")
     parser.add_argument("--test-options", default="",
                         help="job options for the tested encode only, for example '--exhaustive 2'")
+    parser.add_argument("--measure-only", action="store_true",
+                        help="print the figures without judging them against the target")
     parser.add_argument("pictures", nargs="+")
     args = parser.parse_args()
     os.makedirs(args.work, exist_ok=True)
@@ -100,6 +102,13 @@ def main():
     mean_luma = float(np.mean([r[1] for r in results]))
     mean_yuv = float(np.mean([r[2] for r in results]))
     print("%-36s %9.2f%% %9.2f%%" % ("mean", mean_luma, mean_yuv))
+    if len(results) > 1:
+        spread = [float(np.std([r[k] for r in results], ddof=1) / np.sqrt(len(results)))
+                  for k in (1, 2)]
+        print("%-36s %9.2f%% %9.2f%%" % ("standard error of the mean", spread[0], spread[1]))
+    if args.measure_only:
+        print("measurement only: no target for this set of pictures")
+        return 0
     ok = mean_yuv <= TARGET_PERCENT
     print("target: mean YUV BD-rate at most %.1f%%: %s" % (TARGET_PERCENT, "met" if ok else "missed"))
     print("%d passed, %d failed" % (1 if ok else 0, 0 if ok else 1))

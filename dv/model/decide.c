@@ -43,6 +43,7 @@ typedef struct decision_state {
     int chroma64;
     uint16_t plane64[CTB_SIZE * CTB_SIZE];
     uint16_t chroma_plane64[2][32 * 32];
+    uint16_t decided_luma[CTB_SIZE * CTB_SIZE];
 } decision_state;
 
 static const int level_base[4] = {0, 256, 320, 336};
@@ -333,6 +334,12 @@ static void evaluate_pu(decision_state *state, int x, int y, int log2_size, int 
             exempt[k] |= modes[k] == state->list64[i];
 
     use_level(state, level, 0, log2_size);
+    if (enc->job.decided_refs) {
+        enc->decided_plane = state->decided_luma;
+        enc->decided_log2 = enc->job.decided_refs;
+        enc->decided_x = x;
+        enc->decided_y = y;
+    }
     for (int k = 0; k < count; k++) {
         luma_trial *trial = &trials[k];
         uint64_t rate_mode = mode_bits(enc, modes[k], list);
@@ -404,8 +411,32 @@ static void evaluate_pu(decision_state *state, int x, int y, int log2_size, int 
         }
         free(trial);
     }
+    enc->decided_plane = NULL;
     free(trials);
     free(skipped);
+}
+
+/* Luma of the CUs that a node has decided, copied from their levels' planes */
+static void write_decided(decision_state *state, int x, int y, int log2_size)
+{
+    encoder *enc = state->enc;
+    int size = 1 << log2_size, half = size >> 1;
+    int level = log2_size - 2;
+    int z = z_index((x & 63) >> log2_size, (y & 63) >> log2_size);
+
+    if (x >= enc->width8 || y >= enc->height8)
+        return;
+    if (log2_size == 3)
+        level = state->split[1][z] ? 0 : 1;
+    else if (state->split[level][z]) {
+        for (int c = 0; c < 4; c++)
+            write_decided(state, x + (c & 1) * half, y + (c >> 1) * half, log2_size - 1);
+        return;
+    }
+    for (int j = 0; j < size; j++)
+        memcpy(&state->decided_luma[((y & 63) + j) * CTB_SIZE + (x & 63)],
+               &state->level_luma[level][((y & 63) + j) * CTB_SIZE + (x & 63)],
+               sizeof(uint16_t) * (size_t)size);
 }
 
 /* Bottom-up decision of one node; returns its cost */
@@ -432,6 +463,8 @@ static int64_t decide_node(decision_state *state, int x, int y, int log2_size)
         int64_t whole = state->best_cost[1][z] + rate_cost(lambda, bin_bits(enc, CTX_PART_MODE, 1));
         whole += level_chroma(state, x, y, 3, 1, state->best_mode[1][z]);
         state->split[1][z] = nxn < whole;
+        if (enc->job.decided_refs == 3)
+            write_decided(state, x, y, 3);
         return nxn < whole ? nxn : whole;
     }
 
@@ -444,6 +477,8 @@ static int64_t decide_node(decision_state *state, int x, int y, int log2_size)
     }
     if (!inside) {
         state->split[level][z] = 1;
+        if (enc->job.decided_refs && log2_size >= enc->job.decided_refs)
+            write_decided(state, x, y, log2_size);
         return children;
     }
 
@@ -455,6 +490,8 @@ static int64_t decide_node(decision_state *state, int x, int y, int log2_size)
     if (log2_size == 5)
         state->chroma32[z] = chroma;
     state->split[level][z] = children < own;
+    if (enc->job.decided_refs && log2_size >= enc->job.decided_refs)
+        write_decided(state, x, y, log2_size);
     return children < own ? children : own;
 }
 
@@ -509,6 +546,7 @@ static void choose_exact64(decision_state *state)
     luma_trial *trial = malloc(sizeof(luma_trial));
 
     mpm_list(decision_neighbour(state, x0, y0, x0 - 1, y0, 6), 1, list);
+    enc->decided_plane = NULL;
     enc->level_plane[0] = state->plane64;
     enc->level_plane[1] = enc->level_plane[2] = NULL;
     enc->level_log2 = CTB_LOG2;
@@ -663,8 +701,9 @@ static void decide_chroma(decision_state *state, cu_decision *cu)
         return;
     }
 
+    /* Split chroma 3 counts DM in the split decisions but decides on source samples */
     use_level(state, level, 1, cu->log2_size == 6 ? 5 : cu->log2_size);
-    if (!enc->job.split_chroma)
+    if (!enc->job.split_chroma || enc->job.split_chroma == 3)
         enc->level_plane[1] = enc->level_plane[2] = NULL;
     for (int k = 0; k < 5; k++) {
         int64_t cost = chroma_trial(enc, cu->x, cu->y, cu->log2_size, cu->luma_mode[0], order[k],

@@ -803,7 +803,7 @@ int jr_model_check(const jr_model_job *job)
         job->two_pass_ctus < 0 || job->two_pass_ctus > 127 || job->sao_pattern < 0)
         return -5;
     if (job->same_depth < 0 || job->same_depth > 1 || job->split_chroma < 0 ||
-        job->split_chroma > 2 || job->mpm_candidates < 0 || job->mpm_candidates > 3 ||
+        job->split_chroma > 3 || job->mpm_candidates < 0 || job->mpm_candidates > 3 ||
         job->drop64 < 0 || job->drop64 > 1 || job->work_limit < 0 || job->work_limit > 1 ||
         job->ts_trial < 0 || job->ts_trial > 2 ||
         job->work_budget < 0 || job->work_budget > 65535 || job->bit_allowance < 0 ||
@@ -814,7 +814,8 @@ int jr_model_check(const jr_model_job *job)
         return -7;
     if (job->search_same_depth < 0 || job->search_same_depth > 1 || job->search_snapshot < 0 ||
         job->search_snapshot > 1 || job->exact64 < 0 || job->exact64 > 1 ||
-        job->rough_weight < 0 || job->rough_weight > 16)
+        job->rough_weight < 0 || job->rough_weight > 16 ||
+        (job->decided_refs && (job->decided_refs < 3 || job->decided_refs > 5)))
         return -8;
     return 0;
 }

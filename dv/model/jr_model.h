@@ -75,6 +75,9 @@ typedef struct jr_model_job {
     int search_snapshot;
     int exact64;
     int rough_weight;
+    /* Model only: luma references of the decision pass outside the PU's own node of
+       this log2 size (3 to 5, 0 for none) from the decided CUs instead of the level */
+    int decided_refs;
 } jr_model_job;
 
 /* Source planes in the layout the block reads (NV12 or P010) */

@@ -49,6 +49,7 @@ static const option_entry job_options[] = {
     {"--search-snapshot", offsetof(jr_model_job, search_snapshot)},
     {"--exact64", offsetof(jr_model_job, exact64)},
     {"--rough-weight", offsetof(jr_model_job, rough_weight)},
+    {"--decided-refs", offsetof(jr_model_job, decided_refs)},
 };
 
 static void usage(void)

@@ -346,6 +346,13 @@ typedef struct encoder {
     const uint16_t *level_plane[3];
     int level_log2;
 
+    /* Luma of the decided CUs, read outside the current PU's node of size
+       1 << decided_log2 at (decided_x, decided_y) */
+    const uint16_t *decided_plane;
+    int decided_log2;
+    int decided_x;
+    int decided_y;
+
     rough_result rough;
     rough_result rough_left;
     uint32_t rough_satd8[64][NUM_MODES];

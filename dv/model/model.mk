@@ -7,7 +7,7 @@ MODEL_SOURCES := $(filter-out $(MODEL_DIR)/main.c $(MODEL_DIR)/test_library.c,$(
 MODEL_OBJECTS := $(patsubst $(MODEL_DIR)/%.c,$(MODEL_BUILD)/%.o,$(MODEL_SOURCES))
 CASES_DIR := build/cases
 
-.PHONY: model model-files sources sources-files test-model model-bdrate
+.PHONY: model model-files sources sources-files test-model model-bdrate model-bdrate-wide
 
 # Tests start in parallel and several of them need the model and the pictures, so both
 # are made under a lock
@@ -57,3 +57,13 @@ model-bdrate: model sources
 	python3 $(MODEL_DIR)/bdrate.py --model $(MODEL_BUILD)/jr_model --work $(BDRATE_WORK) \
 		--options "$(BDRATE_OPTIONS)" --test-options "$(MODEL_OPTIONS)" \
 		$(addprefix $(CASES_DIR)/,$(addsuffix .yuv,$(BDRATE_PICTURES)))
+
+# The same against a wider set, the four pictures and the test set's other 416x240
+# pictures, to tell close options apart. Its figure is not the target's.
+BDRATE_WIDE_PICTURES := $(BDRATE_PICTURES) testsrc2_416x240_p010 mandelbrot_416x240_p010 \
+	noise_416x240_nv12 noise_416x240_p010
+
+model-bdrate-wide: model sources
+	python3 $(MODEL_DIR)/bdrate.py --model $(MODEL_BUILD)/jr_model --work $(BDRATE_WORK)_wide \
+		--measure-only --options "$(BDRATE_OPTIONS)" --test-options "$(MODEL_OPTIONS)" \
+		$(addprefix $(CASES_DIR)/,$(addsuffix .yuv,$(BDRATE_WIDE_PICTURES)))

@@ -30,6 +30,14 @@ int block_available(const encoder *enc, int x_current, int y_current,
            z_index((x_current & 63) >> 2, (y_current & 63) >> 2);
 }
 
+static int in_decided_region(const encoder *enc, int component, int x, int y)
+{
+    int shift = enc->decided_log2;
+
+    return !component && enc->decided_plane && (x >> shift != enc->decided_x >> shift ||
+                                                 y >> shift != enc->decided_y >> shift);
+}
+
 static int reference_sample(const encoder *enc, int component, int x, int y,
                             enum reference_source source)
 {
@@ -41,6 +49,8 @@ static int reference_sample(const encoder *enc, int component, int x, int y,
     else if (source == REFS_DECISION && (x * scale) >> CTB_LOG2 == enc->ctu_x &&
              (y * scale) >> CTB_LOG2 == enc->ctu_y) {
         int mask = (CTB_SIZE / scale) - 1;
+        if (in_decided_region(enc, component, x, y))
+            return enc->decided_plane[(y & mask) * CTB_SIZE + (x & mask)];
         if (enc->level_plane[component])
             return enc->level_plane[component][(y & mask) * (mask + 1) + (x & mask)];
         from = &enc->source[component];
@@ -55,6 +65,8 @@ static int level_sample_available(const encoder *enc, int component, int x, int 
     if (!enc->level_plane[component])
         return 1;
     if (x >> CTB_LOG2 != enc->ctu_x || y >> CTB_LOG2 != enc->ctu_y)
+        return 1;
+    if (in_decided_region(enc, component, x, y))
         return 1;
 
     int size = 1 << enc->level_log2;
