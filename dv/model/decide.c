@@ -302,6 +302,14 @@ static int64_t level_chroma(decision_state *state, int x, int y, int log2_size, 
     return chroma_trial(enc, x, y, log2_size, luma_mode, chosen, planes);
 }
 
+/* PUs and comparisons of this size take part in the decided-CU references */
+static int decided_size(const encoder *enc, int log2_size)
+{
+    int top = enc->job.decided_top ? enc->job.decided_top : 5;
+
+    return enc->job.decided_refs && log2_size <= top;
+}
+
 /* Candidates of one PU of 4x4 to 16x16, or of a 32x32 PU with the 64x64 candidates */
 static void evaluate_pu(decision_state *state, int x, int y, int log2_size, int cbf_context)
 {
@@ -334,7 +342,7 @@ static void evaluate_pu(decision_state *state, int x, int y, int log2_size, int 
             exempt[k] |= modes[k] == state->list64[i];
 
     use_level(state, level, 0, log2_size);
-    if (enc->job.decided_refs) {
+    if (decided_size(enc, log2_size)) {
         enc->decided_plane = state->decided_luma;
         enc->decided_log2 = enc->job.decided_refs;
         enc->decided_x = x;
@@ -463,7 +471,7 @@ static int64_t decide_node(decision_state *state, int x, int y, int log2_size)
         int64_t whole = state->best_cost[1][z] + rate_cost(lambda, bin_bits(enc, CTX_PART_MODE, 1));
         whole += level_chroma(state, x, y, 3, 1, state->best_mode[1][z]);
         state->split[1][z] = nxn < whole;
-        if (enc->job.decided_refs == 3)
+        if (decided_size(enc, 3))
             write_decided(state, x, y, 3);
         return nxn < whole ? nxn : whole;
     }
@@ -477,7 +485,7 @@ static int64_t decide_node(decision_state *state, int x, int y, int log2_size)
     }
     if (!inside) {
         state->split[level][z] = 1;
-        if (enc->job.decided_refs && log2_size >= enc->job.decided_refs)
+        if (decided_size(enc, log2_size) && log2_size >= enc->job.decided_refs)
             write_decided(state, x, y, log2_size);
         return children;
     }
@@ -490,7 +498,7 @@ static int64_t decide_node(decision_state *state, int x, int y, int log2_size)
     if (log2_size == 5)
         state->chroma32[z] = chroma;
     state->split[level][z] = children < own;
-    if (enc->job.decided_refs && log2_size >= enc->job.decided_refs)
+    if (decided_size(enc, log2_size) && log2_size >= enc->job.decided_refs)
         write_decided(state, x, y, log2_size);
     return children < own ? children : own;
 }

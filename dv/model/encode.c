@@ -815,7 +815,8 @@ int jr_model_check(const jr_model_job *job)
     if (job->search_same_depth < 0 || job->search_same_depth > 1 || job->search_snapshot < 0 ||
         job->search_snapshot > 1 || job->exact64 < 0 || job->exact64 > 1 ||
         job->rough_weight < 0 || job->rough_weight > 16 ||
-        (job->decided_refs && (job->decided_refs < 3 || job->decided_refs > 5)))
+        (job->decided_refs && (job->decided_refs < 3 || job->decided_refs > 5)) ||
+        (job->decided_top && (job->decided_top < job->decided_refs || job->decided_top > 5)))
         return -8;
     return 0;
 }

@@ -76,8 +76,10 @@ typedef struct jr_model_job {
     int exact64;
     int rough_weight;
     /* Model only: luma references of the decision pass outside the PU's own node of
-       this log2 size (3 to 5, 0 for none) from the decided CUs instead of the level */
+       this log2 size (3 to 5, 0 for none) from the decided CUs instead of the level,
+       for PUs and decisions up to the log2 size decided_top (0 for 5) */
     int decided_refs;
+    int decided_top;
 } jr_model_job;
 
 /* Source planes in the layout the block reads (NV12 or P010) */

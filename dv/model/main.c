@@ -50,6 +50,7 @@ static const option_entry job_options[] = {
     {"--exact64", offsetof(jr_model_job, exact64)},
     {"--rough-weight", offsetof(jr_model_job, rough_weight)},
     {"--decided-refs", offsetof(jr_model_job, decided_refs)},
+    {"--decided-top", offsetof(jr_model_job, decided_top)},
 };
 
 static void usage(void)
