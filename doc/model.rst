@@ -139,9 +139,9 @@ Command line
    * - ``--exact64``
      - model only: the 64x64 CU evaluated as it is coded, each of its four TUs predicted from the ones before it
      - 0
-   * - ``--decided-refs``
-     - model only: 3, 4 or 5 to predict luma from the decided CUs outside the PU's own 8x8, 16x16 or 32x32 node instead of the level's plane (see below)
-     - 0
+   * - ``--decided-refs``, ``--decided-top``
+     - model only: 3, 4 or 5 to predict luma from the decided CUs outside the PU's own 8x8, 16x16 or 32x32 node instead of the level's plane (see below), and the largest log2 size of the PUs and comparisons that take part (0 for all)
+     - 0, 0
    * - ``--rough-weight``
      - model only: weight of the mode bits in the rough cost in quarters, 0 for the algorithm's weight of 4
      - 0
@@ -325,7 +325,7 @@ For rate comparisons the model has a decision of its own that the block does not
 
 Two more options move the search towards the decision pass one step at a time. With ``--search-same-depth 1`` every level of the search (the 64x64 CU included) keeps a luma and a chroma plane of the CTU, as the decision pass does. A PU predicts from its own level's plane inside the CTU, and the reconstruction of its best mode (and of its CU's best chroma mode) is written there whether or not its level wins. The MPM lists and split flag contexts still come from the partition decided so far, and the reconstruction pass codes the result. With ``--search-snapshot 1`` the search estimates its rates from the lag-3 snapshot, as the block does.
 
-The decision pass has one option of this kind. With ``--decided-refs N`` every node of size 1 << N and larger copies, once its comparison is made, the luma of the CUs it decided from their levels' planes into a plane of decided CUs. A PU then reads its luma references inside the CTU from that plane wherever they lie outside its own node of that size, and from its level's plane inside it. The model's bottom-up z-order always decides such a node before a PU outside it reads it. ``--decided-refs 3`` comes close to the references of the exhaustive search, and 5 takes the decided CUs of the earlier quadrants only.
+The decision pass has one option of this kind. With ``--decided-refs N`` every node of size 1 << N and larger copies, once its comparison is made, the luma of the CUs it decided from their levels' planes into a plane of decided CUs. A PU then reads its luma references inside the CTU from that plane wherever they lie outside its own node of that size, and from its level's plane inside it. The model's bottom-up z-order always decides such a node before a PU outside it reads it. ``--decided-refs 3`` comes close to the references of the exhaustive search, and 5 takes the decided CUs of the earlier quadrants only. With ``--decided-top 3`` only the 4x4 and 8x8 PUs read the decided CUs, and only the NxN comparisons write them, so the 16x16 and 32x32 levels keep their own planes.
 
 ``make model-bdrate`` encodes four test pictures at QP 22, 27, 32 and 37 with the block's decision and with the exhaustive one, and prints the Bjontegaard rate difference per picture (cubic fit of log rate over PSNR, for luma PSNR and for the 6:1:1 weighted YUV PSNR) and the mean. It passes when the mean YUV value is at most 3.0%. ``dv/model/bdrate.py --options`` passes extra job options to both encodes, and ``--test-options`` to the tested one only. The make variable ``MODEL_OPTIONS`` passes job options to the tested encodes (``make model-bdrate MODEL_OPTIONS="--same-depth 1"``) and ``BDRATE_OPTIONS`` to both, and each set of options has its own work folder under ``build/model/``, so two runs can go at once. One run takes about a minute and a half.
 
