@@ -176,10 +176,11 @@ static int candidate_list(const decision_state *state, int index, const int *mpm
     const encoder *enc = state->enc;
     const rough_result *rough = &enc->rough;
     int count = 0;
+    int added = index == PU_64 && enc->job.mpm_skip64 ? 0 : enc->job.mpm_candidates;
 
     for (int k = 0; k < kept_count(state, index); k++)
         modes[count++] = rough->mode[index][k];
-    for (int i = 0; i < enc->job.mpm_candidates; i++) {
+    for (int i = 0; i < added; i++) {
         int present = 0;
         for (int k = 0; k < count; k++)
             present |= modes[k] == mpm[i];

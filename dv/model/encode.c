@@ -816,7 +816,9 @@ int jr_model_check(const jr_model_job *job)
         job->search_snapshot > 1 || job->exact64 < 0 || job->exact64 > 1 ||
         job->rough_weight < 0 || job->rough_weight > 16 ||
         (job->decided_refs && (job->decided_refs < 3 || job->decided_refs > 5)) ||
-        (job->decided_top && (job->decided_top < job->decided_refs || job->decided_top > 5)))
+        (job->decided_top && (job->decided_top < job->decided_refs || job->decided_top > 5)) ||
+        job->mpm_skip64 < 0 || job->mpm_skip64 > 1 || job->source_below_left < 0 ||
+        job->source_below_left > 1)
         return -8;
     return 0;
 }

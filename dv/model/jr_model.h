@@ -80,6 +80,10 @@ typedef struct jr_model_job {
        for PUs and decisions up to the log2 size decided_top (0 for 5) */
     int decided_refs;
     int decided_top;
+    /* Model only: no MPMs added to the 64x64 list, and the decision pass's luma
+       below-left references inside the CTU from source samples */
+    int mpm_skip64;
+    int source_below_left;
 } jr_model_job;
 
 /* Source planes in the layout the block reads (NV12 or P010) */

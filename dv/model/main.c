@@ -51,6 +51,8 @@ static const option_entry job_options[] = {
     {"--rough-weight", offsetof(jr_model_job, rough_weight)},
     {"--decided-refs", offsetof(jr_model_job, decided_refs)},
     {"--decided-top", offsetof(jr_model_job, decided_top)},
+    {"--mpm-skip64", offsetof(jr_model_job, mpm_skip64)},
+    {"--source-below-left", offsetof(jr_model_job, source_below_left)},
 };
 
 static void usage(void)

@@ -124,6 +124,12 @@ void build_references(const encoder *enc, int component, int x, int y,
             int xn, yn;
             reference_position(x, y, size, i, &xn, &yn);
             references[i] = reference_sample(enc, component, xn, yn, source);
+
+            /* The model can stop the decision pass waiting for below-left neighbours */
+            if (i < size && !component && source == REFS_DECISION &&
+                enc->job.source_below_left && xn >> CTB_LOG2 == enc->ctu_x &&
+                yn >> CTB_LOG2 == enc->ctu_y)
+                references[i] = reference_sample(enc, component, xn, yn, REFS_SOURCE);
         }
     }
 

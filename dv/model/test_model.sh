@@ -101,6 +101,7 @@ configs=(
     "same-depth-q37-chroma|--qp 37 --same-depth 1 --split-chroma 1 --mpm-candidates 3 --drop64 1 --rdo-candidates 4 --transform-skip 1 --ts-trial 2 --sign-hiding 1"
     "exact64-q27-chroma|--qp 27 --exact64 1 --split-chroma 2 --rough-weight 8 --decided-refs 4 --qg-depth 1 --qp-spread 3"
     "decided-q32-chroma|--qp 32 --decided-refs 3 --split-chroma 3 --mpm-candidates 1 --exact64 1"
+    "below-left-q22-mpm|--qp 22 --decided-refs 3 --decided-top 3 --source-below-left 1 --mpm-candidates 1 --mpm-skip64 1 --qg-depth 2 --qp-spread 2"
     "work-limit-q22-ts|--qp 22 --same-depth 1 --work-limit 1 --transform-skip 1 --ts-trial 1 --qg-depth 2 --qp-spread 4"
     "exhaustive-q27|--exhaustive 1 --qp 27 --qg-depth 1 --qp-spread 2 --slice-ctus 2"
     "exhaustive-limited-q37|--exhaustive 2 --qp 37 --sign-hiding 1 --deblock-disable 1"
