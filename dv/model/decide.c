@@ -39,9 +39,15 @@ typedef struct decision_state {
     int shared64_only;
     uint16_t level_luma[LEVELS][CTB_SIZE * CTB_SIZE];
     uint16_t level_chroma[LEVELS][2][32 * 32];
+    int chroma_choice[LEVELS][256];
+    int chroma64;
+    uint16_t plane64[CTB_SIZE * CTB_SIZE];
+    uint16_t chroma_plane64[2][32 * 32];
+    uint16_t decided_luma[CTB_SIZE * CTB_SIZE];
 } decision_state;
 
 static const int level_base[4] = {0, 256, 320, 336};
+static const int chroma_order[5] = {4, 0, 1, 2, 3};
 
 uint64_t bin_bits(const encoder *enc, int context, int bin)
 {
@@ -170,10 +176,11 @@ static int candidate_list(const decision_state *state, int index, const int *mpm
     const encoder *enc = state->enc;
     const rough_result *rough = &enc->rough;
     int count = 0;
+    int added = index == PU_64 && enc->job.mpm_skip64 ? 0 : enc->job.mpm_candidates;
 
     for (int k = 0; k < kept_count(state, index); k++)
         modes[count++] = rough->mode[index][k];
-    for (int i = 0; i < enc->job.mpm_candidates; i++) {
+    for (int i = 0; i < added; i++) {
         int present = 0;
         for (int k = 0; k < count; k++)
             present |= modes[k] == mpm[i];
@@ -269,16 +276,39 @@ static int64_t chroma_trial(encoder *enc, int x, int y, int log2_size, int luma_
     return trial_cost(lambda, sse, bits);
 }
 
-/* DM on the level's best luma candidate, added to the level's side of a split decision */
+/* DM on the level's best luma candidate, or the best of the five chroma modes, added to
+   the level's side of a split decision */
 static int64_t level_chroma(decision_state *state, int x, int y, int log2_size, int level,
                             int luma_mode)
 {
+    encoder *enc = state->enc;
     uint16_t *planes[2] = {state->level_chroma[level][0], state->level_chroma[level][1]};
+    int z = z_index((x & 63) >> log2_size, (y & 63) >> log2_size);
+    int chosen = 4;
 
-    if (!state->enc->job.split_chroma)
+    if (!enc->job.split_chroma)
         return 0;
     use_level(state, level, 1, log2_size);
-    return chroma_trial(state->enc, x, y, log2_size, luma_mode, 4, planes);
+    if (enc->job.split_chroma == 2) {
+        int64_t best = INT64_MAX;
+        for (int k = 0; k < 5; k++) {
+            int64_t cost = chroma_trial(enc, x, y, log2_size, luma_mode, chroma_order[k], NULL);
+            if (cost < best) {
+                best = cost;
+                chosen = chroma_order[k];
+            }
+        }
+    }
+    state->chroma_choice[level][z] = chosen;
+    return chroma_trial(enc, x, y, log2_size, luma_mode, chosen, planes);
+}
+
+/* PUs and comparisons of this size take part in the decided-CU references */
+static int decided_size(const encoder *enc, int log2_size)
+{
+    int top = enc->job.decided_top ? enc->job.decided_top : 5;
+
+    return enc->job.decided_refs && log2_size <= top;
 }
 
 /* Candidates of one PU of 4x4 to 16x16, or of a 32x32 PU with the 64x64 candidates */
@@ -313,6 +343,12 @@ static void evaluate_pu(decision_state *state, int x, int y, int log2_size, int 
             exempt[k] |= modes[k] == state->list64[i];
 
     use_level(state, level, 0, log2_size);
+    if (decided_size(enc, log2_size)) {
+        enc->decided_plane = state->decided_luma;
+        enc->decided_log2 = enc->job.decided_refs;
+        enc->decided_x = x;
+        enc->decided_y = y;
+    }
     for (int k = 0; k < count; k++) {
         luma_trial *trial = &trials[k];
         uint64_t rate_mode = mode_bits(enc, modes[k], list);
@@ -384,8 +420,32 @@ static void evaluate_pu(decision_state *state, int x, int y, int log2_size, int 
         }
         free(trial);
     }
+    enc->decided_plane = NULL;
     free(trials);
     free(skipped);
+}
+
+/* Luma of the CUs that a node has decided, copied from their levels' planes */
+static void write_decided(decision_state *state, int x, int y, int log2_size)
+{
+    encoder *enc = state->enc;
+    int size = 1 << log2_size, half = size >> 1;
+    int level = log2_size - 2;
+    int z = z_index((x & 63) >> log2_size, (y & 63) >> log2_size);
+
+    if (x >= enc->width8 || y >= enc->height8)
+        return;
+    if (log2_size == 3)
+        level = state->split[1][z] ? 0 : 1;
+    else if (state->split[level][z]) {
+        for (int c = 0; c < 4; c++)
+            write_decided(state, x + (c & 1) * half, y + (c >> 1) * half, log2_size - 1);
+        return;
+    }
+    for (int j = 0; j < size; j++)
+        memcpy(&state->decided_luma[((y & 63) + j) * CTB_SIZE + (x & 63)],
+               &state->level_luma[level][((y & 63) + j) * CTB_SIZE + (x & 63)],
+               sizeof(uint16_t) * (size_t)size);
 }
 
 /* Bottom-up decision of one node; returns its cost */
@@ -412,6 +472,8 @@ static int64_t decide_node(decision_state *state, int x, int y, int log2_size)
         int64_t whole = state->best_cost[1][z] + rate_cost(lambda, bin_bits(enc, CTX_PART_MODE, 1));
         whole += level_chroma(state, x, y, 3, 1, state->best_mode[1][z]);
         state->split[1][z] = nxn < whole;
+        if (decided_size(enc, 3))
+            write_decided(state, x, y, 3);
         return nxn < whole ? nxn : whole;
     }
 
@@ -424,6 +486,8 @@ static int64_t decide_node(decision_state *state, int x, int y, int log2_size)
     }
     if (!inside) {
         state->split[level][z] = 1;
+        if (decided_size(enc, log2_size) && log2_size >= enc->job.decided_refs)
+            write_decided(state, x, y, log2_size);
         return children;
     }
 
@@ -435,6 +499,8 @@ static int64_t decide_node(decision_state *state, int x, int y, int log2_size)
     if (log2_size == 5)
         state->chroma32[z] = chroma;
     state->split[level][z] = children < own;
+    if (decided_size(enc, log2_size) && log2_size >= enc->job.decided_refs)
+        write_decided(state, x, y, log2_size);
     return children < own ? children : own;
 }
 
@@ -473,6 +539,74 @@ static void choose_ctu64(decision_state *state, int64_t (*costs)[MAX_LIST], cons
     int64_t own = best + chroma + rate_cost(lambda, split_bits(state, x0, y0, 6, 0));
     int64_t split = quadrants + rate_cost(lambda, split_bits(state, x0, y0, 6, 1));
     *choose = !(split < own);
+}
+
+/* The 64x64 CU as the reconstruction pass codes it, four 32x32 TUs in z-order that
+   predict from the ones before them, with its own chroma when the split decisions count
+   chroma. The model uses it to measure what the 64x64 reuse costs. */
+static void choose_exact64(decision_state *state)
+{
+    encoder *enc = state->enc;
+    int x0 = state->x0, y0 = state->y0;
+    int qp64 = intended_qp(enc, x0, y0);
+    int lambda = lambda_q8(qp64, enc->bit_depth);
+    int list[3];
+    int64_t best = INT64_MAX, quadrants = 0, chroma = 0;
+    luma_trial *trial = malloc(sizeof(luma_trial));
+
+    mpm_list(decision_neighbour(state, x0, y0, x0 - 1, y0, 6), 1, list);
+    enc->decided_plane = NULL;
+    enc->level_plane[0] = state->plane64;
+    enc->level_plane[1] = enc->level_plane[2] = NULL;
+    enc->level_log2 = CTB_LOG2;
+    state->mode64 = state->list64[0];
+    for (int k = 0; k < state->count64; k++) {
+        int64_t cost = rate_cost(lambda, mode_bits(enc, state->list64[k], list));
+        for (int t = 0; t < 4; t++) {
+            int tx = x0 + (t & 1) * 32, ty = y0 + (t >> 1) * 32;
+            try_luma(enc, tx, ty, 5, state->list64[k], qp64, 0, trial);
+            cost += trial_cost(lambda, trial->sse,
+                               trial->residual_bits + bin_bits(enc, CTX_CBF_LUMA + 0, trial->cbf));
+            for (int j = 0; j < 32; j++)
+                memcpy(&state->plane64[((ty & 63) + j) * CTB_SIZE + (tx & 63)],
+                       &trial->recon[j * 32], sizeof(uint16_t) * 32);
+        }
+        if (cost < best) {
+            best = cost;
+            state->mode64 = state->list64[k];
+        }
+    }
+    free(trial);
+
+    /* Its chroma TUs also predict from the ones before them, so every trial writes them */
+    state->chroma64 = -1;
+    if (enc->job.split_chroma && best != INT64_MAX) {
+        uint16_t *planes[2] = {state->chroma_plane64[0], state->chroma_plane64[1]};
+        int count = enc->job.split_chroma == 2 ? 5 : 1;
+        enc->level_plane[0] = NULL;
+        enc->level_plane[1] = state->chroma_plane64[0];
+        enc->level_plane[2] = state->chroma_plane64[1];
+        chroma = INT64_MAX;
+        for (int k = 0; k < count; k++) {
+            int64_t cost = chroma_trial(enc, x0, y0, 6, state->mode64, chroma_order[k], planes);
+            if (cost < chroma) {
+                chroma = cost;
+                state->chroma64 = chroma_order[k];
+            }
+        }
+    }
+    for (int c = 0; c < 3; c++)
+        enc->level_plane[c] = NULL;
+
+    for (int q = 0; q < 4; q++)
+        quadrants += state->quadrant_cost[q];
+    if (best == INT64_MAX) {
+        state->choose64 = 0;
+        return;
+    }
+    int64_t own = best + chroma + rate_cost(lambda, split_bits(state, x0, y0, 6, 0));
+    int64_t split = quadrants + rate_cost(lambda, split_bits(state, x0, y0, 6, 1));
+    state->choose64 = !(split < own);
 }
 
 /* Between quadrants a 64x64 candidate is dropped once its running sum, its mode
@@ -559,14 +693,26 @@ static void emit_node(decision_state *state, int x, int y, int log2_size)
    chroma built, a CU reads the chroma plane of the level it was decided at. */
 static void decide_chroma(decision_state *state, cu_decision *cu)
 {
-    static const int order[5] = {4, 0, 1, 2, 3};
+    const int *order = chroma_order;
     encoder *enc = state->enc;
     int64_t best = INT64_MAX;
 
     int level = cu->log2_size == 6 ? 3 : cu->nxn ? 0 : cu->log2_size - 2;
 
+    /* A CU whose chroma mode was chosen inside the split decisions keeps it */
+    if (enc->job.split_chroma == 2 && cu->log2_size < 6) {
+        cu->chroma_index = state->chroma_choice[level][z_index((cu->x & 63) >> cu->log2_size,
+                                                               (cu->y & 63) >> cu->log2_size)];
+        return;
+    }
+    if (enc->job.split_chroma == 2 && state->chroma64 >= 0) {
+        cu->chroma_index = state->chroma64;
+        return;
+    }
+
+    /* Split chroma 3 counts DM in the split decisions but decides on source samples */
     use_level(state, level, 1, cu->log2_size == 6 ? 5 : cu->log2_size);
-    if (!enc->job.split_chroma)
+    if (!enc->job.split_chroma || enc->job.split_chroma == 3)
         enc->level_plane[1] = enc->level_plane[2] = NULL;
     for (int k = 0; k < 5; k++) {
         int64_t cost = chroma_trial(enc, cu->x, cu->y, cu->log2_size, cu->luma_mode[0], order[k],
@@ -679,6 +825,7 @@ void fine_decide(encoder *enc)
     int mpm64[3];
 
     state->enc = enc;
+    state->chroma64 = -1;
     state->x0 = enc->ctu_x << CTB_LOG2;
     state->y0 = enc->ctu_y << CTB_LOG2;
     state->whole64 = state->x0 + CTB_SIZE <= enc->width8 && state->y0 + CTB_SIZE <= enc->height8;
@@ -718,6 +865,8 @@ void fine_decide(encoder *enc)
             state->choose64 = choose;
             state->mode64 = mode;
         }
+        if (enc->job.exact64)
+            choose_exact64(state);
     }
 
     enc->decision.cu_count = 0;
