@@ -145,6 +145,9 @@ Command line
    * - ``--coder-budget``
      - ``JOB_CODER_BUDGET``, 0 for the default
      - 0
+   * - ``--early-stop``
+     - early termination applied in the decision, so that a stopped candidate keeps its partial cost. The stop is exact, so the output is the same as without it.
+     - 0
    * - ``--recon``, ``--records``, ``--candidates``, ``--sao``, ``--work``, ``--segments``
      - output files
      - none
@@ -233,7 +236,7 @@ The work file has one line per CTU:
 
 .. code-block:: text
 
-   ctu ADDR candidates N blocks B reuse64 R stopped S dropped64 D changed64 C truncated64 T plan P steps K removed M bits A bound U room V minimal I cycles Y tree G dropped L,F,Z
+   ctu ADDR candidates N blocks B reuse64 R stopped S dropped64 D changed64 C truncated64 T plan P steps K removed M bits A bound U room V minimal I cycles Y tree G dropped L,F,Z exempt64 E unexempt64 X spec64 W
 
 All counts are in 4x4 luma blocks of the decision pass and count what the model evaluates, whatever the decision options.
 
@@ -276,6 +279,12 @@ All counts are in 4x4 luma blocks of the decision pass and count what the model 
      - the count that stage 2 reports with the CTU, ``Y`` less the SAO syntax (the coder allowance holds it less the 3 cycles of the CTU start against its budget)
    * - ``L,F,Z``
      - TBs whose residual was dropped by the per-CTU limit, the frame room and the coder budget
+   * - ``E``
+     - blocks after the point where a 32x32 candidate that also gives a 64x64 quadrant cost would have stopped, had it not been exempt (candidates of rank 2 and above, stopped against the best cost of the candidates before them)
+   * - ``X``
+     - 1 when the 64x64 decision would change if those candidates had stopped there and their 64x64 quadrant costs had been cut off at that point
+   * - ``W``
+     - ``-`` unless the 64x64 CU wins. Then ``C,N,S,L``: the CUs of the four quadrants' own partition that the 64x64 CU replaces, how many of them are NxN, and the TBs of quadrant 2 in that partition that would go to the small lane (4x4 and 8x8, luma and chroma) and to the large lane
 
 The allowance fields are computed for every job, and the drops and minimal CTUs happen only with ``--bit-allowance 1`` or ``--coder-allowance 1``, so the stream of a job without them is the one the RTL codes today. ``A`` never passes ``U`` in any job, which ``make test-model`` checks.
 

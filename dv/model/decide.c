@@ -29,6 +29,7 @@ typedef struct decision_state {
     int count64;
     int64_t quadrant64[4][MAX_LIST];
     int64_t truncated64[4][MAX_LIST];
+    int64_t unexempt64[4][MAX_LIST];
     int shared64[4][MAX_LIST];
     int64_t quadrant_cost[4];
     int64_t chroma32[4];
@@ -227,6 +228,24 @@ static int stopped_blocks(const luma_trial *trial, int log2_size, int64_t floor_
     return 0;
 }
 
+/* The 4x4 block of a candidate at which its partial cost reaches the best cost so far,
+   or -1 when it never does */
+static int stop_block(const luma_trial *trial, int log2_size, int64_t floor_cost,
+                      int64_t best_cost, uint64_t *sse_out)
+{
+    int blocks = 1 << (2 * log2_size - 4);
+    uint64_t sse = 0;
+
+    for (int b = 0; b < blocks; b++) {
+        sse += trial->block_sse[b];
+        if ((int64_t)(sse << 4) + floor_cost >= best_cost) {
+            *sse_out = sse;
+            return b;
+        }
+    }
+    return -1;
+}
+
 /* Cb and Cr of one CU in one intra_chroma_pred_mode, written to the planes when given */
 static int64_t chroma_trial(encoder *enc, int x, int y, int log2_size, int luma_mode,
                             int chroma_index, uint16_t *const *recon_out)
@@ -312,6 +331,10 @@ static void evaluate_pu(decision_state *state, int x, int y, int log2_size, int 
         for (int i = 0; i < state->count64; i++)
             exempt[k] |= modes[k] == state->list64[i];
 
+    /* Where an exempt candidate would have stopped, as the quadrant cost its 64x64
+       candidate would then have taken */
+    int64_t cut_cost[MAX_LIST];
+
     use_level(state, level, 0, log2_size);
     for (int k = 0; k < count; k++) {
         luma_trial *trial = &trials[k];
@@ -322,9 +345,23 @@ static void evaluate_pu(decision_state *state, int x, int y, int log2_size, int 
         int64_t cost = trial_cost(lambda, trial->sse, bits);
         work->candidates++;
         work->blocks += blocks;
-        if (k > 0 && !exempt[k])
+        cut_cost[k] = -1;
+        if (k > 0 && !exempt[k]) {
+            uint64_t sse;
             work->stopped += stopped_blocks(trial, log2_size, rate_cost(lambda, rate_mode),
                                             best_cost, &partial);
+            if (enc->job.early_stop &&
+                stop_block(trial, log2_size, rate_cost(lambda, rate_mode), best_cost, &sse) >= 0)
+                cost = (int64_t)(sse << 4) + rate_cost(lambda, rate_mode);
+        }
+        if (k > 0 && exempt[k]) {
+            uint64_t sse;
+            int b = stop_block(trial, log2_size, rate_cost(lambda, rate_mode), best_cost, &sse);
+            if (b >= 0 && b < blocks - 1) {
+                work->exempt64 += blocks - 1 - b;
+                cut_cost[k] = (int64_t)(sse << 4);
+            }
+        }
         if (cost < best_cost) {
             best_cost = cost;
             best = k;
@@ -381,6 +418,11 @@ static void evaluate_pu(decision_state *state, int x, int y, int log2_size, int 
             int64_t partial = state->quadrant64[z][k];
             stopped_blocks(used, 5, 0, best_cost, &partial);
             state->truncated64[z][k] = partial;
+
+            /* and if the shared candidate lost its exemption from the stop */
+            state->unexempt64[z][k] = state->quadrant64[z][k];
+            if (shared >= 0 && cut_cost[shared] >= 0)
+                state->unexempt64[z][k] = cut_cost[shared];
         }
         free(trial);
     }
@@ -502,6 +544,39 @@ static void drop_ctu64(decision_state *state, int *dropped)
             }
         }
     }
+}
+
+/* The quadrants' own partition that a winning 64x64 CU discards: its CUs and NxN CUs,
+   and the TBs of quadrant 2 in the small lane (4x4 and 8x8) and the large lane */
+static void count_discarded(decision_state *state, int x, int y, int log2_size, int quadrant)
+{
+    encoder *enc = state->enc;
+    work_count *work = &enc->work;
+    int half = 1 << (log2_size - 1);
+    int z = z_index((x & 63) >> log2_size, (y & 63) >> log2_size);
+
+    if (x >= enc->width8 || y >= enc->height8)
+        return;
+    if (log2_size > 3 && state->split[log2_size - 2][z]) {
+        for (int c = 0; c < 4; c++)
+            count_discarded(state, x + (c & 1) * half, y + (c >> 1) * half, log2_size - 1,
+                            quadrant);
+        return;
+    }
+    int nxn = log2_size == 3 && state->split[1][z];
+    work->spec_cus++;
+    work->spec_nxn += nxn;
+    if (quadrant != 2)
+        return;
+    /* Luma TBs, then the two chroma TBs of half the size */
+    if (log2_size <= 3)
+        work->spec_small += nxn ? 4 : 1;
+    else
+        work->spec_large++;
+    if (log2_size - 1 <= 3)
+        work->spec_small += 2;
+    else
+        work->spec_large += 2;
 }
 
 static void emit_cu(encoder *enc, int x, int y, int log2_size, int nxn, const int *modes,
@@ -711,6 +786,8 @@ void fine_decide(encoder *enc)
         choose_ctu64(state, state->quadrant64, NULL, &state->choose64, &state->mode64);
         choose_ctu64(state, state->truncated64, NULL, &choose, &mode);
         enc->work.truncated64 = choose != state->choose64 || (choose && mode != state->mode64);
+        choose_ctu64(state, state->unexempt64, NULL, &choose, &mode);
+        enc->work.unexempt64 = choose != state->choose64 || (choose && mode != state->mode64);
         drop_ctu64(state, dropped);
         choose_ctu64(state, state->quadrant64, dropped, &choose, &mode);
         enc->work.changed64 = choose != state->choose64 || (choose && mode != state->mode64);
@@ -718,6 +795,14 @@ void fine_decide(encoder *enc)
             state->choose64 = choose;
             state->mode64 = mode;
         }
+    }
+
+    if (state->choose64) {
+        enc->work.spec_cus = 0;
+        for (int q = 0; q < 4; q++)
+            count_discarded(state, state->x0 + (q & 1) * 32, state->y0 + (q >> 1) * 32, 5, q);
+    } else {
+        enc->work.spec_cus = -1;
     }
 
     enc->decision.cu_count = 0;

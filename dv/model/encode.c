@@ -509,6 +509,13 @@ static void record_work(encoder *enc)
                   work->dropped64, work->changed64, work->truncated64, work->plan,
                   work->plan_steps, work->plan_removed);
     allowance_record(enc);
+    buffer_printf(&enc->work_report, " exempt64 %d unexempt64 %d", work->exempt64,
+                  work->unexempt64);
+    if (work->spec_cus > 0)
+        buffer_printf(&enc->work_report, " spec64 %d,%d,%d,%d", work->spec_cus, work->spec_nxn,
+                      work->spec_small, work->spec_large);
+    else
+        buffer_printf(&enc->work_report, " spec64 -");
     buffer_printf(&enc->work_report, "\n");
 }
 
@@ -804,7 +811,7 @@ int jr_model_check(const jr_model_job *job)
     if (job->same_depth < 0 || job->same_depth > 1 || job->split_chroma < 0 ||
         job->split_chroma > 1 || job->mpm_candidates < 0 || job->mpm_candidates > 3 ||
         job->drop64 < 0 || job->drop64 > 1 || job->work_limit < 0 || job->work_limit > 1 ||
-        job->ts_trial < 0 || job->ts_trial > 2 ||
+        job->ts_trial < 0 || job->ts_trial > 2 || job->early_stop < 0 || job->early_stop > 1 ||
         job->work_budget < 0 || job->work_budget > 65535 || job->bit_allowance < 0 ||
         job->bit_allowance > 1 || job->coder_allowance < 0 || job->coder_allowance > 1 ||
         job->coder_budget < 0 || job->coder_budget > 65535)

@@ -66,6 +66,9 @@ typedef struct jr_model_job {
     int coder_budget;
     /* JOB_SLICE.BYTES, the byte limit of a slice segment (0 for none) */
     int slice_bytes;
+    /* Early termination applied in the decision: a stopped candidate keeps its partial
+       cost. It never changes a decision, so the output equals that without it. */
+    int early_stop;
 } jr_model_job;
 
 /* Source planes in the layout the block reads (NV12 or P010) */

@@ -45,6 +45,7 @@ static const option_entry job_options[] = {
     {"--bit-allowance", offsetof(jr_model_job, bit_allowance)},
     {"--coder-allowance", offsetof(jr_model_job, coder_allowance)},
     {"--coder-budget", offsetof(jr_model_job, coder_budget)},
+    {"--early-stop", offsetof(jr_model_job, early_stop)},
 };
 
 static void usage(void)

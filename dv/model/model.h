@@ -279,6 +279,12 @@ typedef struct work_count {
     int dropped64;
     int changed64;
     int truncated64;
+    int exempt64;
+    int unexempt64;
+    int spec_cus;
+    int spec_nxn;
+    int spec_small;
+    int spec_large;
     int plan;
     int plan_steps;
     int plan_removed;
