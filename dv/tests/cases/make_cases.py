@@ -97,6 +97,34 @@ def cutoff(x, y):
     return 512 + 300 * math.sin(x * math.pi / 4)
 
 
+def interleave(x, y):
+    # A smooth 16x16 block first and last in each 32x32 quadrant, full-swing pixels between
+    # them, so that coding order runs 16x16 CUs and 8x8 CUs (mostly NxN) in turn
+    if ((x % 32) // 16) == ((y % 32) // 16):
+        return 512 + 120 * math.cos(math.pi * ((x % 16) + 0.5) / 16)
+    return 812 if (x + y) % 2 else 212
+
+
+def quadrant_stripes(period, amplitude):
+    # Stripes of one orientation per quadrant: vertical, horizontal and the two diagonals
+    def luma(x, y):
+        quadrant = (x % 64) // 32 + 2 * ((y % 64) // 32)
+        position = (x, y, x + y, x - y)[quadrant]
+        return 512 + amplitude * math.sin(position * 2 * math.pi / period)
+    return luma
+
+
+def stop64(x, y):
+    # The cutoff picture's stripes with the diagonal quadrant moved from CTU to CTU. In the
+    # third CTU the 64x64 candidates that the quadrants share at rank 2 or 3 would stop
+    # early against rank 1, and the 64x64 CU would then win with a cut-off sum.
+    ctu = (x // 64) + 2 * (y // 64)
+    quadrant = (x % 64) // 32 + 2 * ((y % 64) // 32)
+    if quadrant == (ctu + 1) % 4:
+        return 512 + 300 * math.sin((x + y) * math.pi / 4)
+    return 512 + 300 * math.sin(x * math.pi / 4)
+
+
 def chroma_plain(x, y, component):
     return 512
 
@@ -175,6 +203,10 @@ CASES = [
     ("pixels", 128, 64, pixels, chroma_plain),
     ("ramps", 128, 64, ramps, chroma_plain),
     ("cutoff", 64, 128, cutoff, chroma_plain),
+    ("interleave", 128, 128, interleave, chroma_plain),
+    ("quads", 128, 128, quadrant_stripes(16, 200), chroma_plain),
+    ("quadswide", 128, 128, quadrant_stripes(24, 250), chroma_plain),
+    ("stop64", 128, 128, stop64, chroma_plain),
     ("stripes", 1920, 16, stripes, chroma_ramp),
     ("stripes", 4096, 16, stripes, chroma_ramp),
 ]
