@@ -125,6 +125,15 @@ def stop64(x, y):
     return 512 + 300 * math.sin(x * math.pi / 4)
 
 
+def checker_noise(x, y):
+    # Full-swing pixels at an amplitude of 60 to 90 per 32x32 block, with noise. At QP 30 in
+    # RDO_CAND 4 the quadrants of the CTU at (0, 128) decide NxN in every 8x8 CU, and the
+    # 64x64 CU still wins.
+    amplitude = 60 + block_hash(x // 32, y // 32, 672) % 31
+    noise = (block_hash(x, y, 7) % 2001 - 1000) / 1000.0
+    return 512 + amplitude * (1 if (x + y) % 2 else -1) + 20 * noise
+
+
 def chroma_plain(x, y, component):
     return 512
 
@@ -207,6 +216,7 @@ CASES = [
     ("quads", 128, 128, quadrant_stripes(16, 200), chroma_plain),
     ("quadswide", 128, 128, quadrant_stripes(24, 250), chroma_plain),
     ("stop64", 128, 128, stop64, chroma_plain),
+    ("checknoise", 256, 192, checker_noise, chroma_plain),
     ("stripes", 1920, 16, stripes, chroma_ramp),
     ("stripes", 4096, 16, stripes, chroma_ramp),
 ]
