@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second round of cases, also found by reading, followed. The plan was changed for every fix listed here. The last column names the test that covers each case, or says plainly that none does yet.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second round of cases, also found by reading, followed. The last rows come from a check of the change to two datapath lanes in stage 2. The plan was changed for every fix listed here. The last column names the test that covers each case, or says plainly that none does yet.
 
 .. list-table::
    :header-rows: 1
@@ -107,3 +107,27 @@ The architecture was reviewed before design work by reviewers who had only the r
      - serious
      - With a byte limit set, every CTU is charged one dependent-segment break, and CTUs that start or end a slice are charged the flush and context initialisation.
      - ``test-top-seg-noise`` codes 8-bit noise at QP 22 under a 1,400-byte limit and reports each CTU's stage-3 cycles. The coder allowance is not built.
+   * - The lanes retire TUs out of coding order, but the allowances are cumulative and adapt the contexts in coding order. A 16x16 CU in the large lane is followed in coding order by an 8x8 CU in the small lane, whose count is ready first. With 300 bits left, a bound of 250 for the 16x16 CU and of 100 for the 8x8 CU, counts kept per lane keep the 8x8 CU and drop the 16x16 CU, where the model keeps the 16x16 CU and drops the 8x8 CU.
+     - serious
+     - One count unit takes the TUs of both lanes in coding order. A TU that finishes ahead of an earlier one holds its reconstruction until its own verdict, and the schedule model includes that wait.
+     - ``test-top-lanes-order-bits`` and ``-order-coder``: the ``interleave`` picture, whose CTUs run 16x16 CUs and 8x8 CUs in turn, once under a frame cap at which the model's bit allowance drops TBs and once under a coder budget of 1,000 cycles, each under three memory latencies and ready rates, against the model. They fail until stage 2 decides its drops.
+   * - The 64x64 CU wins while the small lane still holds quadrant 2's last 4x4 TUs. They retire after the restore, write ring words into the 64x64 CU's record, charge the counters and set scoreboard bits, so a 64x64 TU predicts from speculative samples. The restore also left out the context states and the QP predictor.
+     - serious
+     - Every reconstruction-pass TU carries a speculation epoch. Both lanes drain or squash the old epoch before the restore, its writes are dropped, and the context states and the QP predictor are restored with the counters.
+     - ``test-top-lanes-spec64``: the ``quadswide`` picture, in whose third CTU the 64x64 CU wins over a quadrant partition that gives quadrant 2 37 small-lane and 2 large-lane TBs, against the model and the decoder under three memory latencies. The testbench cannot make both lanes hold speculative TUs at the comparison from outside, so the picture only makes it likely.
+   * - The two-lane change dropped the early-termination exemption of the evaluations that feed a 64x64 sum. With a quadrant list {26, 10, 18} and a 64x64 list {10, 1, 0}, mode 10 stops after 40 of 64 blocks when the cost of mode 26 is back in time, so the 64x64 decision depends on timing.
+     - serious
+     - Evaluations that feed a 64x64 quadrant sum never stop, and a tie goes to the earlier candidate.
+     - ``test-top-decision-cutoff``, and ``test-top-lanes-stop64``: the ``stop64`` picture under three memory latencies with the model's early termination on. In its third CTU the 64x64 CU would win if the candidates that the quadrants share with the 64x64 list stopped early, and the stream must equal the model's both with and without early termination.
+   * - The worst case counted only the 64x64 CU losing. When it wins, the 64x64 chroma decision (640 large-lane blocks) and four chained 32x32 TUs follow the comparison, about 300 to 500 cycles more, which brings RDO_CAND 4 near 6,400.
+     - serious
+     - The schedule model adds the winning case, and the work limit's constant takes the larger tail.
+     - ``test-top-lanes-win64-c4``: the ``checknoise`` picture at QP 30 in RDO_CAND 4, with a CTU whose quadrants decide NxN in all 64 8x8 CUs and where the 64x64 CU still wins, every CTU within 6,400 stage-2 cycles.
+   * - The first wording exempted from the 5% figure every target above 4,085 bits per CTU, the 4K30 share of 250 Mbit/s. A 416x240 frame at 4 Mbit/s gets 4,762 bits per CTU and would have been held to its cap alone, though the coder may not bind at all.
+     - serious
+     - A frame leaves the 5% figure only when its own per-CTU reports show that the coder allowance dropped residual or that the coder floor set its QPs. It is then held to its cap and listed with its reason, and every picture also runs targets at which the coder does not bind.
+     - Not yet. ``test-top-frame-sizes`` holds every frame to its cap and reports its deviation from the target, but it does not read the per-CTU reports to excuse a frame.
+   * - The lane table gave one CTU's split, not each lane's worst case. A CTU of 32x32 CUs puts 640 chroma-decision and 384 reconstruction blocks in the large lane, 3,328 in all. The edge-store writer was named per level, though chroma TBs change lane with their size.
+     - minor
+     - Each lane's worst case is given, and each lane writes the edge stores of the TBs it reconstructs.
+     - ``test-top-lanes-quads32`` and ``-quads32-c4``: the ``quads`` picture, whose lower two CTUs are four 32x32 CUs each, with every CTU within 6,400 stage-2 cycles in the default build and in RDO_CAND 4.
