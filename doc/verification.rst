@@ -280,6 +280,21 @@ Each test is a make target, and ``make test`` runs them all. Tests of the defaul
    * - ``test-top-stage3-qp0``, ``-decision-64``
      - ``test-top-frame-qp0`` and ``test-top-decision-64`` with both SAO flags and ``+stage3_target``
      - Stage 3 within 6,400 cycles on a noise CTU at QP 0 and under the full decision
+   * - ``test-top-lanes-order-bits``, ``-order-coder``
+     - The ``interleave`` picture (128x128, full decision, QP 32), whose CTUs run 16x16 CUs and 8x8 CUs in turn in coding order, three times with the memory settings of ``test-top-decision-seeds``. ``-order-bits`` sets a cap of 9,000 bits with rate control off and the model's bit allowance on, ``-order-coder`` a coder budget of 1,000 cycles with the model's coder allowance on. Every run must equal the model and the runs' records must be equal. The test fails unless the model drops TBs in a CTU that holds both 16x16 and 8x8 CUs and the RTL's records hold such a CTU. ``-order-bits`` also holds the frame to its cap.
+     - Drops decided in coding order across the two lanes (review case of the allowance order)
+   * - ``test-top-lanes-spec64``
+     - The ``quadswide`` picture (128x128, full decision, QP 32) three times as above. The model's work report must show a CTU where the 64x64 CU wins over a quadrant partition that puts TBs of quadrant 2 in both lanes, and the RTL's records must hold a 64x64 CU.
+     - Speculative reconstruction in both lanes before a 64x64 win
+   * - ``test-top-lanes-stop64``
+     - The ``stop64`` picture (128x128, full decision, QP 32) three times as above, with the model's early termination on (``--early-stop 1``). The model is also run with it off, and both streams, reconstructions and records must be equal. The model's work report must show a CTU whose 64x64 decision would change if the candidates shared with the 64x64 list stopped early (``unexempt64 1``).
+     - Evaluations that feed a 64x64 sum never stop, whatever the timing
+   * - ``test-top-lanes-win64-c4``
+     - The ``checknoise`` picture (256x192, full decision, QP 30) in ``b10w1920c4`` with ``+stage2_target``. The model's work report must show a CTU where the 64x64 CU wins over quadrants that decide NxN in all 64 8x8 CUs, and the RTL's records must hold a 64x64 CU.
+     - Stage-2 cycles when the 64x64 CU wins after the longest quadrant work
+   * - ``test-top-lanes-quads32``, ``-quads32-c4``
+     - The ``quads`` picture (128x128, full decision, QP 32) with ``+stage2_target``, in the default build and in ``b10w1920c4``. The RTL's records must hold a CTU of four 32x32 CUs.
+     - Stage-2 cycles of a CTU whose chroma decision and reconstruction all go to the large lane
 
 Coverage
 --------
@@ -350,6 +365,34 @@ The table gives the top-level coverage of the review cases that need a running b
      - ``test-top-work-seeds-qp0-c4`` and ``-qp22-c4``
    * - Stage 3 of one CTU within 6,400 cycles
      - ``test-top-stage3-qp0`` and ``-decision-64``
+   * - Allowance drops in coding order with 16x16 and 8x8 CUs interleaved, under several memory seeds
+     - ``test-top-lanes-order-bits`` and ``-order-coder``
+   * - A 64x64 win after a speculative quadrant pass that used both lanes
+     - ``test-top-lanes-spec64``
+   * - The 64x64 sums of candidates that early termination would stop, under several memory seeds
+     - ``test-top-lanes-stop64``
+   * - A CTU of NxN quadrants where the 64x64 CU wins, within 6,400 stage-2 cycles in RDO_CAND 4
+     - ``test-top-lanes-win64-c4``
+   * - A CTU of 32x32 CUs within 6,400 stage-2 cycles
+     - ``test-top-lanes-quads32`` and ``-quads32-c4``
+
+The pictures of the ``lanes`` tests were chosen with the model's own reports, at the job settings of their tests. ``dv/tests/cases/make_cases.py`` writes them. For each candidate picture the model was run from the command line with ``--records`` and ``--work``, and its CTU records and work lines were read:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Picture
+     - What the model showed
+   * - ``interleave``
+     - Every CTU has four to eight 16x16 CUs between 8x8 CUs, most of them NxN, in coding order. With the bit allowance under a cap of 9,000 bits the first CTU drops 19 TBs, among them a 16x16 luma TB followed by a kept 8x8 one (the frame is 10,696 bits without the cap). With a coder budget of 1,000 cycles every CTU drops 86 to 94 TBs, and the first CTU drops an 8x8 TB right after a kept 16x16 one as well as the other way round. These pairs were found by comparing each TB's cbf with and without the allowance in a CTU whose partition both runs share.
+   * - ``quadswide``
+     - The 64x64 CU wins in every CTU. In the third CTU the quadrants' own partition has 22 CUs, 5 of them NxN, and gives quadrant 2 37 small-lane and 2 large-lane TBs (``spec64 22,5,37,2``). Quadrant 2's reconstruction runs under quadrant 3's decision, so it has started when the 64x64 CU wins. Whether both lanes still hold TUs at that moment depends on the RTL's timing, which no input can force.
+   * - ``stop64``
+     - In the third CTU, candidates of rank 2 and 3 that the quadrants share with the 64x64 list (``{26, 27, 25}`` there) would stop early after 134 blocks in all, and with their 64x64 quadrant costs cut there the 64x64 CU would win against the split that the model codes (``exempt64 134 unexempt64 1``). The streams with and without ``--early-stop 1`` were equal in RDO_CAND 3 and 4.
+   * - ``checknoise``
+     - At QP 30 in RDO_CAND 4 the ninth CTU (at 0, 128) is one 64x64 CU, and its quadrants decide NxN in all 64 8x8 CUs (``spec64 64,64,96,0``). The picture came from a search over amplitudes, noise and QP. In RDO_CAND 3 the same CTU is not a 64x64 CU.
+   * - ``quads``
+     - The lower two CTUs are four 32x32 CUs each, in RDO_CAND 3 and 4, and the upper two are 64x64 CUs.
 
 Not written yet
 ---------------
@@ -357,7 +400,7 @@ Not written yet
 * Noise CTUs at QP 0 and 22 in RDO_CAND 4 where the work limit acts. The plan itself is built and compared with the model's on every CTU. The directed all-4x4, all-8x8, transform-skip, cut-off and memory-seed tests exist and hold every CTU to 6,400 stage-2 cycles.
 * SAO at a CTU coded at its reserve, and unit clock-enable changes under traffic. The testbench sets a wide-open work budget, so that the default tests run every candidate as the model's default does.
 * A 64x64 picture with a target of 8,000 bits and a cap of 10,000 that stays within 5% of its target with the bit allowance, and byte-limited noise at QP 22 with the coder allowance's segment-break charge.
-* Early termination, once it is built: quadrants in which 64x64 candidates would be stopped just above the best 32x32 cost must still give the 64x64 decision of the model without stop rules.
+* Early termination in the block: ``test-top-lanes-stop64`` runs the model with its stop on and compares the block with it, but the block does not stop candidates yet, so the test cannot show that the block's own stop spares the 64x64 sums.
 * Frames of more than one picture per source file beyond the first frame, and the 4096x128 pictures, which take too long in simulation for CI.
 
 Status
