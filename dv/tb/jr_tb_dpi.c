@@ -227,6 +227,14 @@ void jr_tb_model_allowances(int bit_allowance, int coder_allowance, int coder_bu
     option_coder_budget = coder_budget;
 }
 
+/* Early termination applied in the model's decision, for the tests that ask for it */
+static int option_early_stop;
+
+void jr_tb_model_early_stop(int on)
+{
+    option_early_stop = on;
+}
+
 /* Job fields that jr_tb_model_run does not take, set before each run */
 static int option_slice_bytes;
 
@@ -333,6 +341,7 @@ int jr_tb_model_run(int slot, int qp, int qg_depth, int slice_ctus, int deblock_
     job.coder_allowance = option_coder_allowance;
     job.coder_budget = option_coder_budget;
     job.slice_bytes = option_slice_bytes;
+    job.early_stop = option_early_stop;
     if (jr_model_check(&job) != 0) {
         printf("the model refuses the job\n");
         return -1;
@@ -352,6 +361,23 @@ int jr_tb_model_run(int slot, int qp, int qg_depth, int slice_ctus, int deblock_
                                     &model->work_count);
     model->segment_lines = split_lines(model->result.segments, model->result.segments_size,
                                        &model->segment_count);
+    return 0;
+}
+
+/* 0 when two slots hold the same stream, reconstruction and records, 1 when they differ
+   and -1 when either has no model run */
+int jr_tb_model_same(int slot, int other)
+{
+    const jr_model_result *a = &models[slot % SLOTS].result;
+    const jr_model_result *b = &models[other % SLOTS].result;
+    if (!models[slot % SLOTS].valid || !models[other % SLOTS].valid)
+        return -1;
+    if (a->stream_size != b->stream_size || a->recon_size != b->recon_size ||
+        a->records_size != b->records_size)
+        return 1;
+    if (memcmp(a->stream, b->stream, a->stream_size) || memcmp(a->recon, b->recon, a->recon_size) ||
+        memcmp(a->records, b->records, a->records_size))
+        return 1;
     return 0;
 }
 

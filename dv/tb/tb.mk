@@ -11,6 +11,7 @@ TB_SV := $(TB_DIR)/jr_tb_pkg.sv $(TB_DIR)/jr_tb_apb_if.sv $(TB_DIR)/jr_tb_axi_me
 TB_CSRC := $(TB_DIR)/jr_tb_dpi.c $(TB_DIR)/jr_tb_errors.cpp
 TB_DEPS := $(TB_SV) $(TB_CSRC) $(TB_DIR)/tb_jr_venc_common.svh $(TB_DIR)/tb_jr_venc_tests.svh $(TB_DIR)/tb_jr_venc_rc_tests.svh \
            $(TB_DIR)/tb_jr_venc_jobs.svh $(TB_DIR)/tb_jr_venc_seg_tests.svh \
+           $(TB_DIR)/tb_jr_venc_review_tests.svh \
            sw/include/jr_venc_regs.h \
            $(shell cat rtl/jr_venc.f 2>/dev/null) rtl/jr_venc.f
 TB_VFLAGS := --binary --timing --assert -O2 -j $(JOBS) --x-initial unique \
@@ -230,3 +231,14 @@ $(foreach build,$(OTHER_BUILDS),$(eval $(call top_test,ring-thresh-$(build),$(bu
 $(foreach build,$(OTHER_BUILDS),$(eval $(call top_test,unit-en-$(build),$(build),+test=unit-en +timeout=1500000)))
 $(foreach build,$(OTHER_BUILDS),$(eval $(call top_test,reset-$(build),$(build),+test=reset +verilator+rand+reset+2 +verilator+seed+7 +timeout=1500000)))
 $(foreach build,$(OTHER_BUILDS),$(eval $(call top_test,limits-$(build),$(build),+test=builds +case=limits +timeout=3000000)))
+
+# The two-lane review cases: allowance drops in coding order, speculation before a 64x64 win,
+# early termination beside the 64x64 sums, and stage-2 cycles of a winning 64x64 CU and of
+# 32x32 CUs
+$(eval $(call top_test,lanes-order-bits,b10w4096c3,+test=lanes +case=order-bits +bit_allowance=1 +timeout=3000000))
+$(eval $(call top_test,lanes-order-coder,b10w4096c3,+test=lanes +case=order-coder +coder_allowance=1 +coder_budget=1000 +timeout=3000000))
+$(eval $(call top_test,lanes-spec64,b10w4096c3,+test=lanes +case=spec64 +timeout=3000000))
+$(eval $(call top_test,lanes-stop64,b10w4096c3,+test=lanes +case=stop64 +timeout=3000000))
+$(eval $(call top_test,lanes-win64-c4,b10w1920c4,+test=lanes +case=win64 +stage2_target +timeout=3000000))
+$(eval $(call top_test,lanes-quads32,b10w4096c3,+test=lanes +case=quads32 +stage2_target +timeout=1500000))
+$(eval $(call top_test,lanes-quads32-c4,b10w1920c4,+test=lanes +case=quads32 +stage2_target +timeout=1500000))

@@ -98,6 +98,11 @@ module tb_jr_venc;
     output int removed
   );
   import "DPI-C" function void jr_tb_model_work_budget(input int budget);
+  import "DPI-C" function void jr_tb_model_early_stop(input int on);
+  import "DPI-C" function int jr_tb_model_same(
+    input int slot,
+    input int other
+  );
   import "DPI-C" function string jr_tb_model_record(
     input int slot,
     input int index
@@ -564,6 +569,7 @@ module tb_jr_venc;
     `include "tb_jr_venc_jobs.svh"
     `include "tb_jr_venc_seg_tests.svh"
     `include "tb_jr_venc_builds.svh"
+    `include "tb_jr_venc_review_tests.svh"
 
     // One test by its +test name, with +case for those that take one. A new test is a task
     // in one of the files above and a line here.
@@ -591,6 +597,7 @@ module tb_jr_venc;
         "work": test_work_limit(case_name);
         "work-seeds": test_work_seeds(case_name);
         "builds": test_builds(case_name);
+        "lanes": test_lanes(case_name);
         "idle": wait_cycles(50_000);
         default: check(1'b0, $sformatf("unknown test %s", name));
       endcase
@@ -638,7 +645,7 @@ module tb_jr_venc;
     stage2_target = $test$plusargs("stage2_target");
     test_name = (name == "frame" || name == "decision" || name == "config" || name == "rc" ||
                  name == "sao" || name == "seg" || name == "slices" || name == "work" ||
-                 name == "work-seeds") ? {name, "-", case_name} : name;
+                 name == "work-seeds" || name == "lanes") ? {name, "-", case_name} : name;
     void'(jr_tb_mkdir(out_dir));
     report = $fopen(report_path, "w");
     if ($value$plusargs("sizes=%s", sizes_path)) sizes = $fopen(sizes_path, "w");

@@ -1,0 +1,179 @@
+// Directed tests of the two-lane review cases, methods of the test class
+
+// Fields of the model's work line of one CTU, -1 when missing
+function automatic int work_field(int slot, int ctu, string name);
+  string line = jr_tb_model_work(slot, ctu);
+  string key = {" ", name, " "};
+  int value = -1;
+  for (int i = 0; i + key.len() <= line.len(); i++)
+  if (line.substr(i, i + key.len() - 1) == key) begin
+    if ($sscanf(line.substr(i + key.len(), line.len() - 1), "%d", value) != 1) value = -1;
+    break;
+  end
+  return value;
+endfunction
+
+// The partition that a winning 64x64 CU replaces: CUs, NxN CUs, and quadrant 2's TBs in the
+// small and the large lane. Returns 0 when the 64x64 CU does not win.
+function automatic bit work_spec64(int slot, int ctu, output int cus, output int nxn,
+                                   output int small_tbs, output int large_tbs);
+  string line = jr_tb_model_work(slot, ctu);
+  cus = 0;
+  nxn = 0;
+  small_tbs = 0;
+  large_tbs = 0;
+  for (int i = 0; i + 8 <= line.len(); i++)
+  if (line.substr(i, i + 7) == " spec64 ")
+    return $sscanf(
+        line.substr(i + 8, line.len() - 1), "%d,%d,%d,%d", cus, nxn, small_tbs, large_tbs
+    ) == 4;
+  return 1'b0;
+endfunction
+
+// A record line that holds 16x16 CUs and 8x8 CUs
+function automatic bit mixed_record(string line);
+  return contains(line, " 16 2nx2n ") && (contains(line, " 8 2nx2n ") || contains(line, " 8 nxn "));
+endfunction
+
+// The RTL's records must hold a CTU of 16x16 and 8x8 CUs
+task automatic check_mixed_coverage(string name);
+  int hits = 0;
+  foreach (u_mon.records[tag])
+    foreach (u_mon.records[tag][i]) if (mixed_record(u_mon.records[tag][i])) hits++;
+  check(hits > 0, $sformatf("%s: %0d CTUs in the RTL's records hold 16x16 and 8x8 CUs", name, hits
+        ));
+endtask
+
+// The same job three times, with memory latency up to 0, 100 and 60 cycles and ready and
+// valid rates of 100%, 70% and 25%. Every run takes the frame checks and must give the
+// records of the first.
+task automatic run_memory_seeds(job_t job, bit check_cap = 1'b0);
+  int latency[3] = '{0, 100, 60};
+  int ready[3] = '{100, 70, 25};
+  string name = job.name;
+  int first_tag = -1;
+  for (int run = 0; run < 3; run++) begin
+    bit model_ok;
+    result_t result;
+    int tag;
+    u_mem.max_latency = latency[run];
+    u_mem.ready_percent = ready[run];
+    u_mem.valid_percent = ready[run];
+    job.name = $sformatf("%s-%0d", name, run);
+    prepare_job(job, model_ok);
+    push_job(job);
+    wait_result(result);
+    check_frame(job, result, model_ok);
+    if (check_cap) check_frame_size(job, result);
+    tag =
+        int'((result.flags & jr_tb_reg("JR_RESULT_TAG_MASK")) >> jr_tb_reg("JR_RESULT_TAG_SHIFT"));
+    if (first_tag < 0) first_tag = tag;
+    else
+      check(same_records(tag, first_tag), $sformatf(
+            "%s: run %0d (latency %0d, ready %0d%%) has the records of run 0",
+            name,
+            run,
+            latency[run],
+            ready[run]
+            ));
+  end
+endtask
+
+task automatic test_lanes(string name);
+  job_t job;
+  int   ctus;
+  int   hits = 0;
+  case (name)
+    "order-bits", "order-coder": job = default_job({"lanes-", name}, "interleave", 128, 128, 1'b0);
+    "spec64": job = default_job("lanes-spec64", "quadswide", 128, 128, 1'b0);
+    "stop64": job = default_job("lanes-stop64", "stop64", 128, 128, 1'b0);
+    "win64": begin
+      job = default_job("lanes-win64", "checknoise", 256, 192, 1'b0);
+      job.qp = 30;
+    end
+    "quads32": job = default_job("lanes-quads32", "quads", 128, 128, 1'b0);
+    default: begin
+      check(1'b0, {"unknown lanes case ", name});
+      return;
+    end
+  endcase
+  job.rough_only = 1'b0;
+  job.deblock_disable = 1'b0;
+  ctus = ((job.width + 63) / 64) * ((job.height + 63) / 64);
+  basic_setup();
+
+  case (name)
+    // A cap at which the model's bit allowance drops TBs; the coder budget comes from
+    // +coder_budget
+    "order-bits", "order-coder": begin
+      if (name == "order-bits") job.cap_bits = 9000;
+      run_memory_seeds(job, name == "order-bits");
+      for (int ctu = 0; ctu < ctus; ctu++) begin
+        int minimal, cycles, limit_drops, room_drops, coder_drops;
+        longint bits, bound;
+        string line = jr_tb_model_record(job.slot, ctu);
+        if (jr_tb_model_allowance(
+                job.slot, ctu, minimal, cycles, limit_drops, room_drops, coder_drops, bits, bound
+            ) != 0)
+          continue;
+        if ((name == "order-bits" ? room_drops : coder_drops) > 0 && mixed_record(line)) hits++;
+      end
+      check(hits > 0, $sformatf(
+            "%s: the model drops TBs in %0d CTUs that hold 16x16 and 8x8 CUs", job.name, hits));
+      check_mixed_coverage(job.name);
+    end
+    "spec64": begin
+      run_memory_seeds(job);
+      for (int ctu = 0; ctu < ctus; ctu++) begin
+        int cus, nxn, small_tbs, large_tbs;
+        if (work_spec64(
+                job.slot, ctu, cus, nxn, small_tbs, large_tbs
+            ) && small_tbs > 0 && large_tbs > 0)
+          hits++;
+      end
+      check(hits > 0, $sformatf(
+            "%s: %0d CTUs where the 64x64 CU wins over a quadrant 2 with TBs in both lanes",
+            job.name,
+            hits
+            ));
+      check_coverage("64");
+    end
+    // The model without early termination first, into a slot of its own, then the runs with it
+    "stop64": begin
+      job_t reference = job;
+      bit   model_ok;
+      reference.slot = 3;
+      reference.name = "lanes-stop64-reference";
+      jr_tb_model_early_stop(0);
+      prepare_job(reference, model_ok);
+      jr_tb_model_early_stop(1);
+      run_memory_seeds(job);
+      check(jr_tb_model_same(job.slot, reference.slot) == 0, $sformatf(
+            "%s: the model's stream, reconstruction and records are the same with early termination off",
+            job.name
+            ));
+      for (int ctu = 0; ctu < ctus; ctu++) if (work_field(job.slot, ctu, "unexempt64") == 1) hits++;
+      check(hits > 0, $sformatf(
+            "%s: %0d CTUs whose 64x64 decision would change if the shared candidates stopped",
+            job.name,
+            hits
+            ));
+      jr_tb_model_early_stop(0);
+    end
+    "win64": begin
+      run_frame(job);
+      for (int ctu = 0; ctu < ctus; ctu++) begin
+        int cus, nxn, small_tbs, large_tbs;
+        if (work_spec64(job.slot, ctu, cus, nxn, small_tbs, large_tbs) && nxn == 64) hits++;
+      end
+      check(hits > 0, $sformatf(
+            "%s: %0d CTUs where the 64x64 CU wins over quadrants of 64 NxN CUs", job.name, hits));
+      check_coverage("64");
+    end
+    "quads32": begin
+      run_frame(job);
+      check_coverage("cutoff");
+    end
+    default: ;
+  endcase
+endtask
