@@ -39,9 +39,9 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - ``test-top-lanes-order-bits`` and ``-order-coder``
      - failing tests, listed in ``dv/known_failures.txt``
      - Stage 2 decides no drop yet (see the allowance items above), so every run codes the ``interleave`` picture as the model does without the allowance (10,696 bits against the cap of 9,000 in ``-order-bits``), and all four CTU records differ from the model's. In the first CTU under a coder budget of 1,000 cycles, the model keeps the 16x16 CU at (0, 0) and drops the luma residual of the 8x8 CU after it at (16, 0), which the block codes with 17 levels. The three memory settings give equal records, and the model's drops and the mixed CTUs are there, so the tests will check the order of the drops once stage 2 makes them.
-   * - ``test-top-lanes-quads32``
-     - failing test, listed in ``dv/known_failures.txt``
-     - The two CTUs of four 32x32 CUs take 11,523 and 11,395 stage-2 cycles and the two 64x64 CUs 12,664, against 6,400. The comparisons with the model and the decoder pass.
+   * - ``test-top-lanes-quads32``, ``-quads32-c4`` and ``-win64-c4``
+     - failing tests, listed in ``dv/known_failures.txt``
+     - They hold every CTU to 6,400 stage-2 cycles and fail on the miss of the stage-2 item above. The two CTUs of four 32x32 CUs take 11,523 and 11,395 cycles (12,471 and 12,279 in RDO_CAND 4). In ``-win64-c4`` the CTU where the 64x64 CU wins over quadrants of 64 NxN CUs takes 13,301 cycles, the most of the picture's twelve CTUs (11,524 to 12,620 for the others). The comparisons with the model and the decoder pass.
    * - The work limit does not bound stage 2
      - target missed
      - jr_rdo_plan plans every CTU from data alone and the decision pass applies the plan, equal to the model's on every CTU. The chain constant of the plan is 6,392 cycles (algorithm document, Decision schedule), so a full CTU plans 8,440 cycles even with one candidate per PU, above the default budget of 6,336. At the register's default, every full CTU therefore keeps one candidate per PU, which costs picture quality (9.89% BD-rate in the model at the earlier constant of 4,111, ``make model-bdrate`` with ``--work-limit 1``; not measured at 6,392). The testbench writes the largest budget, so that the default tests run every candidate. The schedule model now gives up to 7,671 stall and tail cycles at one candidate per PU, so the constant no longer covers the worst case. It was left as it is, because changing it changes the plan of every CTU at the picture edge in the RTL and the model together.
