@@ -84,6 +84,9 @@ typedef struct jr_model_job {
        below-left references inside the CTU from source samples */
     int mpm_skip64;
     int source_below_left;
+    /* Early termination applied in the decision: a stopped candidate keeps its partial
+       cost. It never changes a decision, so the output equals that without it. */
+    int early_stop;
 } jr_model_job;
 
 /* Source planes in the layout the block reads (NV12 or P010) */

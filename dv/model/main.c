@@ -53,6 +53,7 @@ static const option_entry job_options[] = {
     {"--decided-top", offsetof(jr_model_job, decided_top)},
     {"--mpm-skip64", offsetof(jr_model_job, mpm_skip64)},
     {"--source-below-left", offsetof(jr_model_job, source_below_left)},
+    {"--early-stop", offsetof(jr_model_job, early_stop)},
 };
 
 static void usage(void)
