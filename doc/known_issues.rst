@@ -115,5 +115,5 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - test weakness
      - Every strobed byte of a top-level AXI write must land in the stream ring or in the picture rows of the running frame's planes. The planes are read from the block's own frame configuration, so a wrong copy there would be caught only by the guard-byte and reconstruction checks.
    * - Run time of ``make ci``
-     - target missed
-     - The last clean run of the whole check took 62 minutes against the half-hour aim, 49 of them in ``make test`` and 10 in ``make mutants``. Two things hold ``make test`` up. The top-level tests start in list order, eight at a time, so the first eight wait on the default build while the other three builds start only as slots free up. Each build also spends about 15 minutes in one C++ compile, the testbench's test program, into which the simulator inlines every task at every call (about 180,000 lines in one function). The simulator refuses to keep those tasks apart, because they read the testbench's module variables.
+     - not measured
+     - ``make test`` and ``make ci`` now run as one list of jobs, with the four testbench builds first, and the tests are methods of a class, so no single C++ function holds the test program. A build of the default configuration took 525 s of user CPU time after the change (``make tb-build-b10w4096c3 JOBS=3``), where the old build's one function of about 180,000 lines alone took more than 24 CPU minutes without finishing. Two runs of ``make ci`` on 8 cores were made while the machine carried other work at a load of 20 to 46 with its memory full: in the first the four builds ran into the test runner's time limit, and the second was stopped after 65 minutes with its builds still compiling. The run time on 8 and on 2 cores, the per-stage times and ``dv/job_times.txt`` are still to be measured on a quiet machine.

@@ -129,7 +129,7 @@ Tests
 
 Each test is a make target, and ``make test`` runs them all. Tests of the default build use ``b10w4096c3``.
 
-``make test`` and ``make ci`` hand their targets to ``dv/run_tests.py``, which runs them side by side on ``JOBS`` cores (every core by default), each under a limit of 45 minutes and with its log in ``build/results/<target>.log``. The four testbench builds start first, on two cores each, and a top-level test waits only for the build of its own configuration. The other jobs start slowest first, in the order of ``dv/job_times.txt``, which holds the seconds each job took in a run of ``make ci`` (``make ci RECORD_TIMES=1`` writes it again). A test whose build failed fails without running. The run ends with the wall and CPU time of each stage, the 15 slowest jobs, the total CPU time and the line ``N passed, M failed, K known failures``.
+``make test`` and ``make ci`` hand their targets to ``dv/run_tests.py``, which runs them side by side on ``JOBS`` cores (every core by default), each under a limit of 45 minutes and with its log in ``build/results/<target>.log``. The four testbench builds start first, on two cores each, and a top-level test waits only for the build of its own configuration. The other jobs start slowest first, in the order of ``dv/job_times.txt`` with the seconds each job took in an earlier run (``make ci RECORD_TIMES=1`` writes it), and in list order while that file is missing. A test whose build failed fails without running. The run ends with the wall and CPU time of each stage, the 15 slowest jobs, the total CPU time and the line ``N passed, M failed, K known failures``.
 
 A new top-level test is a task in one of the ``tb_jr_venc_*.svh`` files, which hold the methods of the testbench's test class (``tb_tests``), and a line in its ``run`` task at the end of ``tb_jr_venc.sv`` that calls it for its ``+test=`` name (a new case of an existing test needs only its ``+case=`` name in that test). A line ``$(eval $(call top_test,NAME,BUILD,PLUSARGS))`` in ``dv/tb/tb.mk`` then makes it the target ``test-top-NAME``, which ``make test`` and ``make ci`` run. The tests are methods of a class rather than tasks of the module because the simulator inlines a module's tasks at every call, which made the whole test program one C++ function of about 180,000 lines that took about 15 minutes to compile in every build.
 
