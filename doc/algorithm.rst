@@ -662,6 +662,275 @@ Against the exhaustive decision without transform skip, ``--ts-trial 2`` gives 2
 
 The figures above leave the work limit out. The model plans it per CTU as the Work limit section does (``--work-limit 1``), and with the chain constant first derived for today's TU latencies (4,111 cycles, before the Decision schedule section's model) every CTU wholly inside the picture ends at the third step, one candidate per PU, with a planned 6,159 cycles. With the same-depth references that gives 9.89% (luma 10.83%), worse than the first build. A build of the model with the constant of the latency targets (2,950 cycles) stops most such CTUs at the first step, two candidates per PU, and gives 6.39% (luma 6.99%). The 5.05% of the adopted set therefore holds only once the chains leave room for every candidate under the budget.
 
+Parts of the loss
+^^^^^^^^^^^^^^^^^
+
+With SAO built, we split the loss of the adopted set into its parts with a ladder of decisions. Each rung changes one thing, and each is measured against the exhaustive decision on the same four pictures and QPs at RDO_CAND 3 with ``make model-bdrate MODEL_OPTIONS="..."``. The first rungs are the exhaustive search limited to each PU's rough candidates (``--exhaustive 2``), first on the true reconstruction and then on same-depth references (``--search-same-depth 1``), which keep a plane per level as the decision pass does. The last rungs are the block's own decision. The options are described in the reference model document.
+
+.. list-table:: The ladder, RDO_CAND 3
+   :header-rows: 1
+
+   * - Decision
+     - ``MODEL_OPTIONS``
+     - BD-rate, luma
+     - BD-rate, YUV 6:1:1
+   * - rough candidates, true references
+     - ``--exhaustive 2``
+     - 2.78%
+     - 2.21%
+   * - the same with the first MPM added
+     - ``--exhaustive 2 --mpm-candidates 1``
+     - 1.90%
+     - 1.44%
+   * - the same with the three MPMs added
+     - ``--exhaustive 2 --mpm-candidates 3``
+     - 0.83%
+     - 0.50%
+   * - rough candidates, same-depth references
+     - ``--exhaustive 2 --search-same-depth 1``
+     - 5.40%
+     - 4.70%
+   * - the same with the three MPMs added
+     - ``--exhaustive 2 --search-same-depth 1 --mpm-candidates 3``
+     - 3.35%
+     - 2.91%
+   * - the block's decision (the adopted set)
+     - none
+     - 5.32%
+     - 4.89%
+   * - the block's decision with the 64x64 CU evaluated exactly
+     - ``--exact64 1``
+     - 5.36%
+     - 4.93%
+   * - the block's decision with chroma decided inside each split decision
+     - ``--split-chroma 2``
+     - 5.40%
+     - 4.77%
+
+Four more rungs check the rate estimate and the references on their own:
+
+.. list-table:: Side rungs
+   :header-rows: 1
+
+   * - Decision
+     - ``MODEL_OPTIONS``
+     - BD-rate, luma
+     - BD-rate, YUV 6:1:1
+   * - all 35 modes, rates from the lag-3 snapshot
+     - ``--exhaustive 1 --search-snapshot 1``
+     - -0.16%
+     - -0.16%
+   * - rough candidates, true references, lag-3 rates
+     - ``--exhaustive 2 --search-snapshot 1``
+     - 2.57%
+     - 2.05%
+   * - rough candidates, same-depth references, lag-3 rates
+     - ``--exhaustive 2 --search-same-depth 1 --search-snapshot 1``
+     - 5.03%
+     - 4.33%
+   * - all 35 modes, same-depth references
+     - ``--exhaustive 1 --search-same-depth 1``
+     - 3.42%
+     - 3.05%
+
+Taken as differences of the YUV figures, the parts are these:
+
+.. list-table:: Parts of the adopted set's loss, YUV 6:1:1
+   :header-rows: 1
+
+   * - Part
+     - Rungs compared
+     - BD-rate
+   * - the rough lists
+     - rough candidates on true references against the exhaustive decision
+     - 2.21%
+   * - of that, what the three MPMs recover
+     - rough candidates with and without the three MPMs
+     - 1.71%
+   * - the same-depth references
+     - rough candidates on same-depth against true references
+     - 2.49% (3.05% with all 35 modes)
+   * - the dependency order, the 64x64 reuse and where chroma is decided
+     - the block's decision against the rough candidates on same-depth references
+     - 0.19%
+   * - of that, the 64x64 reuse
+     - the block's decision without and with the exact 64x64 CU
+     - -0.04%
+   * - of that, where chroma is decided
+     - the block's decision without and with chroma in the split decisions
+     - 0.12%
+   * - the lag-3 snapshot
+     - each side rung against its rung
+     - -0.16% to -0.37%
+
+The loss is two parts of about the same size, the rough lists and the same-depth references, and the rest of the block's decision costs little. The 64x64 reuse costs nothing that can be measured, and the 0.12% of the chroma is within the noise described below. The rate estimate from the lag-3 snapshot costs nothing either. Every rung with it came out a little better, by no more than that noise.
+
+Most of the references' loss comes from near neighbours. The decision pass can read, outside a PU's own node of a given size, the luma of the CUs that the finished comparisons have decided instead of its level's plane (``--decided-refs``, see the reference model document). With nodes of 8x8 at every level the block's references come close to those of the exhaustive search. With 32x32 nodes it reads the decided CUs of the earlier quadrants only, and that gains nothing:
+
+.. list-table:: References from the decided CUs, the block's decision, RDO_CAND 3
+   :header-rows: 1
+
+   * - Decided CUs read
+     - ``MODEL_OPTIONS``
+     - BD-rate, luma
+     - BD-rate, YUV 6:1:1
+   * - none (the adopted set)
+     - none
+     - 5.32%
+     - 4.89%
+   * - outside the 32x32 node, every level
+     - ``--decided-refs 5``
+     - 5.47%
+     - 5.06%
+   * - outside the 16x16 node, every level
+     - ``--decided-refs 4``
+     - 5.05%
+     - 4.70%
+   * - outside the 8x8 node, 4x4 and 8x8 PUs only
+     - ``--decided-refs 3 --decided-top 3``
+     - 4.70%
+     - 4.44%
+   * - outside the 8x8 node, PUs up to 16x16
+     - ``--decided-refs 3 --decided-top 4``
+     - 4.00%
+     - 3.86%
+   * - outside the 8x8 node, every level
+     - ``--decided-refs 3``
+     - 3.77%
+     - 3.63%
+
+Measurement noise
+^^^^^^^^^^^^^^^^^
+
+Four small pictures give a noisy mean. The pictures differ so much (the noise picture stays near 0.4% whatever the option, the 416x240 pictures are near 7%) that we judge a change by its differences per picture against the adopted set. Options that change little move single pictures by up to 1.2%, mostly testsrc2 at 200x120, and the standard error of the mean difference is 0.2% to 0.4%. For example RDO_CAND 4 moves the four pictures by -0.16%, -0.51%, +1.16% and -0.01%, a mean of +0.12% with a standard error of 0.36%. A change of less than about 0.5% in the mean of the four pictures is therefore not a result.
+
+``make model-bdrate-wide`` adds the test set's other four 416x240 pictures (testsrc2 and mandelbrot in P010, noise in NV12 and P010) and prints the standard error of the mean as well. Its figures are not the target's. On the eight pictures:
+
+.. list-table:: Four and eight pictures, YUV 6:1:1
+   :header-rows: 1
+
+   * - ``MODEL_OPTIONS``
+     - four pictures
+     - eight pictures
+     - change on the eight
+     - its standard error
+   * - none (the adopted set)
+     - 4.89%
+     - 4.32%
+     - 
+     - 
+   * - ``--exhaustive 2``
+     - 2.21%
+     - 1.85%
+     - -2.47%
+     - 0.67%
+   * - ``--rdo-candidates 4``
+     - 5.01%
+     - 4.34%
+     - +0.01%
+     - 0.19%
+   * - ``--mpm-candidates 1``
+     - 4.57%
+     - 4.02%
+     - -0.30%
+     - 0.15%
+   * - ``--split-chroma 2``
+     - 4.77%
+     - 4.12%
+     - -0.20%
+     - 0.12%
+   * - ``--decided-refs 3 --decided-top 3``
+     - 4.44%
+     - 3.85%
+     - -0.47%
+     - 0.25%
+
+Every figure of the eight is lower than that of the four, because the two noise pictures added come out near zero whatever the option. The order of the options is the same on both sets. For the last four rows the standard error of a change falls from 0.16% to 0.45% on the four pictures to 0.12% to 0.25% on the eight. The first MPM and the decided 8x8 CUs then gain 0.30% and 0.47%, about two standard errors each, while RDO_CAND 4 gains nothing and the chroma in the split decisions stays below two standard errors.
+
+Chroma in the split decisions
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The chroma cost made every measured set worse although the exhaustive decision counts chroma in its splits. Term by term, the two cost models agree on the distortion (the Cb and Cr SSE, with the weight of the luma SSE), the lambda (the luma lambda of the CU's QP in both), the rate terms (intra_chroma_pred_mode, cbf_cb and cbf_cr with their contexts, and both residuals) and the levels (every CU of every level, the NxN alternative of an 8x8 CU included). They differ in these ways:
+
+- The block (``--split-chroma 1``) tries DM alone at each level. The exhaustive decision adds the best of the five chroma modes, and the CU keeps that mode.
+- The block's 64x64 side adds the chroma of the four 32x32 CUs in their own luma modes, not the 64x64 CU's four 16x16 TBs in its mode.
+- The block's option also moved the chroma decision on the decided partition from source samples to the level chroma planes, so the earlier measurement changed the final chroma modes as well.
+
+DM alone is the error in the block's model. DM is the CU's final chroma mode only where it wins the chroma decision, so the cost added at each level is not the one the CU will pay, and the two sides of a comparison are charged for modes they may not use. Taken apart:
+
+.. list-table:: Chroma in the split decisions, the block's decision, RDO_CAND 3
+   :header-rows: 1
+
+   * - Chroma cost in the splits
+     - ``MODEL_OPTIONS``
+     - BD-rate, luma
+     - BD-rate, YUV 6:1:1
+   * - none (the adopted set)
+     - none
+     - 5.32%
+     - 4.89%
+   * - DM, chroma decision on source samples
+     - ``--split-chroma 3``
+     - 5.64%
+     - 5.06%
+   * - DM, chroma decision on the level planes (the earlier option)
+     - ``--split-chroma 1``
+     - 6.04%
+     - 5.31%
+   * - best of five modes, kept by the CU
+     - ``--split-chroma 2``
+     - 5.40%
+     - 4.77%
+
+With the exhaustive decision's model the chroma cost helps, but by 0.12%, which is within the noise. It would need the level chroma planes and five chroma trials per CU at every level, 2,560 chroma blocks per full CTU instead of the 640 of today's chroma decision, so we do not propose it. The fix is in the model (``--split-chroma 2``, in ``level_chroma`` and ``decide_chroma`` of ``dv/model/decide.c``) and not in its default, because the RTL builds no split chroma.
+
+RDO_CAND 4 and the rough ranking
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A fourth rough candidate helps the search. Over the rough candidates it takes the loss from 2.21% to 1.43% on true references (``--exhaustive 2 --rdo-candidates 4``) and from 4.70% to 3.97% on same-depth references (``--exhaustive 2 --search-same-depth 1 --rdo-candidates 4``), about what the first MPM gives. In the block's decision it measured 5.01% against 4.89% on the four pictures and 4.34% against 4.32% on the eight. So the gain is lost between the search on same-depth references and the block's decision, in what the ladder's last step changes: the MPM lists and split flag contexts from the same level's PUs, the 64x64 reuse with four 64x64 candidates, where chroma is decided, and the lag-3 rates. We did not measure which of these it is.
+
+The rough ranking is not the cause. Doubling the weight of the mode bits in the rough cost (``--rough-weight 8``) takes the search over the rough candidates from 2.21% to 1.93% and leaves the block's decision at 4.90%. Halving it (``--rough-weight 2``) gives 2.24% and 5.45%. The rough MPM list is built from the rough best modes of the same-size PUs on source samples, not from the modes that the decision picks, so the ranking cannot favour the modes that the final coding codes cheaply as MPMs. In the search the three MPMs of the decision's own list recover 1.71%, against 0.78% for a fourth rough candidate, so they are worth more.
+
+Proposed changes
+^^^^^^^^^^^^^^^^
+
+The two large parts call for different changes. The MPMs are cheap in stage 2 and recover most of the rough lists' part. The references' part can only be recovered by making PUs wait for decided CUs, which lengthens the chains, and only the 4x4 and 8x8 levels can afford that. We propose the changes below for the architecture. None is built in the RTL, and the model's default stays the adopted set, which the RTL matches. The stage-2 cycles are the worst case of the two-lane schedule model (``scripts/stage2_schedule.py``, link targets, eight PUs in flight, RDO_CAND 3, no transform skip) for a 64x64 CU that loses and one that wins. The decided CUs' waits were added in a scratch copy of that model that the project does not keep, with each level's issue order sorted by the length of the chains that the waits give, so those figures are estimates.
+
+.. list-table:: Proposed sets, RDO_CAND 3
+   :header-rows: 1
+
+   * - Set
+     - ``MODEL_OPTIONS``
+     - BD-rate, YUV 6:1:1
+     - Candidate evaluations per PU
+     - Stage-2 cycles, 64x64 CU loses and wins
+   * - the adopted set
+     - none
+     - 4.89% (4.32% on the eight pictures)
+     - 3
+     - 5,551 and 5,846
+   * - first MPM, not in the 64x64 list
+     - ``--mpm-candidates 1 --mpm-skip64 1``
+     - 4.55%
+     - up to 4
+     - 5,798 and 6,305
+   * - three MPMs, not in the 64x64 list, below-left from source
+     - ``--mpm-candidates 3 --mpm-skip64 1 --source-below-left 1``
+     - 4.10%
+     - up to 6
+     - 6,128 and 6,765
+   * - first MPM as above, and decided 8x8 CUs for the 4x4 and 8x8 PUs
+     - ``--decided-refs 3 --decided-top 3 --mpm-candidates 1 --mpm-skip64 1 --source-below-left 1``
+     - 4.24%
+     - up to 4
+     - 5,985 and 6,483
+
+For comparison, the same model gives 5,220 and 5,236 cycles for the adopted set with the below-left relaxation alone (``--source-below-left 1``, which measures 5.24%), 5,971 and 6,620 with the first MPM also in the 64x64 list, 7,551 and 8,206 with all three MPMs and no relaxation, and 6,681 and 7,336 for the decided 8x8 CUs without the relaxation. With the first MPM in every list and no relaxation the decided 8x8 CUs measure 3.75% (``--decided-refs 3 --decided-top 3 --mpm-candidates 1``) at 7,128 and 7,783 cycles. The decided CUs of the earlier quadrants (``--decided-refs 5``) take 8,197 and 8,852 cycles and gain nothing, the decided 8x8 CUs up to the 16x16 PUs (``--decided-refs 3 --decided-top 4``) 10,073 and 10,728, and at every level 12,236 and 12,891. The best set measured, the decided 8x8 CUs at every level with the three MPMs (``--decided-refs 3 --mpm-candidates 3``), gives 2.63% (luma 2.49%), the only figure below 3.0%, but the schedule model gives it 15,815 and 16,470 cycles.
+
+Only the first MPM fits the budget of 6,400 cycles whether the 64x64 CU loses or wins, and it gives 4.55%, a gain of 0.34% (standard error 0.18%) over the adopted set. The relaxation costs 0.35% by itself and takes most of what the decided CUs gain, so with it they reach 4.24%, and the three MPMs reach 4.10%. Both stay within the budget only when the 64x64 CU loses. We therefore propose to build the first MPM, left out of the 64x64 list, as the set within the budget and to list its 4.55% as a miss of the target. The three MPMs with the relaxation are the next step if the tail of a winning 64x64 CU can be shortened by about 370 cycles. The decided 8x8 CUs are worth building only if the 4x4 and 8x8 chains can take them without the relaxation, because that relaxation costs about as much as they gain.
+
+Each added MPM is one more evaluation of the PU in its own lane, issued with the PU's candidates, and the work limit must count it whenever the rough list could lack it. The MPM list comes from the PU's same-level neighbours, which the PU waits for already. The decided CUs need, for the 4x4 and 8x8 levels, a copy of the edges of each 8x8 comparison's winner into an edge store of decided CUs, and a 4x4 or 8x8 PU must wait for the comparisons of the 8x8 CUs it reads. In the model the changes sit in ``candidate_list`` (the MPMs), in ``evaluate_pu``, ``decide_node`` and ``write_decided`` (the decided CUs) and in ``build_references`` (the below-left samples). None of them is a fix of a cost model that the RTL implements.
+
 Early termination
 ~~~~~~~~~~~~~~~~~
 

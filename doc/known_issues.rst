@@ -44,7 +44,10 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - Their rules are fixed in the algorithm document and the model implements them as options. The exact stop saves rate and comparison work in jr_rate, not issue cycles.
    * - BD-rate at most 3.0% against the exhaustive 35-mode full RDO
      - target missed
-     - No measured set reaches 3.0% (algorithm document, Measured choices). The adopted set, same-depth references, measures 4.89% with SAO (``make model-bdrate``, without the work limit). The best set, with the missing most probable modes added, measured 4.12%.
+     - No set that fits the cycle budget reaches 3.0% (algorithm document, Measured choices). The adopted set, same-depth references, measures 4.89% with SAO (``make model-bdrate``, without the work limit). The model splits that into the loss of the rough lists (2.21%) and of the same-depth references (2.49%), and about 0.2% for the rest of the block's decision. The only set measured below 3.0% (2.63%) reads the decided CUs at every level and adds three MPMs, and the schedule model gives it 15,815 stage-2 cycles.
+   * - Noise of the BD-rate figure
+     - weakness
+     - The mean over the four pictures of ``make model-bdrate`` moves by 0.2% to 0.4% (standard error of a change) between options that change little, and single pictures by up to 1.2%, so changes below about 0.5% are not results. ``make model-bdrate-wide`` runs eight pictures for such comparisons, and its figure is not the target's.
    * - TU latency of the transform path
      - target missed
      - ``make test-unit-xfm`` measures 11, 34, 82 and 274 cycles for 4x4 to 32x32 against whole-TU budgets of 16, 28, 70 and 230 with prediction and reconstruction. Exact sign hiding holds a TU until its last group is quantized, and the inverse transform needs every group before its first block. The 4x4 link of the reconstruction pass (one TU's command to the command of the TU that reads it) is 16 cycles, down from 23: jr_pred skips a stage for a 4x4 TU after an idle cycle, the direct forward path lost two registers, and jr_recon reports a direct-path 4x4 block done with its levels, four cycles before its write, while its edge store forwards the late write. The links of 8x8 to 32x32 TUs are 43, 91 and 283 cycles.
