@@ -126,6 +126,15 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - Write-bounds check of the testbench
      - test weakness
      - Every strobed byte of a top-level AXI write must land in the stream ring or in the picture rows of the running frame's planes. The planes are read from the block's own frame configuration, so a wrong copy there would be caught only by the guard-byte and reconstruction checks.
+   * - Flop arrays over 4,096 bits in the loop filter
+     - rule not met
+     - The loop filter keeps its left CTU's columns in a 4,560-bit flop array (``left_r`` in jr_lf_out) and the SAO walk keeps an 8,160-bit row buffer in flops (``row_buf_r`` in jr_lf_sao_walk), and synthesis raises its flop-memory limit to 8,192 bits for them. Both belong behind the RAM wrappers, banked by the rows that are read together.
+   * - Out-of-range array reads named by the design check
+     - weakness
+     - ``make elab`` names 35 to 40 reads per build whose index is wider than its array (the RAM wrappers and the FIFO at depths that are not a power of two, the rough decision's lanes and decide, jr_ctx_init, jr_rdo, jr_rdo_count, jr_rdo_allow, jr_regs, the coder and the loop filter's SAO and output modules). Most indexes cannot reach past the end, but none is yet bounded at its cause or checked by an assertion.
+   * - Area of jr_recon
+     - weakness
+     - jr_recon is 116,193 um2 and 381 macros in the last ``make synth``, about 30% of the design. Its inverse-transform matrix stages are the largest part. The recon CTU buffer and the block queue are tiled from many small macros where a few of the larger register-file shape would fit, the four same-depth level stores could share one store addressed by level, and the edge capture of the candidates is held in flops. The RAM wrappers pick the smallest macro shape today, not the one of least area per bit.
    * - Run time of ``make ci``
      - not measured
      - ``make test`` and ``make ci`` now run as one list of jobs, with the four testbench builds first, and the tests are methods of a class, so no single C++ function holds the test program. A build of the default configuration took 525 s of user CPU time after the change (``make tb-build-b10w4096c3 JOBS=3``), where the old build's one function of about 180,000 lines alone took more than 24 CPU minutes without finishing. Two runs of ``make ci`` on 8 cores were made while the machine carried other work at a load of 20 to 46 with its memory full: in the first the four builds ran into the test runner's time limit, and the second was stopped after 65 minutes with its builds still compiling. The run time on 8 and on 2 cores, the per-stage times and ``dv/job_times.txt`` are still to be measured on a quiet machine.
