@@ -136,5 +136,5 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - weakness
      - jr_recon is 116,193 um2 and 381 macros in the last ``make synth``, about 30% of the design. Its inverse-transform matrix stages are the largest part. The recon CTU buffer and the block queue are tiled from many small macros where a few of the larger register-file shape would fit, the four same-depth level stores could share one store addressed by level, and the edge capture of the candidates is held in flops. The RAM wrappers pick the smallest macro shape today, not the one of least area per bit.
    * - Run time of ``make ci``
-     - not measured
-     - ``make test`` and ``make ci`` now run as one list of jobs, with the four testbench builds first, and the tests are methods of a class, so no single C++ function holds the test program. A build of the default configuration took 525 s of user CPU time after the change (``make tb-build-b10w4096c3 JOBS=3``), where the old build's one function of about 180,000 lines alone took more than 24 CPU minutes without finishing. Two runs of ``make ci`` on 8 cores were made while the machine carried other work at a load of 20 to 46 with its memory full: in the first the four builds ran into the test runner's time limit, and the second was stopped after 65 minutes with its builds still compiling. The run time on 8 and on 2 cores, the per-stage times and ``dv/job_times.txt`` are still to be measured on a quiet machine.
+     - target missed
+     - ``make ci`` on a clean clone took 60.3 minutes on 8 cores and 300 CPU minutes, against the aim of half an hour (``.ci/run``, with the machine otherwise lightly loaded for its first half). The four testbench builds took 12.6 minutes side by side (about 8.5 CPU minutes each, where the old build's single test function alone ran over 24 CPU minutes without finishing), the 145 top-level tests 48 CPU minutes, the 17 unit tests 102 and the 30 planted faults 112, because every unit test and every planted fault compiles its own testbench with coverage. ``test-unit-recon`` alone took 36 minutes. That run was in list order, and ``dv/job_times.txt`` now holds its times, so the next run starts the slowest jobs first. On 2 cores the same work would take about two and a half hours, past CI's limit, so the unit-test builds must be shared between a unit's test and its planted faults, and the slowest unit tests made cheaper, before the project can run on such a machine.
