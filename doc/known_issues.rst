@@ -101,7 +101,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - ``make elab`` still warns of reads that can pass the end of an array in jr_ram_sp, jr_ram_1r1w, jr_fifo, jr_rmd_lane_dir, jr_rmd_lane_ang, jr_rmd_decide, jr_ctx_init, jr_rdo (the depth line), jr_rdo_count (its Rice tables), jr_rdo_allow (its slot table, context set and cost table), and the loop filter's jr_lf_sao_dec, jr_lf_sao_stat, jr_lf_sao_walk, jr_lf_out and jr_lf_wb.
    * - Line and branch coverage
      - target missed
-     - ``make coverage`` counts lines and branches in the unit tests only, because counting them in the top-level build takes that build about four times as long. It measures 98.6% of lines and 97.1% of branches there, but three of the 27 cover points are never hit: a CTU coded minimally (nothing marks one yet), a 16-beat read burst, and a transform-skip TU. ``coverage`` stands in ``dv/known_failures.txt``.
+     - ``make coverage`` counts lines and branches in the unit tests only, because counting them in the top-level build takes that build about four times as long. It measures 98.6% of lines and 97.1% of branches there, but two of the 27 cover points are never hit: a CTU coded minimally (nothing marks one yet) and a transform-skip TU (the trial is not built). The 16-beat read burst of the earlier plan is now the fetch's longest burst of 8 beats, which the tests reach. ``coverage`` stands in ``dv/known_failures.txt``.
    * - Unit testbench of jr_rdo with its own C reference
      - rule broken
      - The unit testbench of jr_rdo still takes its expected values from a C reimplementation of its own, and so does its check of the new REC_CTU bound. jr_pred, jr_recon, jr_xfm, jr_rc, jr_rdo_plan, jr_rmd, jr_lf and jr_cabac use the model.

@@ -77,8 +77,9 @@ Each figure was measured by the make target named beside it. The targets are the
 | Clock enables asserted, share of register-cycles | 33.2% | at most 40% | `make clock-enable` |
 | Synthesis of the default build at 400 MHz, slow corner | 2,044,100 cells, 386,944 um2, worst slack -73 ps (jr_xfm's row pass) | no negative slack (missed) | `make synth` |
 | Power at the slow corner, from the unit timings scaled by the clock-enable shares | 879 mW (674 mW of it macros, an upper bound), on the design before the gates inside the rough decision and the fetch | none stated | `make power` |
+| Run time of `.ci/run` on 8 cores | 60.3 minutes, 300 CPU minutes | 30 minutes (missed) | `make ci` |
 | Formal proofs (scoreboard, slot FIFO order, coder range) | 3 of 3 proved, unbounded | all | `make formal` |
-| Planted faults caught | 27 of 30 killed, 2 proved equivalent (fault 29 in a run of its own after the proof learnt to read clock gates), 1 survivor (fault 27, with its reason in `dv/mutants/survivors.txt`) | 30, at most two waived, each with a reason | `make mutants` |
-| Line and branch coverage of the RTL in the unit tests, and the test plan's cover points in the top-level tests | lines 98.6%, branches 97.1%, 24 of 27 cover points hit | 90% and every cover point (missed) | `make coverage` after `make test` |
+| Planted faults caught | 27 of 30 killed, 2 proved equivalent, 1 survivor (fault 27, with its reason in `dv/mutants/survivors.txt`) | 30, at most two waived, each with a reason | `make mutants` |
+| Line and branch coverage of the RTL in the unit tests, and the test plan's cover points in the top-level tests | lines 98.6%, branches 97.1%, 25 of 27 cover points hit (a minimally coded CTU and a transform-skip TU wait for their features) | 90% and every cover point (missed) | `make coverage` after `make test` |
 
 Not measured yet: line and branch coverage of the top-level tests, and layout. The power figure has no clock tree, and the macro libraries charge every clock edge whether or not a macro is selected. The misses and their reasons are in [doc/known_issues.rst](doc/known_issues.rst).
