@@ -170,6 +170,18 @@ static int kept_candidate(const decision_state *state, int index, int mode)
     return 0;
 }
 
+int add_missing_mpms(int *modes, int count, const int *mpm, int added)
+{
+    for (int i = 0; i < added; i++) {
+        int present = 0;
+        for (int k = 0; k < count; k++)
+            present |= modes[k] == mpm[i];
+        if (!present)
+            modes[count++] = mpm[i];
+    }
+    return count;
+}
+
 /* The rough candidates that the work limit keeps, then those of the first most probable
    modes that they lack */
 static int candidate_list(const decision_state *state, int index, const int *mpm, int *modes)
@@ -181,14 +193,7 @@ static int candidate_list(const decision_state *state, int index, const int *mpm
 
     for (int k = 0; k < kept_count(state, index); k++)
         modes[count++] = rough->mode[index][k];
-    for (int i = 0; i < added; i++) {
-        int present = 0;
-        for (int k = 0; k < count; k++)
-            present |= modes[k] == mpm[i];
-        if (!present)
-            modes[count++] = mpm[i];
-    }
-    return count;
+    return add_missing_mpms(modes, count, mpm, added);
 }
 
 /* The split flag context sees only final depths outside the CTU */
@@ -217,24 +222,6 @@ static int pu_index(int log2_size, int x, int y)
     return level_base[log2_size - 2] + z_index((x & 63) >> log2_size, (y & 63) >> log2_size);
 }
 
-/* Output blocks of a candidate after the point where it can no longer win, and the
-   partial cost there */
-static int stopped_blocks(const luma_trial *trial, int log2_size, int64_t floor_cost,
-                          int64_t best_cost, int64_t *partial)
-{
-    int blocks = 1 << (2 * log2_size - 4);
-    uint64_t sse = 0;
-
-    for (int b = 0; b < blocks; b++) {
-        sse += trial->block_sse[b];
-        if ((int64_t)(sse << 4) + floor_cost >= best_cost) {
-            *partial = (int64_t)(sse << 4) + floor_cost;
-            return blocks - 1 - b;
-        }
-    }
-    return 0;
-}
-
 /* The 4x4 block of a candidate at which its partial cost reaches the best cost so far,
    or -1 when it never does */
 static int stop_block(const luma_trial *trial, int log2_size, int64_t floor_cost,
@@ -251,6 +238,20 @@ static int stop_block(const luma_trial *trial, int log2_size, int64_t floor_cost
         }
     }
     return -1;
+}
+
+/* Output blocks of a candidate after the point where it can no longer win, and the
+   partial cost there */
+static int stopped_blocks(const luma_trial *trial, int log2_size, int64_t floor_cost,
+                          int64_t best_cost, int64_t *partial)
+{
+    uint64_t sse;
+    int b = stop_block(trial, log2_size, floor_cost, best_cost, &sse);
+
+    if (b < 0)
+        return 0;
+    *partial = (int64_t)(sse << 4) + floor_cost;
+    return (1 << (2 * log2_size - 4)) - 1 - b;
 }
 
 /* Cb and Cr of one CU in one intra_chroma_pred_mode, written to the planes when given */
@@ -375,25 +376,22 @@ static void evaluate_pu(decision_state *state, int x, int y, int log2_size, int 
     for (int k = 0; k < count; k++) {
         luma_trial *trial = &trials[k];
         uint64_t rate_mode = mode_bits(enc, modes[k], list);
-        int64_t partial;
         try_luma(enc, x, y, log2_size, modes[k], qp, 0, trial);
         uint64_t bits = trial->residual_bits + bin_bits(enc, cbf_context, trial->cbf) + rate_mode;
         int64_t cost = trial_cost(lambda, trial->sse, bits);
         work->candidates++;
         work->blocks += blocks;
         cut_cost[k] = -1;
-        if (k > 0 && !exempt[k]) {
+        if (k > 0) {
+            int64_t floor_cost = rate_cost(lambda, rate_mode);
             uint64_t sse;
-            work->stopped += stopped_blocks(trial, log2_size, rate_cost(lambda, rate_mode),
-                                            best_cost, &partial);
-            if (enc->job.early_stop &&
-                stop_block(trial, log2_size, rate_cost(lambda, rate_mode), best_cost, &sse) >= 0)
-                cost = (int64_t)(sse << 4) + rate_cost(lambda, rate_mode);
-        }
-        if (k > 0 && exempt[k]) {
-            uint64_t sse;
-            int b = stop_block(trial, log2_size, rate_cost(lambda, rate_mode), best_cost, &sse);
-            if (b >= 0 && b < blocks - 1) {
+            int b = stop_block(trial, log2_size, floor_cost, best_cost, &sse);
+            if (!exempt[k] && b >= 0) {
+                work->stopped += blocks - 1 - b;
+                if (enc->job.early_stop)
+                    cost = (int64_t)(sse << 4) + floor_cost;
+            }
+            if (exempt[k] && b >= 0 && b < blocks - 1) {
                 work->exempt64 += blocks - 1 - b;
                 cut_cost[k] = (int64_t)(sse << 4);
             }

@@ -147,13 +147,7 @@ static int64_t search_luma(search_state *state, int x, int y, int log2_size, int
     if (enc->job.exhaustive == 2) {
         for (int k = 0; k < enc->rough.count[pu]; k++)
             modes[count++] = enc->rough.mode[pu][k];
-        for (int i = 0; i < enc->job.mpm_candidates; i++) {
-            int present = 0;
-            for (int k = 0; k < count; k++)
-                present |= modes[k] == list[i];
-            if (!present)
-                modes[count++] = list[i];
-        }
+        count = add_missing_mpms(modes, count, list, enc->job.mpm_candidates);
     } else {
         for (int mode = 0; mode < NUM_MODES; mode++)
             modes[count++] = mode;

@@ -497,6 +497,8 @@ uint64_t residual_bits(const encoder *enc, const int16_t *levels, int log2_size,
 uint64_t mode_bits(const encoder *enc, int mode, const int *list);
 int64_t rate_cost(int lambda, uint64_t bits);
 int64_t trial_cost(int lambda, uint64_t sse, uint64_t bits);
+/* Appends the first 'added' most probable modes that a candidate list lacks */
+int add_missing_mpms(int *modes, int count, const int *mpm, int added);
 void reconstruct_ctu(encoder *enc);
 
 /* Allowances */
