@@ -6,14 +6,12 @@ FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
 
 .PHONY: formal
 
-# The .sby files name their sources relative to build/formal
 formal:
-	@mkdir -p $(FORMAL_DIR)
 	@passed=0; \
 	failed=0; \
 	for proof in $(FORMAL_PROOFS); do \
 	  start=$$SECONDS; \
-	  if (cd $(FORMAL_DIR) && $(SBY) -f --prefix $$proof ../../formal/$$proof.sby >$$proof.log 2>&1); then \
+	  if $(MAKE) --no-print-directory formal-$$proof >/dev/null; then \
 	    echo "$$proof: pass ($$((SECONDS - start)) s)"; \
 	    passed=$$((passed + 1)); \
 	  else \
@@ -24,7 +22,8 @@ formal:
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
-# One proof on its own, as the CI run schedules them
+# One proof on its own, as the CI run schedules them. The .sby files name their sources
+# relative to build/formal.
 formal-%: formal/%.sby
 	@mkdir -p $(FORMAL_DIR)
 	@if (cd $(FORMAL_DIR) && $(SBY) -f --prefix $* ../../formal/$*.sby >$*.log 2>&1); then \
