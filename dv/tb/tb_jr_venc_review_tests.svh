@@ -1,15 +1,19 @@
 // Directed tests of the two-lane review cases, methods of the test class
 
-// Fields of the model's work line of one CTU, -1 when missing
-function automatic int work_field(int slot, int ctu, string name);
+// The text after a field's name in the model's work line of one CTU, empty when missing
+function automatic string work_text(int slot, int ctu, string name);
   string line = jr_tb_model_work(slot, ctu);
   string key = {" ", name, " "};
-  int value = -1;
   for (int i = 0; i + key.len() <= line.len(); i++)
-  if (line.substr(i, i + key.len() - 1) == key) begin
-    if ($sscanf(line.substr(i + key.len(), line.len() - 1), "%d", value) != 1) value = -1;
-    break;
-  end
+  if (line.substr(i, i + key.len() - 1) == key) return line.substr(i + key.len(), line.len() - 1);
+  return "";
+endfunction
+
+// A field of the model's work line of one CTU, -1 when missing
+function automatic int work_field(int slot, int ctu, string name);
+  string text = work_text(slot, ctu, name);
+  int value = -1;
+  if (text == "" || $sscanf(text, "%d", value) != 1) value = -1;
   return value;
 endfunction
 
@@ -17,17 +21,13 @@ endfunction
 // small and the large lane. Returns 0 when the 64x64 CU does not win.
 function automatic bit work_spec64(int slot, int ctu, output int cus, output int nxn,
                                    output int small_tbs, output int large_tbs);
-  string line = jr_tb_model_work(slot, ctu);
+  string text = work_text(slot, ctu, "spec64");
   cus = 0;
   nxn = 0;
   small_tbs = 0;
   large_tbs = 0;
-  for (int i = 0; i + 8 <= line.len(); i++)
-  if (line.substr(i, i + 7) == " spec64 ")
-    return $sscanf(
-        line.substr(i + 8, line.len() - 1), "%d,%d,%d,%d", cus, nxn, small_tbs, large_tbs
-    ) == 4;
-  return 1'b0;
+  if (text == "") return 1'b0;
+  return $sscanf(text, "%d,%d,%d,%d", cus, nxn, small_tbs, large_tbs) == 4;
 endfunction
 
 // A record line that holds 16x16 CUs and 8x8 CUs
