@@ -77,7 +77,13 @@ module jr_lf_out
     output logic o_idle
 );
 
-  localparam int LEFT_ROWS = 76;
+  // Left CTU's columns: one RAM word per block row and component, holding the
+  // two columns of the block row's four rows. With SAO the walk reaches one
+  // block row past the window.
+  localparam int LEFT_LUMA_WORDS = WIN_LUMA + 1;
+  localparam int LEFT_CHROMA_WORDS = WIN_CHROMA + 1;
+  localparam int LEFT_DEPTH = LEFT_LUMA_WORDS + 2 * LEFT_CHROMA_WORDS;
+  localparam int LEFT_ADDR_W = $clog2(LEFT_DEPTH);
   localparam int PARAM_CUR = 0;
   localparam int PARAM_LEFT = 1;
   localparam int PARAM_UP = 2;
@@ -92,6 +98,7 @@ module jr_lf_out
 
   typedef logic [15:0][BIT_DEPTH-1:0] blk_t;
   typedef logic [7:0][BIT_DEPTH-1:0] pair_rows_t;
+  typedef logic [3:0][1:0][BIT_DEPTH-1:0] left_word_t;
 
   logic [1:0] setup_r;
   wb_state_e wb_state_r;
@@ -140,8 +147,19 @@ module jr_lf_out
   pair_rows_t line_r[3][WIN_LUMA];
   pair_rows_t prev_line_r[3];
   blk_t prev_blk_r[3];
-  logic [1:0][BIT_DEPTH-1:0] left_r[3][LEFT_ROWS];
-  logic [1:0][BIT_DEPTH-1:0] carry_r[3][2];
+  logic [1:0][1:0][BIT_DEPTH-1:0] left_top_r[3];
+  logic [1:0][1:0][BIT_DEPTH-1:0] carry_r[3];
+  logic left_rd_en;
+  logic left_wr_en;
+  logic [LEFT_ADDR_W-1:0] left_addr;
+  left_word_t left_wr_data;
+  left_word_t left_rd_data;
+  pair_rows_t comp_above;
+  pair_rows_t comp_prev_line;
+  blk_t comp_prev_blk;
+  logic [1:0][1:0][BIT_DEPTH-1:0] comp_left_top;
+  logic [1:0][1:0][BIT_DEPTH-1:0] comp_carry;
+  logic left_last_column;
   logic [5:0][5:0][BIT_DEPTH-1:0] hood;
   blk_t apply_blk;
   logic apply_valid_r;
@@ -346,28 +364,80 @@ module jr_lf_out
     end
   end
 
+  // Left CTU's columns. The word of a block row is read as the walk starts
+  // the row, so it arrives with the row's first block, and written at the
+  // CTB's last block column: window column 15 in luma, 7 in chroma.
+  assign left_rd_en = fill_step && i_sao_on && (wb_bx_r == '0);
+  assign left_last_column = fill_bx_r == ((fill_comp_r == COMP_Y) ? BLK_IDX_W'(15) : BLK_IDX_W'(7));
+  assign left_wr_en = fill_valid_r && left_last_column;
+
+  always_comb begin
+    logic [1:0] comp;
+    logic [BLK_IDX_W-1:0] by;
+    comp = left_wr_en ? fill_comp_r : o_rd_comp;
+    by   = left_wr_en ? fill_by_r : wb_by_r;
+    case (comp)
+      COMP_CB: left_addr = LEFT_ADDR_W'(LEFT_LUMA_WORDS) + LEFT_ADDR_W'(by);
+      COMP_CR: left_addr = LEFT_ADDR_W'(LEFT_LUMA_WORDS + LEFT_CHROMA_WORDS) + LEFT_ADDR_W'(by);
+      default: left_addr = LEFT_ADDR_W'(by);
+    endcase
+    for (int r = 0; r < 4; r++) begin
+      left_wr_data[r] = {i_blk[r*4+3], i_blk[r*4+2]};
+    end
+  end
+
+  jr_ram_sp #(
+      .DEPTH(LEFT_DEPTH),
+      .WIDTH($bits(left_word_t))
+  ) u_left (
+      .i_clk  (i_clk),
+      .i_en   (left_rd_en || left_wr_en),
+      .i_we   (left_wr_en),
+      .i_addr (left_addr),
+      .i_wdata(left_wr_data),
+      .o_rdata(left_rd_data)
+  );
+
+  // State of the block's component
+  always_comb begin
+    comp_above = '0;
+    comp_prev_line = '0;
+    comp_prev_blk = '0;
+    comp_left_top = '0;
+    comp_carry = '0;
+    if (fill_comp_r <= COMP_CR) begin
+      if (fill_bx_r <= BLK_IDX_W'(WIN_LUMA - 1)) begin
+        comp_above = line_r[fill_comp_r][fill_bx_r];
+      end
+      comp_prev_line = prev_line_r[fill_comp_r];
+      comp_prev_blk = prev_blk_r[fill_comp_r];
+      comp_left_top = left_top_r[fill_comp_r];
+      comp_carry = carry_r[fill_comp_r];
+    end
+  end
+
   // Neighbourhood of the written block: window rows 4j-2 to 4j+3 and columns
   // 4i-2 to 4i+3 for block i of block row j. Its two left columns come from
-  // the previous block, or at i = 0 from the left CTU's columns kept here.
+  // the previous block, or at i = 0 from the left CTU's columns. Rows 4j-2
+  // and 4j-1 of those were overwritten in block row j-1, so they are carried
+  // over from its read.
   always_comb begin
     blk_t current;
     pair_rows_t above;
     logic [5:0][1:0][BIT_DEPTH-1:0] left;
-    int base;
     current = fill_real_r ? blk_t'(i_blk) : '0;
-    above = (fill_bx_r <= BLK_IDX_W'(WIN_LUMA - 1)) ? line_r[fill_comp_r][fill_bx_r] : '0;
-    base = 4 * int'(fill_by_r);
+    above   = comp_above;
     for (int r = 0; r < 6; r++) begin
       if (fill_bx_r == '0) begin
         if (r < 2) begin
-          left[r] = (fill_by_r == '0) ? left_r[fill_comp_r][r] : carry_r[fill_comp_r][r];
+          left[r] = (fill_by_r == '0) ? comp_left_top[r] : comp_carry[r];
         end else begin
-          left[r] = left_r[fill_comp_r][base+r];
+          left[r] = left_rd_data[r-2];
         end
       end else if (r < 2) begin
-        left[r] = {prev_line_r[fill_comp_r][r*4+3], prev_line_r[fill_comp_r][r*4+2]};
+        left[r] = {comp_prev_line[r*4+3], comp_prev_line[r*4+2]};
       end else begin
-        left[r] = {prev_blk_r[fill_comp_r][(r-2)*4+3], prev_blk_r[fill_comp_r][(r-2)*4+2]};
+        left[r] = {comp_prev_blk[(r-2)*4+3], comp_prev_blk[(r-2)*4+2]};
       end
     end
     for (int r = 0; r < 6; r++) begin
@@ -382,39 +452,36 @@ module jr_lf_out
   // Neighbour state for the next block and the next block row
   always_ff @(posedge i_clk) begin
     if (fill_valid_r) begin
-      prev_blk_r[fill_comp_r] <= blk_t'(fill_real_r ? i_blk : '0);
-      prev_line_r[fill_comp_r] <= (fill_bx_r <= BLK_IDX_W'(WIN_LUMA - 1)) ?
-          line_r[fill_comp_r][fill_bx_r] : '0;
+      prev_blk_r[fill_comp_r]  <= blk_t'(fill_real_r ? i_blk : '0);
+      prev_line_r[fill_comp_r] <= comp_above;
       if (fill_bx_r <= BLK_IDX_W'(WIN_LUMA - 1)) begin
         line_r[fill_comp_r][fill_bx_r] <= fill_real_r ? pair_rows_t'(i_blk[15:8]) : '0;
       end
       if (fill_bx_r == '0) begin
-        carry_r[fill_comp_r][0] <= left_r[fill_comp_r][4*int'(fill_by_r)+4];
-        carry_r[fill_comp_r][1] <= left_r[fill_comp_r][4*int'(fill_by_r)+5];
+        carry_r[fill_comp_r] <= left_rd_data[3:2];
       end
     end else if (i_line_valid) begin
       line_r[i_line_comp][i_line_bx] <= i_line_data;
     end
   end
 
-  // Columns for the next CTU, from the last block column of this CTB: window
-  // column 15 in luma, 7 in chroma
+  // The left columns of the two rows above the window, from the line store
   always_ff @(posedge i_clk) begin
-    if (fill_valid_r && fill_bx_r == ((fill_comp_r == COMP_Y) ? BLK_IDX_W'(15) : BLK_IDX_W'(7))) begin
-      for (int r = 0; r < 4; r++) begin
-        left_r[fill_comp_r][4*int'(fill_by_r)+2+r] <= {i_blk[r*4+3], i_blk[r*4+2]};
-      end
-      if (fill_by_r == '0) begin
-        for (int r = 0; r < 2; r++) begin
-          left_r[fill_comp_r][r] <= {
-            line_r[fill_comp_r][fill_bx_r][r*4+3], line_r[fill_comp_r][fill_bx_r][r*4+2]
-          };
-        end
+    if (left_wr_en && fill_by_r == '0) begin
+      for (int r = 0; r < 2; r++) begin
+        left_top_r[fill_comp_r][r] <= {comp_above[r*4+3], comp_above[r*4+2]};
       end
     end
   end
 
-  assign o_store_data = line_r[i_store_comp][i_store_bx];
+  always_comb begin
+    o_store_data = '0;
+    if (i_store_comp <= COMP_CR) begin
+      if (i_store_bx <= BLK_IDX_W'(WIN_LUMA - 1)) begin
+        o_store_data = line_r[i_store_comp][i_store_bx];
+      end
+    end
+  end
 
   // Filter
   function automatic logic [BIT_DEPTH-1:0] sao_sample(input logic [2:0][2:0][BIT_DEPTH-1:0] near,
@@ -432,12 +499,16 @@ module jr_lf_out
     logic [2:0] index;
     logic signed [BIT_DEPTH+1:0] value;
     logic signed [BIT_DEPTH+1:0] max;
-    sample = near[1][1];
+    sample   = near[1][1];
     sao_type = (comp == COMP_Y) ? params.type_luma : params.type_chroma;
     eo_class = (comp == COMP_Y) ? params.eo_luma : params.eo_chroma;
-    band_pos = params.band_pos[comp];
-    offsets = params.offset[comp];
-    max = ten_bit ? (BIT_DEPTH + 2)'(1023) : (BIT_DEPTH + 2)'(255);
+    band_pos = '0;
+    offsets  = '0;
+    if (comp <= COMP_CR) begin
+      band_pos = params.band_pos[comp];
+      offsets  = params.offset[comp];
+    end
+    max   = ten_bit ? (BIT_DEPTH + 2)'(1023) : (BIT_DEPTH + 2)'(255);
     value = (BIT_DEPTH + 2)'(sample);
     case (eo_class)
       2'd0: begin
@@ -587,5 +658,7 @@ module jr_lf_out
   a_real_block_with_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    fill_valid_r && fill_real_r |-> i_blk_valid);
+  a_left_one_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(left_rd_en && left_wr_en));
 `endif
 endmodule
