@@ -55,7 +55,14 @@ module jr_fifo #(
     end
   end
 
-  assign o_data  = mem_r[rd_ptr_r];
+  // The pointer wraps at the last entry. Below a power of two the codes past
+  // it are given a value, so the read is defined for every pointer value.
+  if (DEPTH == 2 ** PTR_W) begin : g_read
+    assign o_data = mem_r[rd_ptr_r];
+  end else begin : g_read
+    assign o_data = (rd_ptr_r <= LAST_PTR) ? mem_r[rd_ptr_r] : '0;
+  end
+
   assign o_full  = (count_r == FULL_COUNT);
   assign o_empty = (count_r == '0);
   assign o_count = count_r;
@@ -69,5 +76,10 @@ module jr_fifo #(
   else $error("jr_fifo: pop while empty");
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= FULL_COUNT);
+  if (DEPTH != 2 ** PTR_W) begin : g_range
+    a_pointers_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     rd_ptr_r <= LAST_PTR && wr_ptr_r <= LAST_PTR);
+  end
 `endif
 endmodule

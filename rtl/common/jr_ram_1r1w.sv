@@ -25,10 +25,20 @@ module jr_ram_1r1w #(
     end
   end
 
-  // A read of the address being written returns the old contents
-  always_ff @(posedge i_clk) begin
-    if (i_rd_en) begin
-      o_rd_data <= mem[i_rd_addr];
+  // A read of the address being written returns the old contents. Below a
+  // power of two, an address past the last word reads zero here, where the
+  // macros give some other word, so such an access also fails an assertion.
+  if (DEPTH == 2 ** ADDR_W) begin : g_read
+    always_ff @(posedge i_clk) begin
+      if (i_rd_en) begin
+        o_rd_data <= mem[i_rd_addr];
+      end
+    end
+  end else begin : g_read
+    always_ff @(posedge i_clk) begin
+      if (i_rd_en) begin
+        o_rd_data <= (i_rd_addr <= ADDR_W'(DEPTH - 1)) ? mem[i_rd_addr] : '0;
+      end
     end
   end
 `else
@@ -140,6 +150,17 @@ module jr_ram_1r1w #(
         o_rd_data = rdata[r][WIDTH-1:0];
       end
     end
+  end
+`endif
+
+`ifndef SYNTHESIS
+  if (DEPTH != 2 ** ADDR_W) begin : g_range
+    a_wr_addr_in_range :
+    assert property (@(posedge i_clk) i_wr_en |-> i_wr_addr <= ADDR_W'(DEPTH - 1))
+    else $error("jr_ram_1r1w: write address %0d past depth %0d", i_wr_addr, DEPTH);
+    a_rd_addr_in_range :
+    assert property (@(posedge i_clk) i_rd_en |-> i_rd_addr <= ADDR_W'(DEPTH - 1))
+    else $error("jr_ram_1r1w: read address %0d past depth %0d", i_rd_addr, DEPTH);
   end
 `endif
 endmodule

@@ -19,13 +19,25 @@ module jr_ram_sp #(
 `ifndef JR_MACROS
   logic [WIDTH-1:0] mem[DEPTH];
 
-  // Read data holds its value while the RAM is not selected
   always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      if (i_we) begin
-        mem[i_addr] <= i_wdata;
-      end else begin
+    if (i_en && i_we) begin
+      mem[i_addr] <= i_wdata;
+    end
+  end
+
+  // Read data holds its value while the RAM is not selected. Below a power of
+  // two, an address past the last word reads zero here, where the macros give
+  // some other word, so such an access also fails an assertion.
+  if (DEPTH == 2 ** ADDR_W) begin : g_read
+    always_ff @(posedge i_clk) begin
+      if (i_en && !i_we) begin
         o_rdata <= mem[i_addr];
+      end
+    end
+  end else begin : g_read
+    always_ff @(posedge i_clk) begin
+      if (i_en && !i_we) begin
+        o_rdata <= (i_addr <= ADDR_W'(DEPTH - 1)) ? mem[i_addr] : '0;
       end
     end
   end
@@ -180,6 +192,14 @@ module jr_ram_sp #(
         o_rdata = rdata[r][WIDTH-1:0];
       end
     end
+  end
+`endif
+
+`ifndef SYNTHESIS
+  if (DEPTH != 2 ** ADDR_W) begin : g_range
+    a_addr_in_range :
+    assert property (@(posedge i_clk) i_en |-> i_addr <= ADDR_W'(DEPTH - 1))
+    else $error("jr_ram_sp: address %0d past depth %0d", i_addr, DEPTH);
   end
 `endif
 endmodule
