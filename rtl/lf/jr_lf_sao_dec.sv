@@ -378,10 +378,14 @@ module jr_lf_sao_dec
         window_dd[lane] = p5_dd_r[lane];
         window_bins[lane] = p5_bins_r[lane];
         window_offset[lane] = p5_offset_r[lane];
-      end else begin
+      end else if (window_step_r[1:0] <= 2'd2) begin
         window_dd[lane] = first_dd_r[lane][window_step_r[1:0]];
         window_bins[lane] = first_bins_r[lane][window_step_r[1:0]];
         window_offset[lane] = first_offset_r[lane][window_step_r[1:0]];
+      end else begin
+        window_dd[lane] = '0;
+        window_bins[lane] = '0;
+        window_offset[lane] = '0;
       end
     end
   end

@@ -193,9 +193,11 @@ module jr_lf_sao_stat
       count_r <= '0;
       sum_r   <= '0;
     end else if (s3_valid_r) begin
-      for (int e = 0; e < SAO_ENTRIES; e++) begin
-        count_r[s3_comp_r][e] <= count_r[s3_comp_r][e] + SAO_COUNT_W'(s3_count_r[e]);
-        sum_r[s3_comp_r][e]   <= sum_r[s3_comp_r][e] + SAO_SUM_W'($signed(s3_sum_r[e]));
+      if (s3_comp_r <= COMP_CR) begin
+        for (int e = 0; e < SAO_ENTRIES; e++) begin
+          count_r[s3_comp_r][e] <= count_r[s3_comp_r][e] + SAO_COUNT_W'(s3_count_r[e]);
+          sum_r[s3_comp_r][e]   <= sum_r[s3_comp_r][e] + SAO_SUM_W'($signed(s3_sum_r[e]));
+        end
       end
     end
   end

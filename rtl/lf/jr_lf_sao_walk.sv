@@ -284,11 +284,11 @@ module jr_lf_sao_walk
         col = 2'((c + 3) % 4);
         // Past the window's last block, which only masked samples read
         if (bx > 5'(WIN_LUMA - 1)) bx = 5'(WIN_LUMA - 1);
-        o_dbk[0][c] <= row_buf_r[rot_above][bx][12+int'(col)];
+        o_dbk[0][c] <= (rot_above <= 2'd2) ? row_buf_r[rot_above][bx][12+int'(col)] : '0;
         for (int r = 0; r < 4; r++) begin
-          o_dbk[r+1][c] <= row_buf_r[rot_center][bx][r*4+int'(col)];
+          o_dbk[r+1][c] <= (rot_center <= 2'd2) ? row_buf_r[rot_center][bx][r*4+int'(col)] : '0;
         end
-        o_dbk[5][c] <= row_buf_r[rot_below][bx][col];
+        o_dbk[5][c] <= (rot_below <= 2'd2) ? row_buf_r[rot_below][bx][col] : '0;
       end
 
       size = (fire.comp == COMP_Y) ? PIC_DIM_W'(CTB_SIZE) : PIC_DIM_W'(CTB_SIZE / 2);

@@ -268,7 +268,9 @@ module jr_lf_wb
       // the picture that SAO's shifted window stages at the first column
       for (int j = 0; j < STAGE_SAMPLES; j++) begin
         logic [BIT_DEPTH-1:0] sample;
-        sample = (j + int'(skip_r) < STAGE_SAMPLES) ? stage_r[row_r][j+int'(skip_r)] : '0;
+        logic [6:0] position;
+        position = 7'(j) + 7'(skip_r);
+        sample   = (position <= 7'(STAGE_SAMPLES - 1)) ? stage_r[row_r][position] : '0;
         if (i_p010) begin
           padded[16+2*j]   = {sample[1:0], 6'b000000};
           padded[16+2*j+1] = 8'(sample >> 2);
