@@ -396,9 +396,11 @@ module jr_rmd_decide
         list_satd_r[p] <= satd;
       end
       for (int i = 0; i < 3; i++) begin
+        satd_t mpm_satd;
+        mpm_satd = (mpm_r[i] <= MODE_W'(MODES - 1)) ? list_satd[mpm_r[i]] : '0;
         list_mpm_r[i] <= mpm_r[i];
-        list_mpm_satd_r[i] <= list_satd[mpm_r[i]];
-        list_mpm_cost_r[i] <= cost_t'(list_satd[mpm_r[i]]) +
+        list_mpm_satd_r[i] <= mpm_satd;
+        list_mpm_cost_r[i] <= cost_t'(mpm_satd) +
           (i == 0 ? cost_t'(i_cost_mpm0) : cost_t'(i_cost_mpm12));
       end
     end

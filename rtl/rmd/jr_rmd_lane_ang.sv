@@ -140,7 +140,17 @@ module jr_rmd_lane_ang
     end
   end
 
-  // Reference selection
+  // Reference selection. Every index lies on the line, and the guard gives
+  // the codes past its end a value.
+  function automatic sample_t ref_at(input logic filtered, input logic [REF_IDX_W-1:0] position);
+    sample_t sample;
+    sample = '0;
+    if (position <= REF_IDX_W'(REF_N - 1)) begin
+      sample = filtered ? i_ref_filt[position] : i_ref[position];
+    end
+    return sample;
+  endfunction
+
   logic          tap_valid_r;
   sample_t       tap_r       [4] [TAPS];
   logic    [4:0] tap_fact_r  [4];
@@ -158,7 +168,7 @@ module jr_rmd_lane_ang
     if (index_valid_r) begin
       for (int l = 0; l < 4; l++) begin
         for (int u = 0; u < TAPS; u++) begin
-          tap_r[l][u] <= index_filt_r ? i_ref_filt[index_r[l][u]] : i_ref[index_r[l][u]];
+          tap_r[l][u] <= ref_at(index_filt_r, index_r[l][u]);
         end
       end
       tap_fact_r <= index_fact_r;

@@ -91,7 +91,17 @@ module jr_rmd_lane_dir
     end
   end
 
-  // Reference selection
+  // Reference selection. Every index lies on the line, and the guard gives
+  // the codes past its end a value.
+  function automatic sample_t ref_at(input logic filtered, input logic [REF_IDX_W-1:0] position);
+    sample_t sample;
+    sample = '0;
+    if (position <= REF_IDX_W'(REF_N - 1)) begin
+      sample = filtered ? i_ref_filt[position] : i_ref[position];
+    end
+    return sample;
+  endfunction
+
   logic          tap_valid_r;
   logic    [1:0] tap_batch_r;
   logic    [1:0] tap_level_r;
@@ -118,12 +128,12 @@ module jr_rmd_lane_dir
       tap_x_r     <= index_x_r;
       tap_y_r     <= index_y_r;
       for (int i = 0; i < 4; i++) begin
-        tap_left_r[i] <= index_filt_r ? i_ref_filt[index_left_r[i]] : i_ref[index_left_r[i]];
-        tap_top_r[i]  <= index_filt_r ? i_ref_filt[index_top_r[i]] : i_ref[index_top_r[i]];
+        tap_left_r[i] <= ref_at(index_filt_r, index_left_r[i]);
+        tap_top_r[i]  <= ref_at(index_filt_r, index_top_r[i]);
       end
       tap_corner_r <= i_ref[REF_CORNER];
-      tap_right_r  <= index_filt_r ? i_ref_filt[index_right_r] : i_ref[index_right_r];
-      tap_bottom_r <= index_filt_r ? i_ref_filt[index_bottom_r] : i_ref[index_bottom_r];
+      tap_right_r  <= ref_at(index_filt_r, index_right_r);
+      tap_bottom_r <= ref_at(index_filt_r, index_bottom_r);
     end
   end
 
