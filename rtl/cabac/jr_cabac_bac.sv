@@ -90,15 +90,19 @@ module jr_cabac_bac
     end
   end
 
-  // The state written by stage B this cycle is forwarded
+  // The state written by stage B this cycle is forwarded. Context indexes
+  // past the last context read zero.
   always_comb begin
-    if (b_valid_r && b_op_r.op == OP_CTX_LOAD) begin
-      a_state = i_init_ctx[a_op_r.ctx];
-    end else if (b_valid_r && b_op_r.op == OP_BINS && b_op_r.regular &&
-                 b_op_r.ctx == a_op_r.ctx) begin
-      a_state = b_state_next_r;
-    end else begin
-      a_state = ctx_r[a_op_r.ctx];
+    a_state = '0;
+    if (a_op_r.ctx <= CTX_IDX_W'(NUM_CTX - 1)) begin
+      if (b_valid_r && b_op_r.op == OP_CTX_LOAD) begin
+        a_state = i_init_ctx[a_op_r.ctx];
+      end else if (b_valid_r && b_op_r.op == OP_BINS && b_op_r.regular &&
+                   b_op_r.ctx == a_op_r.ctx) begin
+        a_state = b_state_next_r;
+      end else begin
+        a_state = ctx_r[a_op_r.ctx];
+      end
     end
 
     a_rlps = range_lps_row(a_state[5:0]);
@@ -390,7 +394,7 @@ module jr_cabac_bac
   logic e_has_bits;
 
   always_comb begin
-    e_carry = e_digits_r[e_shift_r];
+    e_carry = (e_shift_r <= SHIFT_W'(DIGIT_W - 1)) ? e_digits_r[e_shift_r] : 1'b0;
     e_digits = LIT_W'(e_digits_r) & ((LIT_W'(1) << e_shift_r) - LIT_W'(1));
 
     e_trailing = e_shift_r;
@@ -553,6 +557,14 @@ module jr_cabac_bac
 
   a_fifo_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) e_push |-> !fifo_full);
+
+  a_context_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_valid_r && a_op_r.op == OP_BINS && a_op_r.regular |-> a_op_r.ctx <= CTX_IDX_W'(NUM_CTX - 1));
+
+  a_shift_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    e_valid_r |-> e_shift_r <= SHIFT_W'(DIGIT_W - 1));
 `endif
 
 endmodule

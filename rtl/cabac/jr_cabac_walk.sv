@@ -716,7 +716,8 @@ module jr_cabac_walk
       left_ok_r <= rd_ctu.x != '0 && rd_ctu.addr != rd_ctu.slice_addr;
       up_ok_r <= rd_ctu.y != '0 &&
           (CTU_ADDR_W + 1)'(rd_ctu.addr) >= (CTU_ADDR_W + 1)'(rd_ctu.slice_addr) + pic_ctus_w;
-      above_r <= (int'(rd_ctu.x) < LINE_CTUS) ? line_r[rd_ctu.x] : '0;
+      above_r <= ((CTU_COORD_W + 1)'(rd_ctu.x) <= (CTU_COORD_W + 1)'(LINE_CTUS - 1)) ?
+          line_r[rd_ctu.x] : '0;
     end
   end
 

@@ -21,6 +21,7 @@ module jr_ctx_init
 
   localparam int GROUPS = (NUM_CTX + LANES - 1) / LANES;
   localparam int GROUP_W = $clog2(GROUPS + 1);
+  localparam int INDEX_W = GROUP_W + $clog2(LANES);
   localparam int QP_MAX = 51;
 
   typedef logic signed [12:0] product_t;
@@ -61,11 +62,11 @@ module jr_ctx_init
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      int index;
+      logic [INDEX_W-1:0] index;
       logic [7:0] value;
       logic signed [7:0] slope;
-      index = int'(group_r) * LANES + lane;
-      value = (index < NUM_CTX) ? CTX_INIT_VALUE[index] : 8'd154;
+      index = INDEX_W'(group_r) * INDEX_W'(LANES) + INDEX_W'(lane);
+      value = (index <= INDEX_W'(NUM_CTX - 1)) ? CTX_INIT_VALUE[index] : 8'd154;
       slope = 8'(signed'({4'd0, value[7:4]}) * 5 - 45);
       offset[lane] = 8'(signed'({1'b0, value[3:0], 3'd0}) - 16);
       product[lane] = 13'(slope) * signed'({7'd0, qp_r});
@@ -94,10 +95,10 @@ module jr_ctx_init
       ctx_r <= '0;
     end else if (stage_valid_r) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        int index;
+        logic [INDEX_W-1:0] index;
         logic signed [12:0] pre;
         logic [6:0] state;
-        index = int'(stage_group_r) * LANES + lane;
+        index = INDEX_W'(stage_group_r) * INDEX_W'(LANES) + INDEX_W'(lane);
         pre   = (stage_product_r[lane] >>> 4) + 13'(stage_offset_r[lane]);
         if (pre < 13'sd1) begin
           pre = 13'sd1;
@@ -109,7 +110,7 @@ module jr_ctx_init
         end else begin
           state = {1'b1, 6'(pre - 13'sd64)};
         end
-        if (index < NUM_CTX) begin
+        if (index <= INDEX_W'(NUM_CTX - 1)) begin
           ctx_r[index] <= state;
         end
       end

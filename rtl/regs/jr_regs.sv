@@ -174,6 +174,7 @@ module jr_regs
   logic mapped_r;
   logic [WORD_W-1:0] setup_word;
   logic setup_mapped;
+  logic [JOB_INDEX_W-1:0] job_index;
   logic [APB_DATA_W-1:0] rd_data;
 
   // Write strobes
@@ -258,6 +259,11 @@ module jr_regs
     end
   end
 
+  // Job register of the access. A mapped word past W_JOB_FIRST is always one of
+  // them, and the index is compared once more where it is used, so the codes
+  // past the last register have a value.
+  assign job_index = JOB_INDEX_W'(word_r - W_JOB_FIRST);
+
   // Read data, taken from the registers as they stand in the access phase
   always_comb begin
     rd_data = '0;
@@ -293,7 +299,9 @@ module jr_regs
       W_RING_THRESH: rd_data = ring_thresh_r;
       default:
       if (mapped_r && word_r >= W_JOB_FIRST) begin
-        rd_data = job_r[JOB_INDEX_W'(word_r-W_JOB_FIRST)];
+        if (job_index <= JOB_INDEX_W'(NUM_JOB_REGS - 1)) begin
+          rd_data = job_r[job_index];
+        end
       end
     endcase
   end
@@ -340,9 +348,9 @@ module jr_regs
       ring_thresh_r <= '0;
     end else if (wr_access) begin
       if (word_r >= W_JOB_FIRST) begin
-        job_r[JOB_INDEX_W'(word_r-W_JOB_FIRST)] <=
-          (job_r[JOB_INDEX_W'(word_r-W_JOB_FIRST)] & ~wr_mask) |
-          (i_pwdata & wr_mask & JOB_MASK[JOB_INDEX_W'(word_r-W_JOB_FIRST)]);
+        if (job_index <= JOB_INDEX_W'(NUM_JOB_REGS - 1)) begin
+          job_r[job_index] <= (job_r[job_index] & ~wr_mask) | (i_pwdata & wr_mask & JOB_MASK[job_index]);
+        end
       end
       if (word_r == W_IRQ_ENABLE) begin
         irq_enable_r <= (irq_enable_r & ~wr_mask[IRQ_W-1:0]) | (i_pwdata[IRQ_W-1:0] & wr_mask[IRQ_W-1:0]);
