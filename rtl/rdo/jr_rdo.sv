@@ -390,7 +390,10 @@ module jr_rdo
       end
     end
     for (int x = 0; x < 8; x++) begin
-      above_depth[x] = depth_line_r[LINE_AW'({desc_r.x, 3'(x)})];
+      logic [LINE_AW-1:0] line_index;
+      line_index = LINE_AW'({desc_r.x, 3'(x)});
+      above_depth[x] = ((LINE_AW + 1)'(line_index) <= (LINE_AW + 1)'(LINE_ENTRIES - 1)) ?
+          depth_line_r[line_index] : '0;
     end
   end
 

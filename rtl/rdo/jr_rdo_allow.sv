@@ -352,7 +352,12 @@ module jr_rdo_allow
     if (qp_abs != '0) qp_suffix = qp_suffix + 8'd1;
 
     depth_left = (cu_r.x8 != 3'd0) ? depth_map_r[cu_r.y8][cu_r.x8-3'd1] : left_col_r[cu_r.y8];
-    depth_up   = (cu_r.y8 != 3'd0) ? depth_map_r[cu_r.y8-3'd1][cu_r.x8] : line_r[ctu_x_r][cu_r.x8];
+    depth_up   = '0;
+    if (cu_r.y8 != 3'd0) begin
+      depth_up = depth_map_r[cu_r.y8-3'd1][cu_r.x8];
+    end else if ((CTU_COORD_W + 1)'(ctu_x_r) <= (CTU_COORD_W + 1)'(LINE_CTUS - 1)) begin
+      depth_up = line_r[ctu_x_r][cu_r.x8];
+    end
 
     slot_valid = '0;
     slot_ctx   = '0;
@@ -494,8 +499,10 @@ module jr_rdo_allow
         charge.bits = cu_minimal_bits;
       end else begin
         charge.regular = 1'b1;
-        charge.ctx = slot_ctx[cu_slot];
-        charge.bin = slot_bin[cu_slot];
+        if (cu_slot <= 5'(SLOTS - 1)) begin
+          charge.ctx = slot_ctx[cu_slot];
+          charge.bin = slot_bin[cu_slot];
+        end
         charge.bypass = cu_first_r ? cu_bypass : '0;
       end
     end else if (state_r == A_TB) begin
@@ -537,7 +544,7 @@ module jr_rdo_allow
   logic                          lps;
 
   always_comb begin
-    state_now = ctx_r[charge_r.ctx];
+    state_now = (charge_r.ctx <= CTX_IDX_W'(NUM_CTX - 1)) ? ctx_r[charge_r.ctx] : '0;
     lps = charge_r.bin != state_now[6];
     if (lps) begin
       state_next = (state_now[5:0] == 6'd0) ?
@@ -589,7 +596,7 @@ module jr_rdo_allow
 
   always_ff @(posedge i_clk) begin
     if (charge_valid_r) begin
-      cost_state_r   <= (state_now[5:0] > 6'd62) ? 6'd62 : state_now[5:0];
+      cost_state_r   <= state_now[5:0];
       cost_lps_r     <= lps;
       cost_regular_r <= charge_r.regular;
       cost_bypass_r  <= charge_r.bypass;
@@ -602,7 +609,11 @@ module jr_rdo_allow
 
   always_comb begin
     acc_next = acc_r + ACC_W'({cost_bypass_r, 8'd0});
-    if (cost_regular_r) acc_next = acc_next + ACC_W'(BIN_COST[cost_state_r][cost_lps_r]);
+    if (cost_regular_r) begin
+      if (cost_state_r <= 6'(BIN_COST_STATES - 1)) begin
+        acc_next = acc_next + ACC_W'(BIN_COST[cost_state_r][cost_lps_r]);
+      end
+    end
     acc_rounded = (acc_next[ACC_W-1:8] + (ACC_W - 8)'(acc_next[7:0] != '0));
   end
 

@@ -160,7 +160,7 @@ module jr_rdo_count
   function automatic rice_map_t rice_then(input rice_map_t first, input rice_map_t second);
     rice_map_t map;
     for (int r = 0; r <= RICE_MAX; r++) begin
-      map[r] = second[first[r]];
+      map[r] = (first[r] <= 3'(RICE_MAX)) ? second[first[r]] : 3'(RICE_MAX);
     end
     return map;
   endfunction
@@ -193,7 +193,10 @@ module jr_rdo_count
     end
 
     for (int i = 0; i < 16; i++) begin
-      taken[i] = walk.level[15-i].coded ? walk.level[15-i].rem_cycles[rice[i]] : '0;
+      taken[i] = '0;
+      if (rice[i] <= 3'(RICE_MAX)) begin
+        taken[i] = walk.level[15-i].coded ? walk.level[15-i].rem_cycles[rice[i]] : '0;
+      end
     end
     sum = walk.flag_cycles;
     for (int i = 0; i < 16; i++) begin
