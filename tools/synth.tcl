@@ -46,10 +46,13 @@ set_memory_limit 8192
 
 read_rtl {*}$read_args {*}$files
 
-# Each unit stays a module, so its cells, area and slack can be told apart
+# Each unit stays a module, so its cells, area and slack can be told apart. A unit
+# synthesized alone keeps every module below it instead, for its area breakdown.
 set units {jr_regs jr_fetch jr_rmd jr_rc jr_rdo jr_pred jr_xfm jr_recon jr_lf jr_cabac jr_nal jr_axi_wr_arb}
 if {$top eq "jr_venc"} {
   set_keep_hierarchy -ports $units
+} else {
+  set_keep_hierarchy -all
 }
 
 set_thread_count $threads

@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
-"""Summarise a gatesyn run of jr_venc by unit: cells, registers, area, worst slack and paths."""
+"""Summarise a gatesyn run of jr_venc by unit (cells, registers, area, worst slack and paths), or
+of one unit synthesized alone by module (cells, registers, macros and area, own and with the modules
+below)."""
 
 import re
 import sys
@@ -83,11 +85,16 @@ def parse_cells(path):
         section = SECTION.match(line)
         if section:
             current = section.group(1)
-            units[current] = {"cells": None, "area": None, "registers": 0, "macros": 0}
+            units[current] = {"cells": None, "area": None, "registers": 0, "macros": 0, "children": {}}
             continue
         if current is None:
             fail(f"{path}:{number}: line outside a module section")
-        if PORT_LINE.match(line) or SUBMODULE_LINE.match(line) or CHIP_AREA.match(line) or SEQUENTIAL_AREA.match(line):
+        if PORT_LINE.match(line) or CHIP_AREA.match(line) or SEQUENTIAL_AREA.match(line):
+            continue
+        child = SUBMODULE_LINE.match(line)
+        if child:
+            count, name = line.split("-", 1)
+            units[current]["children"][name.strip()] = int(count)
             continue
         cell = CELL_LINE.match(line)
         if not cell:
@@ -126,9 +133,60 @@ def parse_estimate(path):
     return modules
 
 
+def totals(modules, name, seen=()):
+    # A module's figures with every module below it, through the instance counts
+    if name in seen:
+        fail(f"cells.txt: module {name} contains itself")
+    entry = modules[name]
+    whole = {key: entry[key] for key in ("cells", "area", "registers", "macros")}
+    for child, count in entry["children"].items():
+        if child not in modules:
+            fail(f"cells.txt: module {name} instantiates {child}, which has no section")
+        below = totals(modules, child, seen + (name,))
+        for key in whole:
+            whole[key] += count * below[key]
+    return whole
+
+
+def unit_report(out_dir, top, summary):
+    cells, registers, area, period, slack = summary
+    modules = parse_cells(out_dir / "cells.txt")
+    if top not in modules:
+        fail(f"cells.txt has no section for {top}")
+    instances = {name: 0 for name in modules}
+    instances[top] = 1
+
+    def count(name, times):
+        for child, number in modules[name]["children"].items():
+            instances[child] += times * number
+            count(child, times * number)
+
+    count(top, 1)
+    lines = [f"{top}: {cells} cells, {registers} registers, area {area:.1f} um2, "
+             f"worst slack {slack} ps at {period} ps", ""]
+    lines.append(f"{'module':<44}{'copies':>7}{'cells':>9}{'regs':>8}{'macros':>7}{'area um2':>11}"
+                 f"{'with below':>12}{'macros':>7}")
+    table = ["module,copies,cells,registers,macros,area_um2,total_area_um2,total_macros"]
+    for name in sorted(modules, key=lambda name: -totals(modules, name)["area"]):
+        entry, whole = modules[name], totals(modules, name)
+        lines.append(f"{name[:43]:<44}{instances[name]:>7}{entry['cells']:>9}{entry['registers']:>8}"
+                     f"{entry['macros']:>7}{entry['area']:>11.1f}{whole['area']:>12.1f}{whole['macros']:>7}")
+        table.append(f"{name},{instances[name]},{entry['cells']},{entry['registers']},{entry['macros']},"
+                     f"{entry['area']:.1f},{whole['area']:.1f},{whole['macros']}")
+    text = "\n".join(lines) + "\n"
+    (out_dir / "summary.txt").write_text(text)
+    (out_dir / "modules.csv").write_text("\n".join(table) + "\n")
+    print(text, end="")
+
+
 def main():
     out_dir = Path(sys.argv[1])
-    (cells, registers, area, period, slack), latest = parse_log(out_dir / "log.txt")
+    top = sys.argv[2] if len(sys.argv) > 2 else "jr_venc"
+    summary, latest = parse_log(out_dir / "log.txt")
+    if top != "jr_venc":
+        unit_report(out_dir, top, summary)
+        return
+    cells, registers, area, period, slack = summary
     units = parse_cells(out_dir / "cells.txt")
     paths = parse_estimate(out_dir / "estimate.txt")
 
