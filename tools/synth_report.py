@@ -167,7 +167,9 @@ def unit_report(out_dir, top, summary):
     lines.append(f"{'module':<44}{'copies':>7}{'cells':>9}{'regs':>8}{'macros':>7}{'area um2':>11}"
                  f"{'with below':>12}{'macros':>7}")
     table = ["module,copies,cells,registers,macros,area_um2,total_area_um2,total_macros"]
-    for name in sorted(modules, key=lambda name: -totals(modules, name)["area"]):
+    # Only the modules under the top; the tool's own summary section is left out
+    listed = [name for name in modules if instances[name] > 0]
+    for name in sorted(listed, key=lambda name: -totals(modules, name)["area"]):
         entry, whole = modules[name], totals(modules, name)
         lines.append(f"{name[:43]:<44}{instances[name]:>7}{entry['cells']:>9}{entry['registers']:>8}"
                      f"{entry['macros']:>7}{entry['area']:>11.1f}{whole['area']:>12.1f}{whole['macros']:>7}")
