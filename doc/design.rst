@@ -168,7 +168,7 @@ jr_lf deblocks the CTU on the 8x8 grid. Edges whose far side is not reconstructe
 
 When the job sets an SAO flag, the pass continues with a statistics walk before the write-back. The walk reads the deblocked window one block row at a time, two blocks a cycle, into three rotating row buffers, and classifies the block row above the one being read, one 4x8 group a cycle, against its source tile. The statistics hold a count and an error sum for each of the 32 bands and for each category of the four edge classes, per component. The decision streams these 48 entries of the three components side by side through one offset and distortion pipeline each, keeps the best band position in a sliding window and costs the candidates in the order the SAO section of the algorithm specification gives. The left CTU's parameters are kept in registers and those of the CTU row above in the SAO parameter line. With both flags clear the walk is skipped and every CTU gets all-off parameters at once.
 
-Edge offset needs final neighbours on every side, so with SAO on the written window moves one more sample up and to the left (x0-5 to x0+58 in luma, x0-5 to x0+26 in chroma). Each written 4x4 block then straddles four window blocks. We assemble it from the block just read, the previous block and the last two rows of the block row above, and filter it on its way into the staging rows. At the CTU's top those two rows come from the SAO line, and at its left edge the left CTU's last two columns come from flops kept since that CTU's write-back.
+Edge offset needs final neighbours on every side, so with SAO on the written window moves one more sample up and to the left (x0-5 to x0+58 in luma, x0-5 to x0+26 in chroma). Each written 4x4 block then straddles four window blocks. We assemble it from the block just read, the previous block and the last two rows of the block row above, and filter it on its way into the staging rows. At the CTU's top those two rows come from the SAO line. At its left edge the left CTU's last two columns come from a small single-port RAM that was written during that CTU's write-back. It holds one word per block row and component, the two columns of the block row's four rows, and the word is read as the walk starts the block row, so it arrives with the row's first block. The two rows above a block row were already overwritten by the current CTU one block row earlier, so they are kept in flops from that earlier read.
 
 The SAO decision is reached at a fixed point of the pass, which the algorithm specification bounds by D_max (1,200 cycles):
 
@@ -230,6 +230,9 @@ Storage
    * - SAO parameter line, one entry per CTU column
      - jr_lf
      - 6,208 bits
+   * - Left CTU's last two columns for SAO, 38 words of 80 bits
+     - jr_lf
+     - 3,040 bits
    * - Coefficient ring, 1,024 words of 296 bits
      - jr_cabac
      - 303,104 bits
@@ -243,7 +246,7 @@ Storage
      - jr_recon
      - 37,504 bits
 
-Every array above 4,096 bits goes through the RAM wrappers (``jr_ram_sp``, ``jr_ram_1r1w``) onto the PDK's SRAM macros, and smaller arrays are flops.
+Every array above 4,096 bits goes through the RAM wrappers (``jr_ram_sp``, ``jr_ram_1r1w``) onto the PDK's SRAM macros, and smaller arrays are flops. The SAO statistics walk breaks this rule. It keeps its three rotating block rows in 8,160 bits of flops (``row_buf_r`` in ``jr_lf_sao_walk``), because each group reads up to four blocks from each of the three rows in one cycle, and it is the one memory over 4,096 bits that synthesis builds from flops (see the known issues).
 
 Power
 -----

@@ -29,7 +29,7 @@ Results
 
 ``make synth`` builds the netlist in ``build/synth/jr_venc.v`` and prints the table below (``build/synth/summary.txt``). It fails if synthesis fails, a report is missing or a line it needs cannot be parsed. Slack is the synthesis estimate of the layout (wires, clock tree and the buffers that placement will add), not a timing of the bare netlist, whose high-fanout nets are still unbuffered.
 
-Since the SAO merge the loop filter holds its left CTU's columns in a 4,560-bit array of flops (``left_r`` in ``jr_lf_out``). That is over the synthesis tool's default limit for a memory built from flops, so the script raises the limit to 8,192 bits. The array is read several rows at a time, so a RAM macro would not fit it.
+The loop filter keeps its left CTU's columns for SAO in a single-port RAM (``u_left`` in ``jr_lf_out``, 38 words of 80 bits in the default build, three fakeram7_64x28 macros). Before, they were a 4,560-bit array of flops, read several rows at a time. Each word now holds the four rows of one block row and component, which is all that block row reads at once. The SAO statistics walk still holds its three rotating block rows in 8,160 bits of flops (``row_buf_r`` in ``jr_lf_sao_walk``). That array is over the synthesis tool's default limit for a memory built from flops, so the synthesis script keeps the limit raised to 8,192 bits. A synthesis run with the default limit stops on it, and before this change it stopped on both arrays. The table below was measured before the change.
 
 The design has 2,044,100 cells, 247,920 of them registers, in 386,944 um2, and misses the 2,500 ps clock by 73 ps (``make synth`` on the design with the bound of the hard bit allowance, the per-quadrant cursors of the decision pass, the shorter 4x4 link and the gates inside the rough decision and the fetch).
 
@@ -132,6 +132,98 @@ Rate control and the NAL packer meet the clock now. Rate control missed by 170 p
 Before those changes, the same design missed the clock by 199 ps in the rate estimator of the decision pass, from ``s4_rice_r`` to ``s5_bypass_r`` of ``jr_rate``. Each of stages 3 and 4 runs eight steps of the Rice parameter chain, and every step shifted the threshold by the current parameter, compared it and then counted the bins of ``coeff_abs_level_remaining`` with a variable shift. We now count the bins and take the threshold compares for all five parameter values next to the chain, so a step of the chain is only a small multiplexer and an increment. The results are the same bit for bit (``test-unit-rdo``), the latency is unchanged, and ``jr_rdo`` has no failing path inside it from that estimator.
 
 The rough decision's candidate rank missed by 180 ps at the lowest synthesis effort. We moved the sum of SATD and mode cost one stage earlier (``best_list_cost_r``), so the rank stage holds only the pairwise compares, and the unit now meets the clock.
+
+Area of jr_recon
+~~~~~~~~~~~~~~~~
+
+jr_recon is the largest unit. ``make synth SYNTH_TOP=jr_recon SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"`` synthesizes it alone with every module below it kept, and gives 576,001 cells, 57,809 registers, 381 macros and 115,929 um2, with 63 ps of slack (``build/synth-jr_recon/summary.txt``). That is within 0.3% of its figure in the whole design. The table breaks it down by sub-block, each with the modules below it. Macro areas are those of the library (for example 82.4 um2 for a fakeregfile_32x46 and 275.2 um2 for a fakeregfile_128x64).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sub-block
+     - What it holds
+     - Registers
+     - Macros
+     - Area (um2)
+   * - Inverse transform, matrix stages of both passes (``jr_xfm_mat``, 2 copies)
+     - 512 products and their partial sums each, pipeline registers
+     - 32,164
+     - 0
+     - 48,096
+   * - Inverse transform, rest of the row pass
+     - rounding, clipping and output registers
+     - 4,478
+     - 0
+     - 5,020
+   * - Inverse transform, column-pass ring (``jr_xfm_tstore``)
+     - 8 banks of 16 words of 293 bits
+     - 334
+     - 56 fakeregfile_32x46
+     - 6,092 (4,615 in macros)
+   * - Inverse transform, rest of the column pass, the 4x4 direct path and control
+     - operand selection, the 4x4 fast path (2,680 um2), the residual output
+     - 1,734
+     - 0
+     - 7,151
+   * - Neighbour store, five edge stores (``jr_pred_edge_store``)
+     - the final edges and one store for each of the four same-depth levels, each 16 row banks and 16 column banks of 22 words of 40 bits
+     - 142
+     - 160 fakeregfile_32x46
+     - 16,986 (13,186 in macros)
+   * - Neighbour store, top line (``u_line`` of ``jr_recon_nb``)
+     - 64 words of 1,280 bits
+     - 0
+     - 5 fakeram7_64x256
+     - 7,587
+   * - Neighbour store, rest (``jr_recon_nb``)
+     - the packed pending edges, left column and current and next top line (6,400 bits), read selection
+     - 7,711
+     - 0
+     - 5,012
+   * - Recon CTU buffer (``u_buffer``)
+     - 768 words of 160 bits, two slots
+     - 5
+     - 96 fakeregfile_32x46
+     - 8,176 (7,912 in macros)
+   * - Block queue (``jr_recon_blkq``)
+     - 256 blocks of prediction, source and command, and two head entries in flops
+     - 751
+     - 64 fakeregfile_32x46
+     - 5,841 (5,274 in macros)
+   * - Same-depth edge capture (``jr_recon_sd``)
+     - bottom rows and right columns of 12 candidates (7,680 bits of flops), best queue
+     - 7,701
+     - 0
+     - 4,121
+   * - jr_recon itself
+     - QpY and TU-edge maps of two slots (1,792 bits), the add, clip and SSE stages
+     - 2,701
+     - 0
+     - 1,834
+
+Some of this need not be there. The RAM wrappers pick the macro shape that wastes the fewest bits, and in ASAP7 that is often the smallest shape, which costs far more area per bit (fakeregfile_32x46 takes 0.056 um2 a bit, fakeregfile_128x64 0.034). The four same-depth level stores are never written or read at two levels in one cycle, and they use only the 16 luma words of their 22. The edge capture is a flop array that is written a 4-sample chunk at a time and read one chunk a cycle by the copy. We propose these removals, and have made none of them yet because the datapath of jr_recon is being split into two lanes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Macros
+     - Area saved (um2)
+   * - Recon CTU buffer on 18 fakeregfile_128x64 in place of 96 fakeregfile_32x46
+     - 96 to 18
+     - 2,958
+   * - Block queue on 12 fakeregfile_128x64 in place of 64 fakeregfile_32x46
+     - 64 to 12
+     - 1,972
+   * - The four same-depth level stores as one store with the level in the address, 32 banks of 64 words on 64 fakeregfile_32x46
+     - 128 to 64
+     - 5,274 in macros, and some of the read selection
+   * - The edge capture of ``jr_recon_sd`` in two RAMs of 96 words of 40 bits (3 fakeregfile_32x46 each), with one more cycle in the copy
+     - 0 to 6
+     - about 3,000 (an estimate from the module's 4,121 um2, of which about 2,240 um2 are its flops)
+
+Together they would take jr_recon from 381 to 193 macros and save about 13,200 um2, 11% of the unit. The first two need the wrappers to pick their shape by area, which changes the macros of other units too. The column-pass ring uses half the depth of its 56 macros, but no shape of 16 words exists, and as flops it would be larger. The matrix stages are datapath, not storage, and take 41% of the unit.
 
 Clock enables
 -------------

@@ -87,9 +87,15 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - The macro configuration of the RAM wrappers
      - not tested
      - The wrappers map arrays onto the PDK's macros only for synthesis. Simulation and the CI checks use their behavioural arrays.
-   * - Out-of-range array reads that the design check reports
+   * - Writes by an index wider than its array
      - weakness
-     - ``make elab`` still warns of reads that can pass the end of an array in jr_ram_sp, jr_ram_1r1w, jr_fifo, jr_rmd_lane_dir, jr_rmd_lane_ang, jr_rmd_decide, jr_ctx_init, jr_rdo (the depth line), jr_rdo_count (its Rice tables), jr_rdo_allow (its slot table, context set and cost table), and the loop filter's jr_lf_sao_dec, jr_lf_sao_stat, jr_lf_sao_walk, jr_lf_out and jr_lf_wb.
+     - ``make elab`` reports no read that can pass the end of an array in any of the four builds. Its list of where simulators and synthesis may differ still names writes whose index has more bits than the array needs: the context sets of jr_ctx_init, jr_rdo_allow and jr_cabac_bac, the first three band windows of jr_lf_sao_dec, and the candidate lists of jr_rdo_plan in the 1920 builds. Each of these writes stands under a bound check or is only made by indexes that fit, but the check cannot see it. A behavioural RAM read past the last word now gives zero and fails an assertion, where the macros would give another word.
+   * - Flop array over 4,096 bits in the SAO walk
+     - rule broken
+     - The SAO statistics walk keeps its three rotating block rows in 8,160 bits of flops (``row_buf_r`` in jr_lf_sao_walk), because each group reads up to four blocks of each of the three rows in one cycle. The synthesis script keeps its flop-memory limit raised to 8,192 bits for it, and a synthesis run with the default limit stops on it. A RAM version would bank each row by block column (four banks of five 160-bit words, read beside two writes a cycle), which the smallest one-read one-write macro (32 words) fits poorly.
+   * - Area of jr_recon
+     - weakness
+     - jr_recon takes 115,929 um2 and 381 macros when synthesized alone (implementation document, Area of jr_recon). The recon CTU buffer and the block queue sit on 160 small fakeregfile_32x46 macros where 30 fakeregfile_128x64 would do, because the RAM wrappers pick the shape that wastes the fewest bits rather than the smallest area. The four same-depth level stores take 128 macros where one store addressed by level would take 64, and the edge capture of jr_recon_sd is 7,680 bits of flops that two small RAMs could hold. Together these would save about 13,200 um2 and 188 macros. They wait for the two-lane split of the jr_recon datapath.
    * - Line and branch coverage
      - target missed
      - ``make coverage`` counts lines and branches in the unit tests only, because counting them in the top-level build takes that build about four times as long. It measures 98.6% of lines and 97.1% of branches there, but three of the 27 cover points are never hit: a CTU coded minimally (nothing marks one yet), a 16-beat read burst, and a transform-skip TU. ``coverage`` stands in ``dv/known_failures.txt``.
