@@ -95,7 +95,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The SAO statistics walk keeps its three rotating block rows in 8,160 bits of flops (``row_buf_r`` in jr_lf_sao_walk), because each group reads up to four blocks of each of the three rows in one cycle. The synthesis script keeps its flop-memory limit raised to 8,192 bits for it, and a synthesis run with the default limit stops on it. A RAM version would bank each row by block column (four banks of five 160-bit words, read beside two writes a cycle), which the smallest one-read one-write macro (32 words) fits poorly.
    * - Top-level tests after the left-column RAM of the loop filter
      - not run
-     - The loop filter's left-column store and the bounded reads were checked by ``make test-unit-lf`` (45 passed; longest CTU 2,138 cycles against 3,500, SAO decision at most 1,180 cycles after the CTU against 1,200), ``make test-unit-rmd``, ``-cabac``, ``-rdo``, ``-rdo_plan``, ``make formal``, ``make lint`` and ``make elab``. The top-level builds of the simulator were stopped twice by the machine running out of memory, so ``test-top-frame-basic``, ``-sao-frame-basic``, ``-sao-merge``, ``-sao-frame-416x240``, ``-decision-64`` and ``-sao-b8w1920c2`` have not run on this change, and the loop filter's cycles per CTU and SAO decision point have not been measured at the top level since.
+     - The loop filter's left-column store and the bounded reads were checked by ``make test-unit-lf`` (45 passed; longest CTU 2,138 cycles against 3,500, SAO decision at most 1,180 cycles after the CTU against 1,200, and every case's cycles, longest CTU, SAO decision point and changed samples the same as before the change), ``make test-unit-rmd``, ``-cabac``, ``-rdo``, ``-rdo_plan``, ``make formal``, ``make lint`` and ``make elab``. The top-level builds of the simulator were stopped twice by the machine running out of memory, so ``test-top-frame-basic``, ``-sao-frame-basic``, ``-sao-merge``, ``-sao-frame-416x240``, ``-decision-64`` and ``-sao-b8w1920c2`` have not run on this change, and the loop filter's cycles per CTU and SAO decision point have not been measured at the top level since.
    * - Area of jr_recon
      - weakness
      - jr_recon takes 115,929 um2 and 381 macros when synthesized alone (implementation document, Area of jr_recon). The recon CTU buffer and the block queue sit on 160 small fakeregfile_32x46 macros where 30 fakeregfile_128x64 would do, because the RAM wrappers pick the shape that wastes the fewest bits rather than the smallest area. The four same-depth level stores take 128 macros where one store addressed by level would take 64, and the edge capture of jr_recon_sd is 7,680 bits of flops that two small RAMs could hold. Together these would save about 13,200 um2 and 188 macros. They wait for the two-lane split of the jr_recon datapath.
