@@ -951,7 +951,7 @@ The coder allowance keeps every CTU's coder cycles within the coder budget, so t
 
 The budget is ``JOB_CODER_BUDGET``. Its default (register value 0) is 6,400 less ``D_max`` (1,200 cycles, see SAO), less the CTU start (3 cycles), less the worst-case SAO cycles for the slice's SAO flags and the bit depth. The SAO syntax and the CTU start are therefore never counted against the budget, only the coding tree, the terminating bin and the slice and segment steps.
 
-The worst-case SAO cycles count two merge flags, one cycle for each type, four offsets of ``omax`` bins and the band offset's string of four signs and the band position (``ceil4(9) = 3``, more than an edge class) for luma, and twice the offsets and the band string for chroma:
+The worst-case SAO cycles count two merge flags and, for each type bin, one cycle and ``rest(t)`` for the longest string behind it. That string holds the second type bin, four offsets of ``omax`` bins and a band tail of four signs and five position bins (longer than an edge class), so ``t`` is ``4 * omax + 10`` for luma and ``8 * omax + 19`` for chroma, whose string carries Cb and Cr:
 
 .. list-table::
    :header-rows: 1
@@ -960,14 +960,14 @@ The worst-case SAO cycles count two merge flags, one cycle for each type, four o
      - 8 bits
      - 10 bits
    * - luma only
-     - 14 (budget 5,183)
-     - 38 (5,159)
+     - 12 (budget 5,185)
+     - 36 (5,161)
    * - chroma only
-     - 25 (5,172)
-     - 73 (5,124)
+     - 21 (5,176)
+     - 69 (5,128)
    * - both
-     - 37 (5,160)
-     - 109 (5,088)
+     - 31 (5,166)
+     - 103 (5,094)
    * - neither
      - 0 (5,197)
      - 0 (5,197)
@@ -1091,7 +1091,7 @@ Coder cycle costs
 
 The coder hands the arithmetic coder one step a cycle. A step is one regular bin followed by up to four bypass bins, a run of up to four bypass bins, or one of the control steps below. We cost the syntax by the steps it takes, so the coder allowance of stage 2 can count every CTU exactly, and jr_cabac asserts that no CTU takes a cycle more or less.
 
-A bypass string that follows a regular bin of the same element rides with it. That cycle carries the regular bin and the first four bypass bins, and the rest of the string goes four bins a cycle. A bypass string that follows no regular bin starts a cycle of its own. Strings of two different elements never share a cycle, except where the table joins them into one string. In the table, ``ceil4(n)`` is ``(n + 3) >> 2`` and ``rest(n)`` is ``ceil4(max(0, n - 4))``.
+Bypass bins that follow each other form one string, whichever elements they belong to, so an element boundary inside a string costs no cycle. A string that follows a regular bin rides with it. That cycle carries the regular bin and the first four bypass bins, and the rest of the string goes four bins a cycle. A string that follows no regular bin starts a cycle of its own. For example, a CG whose greater-2 bin is followed by three signs and escape codes of 5, 1 and 2 bins has a string of 11 bins, so the greater-2 cycle carries four of them and two more cycles carry the other seven. In the table, ``ceil4(n)`` is ``(n + 3) >> 2`` and ``rest(n)`` is ``ceil4(max(0, n - 4))``.
 
 .. list-table::
    :header-rows: 1
@@ -1103,14 +1103,8 @@ A bypass string that follows a regular bin of the same element rides with it. Th
      - 3 per CTU
    * - ``sao_merge_left_flag``, ``sao_merge_up_flag``
      - 1 each where coded
-   * - ``sao_type_idx_luma``, ``sao_type_idx_chroma``, both bins
-     - 1 each where coded
-   * - ``sao_offset_abs``, a string of ``n`` bins
-     - ``ceil4(n)`` for each of the four offsets
-   * - ``sao_offset_sign`` and ``sao_band_position`` of a band-offset component, one string
-     - ``ceil4(s + 5)`` with ``s`` nonzero offsets
-   * - ``sao_eo_class_luma``, ``sao_eo_class_chroma``
-     - 1 each where coded (Cr codes none)
+   * - ``sao_type_idx_luma``, ``sao_type_idx_chroma``, then a string of ``t`` bins: the second type bin, the four ``sao_offset_abs``, and ``sao_offset_sign`` and ``sao_band_position`` or the ``sao_eo_class``, with Cr's offsets, signs and band position continuing the chroma string
+     - 1 each where coded, plus ``rest(t)``
    * - ``split_cu_flag``
      - 1 each
    * - ``part_mode``
@@ -1137,10 +1131,8 @@ A bypass string that follows a regular bin of the same element rides with it. Th
      - 1 where coded, an inferred flag costs nothing
    * - ``coeff_abs_level_greater1_flag``, ``coeff_abs_level_greater2_flag``
      - 1 each
-   * - ``coeff_sign_flag`` of a CG, one string of ``g`` bins
+   * - ``coeff_sign_flag`` and ``coeff_abs_level_remaining`` of a CG, one string of ``g`` bins
      - ``rest(g)``, riding with the greater-2 bin, or with the last greater-1 bin when the CG codes no greater-2 bin
-   * - ``coeff_abs_level_remaining``, a string of ``n`` bins
-     - ``ceil4(n)`` each
    * - ``end_of_slice_segment_flag``, with the flush when it is 1
      - 1
    * - Slice start (segment start and context load)

@@ -119,16 +119,23 @@ static int64_t sao_bits(const encoder *enc)
     return STATELESS_REGULAR_BITS * regular + bypass;
 }
 
-/* Band offset's sign and position string (4 + 5 bins) costs more than an edge class */
+/* Bypass bins behind a type bin beyond the four that ride with it */
+static int rest_div4(int value)
+{
+    return value > 4 ? ceil_div4(value - 4) : 0;
+}
+
+/* Band offset's signs and position (4 + 5 bins) cost more than an edge class. The type's
+   second bin, the offsets and the tails of a type are one string. */
 static int sao_cycles(const encoder *enc)
 {
-    int offsets = 4 * ceil_div4(sao_offset_limit(enc->bit_depth)) + ceil_div4(9);
+    int component = 4 * sao_offset_limit(enc->bit_depth) + 9;
     int cycles = (enc->job.sao_luma || enc->job.sao_chroma) ? 2 : 0;
 
     if (enc->job.sao_luma)
-        cycles += 1 + offsets;
+        cycles += 1 + rest_div4(1 + component);
     if (enc->job.sao_chroma)
-        cycles += 1 + 2 * offsets;
+        cycles += 1 + rest_div4(1 + 2 * component);
     return cycles;
 }
 

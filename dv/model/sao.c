@@ -90,17 +90,16 @@ void code_sao_params(const encoder *enc, bin_sink *sink, int address, const sao_
         if (component->type == SAO_OFF)
             continue;
 
-        /* Truncated unary magnitudes, all bypass */
+        /* Truncated unary magnitudes, then the signs and band position or the class. The
+           bypass bins behind a type bin form one string, which Cr continues. */
         for (int i = 0; i < 4; i++) {
             int magnitude = abs(component->offset[i]);
-            sink_string_end(sink);
             for (int k = 0; k < magnitude; k++)
                 sink_bypass(sink, 1, 1);
             if (magnitude < limit)
                 sink_bypass(sink, 0, 1);
         }
 
-        sink_string_end(sink);
         if (component->type == SAO_BAND) {
             for (int i = 0; i < 4; i++)
                 if (component->offset[i])

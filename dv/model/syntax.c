@@ -68,9 +68,9 @@ static int significance_context(int component, int log2_size, int scan_index,
     return CTX_SIG + (component ? 27 : 0) + context;
 }
 
+/* The codes of a CG continue the string of its signs */
 static void code_remaining(bin_sink *sink, int value, int rice)
 {
-    sink_string_end(sink);
     if (value < (3 << rice)) {
         int prefix = value >> rice;
         sink_bypass(sink, (1u << (prefix + 1)) - 2, prefix + 1);

@@ -3,9 +3,10 @@
 // We take one TB at a time: the header comes from the walker, the CG words are
 // read from the ring in reverse CG scan order, and the word of the next CG is
 // read while the current one is coded. Per CG the CSBF, significance,
-// greater-1 and greater-2 flags go out one regular bin a cycle, the first sign
-// bins ride with the last greater-1 or the greater-2 bin, and each escape code
-// goes out four bins a cycle with one position started per cycle.
+// greater-1 and greater-2 flags go out one regular bin a cycle. The signs and
+// escape codes of the CG form one bypass string (jr_cabac_cg_bypass), whose first
+// four bins ride with the last greater-1 or the greater-2 bin and the rest go out
+// four a cycle.
 module jr_cabac_resid
   import jr_pkg::*;
   import jr_cabac_pkg::*;
@@ -43,8 +44,7 @@ module jr_cabac_resid
     R_SIG,
     R_GT1,
     R_GT2,
-    R_REM,
-    R_CG_END,
+    R_STRING,
     R_BYPASS
   } resid_state_e;
 
@@ -67,14 +67,12 @@ module jr_cabac_resid
   logic below_r;
   logic infer_dc_r, infer_dc_nxt;
   logic [15:0] pending_r, pending_nxt;
-  logic [15:0][1:0] level_base_r, level_base_nxt;
   logic [1:0] c1_r, c1_nxt;
   logic [1:0] ctx_set_r, ctx_set_nxt;
   logic first_set_r, first_set_nxt;
   logic g1_found_r, g1_found_nxt;
   logic [3:0] g1_pos_r, g1_pos_nxt;
   logic [3:0] count_r, count_nxt;
-  logic [2:0] rice_r, rice_nxt;
   logic [15:0] neg_r;
 
   // CG words: the ring output holds the word of held_cg_r until it is loaded
@@ -89,7 +87,6 @@ module jr_cabac_resid
   logic load_cg;
   logic take_last;
   logic finish_cg;
-  logic enter_rem;
   jr_bin_op_t op;
   logic op_valid;
 
@@ -293,69 +290,26 @@ module jr_cabac_resid
   assign gt1_pos = top16(pending_r);
   assign gt1_bin = abs_r[gt1_pos] > 16'd1;
 
-  // Escape positions and their base levels, once the greater-1 position is known
-  logic [15:0] esc_mask;
-  logic [15:0][1:0] esc_base;
-  logic esc_g1_found;
-  logic [3:0] esc_g1_pos;
+  // Signs and escape codes of the CG
+  logic string_take;
+  logic [BYPASS_CNT_W-1:0] string_count;
+  logic [BYPASS_MAX-1:0] string_bits;
+  logic string_last;
 
-  always_comb begin
-    logic [4:0] rank;
-    rank = '0;
-    // The greater-1 position as it stands after the current greater-1 bin
-    esc_g1_found = g1_found_r || (state_r == R_GT1 && gt1_bin);
-    esc_g1_pos = g1_found_r ? g1_pos_r : gt1_pos;
-    esc_mask = '0;
-    esc_base = '0;
-    for (int n = 15; n >= 0; n--) begin
-      if (sig_r[n]) begin
-        if (rank < 5'd8) begin
-          esc_base[n] = (esc_g1_found && 4'(n) == esc_g1_pos) ? 2'd3 : 2'd2;
-        end else begin
-          esc_base[n] = 2'd1;
-        end
-        esc_mask[n] = abs_r[n] >= 16'(esc_base[n]);
-        rank = rank + 1'b1;
-      end
-    end
-  end
-
-  // coeff_abs_level_remaining of the highest pending position, left aligned
-  logic [3:0] rem_pos;
-  logic [15:0] rem_value;
-  logic [15:0] rice_mask;
-  logic [3:0] rem_unary;
-  logic [16:0] rem_shifted;
-  logic [4:0] rem_order;
-  logic [16:0] order_mask;
-  logic [BS_W-1:0] rem_bits;
-  logic [BS_LEN_W-1:0] rem_len;
-  logic [15:0] pending_left;
-
-  always_comb begin
-    rem_pos = top16(pending_r);
-    rem_value = abs_r[rem_pos] - 16'(level_base_r[rem_pos]);
-    rice_mask = (16'd1 << rice_r) - 16'd1;
-    rem_unary = 4'(rem_value >> rice_r);
-    rem_shifted = 17'(rem_value) - (17'd3 << rice_r) + (17'd1 << rice_r);
-    rem_order = '0;
-    for (int b = 0; b < 17; b++) begin
-      if (rem_shifted[b]) rem_order = 5'(b);
-    end
-    order_mask = (17'd1 << rem_order) - 17'd1;
-    if (rem_value < (16'd3 << rice_r)) begin
-      rem_bits = ((BS_W'(1) << (rem_unary + 1'b1)) - BS_W'(2)) << rice_r;
-      rem_bits = rem_bits | BS_W'(rem_value & rice_mask);
-      rem_len  = BS_LEN_W'(rem_unary) + 1'b1 + BS_LEN_W'(rice_r);
-    end else begin
-      rem_bits = (BS_W'(1) << (5'd4 + rem_order - 5'(rice_r))) - BS_W'(2);
-      rem_bits = (rem_bits << rem_order) | BS_W'(rem_shifted & order_mask);
-      rem_len  = BS_LEN_W'(5'd4 + rem_order - 5'(rice_r)) + BS_LEN_W'(rem_order);
-    end
-    rem_bits = rem_bits << (BS_W - int'(rem_len));
-    pending_left = pending_r;
-    pending_left[rem_pos] = 1'b0;
-  end
+  jr_cabac_cg_bypass u_cg_bypass (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_load     (load_cg),
+      .i_load_abs (load_abs),
+      .i_load_sig (load_sig),
+      .i_abs      (abs_r),
+      .i_sign_bits(sign_bits),
+      .i_sign_len (sign_len),
+      .i_take     (string_take),
+      .o_count    (string_count),
+      .o_bits     (string_bits),
+      .o_last     (string_last)
+  );
 
   // Next state and ops
   logic gt1_last;
@@ -371,14 +325,12 @@ module jr_cabac_resid
     bs_len_nxt = bs_len_r;
     infer_dc_nxt = infer_dc_r;
     pending_nxt = pending_r;
-    level_base_nxt = level_base_r;
     c1_nxt = c1_r;
     ctx_set_nxt = ctx_set_r;
     first_set_nxt = first_set_r;
     g1_found_nxt = g1_found_r;
     g1_pos_nxt = g1_pos_r;
     count_nxt = count_r;
-    rice_nxt = rice_r;
 
     op = '0;
     op.op = OP_BINS;
@@ -388,6 +340,7 @@ module jr_cabac_resid
     take_last = 1'b0;
     finish_cg = 1'b0;
     gt1_last = 1'b0;
+    string_take = 1'b0;
 
     case (state_r)
       R_IDLE: begin
@@ -530,8 +483,8 @@ module jr_cabac_resid
         count_nxt = count_r + 1'b1;
         gt1_last = count_r == 4'd7 || pending_nxt == '0;
         if (gt1_last && !g1_found_nxt) begin
-          op.byp_count = chunk_count(BS_LEN_W'(sign_len));
-          op.byp_bits  = chunk_bits(sign_bits[BS_W-1-:BYPASS_MAX], op.byp_count);
+          op.byp_count = string_count;
+          op.byp_bits  = string_bits;
         end
         if (!i_op_ready) begin
           c1_nxt = c1_r;
@@ -539,8 +492,15 @@ module jr_cabac_resid
           g1_pos_nxt = g1_pos_r;
           pending_nxt = pending_r;
           count_nxt = count_r;
+        end else if (gt1_last && g1_found_nxt) begin
+          state_nxt = R_GT2;
         end else if (gt1_last) begin
-          state_nxt = g1_found_nxt ? R_GT2 : R_REM;
+          string_take = 1'b1;
+          if (string_last) begin
+            finish_cg = 1'b1;
+          end else begin
+            state_nxt = R_STRING;
+          end
         end
       end
 
@@ -549,31 +509,26 @@ module jr_cabac_resid
         op.regular = 1'b1;
         op.ctx = CTX_IDX_W'(CTX_GT2) + CTX_IDX_W'(ctx_set_r) + CTX_IDX_W'(is_luma ? 0 : 4);
         op.bin = abs_r[g1_pos_r] > 16'd2;
-        op.byp_count = chunk_count(BS_LEN_W'(sign_len));
-        op.byp_bits = chunk_bits(sign_bits[BS_W-1-:BYPASS_MAX], op.byp_count);
-        if (i_op_ready) state_nxt = R_REM;
+        op.byp_count = string_count;
+        op.byp_bits = string_bits;
+        if (i_op_ready) begin
+          string_take = 1'b1;
+          if (string_last) begin
+            finish_cg = 1'b1;
+          end else begin
+            state_nxt = R_STRING;
+          end
+        end
       end
 
-      // One escape code started a cycle, its tail drained four bins a cycle
-      R_REM: begin
-        if (pending_r != '0) begin
-          op_valid = 1'b1;
-          op.byp_count = chunk_count(rem_len);
-          op.byp_bits = chunk_bits(rem_bits[BS_W-1-:BYPASS_MAX], op.byp_count);
-          if (i_op_ready) begin
-            pending_nxt = pending_left;
-            if (abs_r[rem_pos] > (16'd3 << rice_r) && rice_r != 3'd4) rice_nxt = rice_r + 1'b1;
-            if (rem_len > BS_LEN_W'(BYPASS_MAX)) begin
-              bs_bits_nxt = rem_bits << BYPASS_MAX;
-              bs_len_nxt  = rem_len - BS_LEN_W'(BYPASS_MAX);
-              bs_ret_nxt  = (pending_left == '0) ? R_CG_END : R_REM;
-              state_nxt   = R_BYPASS;
-            end else if (pending_left == '0) begin
-              finish_cg = 1'b1;
-            end
-          end
-        end else begin
-          finish_cg = 1'b1;
+      // The rest of the string, four bins a cycle
+      R_STRING: begin
+        op_valid = 1'b1;
+        op.byp_count = string_count;
+        op.byp_bits = string_bits;
+        if (i_op_ready) begin
+          string_take = 1'b1;
+          if (string_last) finish_cg = 1'b1;
         end
       end
 
@@ -585,9 +540,7 @@ module jr_cabac_resid
           bs_bits_nxt = bs_bits_r << BYPASS_MAX;
           bs_len_nxt  = bs_len_r - BS_LEN_W'(op.byp_count);
           if (bs_len_r <= BS_LEN_W'(BYPASS_MAX)) begin
-            if (bs_ret_r == R_CG_END) begin
-              finish_cg = 1'b1;
-            end else if (bs_ret_r == R_CG_LOAD && held_valid_r && held_cg_r == last_cg_r) begin
+            if (bs_ret_r == R_CG_LOAD && held_valid_r && held_cg_r == last_cg_r) begin
               take_last = 1'b1;
             end else begin
               state_nxt = bs_ret_r;
@@ -614,23 +567,6 @@ module jr_cabac_resid
         count_nxt = '0;
       end else begin
         state_nxt = R_SIG;
-      end
-    end
-
-    // Signs beyond the first four, escape positions and rice reset on entering R_REM
-    // Only the greater-1 and greater-2 states lead into R_REM
-    enter_rem = i_op_ready && ((state_r == R_GT1 && gt1_last && !g1_found_nxt) || state_r == R_GT2);
-    if (enter_rem) begin
-      pending_nxt = esc_mask;
-      level_base_nxt = esc_base;
-      rice_nxt = '0;
-      if (sign_len > 5'(BYPASS_MAX)) begin
-        bs_bits_nxt = sign_bits << BYPASS_MAX;
-        bs_len_nxt  = BS_LEN_W'(sign_len) - BS_LEN_W'(BYPASS_MAX);
-        bs_ret_nxt  = (esc_mask == '0) ? R_CG_END : R_REM;
-        state_nxt   = R_BYPASS;
-      end else if (esc_mask == '0) begin
-        finish_cg = 1'b1;
       end
     end
 
@@ -664,7 +600,6 @@ module jr_cabac_resid
       g1_found_r  <= 1'b0;
       g1_pos_r    <= '0;
       count_r     <= '0;
-      rice_r      <= '0;
     end else begin
       state_r     <= state_nxt;
       bs_ret_r    <= bs_ret_nxt;
@@ -678,7 +613,6 @@ module jr_cabac_resid
       g1_found_r  <= g1_found_nxt;
       g1_pos_r    <= g1_pos_nxt;
       count_r     <= count_nxt;
-      rice_r      <= rice_nxt;
 
       // The next TB may start in the cycle this one ends
       if (start) begin
@@ -692,15 +626,8 @@ module jr_cabac_resid
 
   always_ff @(posedge i_clk) begin
     // Enabled by the current state only, to keep the CG word out of the enable path
-    if (state_r == R_LAST_Y || state_r == R_GT1 || state_r == R_GT2 || state_r == R_REM ||
-        state_r == R_BYPASS) begin
+    if (state_r == R_LAST_Y || state_r == R_BYPASS) begin
       bs_bits_r <= bs_bits_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (enter_rem) begin
-      level_base_r <= level_base_nxt;
     end
   end
 

@@ -1,10 +1,12 @@
 // SAO syntax of one CTU (sao, H.265 clause 7.3.8.3)
 //
 // The walker starts us with the CTU's SAO parameters and the availability of
-// the left and upper CTUs in the slice. The merge flags and type bins go out
-// as regular bins, and each offset and each component's tail (signs and band
-// position, or edge class) as a bypass string, four bins a cycle. Items that
-// are not coded are skipped, so every cycle from start to done carries an op.
+// the left and upper CTUs in the slice. The merge flags and the first type bin
+// of luma and of chroma go out as regular bins. Everything bypass-coded behind a
+// type bin (its second bin, the offsets, and the signs and band position or the
+// edge class, for Cb and then Cr under the chroma type) is one string that
+// rides with it and then goes out four bins a cycle. We lay out both strings
+// when the parameters are taken and pick each bin by its position.
 module jr_cabac_sao
   import jr_pkg::*;
   import jr_cabac_pkg::*;
@@ -29,6 +31,7 @@ module jr_cabac_sao
     output jr_bin_op_t o_op
 );
 
+  localparam int POS_W = 9;
   localparam int TAIL_W = 9;
 
   typedef enum logic [2:0] {
@@ -36,269 +39,251 @@ module jr_cabac_sao
     S_LEFT,
     S_UP,
     S_TYPE,
-    S_OFFSET,
-    S_TAIL,
-    S_BYPASS
+    S_STRING
   } sao_state_e;
 
+  // Layout of one component inside its string: where each offset starts and
+  // where its ones end, and the tail (signs and band position, or edge class)
+  typedef struct packed {
+    logic [3:0][POS_W-1:0] offset_start;
+    logic [3:0][POS_W-1:0] ones_end;
+    logic [POS_W-1:0]      tail_start;
+    logic [TAIL_W-1:0]     tail_bits;
+    logic [POS_W-1:0]      end_pos;
+  } part_t;
+
+  // sao_offset_abs is TR with cMax (1 << (Min(bitDepth, 10) - 5)) - 1
+  function automatic part_t part_layout(input logic [3:0][5:0] offsets, input logic [4:0] band,
+                                        input logic band_type, input logic has_class,
+                                        input logic [1:0] eo_class, input logic [4:0] cmax,
+                                        input logic [POS_W-1:0] start);
+    part_t part;
+    logic [POS_W-1:0] at;
+    logic [5:0] magnitude;
+    logic [TAIL_W-1:0] tail;
+    logic [3:0] tail_len;
+    at = start;
+    tail = '0;
+    tail_len = '0;
+    for (int i = 0; i < 4; i++) begin
+      magnitude = offsets[i][5] ? 6'(-offsets[i]) : offsets[i];
+      part.offset_start[i] = at;
+      part.ones_end[i] = at + POS_W'(magnitude);
+      at = at + ((magnitude >= 6'(cmax)) ? POS_W'(cmax) : POS_W'(magnitude) + 1'b1);
+      if (band_type && offsets[i] != '0) begin
+        tail = (tail << 1) | TAIL_W'(offsets[i][5]);
+        tail_len = tail_len + 1'b1;
+      end
+    end
+    if (band_type) begin
+      tail = (tail << 5) | TAIL_W'(band);
+      tail_len = tail_len + 4'd5;
+    end else if (has_class) begin
+      tail = TAIL_W'(eo_class);
+      tail_len = 4'd2;
+    end
+    part.tail_start = at;
+    part.tail_bits = tail << (TAIL_W - int'(tail_len));
+    part.end_pos = at + POS_W'(tail_len);
+    return part;
+  endfunction
+
+  // Bin at position pos of a part, and whether the part holds it
+  function automatic logic [1:0] part_bin(input part_t part, input logic [POS_W-1:0] pos);
+    logic [3:0] tail_index;
+    logic held;
+    logic bin;
+    held = 1'b0;
+    bin  = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      if (pos >= part.offset_start[i] &&
+          pos < ((i == 3) ? part.tail_start : part.offset_start[(i+1)%4])) begin
+        held = 1'b1;
+        bin  = pos < part.ones_end[i];
+      end
+    end
+    tail_index = 4'(pos - part.tail_start);
+    if (pos >= part.tail_start && pos < part.end_pos) begin
+      held = 1'b1;
+      bin  = part.tail_bits[TAIL_W-1-int'(tail_index)];
+    end
+    return {held, bin};
+  endfunction
+
   sao_state_e state_r, state_nxt;
-  sao_state_e bs_ret_r, bs_ret_nxt;
-  jr_sao_t sao_r;
+  logic merge_left_r;
+  logic merge_up_r;
+  logic [1:0] type_luma_r;
+  logic [1:0] type_chroma_r;
   logic up_ok_r;
-  logic [1:0] comp_r, comp_nxt;
-  logic [1:0] index_r, index_nxt;
-  logic [BS_W-1:0] bs_bits_r, bs_bits_nxt;
-  logic [BS_LEN_W-1:0] bs_len_r, bs_len_nxt;
+  logic chroma_r, chroma_nxt;
+  logic [POS_W-1:0] pos_r, pos_nxt;
+  part_t luma_r;
+  part_t cb_r;
+  part_t cr_r;
 
   jr_bin_op_t op;
   logic op_valid;
 
-  // Offsets, type and strings of component comp_r
-  logic [3:0][5:0] offsets;
-  logic [4:0] band;
+  // Both strings, laid out as the parameters are taken. Each starts with the
+  // second type bin at position 0.
   logic [4:0] cmax;
+  part_t luma_part;
+  part_t cb_part;
+  part_t cr_part;
+
+  assign cmax = (BIT_DEPTH == 10 && i_p010) ? 5'd31 : 5'd7;
+
+  always_comb begin
+    luma_part = part_layout(
+      i_sao.offset[0],
+      i_sao.band_pos[0],
+      i_sao.type_luma == 2'd1,
+      1'b1,
+      i_sao.eo_luma,
+      cmax,
+      POS_W'(1)
+    );
+    cb_part = part_layout(
+      i_sao.offset[1],
+      i_sao.band_pos[1],
+      i_sao.type_chroma == 2'd1,
+      1'b1,
+      i_sao.eo_chroma,
+      cmax,
+      POS_W'(1)
+    );
+    cr_part = part_layout(
+      i_sao.offset[2],
+      i_sao.band_pos[2],
+      i_sao.type_chroma == 2'd1,
+      1'b0,
+      2'd0,
+      cmax,
+      cb_part.end_pos
+    );
+  end
+
+  // Four bins of the current string from pos_r
   logic [1:0] sao_type;
-  logic [5:0] offset_abs;
-  logic [BS_W-1:0] offset_bits;
-  logic [BS_LEN_W-1:0] offset_len;
-  logic [TAIL_W-1:0] tail_short;
-  logic [BS_W-1:0] tail_bits;
-  logic [BS_LEN_W-1:0] tail_len;
+  logic [POS_W-1:0] string_len;
+  logic [POS_W-1:0] left;
+  logic [BYPASS_MAX-1:0] chunk;
+  logic [BYPASS_CNT_W-1:0] chunk_len;
+  logic string_last;
 
   always_comb begin
-    case (comp_r)
-      2'd0: begin
-        offsets = sao_r.offset[0];
-        band = sao_r.band_pos[0];
-      end
-      2'd1: begin
-        offsets = sao_r.offset[1];
-        band = sao_r.band_pos[1];
-      end
-      default: begin
-        offsets = sao_r.offset[2];
-        band = sao_r.band_pos[2];
-      end
-    endcase
-
-    // sao_offset_abs is TR with cMax (1 << (Min(bitDepth, 10) - 5)) - 1, built left aligned
-    cmax = (BIT_DEPTH == 10 && i_p010) ? 5'd31 : 5'd7;
-    sao_type = (comp_r == 2'd0) ? sao_r.type_luma : sao_r.type_chroma;
-    offset_abs = offsets[index_r][5] ? 6'(-offsets[index_r]) : offsets[index_r];
-    if (offset_abs >= 6'(cmax)) begin
-      offset_bits = ~({BS_W{1'b1}} >> cmax);
-      offset_len  = BS_LEN_W'(cmax);
+    sao_type = chroma_r ? type_chroma_r : type_luma_r;
+    if (sao_type == 2'd0) begin
+      string_len = '0;
     end else begin
-      offset_bits = ~({BS_W{1'b1}} >> offset_abs);
-      offset_len  = BS_LEN_W'(offset_abs) + 1'b1;
+      string_len = chroma_r ? cr_r.end_pos : luma_r.end_pos;
     end
-
-    // Signs and band position, or the edge class of luma and Cb
-    tail_short = '0;
-    tail_len   = '0;
-    if (sao_type == 2'd1) begin
-      for (int i = 0; i < 4; i++) begin
-        if (offsets[i] != '0) begin
-          tail_short = (tail_short << 1) | TAIL_W'(offsets[i][5]);
-          tail_len   = tail_len + 1'b1;
-        end
+    for (int k = 0; k < BYPASS_MAX; k++) begin
+      logic [POS_W-1:0] pos;
+      logic [1:0] first;
+      logic [1:0] second;
+      pos = pos_r + POS_W'(k);
+      first = part_bin(chroma_r ? cb_r : luma_r, pos);
+      second = part_bin(cr_r, pos);
+      if (pos == '0) begin
+        chunk[BYPASS_MAX-1-k] = sao_type == 2'd2;
+      end else if (first[1]) begin
+        chunk[BYPASS_MAX-1-k] = first[0];
+      end else begin
+        chunk[BYPASS_MAX-1-k] = chroma_r && second[1] && second[0];
       end
-      tail_short = (tail_short << 5) | TAIL_W'(band);
-      tail_len   = tail_len + BS_LEN_W'(5);
-    end else if (comp_r == 2'd0) begin
-      tail_short = TAIL_W'(sao_r.eo_luma);
-      tail_len   = BS_LEN_W'(2);
-    end else if (comp_r == 2'd1) begin
-      tail_short = TAIL_W'(sao_r.eo_chroma);
-      tail_len   = BS_LEN_W'(2);
     end
-    tail_bits = {tail_short << (TAIL_W - int'(tail_len)), {(BS_W - TAIL_W) {1'b0}}};
+    left = string_len - pos_r;
+    chunk_len = (left < POS_W'(BYPASS_MAX)) ? BYPASS_CNT_W'(left) : BYPASS_CNT_W'(BYPASS_MAX);
+    string_last = left <= POS_W'(BYPASS_MAX);
   end
 
-  // Item after the current one, skipping what is not coded, so that every cycle
-  // from start to done carries an op
-  sao_state_e type_first;
-  logic [1:0] type_first_comp;
-  sao_state_e after_state;
-  logic [1:0] after_comp;
-  logic [1:0] after_index;
-  logic after_done;
-
-  always_comb begin
-    type_first = S_TYPE;
-    type_first_comp = i_sao_luma ? 2'd0 : 2'd1;
-    after_state = S_IDLE;
-    after_comp = comp_r;
-    after_index = '0;
-    after_done = 1'b0;
-    case (state_r)
-      S_LEFT: begin
-        after_state = up_ok_r ? S_UP : type_first;
-        after_comp  = type_first_comp;
-      end
-      S_UP: begin
-        after_state = type_first;
-        after_comp  = type_first_comp;
-      end
-      S_TYPE: begin
-        if (sao_type != 2'd0) begin
-          after_state = S_OFFSET;
-        end else if (comp_r == 2'd0 && i_sao_chroma) begin
-          after_state = S_TYPE;
-          after_comp  = 2'd1;
-        end else begin
-          after_done = 1'b1;
-        end
-      end
-      S_OFFSET: begin
-        after_index = index_r + 1'b1;
-        if (index_r != 2'd3) begin
-          after_state = S_OFFSET;
-        end else if (tail_len != '0) begin
-          after_state = S_TAIL;
-        end else begin
-          after_done = 1'b1;
-        end
-      end
-      S_TAIL: begin
-        if (comp_r == 2'd0 && i_sao_chroma) begin
-          after_state = S_TYPE;
-          after_comp  = 2'd1;
-        end else if (comp_r == 2'd1) begin
-          after_state = S_OFFSET;
-          after_comp  = 2'd2;
-        end else begin
-          after_done = 1'b1;
-        end
-      end
-      default: after_done = 1'b1;
-    endcase
-  end
-
-  // Next state and ops
-  logic [BS_W-1:0] item_bits;
-  logic [BS_LEN_W-1:0] item_len;
+  // What follows the current string
+  logic last_string;
+  assign last_string = chroma_r || !i_sao_chroma;
 
   always_comb begin
     state_nxt = state_r;
-    bs_ret_nxt = bs_ret_r;
-    comp_nxt = comp_r;
-    index_nxt = index_r;
-    bs_bits_nxt = bs_bits_r;
-    bs_len_nxt = bs_len_r;
+    chroma_nxt = chroma_r;
+    pos_nxt = pos_r;
     op = '0;
     op.op = OP_BINS;
     op_valid = 1'b0;
     o_done = 1'b0;
-    item_bits = '0;
-    item_len = '0;
 
     case (state_r)
       S_IDLE: begin
         if (i_start) begin
-          comp_nxt  = i_sao_luma ? 2'd0 : 2'd1;
-          index_nxt = '0;
+          chroma_nxt = !i_sao_luma;
+          pos_nxt = '0;
           state_nxt = i_left_ok ? S_LEFT : i_up_ok ? S_UP : S_TYPE;
         end
       end
 
+      // A merge flag of 1 ends the syntax
       S_LEFT, S_UP: begin
         op_valid = 1'b1;
         op.regular = 1'b1;
         op.ctx = CTX_IDX_W'(CTX_SAO_MERGE);
-        op.bin = (state_r == S_LEFT) ? sao_r.merge_left : sao_r.merge_up;
+        op.bin = (state_r == S_LEFT) ? merge_left_r : merge_up_r;
+        if (i_op_ready) begin
+          if (op.bin) begin
+            o_done = 1'b1;
+            state_nxt = S_IDLE;
+          end else begin
+            state_nxt = (state_r == S_LEFT && up_ok_r) ? S_UP : S_TYPE;
+          end
+        end
       end
 
       // Cr shares the chroma type and class, so only luma and Cb code a type
-      S_TYPE: begin
+      S_TYPE, S_STRING: begin
         op_valid = 1'b1;
-        op.regular = 1'b1;
+        op.regular = state_r == S_TYPE;
         op.ctx = CTX_IDX_W'(CTX_SAO_TYPE);
-        op.bin = sao_type != 2'd0;
-        op.byp_count = BYPASS_CNT_W'(sao_type != 2'd0);
-        op.byp_bits = BYPASS_MAX'(sao_type == 2'd2);
-      end
-
-      S_OFFSET: begin
-        op_valid  = 1'b1;
-        item_bits = offset_bits;
-        item_len  = offset_len;
-      end
-
-      S_TAIL: begin
-        op_valid  = 1'b1;
-        item_bits = tail_bits;
-        item_len  = tail_len;
-      end
-
-      S_BYPASS: begin
-        op_valid = 1'b1;
-        op.byp_count = chunk_count(bs_len_r);
-        op.byp_bits = chunk_bits(bs_bits_r[BS_W-1-:BYPASS_MAX], op.byp_count);
+        op.bin = state_r == S_TYPE && sao_type != 2'd0;
+        op.byp_count = chunk_len;
+        op.byp_bits = chunk_bits(chunk, chunk_len);
         if (i_op_ready) begin
-          bs_bits_nxt = bs_bits_r << BYPASS_MAX;
-          bs_len_nxt  = bs_len_r - BS_LEN_W'(op.byp_count);
-          if (bs_len_r <= BS_LEN_W'(BYPASS_MAX)) begin
-            state_nxt = bs_ret_r;
-            o_done = bs_ret_r == S_IDLE;
+          pos_nxt = pos_r + POS_W'(BYPASS_MAX);
+          if (string_last) begin
+            pos_nxt = '0;
+            chroma_nxt = 1'b1;
+            o_done = last_string;
+            state_nxt = last_string ? S_IDLE : S_TYPE;
+          end else begin
+            state_nxt = S_STRING;
           end
         end
       end
 
       default: state_nxt = S_IDLE;
     endcase
-
-    // Bypass strings start in their own cycle, four bins at a time
-    if (state_r == S_OFFSET || state_r == S_TAIL) begin
-      op.byp_count = chunk_count(item_len);
-      op.byp_bits  = chunk_bits(item_bits[BS_W-1-:BYPASS_MAX], op.byp_count);
-    end
-
-    // A merge flag of 1 ends the syntax, as does the last coded item
-    if (op_valid && i_op_ready && state_r != S_BYPASS) begin
-      comp_nxt  = after_comp;
-      index_nxt = after_index;
-      if ((state_r == S_LEFT && sao_r.merge_left) || (state_r == S_UP && sao_r.merge_up)) begin
-        o_done = 1'b1;
-        state_nxt = S_IDLE;
-      end else if (item_len > BS_LEN_W'(BYPASS_MAX)) begin
-        bs_bits_nxt = item_bits << BYPASS_MAX;
-        bs_len_nxt  = item_len - BS_LEN_W'(BYPASS_MAX);
-        bs_ret_nxt  = after_done ? S_IDLE : after_state;
-        state_nxt   = S_BYPASS;
-      end else begin
-        o_done = after_done;
-        state_nxt = after_done ? S_IDLE : after_state;
-      end
-    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r  <= S_IDLE;
-      bs_ret_r <= S_IDLE;
-      comp_r   <= '0;
-      index_r  <= '0;
-      bs_len_r <= '0;
+      chroma_r <= 1'b0;
+      pos_r    <= '0;
     end else begin
       state_r  <= state_nxt;
-      bs_ret_r <= bs_ret_nxt;
-      comp_r   <= comp_nxt;
-      index_r  <= index_nxt;
-      bs_len_r <= bs_len_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (state_nxt == S_BYPASS) begin
-      bs_bits_r <= bs_bits_nxt;
+      chroma_r <= chroma_nxt;
+      pos_r    <= pos_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (state_r == S_IDLE && i_start) begin
-      sao_r   <= i_sao;
-      up_ok_r <= i_up_ok;
+      merge_left_r  <= i_sao.merge_left;
+      merge_up_r    <= i_sao.merge_up;
+      type_luma_r   <= i_sao.type_luma;
+      type_chroma_r <= i_sao.type_chroma;
+      up_ok_r       <= i_up_ok;
+      luma_r        <= luma_part;
+      cb_r          <= cb_part;
+      cr_r          <= cr_part;
     end
   end
 
@@ -309,8 +294,8 @@ module jr_cabac_sao
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == S_IDLE);
 
-  a_bypass_nonempty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == S_BYPASS |-> bs_len_r != '0);
+  a_string_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == S_STRING |-> pos_r < string_len);
 `endif
 
 endmodule

@@ -88,17 +88,17 @@ package jr_rc_pkg;
   endfunction
 
   // Coder budget of a job whose register is 0. The worst-case SAO syntax comes
-  // off, because jr_lf decides it after stage 2 has counted the CTU.
+  // off, because jr_lf decides it after stage 2 has counted the CTU. Each type
+  // bin carries a string of its second bin, four offsets and a band tail (4 signs
+  // and 5 bins of position), and the chroma string holds Cb and Cr.
   function automatic logic [BUDGET_W-1:0] coder_budget(input logic [BUDGET_W-1:0] job_budget,
                                                        input logic p010, input logic sao_luma,
                                                        input logic sao_chroma);
-    int offsets;
     int sao;
     if (job_budget != '0) return job_budget;
-    offsets = p010 ? 4 * 8 + 3 : 4 * 2 + 3;
     sao = (sao_luma || sao_chroma) ? 2 : 0;
-    if (sao_luma) sao += 1 + offsets;
-    if (sao_chroma) sao += 1 + 2 * offsets;
+    if (sao_luma) sao += p010 ? 1 + 33 : 1 + 9;
+    if (sao_chroma) sao += p010 ? 1 + 66 : 1 + 18;
     return BUDGET_W'(STAGE3_CYCLES - SAO_DECISION_CYCLES - CTU_START_CYCLES - sao);
   endfunction
 

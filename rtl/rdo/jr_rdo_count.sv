@@ -2,7 +2,8 @@
 // record writer forms them and add up, per CTU, the cycles that jr_cabac will
 // spend on the CUs and TBs, from the coder's cost per syntax element and bin
 // group. A CG takes two pipeline stages, one for the flags and remainder
-// lengths of all 16 levels and one for the Rice chain. The CTU-level syntax
+// lengths of all 16 levels and one for the Rice chain. The signs and remainders
+// of a CG are one bypass string that rides with its last flag. The CTU-level syntax
 // (split flags, slice starts and ends) is added by jr_rdo.
 module jr_rdo_count
   import jr_pkg::*;
@@ -51,13 +52,9 @@ module jr_rdo_count
   localparam jr_scan16_t SCAN_RASTER_HOR = scan_raster_4x4(SCAN_HOR);
   localparam jr_scan16_t SCAN_RASTER_VER = scan_raster_4x4(SCAN_VER);
 
-  // Cycles of a bypass string that rides with a regular bin, and of one that does not
+  // Cycles of a bypass string that rides with a regular bin
   function automatic logic [PART_W-1:0] rest4(input logic [PART_W-1:0] bin_count);
     return (bin_count > PART_W'(4)) ? (bin_count - PART_W'(1)) >> 2 : '0;
-  endfunction
-
-  function automatic logic [PART_W-1:0] ceil4(input logic [PART_W-1:0] bin_count);
-    return (bin_count + PART_W'(3)) >> 2;
   endfunction
 
   // Bins of coeff_abs_level_remaining at Rice parameter rice
@@ -79,15 +76,15 @@ module jr_rdo_count
   // Level coding of a CG walked in reverse scan order. Which levels take a
   // greater1 or greater2 flag, and from which base the remainder counts, follow
   // from the CG's own levels alone. We work those out for all 16 positions at
-  // once, with the remainder's cycles at every Rice parameter, and leave only
+  // once, with the remainder's bins at every Rice parameter, and leave only
   // the choice of parameter to the next stage.
   localparam int RICE_MAX = 4;
-  localparam int REM_W = 5;
+  localparam int REM_W = 6;
 
   typedef struct packed {
     logic                         coded;
     logic [RICE_MAX-1:0]          grow;
-    logic [RICE_MAX:0][REM_W-1:0] rem_cycles;
+    logic [RICE_MAX:0][REM_W-1:0] rem_bins;
   } level_t;
 
   typedef struct packed {
@@ -135,7 +132,7 @@ module jr_rdo_count
         end
       end
       for (int r = 0; r <= RICE_MAX; r++) begin
-        term.rem_cycles[r] = REM_W'(ceil4(PART_W'(remaining_bins(level[s] - base, 3'(r)))));
+        term.rem_bins[r] = remaining_bins(level[s] - base, 3'(r));
       end
       for (int r = 0; r < RICE_MAX; r++) begin
         term.grow[r] = level[s] > (ABS_W'(3) << r);
@@ -166,8 +163,9 @@ module jr_rdo_count
   endfunction
 
   // A serial chain of 16 steps missed the clock, so we form the parameter at each
-  // level as a prefix of the step tables, four compositions deep.
-  function automatic logic [PART_W-1:0] rice_chain(input cg_walk_t walk);
+  // level as a prefix of the step tables, four compositions deep. The result is the
+  // remainder bins of the CG.
+  function automatic logic [PART_W-1:0] rice_chain(input level_t [15:0] level);
     rice_map_t [15:0] prefix;
     logic [15:0][2:0] rice;
     logic [15:0][REM_W-1:0] taken;
@@ -176,7 +174,7 @@ module jr_rdo_count
 
     // Levels in coding order, position 15 first
     for (int i = 0; i < 16; i++) begin
-      prefix[i] = rice_step(walk.level[15-i].coded, walk.level[15-i].grow);
+      prefix[i] = rice_step(level[15-i].coded, level[15-i].grow);
     end
     for (int l = 0; l < 4; l++) begin
       for (int i = 0; i < 16; i++) begin
@@ -193,9 +191,9 @@ module jr_rdo_count
     end
 
     for (int i = 0; i < 16; i++) begin
-      taken[i] = walk.level[15-i].coded ? walk.level[15-i].rem_cycles[rice[i]] : '0;
+      taken[i] = level[15-i].coded ? level[15-i].rem_bins[rice[i]] : '0;
     end
-    sum = walk.flag_cycles;
+    sum = '0;
     for (int i = 0; i < 16; i++) begin
       sum = sum + PART_W'(taken[i]);
     end
@@ -271,7 +269,7 @@ module jr_rdo_count
   logic                  c2_last_r;
   logic     [       5:0] c2_index_r;
   logic     [PART_W-1:0] c2_sig_r;
-  logic     [PART_W-1:0] c2_signs_r;
+  logic     [PART_W-1:0] c2_string_base_r;
   logic     [      15:0] c1_nz;
   logic     [       3:0] c1_high;
   logic     [       3:0] c1_low;
@@ -313,7 +311,8 @@ module jr_rdo_count
       end else begin
         c2_sig_r <= (c1_nz[15:1] != '0) ? PART_W'(16) : PART_W'(15);
       end
-      c2_signs_r <= rest4(PART_W'(c1_count) - PART_W'(c1_hidden));
+      // The string's sign bins less one, so that its cycles are a shift of its length
+      c2_string_base_r <= (c1_count == '0) ? '0 : PART_W'(c1_count) - PART_W'(c1_hidden) - PART_W'(1);
     end
   end
 
@@ -325,16 +324,19 @@ module jr_rdo_count
   logic [  TB_W-1:0] body_sum;
   logic [  TB_W-1:0] sig_sum;
   logic [PART_W-1:0] last_sig;
-  logic [PART_W-1:0] c2_level_cycles;
+  logic [PART_W-1:0] c2_string_cycles;
+  logic [  TB_W-1:0] body_flags;
   logic [       9:0] c2_key;
   logic [       9:0] last_key_r;
 
-  assign c2_level_cycles = rice_chain(c2_walk_r);
+  // A CG with levels has at least one sign, and an empty one has no string
+  assign c2_string_cycles = (c2_string_base_r + rice_chain(c2_walk_r.level)) >> 2;
 
   always_comb begin
-    body_sum = (c2_first_r ? '0 : body_sum_r) + TB_W'(c2_level_cycles) + TB_W'(c2_signs_r);
-    sig_sum  = (c2_first_r ? '0 : sig_sum_r) + ((c2_index_r != '0) ? TB_W'(c2_sig_r) : '0);
-    c2_key   = {c2_index_r, 4'd0};
+    body_flags = (c2_first_r ? '0 : body_sum_r) + TB_W'(c2_walk_r.flag_cycles);
+    body_sum = body_flags + TB_W'(c2_string_cycles);
+    sig_sum = (c2_first_r ? '0 : sig_sum_r) + ((c2_index_r != '0) ? TB_W'(c2_sig_r) : '0);
+    c2_key = {c2_index_r, 4'd0};
     // The significance of the last CG so far, which the TB end takes back out
     if (c2_sig_r != '0 && (c2_first_r || c2_key > last_key_r)) begin
       last_sig = (c2_index_r != '0) ? c2_sig_r : '0;

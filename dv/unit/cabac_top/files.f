@@ -8,6 +8,7 @@ rtl/cabac/jr_cabac_bin_pkg.sv
 rtl/cabac/jr_ctx_init.sv
 rtl/cabac/jr_cabac_pack.sv
 rtl/cabac/jr_cabac_bac.sv
+rtl/cabac/jr_cabac_cg_bypass.sv
 rtl/cabac/jr_cabac_resid.sv
 rtl/cabac/jr_cabac_sao.sv
 rtl/cabac/jr_cabac_seg.sv

@@ -16,6 +16,7 @@ rtl/rdo/jr_rdo_ctx.sv
 rtl/rdo/jr_rdo_walk.sv
 rtl/rdo/jr_rdo_count.sv
 rtl/rdo/jr_rdo_allow.sv
+rtl/cabac/jr_cabac_cg_bypass.sv
 rtl/cabac/jr_cabac_resid.sv
 rtl/rdo/jr_rdo_rec.sv
 rtl/rdo/jr_rdo_dec.sv

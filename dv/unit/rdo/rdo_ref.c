@@ -261,9 +261,8 @@ static void bound_ctu_start(int first_in_slice);
 static long long bound_ctu_end(void);
 static int sdh_now, ts_now;
 
-/* A bypass string that rides with a regular bin, and one that does not */
+/* A bypass string that rides with a regular bin */
 static int ride4(int n) { return n > 4 ? (n - 4 + 3) / 4 : 0; }
-static int own4(int n) { return (n + 3) / 4; }
 
 static int last_group(int v) {
   static const int group[32] = {0, 1, 2, 3, 4, 4, 5, 5, 6, 6, 6, 6, 7, 7, 7, 7,
@@ -329,17 +328,19 @@ static int tb_cycles(int lv[32][32], int log2, int sub[64][2], int in[16][2], in
       }
       count++;
     }
-    cycles += ride4(count - (sdh_now && high - low > 3));
+    /* Signs and remainders form one string */
+    int string_bins = count - (sdh_now && high - low > 3);
     int rice = 0, seen = 0;
     for (int k = 15; k >= 0; k--) {
       if (!level[k]) continue;
       int base = (seen < 8) ? ((k == gt2_at) ? 3 : 2) : 1;
       if (level[k] >= base) {
-        cycles += own4(remaining_bins(level[k] - base, rice));
+        string_bins += remaining_bins(level[k] - base, rice);
         if (level[k] > (3 << rice) && rice < 4) rice++;
       }
       seen++;
     }
+    cycles += ride4(string_bins);
   }
   return cycles;
 }
