@@ -111,9 +111,9 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - Unit idle check of jr_recon and the idle test
      - test weakness
      - jr_recon's idle check holds only between frames in fine-decision frames, because decision-pass blocks never complete a block count. ``test-top-unit-idle`` runs one rough-only CTU.
-   * - Code size of the coder walker, and the scorer's forwarding
+   * - Code size of stage-2 units, and the scorer's forwarding
      - weakness
-     - jr_cabac_walk is 805 lines, past the 600-line guideline (jr_rdo_issue is down to 613 and jr_rdo_allow is 656 with comments, 558 without), and the scorer's forwarding of left and above neighbours can no longer be reached now that a PU issues only after its neighbours are decided. The edge capture of jr_recon_sd holds three PUs in flight, and its area has not been measured.
+     - jr_rdo_issue is 613 lines and jr_rdo_allow 656 with comments (558 without), past the 600-line guideline, and the scorer's forwarding of left and above neighbours can no longer be reached now that a PU issues only after its neighbours are decided. The edge capture of jr_recon_sd holds three PUs in flight, and its area has not been measured.
    * - Top-level tests in the other shipped builds
      - partly tested
      - Each build other than the default runs testsrc2, mandelbrot and noise pictures from 64x64 to 416x240 in its own format with the full decision and SAO, the job-queue, abort, interrupt, RING_THRESH, unit-enable and reset tests, and a limits test of a MAX_PIC_WIDTH by 16 picture. The default build's widest picture (4096 by 16, P010) passed when run by hand but is not in ``make test``.

@@ -22,7 +22,7 @@ UNIT_TESTS = {
 TEST_BY_FILE = {
     "rtl/cabac/jr_cabac.sv": "cabac_top", "rtl/cabac/jr_cabac_walk.sv": "cabac_top",
     "rtl/cabac/jr_cabac_resid.sv": "cabac_top", "rtl/cabac/jr_cabac_sao.sv": "cabac_top",
-    "rtl/cabac/jr_cabac_cg_bypass.sv": "cabac_top",
+    "rtl/cabac/jr_cabac_cg_bypass.sv": "cabac_top", "rtl/cabac/jr_cabac_walk_cu.sv": "cabac_top",
     "rtl/recon/jr_recon.sv": "recon", "rtl/rdo/jr_sb.sv": "sb",
 }
 

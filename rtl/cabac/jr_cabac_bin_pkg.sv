@@ -1,10 +1,33 @@
-// Scan tables and bin-string helpers shared by the record walker and the residual binarizer
+// Scan tables, CU items and bin-string helpers shared by the record walker and the residual binarizer
 package jr_cabac_bin_pkg;
   import jr_cabac_pkg::*;
 
   // Bypass strings are kept left aligned, first bin on top
   localparam int BS_W = 40;
   localparam int BS_LEN_W = 6;
+
+  // Items of a CU and of one of its TUs, in coding order
+  typedef enum logic [4:0] {
+    I_SPLIT0 = 5'd0,
+    I_SPLIT3 = 5'd3,
+    I_PART = 5'd4,
+    I_PREV0 = 5'd5,
+    I_PREV3 = 5'd8,
+    I_CHROMA = 5'd9,
+    I_ROOT_CB = 5'd10,
+    I_ROOT_CR = 5'd11,
+    I_TU_CB = 5'd12,
+    I_TU_CR = 5'd13,
+    I_TU_LUMA = 5'd14,
+    I_QP = 5'd15,
+    I_RES_Y = 5'd16,
+    I_RES_CB = 5'd17,
+    I_RES_CR = 5'd18
+  } item_e;
+
+  // Nineteen items, held in 32 bits so that any 5-bit item index stays inside
+  localparam int ITEMS = 32;
+  localparam logic [ITEMS-1:0] TU_ITEMS = ITEMS'('h7f000);
 
   // Depth of the CU covering an 8x8 cell, from the split flags of its CTU
   function automatic logic [1:0] cell_depth(input logic [20:0] split, input logic [2:1] x8,

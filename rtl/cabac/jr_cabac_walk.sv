@@ -2,9 +2,9 @@
 //
 // We read the CTU, CU and TU header words of the coefficient ring in order and
 // turn every syntax element outside the residual and SAO into coder ops: the
-// segment start and context load, and per CU the split flags on its path, the
-// modes, the transform tree and cu_qp_delta. A CU is a list of items, and each
-// cycle the first pending one goes out, so elements that are not coded cost no
+// segment start and context load, and per CU the items that jr_cabac_walk_cu
+// lists (split flags on its path, modes, transform tree and cu_qp_delta). Each
+// cycle the first pending item goes out, so elements that are not coded cost no
 // cycle. Each coded TB is handed to jr_cabac_resid with its header and ring
 // address. The word at the ring cursor is read ahead whenever the port is free.
 // Under a byte limit we read the next CTU's word after the last CU and wait for
@@ -145,198 +145,69 @@ module jr_cabac_walk
     end
   end
 
-  // CU shape
-  logic is64;
-  logic is8;
-  logic [1:0] cu_depth;
-  logic [2:0] pu_count;
-  logic root_cb;
-  logic root_cr;
-  logic tu_cbf_luma;
-  logic tu_cbf_cb;
-  logic tu_cbf_cr;
-  logic tu_res_cb;
-  logic tu_res_cr;
-  logic [6:0] qp_abs;
-
-  always_comb begin
-    is64 = cu_r.log2_size_m3 == 2'd3;
-    is8 = cu_r.log2_size_m3 == 2'd0;
-    cu_depth = 2'd3 - cu_r.log2_size_m3;
-    pu_count = cu_r.part_nxn ? 3'd4 : 3'd1;
-    root_cb = is64 ? (cu_r.cbf_cb != '0) : cu_r.cbf_cb[0];
-    root_cr = is64 ? (cu_r.cbf_cr != '0) : cu_r.cbf_cr[0];
-    tu_cbf_luma = cu_r.cbf_luma[tu_r];
-    tu_cbf_cb = is64 ? cu_r.cbf_cb[tu_r] : cu_r.cbf_cb[0];
-    tu_cbf_cr = is64 ? cu_r.cbf_cr[tu_r] : cu_r.cbf_cr[0];
-    tu_res_cb = tu_cbf_cb && (!cu_r.part_nxn || tu_r == 2'd3);
-    tu_res_cr = tu_cbf_cr && (!cu_r.part_nxn || tu_r == 2'd3);
-    qp_abs = cu_r.qp_delta[6] ? 7'(-cu_r.qp_delta) : 7'(cu_r.qp_delta);
-  end
-
-  // Split flags of the nodes whose corner is the CU corner, by depth
-  logic [3:0] split_coded;
-  logic [3:0][1:0] split_inc;
-  logic [1:0] depth_left;
-  logic [1:0] depth_up;
-  logic avail_left;
-  logic avail_up;
-  logic [1:0] left_x16;
-  logic [1:0] up_y16;
-
-  always_comb begin
-    left_x16 = 2'((cu_r.x8 - 3'd1) >> 1);
-    up_y16   = 2'((cu_r.y8 - 3'd1) >> 1);
-    if (cu_r.x8 != 3'd0) begin
-      avail_left = 1'b1;
-      depth_left = cell_depth(ctu_r.split, left_x16, cu_r.y8[2:1]);
-    end else begin
-      avail_left = left_ok_r;
-      depth_left = cell_depth(prev_split_r, 2'd3, cu_r.y8[2:1]);
-    end
-    if (cu_r.y8 != 3'd0) begin
-      avail_up = 1'b1;
-      depth_up = cell_depth(ctu_r.split, cu_r.x8[2:1], up_y16);
-    end else begin
-      avail_up = up_ok_r;
-      depth_up = above_r[cu_r.x8];
-    end
-    for (int d = 0; d < 4; d++) begin
-      logic [3:0] cells;
-      logic aligned;
-      logic in_picture;
-      cells = 4'd8 >> d;
-      aligned = ((cu_r.x8 & 3'(cells - 4'd1)) == 3'd0) && ((cu_r.y8 & 3'(cells - 4'd1)) == 3'd0);
-      in_picture = (CELL_W'({ctu_r.x, cu_r.x8}) + CELL_W'(cells) <= pic_cells_w) &&
-          (CELL_W'({ctu_r.y, cu_r.y8}) + CELL_W'(cells) <= pic_cells_h);
-      split_coded[d] = aligned && in_picture && d < 3 && 2'(d) <= cu_depth;
-      split_inc[d] = 2'(avail_left && depth_left > 2'(d)) + 2'(avail_up && depth_up > 2'(d));
-    end
-  end
-
-  // Bypass strings: prediction modes and the cu_qp_delta tail
-  logic [BS_W-1:0] modes_bits;
-  logic [BS_LEN_W-1:0] modes_len;
-  logic [BS_W-1:0] qp_bits;
-  logic [BS_LEN_W-1:0] qp_len;
-  logic [BS_W-1:0] qp_shifted;
-  logic [BS_LEN_W-1:0] qp_order;
-
-  always_comb begin
-    modes_bits = '0;
-    modes_len  = '0;
-    for (int pu = 0; pu < 4; pu++) begin
-      if (3'(pu) < pu_count) begin
-        if (cu_r.prev_intra_luma_pred_flag[pu]) begin
-          if (cu_r.mpm_idx[pu] == 2'd0) begin
-            modes_bits = modes_bits << 1;
-            modes_len  = modes_len + 1'b1;
-          end else begin
-            modes_bits = (modes_bits << 2) | BS_W'({1'b1, cu_r.mpm_idx[pu] == 2'd2});
-            modes_len  = modes_len + BS_LEN_W'(2);
-          end
-        end else begin
-          modes_bits = (modes_bits << 5) | BS_W'(cu_r.rem_mode[pu]);
-          modes_len  = modes_len + BS_LEN_W'(5);
-        end
-      end
-    end
-
-    // EG0 suffix of cu_qp_delta_abs above 5, then the sign
-    qp_bits = '0;
-    qp_len = '0;
-    qp_shifted = BS_W'(qp_abs - 7'd4);
-    qp_order = top_bit(qp_shifted);
-    if (qp_abs >= 7'd5) begin
-      qp_bits = ((BS_W'(1) << (qp_order + 1'b1)) - BS_W'(2)) << qp_order;
-      qp_bits = qp_bits | (qp_shifted & ((BS_W'(1) << qp_order) - 1'b1));
-      qp_len  = (qp_order << 1) + 1'b1;
-    end
-    if (qp_abs != '0) begin
-      qp_bits = (qp_bits << 1) | BS_W'(cu_r.qp_delta[6]);
-      qp_len  = qp_len + 1'b1;
-    end
-    modes_bits = modes_bits << (BS_W - int'(modes_len));
-    qp_bits = qp_bits << (BS_W - int'(qp_len));
-  end
-
-  // Items of the CU and of its TU tu_r, in coding order
-  typedef enum logic [4:0] {
-    I_SPLIT0 = 5'd0,
-    I_SPLIT3 = 5'd3,
-    I_PART = 5'd4,
-    I_PREV0 = 5'd5,
-    I_PREV3 = 5'd8,
-    I_CHROMA = 5'd9,
-    I_ROOT_CB = 5'd10,
-    I_ROOT_CR = 5'd11,
-    I_TU_CB = 5'd12,
-    I_TU_CR = 5'd13,
-    I_TU_LUMA = 5'd14,
-    I_QP = 5'd15,
-    I_RES_Y = 5'd16,
-    I_RES_CB = 5'd17,
-    I_RES_CR = 5'd18
-  } item_e;
-
-  // Nineteen items, held in 32 bits so that any 5-bit item index stays inside
-  localparam int ITEMS = 32;
-  localparam logic [ITEMS-1:0] TU_ITEMS = ITEMS'('h7f000);
-
-  logic [ITEMS-1:0] items;
-  logic [ITEMS-1:0] todo;
+  // CU syntax
   logic [ITEMS-1:0] done_r, done_nxt;
-  logic [4:0] item;
+  logic [ITEMS-1:0] todo;
   logic [ITEMS-1:0] todo_after;
+  logic [4:0] item;
   logic [4:0] next_item;
-  logic next_is_tb;
   logic item_is_tb;
+  logic next_is_tb;
   logic last_tu;
+  logic cu_syntax;
+  logic [CTX_IDX_W-1:0] cu_ctx;
+  logic cu_bin;
+  logic [BYPASS_CNT_W-1:0] cu_byp_count;
+  logic [BYPASS_MAX-1:0] cu_byp_bits;
+  logic cu_item_ends;
+  logic cu_tail;
+  logic [BS_W-1:0] cu_tail_bits;
+  logic [BS_LEN_W-1:0] cu_tail_len;
 
-  always_comb begin
-    items = '0;
-    items[3:0] = split_coded;
-    items[I_PART] = is8;
-    for (int pu = 0; pu < 4; pu++) items[int'(I_PREV0)+pu] = 3'(pu) < pu_count;
-    items[I_CHROMA] = 1'b1;
-    items[I_ROOT_CB] = 1'b1;
-    items[I_ROOT_CR] = 1'b1;
-    items[I_TU_CB] = is64 && root_cb;
-    items[I_TU_CR] = is64 && root_cr;
-    items[I_TU_LUMA] = 1'b1;
-    items[I_QP] = cu_r.qp_delta_coded && !qp_done_r && (tu_cbf_luma || tu_cbf_cb || tu_cbf_cr);
-    items[I_RES_Y] = tu_cbf_luma;
-    items[I_RES_CB] = tu_res_cb;
-    items[I_RES_CR] = tu_res_cr;
-    todo = items & ~done_r;
-    item = '0;
-    for (int i = ITEMS - 1; i >= 0; i--) begin
-      if (todo[i]) item = 5'(i);
-    end
-    todo_after = todo;
-    todo_after[item] = 1'b0;
-    next_item = '0;
-    for (int i = ITEMS - 1; i >= 0; i--) begin
-      if (todo_after[i]) next_item = 5'(i);
-    end
-    next_is_tb = todo_after != '0 && next_item >= 5'(I_RES_Y);
-    item_is_tb = todo != '0 && item >= 5'(I_RES_Y);
-    last_tu = !(is64 || cu_r.part_nxn) || tu_r == 2'd3;
-  end
+  jr_cabac_walk_cu #(
+      .CELL_W(CELL_W)
+  ) u_cu (
+      .i_ctu        (ctu_r),
+      .i_cu         (cu_r),
+      .i_tu         (tu_r),
+      .i_step       (step_r),
+      .i_qp_done    (qp_done_r),
+      .i_done       (done_r),
+      .i_left_ok    (left_ok_r),
+      .i_up_ok      (up_ok_r),
+      .i_prev_split (prev_split_r),
+      .i_above      (above_r),
+      .i_pic_cells_w(pic_cells_w),
+      .i_pic_cells_h(pic_cells_h),
+      .o_todo       (todo),
+      .o_todo_after (todo_after),
+      .o_item       (item),
+      .o_next_item  (next_item),
+      .o_item_is_tb (item_is_tb),
+      .o_next_is_tb (next_is_tb),
+      .o_last_tu    (last_tu),
+      .o_syntax     (cu_syntax),
+      .o_ctx        (cu_ctx),
+      .o_bin        (cu_bin),
+      .o_byp_count  (cu_byp_count),
+      .o_byp_bits   (cu_byp_bits),
+      .o_item_ends  (cu_item_ends),
+      .o_tail       (cu_tail),
+      .o_tail_bits  (cu_tail_bits),
+      .o_tail_len   (cu_tail_len)
+  );
 
   // Next state and ops
   logic seg_last;
   logic seg_ends;
   logic seg_checked;
   walk_state_e after_cus;
-  logic [2:0] qp_prefix_bins;
 
   // Under a byte limit the next CTU's bound decides whether this CTU ends its segment
   assign seg_last = ctu_r.last_in_slice || ctu_r.last_in_frame;
   assign seg_ends = seg_last || seg_break_r;
   assign seg_checked = i_cfg.slice_bytes != '0 && !seg_last;
   assign after_cus = seg_checked ? W_SEG_PEEK : W_TERM;
-  assign qp_prefix_bins = (qp_abs < 7'd5) ? 3'(qp_abs) + 3'd1 : 3'd5;
 
   always_comb begin
     state_nxt = state_r;
@@ -438,89 +309,26 @@ module jr_cabac_walk
             tu_nxt   = tu_r + 1'b1;
             done_nxt = done_r & ~TU_ITEMS;
           end
-        end else begin
-          op_valid   = 1'b1;
+        end else if (cu_syntax) begin
+          op_valid = 1'b1;
           op.regular = 1'b1;
-          case (item)
-            5'd0, 5'd1, 5'd2, 5'd3: begin
-              op.ctx = CTX_IDX_W'(CTX_SPLIT_CU) + CTX_IDX_W'(split_inc[item[1:0]]);
-              op.bin = item[1:0] != cu_depth;
-            end
-            I_PART: begin
-              op.ctx = CTX_IDX_W'(CTX_PART_MODE);
-              op.bin = !cu_r.part_nxn;
-            end
-            5'd5, 5'd6, 5'd7, 5'd8: begin
-              op.ctx = CTX_IDX_W'(CTX_PREV_INTRA);
-              op.bin = cu_r.prev_intra_luma_pred_flag[2'(item-5'd5)];
-              if (3'(item - 5'd4) == pu_count) begin
-                op.byp_count = chunk_count(modes_len);
-                op.byp_bits  = chunk_bits(modes_bits[BS_W-1-:BYPASS_MAX], op.byp_count);
-                if (modes_len > BS_LEN_W'(BYPASS_MAX)) begin
-                  bs_bits_nxt = modes_bits << BYPASS_MAX;
-                  bs_len_nxt  = modes_len - BS_LEN_W'(BYPASS_MAX);
-                  bs_ret_nxt  = W_CU;
-                  if (i_op_ready) state_nxt = W_BYPASS;
-                end
-              end
-            end
-            I_CHROMA: begin
-              op.ctx = CTX_IDX_W'(CTX_CHROMA_MODE);
-              op.bin = cu_r.chroma_pred_mode != 3'd4;
-              op.byp_count = (cu_r.chroma_pred_mode != 3'd4) ? BYPASS_CNT_W'(2) : '0;
-              op.byp_bits = BYPASS_MAX'(cu_r.chroma_pred_mode[1:0]);
-            end
-            I_ROOT_CB: begin
-              op.ctx = CTX_IDX_W'(CTX_CBF_CHROMA);
-              op.bin = root_cb;
-            end
-            I_ROOT_CR: begin
-              op.ctx = CTX_IDX_W'(CTX_CBF_CHROMA);
-              op.bin = root_cr;
-            end
-            I_TU_CB: begin
-              op.ctx = CTX_IDX_W'(CTX_CBF_CHROMA + 1);
-              op.bin = tu_cbf_cb;
-            end
-            I_TU_CR: begin
-              op.ctx = CTX_IDX_W'(CTX_CBF_CHROMA + 1);
-              op.bin = tu_cbf_cr;
-            end
-            I_TU_LUMA: begin
-              op.ctx = CTX_IDX_W'(CTX_CBF_LUMA) + CTX_IDX_W'(!is64 && !cu_r.part_nxn);
-              op.bin = tu_cbf_luma;
-            end
-            // cu_qp_delta_abs prefix; the last prefix bin carries the suffix and sign
-            I_QP: begin
-              op.ctx = CTX_IDX_W'(CTX_QP_DELTA) + CTX_IDX_W'(step_r != '0);
-              op.bin = 7'(step_r) < qp_abs;
-              if (step_r + 1'b1 == qp_prefix_bins) begin
-                op.byp_count = chunk_count(qp_len);
-                op.byp_bits  = chunk_bits(qp_bits[BS_W-1-:BYPASS_MAX], op.byp_count);
-                if (qp_len > BS_LEN_W'(BYPASS_MAX)) begin
-                  bs_bits_nxt = qp_bits << BYPASS_MAX;
-                  bs_len_nxt  = qp_len - BS_LEN_W'(BYPASS_MAX);
-                  bs_ret_nxt  = W_CU;
-                  if (i_op_ready) state_nxt = W_BYPASS;
-                end
-                if (i_op_ready) qp_done_nxt = 1'b1;
-              end
-            end
-            // Residual: the TU header is the word at the cursor
-            default: begin
-              op_valid = 1'b0;
-              if (word_ready_r) begin
-                o_tb_start = 1'b1;
-                cursor_nxt = cursor_r + PTR_W'(rd_tu.num_cg);
-                done_nxt[item] = 1'b1;
-                state_nxt = W_TB_RUN;
-              end
-            end
-          endcase
-          if (op_valid && i_op_ready) begin
+          op.ctx = cu_ctx;
+          op.bin = cu_bin;
+          op.byp_count = cu_byp_count;
+          op.byp_bits = cu_byp_bits;
+          if (cu_tail) begin
+            bs_bits_nxt = cu_tail_bits;
+            bs_len_nxt  = cu_tail_len;
+            bs_ret_nxt  = W_CU;
+            if (i_op_ready) state_nxt = W_BYPASS;
+          end
+          if (i_op_ready) begin
             if (item == I_QP) begin
               step_nxt = step_r + 1'b1;
-              if (step_r + 1'b1 == qp_prefix_bins) done_nxt[item] = 1'b1;
+              if (cu_item_ends) begin
+                qp_done_nxt = 1'b1;
+                done_nxt[item] = 1'b1;
+              end
             end else begin
               done_nxt[item] = 1'b1;
             end
@@ -543,6 +351,13 @@ module jr_cabac_walk
               end
             end
           end
+
+          // Residual: the TU header is the word at the cursor
+        end else if (word_ready_r) begin
+          o_tb_start = 1'b1;
+          cursor_nxt = cursor_r + PTR_W'(rd_tu.num_cg);
+          done_nxt[item] = 1'b1;
+          state_nxt = W_TB_RUN;
         end
       end
 

@@ -12,6 +12,7 @@ rtl/cabac/jr_cabac_cg_bypass.sv
 rtl/cabac/jr_cabac_resid.sv
 rtl/cabac/jr_cabac_sao.sv
 rtl/cabac/jr_cabac_seg.sv
+rtl/cabac/jr_cabac_walk_cu.sv
 rtl/cabac/jr_cabac_walk.sv
 rtl/cabac/jr_cabac.sv
 rtl/nal/jr_nal_fields.sv
