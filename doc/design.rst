@@ -190,7 +190,7 @@ jr_cabac reads CTU records from the coefficient ring and SAO parameters from jr_
 
 Stage 3 holds one CTU at a time. jr_lf takes the next CTU only once the coder has coded the previous one, so the coder is idle when the SAO parameters of a CTU arrive and starts on it at once. A CTU's stage-3 time is then the SAO decision point plus the coder's cycles for it, and the loop filter's write-back runs under the coding.
 
-The coder hands the arithmetic coder one step every cycle from the CTU start to its last bin. The record walker, the SAO binarizer and the residual binarizer each pick their next coded element while the current step goes out, skipping elements that are not coded, and a residual TB starts in the cycle of the step before it. The walker reads the next ring word as soon as the residual binarizer has taken its last CG word, and the residual binarizer codes the first significance bin of CG 0 straight from the ring output. A CTU therefore costs exactly what the cost table of the algorithm specification gives, and jr_cabac asserts it. The context set is computed once per frame at frame start, because every slice of the frame has the job QP, and a slice start only loads it (one cycle).
+The coder hands the arithmetic coder one step every cycle from the CTU start to its last bin. The record walker (with jr_cabac_walk_cu, which lists the syntax of the current CU), the SAO binarizer and the residual binarizer each pick their next coded element while the current step goes out, skipping elements that are not coded, and a residual TB starts in the cycle of the step before it. Bypass bins of consecutive elements go out as one string, four bins a step. The signs and escape codes of a CG come from jr_cabac_cg_bypass, which binarizes one escape code a cycle from the cycle the CG is taken, ahead of the CG's flags, and the SAO binarizer lays out the strings behind its two type bins when it takes the parameters. The walker reads the next ring word as soon as the residual binarizer has taken its last CG word, and the residual binarizer codes the first significance bin of CG 0 straight from the ring output. A CTU therefore costs exactly what the cost table of the algorithm specification gives, and jr_cabac asserts it. The context set is computed once per frame at frame start, because every slice of the frame has the job QP, and a slice start only loads it (one cycle).
 
 Under a byte limit the coder also decides where dependent slice segments start. After the last bin of each CTU that does not end its slice, the walker reads the next CTU's record word for its bound, and jr_cabac_seg compares the open segment's size plus that bound with the limit. The size comes from the coder's own counts (header length, bits put out, emulation prevention bytes among the settled bytes), so the answer never depends on how far the stream writes have run. The check waits until stage 2 has committed the next CTU and the coder has drained its settled bytes. On a break the CTU ends with ``end_of_slice_segment_flag`` 1, and the next CTU starts a dependent segment with a fresh arithmetic coder and the same context states. The walker raises the two waits of the check on its own outputs, so jr_cabac leaves them out of the CTU's count as it does the SAO wait, and the cycle assertion adds the check's fixed 7 cycles. jr_nal measures every written segment and sets the frame's OVERSIZE_SEG flag when one passes the limit.
 

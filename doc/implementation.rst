@@ -133,6 +133,19 @@ Before those changes, the same design missed the clock by 199 ps in the rate est
 
 The rough decision's candidate rank missed by 180 ps at the lowest synthesis effort. We moved the sum of SATD and mode cost one stage earlier (``best_list_cost_r``), so the rank stage holds only the pairwise compares, and the unit now meets the clock.
 
+Coder bypass strings
+--------------------
+
+The coder hands the arithmetic coder one step a cycle, a regular bin with up to four bypass bins or up to four bypass bins alone (algorithm document, Coder cycle costs). Bypass bins that follow each other go out as one string, four bins a step, whichever elements they belong to. Escape-heavy residual and long SAO offsets therefore run at the full bypass rate, and an element boundary costs no cycle of its own.
+
+In the residual binarizer a CG's signs and its ``coeff_abs_level_remaining`` codes form one string. Which levels escape, and from which base, follows from the CG's own levels, so ``jr_cabac_cg_bypass`` works it out as the CG word is taken from the ring and does not wait for the greater-1 bins. From the next cycle it writes the sign bins and then one escape code a cycle into a ring of 128 bins, and the binarizer takes the string four bins at a time, the first four with the CG's last greater-1 or greater-2 bin. A CG codes at least one regular bin more than it has escape codes, so the whole string is in the ring by its first chunk unless the ring fills. A code is written into a 40-bin window, and the writer waits while that window could reach bins not yet taken. When it waits the ring holds more than 85 bins, and each of the at most 16 codes after it lowers the fill by three bins at most, so the ring always holds a full chunk while codes are outstanding (``a_no_starve``). Only a last CG with a single level of 1 at scan position 0 hands out its string in the cycle after it is taken, and that string is one sign, which comes straight from the sign logic.
+
+The SAO binarizer lays out the luma string and the chroma string (Cb, then Cr) when it takes the parameters, with the start of each offset, the end of its ones and the tail of signs and band position or edge class. Each cycle it picks the four bins at its position from that layout.
+
+Stage 2's count (``jr_rdo_count``) now sums each CG's remainder bins rather than their cycles and adds the CG's sign bins less one, so the CG's string cycles are that sum shifted right by two. The model counts the same way. ``test-unit-cabac_top`` checks every CTU's coder cycles against the model and passes, with 859,934 bins in 545,425 cycles over its 32 frames (546,335 cycles before). Its stimulus has few escape codes, so the gain there is small.
+
+Before the change, one CTU of noise at QP 0 took 70,896 bins in 27,374 steps, 2.59 bins a step (``test-top-frame-qp0``), and noise at QP 22 took 17,615 coder cycles (``test-top-frame-qp22``). The top-level figures after the change have not been measured yet, and the new paths (the escape binarizer into the ring, the SAO layout and the string sum of ``jr_rdo_count``) have not been through synthesis.
+
 Clock enables
 -------------
 
