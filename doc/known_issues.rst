@@ -69,9 +69,9 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - ``test-top-cycle-targets-rough``, ``test-top-stage3-qp0`` and ``test-top-stage3-decision-64``
      - failing tests, listed in ``dv/known_failures.txt``
      - They hold every CTU to 6,400 coder or stage-3 cycles and fail on the miss above.
-   * - Escape codes below the rated bypass rate
-     - weakness
-     - Each coeff_abs_level_remaining and each SAO offset starts a step of its own, so escape-heavy data runs below four bypass bins a cycle (noise at QP 0: 70,896 bins in 27,374 steps).
+   * - Bypass strings not measured at the top level
+     - not measured
+     - The bypass bins of consecutive elements now share steps, four bins a step (implementation document, Coder bypass strings). Before that change noise at QP 0 took 70,896 bins in 27,374 steps, 2.59 bins a step (``test-top-frame-qp0``), and noise at QP 22 17,615 coder cycles (``test-top-frame-qp22``). The top-level tests have not been run on the new coder, so its figures on noise and the cycle-target tests above are not known yet. Its new paths have not been through synthesis either.
    * - SAO decision point
      - weakness
      - The loop filter hands the SAO parameters to the coder at most 1,180 cycles after it accepts a CTU, within the specified D_max of 1,200 but above the aim of about 1,000.
@@ -126,9 +126,9 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - Unit idle check of jr_recon and the idle test
      - test weakness
      - jr_recon's idle check holds only between frames in fine-decision frames, because decision-pass blocks never complete a block count. ``test-top-unit-idle`` runs one rough-only CTU.
-   * - Code size of the coder walker, and the scorer's forwarding
+   * - Code size of stage-2 units, and the scorer's forwarding
      - weakness
-     - jr_cabac_walk is 805 lines, past the 600-line guideline (jr_rdo_issue is down to 613 and jr_rdo_allow is 656 with comments, 558 without), and the scorer's forwarding of left and above neighbours can no longer be reached now that a PU issues only after its neighbours are decided. The edge capture of jr_recon_sd holds three PUs in flight, and its area has not been measured.
+     - jr_rdo_issue is 613 lines and jr_rdo_allow 656 with comments (558 without), past the 600-line guideline, and the scorer's forwarding of left and above neighbours can no longer be reached now that a PU issues only after its neighbours are decided. The edge capture of jr_recon_sd holds three PUs in flight, and its area has not been measured.
    * - Top-level tests in the other shipped builds
      - partly tested
      - Each build other than the default runs testsrc2, mandelbrot and noise pictures from 64x64 to 416x240 in its own format with the full decision and SAO, the job-queue, abort, interrupt, RING_THRESH, unit-enable and reset tests, and a limits test of a MAX_PIC_WIDTH by 16 picture, which the default build also runs on its widest picture (4096 by 16, P010).
