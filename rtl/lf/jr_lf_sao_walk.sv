@@ -5,7 +5,8 @@
 // block row is classified while the row below it is read, one 4x8 group a
 // cycle, once the blocks right of the group have arrived. The group goes to
 // jr_lf_sao_stat with its ring of neighbours, its source tile and which of
-// its samples and neighbours count.
+// its samples and neighbours count. Each row buffer is four RAM banks split
+// by block column, so the four blocks a group spans come from four banks.
 module jr_lf_sao_walk
   import jr_pkg::*;
   import jr_lf_pkg::*;
@@ -50,6 +51,9 @@ module jr_lf_sao_walk
 );
 
   localparam int CLASSIFY_DELAY = 3;
+  localparam int ROW_BANKS = 4;
+  localparam int BANK_DEPTH = (WIN_LUMA + ROW_BANKS - 1) / ROW_BANKS;
+  localparam int BANK_AW = $clog2(BANK_DEPTH);
 
   typedef logic [15:0][BIT_DEPTH-1:0] blk_t;
 
@@ -85,11 +89,22 @@ module jr_lf_sao_walk
   logic rd_bank_r;
   logic [4:0] rd_bx_r;
   logic [1:0] rd_rot_r;
-  blk_t row_buf_r[3][WIN_LUMA];
+
+  // Row buffers
+  logic [2:0][ROW_BANKS-1:0] bank_wr_en;
+  logic [ROW_BANKS-1:0][BANK_AW-1:0] bank_wr_addr;
+  logic [ROW_BANKS-1:0][BLK_W-1:0] bank_wr_data;
+  logic bank_rd_en;
+  logic [ROW_BANKS-1:0][BANK_AW-1:0] bank_rd_addr;
+  logic [2:0][ROW_BANKS-1:0][BLK_W-1:0] bank_rd_data;
+  logic [2:0][ROW_BANKS-1:0] bypass_r;
+  logic [ROW_BANKS-1:0][BLK_W-1:0] bypass_data_r;
+  blk_t row_blk[3][ROW_BANKS];
 
   // Classification
   tag_t issue;
   tag_t delay_r[CLASSIFY_DELAY];
+  tag_t ahead;
   tag_t fire;
 
   assign last_row  = (comp_r == COMP_Y) ? 5'(WIN_LUMA) : 5'(WIN_CHROMA);
@@ -203,12 +218,40 @@ module jr_lf_sao_walk
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (rd_valid_r) begin
-      row_buf_r[rd_rot_r][rd_bx_r] <= blk_t'(i_rd_data[rd_bank_r]);
-      if (!rd_single_r) begin
-        row_buf_r[rd_rot_r][rd_bx_r+1'b1] <= blk_t'(i_rd_data[!rd_bank_r]);
+  // Row buffer writes, block bx to bank bx % 4 at word bx / 4
+  always_comb begin
+    logic [4:0] second_bx;
+    second_bx = rd_bx_r + 1'b1;
+    bank_wr_en   = '0;
+    bank_wr_addr = '0;
+    bank_wr_data = '0;
+    for (int b = 0; b < ROW_BANKS; b++) begin
+      if (rd_bx_r[1:0] == 2'(b)) begin
+        bank_wr_en[rd_rot_r][b] = rd_valid_r;
+        bank_wr_addr[b] = BANK_AW'(rd_bx_r >> 2);
+        bank_wr_data[b] = i_rd_data[rd_bank_r];
+      end else if (second_bx[1:0] == 2'(b)) begin
+        bank_wr_en[rd_rot_r][b] = rd_valid_r && !rd_single_r;
+        bank_wr_addr[b] = BANK_AW'(second_bx >> 2);
+        bank_wr_data[b] = i_rd_data[!rd_bank_r];
       end
+    end
+  end
+
+  for (genvar r = 0; r < 3; r++) begin : g_rot
+    for (genvar b = 0; b < ROW_BANKS; b++) begin : g_bank
+      jr_ram_1r1w #(
+          .DEPTH(BANK_DEPTH),
+          .WIDTH(BLK_W)
+      ) u_row (
+          .i_clk    (i_clk),
+          .i_wr_en  (bank_wr_en[r][b]),
+          .i_wr_addr(bank_wr_addr[b]),
+          .i_wr_data(bank_wr_data[b]),
+          .i_rd_en  (bank_rd_en),
+          .i_rd_addr(bank_rd_addr[b]),
+          .o_rd_data(bank_rd_data[r][b])
+      );
     end
   end
 
@@ -233,11 +276,46 @@ module jr_lf_sao_walk
 
   assign fire = delay_r[CLASSIFY_DELAY-1];
 
+  // Row buffer reads, a cycle ahead. Group pair t spans blocks 2t to 2t + 3,
+  // one in each bank.
+  assign ahead = delay_r[CLASSIFY_DELAY-2];
+
+  always_comb begin
+    logic [4:0] first_bx;
+    first_bx = {1'b0, ahead.pair, 1'b0};
+    bank_rd_en = ahead.valid;
+    for (int b = 0; b < ROW_BANKS; b++) begin
+      logic [1:0] offset;
+      logic [4:0] bx;
+      offset = 2'(b) - first_bx[1:0];
+      bx = first_bx + 5'(offset);
+      bank_rd_addr[b] = BANK_AW'(bx >> 2);
+    end
+  end
+
+  // A block written in the cycle of the read is not in the RAM's read data
+  // yet, but the group needs it (the row below's right block). We keep that
+  // cycle's writes aside and use them in place of the stale words.
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < 3; r++) begin
+      for (int b = 0; b < ROW_BANKS; b++) begin
+        bypass_r[r][b] <= bank_wr_en[r][b] && bank_rd_en && bank_wr_addr[b] == bank_rd_addr[b];
+      end
+    end
+    bypass_data_r <= bank_wr_data;
+  end
+
+  always_comb begin
+    for (int r = 0; r < 3; r++) begin
+      for (int b = 0; b < ROW_BANKS; b++) begin
+        row_blk[r][b] = blk_t'(bypass_r[r][b] ? bypass_data_r[b] : bank_rd_data[r][b]);
+      end
+    end
+  end
+
   // Source tile of the group, read a cycle ahead
   always_comb begin
-    tag_t ahead;
     logic [3:0] tile_y;
-    ahead = delay_r[CLASSIFY_DELAY-2];
     tile_y = 4'(ahead.row - 5'd1);
     o_src_rd_en = ahead.valid;
     case (ahead.comp)
@@ -284,11 +362,11 @@ module jr_lf_sao_walk
         col = 2'((c + 3) % 4);
         // Past the window's last block, which only masked samples read
         if (bx > 5'(WIN_LUMA - 1)) bx = 5'(WIN_LUMA - 1);
-        o_dbk[0][c] <= (rot_above <= 2'd2) ? row_buf_r[rot_above][bx][12+int'(col)] : '0;
+        o_dbk[0][c] <= (rot_above <= 2'd2) ? row_blk[rot_above][bx[1:0]][12+int'(col)] : '0;
         for (int r = 0; r < 4; r++) begin
-          o_dbk[r+1][c] <= (rot_center <= 2'd2) ? row_buf_r[rot_center][bx][r*4+int'(col)] : '0;
+          o_dbk[r+1][c] <= (rot_center <= 2'd2) ? row_blk[rot_center][bx[1:0]][r*4+int'(col)] : '0;
         end
-        o_dbk[5][c] <= (rot_below <= 2'd2) ? row_buf_r[rot_below][bx][col] : '0;
+        o_dbk[5][c] <= (rot_below <= 2'd2) ? row_blk[rot_below][bx[1:0]][col] : '0;
       end
 
       size = (fire.comp == COMP_Y) ? PIC_DIM_W'(CTB_SIZE) : PIC_DIM_W'(CTB_SIZE / 2);
