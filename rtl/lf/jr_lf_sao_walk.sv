@@ -3,7 +3,9 @@
 // For each component we read the window one block row at a time, its column
 // 0 block and then two blocks a cycle, into three rotating row buffers. A
 // block row is classified while the row below it is read, one 4x8 group a
-// cycle, once the blocks right of the group have arrived. The group goes to
+// cycle, once the blocks right of the group have arrived. A component's last
+// block row is classified while the next component's first rows are read.
+// The group goes to
 // jr_lf_sao_stat with its ring of neighbours, its source tile and which of
 // its samples and neighbours count. Each row buffer is four RAM banks split
 // by block column, so the four blocks a group spans come from four banks.
@@ -76,6 +78,9 @@ module jr_lf_sao_walk
   logic [4:0] row_r;
   logic [3:0] step_r;
   logic [1:0] rot_r;
+  logic [1:0] rot_nxt;
+  logic row_end;
+  logic comp_end;
   logic [4:0] last_row;
   logic [3:0] last_step;
   logic [1:0] next_comp;
@@ -100,6 +105,14 @@ module jr_lf_sao_walk
   logic [2:0][ROW_BANKS-1:0] bypass_r;
   logic [ROW_BANKS-1:0][BLK_W-1:0] bypass_data_r;
   blk_t row_blk[3][ROW_BANKS];
+
+  // Last block row of a component
+  logic tail_active_r;
+  logic [1:0] tail_comp_r;
+  logic [4:0] tail_row_r;
+  logic [2:0] tail_pair_r;
+  logic [2:0] tail_last_pair_r;
+  logic [1:0] tail_rot_r;
 
   // Classification
   tag_t issue;
@@ -127,7 +140,13 @@ module jr_lf_sao_walk
   end
 
   // Row times: step 0 reads column 0, steps 1 and on read pairs of blocks.
-  // The row after the last only lets the last block row be classified.
+  // After a component's last block row the next component starts at once,
+  // one rotation on, so its first row lands in the buffer below the last
+  // classified row, whose samples are all masked.
+  assign row_end  = state_r == WALK_ROWS && step_r == last_step;
+  assign comp_end = row_end && row_r == last_row - 5'd1;
+  assign rot_nxt  = (rot_r == 2'd2) ? 2'd0 : rot_r + 1'b1;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= WALK_IDLE;
@@ -150,34 +169,55 @@ module jr_lf_sao_walk
         end
         WALK_ROWS: begin
           step_r <= step_r + 1'b1;
-          if (step_r == last_step) begin
+          if (row_end) begin
             step_r <= '0;
             row_r  <= row_r + 1'b1;
-            rot_r  <= (rot_r == 2'd2) ? 2'd0 : rot_r + 1'b1;
-            if (row_r == last_row) begin
+            rot_r  <= rot_nxt;
+          end
+          if (comp_end) begin
+            row_r <= '0;
+            if (next_exists) begin
+              comp_r <= next_comp;
+            end else begin
               state_r <= WALK_TAIL;
             end
           end
         end
         default: begin
-          if (!delay_r[0].valid && !delay_r[1].valid && !delay_r[2].valid && !rd_valid_r) begin
-            if (next_exists) begin
-              state_r <= WALK_ROWS;
-              comp_r  <= next_comp;
-              row_r   <= '0;
-              step_r  <= '0;
-              rot_r   <= '0;
-            end else begin
-              state_r <= WALK_IDLE;
-            end
+          if (!tail_active_r && !delay_r[0].valid && !delay_r[1].valid && !delay_r[2].valid &&
+              !rd_valid_r) begin
+            state_r <= WALK_IDLE;
           end
         end
       endcase
     end
   end
 
-  assign o_done = state_r == WALK_TAIL && !delay_r[0].valid && !delay_r[1].valid &&
-      !delay_r[2].valid && !rd_valid_r && !next_exists;
+  assign o_done = state_r == WALK_TAIL && !tail_active_r && !delay_r[0].valid &&
+      !delay_r[1].valid && !delay_r[2].valid && !rd_valid_r;
+
+  // The last block row's groups need no new reads, so they go out one a cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      tail_active_r <= 1'b0;
+    end else if (comp_end) begin
+      tail_active_r <= 1'b1;
+    end else if (tail_pair_r == tail_last_pair_r) begin
+      tail_active_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (comp_end) begin
+      tail_comp_r <= comp_r;
+      tail_row_r <= row_r;
+      tail_pair_r <= '0;
+      tail_last_pair_r <= 3'(last_step - 1'b1);
+      tail_rot_r <= rot_nxt;
+    end else if (tail_active_r) begin
+      tail_pair_r <= tail_pair_r + 1'b1;
+    end
+  end
 
   // Block reads
   always_comb begin
@@ -189,7 +229,7 @@ module jr_lf_sao_walk
     second_loc = work_loc(comp_r, first_bx + 1'b1, row_r);
     o_rd_en = '0;
     o_rd_addr = '0;
-    if (state_r == WALK_ROWS && row_r != last_row) begin
+    if (state_r == WALK_ROWS) begin
       o_rd_en[first_loc[WORK_AW]]   = 1'b1;
       o_rd_addr[first_loc[WORK_AW]] = first_loc[WORK_AW-1:0];
       if (step_r != '0) begin
@@ -203,7 +243,7 @@ module jr_lf_sao_walk
     if (!i_rst_n) begin
       rd_valid_r <= 1'b0;
     end else begin
-      rd_valid_r <= state_r == WALK_ROWS && row_r != last_row && !i_abort;
+      rd_valid_r <= state_r == WALK_ROWS && !i_abort;
     end
   end
 
@@ -258,11 +298,19 @@ module jr_lf_sao_walk
   // Pair t of a row is classified once pair t + 1 of the row below is in
   always_comb begin
     issue = '0;
-    issue.valid = state_r == WALK_ROWS && step_r != '0 && row_r >= 5'd2;
-    issue.comp = comp_r;
-    issue.row = row_r - 5'd1;
-    issue.pair = 3'(step_r - 1'b1);
-    issue.rot = rot_r;
+    if (tail_active_r) begin
+      issue.valid = 1'b1;
+      issue.comp = tail_comp_r;
+      issue.row = tail_row_r;
+      issue.pair = tail_pair_r;
+      issue.rot = tail_rot_r;
+    end else begin
+      issue.valid = state_r == WALK_ROWS && step_r != '0 && row_r >= 5'd2;
+      issue.comp = comp_r;
+      issue.row = row_r - 5'd1;
+      issue.pair = 3'(step_r - 1'b1);
+      issue.rot = rot_r;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -392,6 +440,9 @@ module jr_lf_sao_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == WALK_IDLE);
   a_reads_in_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_en != '0 |-> state_r == WALK_ROWS);
+  a_tail_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   tail_active_r |-> !(state_r == WALK_ROWS && step_r != '0 && row_r >= 5'd2));
   a_source_with_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fire.valid |-> $past(o_src_rd_en));
 `endif
