@@ -40,10 +40,6 @@ set read_args [list -top $top -define JR_MACROS=1]
 foreach param $params {
   lappend read_args -parameter $param
 }
-# The SAO walk's three rotating block rows (8,160 bits at BIT_DEPTH 10) are flops,
-# because a cycle reads up to four blocks of each row, so the limit is raised above them
-set_memory_limit 8192
-
 read_rtl {*}$read_args {*}$files
 
 # Each unit stays a module, so its cells, area and slack can be told apart. A unit
