@@ -166,11 +166,11 @@ Stage 3
 
 jr_lf deblocks the CTU on the 8x8 grid. Edges whose far side is not reconstructed yet are deferred: the right four columns until the next CTU, the bottom four luma lines until the CTU below. The four-line buffer holds the bottom lines of the CTU row above. jr_lf decides SAO, passes the parameters to the coder at once, applies SAO and writes the final samples back in the source's format.
 
-When the job sets an SAO flag, the pass continues with a statistics walk before the write-back. The walk reads the deblocked window one block row at a time, two blocks a cycle, into three rotating row buffers, and classifies the block row above the one being read, one 4x8 group a cycle, against its source tile. The statistics hold a count and an error sum for each of the 32 bands and for each category of the four edge classes, per component. The decision streams these 48 entries of the three components side by side through one offset and distortion pipeline each, keeps the best band position in a sliding window and costs the candidates in the order the SAO section of the algorithm specification gives. The left CTU's parameters are kept in registers and those of the CTU row above in the SAO parameter line. With both flags clear the walk is skipped and every CTU gets all-off parameters at once.
+When the job sets an SAO flag, the pass continues with a statistics walk before the write-back. The walk reads the deblocked window one block row at a time, two blocks a cycle, into three rotating row buffers, and classifies the block row above the one being read, one 4x8 group a cycle, against its source tile. A component's last block row has no row below it to read, so its groups go out one a cycle while the next component's first rows are read. The statistics hold a count and an error sum for each of the 32 bands and for each category of the four edge classes, per component. The decision streams these 48 entries of the three components side by side through one offset and distortion pipeline each, keeps the best band position in a sliding window and costs the candidates in the order the SAO section of the algorithm specification gives. The left CTU's parameters are kept in registers and those of the CTU row above in the SAO parameter line. With both flags clear the walk is skipped and every CTU gets all-off parameters at once.
 
 Edge offset needs final neighbours on every side, so with SAO on the written window moves one more sample up and to the left (x0-5 to x0+58 in luma, x0-5 to x0+26 in chroma). Each written 4x4 block then straddles four window blocks. We assemble it from the block just read, the previous block and the last two rows of the block row above, and filter it on its way into the staging rows. At the CTU's top those two rows come from the SAO line. At its left edge the left CTU's last two columns come from a small single-port RAM that was written during that CTU's write-back. It holds one word per block row and component, the two columns of the block row's four rows, and the word is read as the walk starts the block row, so it arrives with the row's first block. The two rows above a block row were already overwritten by the current CTU one block row earlier, so they are kept in flops from that earlier read.
 
-The SAO decision is reached at a fixed point of the pass, which the algorithm specification bounds by D_max (1,200 cycles):
+The SAO decision is reached at a fixed point of the pass, which the algorithm specification bounds by D_max (1,200 cycles). The latest points below are those of ``make test-unit-lf``:
 
 .. list-table::
    :header-rows: 1
@@ -182,9 +182,9 @@ The SAO decision is reached at a fixed point of the pass, which the algorithm sp
    * - Deblocking, four passes over the edge segments
      - 400
    * - Statistics walk (luma, then Cb and Cr) and decision
-     - 360
+     - 337
    * - SAO parameters valid, after the descriptor handshake
-     - 1,180 (780 with deblocking disabled)
+     - 1,157 (757 with deblocking disabled)
 
 jr_cabac reads CTU records from the coefficient ring and SAO parameters from jr_lf, binarizes every syntax element and codes one regular bin and up to four bypass bins per cycle. After each CTU it publishes its context states and bit count. jr_nal writes the parameter sets and slice headers, applies emulation prevention and writes the byte stream into a ring in memory.
 
@@ -233,6 +233,9 @@ Storage
    * - Left CTU's last two columns for SAO, 38 words of 80 bits
      - jr_lf
      - 3,040 bits
+   * - SAO walk row buffers, 3 rows of 4 banks of 5 words of 160 bits
+     - jr_lf
+     - 9,600 bits (8,160 used)
    * - Coefficient ring, 1,024 words of 296 bits
      - jr_cabac
      - 303,104 bits
@@ -246,7 +249,9 @@ Storage
      - jr_recon
      - 37,504 bits
 
-Every array above 4,096 bits goes through the RAM wrappers (``jr_ram_sp``, ``jr_ram_1r1w``) onto the PDK's SRAM macros, and smaller arrays are flops. The SAO statistics walk breaks this rule. It keeps its three rotating block rows in 8,160 bits of flops (``row_buf_r`` in ``jr_lf_sao_walk``), because each group reads up to four blocks from each of the three rows in one cycle, and it is the one memory over 4,096 bits that synthesis builds from flops (see the known issues).
+Every array above 4,096 bits goes through the RAM wrappers (``jr_ram_sp``, ``jr_ram_1r1w``) onto the PDK's SRAM macros, and smaller arrays are flops.
+
+The SAO walk's row buffers are an example of banking for a wide read. A group of pair t (window columns 8t+3 to 8t+12) touches window blocks 2t to 2t+3 in each of the three rows, above, centre and below. Each row is therefore split by block column into four one-read one-write RAMs, block b going to bank b mod 4 at word b / 4, so the four blocks of a group always come from four different banks, and the two blocks written each cycle from two. The banks are read one cycle before the group goes out. The block of the row below that arrives from the work buffer in that same cycle is not in the RAM's read data yet, so that cycle's writes are kept in a register and replace the stale word.
 
 Power
 -----

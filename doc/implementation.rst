@@ -29,7 +29,31 @@ Results
 
 ``make synth`` builds the netlist in ``build/synth/jr_venc.v`` and prints the table below (``build/synth/summary.txt``). It fails if synthesis fails, a report is missing or a line it needs cannot be parsed. Slack is the synthesis estimate of the layout (wires, clock tree and the buffers that placement will add), not a timing of the bare netlist, whose high-fanout nets are still unbuffered.
 
-The loop filter keeps its left CTU's columns for SAO in a single-port RAM (``u_left`` in ``jr_lf_out``, 38 words of 80 bits in the default build, three fakeram7_64x28 macros). Before, they were a 4,560-bit array of flops, read several rows at a time. Each word now holds the four rows of one block row and component, which is all that block row reads at once. The SAO statistics walk still holds its three rotating block rows in 8,160 bits of flops (``row_buf_r`` in ``jr_lf_sao_walk``). That array is over the synthesis tool's default limit for a memory built from flops, so the synthesis script keeps the limit raised to 8,192 bits. A synthesis run with the default limit stops on it, and before this change it stopped on both arrays. The table below was measured before the change. Synthesized alone after it (``make synth SYNTH_TOP=jr_lf SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"``), jr_lf has 40,327 registers, 205 macros and 59,991 um2, against 44,750 registers, 202 macros and 62,132 um2 in the table. The two runs differ in more than this change (one unit alone against the whole design), so only the drop in registers, close to the 4,560 bits that left the flops, is read from them.
+The loop filter now keeps no array over 4,096 bits in flops, so synthesis runs with the tool's default limit for a memory built from flops. Its left CTU's columns for SAO sit in a single-port RAM (``u_left`` in ``jr_lf_out``, 38 words of 80 bits in the default build, three fakeram7_64x28 macros), one word per block row and component. The SAO statistics walk keeps its three rotating block rows in twelve one-read one-write RAMs (``g_rot[r].g_bank[b].u_row`` in ``jr_lf_sao_walk``), four banks per row split by block column, each of five 160-bit words on four fakeregfile_32x46 macros. The whole-design table below was measured before both changes, when jr_lf had 44,750 registers, 202 macros and 62,132 um2. Synthesized alone before the walk's RAMs and after them and its new order (``make synth SYNTH_TOP=jr_lf SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"``), jr_lf gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - jr_lf alone
+     - Cells
+     - Registers
+     - Macros
+     - Area (um2)
+     - Worst slack (ps)
+   * - Row buffers in flops
+     - 237,623
+     - 40,327
+     - 205
+     - 59,991
+     - 33
+   * - Row buffers in RAM
+     - 209,834
+     - 33,193
+     - 253
+     - 59,863
+     - 22
+
+jr_lf_sao_walk went from 8,793 registers and 5,153 um2 to 1,659 registers and 5,141 um2, of which 3,956 um2 are its 48 macros. The area is about even because each bank uses 5 of its macros' 32 words. In both runs the worst path lies in jr_lf_sao_dec, which the change did not touch.
 
 The design has 2,044,100 cells, 247,920 of them registers, in 386,944 um2, and misses the 2,500 ps clock by 73 ps (``make synth`` on the design with the bound of the hard bit allowance, the per-quadrant cursors of the decision pass, the shorter 4x4 link and the gates inside the rough decision and the fetch).
 

@@ -74,7 +74,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The bypass bins of consecutive elements now share steps, four bins a step (implementation document, Coder bypass strings). Before that change noise at QP 0 took 70,896 bins in 27,374 steps, 2.59 bins a step (``test-top-frame-qp0``), and noise at QP 22 17,615 coder cycles (``test-top-frame-qp22``). The top-level tests have not been run on the new coder, so its figures on noise and the cycle-target tests above are not known yet. Its new paths have not been through synthesis either.
    * - SAO decision point
      - weakness
-     - The loop filter hands the SAO parameters to the coder at most 1,180 cycles after it accepts a CTU, within the specified D_max of 1,200 but above the aim of about 1,000.
+     - The loop filter hands the SAO parameters to the coder at most 1,157 cycles after it accepts a CTU (``make test-unit-lf``), within the specified D_max of 1,200 but above the aim of about 1,000. The statistics walk now classifies a component's last block row while the next component is read, which took 23 cycles off. It cannot get much shorter in its own order, because it reads each window block once over the work buffer's two read ports (243 cycles for the three components). The rest of the time is the load of the recon words (419 cycles) and the four deblocking passes (400), which hold the same ports. Starting the luma walk under the chroma passes would need the passes reordered (both luma passes first) and a third read port on the work buffer, or an arbiter that slows both.
    * - Segment fill under a byte limit
      - weakness
      - The coder ends a segment before a CTU from the segment's exact size and the CTU's REC_CTU bound, which stage 2 now writes, and the five segment tests (``make test-top-seg-mid-row``, ``-small``, ``-merge``, ``-noise`` and ``-slices``) equal the model and hold every coded CTU within its bound. The bound is the final bound of the hard bit allowance with the 3/2 factor, so segments end well short of the limit: mandelbrot at 416x240, QP 32 and a 1,400-byte limit splits into segments of 548 to 993 bytes in the model. The segment check costs 7 cycles per CTU under a byte limit, and the coder counts its drain wait in the stage-3 figure.
@@ -99,9 +99,9 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - Writes by an index wider than its array
      - weakness
      - ``make elab`` reports no read that can pass the end of an array in any of the four builds. Its list of where simulators and synthesis may differ still names writes whose index has more bits than the array needs: the context sets of jr_ctx_init, jr_rdo_allow and jr_cabac_bac, the first three band windows of jr_lf_sao_dec, and the candidate lists of jr_rdo_plan in the 1920 builds. Each of these writes stands under a bound check or is only made by indexes that fit, but the check cannot see it. A behavioural RAM read past the last word now gives zero and fails an assertion, where the macros would give another word.
-   * - Flop array over 4,096 bits in the SAO walk
-     - rule broken
-     - The SAO statistics walk keeps its three rotating block rows in 8,160 bits of flops (``row_buf_r`` in jr_lf_sao_walk), because each group reads up to four blocks of each of the three rows in one cycle. The synthesis script keeps its flop-memory limit raised to 8,192 bits for it, and a synthesis run with the default limit stops on it. A RAM version would bank each row by block column (four banks of five 160-bit words, read beside two writes a cycle), which the smallest one-read one-write macro (32 words) fits poorly.
+   * - Macros of the SAO walk's row buffers
+     - weakness
+     - The SAO walk's three row buffers are now twelve one-read one-write RAMs of five 160-bit words (four banks per row, by block column), and synthesis no longer needs its flop-memory limit raised. Each bank sits on four fakeregfile_32x46 macros, of which it uses 5 of 32 words, so the buffers take 48 macros. Reading one two-block word per row a cycle into a sliding window of registers would need fewer and deeper banks, at the cost of a second set of flops for the window.
    * - Top-level tests after the left-column RAM of the loop filter
      - not run
      - The loop filter's left-column store and the bounded reads were checked by ``make test-unit-lf`` (45 passed; longest CTU 2,138 cycles against 3,500, SAO decision at most 1,180 cycles after the CTU against 1,200, and every case's cycles, longest CTU, SAO decision point and changed samples the same as before the change), ``make test-unit-rmd``, ``-cabac``, ``-rdo``, ``-rdo_plan``, ``make formal``, ``make lint`` and ``make elab``. The top-level builds of the simulator were stopped twice by the machine running out of memory, so ``test-top-frame-basic``, ``-sao-frame-basic``, ``-sao-merge``, ``-sao-frame-416x240``, ``-decision-64`` and ``-sao-b8w1920c2`` have not run on this change, and the loop filter's cycles per CTU and SAO decision point have not been measured at the top level since.
@@ -135,9 +135,6 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - Write-bounds check of the testbench
      - test weakness
      - Every strobed byte of a top-level AXI write must land in the stream ring or in the picture rows of the running frame's planes. The planes are read from the block's own frame configuration, so a wrong copy there would be caught only by the guard-byte and reconstruction checks.
-   * - Flop arrays over 4,096 bits in the loop filter
-     - rule not met
-     - The loop filter keeps its left CTU's columns in a 4,560-bit flop array (``left_r`` in jr_lf_out) and the SAO walk keeps an 8,160-bit row buffer in flops (``row_buf_r`` in jr_lf_sao_walk), and synthesis raises its flop-memory limit to 8,192 bits for them. Both belong behind the RAM wrappers, banked by the rows that are read together.
    * - Out-of-range array reads named by the design check
      - weakness
      - ``make elab`` names 35 to 40 reads per build whose index is wider than its array (the RAM wrappers and the FIFO at depths that are not a power of two, the rough decision's lanes and decide, jr_ctx_init, jr_rdo, jr_rdo_count, jr_rdo_allow, jr_regs, the coder and the loop filter's SAO and output modules). Most indexes cannot reach past the end, but none is yet bounded at its cause or checked by an assertion.
