@@ -1,14 +1,11 @@
 // SAO statistics walk over the deblocked window
 //
 // For each component we read the window one block row at a time, its column
-// 0 block and then two blocks a cycle, into three rotating row buffers. A
-// block row is classified while the row below it is read, one 4x8 group a
-// cycle, once the blocks right of the group have arrived. A component's last
-// block row is classified while the next component's first rows are read.
-// The group goes to
-// jr_lf_sao_stat with its ring of neighbours, its source tile and which of
-// its samples and neighbours count. Each row buffer is four RAM banks split
-// by block column, so the four blocks a group spans come from four banks.
+// 0 block and then two blocks a cycle, into three rotating row buffers of four
+// RAM banks each. A block row is classified while the row below it is read,
+// one 4x8 group a cycle, and a component's last block row while the next
+// component starts. Each group goes to jr_lf_sao_stat with its ring of
+// neighbours, its source tile and which of its samples and neighbours count.
 module jr_lf_sao_walk
   import jr_pkg::*;
   import jr_lf_pkg::*;
