@@ -74,7 +74,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The bypass bins of consecutive elements now share steps, four bins a step (implementation document, Coder bypass strings). Before that change noise at QP 0 took 70,896 bins in 27,374 steps, 2.59 bins a step (``test-top-frame-qp0``), and noise at QP 22 17,615 coder cycles (``test-top-frame-qp22``). The top-level tests have not been run on the new coder, so its figures on noise and the cycle-target tests above are not known yet. Its new paths have not been through synthesis either.
    * - SAO decision point
      - weakness
-     - The loop filter hands the SAO parameters to the coder at most 1,157 cycles after it accepts a CTU (``make test-unit-lf``), within the specified D_max of 1,200 but above the aim of about 1,000. The statistics walk now classifies a component's last block row while the next component is read, which took 23 cycles off. It cannot get much shorter in its own order, because it reads each window block once over the work buffer's two read ports (243 cycles for the three components). The rest of the time is the load of the recon words (419 cycles) and the four deblocking passes (400), which hold the same ports. Starting the luma walk under the chroma passes would need the passes reordered (both luma passes first) and a third read port on the work buffer, or an arbiter that slows both.
+     - The loop filter hands the SAO parameters to the coder at most 1,157 cycles after it accepts a CTU (``make test-unit-lf`` and ``make test-top-sao-merge``), within the specified D_max of 1,200 but above the aim of about 1,000. The statistics walk now classifies a component's last block row while the next component is read, which took 23 cycles off. It cannot get much shorter in its own order, because it reads each window block once over the work buffer's two read ports (243 cycles for the three components). The rest of the time is the load of the recon words (419 cycles) and the four deblocking passes (400), which hold the same ports. Starting the luma walk under the chroma passes would need the passes reordered (both luma passes first) and a third read port on the work buffer, or an arbiter that slows both.
    * - Segment fill under a byte limit
      - weakness
      - The coder ends a segment before a CTU from the segment's exact size and the CTU's REC_CTU bound, which stage 2 now writes, and the five segment tests (``make test-top-seg-mid-row``, ``-small``, ``-merge``, ``-noise`` and ``-slices``) equal the model and hold every coded CTU within its bound. The bound is the final bound of the hard bit allowance with the 3/2 factor, so segments end well short of the limit: mandelbrot at 416x240, QP 32 and a 1,400-byte limit splits into segments of 548 to 993 bytes in the model. The segment check costs 7 cycles per CTU under a byte limit, and the coder counts its drain wait in the stage-3 figure.
@@ -102,9 +102,9 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - Macros of the SAO walk's row buffers
      - weakness
      - The SAO walk's three row buffers are now twelve one-read one-write RAMs of five 160-bit words (four banks per row, by block column), and synthesis no longer needs its flop-memory limit raised. Each bank sits on four fakeregfile_32x46 macros, of which it uses 5 of 32 words, so the buffers take 48 macros. Reading one two-block word per row a cycle into a sliding window of registers would need fewer and deeper banks, at the cost of a second set of flops for the window.
-   * - Top-level tests after the left-column RAM of the loop filter
+   * - Top-level tests of the loop filter's RAMs in the other builds
      - not run
-     - The loop filter's left-column store and the bounded reads were checked by ``make test-unit-lf`` (45 passed; longest CTU 2,138 cycles against 3,500, SAO decision at most 1,180 cycles after the CTU against 1,200, and every case's cycles, longest CTU, SAO decision point and changed samples the same as before the change), ``make test-unit-rmd``, ``-cabac``, ``-rdo``, ``-rdo_plan``, ``make formal``, ``make lint`` and ``make elab``. The top-level builds of the simulator were stopped twice by the machine running out of memory, so ``test-top-frame-basic``, ``-sao-frame-basic``, ``-sao-merge``, ``-sao-frame-416x240``, ``-decision-64`` and ``-sao-b8w1920c2`` have not run on this change, and the loop filter's cycles per CTU and SAO decision point have not been measured at the top level since.
+     - The left-column RAM and the SAO walk's row-buffer RAMs pass ``make test-unit-lf`` (45 passed, with every case's changed samples the same as before and cycles the same or fewer) and, on the default build, ``test-top-frame-basic``, ``-decision-64``, ``-rc-sao-two-pass`` and every ``test-top-sao-*`` test of that build. ``test-top-sao-b8w1920c2``, ``-sao-b10w1920c4``, ``-sao-b8w4096c3`` and ``-sao-offsets8-b8w1920c2`` run in the other builds and have not run on these changes.
    * - Area of jr_recon
      - weakness
      - jr_recon takes 115,929 um2 and 381 macros when synthesized alone (implementation document, Area of jr_recon). The recon CTU buffer and the block queue sit on 160 small fakeregfile_32x46 macros where 30 fakeregfile_128x64 would do, because the RAM wrappers pick the shape that wastes the fewest bits rather than the smallest area. The four same-depth level stores take 128 macros where one store addressed by level would take 64, and the edge capture of jr_recon_sd is 7,680 bits of flops that two small RAMs could hold. Together these would save about 13,200 um2 and 188 macros. They wait for the two-lane split of the jr_recon datapath.

@@ -70,7 +70,7 @@ Each figure was measured by the make target named beside it. The targets are the
 | Coder per CTU | 7,932 cycles for 10,359 bins, 27,377 on noise at QP 0 | 6,400 (missed) | `make test-top-cycle-targets-rough`, `make test-top-frame-qp0` |
 | Stage 3 per CTU, loop filter start to the coder's last bin | 7,933 cycles for 10,359 bins, up to 7,553 in a 416x240 picture with SAO | 6,400 (missed) | `make test-top-frame-basic`, `make test-top-sao-frame-416x240` |
 | Loop filter per CTU, SAO included | 1,600 to 2,600 cycles, write-back stalls included | 3,500 | `make test` (test-top-* report files) |
-| SAO decision after the loop filter takes a CTU | at most 1,180 cycles | 1,200 | `make test-top-sao-merge` |
+| SAO decision after the loop filter takes a CTU | at most 1,157 cycles | 1,200 | `make test-top-sao-merge` |
 | Transform path latency, 4x4 / 8x8 / 16x16 / 32x32 | 11 / 34 / 82 / 274 cycles | 16 / 28 / 70 / 230 with prediction and reconstruction (missed from 8x8) | `make test-unit-xfm` |
 | BD-rate against the exhaustive 35-mode RDO, on the reference model without the work limit | 4.89% (YUV 6:1:1) | 3.0% (missed) | `make model-bdrate` |
 | Frame size against target, two passes | 26 of 48 frames within 5%, none over the cap. Noise ends 34% to 63% under, and six one- and two-CTU frames 10% to 19% under | within 5%, never over the cap | `make test-top-frame-sizes` |
