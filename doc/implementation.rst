@@ -29,7 +29,7 @@ Results
 
 ``make synth`` builds the netlist in ``build/synth/jr_venc.v`` and prints the table below (``build/synth/summary.txt``). It fails if synthesis fails, a report is missing or a line it needs cannot be parsed. Slack is the synthesis estimate of the layout (wires, clock tree and the buffers that placement will add), not a timing of the bare netlist, whose high-fanout nets are still unbuffered.
 
-The loop filter now keeps no array over 4,096 bits in flops, so synthesis runs with the tool's default limit for a memory built from flops. Its left CTU's columns for SAO sit in a single-port RAM (``u_left`` in ``jr_lf_out``, 38 words of 80 bits in the default build, three fakeram7_64x28 macros), one word per block row and component. The SAO statistics walk keeps its three rotating block rows in twelve one-read one-write RAMs (``g_rot[r].g_bank[b].u_row`` in ``jr_lf_sao_walk``), four banks per row split by block column, each of five 160-bit words on four fakeregfile_32x46 macros. The whole-design table below was measured before both changes, when jr_lf had 44,750 registers, 202 macros and 62,132 um2. Synthesized alone before the walk's RAMs and after them and its new order (``make synth SYNTH_TOP=jr_lf SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"``), jr_lf gives:
+The loop filter now keeps no array over 4,096 bits in flops, so synthesis runs with the tool's default limit for a memory built from flops. A synthesis run of the whole default build to its word-level stage with that limit finds no array over it in any unit. Its left CTU's columns for SAO sit in a single-port RAM (``u_left`` in ``jr_lf_out``, 38 words of 80 bits in the default build, three fakeram7_64x28 macros), one word per block row and component. The SAO statistics walk keeps its three rotating block rows in twelve one-read one-write RAMs (``g_rot[r].g_bank[b].u_row`` in ``jr_lf_sao_walk``), four banks per row split by block column, each of five 160-bit words on four fakeregfile_32x46 macros. The whole-design table below was measured before both changes, when jr_lf had 44,750 registers, 202 macros and 62,132 um2. Synthesized alone before the walk's RAMs and after them and its new order (``make synth SYNTH_TOP=jr_lf SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"``), jr_lf gives:
 
 .. list-table::
    :header-rows: 1
