@@ -1449,7 +1449,7 @@ Coder allowance
 
 The coder allowance keeps every CTU's coder cycles within the coder budget, so that stage 3 holds its 6,400 cycles whatever the residual. jr_rdo counts the coder cycles of the CTU's syntax in the reconstruction pass beside the bit bound, in the same steps, with the costs of Coder cycle costs (see Entropy coding). jr_cabac asserts that it spends exactly the counted cycles on every CTU.
 
-The budget is ``JOB_CODER_BUDGET``. Its default (register value 0) is 6,400 less ``D_max`` (1,200 cycles, see SAO), less the CTU start (3 cycles), less the worst-case SAO cycles for the slice's SAO flags and the bit depth. The SAO syntax and the CTU start are therefore never counted against the budget, only the coding tree, the terminating bin and the slice and segment steps.
+The budget is ``JOB_CODER_BUDGET``. Its default (register value 0) is 6,400 less ``D_max`` (1,200 cycles, see SAO), less the CTU start (1 cycle), less the worst-case SAO cycles for the slice's SAO flags and the bit depth. The SAO syntax and the CTU start are therefore never counted against the budget, only the coding tree, the terminating bin and the slice and segment steps.
 
 The worst-case SAO cycles count two merge flags and, for each type bin, one cycle and ``rest(t)`` for the longest string behind it. That string holds the second type bin, four offsets of ``omax`` bins and a band tail of four signs and five position bins (longer than an edge class), so ``t`` is ``4 * omax + 10`` for luma and ``8 * omax + 19`` for chroma, whose string carries Cb and Cr:
 
@@ -1460,17 +1460,17 @@ The worst-case SAO cycles count two merge flags and, for each type bin, one cycl
      - 8 bits
      - 10 bits
    * - luma only
-     - 12 (budget 5,185)
-     - 36 (5,161)
+     - 12 (budget 5,187)
+     - 36 (5,163)
    * - chroma only
-     - 21 (5,176)
-     - 69 (5,128)
+     - 21 (5,178)
+     - 69 (5,130)
    * - both
-     - 31 (5,166)
-     - 103 (5,094)
+     - 31 (5,168)
+     - 103 (5,096)
    * - neither
-     - 0 (5,197)
-     - 0 (5,197)
+     - 0 (5,199)
+     - 0 (5,199)
 
 The steps follow the bit allowance:
 
@@ -1599,8 +1599,8 @@ Bypass bins that follow each other form one string, whichever elements they belo
 
    * - Syntax
      - Cycles
-   * - CTU start (CTU word read and taken, SAO parameters taken)
-     - 3 per CTU
+   * - CTU start (SAO parameters taken)
+     - 1 per CTU
    * - ``sao_merge_left_flag``, ``sao_merge_up_flag``
      - 1 each where coded
    * - ``sao_type_idx_luma``, ``sao_type_idx_chroma``, then a string of ``t`` bins: the second type bin, the four ``sao_offset_abs``, and ``sao_offset_sign`` and ``sao_band_position`` or the ``sao_eo_class``, with Cr's offsets, signs and band position continuing the chroma string
@@ -1635,18 +1635,18 @@ Bypass bins that follow each other form one string, whichever elements they belo
      - ``rest(g)``, riding with the greater-2 bin, or with the last greater-1 bin when the CG codes no greater-2 bin
    * - ``end_of_slice_segment_flag``, with the flush when it is 1
      - 1
-   * - Slice start (segment start and context load)
-     - 2
+   * - Slice start (segment start, which loads the contexts)
+     - 1
    * - Slice segment end
      - 1, and 1 more at the end of the frame
    * - Segment check before ``end_of_slice_segment_flag``, with a byte limit set, in a CTU that does not end its slice
      - 7
 
-CUs, TUs, TBs and coded sub-blocks have no fixed cost of their own. The contexts are initialised once per frame from the slice QP, which every slice of the frame shares, while the pipeline fills. A slice start then only loads the prepared set. A dependent segment break costs the segment end and a segment start, 2 cycles, and loads no contexts. The segment check waits for the next CTU's records and for the coder to put out every bit of the CTU before it compares sizes, and both waits are left out of the count. Its 7 cycles are the read of the next CTU's record word (2) and the size sum and comparison (5, from the cycle the coder is seen drained to the answer). The cycles of a segment or slice end belong to the CTU that ends it, and those of a slice start to the CTU that starts it.
+CUs, TUs, TBs and coded sub-blocks have no fixed cost of their own. The contexts are initialised once per frame from the slice QP, which every slice of the frame shares, while the pipeline fills. A slice start then only loads the prepared set, with its segment start step. A dependent segment break costs the segment end and a segment start, 2 cycles, and loads no contexts. The segment check waits for the next CTU's records and for the coder to put out every bit of the CTU before it compares sizes, and both waits are left out of the count. Its 7 cycles are the read of the next CTU's record word (2) and the size sum and comparison (5, from the cycle the coder is seen drained to the answer). The cycles of a segment or slice end belong to the CTU that ends it, and those of a slice start to the CTU that starts it.
 
 For example, an 8x8 NxN CU in the middle of its CTU, with luma modes coded as ``mpm_idx`` 0, ``mpm_idx`` 2 and two ``rem_intra_luma_pred_mode`` values, no residual and ``intra_chroma_pred_mode`` 4, takes 1 (``split_cu_flag`` at depth 3 is not coded, so this is ``part_mode``) plus 4 flags, plus ``rest(1 + 2 + 5 + 5) = 3``, plus 1 for the chroma mode, plus 2 for the chroma cbf and 4 for ``cbf_luma``. That is 15 cycles, besides the split flags of the depths above it that fall on the CU.
 
-A CTU's coder cycles run from the cycle in which the coder reads its CTU word to the cycle in which its last step is taken. Cycles in which the coder waits are not counted: for the CTU's records in the ring, for its SAO parameters, for stream space (the arithmetic coder's packet FIFO full), for the context set at the start of a frame, and the two waits of the segment check. The coder reports the count in its feedback, and it must equal the sum of the table over the CTU's syntax.
+A CTU's coder cycles run from the cycle after the coder takes its CTU word to the cycle in which its last step is taken. The coder reads the next CTU's word ahead once stage 2 has committed it and takes it with the last step of the CTU before, so on sustained data the CTU word costs no cycle. When the word arrives later, its read and take close the wait for the ring. Cycles in which the coder waits are not counted: for the CTU's records in the ring, for its SAO parameters, for stream space (the arithmetic coder's packet FIFO full), for the context set at the start of a frame, and the two waits of the segment check. The coder reports the count in its feedback, and it must equal the sum of the table over the CTU's syntax.
 
 Slices
 ------

@@ -91,7 +91,7 @@ Every TU of the reconstruction pass gets a residual verdict from the walker when
 
 Stage 2 also works out the CTU's final bound of the hard bit allowance (algorithm document, Hard bit allowance) and writes it, with the 3/2 emulation-prevention factor, into the ``bound`` field of the REC_CTU word, where the coder reads it for its segment decision. jr_rdo_allow keeps a copy of the CTU's ring words as the record writer writes them (512 words, indexed by the low ring address bits, which holds the largest CTU of 449 words) and walks it in coding order with its own set of context states. Each coded TB goes through an instance of the coder's residual binarizer (jr_cabac_resid), and each CU word is turned into its split flags, part_mode, mode flags, chroma mode, cbf flags and cu_qp_delta bins. Every regular bin adds the worst-case cost of its state from a table in 1/256 bit (``jr_rdo_cost_pkg``, written by ``scripts/gen_bin_cost.py``) and adapts the state as the coder does, every bypass bin adds 256, and each CU and TB is rounded up to whole bits on its own. The states take the slice QP's initial states at the first CTU of a slice and run on from CTU to CTU. They are saved when a CTU opens and restored, with the bound, when the 64x64 CU wins. A CU word is written only after the CU's TBs, so the walk skips the word that the record writer reserves for it and comes back once it is written, and the TBs are charged while the CU is still being reconstructed. A minimal CTU charges its reserve instead and leaves the states alone. The CTU closes only when the walk has caught up with the last word. The walk charges one regular bin a cycle, so a CTU with many bins now takes longer in stage 2. In the unit testbench a rough-only 64x64 CTU at QP 32 went from 1,266 to 3,515 cycles.
 
-The record writer also counts the coder cycles of the CTU, from the coder's cost per syntax element and bin group. jr_rdo_count follows the CG words as they are written and walks each CG's levels in reverse scan order over two pipeline stages (significance, greater-1 and greater-2 flags, signs and the Rice chain of the remaining levels). The TB's last position, transform skip flag and CU syntax are added at the TB and CU ends, and jr_rdo adds the CTU-level syntax (the CTU start, split flags, terminating bin and any slice start or end). The count goes into the ``cycles`` field of the REC_CTU word. It leaves out the SAO syntax and any dependent segment break, which only stage 3 knows. For example, a CTU coded as one 64x64 CU without residual, in the middle of a slice with its mode coded as ``mpm_idx`` 0, counts 3 + 1 (split flag) + 1 (``prev_intra_luma_pred_flag``, with ``mpm_idx`` riding on it) + 1 (chroma mode) + 2 (chroma cbf, 0, so the second depth codes none) + 4 (``cbf_luma``) + 1 (terminating bin) = 13 cycles. Its cu_qp_delta is not coded.
+The record writer also counts the coder cycles of the CTU, from the coder's cost per syntax element and bin group. jr_rdo_count follows the CG words as they are written and walks each CG's levels in reverse scan order over two pipeline stages (significance, greater-1 and greater-2 flags, signs and the Rice chain of the remaining levels). The TB's last position, transform skip flag and CU syntax are added at the TB and CU ends, and jr_rdo adds the CTU-level syntax (the CTU start, split flags, terminating bin and any slice start or end). The count goes into the ``cycles`` field of the REC_CTU word. It leaves out the SAO syntax and any dependent segment break, which only stage 3 knows. For example, a CTU coded as one 64x64 CU without residual, in the middle of a slice with its mode coded as ``mpm_idx`` 0, counts 1 (CTU start) + 1 (split flag) + 1 (``prev_intra_luma_pred_flag``, with ``mpm_idx`` riding on it) + 1 (chroma mode) + 2 (chroma cbf, 0, so the second depth codes none) + 4 (``cbf_luma``) + 1 (terminating bin) = 11 cycles. Its cu_qp_delta is not coded.
 
 Work limit
 ~~~~~~~~~~
@@ -190,7 +190,7 @@ jr_cabac reads CTU records from the coefficient ring and SAO parameters from jr_
 
 Stage 3 holds one CTU at a time. jr_lf takes the next CTU only once the coder has coded the previous one, so the coder is idle when the SAO parameters of a CTU arrive and starts on it at once. A CTU's stage-3 time is then the SAO decision point plus the coder's cycles for it, and the loop filter's write-back runs under the coding.
 
-The coder hands the arithmetic coder one step every cycle from the CTU start to its last bin. The record walker (with jr_cabac_walk_cu, which lists the syntax of the current CU), the SAO binarizer and the residual binarizer each pick their next coded element while the current step goes out, skipping elements that are not coded, and a residual TB starts in the cycle of the step before it. Bypass bins of consecutive elements go out as one string, four bins a step. The signs and escape codes of a CG come from jr_cabac_cg_bypass, which binarizes one escape code a cycle from the cycle the CG is taken, ahead of the CG's flags, and the SAO binarizer lays out the strings behind its two type bins when it takes the parameters. The walker reads the next ring word as soon as the residual binarizer has taken its last CG word, and the residual binarizer codes the first significance bin of CG 0 straight from the ring output. A CTU therefore costs exactly what the cost table of the algorithm specification gives, and jr_cabac asserts it. The context set is computed once per frame at frame start, because every slice of the frame has the job QP, and a slice start only loads it (one cycle).
+The coder hands the arithmetic coder one step every cycle from the CTU start to its last bin. The record walker (with jr_cabac_walk_cu, which lists the syntax of the current CU), the SAO binarizer and the residual binarizer each pick their next coded element while the current step goes out, skipping elements that are not coded, and a residual TB starts in the cycle of the step before it. Bypass bins of consecutive elements go out as one string, four bins a step. The signs and escape codes of a CG come from jr_cabac_cg_bypass, which binarizes one escape code a cycle from the cycle the CG is taken, ahead of the CG's flags, and the SAO binarizer lays out the strings behind its two type bins when it takes the parameters. The walker reads the next ring word as soon as the residual binarizer has taken its last CG word, and the residual binarizer codes the first significance bin of CG 0 straight from the ring output. The walker also reads the next CTU's record word once stage 2 has committed it and takes it with the CTU's closing step, so the only cycle between two CTUs is the one that takes the SAO parameters. A CTU therefore costs exactly what the cost table of the algorithm specification gives, and jr_cabac asserts it. The context set is computed once per frame at frame start, because every slice of the frame has the job QP, and the segment start of a slice loads it in the same step. The coder keeps its clock running for the computation (34 cycles), so the set is ready long before the first CTU's records arrive.
 
 Under a byte limit the coder also decides where dependent slice segments start. After the last bin of each CTU that does not end its slice, the walker reads the next CTU's record word for its bound, and jr_cabac_seg compares the open segment's size plus that bound with the limit. The size comes from the coder's own counts (header length, bits put out, emulation prevention bytes among the settled bytes), so the answer never depends on how far the stream writes have run. The check waits until stage 2 has committed the next CTU and the coder has drained its settled bytes. On a break the CTU ends with ``end_of_slice_segment_flag`` 1, and the next CTU starts a dependent segment with a fresh arithmetic coder and the same context states. The walker raises the two waits of the check on its own outputs, so jr_cabac leaves them out of the CTU's count as it does the SAO wait, and the cycle assertion adds the check's fixed 7 cycles. jr_nal measures every written segment and sets the frame's OVERSIZE_SEG flag when one passes the limit.
 

@@ -97,9 +97,9 @@ Depth 3 covers the pointer wrap at a depth that is not a power of two, and depth
 Coder range and outstanding bits
 --------------------------------
 
-The coder is proved with its packet FIFO and byte packer in place. ``i_valid``, ``i_tok_ready``, the context set loaded by ``OP_CTX_LOAD`` and every field of ``i_op`` are free apart from these rules:
+The coder is proved with its packet FIFO and byte packer in place. ``i_valid``, ``i_tok_ready``, the context set loaded at an independent ``OP_SEG_START`` and every field of ``i_op`` are free apart from these rules:
 
-* ``op`` is one of the seven op codes.
+* ``op`` is one of the five op codes.
 * ``byp_count`` is at most 4.
 * ``ctx`` is below 130.
 * A segment codes at most 419,430,400 bits (102,400 bits per 64x64 CTU times 4,096 CTUs). The wrapper counts the bits that stage E takes since the last flush and assumes the count stays within this limit.

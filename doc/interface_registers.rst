@@ -386,7 +386,7 @@ Width and height must be even because the chroma planes are subsampled by two. O
 Coder budget
 ------------
 
-Stage 2 drops a TB's residual when its coder cycles would take the CTU past ``JOB_CODER_BUDGET`` (see the algorithm document's Coder allowance). The budget covers the coding tree, the terminating bin and the slice and segment steps. The SAO syntax and the 3 cycles of the CTU start are left out, and so is the time jr_lf may take to hand over its SAO parameters (``D_max``, 1,200 cycles). With the register at 0 the block takes 6,400 less those three parts, where the SAO part is the worst case for the job's SAO flags and bit depth:
+Stage 2 drops a TB's residual when its coder cycles would take the CTU past ``JOB_CODER_BUDGET`` (see the algorithm document's Coder allowance). The budget covers the coding tree, the terminating bin and the slice and segment steps. The SAO syntax and the cycle of the CTU start are left out, and so is the time jr_lf may take to hand over its SAO parameters (``D_max``, 1,200 cycles). With the register at 0 the block takes 6,400 less those three parts, where the SAO part is the worst case for the job's SAO flags and bit depth:
 
 .. list-table::
    :header-rows: 1
@@ -395,17 +395,17 @@ Stage 2 drops a TB's residual when its coder cycles would take the CTU past ``JO
      - Budget at 8 bits
      - Budget at 10 bits
    * - neither
-     - 5,197
-     - 5,197
+     - 5,199
+     - 5,199
    * - luma only
-     - 5,183
-     - 5,159
+     - 5,187
+     - 5,163
    * - chroma only
-     - 5,172
-     - 5,124
+     - 5,178
+     - 5,130
    * - both
-     - 5,160
-     - 5,088
+     - 5,168
+     - 5,096
 
 A nonzero value is taken as it is. A budget above the default can let stage 3 pass 6,400 cycles on a CTU, and one below it drops more residual than needed.
 

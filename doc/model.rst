@@ -291,7 +291,7 @@ All counts are in 4x4 luma blocks of the decision pass and count what the model 
    * - ``Y``
      - the CTU's exact coder cycles by the coder's cost table, the CTU start and SAO included, which the coder's own count must equal
    * - ``G``
-     - the count that stage 2 reports with the CTU, ``Y`` less the SAO syntax (the coder allowance holds it less the 3 cycles of the CTU start against its budget)
+     - the count that stage 2 reports with the CTU, ``Y`` less the SAO syntax (the coder allowance holds it less the cycle of the CTU start against its budget)
    * - ``L,F,Z``
      - TBs whose residual was dropped by the per-CTU limit, the frame room and the coder budget
    * - ``E``

@@ -108,7 +108,7 @@ The coder's figure is its own count, which must equal the cost table of the algo
    * - ``ops``
      - a step handed to the arithmetic coder
    * - ``walker``
-     - no step, with the residual binarizer idle. This is 3 for every CTU (the CTU start) when the coder has no bubbles.
+     - no step, with the residual binarizer idle. This is 1 for every CTU (the CTU start) when the coder has no bubbles.
    * - ``residual``
      - no step while the residual binarizer works, 0 when it has no bubbles
    * - ``sao wait``
@@ -116,7 +116,7 @@ The coder's figure is its own count, which must equal the cost table of the algo
    * - ``stream``
      - a step offered but not taken, because the arithmetic coder's packet FIFO is full
    * - ``ring``
-     - from the previous CTU's last step to the read of this CTU's word, waiting for its records
+     - from the previous CTU's last step until this CTU's word has been read and taken, waiting for its records
 
 ``coder`` is the sum of the first three columns, and the waits are outside it.
 

@@ -64,7 +64,7 @@ module jr_cabac_bac_props
 
   // Legal ops
   always_comb begin
-    assume (i_op.op inside {OP_BINS, OP_TERM, OP_CTX_LOAD, OP_SEG_START, OP_SEG_END, OP_FRAME_END});
+    assume (i_op.op inside {OP_BINS, OP_TERM, OP_SEG_START, OP_SEG_END, OP_FRAME_END});
     assume (i_op.byp_count <= BYPASS_CNT_W'(BYPASS_MAX));
     assume (i_op.ctx < CTX_IDX_W'(NUM_CTX));
   end

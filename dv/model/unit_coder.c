@@ -4,8 +4,8 @@
 #include "unit_coder.h"
 
 enum {
-    CTU_START_CYCLES = 3,
-    SLICE_START_CYCLES = 2,
+    CTU_START_CYCLES = 1,
+    SLICE_START_CYCLES = 1,
     SEGMENT_CHECK_CYCLES = 7,
     TERMINATE_BITS = 26,
     SEGMENT_HEADER_BITS = 96

@@ -76,10 +76,10 @@ module jr_tb_venc_checker
   // handshake or request is on its ports, or while a CTU, block or burst it has
   // taken is not yet handed on. The loop filter hands a CTU on at its CTU end, not
   // at the slot release, since the write-back and the line store come after it.
-  // Frame start gives the decision pass its context initialisation and the packer
-  // its parameter sets, and a segment start or frame end token gives the packer a
-  // header or a flush. That work ends when the unit first reports idle. The checks
-  // run with +unit_idle_checks.
+  // Frame start gives the decision pass and the coder their context initialisation and
+  // the packer its parameter sets, and a segment start or frame end token gives the
+  // packer a header or a flush. That work ends when the unit first reports idle. The
+  // checks run with +unit_idle_checks.
   localparam int IDLE_LIMIT = 16;
 
   bit idle_checks;
@@ -119,6 +119,7 @@ module jr_tb_venc_checker
       setup_work           <= '0;
       setup_work[UNIT_RDO] <= i_rst_n && !i_abort;
       setup_work[UNIT_NAL] <= i_rst_n && !i_abort;
+      setup_work[UNIT_CABAC] <= i_rst_n && !i_abort && i_frame_start;
     end else begin
       setup_work <= setup_work & ~i_unit_idle;
       if (i_tok_valid && i_tok_ready &&

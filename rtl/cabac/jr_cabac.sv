@@ -383,9 +383,11 @@ module jr_cabac
   assign o_obs = obs_r;
   assign o_stream_wait = op_offer && !op_take;
 
-  // Idle once the ring is drained and every token has gone out
-  assign o_idle = !abort_r && !walk_busy && !op_valid_r && bac_empty && !init_busy && !ctu_done &&
-      (commit_ptr_r == o_ring_rd_ptr);
+  // Idle once the ring is drained and every token has gone out. A pending context
+  // init keeps the clock running, or the set would only start on the first ring write
+  // and the slice start would wait for it.
+  assign o_idle = !abort_r && !walk_busy && !op_valid_r && bac_empty && !init_pending_r &&
+      !init_busy && !ctu_done && (commit_ptr_r == o_ring_rd_ptr);
 
 `ifndef SYNTHESIS
   a_one_producer :

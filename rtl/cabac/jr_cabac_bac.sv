@@ -76,6 +76,11 @@ module jr_cabac_bac
 
   assign o_ready = fifo_count <= FIFO_COUNT_W'(FIFO_DEPTH - PIPE_SLOTS);
 
+  // The start of a slice loads the context set
+  logic b_load;
+
+  assign b_load = b_op_r.op == OP_SEG_START && !b_op_r.dependent;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       a_valid_r <= 1'b0;
@@ -95,7 +100,7 @@ module jr_cabac_bac
   always_comb begin
     a_state = '0;
     if (a_op_r.ctx <= CTX_IDX_W'(NUM_CTX - 1)) begin
-      if (b_valid_r && b_op_r.op == OP_CTX_LOAD) begin
+      if (b_valid_r && b_load) begin
         a_state = i_init_ctx[a_op_r.ctx];
       end else if (b_valid_r && b_op_r.op == OP_BINS && b_op_r.regular &&
                    b_op_r.ctx == a_op_r.ctx) begin
@@ -219,7 +224,7 @@ module jr_cabac_bac
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ctx_r <= '0;
-    end else if (b_valid_r && b_op_r.op == OP_CTX_LOAD) begin
+    end else if (b_valid_r && b_load) begin
       ctx_r <= i_init_ctx;
     end else if (b_valid_r && b_op_r.op == OP_BINS && b_op_r.regular) begin
       ctx_r[b_op_r.ctx] <= b_state_next_r;

@@ -17,7 +17,6 @@ package jr_cabac_pkg;
   typedef enum logic [2:0] {
     OP_BINS      = 3'd0,
     OP_TERM      = 3'd1,
-    OP_CTX_LOAD  = 3'd2,
     OP_SEG_START = 3'd4,
     OP_SEG_END   = 3'd5,
     OP_FRAME_END = 3'd6
@@ -38,9 +37,9 @@ package jr_cabac_pkg;
     logic [FRAME_TAG_W-1:0]  tag;
   } jr_bin_op_t;
 
-  // Cycles of a CTU before its first syntax op: the CTU word read and taken,
-  // and the SAO parameters taken
-  localparam int CTU_FIXED_CYCLES = 3;
+  // Cycles of a CTU before its first syntax op: the SAO parameters taken. The
+  // CTU word is read and taken before the count starts.
+  localparam int CTU_FIXED_CYCLES = 1;
 
   // Cycles of the segment check under a byte limit, outside its waits: the
   // peek and read of the next CTU word, and the size sum and compare

@@ -2,13 +2,15 @@
 //
 // We read the CTU, CU and TU header words of the coefficient ring in order and
 // turn every syntax element outside the residual and SAO into coder ops: the
-// segment start and context load, and per CU the items that jr_cabac_walk_cu
-// lists (split flags on its path, modes, transform tree and cu_qp_delta). Each
-// cycle the first pending item goes out, so elements that are not coded cost no
-// cycle. Each coded TB is handed to jr_cabac_resid with its header and ring
-// address. The word at the ring cursor is read ahead whenever the port is free.
-// Under a byte limit we read the next CTU's word after the last CU and wait for
-// jr_cabac_seg to say whether this CTU ends its segment.
+// segment start, which also loads the contexts at a slice start, and per CU the
+// items that jr_cabac_walk_cu lists (split flags on its path, modes, transform
+// tree and cu_qp_delta). Each cycle the first pending item goes out, so elements
+// that are not coded cost no cycle. Each coded TB is handed to jr_cabac_resid
+// with its header and ring address. The word at the ring cursor is read ahead
+// whenever the port is free, the next CTU's word included, and the next CTU is
+// taken with the op that closes this one. Under a byte limit we read the next
+// CTU's word after the last CU and wait for jr_cabac_seg to say whether this CTU
+// ends its segment.
 module jr_cabac_walk
   import jr_pkg::*;
   import jr_cabac_pkg::*;
@@ -76,7 +78,6 @@ module jr_cabac_walk
     W_IDLE,
     W_CTU_RD,
     W_SEG_START,
-    W_CTX_LOAD,
     W_SAO_WAIT,
     W_SAO_RUN,
     W_CU_CHECK,
@@ -116,6 +117,8 @@ module jr_cabac_walk
   logic load_cu;
   logic ctu_done;
   logic next_cu;
+  logic next_ctu_ready;
+  logic take_next_ctu;
 
   jr_bin_op_t op;
   logic op_valid;
@@ -209,6 +212,10 @@ module jr_cabac_walk
   assign seg_checked = i_cfg.slice_bytes != '0 && !seg_last;
   assign after_cus = seg_checked ? W_SEG_PEEK : W_TERM;
 
+  // The next CTU's word sits at the ring output once the cursor has passed the last CU.
+  // A new frame starts from idle, because the picture size is taken there.
+  assign next_ctu_ready = word_ready_r && cursor_r == ctu_end_r && !ctu_r.last_in_frame;
+
   always_comb begin
     state_nxt = state_r;
     bs_ret_nxt = bs_ret_r;
@@ -235,6 +242,7 @@ module jr_cabac_walk
     load_ctu = 1'b0;
     load_cu = 1'b0;
     ctu_done = 1'b0;
+    take_next_ctu = 1'b0;
 
     case (state_r)
       W_IDLE: begin
@@ -253,18 +261,13 @@ module jr_cabac_walk
         state_nxt = (rd_ctu.first_in_slice || seg_break_r) ? W_SEG_START : W_SAO_WAIT;
       end
 
-      // Segment start. A dependent segment keeps the contexts it has.
+      // Segment start. The coder loads the frame's context set with the start of a
+      // slice, and a dependent segment keeps the contexts it has.
       W_SEG_START: begin
-        op_valid = 1'b1;
-        op.op = OP_SEG_START;
-        op.dependent = !ctu_r.first_in_slice;
-        if (i_op_ready) state_nxt = ctu_r.first_in_slice ? W_CTX_LOAD : W_SAO_WAIT;
-      end
-
-      W_CTX_LOAD: begin
-        if (!i_init_busy) begin
+        if (!(ctu_r.first_in_slice && i_init_busy)) begin
           op_valid = 1'b1;
-          op.op = OP_CTX_LOAD;
+          op.op = OP_SEG_START;
+          op.dependent = !ctu_r.first_in_slice;
           if (i_op_ready) state_nxt = W_SAO_WAIT;
         end
       end
@@ -405,6 +408,7 @@ module jr_cabac_walk
         if (i_op_ready) begin
           ctu_done  = !seg_ends;
           state_nxt = seg_ends ? W_SEG_END : W_IDLE;
+          take_next_ctu = !seg_ends && next_ctu_ready;
         end
       end
 
@@ -416,6 +420,7 @@ module jr_cabac_walk
         if (i_op_ready) begin
           ctu_done  = !ctu_r.last_in_frame;
           state_nxt = ctu_r.last_in_frame ? W_FRAME_END : W_IDLE;
+          take_next_ctu = next_ctu_ready;
         end
       end
 
@@ -460,6 +465,17 @@ module jr_cabac_walk
       default: state_nxt = W_IDLE;
     endcase
 
+    // The next CTU's word is taken with the op that closes this CTU, and its first CU
+    // word is read in the same cycle
+    if (take_next_ctu) begin
+      load_ctu = 1'b1;
+      o_ring_rd_en = 1'b1;
+      o_ring_rd_addr = RING_AW'(cursor_r + 1'b1);
+      cursor_nxt = cursor_r + 1'b1;
+      ctu_end_nxt = cursor_r + PTR_W'(rd_ctu.words);
+      state_nxt = (rd_ctu.first_in_slice || seg_break_r) ? W_SEG_START : W_SAO_WAIT;
+    end
+
     // The next CU word is taken in the cycle the CU ends when it has been read
     if (next_cu) begin
       step_nxt = '0;
@@ -477,9 +493,10 @@ module jr_cabac_walk
       end
     end
 
-    // Read ahead the word at the cursor while the ring port is free
-    if (state_r != W_IDLE && state_r != W_CTU_RD && cursor_r != ctu_end_r && !word_ready_r &&
-        i_port_free) begin
+    // Read ahead the word at the cursor while the ring port is free, and past the last CU
+    // the next CTU's word once it is committed
+    if (state_r != W_IDLE && state_r != W_CTU_RD && !word_ready_r && i_port_free &&
+        (cursor_r != ctu_end_r || (cursor_r != i_commit_ptr && !ctu_r.last_in_frame))) begin
       o_ring_rd_en = 1'b1;
     end
   end
@@ -513,7 +530,8 @@ module jr_cabac_walk
       qp_done_r    <= qp_done_nxt;
       bs_len_r     <= bs_len_nxt;
       done_r       <= done_nxt;
-      word_ready_r <= cursor_nxt == cursor_r && (o_ring_rd_en || (word_ready_r && i_port_free));
+      word_ready_r <= take_next_ctu ||
+          (cursor_nxt == cursor_r && (o_ring_rd_en || (word_ready_r && i_port_free)));
       if (ctu_done) rd_ptr_r <= cursor_r;
     end
   end
@@ -533,6 +551,9 @@ module jr_cabac_walk
           (CTU_ADDR_W + 1)'(rd_ctu.addr) >= (CTU_ADDR_W + 1)'(rd_ctu.slice_addr) + pic_ctus_w;
       above_r <= ((CTU_COORD_W + 1)'(rd_ctu.x) <= (CTU_COORD_W + 1)'(LINE_CTUS - 1)) ?
           line_r[rd_ctu.x] : '0;
+
+      // In a picture one CTU wide the CTU above is the one closing in this cycle
+      if (ctu_done && rd_ctu.x == ctu_r.x) above_r <= line_entry;
     end
   end
 
@@ -560,16 +581,22 @@ module jr_cabac_walk
   end
 
   // Depth line of the CTU row above and the left CTU's splits
+  logic [7:0][1:0] line_entry;
+
+  always_comb begin
+    for (int x = 0; x < 8; x++) begin
+      line_entry[x] = cell_depth(ctu_r.split, 2'(x >> 1), 2'd3);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       prev_split_r <= '0;
       line_r <= '0;
     end else if (ctu_done) begin
       prev_split_r <= ctu_r.split;
-      for (int x = 0; x < 8; x++) begin
-        if (int'(ctu_r.x) < LINE_CTUS) begin
-          line_r[ctu_r.x][x] <= cell_depth(ctu_r.split, 2'(x >> 1), 2'd3);
-        end
+      if (int'(ctu_r.x) < LINE_CTUS) begin
+        line_r[ctu_r.x] <= line_entry;
       end
     end
   end
@@ -586,10 +613,12 @@ module jr_cabac_walk
   assign o_rd_ptr = rd_ptr_r;
   assign o_tb_hdr = rd_tu;
   assign o_tb_base = cursor_r[RING_AW-1:0];
-  assign o_ctu_open = state_r != W_IDLE || o_ring_rd_en;
+  // The CTU's count starts once its word is taken. Reading it after a wait for the ring
+  // belongs to that wait, so the count is the same whether or not the word was read ahead.
+  assign o_ctu_open = state_r != W_IDLE && state_r != W_CTU_RD;
   assign o_ctu_close = ctu_done;
   assign o_sao_wait = state_r == W_SAO_WAIT && !i_sao_valid;
-  assign o_init_wait = state_r == W_CTX_LOAD && i_init_busy;
+  assign o_init_wait = state_r == W_SEG_START && ctu_r.first_in_slice && i_init_busy;
   assign o_ring_wait = state_r == W_SEG_PEEK && cursor_r == i_commit_ptr;
   assign o_drain_wait = state_r == W_SEG_WAIT && !i_seg_drained;
   assign o_busy = state_r != W_IDLE;

@@ -13,7 +13,7 @@ package jr_rc_pkg;
   localparam int BUDGET_W = 16;
   localparam int STAGE3_CYCLES = 6400;
   localparam int SAO_DECISION_CYCLES = 1200;
-  localparam int CTU_START_CYCLES = 3;
+  localparam int CTU_START_CYCLES = 1;
 
   function automatic logic [SUM_W-1:0] add_sat(input logic [SUM_W-1:0] a,
                                                input logic [SUM_W-1:0] b);

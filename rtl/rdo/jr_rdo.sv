@@ -92,8 +92,8 @@ module jr_rdo
   localparam int PTR_W = RING_AW + 1;
   localparam int CYCLE_W = 16;
   localparam int DROP_COUNT_W = 9;
-  localparam int CODER_CTU_START = 3;
-  localparam int CODER_SLICE_START = 2;
+  localparam int CODER_CTU_START = 1;
+  localparam int CODER_SLICE_START = 1;
   localparam logic [CYCLE_W-1:0] CYCLE_MAX = '1;
 
   typedef enum logic [2:0] {

@@ -158,12 +158,7 @@ module tb_cabac;
     ops.push_back(o);
     exp_tok.push_back(make_tok(TOK_SEG_START, 0, dep, addr));
     first_byte = model_byte_count();
-    if (!dep) begin
-      o = '0;
-      o.op = OP_CTX_LOAD;
-      ops.push_back(o);
-      model_load_ctx(qp);
-    end
+    if (!dep) model_load_ctx(qp);
     for (int c = 0; c < ctus; c++) begin
       int nbins;
       int mps_percent;
@@ -198,7 +193,8 @@ module tb_cabac;
     exp_tok.push_back(make_tok(TOK_SEG_END, 0, 0, 0));
   endtask
 
-  // Drive ops. Before a context load the coder drains and the init unit runs.
+  // Drive ops. The start of a slice loads the contexts, so before it the coder drains
+  // and the init unit runs.
   int ctx_loads[$];
   int drive_state = 0;
   bit driving = 0;
@@ -210,7 +206,7 @@ module tb_cabac;
           if (!op_valid || op_ready) begin
             op_valid <= 1'b0;
             if (ops.size() > 0) begin
-              if (ops[0].op == OP_CTX_LOAD) begin
+              if (ops[0].op == OP_SEG_START && !ops[0].dependent) begin
                 drive_state <= 1;
               end else begin
                 op <= ops.pop_front();

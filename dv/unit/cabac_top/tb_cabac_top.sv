@@ -479,7 +479,7 @@ module tb_cabac_top;
         ops_taken++;
       end else if (u_dut.u_walk.state_r.name() != "W_IDLE" &&
                    u_dut.u_walk.state_r.name() != "W_SAO_WAIT" &&
-                   u_dut.u_walk.state_r.name() != "W_CTX_LOAD") begin
+                   u_dut.u_walk.state_r.name() != "W_CTU_RD" && !u_dut.init_wait) begin
         bubbles++;
         if ($test$plusargs("trace_bubbles"))
           $display("bubble at %0t: walker %s item %0d word %0d, binarizer %s, SAO %s", $time,
@@ -560,7 +560,10 @@ module tb_cabac_top;
     @(posedge clk);
     frame_start <= 1'b0;
     @(posedge clk);
-    check(idle, "idle after frame start until the first record");
+
+    // The context set of the frame is computed at frame start, 34 cycles
+    for (int cycle = 0; cycle < 40 && !idle; cycle++) @(posedge clk);
+    check(idle, "idle once the context set is ready, until the first record");
     start = $time;
     fork
       feed_ring(ctus);

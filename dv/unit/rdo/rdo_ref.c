@@ -934,7 +934,7 @@ int ref_ctu(int tag, int addr, int x, int y, int slice_addr, int first_in_slice,
   bound_ctu_start(first_in_slice);
   quadtree(0, 0, 6, split);
   split_cycles(0, 0, 6, split);
-  ctu_cycles += 3 + 1 + (first_in_slice ? 2 : 0) + (last_in_slice ? 1 : 0) + (last_in_frame ? 1 : 0);
+  ctu_cycles += 1 + 1 + (first_in_slice ? 1 : 0) + (last_in_slice ? 1 : 0) + (last_in_frame ? 1 : 0);
   for (int i = 0; i < 16; i++) left_modes[i] = mode_map[i][15];
   for (int i = 0; i < 8; i++) {
     left_depth[i] = final_depth(split, 7, i);
