@@ -120,6 +120,26 @@ The coder's figure is its own count, which must equal the cost table of the algo
 
 ``coder`` is the sum of the first three columns, and the waits are outside it.
 
+The next columns count the steps at the range stage of the arithmetic coder (``u_cabac.u_bac``), as the checker sees them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Count
+   * - ``regular``
+     - regular bins, one per step at most
+   * - ``bypass``
+     - bypass bins, riding with a regular bin or in steps of their own
+   * - ``bypass steps``
+     - steps of bypass bins alone
+   * - ``short``
+     - bypass-only steps with fewer than four bins, the ends of strings
+   * - ``control``
+     - steps that are not bin steps: ``end_of_slice_segment_flag`` with its terminating bin, segment start and end, and frame end
+
+``ops`` is the sum of ``regular``, ``bypass steps`` and ``control``. A line after the table sums the frame: coder cycles, bins, steps, bins a step and the walker, residual, SAO and stream figures. The bins a step can be read against the rate of one regular bin and four bypass bins a step.
+
 Two more columns of the report come from stage 2. ``drops`` is the number of the CTU's TBs that had levels and were coded with cbf 0 because an allowance refused them, or ``min`` for a CTU coded minimally. ``counted`` is the coder cycles that stage 2 counted for the CTU, the ``cycles`` field of its REC_CTU word. It leaves out the SAO syntax and any dependent segment break, so it is below the ``coder`` column by those cycles when the coder follows its cost table. The testbench reads both at the CTU's ``s2_desc`` handshake from ``u_rdo`` (``last_bit_drops_r``, ``last_minimal_r`` and ``last_coder_cycles_r``), as it reads ``reuse``. Neither is compared with the model yet.
 
 The stage-3 figure runs from the loop filter's start on a CTU (its start in the loop filter column) to the coder's last bin of the CTU, which is its ``end_of_slice_segment_flag`` in the range stage of the arithmetic coder (``u_cabac.u_bac``, read by the checker bound into the block), and the cycles in which the coder waited for stream space are left out. The coder's feedback for the CTU comes one cycle after that bin, or a few cycles later when segment and frame markers follow it, and the checker asserts that every feedback follows its own CTU's last bin. Every report lists the figure per CTU with the worst value, and a test run with ``+stage3_target`` fails when a CTU takes more than 6,400 cycles or has no figure.

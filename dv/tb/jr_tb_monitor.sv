@@ -35,6 +35,7 @@ module jr_tb_monitor
     input jr_fb_t                      i_fb,
     input jr_cabac_pkg::jr_coder_obs_t i_coder_obs,
     input logic                 [15:0] i_s3_cycles,
+    input jr_tb_pkg::jr_tb_bin_split_t i_bin_split,
 
     input logic        i_ar_valid,
     input logic        i_ar_ready,
@@ -67,6 +68,7 @@ module jr_tb_monitor
     int cycles;
     int stage3;
     jr_cabac_pkg::jr_coder_obs_t obs;
+    jr_tb_pkg::jr_tb_bin_split_t split;
     int qp;
     logic [QG_PER_CTU-1:0][QP_W-1:0] qg_qp;
     bit seen;
@@ -233,6 +235,7 @@ module jr_tb_monitor
         feedback[k].cycles = int'(i_fb.cycles);
         feedback[k].stage3 = int'(i_s3_cycles);
         feedback[k].obs = i_coder_obs;
+        feedback[k].split = i_bin_split;
         feedback[k].seen = 1'b1;
         feedback[k].seen_at = now;
       end

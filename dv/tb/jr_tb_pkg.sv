@@ -3,6 +3,16 @@ package jr_tb_pkg;
 
   import "DPI-C" function int unsigned jr_tb_reg(input string name);
 
+  // Bins and steps of one CTU at the range stage of the arithmetic coder. A control step
+  // is any op other than a bin step (terminate bin, segment start and end, context load).
+  typedef struct packed {
+    logic [15:0] regular;
+    logic [15:0] bypass;
+    logic [15:0] bypass_steps;
+    logic [15:0] short_steps;
+    logic [15:0] control_steps;
+  } jr_tb_bin_split_t;
+
   // Jobs
   typedef struct {
     string       name;

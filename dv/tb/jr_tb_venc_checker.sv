@@ -4,6 +4,8 @@ module jr_tb_venc_checker
   import jr_pkg::*;
   import jr_cabac_pkg::jr_bin_op_t;
   import jr_cabac_pkg::OP_TERM;
+  import jr_cabac_pkg::OP_BINS;
+  import jr_cabac_pkg::BYPASS_MAX;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -279,6 +281,42 @@ module jr_tb_venc_checker
       end
       s3_count_r <= s3_count_r + 3'(i_s2_desc_valid && i_s2_desc_ready) - 3'(last_bin);
       fb_owed_r  <= (fb_owed_r && !i_fb_valid) || last_bin;
+    end
+  end
+
+  // Bins and steps of each CTU at the range stage, latched by the op that ends the CTU
+  // and read with its feedback in the next cycle
+  jr_tb_pkg::jr_tb_bin_split_t split_run_r;
+  jr_tb_pkg::jr_tb_bin_split_t split_step;
+  jr_tb_pkg::jr_tb_bin_split_t bin_split;
+  logic coder_step;
+
+  assign coder_step = i_bin_valid && i_unit_clk_en[UNIT_CABAC] && !abort_d_r;
+
+  always_comb begin
+    split_step = split_run_r;
+    if (i_bin_op.op != OP_BINS) begin
+      split_step.control_steps = split_run_r.control_steps + 16'd1;
+    end else begin
+      split_step.regular = split_run_r.regular + 16'(i_bin_op.regular);
+      split_step.bypass = split_run_r.bypass + 16'(i_bin_op.byp_count);
+      if (!i_bin_op.regular) begin
+        split_step.bypass_steps = split_run_r.bypass_steps + 16'd1;
+        if (int'(i_bin_op.byp_count) < BYPASS_MAX) begin
+          split_step.short_steps = split_run_r.short_steps + 16'd1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort || abort_d_r || i_frame_start) begin
+      split_run_r <= '0;
+    end else if (coder_step && i_bin_op.ctu_end) begin
+      split_run_r <= '0;
+      bin_split   <= split_step;
+    end else if (coder_step) begin
+      split_run_r <= split_step;
     end
   end
 

@@ -427,6 +427,7 @@ module tb_jr_venc;
       .i_fb             (u_dut.fb),
       .i_coder_obs      (u_dut.coder_obs),
       .i_s3_cycles      (u_dut.u_checker.s3_cycles),
+      .i_bin_split      (u_dut.u_checker.bin_split),
       .i_ar_valid       (arvalid),
       .i_ar_ready       (arready),
       .i_ar_id          (arid),

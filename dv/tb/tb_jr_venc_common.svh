@@ -242,6 +242,41 @@ function automatic longint unsigned frame_start(logic [31:0] offset);
 endfunction
 
 // Every check on one finished frame
+// Coder cycles and bins of a frame, summed over its CTUs
+typedef struct {
+  int ctus;
+  int cycles;
+  int worst;
+  int walker;
+  int residual;
+  int sao_wait;
+  int stream;
+  int regular;
+  int bypass;
+  int bypass_steps;
+  int short_steps;
+  int control_steps;
+} jr_coder_sum_t;
+
+// Steps are the counted cycles less the CTU-start bubbles, and each regular bin takes a
+// step of its own, so regular plus bypass steps plus control steps is every step
+function automatic void report_coder_sum(job_t job, jr_coder_sum_t sum);
+  int steps = sum.regular + sum.bypass_steps + sum.control_steps;
+  int bin_count = sum.regular + sum.bypass;
+  string line;
+  line = $sformatf("%s: coder %0d cycles over %0d CTUs (worst %0d), ", job.name, sum.cycles,
+                   sum.ctus, sum.worst);
+  line = {line, $sformatf("%0d regular and %0d bypass bins in %0d steps ", sum.regular,
+                          sum.bypass, steps)};
+  line = {line, $sformatf("(%0d bypass-only, %0d of them short, %0d control), ",
+                          sum.bypass_steps, sum.short_steps, sum.control_steps)};
+  line = {line, $sformatf("%0d.%02d bins a step, ", steps == 0 ? 0 : bin_count / steps,
+                          steps == 0 ? 0 : (bin_count * 100 / steps) % 100)};
+  line = {line, $sformatf("walker %0d, residual %0d, sao wait %0d, stream %0d", sum.walker,
+                          sum.residual, sum.sao_wait, sum.stream)};
+  $fdisplay(report, "%s", line);
+endfunction
+
 task automatic check_frame(job_t job, result_t result, bit model_ok,
                            logic [31:0] error_flags = 0);
   longint unsigned start;
@@ -258,6 +293,7 @@ task automatic check_frame(job_t job, result_t result, bit model_ok,
   int record_mismatch = 0;
   int misses = 0;
   int unmeasured = 0;
+  jr_coder_sum_t coder_sum = '{default: 0};
   int status;
   int expected_qp_sum;
   longint wait_start = cycle;
@@ -361,7 +397,7 @@ task automatic check_frame(job_t job, result_t result, bit model_ok,
   $fdisplay(report, "%s: %0dx%0d %s QP %0d, %0d bytes", job.name, job.width, job.height,
             job.p010 ? "P010" : "NV12", job.qp, result.bytes);
   $fdisplay(report,
-            "  ctu    fetch    rough       rc   stage2   loop filter    coder   stage3     bits     bin_total    reuse  drops  counted      ops   walker  residual  sao wait   stream     ring");
+            "  ctu    fetch    rough       rc   stage2   loop filter    coder   stage3     bits     bin_total    reuse  drops  counted      ops   walker  residual  sao wait   stream     ring  regular   bypass  bypass steps  short  control");
   columns = (job.width + 63) / 64;
   run_after = (u_mon.stages[0].exists(tag * 8192) && u_mon.stages[0][tag*8192].seen) ?
       u_mon.run_start(u_mon.stages[0][tag*8192].out_time) : -1;
@@ -374,6 +410,7 @@ task automatic check_frame(job_t job, result_t result, bit model_ok,
     int coder = -1;
     int stage3 = -1;
     jr_cabac_pkg::jr_coder_obs_t obs = '0;
+    jr_tb_bin_split_t split = '0;
     int reuse = u_mon.reuse.exists(k) ? u_mon.reuse[k] : -1;
     string drops = "     -";
     int counted = -1;
@@ -406,6 +443,19 @@ task automatic check_frame(job_t job, result_t result, bit model_ok,
       coder = u_mon.feedback[k].cycles;
       stage3 = u_mon.feedback[k].stage3;
       obs = u_mon.feedback[k].obs;
+      split = u_mon.feedback[k].split;
+      coder_sum.ctus++;
+      coder_sum.cycles += coder;
+      coder_sum.walker += int'(obs.walk_bubbles);
+      coder_sum.residual += int'(obs.resid_bubbles);
+      coder_sum.sao_wait += int'(obs.sao_wait);
+      coder_sum.stream += int'(obs.stream_wait);
+      coder_sum.regular += int'(split.regular);
+      coder_sum.bypass += int'(split.bypass);
+      coder_sum.bypass_steps += int'(split.bypass_steps);
+      coder_sum.short_steps += int'(split.short_steps);
+      coder_sum.control_steps += int'(split.control_steps);
+      if (coder > coder_sum.worst) coder_sum.worst = coder;
     end
     // A CTU that found the rough decision idle measures its latency, which has no target.
     // Back to back, the figure is the initiation interval and must be 4,096 cycles.
@@ -424,11 +474,12 @@ task automatic check_frame(job_t job, result_t result, bit model_ok,
     if (stage3 < 0 || stage3 > 6400) miss = {miss, " stage3"};
     if (bits < 0 || bits > limit_bits) miss = {miss, " size"};
     $fdisplay(report,
-              "  %3d %8d %8d%s %8d %8d %13d %8d %8d %8d %13d %8d %s %8d %8d %8d %9d %9d %8d %8d%s",
+              "  %3d %8d %8d%s %8d %8d %13d %8d %8d %8d %13d %8d %s %8d %8d %8d %9d %9d %8d %8d %8d %8d %13d %6d %8d%s",
               addr, cycles[0], cycles[1], idle_start ? "*" : " ", cycles[2], cycles[3], cycles[4],
               coder, stage3, bits, bin_total, reuse, drops, counted, obs.op_cycles,
               obs.walk_bubbles, obs.resid_bubbles, obs.sao_wait, obs.stream_wait, obs.ring_wait,
-              miss == "" ? "" : {"  MISS", miss});
+              split.regular, split.bypass, split.bypass_steps, split.short_steps,
+              split.control_steps, miss == "" ? "" : {"  MISS", miss});
     if (miss != "") misses++;
     if (model_ok)
       check(reuse == jr_tb_model_reuse(job.slot, addr), $sformatf(
@@ -443,6 +494,7 @@ task automatic check_frame(job_t job, result_t result, bit model_ok,
   end
   check(unmeasured == 0, $sformatf(
         "%s: %0d CTUs have a stage figure missing", job.name, unmeasured));
+  report_coder_sum(job, coder_sum);
 
   // Under the model's work limit at a budget that bounds the stage, at least one CTU must
   // have a plan within the budget, or the stage-2 check above held nothing
