@@ -236,7 +236,97 @@ The SAO binarizer lays out the luma string and the chroma string (Cb, then Cr) w
 
 Stage 2's count (``jr_rdo_count``) now sums each CG's remainder bins rather than their cycles and adds the CG's sign bins less one, so the CG's string cycles are that sum shifted right by two. The model counts the same way. ``test-unit-cabac_top`` checks every CTU's coder cycles against the model and passes, with 859,934 bins in 545,425 cycles over its 32 frames (546,335 cycles before). Its stimulus has few escape codes, so the gain there is small.
 
-Before the change, one CTU of noise at QP 0 took 70,896 bins in 27,374 steps, 2.59 bins a step (``test-top-frame-qp0``), and noise at QP 22 took 17,615 coder cycles (``test-top-frame-qp22``). The top-level figures after the change have not been measured yet, and the new paths (the escape binarizer into the ring, the SAO layout and the string sum of ``jr_rdo_count``) have not been through synthesis.
+At the top level the strings save 8% of the coder cycles on noise at QP 0 and at QP 22 and 4% on ``basic`` (next section). Synthesized alone (``make synth SYNTH_TOP=jr_cabac SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"``), the coder with the strings, before the change of the next section, meets 400 MHz with 34 ps to spare (31,935 cells, 15,233 um2). Its latest path is the escape binarizer of ``jr_cabac_cg_bypass``, from ``todo_r`` to the bin ring ``ring_r``. The string sum of ``jr_rdo_count`` has not been synthesized since.
+
+Coder cycles per CTU
+--------------------
+
+Every top-level test reports where each CTU's coder cycles go (verification document, Reports). In every test run here the coder handed the arithmetic coder a step in every counted cycle but the CTU start: the walker column holds only the CTU start and the residual column is 0, so no bubble is left between syntax elements. What remains comes from the cost table itself. A regular bin takes a step of its own unless a bypass string follows it, and a string that does not fit behind its regular bin goes on in steps of bypass bins alone, the last of them short.
+
+Between two CTUs the coder now spends one cycle instead of three. The walker reads the next CTU's record word as soon as stage 2 has committed it and the ring port is free, and takes it with the closing step of the CTU before, reading the first CU word in the same cycle. The one cycle left takes the SAO parameters. When the word was not read ahead, because no committed CTU was in the ring, its read and take close the wait for the ring, so the count is the same either way. A slice start now takes one step, because the segment start of a slice loads the frame's context set in the arithmetic coder. We also keep the coder's clock running from frame start until that set is computed (34 cycles). Before, the gate closed in the cycle after frame start and the set was only computed from the first ring write, so a slice start that came soon after could wait for it.
+
+The cost table of the algorithm document, the ``CODER_*`` constants of jr_rdo, the model's count and the unit testbench's own count of jr_rdo changed together (CTU start 1 cycle, slice start 1). The default coder budget, in jr_rc and in the model, grows by the 2 cycles. ``test-unit-cabac_top`` still finds every CTU's coder cycles equal to the model's, and its 32 frames now take 544,600 cycles (545,425 before), with the longest CTU at 11,659 coder cycles (11,662).
+
+The figures are of the one CTU of each picture, and of the worst CTU of ``test-top-sao-frame-416x240``. The first column is the coder before the bypass strings, the second with them, and the third with the CTU start above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Figure
+     - Before the strings
+     - With the strings
+     - Now
+   * - ``test-top-frame-qp0``
+     - coder cycles
+     - 27,377
+     - 25,092
+     - 25,089
+   * - ``test-top-frame-qp22``
+     - coder cycles
+     - 17,615
+     - 16,120
+     - 16,117
+   * - ``test-top-frame-basic``
+     - coder cycles
+     - 7,932
+     - 7,627
+     - 7,624
+   * - ``test-top-stage3-qp0``
+     - stage-3 cycles
+     - not measured
+     - 26,281
+     - 26,281
+   * - ``test-top-stage3-decision-64``
+     - stage-3 cycles
+     - not measured
+     - 7,251
+     - 7,251
+   * - ``test-top-sao-frame-416x240``
+     - worst stage-3 cycles
+     - 7,553
+     - 7,361
+     - 7,361
+
+The stage-3 figures do not move, because the read and take of the CTU word already fell into the wait for the SAO parameters. Stage 3 of a CTU is the loop filter's SAO decision (1,176 to 1,184 cycles in these tests) followed by the coder's cycles, since the loop filter takes a CTU only once the coder has coded the one before. A CTU therefore meets 6,400 stage-3 cycles only with at most about 5,200 coder cycles.
+
+The split of the steps, from the same runs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Regular bins
+     - Bypass bins
+     - Steps
+     - Bypass-only steps (short)
+     - Bins a step
+   * - ``test-top-frame-qp0``
+     - 10,150
+     - 60,745
+     - 25,088
+     - 14,934 (290)
+     - 2.82
+   * - ``test-top-frame-qp22``
+     - 10,144
+     - 24,848
+     - 16,116
+     - 5,968 (300)
+     - 2.17
+   * - ``test-top-frame-basic``
+     - 6,951
+     - 3,407
+     - 7,623
+     - 668 (147)
+     - 1.35
+   * - ``test-top-sao-frame-416x240``, CTU 18
+     - 5,737
+     - 2,407
+     - 6,178
+     - 440 (108)
+     - 1.31
+
+On ``basic`` and on the camera-like 416x240 picture the coder is bound by its regular bins, which fill over 90% of the steps. Noise is bound by the bypass strings. At QP 0 three steps in five carry bypass bins alone, because a CG's signs and escape codes can only ride behind the CG's own last greater-1 or greater-2 bin, while the regular bins of the next CG carry none. One regular bin and four bypass bins a step would code that CTU in about 14,200 steps instead of 25,088. Getting there needs a step that codes bypass bins ahead of its regular bin, so that the tail of a string rides with the next CG's flags. That changes the arithmetic coder's low update, both binarizers, the cost table, ``jr_rdo_count`` and the model, and it has not been started.
 
 Clock enables
 -------------

@@ -65,13 +65,13 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The early report is safe only while the next TU's reference read comes at least three cycles after the block done. Today jr_rdo's two registers and jr_pred's first stage give that, but no assertion checks it across the units. jr_pred's short 4x4 path applies only after a cycle without a command, so a Cr TB right behind its Cb TB takes 9 cycles.
    * - Coder and stage-3 cycles per CTU
      - target missed
-     - The coder now hands the arithmetic coder a step in every counted cycle but the three of the CTU start, so only the coder allowance can bound a busy CTU. ``test-top-frame-basic`` takes 7,932 coder and 7,933 stage-3 cycles (10,359 bins), noise at QP 0 27,377 coder cycles, noise at QP 22 17,615, and ``test-top-sao-frame-416x240`` up to 7,553 stage-3 cycles.
+     - The coder hands the arithmetic coder a step in every counted cycle but the one of the CTU start, so only the coder allowance can bound a busy CTU. Stage 3 of a CTU is the loop filter's SAO decision (about 1,180 cycles) followed by the coder's cycles, so a CTU meets 6,400 only with at most about 5,200 coder cycles. ``test-top-frame-basic`` takes 7,624 coder and 7,627 stage-3 cycles (10,359 bins), ``test-top-frame-qp0`` 25,089 coder cycles, ``test-top-frame-qp22`` 16,117, and ``test-top-sao-frame-416x240`` up to 7,361 stage-3 cycles. Before the bypass strings they took 7,932, 27,377, 17,615 and 7,553, and with the strings but a CTU start of three cycles 7,627, 25,092, 16,120 and 7,361.
    * - ``test-top-cycle-targets-rough``, ``test-top-stage3-qp0`` and ``test-top-stage3-decision-64``
      - failing tests, listed in ``dv/known_failures.txt``
-     - They hold every CTU to 6,400 coder or stage-3 cycles and fail on the miss above.
-   * - Bypass strings not measured at the top level
-     - not measured
-     - The bypass bins of consecutive elements now share steps, four bins a step (implementation document, Coder bypass strings). Before that change noise at QP 0 took 70,896 bins in 27,374 steps, 2.59 bins a step (``test-top-frame-qp0``), and noise at QP 22 17,615 coder cycles (``test-top-frame-qp22``). The top-level tests have not been run on the new coder, so its figures on noise and the cycle-target tests above are not known yet. Its new paths have not been through synthesis either.
+     - They hold every CTU to 6,400 coder or stage-3 cycles and fail on the miss above (26,281 and 7,251 stage-3 cycles in the two stage-3 tests, before and after the CTU-start change).
+   * - Coder rate on bypass strings
+     - weakness
+     - The bypass bins of consecutive elements share steps, four bins a step, but a string rides only behind the regular bin before it. In ``test-top-frame-qp0`` 14,934 of the CTU's 25,088 steps carry bypass bins alone (70,896 bins, 2.82 bins a step, against 27,374 steps and 2.59 bins a step before the strings), where one regular bin and four bypass bins a step would take about 14,200 steps. Steps that code bypass bins ahead of their regular bin would close most of that gap (implementation document, Coder cycles per CTU). On pictures with less residual the regular bins fill over 90% of the steps, and only a shorter SAO decision or an overlap of the loop filter with the coder would shorten stage 3 there.
    * - SAO decision point
      - weakness
      - The loop filter hands the SAO parameters to the coder at most 1,180 cycles after it accepts a CTU, within the specified D_max of 1,200 but above the aim of about 1,000.
