@@ -236,7 +236,7 @@ The SAO binarizer lays out the luma string and the chroma string (Cb, then Cr) w
 
 Stage 2's count (``jr_rdo_count``) now sums each CG's remainder bins rather than their cycles and adds the CG's sign bins less one, so the CG's string cycles are that sum shifted right by two. The model counts the same way. ``test-unit-cabac_top`` checks every CTU's coder cycles against the model and passes, with 859,934 bins in 545,425 cycles over its 32 frames (546,335 cycles before). Its stimulus has few escape codes, so the gain there is small.
 
-At the top level the strings save 8% of the coder cycles on noise at QP 0 and at QP 22 and 4% on ``basic`` (next section). Synthesized alone (``make synth SYNTH_TOP=jr_cabac SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"``), the coder with the strings, before the change of the next section, meets 400 MHz with 34 ps to spare (31,935 cells, 15,233 um2). Its latest path is the escape binarizer of ``jr_cabac_cg_bypass``, from ``todo_r`` to the bin ring ``ring_r``. The string sum of ``jr_rdo_count`` has not been synthesized since.
+At the top level the strings save 8% of the coder cycles on noise at QP 0 and at QP 22 and 4% on ``basic`` (next section). Synthesized alone (``make synth SYNTH_TOP=jr_cabac SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"``), the coder with the strings meets 400 MHz with 34 ps to spare (31,935 cells, 15,233 um2), and 40 ps with the CTU-start change of the next section (31,900 cells, 15,226 um2). In both runs the latest path is the escape binarizer of ``jr_cabac_cg_bypass``, from ``todo_r`` to the bin ring ``ring_r``, and no path of the walker's read ahead is among the worst. The string sum of ``jr_rdo_count`` has not been synthesized since.
 
 Coder cycles per CTU
 --------------------
