@@ -4,6 +4,8 @@ module jr_tb_venc_checker
   import jr_pkg::*;
   import jr_cabac_pkg::jr_bin_op_t;
   import jr_cabac_pkg::OP_TERM;
+  import jr_cabac_pkg::OP_BINS;
+  import jr_cabac_pkg::BYPASS_MAX;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -76,10 +78,10 @@ module jr_tb_venc_checker
   // handshake or request is on its ports, or while a CTU, block or burst it has
   // taken is not yet handed on. The loop filter hands a CTU on at its CTU end, not
   // at the slot release, since the write-back and the line store come after it.
-  // Frame start gives the decision pass its context initialisation and the packer
-  // its parameter sets, and a segment start or frame end token gives the packer a
-  // header or a flush. That work ends when the unit first reports idle. The checks
-  // run with +unit_idle_checks.
+  // Frame start gives the decision pass and the coder their context initialisation and
+  // the packer its parameter sets, and a segment start or frame end token gives the
+  // packer a header or a flush. That work ends when the unit first reports idle. The
+  // checks run with +unit_idle_checks.
   localparam int IDLE_LIMIT = 16;
 
   bit idle_checks;
@@ -119,6 +121,7 @@ module jr_tb_venc_checker
       setup_work           <= '0;
       setup_work[UNIT_RDO] <= i_rst_n && !i_abort;
       setup_work[UNIT_NAL] <= i_rst_n && !i_abort;
+      setup_work[UNIT_CABAC] <= i_rst_n && !i_abort && i_frame_start;
     end else begin
       setup_work <= setup_work & ~i_unit_idle;
       if (i_tok_valid && i_tok_ready &&
@@ -278,6 +281,42 @@ module jr_tb_venc_checker
       end
       s3_count_r <= s3_count_r + 3'(i_s2_desc_valid && i_s2_desc_ready) - 3'(last_bin);
       fb_owed_r  <= (fb_owed_r && !i_fb_valid) || last_bin;
+    end
+  end
+
+  // Bins and steps of each CTU at the range stage, latched by the op that ends the CTU
+  // and read with its feedback in the next cycle
+  jr_tb_pkg::jr_tb_bin_split_t split_run_r;
+  jr_tb_pkg::jr_tb_bin_split_t split_step;
+  jr_tb_pkg::jr_tb_bin_split_t bin_split;
+  logic coder_step;
+
+  assign coder_step = i_bin_valid && i_unit_clk_en[UNIT_CABAC] && !abort_d_r;
+
+  always_comb begin
+    split_step = split_run_r;
+    if (i_bin_op.op != OP_BINS) begin
+      split_step.control_steps = split_run_r.control_steps + 16'd1;
+    end else begin
+      split_step.regular = split_run_r.regular + 16'(i_bin_op.regular);
+      split_step.bypass = split_run_r.bypass + 16'(i_bin_op.byp_count);
+      if (!i_bin_op.regular) begin
+        split_step.bypass_steps = split_run_r.bypass_steps + 16'd1;
+        if (int'(i_bin_op.byp_count) < BYPASS_MAX) begin
+          split_step.short_steps = split_run_r.short_steps + 16'd1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort || abort_d_r || i_frame_start) begin
+      split_run_r <= '0;
+    end else if (coder_step && i_bin_op.ctu_end) begin
+      split_run_r <= '0;
+      bin_split   <= split_step;
+    end else if (coder_step) begin
+      split_run_r <= split_step;
     end
   end
 
