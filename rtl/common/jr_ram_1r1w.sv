@@ -2,7 +2,8 @@
 //
 // Simulation uses the behavioural array. With JR_MACROS defined, the array is
 // tiled onto the ASAP7 fakeregfile macros (write mask tied to all ones), with
-// only the macro row that holds each address enabled.
+// only the macro row that holds each address enabled. We take the shape that
+// gives the least macro area, and the fewest macros where two shapes tie.
 module jr_ram_1r1w #(
     parameter  int DEPTH  = 256,
     parameter  int WIDTH  = 64,
@@ -42,24 +43,30 @@ module jr_ram_1r1w #(
     end
   end
 `else
-  // Macro shapes, depth x width
+  // Macro shapes, depth x width, and library area in units of 0.001 um2
   localparam int NUM_SHAPES = 3;
   localparam int SHAPE_DEPTH[NUM_SHAPES] = '{128, 64, 32};
   localparam int SHAPE_WIDTH[NUM_SHAPES] = '{64, 64, 46};
+  localparam int SHAPE_AREA[NUM_SHAPES] = '{275188, 229324, 82413};
 
+  // The 32x46 shape costs two thirds more area a bit than the 128x64 one, so the
+  // smallest shape that fits is often the largest area
   function automatic int pick_shape();
-    longint best_bits;
+    longint best_area;
+    int best_macros;
     int best;
     best = 0;
-    best_bits = -1;
+    best_area = -1;
+    best_macros = 0;
     for (int s = 0; s < NUM_SHAPES; s++) begin
       int macros;
-      longint bits;
+      longint area;
       macros = ((DEPTH + SHAPE_DEPTH[s] - 1) / SHAPE_DEPTH[s]) *
                ((WIDTH + SHAPE_WIDTH[s] - 1) / SHAPE_WIDTH[s]);
-      bits = longint'(macros) * longint'(SHAPE_DEPTH[s] * SHAPE_WIDTH[s]);
-      if (best_bits < 0 || bits < best_bits) begin
-        best_bits = bits;
+      area = longint'(macros) * longint'(SHAPE_AREA[s]);
+      if (best_area < 0 || area < best_area || (area == best_area && macros < best_macros)) begin
+        best_area = area;
+        best_macros = macros;
         best = s;
       end
     end
