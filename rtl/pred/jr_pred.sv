@@ -326,19 +326,21 @@ module jr_pred
   jr_pred_edge_store #(
       .BIT_DEPTH(BIT_DEPTH)
   ) u_src_edges (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_wr_en  (valid_r[1]),
-      .i_wr_comp(cmd_r[1].comp),
-      .i_wr_bx  (bx1_r),
-      .i_wr_by  (by1_r),
-      .i_wr_blk (src1),
-      .i_rd_en  (first_r[1] && !cmd_r[1].recon && (cmd_r[1].comp != COMP_Y)),
-      .i_rd_comp(cmd_r[1].comp),
-      .i_rd_bx  (cmd_r[1].x4),
-      .i_rd_by  (cmd_r[1].y4),
-      .o_top    (own_top),
-      .o_left   (own_left)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_en   (valid_r[1]),
+      .i_wr_level(1'b0),
+      .i_wr_comp (cmd_r[1].comp),
+      .i_wr_bx   (bx1_r),
+      .i_wr_by   (by1_r),
+      .i_wr_blk  (src1),
+      .i_rd_en   (first_r[1] && !cmd_r[1].recon && (cmd_r[1].comp != COMP_Y)),
+      .i_rd_level(1'b0),
+      .i_rd_comp (cmd_r[1].comp),
+      .i_rd_bx   (cmd_r[1].x4),
+      .i_rd_by   (cmd_r[1].y4),
+      .o_top     (own_top),
+      .o_left    (own_left)
   );
 
   // Decision-pass luma reads its references inside the CTU from its own level's edges

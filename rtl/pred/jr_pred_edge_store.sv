@@ -2,24 +2,30 @@
 // Each 4x4 block leaves its bottom row in the row store and its right column in
 // the column store, one bank per block column (rows) or block row (columns), so a
 // TU's whole top row or left column is one read of every bank. Cb uses banks 0
-// to 7 and Cr banks 8 to 15. The last line of the CTU is not kept here.
+// to 7 and Cr banks 8 to 15. The last line of the CTU is not kept here. With
+// LEVELS above 1 the store holds luma only, one set of 16 words per level, and
+// the level is the top of the word address.
 module jr_pred_edge_store
   import jr_pkg::*;
   import jr_pred_pkg::*;
 #(
-    parameter int BIT_DEPTH = 10,
-    parameter bit FORWARD   = 1'b0
+    parameter  int BIT_DEPTH = 10,
+    parameter  bit FORWARD   = 1'b0,
+    parameter  int LEVELS    = 1,
+    localparam int LEVEL_W   = (LEVELS > 1) ? $clog2(LEVELS) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                       i_wr_en,
-    input logic [ 1:0]                i_wr_comp,
-    input logic [ 3:0]                i_wr_bx,
-    input logic [ 3:0]                i_wr_by,
-    input logic [15:0][BIT_DEPTH-1:0] i_wr_blk,
+    input logic                              i_wr_en,
+    input logic [LEVEL_W-1:0]                i_wr_level,
+    input logic [        1:0]                i_wr_comp,
+    input logic [        3:0]                i_wr_bx,
+    input logic [        3:0]                i_wr_by,
+    input logic [       15:0][BIT_DEPTH-1:0] i_wr_blk,
 
     input  logic                               i_rd_en,
+    input  logic [ LEVEL_W-1:0]                i_rd_level,
     input  logic [         1:0]                i_rd_comp,
     input  logic [         3:0]                i_rd_bx,
     input  logic [         3:0]                i_rd_by,
@@ -28,6 +34,15 @@ module jr_pred_edge_store
 );
 
   localparam int WORD_W = 4 * BIT_DEPTH;
+  localparam int DEPTH = (LEVELS > 1) ? LEVELS * 16 : NB_WORDS;
+  localparam int ADDR_W = $clog2(DEPTH);
+
+  // Word of a block row or column index, with the level above it
+  function automatic logic [ADDR_W-1:0] word(input logic [LEVEL_W-1:0] level,
+                                             input logic [1:0] comp, input logic [3:0] index);
+    if (LEVELS > 1) return ADDR_W'({level, index});
+    return ADDR_W'(nb_word(comp, index));
+  endfunction
 
   logic [3:0] wr_last;
   logic [3:0] wr_row_bank;
@@ -36,8 +51,10 @@ module jr_pred_edge_store
   logic wr_col_en;
   logic [WORD_W-1:0] wr_row_data;
   logic [WORD_W-1:0] wr_col_data;
-  logic [NB_ADDR_W-1:0] rd_row_addr;
-  logic [NB_ADDR_W-1:0] rd_col_addr;
+  logic [ADDR_W-1:0] wr_row_addr;
+  logic [ADDR_W-1:0] wr_col_addr;
+  logic [ADDR_W-1:0] rd_row_addr;
+  logic [ADDR_W-1:0] rd_col_addr;
   logic [NB_BANKS-1:0][3:0][BIT_DEPTH-1:0] row_q;
   logic [NB_BANKS-1:0][3:0][BIT_DEPTH-1:0] col_q;
   logic [1:0] rd_comp_r;
@@ -55,18 +72,20 @@ module jr_pred_edge_store
     wr_col_bank = (i_wr_comp == COMP_CR) ? {1'b1, i_wr_by[2:0]} : i_wr_by;
     wr_row_data = {i_wr_blk[15], i_wr_blk[14], i_wr_blk[13], i_wr_blk[12]};
     wr_col_data = {i_wr_blk[15], i_wr_blk[11], i_wr_blk[7], i_wr_blk[3]};
-    rd_row_addr = nb_word(i_rd_comp, (i_rd_by == '0) ? '0 : i_rd_by - 4'd1);
-    rd_col_addr = nb_word(i_rd_comp, (i_rd_bx == '0) ? '0 : i_rd_bx - 4'd1);
+    wr_row_addr = word(i_wr_level, i_wr_comp, i_wr_by);
+    wr_col_addr = word(i_wr_level, i_wr_comp, i_wr_bx);
+    rd_row_addr = word(i_rd_level, i_rd_comp, (i_rd_by == '0) ? '0 : i_rd_by - 4'd1);
+    rd_col_addr = word(i_rd_level, i_rd_comp, (i_rd_bx == '0) ? '0 : i_rd_bx - 4'd1);
   end
 
   for (genvar bank = 0; bank < NB_BANKS; bank++) begin : g_bank
     jr_ram_1r1w #(
-        .DEPTH(NB_WORDS),
+        .DEPTH(DEPTH),
         .WIDTH(WORD_W)
     ) u_row (
         .i_clk    (i_clk),
         .i_wr_en  (wr_row_en && (wr_row_bank == 4'(bank))),
-        .i_wr_addr(nb_word(i_wr_comp, i_wr_by)),
+        .i_wr_addr(wr_row_addr),
         .i_wr_data(wr_row_data),
         .i_rd_en  (i_rd_en),
         .i_rd_addr(rd_row_addr),
@@ -74,12 +93,12 @@ module jr_pred_edge_store
     );
 
     jr_ram_1r1w #(
-        .DEPTH(NB_WORDS),
+        .DEPTH(DEPTH),
         .WIDTH(WORD_W)
     ) u_col (
         .i_clk    (i_clk),
         .i_wr_en  (wr_col_en && (wr_col_bank == 4'(bank))),
-        .i_wr_addr(nb_word(i_wr_comp, i_wr_bx)),
+        .i_wr_addr(wr_col_addr),
         .i_wr_data(wr_col_data),
         .i_rd_en  (i_rd_en),
         .i_rd_addr(rd_col_addr),
@@ -103,10 +122,8 @@ module jr_pred_edge_store
   // its own cycle or in the cycle after it, which the RAM would miss. This
   // lets jr_recon report a block done before it is written.
   if (FORWARD) begin : g_forward
-    logic [NB_ADDR_W-1:0] wr_row_addr;
-    logic [NB_ADDR_W-1:0] wr_col_addr;
-    logic [NB_ADDR_W-1:0] rd_row_addr_r;
-    logic [NB_ADDR_W-1:0] rd_col_addr_r;
+    logic [ADDR_W-1:0] rd_row_addr_r;
+    logic [ADDR_W-1:0] rd_col_addr_r;
     logic row_held_r;
     logic col_held_r;
     logic [3:0] row_held_bank_r;
@@ -115,9 +132,6 @@ module jr_pred_edge_store
     logic [WORD_W-1:0] col_held_data_r;
     logic row_now;
     logic col_now;
-
-    assign wr_row_addr = nb_word(i_wr_comp, i_wr_by);
-    assign wr_col_addr = nb_word(i_wr_comp, i_wr_bx);
 
     // Write in the cycle of the read
     always_ff @(posedge i_clk) begin
@@ -170,6 +184,11 @@ module jr_pred_edge_store
   logic unused_inner;
   assign unused_inner = ^{i_wr_blk[11:8], i_wr_blk[6:4], i_wr_blk[2:0]};
 
+  if (LEVELS == 1) begin : g_one_level
+    logic unused_level;
+    assign unused_level = ^{i_wr_level, i_rd_level};
+  end
+
   // Rotate the banks to the TU origin
   always_comb begin
     logic [3:0] bank;
@@ -186,5 +205,14 @@ module jr_pred_edge_store
       o_left[i] = col_data[bank][i%4];
     end
   end
+
+`ifndef SYNTHESIS
+  if (LEVELS > 1) begin : g_luma_only
+    a_luma_only :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_wr_en -> i_wr_comp == COMP_Y) && (i_rd_en -> i_rd_comp == COMP_Y))
+    else $error("jr_pred_edge_store: chroma access to a store of several levels");
+  end
+`endif
 
 endmodule

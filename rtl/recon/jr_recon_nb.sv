@@ -61,10 +61,10 @@ module jr_recon_nb
   logic [REF_SIDE-1:0][BIT_DEPTH-1:0] store_left;
   logic [REF_SIDE:0][BIT_DEPTH-1:0] recon_top;
   logic [REF_SIDE-1:0][BIT_DEPTH-1:0] recon_left;
-  logic [SD_LEVELS-1:0][REF_SIDE:0][BIT_DEPTH-1:0] level_top;
-  logic [SD_LEVELS-1:0][REF_SIDE-1:0][BIT_DEPTH-1:0] level_left;
+  logic [SD_LEVELS/2-1:0][REF_SIDE:0][BIT_DEPTH-1:0] pair_top;
+  logic [SD_LEVELS/2-1:0][REF_SIDE-1:0][BIT_DEPTH-1:0] pair_left;
   logic rd_sd_r;
-  logic [1:0] rd_level_r;
+  logic rd_pair_r;
 
   edge_t pending_bottom_r;
   edge_t pending_right_r;
@@ -116,45 +116,52 @@ module jr_recon_nb
       .BIT_DEPTH(BIT_DEPTH),
       .FORWARD  (1'b1)
   ) u_edges (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_wr_en  (i_wr_en),
-      .i_wr_comp(i_wr_comp),
-      .i_wr_bx  (i_wr_bx),
-      .i_wr_by  (i_wr_by),
-      .i_wr_blk (i_wr_blk),
-      .i_rd_en  (i_rd_en),
-      .i_rd_comp(i_rd_comp),
-      .i_rd_bx  (i_rd_x4),
-      .i_rd_by  (i_rd_y4),
-      .o_top    (recon_top),
-      .o_left   (recon_left)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_en   (i_wr_en),
+      .i_wr_level(1'b0),
+      .i_wr_comp (i_wr_comp),
+      .i_wr_bx   (i_wr_bx),
+      .i_wr_by   (i_wr_by),
+      .i_wr_blk  (i_wr_blk),
+      .i_rd_en   (i_rd_en),
+      .i_rd_level(1'b0),
+      .i_rd_comp (i_rd_comp),
+      .i_rd_bx   (i_rd_x4),
+      .i_rd_by   (i_rd_y4),
+      .o_top     (recon_top),
+      .o_left    (recon_left)
   );
 
-  // Same-depth edges of the decision pass, luma only
-  for (genvar level = 0; level < SD_LEVELS; level++) begin : g_level
+  // Same-depth edges of the decision pass, luma only. Levels 0 and 1 share one
+  // store and levels 2 and 3 the other, with the level in the word address. We
+  // pair them by lane because each lane writes only its own two levels.
+  for (genvar pair = 0; pair < SD_LEVELS / 2; pair++) begin : g_pair
     jr_pred_edge_store #(
-        .BIT_DEPTH(BIT_DEPTH)
-    ) u_level (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_wr_en  (i_sd_wr_en && (i_sd_wr_level == 2'(level))),
-        .i_wr_comp(COMP_Y),
-        .i_wr_bx  (i_sd_wr_bx),
-        .i_wr_by  (i_sd_wr_by),
-        .i_wr_blk (i_sd_wr_blk),
-        .i_rd_en  (i_rd_en && i_rd_sd && (i_rd_level == 2'(level))),
-        .i_rd_comp(COMP_Y),
-        .i_rd_bx  (i_rd_x4),
-        .i_rd_by  (i_rd_y4),
-        .o_top    (level_top[level]),
-        .o_left   (level_left[level])
+        .BIT_DEPTH(BIT_DEPTH),
+        .LEVELS   (2)
+    ) u_levels (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_wr_en   (i_sd_wr_en && (i_sd_wr_level[1] == 1'(pair))),
+        .i_wr_level(i_sd_wr_level[0]),
+        .i_wr_comp (COMP_Y),
+        .i_wr_bx   (i_sd_wr_bx),
+        .i_wr_by   (i_sd_wr_by),
+        .i_wr_blk  (i_sd_wr_blk),
+        .i_rd_en   (i_rd_en && i_rd_sd && (i_rd_level[1] == 1'(pair))),
+        .i_rd_level(i_rd_level[0]),
+        .i_rd_comp (COMP_Y),
+        .i_rd_bx   (i_rd_x4),
+        .i_rd_by   (i_rd_y4),
+        .o_top     (pair_top[pair]),
+        .o_left    (pair_left[pair])
     );
   end
 
   always_comb begin
-    store_top  = rd_sd_r ? level_top[rd_level_r] : recon_top;
-    store_left = rd_sd_r ? level_left[rd_level_r] : recon_left;
+    store_top  = rd_sd_r ? pair_top[rd_pair_r] : recon_top;
+    store_left = rd_sd_r ? pair_left[rd_pair_r] : recon_left;
   end
 
   // Bottom row and right column of the CTU, committed later
@@ -263,18 +270,18 @@ module jr_recon_nb
     if (!i_rst_n) begin
       rd_valid_r <= 1'b0;
       rd_sd_r <= 1'b0;
-      rd_level_r <= '0;
+      rd_pair_r <= 1'b0;
       rd_comp_r <= '0;
       rd_x4_r <= '0;
       rd_y4_r <= '0;
     end else begin
       rd_valid_r <= i_rd_en;
       if (i_rd_en) begin
-        rd_sd_r <= i_rd_sd;
-        rd_level_r <= i_rd_level;
+        rd_sd_r   <= i_rd_sd;
+        rd_pair_r <= i_rd_level[1];
         rd_comp_r <= i_rd_comp;
-        rd_x4_r <= i_rd_x4;
-        rd_y4_r <= i_rd_y4;
+        rd_x4_r   <= i_rd_x4;
+        rd_y4_r   <= i_rd_y4;
       end
     end
   end
