@@ -4,6 +4,10 @@
 // tiled onto the ASAP7 fakeram7 macros: we pick the macro shape that wastes the
 // fewest bits, select only the macro row that holds the address, and pick the
 // read data of the row that was read last.
+//
+// Unlike the one-read one-write wrapper, we do not pick by area here. Every
+// shape but fakeram7_64x256 costs the same area per bit, and picking by area
+// would move the 64-word top line of jr_recon from 5 macros to 61.
 module jr_ram_sp #(
     parameter  int DEPTH  = 256,
     parameter  int WIDTH  = 64,
