@@ -82,7 +82,7 @@ Stage 2 has one datapath of one 4x4 block (16 samples) per cycle. jr_pred predic
 
 The stage makes two passes over a CTU that share the datapath.
 
-- The decision pass runs the four levels side by side. Each level issues its PUs in its own dependency order and keeps a scoreboard of its decided PUs, and a PU goes once the PUs of its level that it reads and its four children are decided (the algorithm document's Decision schedule section gives the rules). Every PU tries the rough candidates that the work plan keeps, and each CU level is compared with the sum of its children. The 32x32 evaluation of a quadrant also runs the 64x64 candidates, and the 64x64 cost is summed from those results. Luma predictions read same-depth references inside the CTU and final reconstructed samples outside it. jr_recon keeps the bottom row and right column of every candidate of up to three PUs in flight, and when jr_rdo names a PU's best candidate it copies that candidate's edge blocks into the edge store of the PU's level (4x4, 8x8, 16x16 or 32x32), where later PUs of the same level find them. The chroma decision still reads source samples inside the CTU.
+- The decision pass runs the four levels side by side. Each level issues its PUs in its own dependency order and keeps a scoreboard of its decided PUs, and a PU goes once the PUs of its level that it reads and its four children are decided (the algorithm document's Decision schedule section gives the rules). Every PU tries the rough candidates that the work plan keeps, and each CU level is compared with the sum of its children. The 32x32 evaluation of a quadrant also runs the 64x64 candidates, and the 64x64 cost is summed from those results. Luma predictions read same-depth references inside the CTU and final reconstructed samples outside it. jr_recon keeps the bottom row and right column of every candidate of up to three PUs in flight, in two RAMs with room for eight, and when jr_rdo names a PU's best candidate it copies that candidate's edge blocks into the edge store of the PU's level (4x4, 8x8, 16x16 or 32x32), where later PUs of the same level find them. The 4x4 and 8x8 levels share one store and the 16x16 and 32x32 levels another, with the level in the word address. The copy reads each block's edges a cycle ahead, so it still writes one block a cycle from the cycle after the best leaves its queue. The chroma decision still reads source samples inside the CTU.
 - The reconstruction pass codes the decided CUs in z-order from reconstructed samples only. A TU may start only when the neighbour-availability scoreboard shows every sample it reads is reconstructed. The pass derives each CU's QpY as the decoder will, writes the recon buffer and its QpY and TU-edge maps for jr_lf, and writes the CTU's syntax into the coefficient ring. The reconstruction of quadrant q runs under the decision of quadrant q+1, assuming the 64x64 CU loses. When it wins, the speculative work is rolled back.
 
 The top line is written only from a committed CTU, and the above-left corner samples are held in registers, because the next CTU still reads them.
@@ -218,9 +218,9 @@ Storage
    * - Top-line recon, luma and interleaved chroma
      - jr_recon
      - 81,920 bits
-   * - Same-depth luma edge stores, 4 levels, and the edges of one PU's candidates
+   * - Same-depth luma edge stores, 4 levels in 2 stores, and the candidates' edges of eight PUs
      - jr_recon
-     - 112,640 bits in 128 small arrays, plus 2,560 bits
+     - 81,920 bits in 64 small arrays, plus 20,480 bits in 2 arrays
    * - Deblocking four-line buffer
      - jr_lf
      - 327,680 bits

@@ -136,7 +136,7 @@ The rough decision's candidate rank missed by 180 ps at the lowest synthesis eff
 Area of jr_recon
 ~~~~~~~~~~~~~~~~
 
-jr_recon is the largest unit. ``make synth SYNTH_TOP=jr_recon SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"`` synthesizes it alone with every module below it kept, and gives 576,001 cells, 57,809 registers, 381 macros and 115,929 um2, with 63 ps of slack (``build/synth-jr_recon/summary.txt``). That is within 0.3% of its figure in the whole design. The table breaks it down by sub-block, each with the modules below it. Macro areas are those of the library (for example 82.4 um2 for a fakeregfile_32x46 and 275.2 um2 for a fakeregfile_128x64).
+jr_recon is the largest unit. ``make synth SYNTH_TOP=jr_recon SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"`` synthesizes it alone with every module below it kept, and gives 533,025 cells, 50,183 registers, 191 macros and 100,983 um2, with 53 ps of slack (``build/synth-jr_recon/summary.txt``). Before the storage changes below, the same target gave 576,001 cells, 57,809 registers, 381 macros and 115,929 um2, with 63 ps of slack. The table breaks the unit down by sub-block, each with the modules below it. Macro areas are those of the library (for example 82.4 um2 for a fakeregfile_32x46 and 275.2 um2 for a fakeregfile_128x64).
 
 .. list-table::
    :header-rows: 1
@@ -146,84 +146,89 @@ jr_recon is the largest unit. ``make synth SYNTH_TOP=jr_recon SYNTH_PARAMS="BIT_
      - Registers
      - Macros
      - Area (um2)
+     - Macros and area before
    * - Inverse transform, matrix stages of both passes (``jr_xfm_mat``, 2 copies)
      - 512 products and their partial sums each, pipeline registers
      - 32,164
      - 0
-     - 48,096
+     - 47,921
+     - 0, 48,096
    * - Inverse transform, rest of the row pass
      - rounding, clipping and output registers
      - 4,478
      - 0
-     - 5,020
+     - 5,132
+     - 0, 5,020
    * - Inverse transform, column-pass ring (``jr_xfm_tstore``)
      - 8 banks of 16 words of 293 bits
      - 334
      - 56 fakeregfile_32x46
-     - 6,092 (4,615 in macros)
+     - 6,089 (4,615 in macros)
+     - 56, 6,092
    * - Inverse transform, rest of the column pass, the 4x4 direct path and control
-     - operand selection, the 4x4 fast path (2,680 um2), the residual output
+     - operand selection, the 4x4 fast path (2,685 um2), the residual output
      - 1,734
      - 0
-     - 7,151
-   * - Neighbour store, five edge stores (``jr_pred_edge_store``)
-     - the final edges and one store for each of the four same-depth levels, each 16 row banks and 16 column banks of 22 words of 40 bits
-     - 142
-     - 160 fakeregfile_32x46
-     - 16,986 (13,186 in macros)
+     - 7,307
+     - 0, 7,151
+   * - Neighbour store, final edges (``u_edges`` of ``jr_recon_nb``)
+     - 16 row banks and 16 column banks of 22 words of 40 bits, write forwarding
+     - 110
+     - 32 fakeregfile_32x46
+     - 3,711
+     - 160 and 16,986 for the five stores together
+   * - Neighbour store, same-depth levels (``u_levels`` of ``jr_recon_nb``, 2 copies)
+     - levels 0 and 1, and levels 2 and 3, each 32 banks of 32 words of 40 bits
+     - 16
+     - 64 fakeregfile_32x46
+     - 6,614 (5,274 in macros)
+     - four stores before, counted above
    * - Neighbour store, top line (``u_line`` of ``jr_recon_nb``)
      - 64 words of 1,280 bits
      - 0
      - 5 fakeram7_64x256
      - 7,587
+     - 5, 7,587
    * - Neighbour store, rest (``jr_recon_nb``)
      - the packed pending edges, left column and current and next top line (6,400 bits), read selection
-     - 7,711
+     - 7,710
      - 0
-     - 5,012
+     - 4,820
+     - 0, 5,012
    * - Recon CTU buffer (``u_buffer``)
      - 768 words of 160 bits, two slots
-     - 5
-     - 96 fakeregfile_32x46
-     - 8,176 (7,912 in macros)
+     - 3
+     - 18 fakeregfile_128x64
+     - 5,024 (4,953 in macros)
+     - 96, 8,176
    * - Block queue (``jr_recon_blkq``)
      - 256 blocks of prediction, source and command, and two head entries in flops
-     - 751
-     - 64 fakeregfile_32x46
-     - 5,841 (5,274 in macros)
+     - 752
+     - 12 fakeregfile_128x64
+     - 3,713 (3,302 in macros)
+     - 64, 5,841
    * - Same-depth edge capture (``jr_recon_sd``)
-     - bottom rows and right columns of 12 candidates (7,680 bits of flops), best queue
-     - 7,701
-     - 0
-     - 4,121
+     - bottom rows and right columns of the candidates of eight PUs in two RAMs of 256 words of 40 bits, best queue
+     - 163
+     - 4 fakeregfile_128x64
+     - 1,213 (1,101 in macros)
+     - 0, 4,121
    * - jr_recon itself
      - QpY and TU-edge maps of two slots (1,792 bits), the add, clip and SSE stages
      - 2,701
      - 0
-     - 1,834
+     - 1,841
+     - 0, 1,834
 
-Some of this need not be there. The RAM wrappers pick the macro shape that wastes the fewest bits, and in ASAP7 that is often the smallest shape, which costs far more area per bit (fakeregfile_32x46 takes 0.056 um2 a bit, fakeregfile_128x64 0.034). The four same-depth level stores are never written or read at two levels in one cycle, and they use only the 16 luma words of their 22. The edge capture is a flop array that is written a 4-sample chunk at a time and read one chunk a cycle by the copy. We propose these removals, and have made none of them yet because the datapath of jr_recon is being split into two lanes:
+Three changes took the unit from 381 to 191 macros and saved 14,946 um2 (13% of the unit).
 
-.. list-table::
-   :header-rows: 1
+The one-read one-write RAM wrapper (``jr_ram_1r1w``) now picks the macro shape that gives the least library area, and the fewest macros where two shapes tie. It used to pick the shape that wastes the fewest bits, which in ASAP7 is often the smallest one, and that costs far more area per bit (0.056 um2 a bit for fakeregfile_32x46, 0.034 for fakeregfile_128x64). The recon CTU buffer moved from 96 to 18 macros and the block queue from 64 to 12. The rule applies to every unit. By the same arithmetic the loop filter's work RAM (256 words of 160 bits) goes from 32 to 6 macros and the rough candidate lists of jr_rmd from 22 to 6, but the whole design has not been synthesized since. The edge-store banks and the column-pass ring keep fakeregfile_32x46, which is still the least area at their depth.
 
-   * - Change
-     - Macros
-     - Area saved (um2)
-   * - Recon CTU buffer on 18 fakeregfile_128x64 in place of 96 fakeregfile_32x46
-     - 96 to 18
-     - 2,958
-   * - Block queue on 12 fakeregfile_128x64 in place of 64 fakeregfile_32x46
-     - 64 to 12
-     - 1,972
-   * - The four same-depth level stores as one store with the level in the address, 32 banks of 64 words on 64 fakeregfile_32x46
-     - 128 to 64
-     - 5,274 in macros, and some of the read selection
-   * - The edge capture of ``jr_recon_sd`` in two RAMs of 96 words of 40 bits (3 fakeregfile_32x46 each), with one more cycle in the copy
-     - 0 to 6
-     - about 3,000 (an estimate from the module's 4,121 um2, of which about 2,240 um2 are its flops)
+The four same-depth level stores are now two stores with the level in the word address. The 4x4 and 8x8 levels share one and the 16x16 and 32x32 levels the other, so each bank is 32 words (16 luma words a level) and fits one fakeregfile_32x46. We pair the levels by lane rather than putting all four in one store, because in the two-lane datapath each lane copies the edges of its own two levels, and the two copies can fall in the same cycle where one store has a single write port. The copy still writes one level at a time, and a read of a word in the cycle of its write returns the old contents as before.
 
-Together they would take jr_recon from 381 to 193 macros and save about 13,200 um2, 11% of the unit. The first two need the wrappers to pick their shape by area, which changes the macros of other units too. The column-pass ring uses half the depth of its 56 macros, but no shape of 16 words exists, and as flops it would be larger. The matrix stages are datapath, not storage, and take 41% of the unit.
+The edge capture of ``jr_recon_sd`` moved from 7,680 bits of flops into two RAMs, one for the candidates' bottom rows and one for their right columns. A word holds one 4-sample chunk, addressed by context, slot and chunk, and each RAM has room for eight contexts of four candidates, which is what the two-lane datapath keeps in flight. Today only the three contexts of ``SD_CONTEXTS`` are written, and a best that names context 3 still copies zeros. The copy reads a block's two chunks one cycle ahead: the first in the cycle the best leaves its queue, and each next one in the cycle before it is written. A capture write that lands in the cycle of such a read is missed by the RAM, so it is forwarded into the copy. The copy therefore writes the level stores in exactly the cycles it did with flops. ``make test-unit-recon_sd`` runs the RAM version beside the flop version on 200,000 cycles of random captures and bests and compares every output in every cycle.
+
+Some storage was left as it is. The top line is the only user of the single-port wrapper in jr_recon, and its five fakeram7_64x256 cost 0.093 um2 a bit, where every other single-port shape costs 0.042. Picking by area would put it on 61 fakeram7_64x21 and save about 4,100 um2, but at 56 more macros, so ``jr_ram_sp`` still picks the shape that wastes the fewest bits until the layout shows which costs more. The column-pass ring uses half the depth of its 56 macros, but no shape of 16 words exists, and as flops it would be larger. The block queue's two head entries and the neighbour store's packed lines stay in flops because they are read whole or in any position each cycle. The matrix stages are datapath, not storage, and take 47% of the unit.
 
 Coder bypass strings
 --------------------

@@ -107,7 +107,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The loop filter's left-column store and the bounded reads were checked by ``make test-unit-lf`` (45 passed; longest CTU 2,138 cycles against 3,500, SAO decision at most 1,180 cycles after the CTU against 1,200, and every case's cycles, longest CTU, SAO decision point and changed samples the same as before the change), ``make test-unit-rmd``, ``-cabac``, ``-rdo``, ``-rdo_plan``, ``make formal``, ``make lint`` and ``make elab``. The top-level builds of the simulator were stopped twice by the machine running out of memory, so ``test-top-frame-basic``, ``-sao-frame-basic``, ``-sao-merge``, ``-sao-frame-416x240``, ``-decision-64`` and ``-sao-b8w1920c2`` have not run on this change, and the loop filter's cycles per CTU and SAO decision point have not been measured at the top level since.
    * - Area of jr_recon
      - weakness
-     - jr_recon takes 115,929 um2 and 381 macros when synthesized alone (implementation document, Area of jr_recon). The recon CTU buffer and the block queue sit on 160 small fakeregfile_32x46 macros where 30 fakeregfile_128x64 would do, because the RAM wrappers pick the shape that wastes the fewest bits rather than the smallest area. The four same-depth level stores take 128 macros where one store addressed by level would take 64, and the edge capture of jr_recon_sd is 7,680 bits of flops that two small RAMs could hold. Together these would save about 13,200 um2 and 188 macros. They wait for the two-lane split of the jr_recon datapath.
+     - jr_recon takes 100,983 um2 and 191 macros when synthesized alone, down from 115,929 um2 and 381 macros (``make synth SYNTH_TOP=jr_recon SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"``, implementation document, Area of jr_recon). The inverse-transform matrix stages are the largest part at 47,921 um2. The top line still sits on five fakeram7_64x256, the single-port shape of most area per bit, because the least-area tiling takes 61 small macros. The whole design has not been synthesized since the one-read one-write RAM wrapper began to pick its shape by area, which also changes the macros of the loop filter and the rough decision.
    * - Line and branch coverage
      - target missed
      - ``make coverage`` counts lines and branches in the unit tests only, because counting them in the top-level build takes that build about four times as long. It measures 98.6% of lines and 97.1% of branches there, but two of the 27 cover points are never hit: a CTU coded minimally (nothing marks one yet) and a transform-skip TU (the trial is not built). The 16-beat read burst of the earlier plan is now the fetch's longest burst of 8 beats, which the tests reach. ``coverage`` stands in ``dv/known_failures.txt``.
@@ -141,9 +141,6 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - Out-of-range array reads named by the design check
      - weakness
      - ``make elab`` names 35 to 40 reads per build whose index is wider than its array (the RAM wrappers and the FIFO at depths that are not a power of two, the rough decision's lanes and decide, jr_ctx_init, jr_rdo, jr_rdo_count, jr_rdo_allow, jr_regs, the coder and the loop filter's SAO and output modules). Most indexes cannot reach past the end, but none is yet bounded at its cause or checked by an assertion.
-   * - Area of jr_recon
-     - weakness
-     - jr_recon is 116,193 um2 and 381 macros in the last ``make synth``, about 30% of the design. Its inverse-transform matrix stages are the largest part. The recon CTU buffer and the block queue are tiled from many small macros where a few of the larger register-file shape would fit, the four same-depth level stores could share one store addressed by level, and the edge capture of the candidates is held in flops. The RAM wrappers pick the smallest macro shape today, not the one of least area per bit.
    * - Run time of ``make ci``
      - target missed
      - ``make ci`` on a clean clone took 60.3 minutes on 8 cores and 300 CPU minutes, against the aim of half an hour (``.ci/run``, with the machine otherwise lightly loaded for its first half). The four testbench builds took 12.6 minutes side by side (about 8.5 CPU minutes each, where the old build's single test function alone ran over 24 CPU minutes without finishing), the 145 top-level tests 48 CPU minutes, the 17 unit tests 102 and the 30 planted faults 112, because every unit test and every planted fault compiles its own testbench with coverage. ``test-unit-recon`` alone took 36 minutes. That run was in list order, and ``dv/job_times.txt`` now holds its times, so the next run starts the slowest jobs first. On 2 cores the same work would take about two and a half hours, past CI's limit, so the unit-test builds must be shared between a unit's test and its planted faults, and the slowest unit tests made cheaper, before the project can run on such a machine.
