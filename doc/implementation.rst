@@ -226,7 +226,7 @@ The one-read one-write RAM wrapper (``jr_ram_1r1w``) now picks the macro shape t
 
 The four same-depth level stores are now two stores with the level in the word address. The 4x4 and 8x8 levels share one and the 16x16 and 32x32 levels the other, so each bank is 32 words (16 luma words a level) and fits one fakeregfile_32x46. We pair the levels by lane rather than putting all four in one store, because in the two-lane datapath each lane copies the edges of its own two levels, and the two copies can fall in the same cycle where one store has a single write port. The copy still writes one level at a time, and a read of a word in the cycle of its write returns the old contents as before.
 
-The edge capture of ``jr_recon_sd`` moved from 7,680 bits of flops into two RAMs, one for the candidates' bottom rows and one for their right columns. A word holds one 4-sample chunk, addressed by context, slot and chunk, and each RAM has room for eight contexts of four candidates, which is what the two-lane datapath keeps in flight. Today only the three contexts of ``SD_CONTEXTS`` are written, and a best that names context 3 still copies zeros. The copy reads a block's two chunks one cycle ahead: the first in the cycle the best leaves its queue, and each next one in the cycle before it is written. A capture write that lands in the cycle of such a read is missed by the RAM, so it is forwarded into the copy. The copy therefore writes the level stores in exactly the cycles it did with flops. ``make test-unit-recon_sd`` runs the RAM version beside the flop version on 200,000 cycles of random captures and bests and compares every output in every cycle.
+The edge capture of ``jr_recon_sd`` moved from 7,680 bits of flops into two RAMs, one for the candidates' bottom rows and one for their right columns. A word holds one 4-sample chunk, addressed by context, slot and chunk, and each RAM has room for eight contexts of four candidates, which is what the two-lane datapath keeps in flight. Today only the three contexts of ``SD_CONTEXTS`` are written, and a best that names context 3 still copies zeros. The copy reads a block's two chunks one cycle ahead, the first step in the cycle the best leaves its queue and each later step in the cycle before its write. A capture write that lands in the cycle of such a read is missed by the RAM, so it is forwarded into the copy. The copy therefore writes the level stores in exactly the cycles it did with flops. ``make test-unit-recon_sd`` runs the RAM version beside the flop version on 200,000 cycles of random captures and bests and compares every output in every cycle.
 
 Some storage was left as it is. The top line is the only user of the single-port wrapper in jr_recon, and its five fakeram7_64x256 cost 0.093 um2 a bit, where every other single-port shape costs 0.042. Picking by area would put it on 61 fakeram7_64x21 and save about 4,100 um2, but at 56 more macros, so ``jr_ram_sp`` still picks the shape that wastes the fewest bits until the layout shows which costs more. The column-pass ring uses half the depth of its 56 macros, but no shape of 16 words exists, and as flops it would be larger. The block queue's two head entries and the neighbour store's packed lines stay in flops because they are read whole or in any position each cycle. The matrix stages are datapath, not storage, and take 47% of the unit.
 
