@@ -176,13 +176,13 @@ jr_recon is the largest unit. ``make synth SYNTH_TOP=jr_recon SYNTH_PARAMS="BIT_
      - 110
      - 32 fakeregfile_32x46
      - 3,711
-     - 160 and 16,986 for the five stores together
+     - 32, 3,744
    * - Neighbour store, same-depth levels (``u_levels`` of ``jr_recon_nb``, 2 copies)
      - levels 0 and 1, and levels 2 and 3, each 32 banks of 32 words of 40 bits
      - 16
      - 64 fakeregfile_32x46
      - 6,614 (5,274 in macros)
-     - four stores before, counted above
+     - 128 in four stores, 13,242
    * - Neighbour store, top line (``u_line`` of ``jr_recon_nb``)
      - 64 words of 1,280 bits
      - 0
