@@ -132,9 +132,17 @@ package jr_tb_pkg;
       @(posedge vif.i_clk);
       vif.penable <= 1'b1;
       @(posedge vif.i_clk);
+
+      // PRDATA and PSLVERR count only at an edge that ends the access phase with PREADY high
       while (!vif.pready) @(posedge vif.i_clk);
-      rdata = vif.prdata;
-      error = vif.pslverr;
+      if (vif.psel && vif.penable) begin
+        rdata = vif.prdata;
+        error = vif.pslverr;
+      end else begin
+        check(1'b0, $sformatf("apb: transfer to %03h left its access phase before PREADY", addr));
+        rdata = 'x;
+        error = 1'bx;
+      end
       accesses++;
       vif.psel <= 1'b0;
       vif.penable <= 1'b0;

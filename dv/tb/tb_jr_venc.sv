@@ -380,7 +380,8 @@ module tb_jr_venc;
 
   jr_tb_apb_if u_apb (
       .i_clk  (clk),
-      .i_rst_n(rst_n)
+      .i_rst_n(rst_n),
+      .i_irq  (irq)
   );
 
   assign psel = u_apb.psel;
