@@ -263,6 +263,8 @@ task automatic check_frame(job_t job, result_t result, bit model_ok,
   longint wait_start = cycle;
   int columns;
   longint run_after;
+  int rough_misses = 0;
+  int fetch_short = 0;
 
   check((result.flags & RESULT_VALID) != 0, $sformatf("%s: result entry valid", job.name));
   check((result.flags & (RESULT_ERR_READ | RESULT_ERR_WRITE | RESULT_ABORTED)) == error_flags,
@@ -407,13 +409,28 @@ task automatic check_frame(job_t job, result_t result, bit model_ok,
       stage3 = u_mon.feedback[k].stage3;
       obs = u_mon.feedback[k].obs;
     end
-    // A CTU that found the rough decision idle measures its latency, which has no target.
-    // Back to back, the figure is the initiation interval and must be 4,096 cycles.
+    // Every CTU's rough figure runs from the later of its handover and the previous CTU's
+    // output, so a CTU that found the stage idle (marked *) is held to 4,096 as well
     idle_start = !(u_mon.stages[1].exists(k) && !u_mon.stages[1][k].from_input);
-    if (cycles[1] < 0 || (!idle_start && (cycles[1] < 4096 || cycles[1] > 4096 + 32)))
+    if (cycles[1] < 4096 || cycles[1] > 4096 + 32) begin
       miss = {miss, " rough"};
+      rough_misses++;
+    end
     if (cycles[0] < 0 || cycles[0] > 6400) miss = {miss, " fetch"};
-    if (idle_start && cycles[1] > 6400) miss = {miss, " rough"};
+
+    // The fetch figure cannot be shorter than the CTU's read beats on the one data bus
+    begin
+      int rows = job.height - 64 * (addr / columns) < 64 ? job.height - 64 * (addr / columns) : 64;
+      int bytes = (job.width - 64 * (addr % columns) < 64 ? job.width - 64 * (addr % columns) : 64) *
+          (job.p010 ? 2 : 1);
+      int beats = (rows + (rows + 1) / 2) * ((bytes + 15) / 16);
+      if (cycles[0] >= 0 && cycles[0] < beats) begin
+        if (fetch_short < 3)
+          $display("  %s: CTU %0d fetch figure %0d below its %0d read beats", job.name, addr,
+                   cycles[0], beats);
+        fetch_short++;
+      end
+    end
     if (cycles[2] < 0 || cycles[2] > 6400) miss = {miss, " rc"};
     if (cycles[3] < 0 || cycles[3] > 6400) miss = {miss, " stage2"};
     if (cycles[4] < 0 || cycles[4] > 6400) miss = {miss, " lf"};
@@ -443,6 +460,12 @@ task automatic check_frame(job_t job, result_t result, bit model_ok,
   end
   check(unmeasured == 0, $sformatf(
         "%s: %0d CTUs have a stage figure missing", job.name, unmeasured));
+  check(fetch_short == 0, $sformatf(
+        "%s: %0d CTUs have a fetch figure below their read beats", job.name, fetch_short));
+  if ($test$plusargs("rough_target"))
+    check(rough_misses == 0, $sformatf(
+          "%s: %0d of %0d CTUs miss the rough decision's 4,096 cycles", job.name, rough_misses,
+          ctus));
 
   // Under the model's work limit at a budget that bounds the stage, at least one CTU must
   // have a plan within the budget, or the stage-2 check above held nothing
