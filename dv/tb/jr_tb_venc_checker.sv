@@ -302,4 +302,14 @@ module jr_tb_venc_checker
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort || abort_d_r)
     last_bin |-> !fb_owed_r || i_fb_valid);
 
+  // Reset and abort force every unit clock on. The abort pulse must reach each unit, so the
+  // enables are checked in the pulse itself. Runs with +clock_force_checks.
+  bit clock_force_checks;
+  initial clock_force_checks = $test$plusargs("clock_force_checks");
+
+  a_abort_clocks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !clock_force_checks)
+    i_abort |-> &i_unit_clk_en)
+  else $error("unit clock enables %b in an abort pulse", i_unit_clk_en);
+
 endmodule

@@ -12,7 +12,7 @@ TB_SV := $(TB_DIR)/jr_tb_pkg.sv $(TB_DIR)/jr_tb_apb_if.sv $(TB_DIR)/jr_tb_axi_me
 TB_CSRC := $(TB_DIR)/jr_tb_dpi.c $(TB_DIR)/jr_tb_errors.cpp
 TB_DEPS := $(TB_SV) $(TB_CSRC) $(TB_DIR)/tb_jr_venc_common.svh $(TB_DIR)/tb_jr_venc_tests.svh $(TB_DIR)/tb_jr_venc_rc_tests.svh \
            $(TB_DIR)/tb_jr_venc_jobs.svh $(TB_DIR)/tb_jr_venc_seg_tests.svh \
-           $(TB_DIR)/tb_jr_venc_review_tests.svh \
+           $(TB_DIR)/tb_jr_venc_review_tests.svh $(TB_DIR)/tb_jr_venc_ctrl_tests.svh \
            sw/include/jr_venc_regs.h \
            $(shell cat rtl/jr_venc.f 2>/dev/null) rtl/jr_venc.f
 TB_VFLAGS := --binary --timing --assert -O2 -j $(JOBS) --x-initial unique \
@@ -180,6 +180,11 @@ $(eval $(call top_test,abort-states,b10w4096c3,+test=abort-states +timeout=40000
 $(eval $(call top_test,irq,b10w4096c3,+test=irq +timeout=1000000))
 $(eval $(call top_test,unit-en,b10w4096c3,+test=unit-en +timeout=1500000))
 $(eval $(call top_test,ring-thresh,b10w4096c3,+test=ring-thresh +timeout=1000000))
+$(eval $(call top_test,job-mix,b10w4096c3,+test=job-mix +timeout=3000000))
+$(eval $(call top_test,apb-phase,b10w4096c3,+test=apb-phase +timeout=1000000))
+$(eval $(call top_test,abort-push,b10w4096c3,+test=abort-push +clock_force_checks +timeout=2000000))
+$(eval $(call top_test,reset-traffic,b10w4096c3,+test=reset-traffic +verilator+rand+reset+2 +verilator+seed+11 +timeout=3000000))
+$(eval $(call top_test,abort-clocks,b10w4096c3,+test=abort-states +clock_force_checks +timeout=4000000))
 
 
 # Byte-limited dependent segments and slices that start in mid-row

@@ -635,6 +635,7 @@ module tb_jr_venc;
     `include "tb_jr_venc_seg_tests.svh"
     `include "tb_jr_venc_builds.svh"
     `include "tb_jr_venc_review_tests.svh"
+    `include "tb_jr_venc_ctrl_tests.svh"
 
     // One test by its +test name, with +case for those that take one. A new test is a task
     // in one of the files above and a line here.
@@ -657,6 +658,10 @@ module tb_jr_venc;
         "irq": test_interrupts();
         "ring-thresh": test_ring_threshold();
         "unit-en": test_unit_enables();
+        "job-mix": test_job_mix();
+        "apb-phase": test_apb_phase();
+        "abort-push": test_abort_push();
+        "reset-traffic": test_reset_traffic();
         "seg": test_segments(case_name);
         "slices": test_slices(case_name);
         "work": test_work_limit(case_name);
