@@ -660,7 +660,7 @@ module tb_jr_venc;
         "unit-en": test_unit_enables();
         "job-mix": test_job_mix();
         "apb-phase": test_apb_phase();
-        "abort-push": test_abort_push();
+        "abort-push": test_abort_push(case_name);
         "reset-traffic": test_reset_traffic();
         "seg": test_segments(case_name);
         "slices": test_slices(case_name);

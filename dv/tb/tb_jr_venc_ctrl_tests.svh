@@ -87,6 +87,7 @@ task automatic test_apb_phase();
     wr(REG_CTRL, jr_tb_reg("JR_CTRL_ABORT"));
     wait_cycles(offset);
     poll_irq_status(24);
+    wait_cycles(2);
     check(irq == 1'b1, $sformatf("abort %0d: ABORT_DONE raised o_irq", offset));
   end
   phase_reads = u_apb.irq_phase_reads;
@@ -100,10 +101,16 @@ task automatic test_apb_phase();
   prepare_job(job, job_ok);
   push_job(job);
   poll_irq_status(24);
+  wait_cycles(2);
   check(irq == 1'b1, "QUEUE_SPACE raised o_irq once the job started");
+
+  // The clear reaches o_irq after the edge that ends its access phase
   wr(REG_IRQ_STATUS, IRQ_QUEUE_SPACE);
+  wait_cycles(2);
+  check(irq == 1'b0, "o_irq low once QUEUE_SPACE is cleared");
   start = cycle;
   while (!irq && cycle - start < 400_000) poll_irq_status(64);
+  wait_cycles(2);
   check(irq == 1'b1, "FRAME_DONE raised o_irq while IRQ_STATUS was polled");
   $display("  %0d of %0d IRQ_STATUS reads saw o_irq change between setup and access",
            u_apb.irq_phase_reads, u_apb.irq_reads);
@@ -113,9 +120,11 @@ task automatic test_apb_phase();
   check_frame(job, result, job_ok);
 endtask
 
-// A job pushed while an abort runs is kept, starts after it and writes its stream after the
-// aborted frame's bytes. The job queued before the abort is dropped and takes no tag.
-task automatic test_abort_push();
+// An abort while a write burst has beats left and the memory is slow. With +case=push a
+// staged job is pushed while the abort runs, and it must be kept, start after the abort and
+// write its stream after the aborted frame's bytes. The job queued before the abort is
+// dropped and takes no tag.
+task automatic test_abort_push(string name);
   job_t aborted = placed_job("aborted", "mandelbrot", 200, 120, 1'b0, 1);
   job_t dropped = placed_job("dropped", "noise", 64, 64, 1'b0, 2);
   job_t kept = placed_job("kept", "testsrc2", 64, 64, 1'b0, 3);
@@ -132,6 +141,7 @@ task automatic test_abort_push();
   int unsigned written;
   int unsigned written_before;
   int coded;
+  bit push = name == "push";
 
   basic_setup();
   prepare_job(aborted, aborted_ok);
@@ -156,7 +166,8 @@ task automatic test_abort_push();
   while (!(wvalid && w_burst_ids.size() > 0 && !host.busy) && cycle - start < 100_000);
   host.lock();
   host.transfer(1'b1, 12'(REG_CTRL), jr_tb_reg("JR_CTRL_ABORT"), 4'hF, unused, abort_error, 1'b1);
-  host.transfer(1'b1, 12'(REG_JOB_PUSH), 1, 4'hF, unused, push_error, 1'b1);
+  push_error = 1'b0;
+  if (push) host.transfer(1'b1, 12'(REG_JOB_PUSH), 1, 4'hF, unused, push_error, 1'b1);
   host.transfer(1'b0, 12'(REG_STATUS), '0, '0, status, status_error, 1'b1);
   host.unlock();
   u_mem.ready_percent = 70;
@@ -164,8 +175,8 @@ task automatic test_abort_push();
         "abort, push and status read answered without PSLVERR (%0d %0d %0d)", abort_error,
         push_error, status_error));
   check((status & jr_tb_reg("JR_STATUS_ABORTING")) != 0 && reg_field(
-        status, "JR_STATUS_QUEUE_MASK", "JR_STATUS_QUEUE_SHIFT") == 1, $sformatf(
-        "ABORTING set with only the pushed job queued (STATUS %h)", status));
+        status, "JR_STATUS_QUEUE_MASK", "JR_STATUS_QUEUE_SHIFT") == int'(push), $sformatf(
+        "ABORTING set with %0d jobs queued (STATUS %h)", int'(push), status));
 
   start = cycle;
   do begin
@@ -189,6 +200,15 @@ task automatic test_abort_push();
   check(head.offset == 32'((aborted_start - ring_origin) % ring_size), $sformatf(
         "RESULT_OFFSET %h, expected the aborted frame's first byte at %h", head.offset,
         (aborted_start - ring_origin) % ring_size));
+
+  // Without the push, the block must stay idle, and the staged job runs once pushed now
+  if (!push) begin
+    wait_cycles(200);
+    expect_status(jr_tb_reg("JR_STATUS_BUSY") | jr_tb_reg("JR_STATUS_ABORTING") | jr_tb_reg(
+                  "JR_STATUS_QUEUE_MASK") | jr_tb_reg("JR_STATUS_RESULTS_MASK"), 0,
+                  "idle and empty after the abort");
+    wr(REG_JOB_PUSH, 1);
+  end
 
   // The kept job starts where the aborted frame's writes ended, never before a byte that
   // RING_WPTR had already passed
