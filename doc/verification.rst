@@ -25,7 +25,7 @@ The testbench instantiates ``jr_venc`` with the parameters of the build and surr
      - Every strobed byte of every write beat is checked as the memory takes it. A stream write (ID 2) must land inside the ring that the test set up, and a reconstruction write (ID 1) inside the picture rows of the running frame's two planes, taken from the frame's configuration at frame start. A beat with a byte outside counts as a test failure, and the first eight are printed with their burst address, length and strobes.
    * - APB4 host
      - ``jr_tb_pkg.sv``, ``jr_tb_apb_if.sv``
-     - Register reads and writes with random PPROT and read PWDATA. Register offsets and field masks come only from ``sw/include/jr_venc_regs.h``, which the C helper includes and hands to SystemVerilog by name, so the two cannot drift. Assertions check that PREADY is high and the response is known in every access phase.
+     - Register reads and writes with random PPROT and read PWDATA. Register offsets and field masks come only from ``sw/include/jr_venc_regs.h``, which the C helper includes and hands to SystemVerilog by name, so the two cannot drift. Read data and PSLVERR are taken only at the edge that ends an access phase with PREADY high. Assertions check that PREADY is high and the response is known in every access phase, and every read of IRQ_STATUS must agree with ``o_irq`` in its access phase (some enabled bit set exactly when ``o_irq`` is high, with the enables taken from the writes seen on the bus). A slave that returned the value of the setup phase fails this check on a read during which an interrupt rises.
    * - Stream host
      - ``tb_jr_venc.sv``
      - A thread that polls ``RING_WPTR`` at random intervals, copies the new ring bytes out of memory in order, and writes ``RING_RPTR``. The delay and the bytes taken per poll can be raised to act as a slow host.
@@ -96,7 +96,7 @@ A stage starts CTU k when the descriptor of k has been handed to it and it has p
      - the coder's last bin of the CTU, read from ``s3_cycles`` at ``fb_valid``
      - at most 6,400
 
-When a CTU finds the rough decision idle (the first CTU of a frame, or after the stage waited for input, or waited more than 32 cycles for its previous output to be taken), its rough figure is the latency from the handover, and it is reported with a ``*`` and without the 4,096 target, only with the 6,400 limit. Back to back, the figure is the initiation interval and must be 4,096 cycles. Every CTU's figures go into ``build/tb/report-<test>.txt`` with its bits and bins and the datapath blocks that the 64x64 reuse saved it (``reuse``, 64 for every 64x64 candidate that a quadrant shares with its 32x32 list, 0 for a rough-only CTU), which must equal ``reuse64`` in the model's work report, and a CTU that misses a target is marked ``MISS`` there and counts as a failure of the test. The work plan that stage 2 made for each CTU (planned cycles, steps and removed cycles) is read from jr_rdo_plan when the CTU is handed to the loop filter. When the model runs with ``+work_limit=1`` and the budget of the job (``+work_budget=N``, the largest value by default), the three figures must equal the model's. Without it the model takes no step, so only the plan before any step (planned plus removed cycles) is compared. When the job's budget is at most the default of 6,336, every CTU whose plan ends at or below it must take at most 6,400 stage-2 cycles, in every test. The wide-open budget of the other tests bounds nothing, so there the check does not apply. ``test-top-decision-budget`` runs the 200x120 decision case at the default budget with the model's work limit, and it fails until the stage finishes within its plan. The loop filter's figure runs from the CTU's handoff to the cycle in which ``lf_ctu_done`` names it, so it includes the SAO decision and the write-back with any AXI stalls. The stage-3 figure runs from the same handoff to the coder's last bin of the CTU, less the cycles in which the coder waited for stream space. The loop filter takes a CTU only once the coder has coded the one before, so the figure holds one CTU and includes the coder's wait for the SAO parameters.
+Every CTU's rough figure is held to 4,096 cycles, with the 32-cycle allowance. It runs from the later of the CTU's handover and the previous CTU's output, so the cycles in which the stage waited for its input or for its own previous CTU are left out. A CTU that found the stage idle (the first CTU of a frame, or after the stage waited for input, or after its previous output waited more than 32 cycles to be taken) is marked ``*``. Its figure is then the latency from the handover, which the architecture counts as the stage's cycles for that CTU. A run with ``+rough_target`` fails on any CTU outside 4,096 to 4,128. The fetch figure of a CTU must also be at least its read beats (the CTU's luma and chroma rows times the 16-byte beats of its row segment), because those beats share the one read data bus, so a figure of 0 or 1 fails every test. Every CTU's figures go into ``build/tb/report-<test>.txt`` with its bits and bins and the datapath blocks that the 64x64 reuse saved it (``reuse``, 64 for every 64x64 candidate that a quadrant shares with its 32x32 list, 0 for a rough-only CTU), which must equal ``reuse64`` in the model's work report, and a CTU that misses a target is marked ``MISS`` there and counts as a failure of the test. The work plan that stage 2 made for each CTU (planned cycles, steps and removed cycles) is read from jr_rdo_plan when the CTU is handed to the loop filter. When the model runs with ``+work_limit=1`` and the budget of the job (``+work_budget=N``, the largest value by default), the three figures must equal the model's. Without it the model takes no step, so only the plan before any step (planned plus removed cycles) is compared. When the job's budget is at most the default of 6,336, every CTU whose plan ends at or below it must take at most 6,400 stage-2 cycles, in every test. The wide-open budget of the other tests bounds nothing, so there the check does not apply. ``test-top-decision-budget`` runs the 200x120 decision case at the default budget with the model's work limit, and it fails until the stage finishes within its plan. The loop filter's figure runs from the CTU's handoff to the cycle in which ``lf_ctu_done`` names it, so it includes the SAO decision and the write-back with any AXI stalls. The stage-3 figure runs from the same handoff to the coder's last bin of the CTU, less the cycles in which the coder waited for stream space. The loop filter takes a CTU only once the coder has coded the one before, so the figure holds one CTU and includes the coder's wait for the SAO parameters.
 
 The coder's figure is its own count, which must equal the cost table of the algorithm document (the coder asserts that every counted cycle after the CTU start carries a step). The report gives the split of each CTU's coder cycles that ``coder_obs`` carries:
 
@@ -218,6 +218,24 @@ A new top-level test is a task in one of the ``tb_jr_venc_*.svh`` files, which h
    * - ``test-top-unit-en``
      - While a 200x120 frame codes and a second job waits in the queue, each unit enable in turn is cleared in the staging set and the push refused with UNIT_EN. Both frames and a later job must pass every frame check.
      - Software clock enables under traffic (review case 8)
+   * - ``test-top-job-mix``
+     - Six jobs back to back with at least one waiting in the queue: extreme 72x40 at QP 0 with sign hiding, the build's widest picture (stripes, ``MAX_PIC_WIDTH`` by 16, P010 in a 10-bit build), noise 64x64 at QP 51, testsrc2 416x56 in slices of three CTUs at QP 22, mandelbrot 64x200 with the full decision and QG depth 2, and testsrc2 100x58 with both SAO flags. The results must come out in push order with tags 0 to 3 and then 0 and 1, every frame must pass the frame checks, and the last four recons must still equal the model's at the end.
+     - Jobs back to back across formats, sizes, QPs and the build's widest picture
+   * - ``test-top-apb-phase``
+     - IRQ_STATUS is read back to back (each setup phase right after the previous access phase) while ABORT_DONE rises after an idle abort, four times with the reads shifted by one cycle, and then through a whole frame while QUEUE_SPACE and FRAME_DONE rise. At least one read must see ``o_irq`` change between its setup and access phases, and no read may disagree with ``o_irq`` in its access phase.
+     - Read data of the access phase, not of the setup phase
+   * - ``test-top-abort-slow``, ``test-top-abort-push``
+     - A 200x120 frame with a job queued behind it is aborted after three CTUs, while a write burst has beats left and the memory takes one beat in twenty. STATUS read right after the abort must show ABORTING, ABORT_DONE and QUEUE_SPACE must then be set, and the aborted frame's entry (ABORTED, tag 0, its first byte in ``RESULT_OFFSET``) must come first. The next job must carry tag 1, because the dropped job never started. It must start its stream at or after the ``RING_WPTR`` read before the abort, the aborted frame's bytes before it must equal the start of the model's stream, and it must pass every frame check. In ``-slow`` the block must be idle after the abort and the next job is pushed then. In ``-push`` its push starts right after the abort's access phase, and it must be accepted and wait in the queue while ABORTING is set. Both run with ``+clock_force_checks``.
+     - Abort with a slow memory, a push during an abort, tags of dropped jobs, the stream pointer rules
+   * - ``test-top-abort-clocks``
+     - ``test-top-abort-states`` with ``+clock_force_checks``, under which the checker requires every unit clock enable in each abort pulse
+     - Abort forcing every unit clock on, abort with units gated
+   * - ``test-top-reset-traffic``
+     - From random initial state. A one-cycle reset of the block and the memory model with one result waiting, one frame running and three jobs queued, and a STATUS read in the first cycle after it. A three-cycle reset while a stream write burst has beats left, with a push of the reset staging set as the first transfer, which must be refused with PSLVERR and SIZE alone. A two-cycle reset of the block alone, idle with two results waiting, with an IRQ_ENABLE write as the first transfer. In each reset cycle every unit clock enable must be on, and in the first cycle after it no AXI request and no interrupt may be up. After the first reset every register must hold its reset value, after the second STATUS and RING_WPTR must read 0, and after the third the result FIFO must be empty. The frame after each reset must carry tag 0 and pass every frame check.
+     - Each reset alone and in mid-traffic, the shortest reset, the access in the first cycle after reset
+   * - ``test-top-rough-416x240``
+     - ``test-top-frame-416x240`` with ``+rough_target``, which holds each of the 28 CTUs to the rough decision's 4,096 cycles
+     - The rough decision's initiation interval on every CTU
    * - ``test-top-b8w1920c2``, ``-b10w1920c4``, ``-b8w4096c3``
      - A 64x64 frame with the full decision in each other shipped build
      - Build parameters
