@@ -184,6 +184,12 @@ task automatic test_abort_push(string name);
     rd(REG_IRQ_STATUS, pending);
   end while ((pending & IRQ_ABORT_DONE) == 0 && cycle - start < 200_000);
   check((pending & IRQ_ABORT_DONE) != 0, "ABORT_DONE raised");
+  if ((pending & IRQ_ABORT_DONE) == 0)
+    $display(
+        "  AXI after the abort: %0d writes and %0d reads open, %0d W bursts queued (front ID %0d, beat %0d), valid aw %0d w %0d ar %0d, ready aw %0d w %0d",
+        axi_writes_open, axi_reads_open, w_burst_ids.size(),
+        w_burst_ids.size() > 0 ? w_burst_ids[0] : -1, w_beat, awvalid, wvalid, arvalid, awready,
+        wready);
   check((pending & IRQ_QUEUE_SPACE) != 0, $sformatf(
         "QUEUE_SPACE set by the dropped job (IRQ_STATUS %h)", pending));
   wr(REG_IRQ_STATUS, IRQ_ABORT_DONE | IRQ_QUEUE_SPACE);
