@@ -518,6 +518,21 @@ module jr_nal
       .o_count(beat_count)
   );
 
+  // Beat FIFO head offset
+  // We keep the head's offset in a register of its own, so the burst checks and the
+  // idle output do not start at the FIFO's wide read multiplexer. Beats are pushed
+  // back to back, so the beat behind the head starts at the head's end offset
+  // rounded down to a beat. Only the abort drop breaks that, and it empties the FIFO.
+  logic [OFF_W-1:0] head_offset_r;
+
+  always_ff @(posedge i_clk) begin
+    if (beat_push && (beat_empty || (beat_pop && beat_count == $bits(beat_count)'(1)))) begin
+      head_offset_r <= beat_in.offset;
+    end else if (beat_pop) begin
+      head_offset_r <= {beat_head.end_offset[OFF_W-1:4], 4'd0};
+    end
+  end
+
   // ------------------------------------------------------------------
   // Bursts: at most 16 beats, never across 4 KB or the ring end
   // ------------------------------------------------------------------
@@ -539,9 +554,9 @@ module jr_nal
   logic [$clog2(BURST_FIFO_DEPTH+1)-1:0] b_count;
 
   always_comb begin
-    burst_addr = i_ring_base + beat_head.offset;
+    burst_addr = i_ring_base + head_offset_r;
     to_4k = 9'((13'd4096 - {1'b0, burst_addr[11:0]}) >> 4);
-    to_end = (i_ring_size - beat_head.offset) >> 4;
+    to_end = (i_ring_size - head_offset_r) >> 4;
     burst_max = 5'(BURST_MAX);
     if (to_4k < 9'(burst_max)) burst_max = 5'(to_4k);
     if (to_end < OFF_W'(burst_max)) burst_max = 5'(to_end);
@@ -749,6 +764,11 @@ module jr_nal
 
   a_no_burst_while_dropping :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_r |-> !burst_go);
+
+  a_head_offset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !beat_empty && !drop_r |-> head_offset_r == beat_head.offset)
+  else $error("jr_nal: the registered head offset differs from the beat FIFO head");
 
   a_beat_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_push |-> !beat_full);
