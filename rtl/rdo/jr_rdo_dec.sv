@@ -156,19 +156,67 @@ module jr_rdo_dec
   logic             sse_full;
   logic             take;
 
+  // Evaluation queue
+  // The scorer's stage A starts at the queue head, so we hold the head in a register
+  // of its own and keep the evaluations behind it in a FIFO. That takes the 64-way
+  // read multiplexer off stage A. The queue has the same count, and gives the same
+  // head in every cycle, as a single FIFO of EVAL_DEPTH entries. The FIFO is never
+  // more than EVAL_DEPTH - 1 full, but a depth below a power of two would add a
+  // range guard to its read.
+  eval_t                    eval_head_r;
+  eval_t                    eval_rest_head;
+  logic [EVAL_COUNT_W-1:0]  eval_count_r;
+  logic                     eval_in_push;
+  logic                     eval_out_pop;
+  logic                     eval_head_load;
+  logic                     eval_rest_push;
+  logic                     eval_rest_pop;
+  logic                     eval_rest_empty;
+  logic [EVAL_COUNT_W-1:0]  eval_rest_count;
+
+  assign eval_full  = eval_count_r == EVAL_COUNT_W'(EVAL_DEPTH);
+  assign eval_empty = eval_count_r == '0;
+  assign eval_count = eval_count_r;
+  assign eval_head  = eval_head_r;
+
+  assign eval_in_push = eval_push && !eval_full;
+  assign eval_out_pop = take && !eval_empty;
+
+  // A new evaluation goes straight to the head when nothing stays in front of it
+  assign eval_head_load = eval_in_push &&
+      (eval_empty || (eval_out_pop && eval_count_r == EVAL_COUNT_W'(1)));
+  assign eval_rest_push = eval_in_push && !eval_head_load;
+  assign eval_rest_pop = eval_out_pop && !eval_rest_empty;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      eval_count_r <= '0;
+    end else if (eval_in_push != eval_out_pop) begin
+      eval_count_r <= eval_in_push ? eval_count_r + 1'b1 : eval_count_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (eval_head_load) begin
+      eval_head_r <= eval_in;
+    end else if (eval_rest_pop) begin
+      eval_head_r <= eval_rest_head;
+    end
+  end
+
   jr_fifo #(
       .DEPTH(EVAL_DEPTH),
       .WIDTH($bits(eval_t))
   ) u_eval_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (eval_push),
+      .i_push (eval_rest_push),
       .i_data (eval_in),
-      .o_full (eval_full),
-      .i_pop  (take),
-      .o_data (eval_head),
-      .o_empty(eval_empty),
-      .o_count(eval_count)
+      .o_full (),
+      .i_pop  (eval_rest_pop),
+      .o_data (eval_rest_head),
+      .o_empty(eval_rest_empty),
+      .o_count(eval_rest_count)
   );
 
   jr_fifo #(
@@ -255,6 +303,10 @@ module jr_rdo_dec
   a_result_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rate_full && rate_valid && !rate_recon) && !(sse_full && i_tu_done_valid && !i_tu_done_cmd.recon))
   else $error("jr_rdo_dec: result queue overflow");
+  a_eval_rest_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      eval_rest_count == (eval_empty ? '0 : eval_count_r - 1'b1))
+  else $error("jr_rdo_dec: evaluation queue count differs from its FIFO");
   a_eval_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) eval_push |-> !eval_full)
   else $error("jr_rdo_dec: evaluation queue overflow");
