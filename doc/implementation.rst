@@ -29,99 +29,121 @@ Results
 
 ``make synth`` builds the netlist in ``build/synth/jr_venc.v`` and prints the table below (``build/synth/summary.txt``). It fails if synthesis fails, a report is missing or a line it needs cannot be parsed. Slack is the synthesis estimate of the layout (wires, clock tree and the buffers that placement will add), not a timing of the bare netlist, whose high-fanout nets are still unbuffered.
 
-The loop filter keeps its left CTU's columns for SAO in a single-port RAM (``u_left`` in ``jr_lf_out``, 38 words of 80 bits in the default build, three fakeram7_64x28 macros). Before, they were a 4,560-bit array of flops, read several rows at a time. Each word now holds the four rows of one block row and component, which is all that block row reads at once. The SAO statistics walk still holds its three rotating block rows in 8,160 bits of flops (``row_buf_r`` in ``jr_lf_sao_walk``). That array is over the synthesis tool's default limit for a memory built from flops, so the synthesis script keeps the limit raised to 8,192 bits. A synthesis run with the default limit stops on it, and before this change it stopped on both arrays. The table below was measured before the change. Synthesized alone after it (``make synth SYNTH_TOP=jr_lf SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"``), jr_lf has 40,327 registers, 205 macros and 59,991 um2, against 44,750 registers, 202 macros and 62,132 um2 in the table. The two runs differ in more than this change (one unit alone against the whole design), so only the drop in registers, close to the 4,560 bits that left the flops, is read from them.
+The loop filter keeps its left CTU's columns for SAO in a single-port RAM (``u_left`` in ``jr_lf_out``, 38 words of 80 bits in the default build, three fakeram7_64x28 macros). Before, they were a 4,560-bit array of flops, read several rows at a time. Each word now holds the four rows of one block row and component, which is all that block row reads at once. The SAO statistics walk still holds its three rotating block rows in 8,160 bits of flops (``row_buf_r`` in ``jr_lf_sao_walk``). That array is over the synthesis tool's default limit for a memory built from flops, so the synthesis script keeps the limit raised to 8,192 bits. A synthesis run with the default limit stops on it. In the whole design jr_lf now has 40,311 registers and 205 macros in 59,955 um2, close to the 40,327 registers and 59,991 um2 that it has when synthesized alone (``make synth SYNTH_TOP=jr_lf SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"``).
 
-The design has 2,044,100 cells, 247,920 of them registers, in 386,944 um2, and misses the 2,500 ps clock by 73 ps (``make synth`` on the design with the bound of the hard bit allowance, the per-quadrant cursors of the decision pass, the shorter 4x4 link and the gates inside the rough decision and the fetch).
+The design has 2,036,772 cells, 243,427 of them registers, in 385,845 um2, and misses the 2,500 ps clock by 66 ps (``make synth`` on the design with the coder's bypass strings, the loop filter's left-column RAM and the NAL packer's registered head offset). The last column gives each unit's slack in the first run of the same design before the NAL change below (2,037,723 cells, 386,002 um2, -35 ps). Only jr_nal changed between the two runs, but synthesis mapped every unit again, so units that did not change can move too.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
+The table below gives the worst path of each unit. A path that ends at a unit's port is timed against the share of the cycle that synthesis gives that side of the port, so the same path between two units can show on either side, and such figures move from run to run by a few tens of picoseconds. The whole-design timing can find a path that the unit's own timing passes. Its latest path is then added to the unit that holds it, and it is the one given for jr_rdo.
+
+* - Unit
      - Cells
      - Registers
      - Macros
      - Area (um2)
      - Worst slack (ps)
+     - Before the NAL change (ps)
    * - jr_regs
-     - 10,818
+     - 10,851
      - 2,964
      - 0
-     - 1,608
-     - 1.8
+     - 1,606
+     - 0.0
+     - 2.5
    * - jr_fetch
-     - 20,118
+     - 20,121
      - 3,460
      - 156
      - 13,295
+     - 127.0
      - 127.6
    * - jr_rmd
-     - 485,103
+     - 490,816
      - 48,143
      - 46
-     - 72,584
-     - -13.6
+     - 73,488
+     - 0.9
+     - 0.9
    * - jr_rc
-     - 18,050
+     - 18,073
      - 4,355
      - 0
      - 2,588
-     - 0.2
+     - 3.9
+     - 2.4
    * - jr_rdo
-     - 245,715
-     - 42,706
+     - 246,756
+     - 42,840
      - 28
-     - 40,413
-     - -42.0
+     - 40,568
+     - -66.0
+     - -44.1
    * - jr_pred
-     - 118,775
+     - 118,747
      - 8,699
      - 32
-     - 18,090
+     - 18,086
+     - 1.5
      - 1.5
    * - jr_xfm
-     - 264,963
+     - 264,864
      - 25,342
      - 69
-     - 42,484
-     - -73.0
+     - 42,487
+     - -9.9
+     - -9.9
    * - jr_recon (with jr_itx)
-     - 580,004
+     - 579,660
      - 57,559
      - 381
-     - 116,193
-     - -32.6
+     - 116,032
+     - -29.0
+     - -29.0
    * - jr_lf
-     - 253,373
-     - 44,750
-     - 202
-     - 62,132
-     - -2.1
+     - 236,865
+     - 40,311
+     - 205
+     - 59,955
+     - -20.5
+     - -20.5
    * - jr_cabac
-     - 30,756
-     - 5,940
+     - 34,839
+     - 6,172
      - 40
-     - 15,209
-     - -10.9
+     - 15,593
+     - -6.1
+     - -35.0
    * - jr_nal
-     - 15,929
-     - 3,941
+     - 14,684
+     - 3,521
      - 0
-     - 2,286
-     - 4.3
+     - 2,084
+     - 6.8
+     - 7.0
    * - jr_axi_wr_arb
      - 408
      - 59
      - 0
      - 54
      - 1.3
+     - 1.3
    * - jr_venc (clock gates and wiring)
      - 88
      - 2
      - 0
      - 9
-     - -17.2
+     - -17.3
+     - -18.0
 
-The worst path is now in the forward transform's row pass, from the row length register ``len_r`` to the matrix stage's data registers of ``jr_xfm`` (-73 ps). The next are the release of a candidate slot from ``jr_rdo`` (-42.0 ps, a port between kept units), the scorer's stage C into its 16x16 costs (``c_eval_r`` to ``cost16_r`` of ``jr_rdo_score``, -36.2 ps), the neighbour read data of ``jr_recon`` into ``jr_pred`` (-32.6 ps), the NAL packer's idle output into the frame-idle term of ``jr_regs`` (-17.2 ps), the rough decision's descriptor output (-13.6 ps) and the coder's token output (-10.9 ps). The port figures split the cycle between the driving and the reading unit, so they move from run to run by a few tens of picoseconds.
+The whole-design timing puts the latest path in the scorer's stage A of the decision pass, from the read pointer of the evaluation queue to ``b_rate_main_r`` of ``jr_rdo_score`` (-66 ps, 52 cells). The unit's own timing gives the same path 54 ps of slack. In the first run the whole-design timing passed it and named the coder's escape writer instead, from ``todo_r`` to ``ring_r`` of ``jr_cabac_cg_bypass`` (-35 ps, 49 cells, with 10 ps of slack in the unit's own timing). On paths this long the two timings part by about 100 ps, and the whole-design figure moves between runs, so both paths count as failing.
+
+The other negative figures are ports between units. Each is a register and one inverter on the driving side, and its share of the cycle is set by the logic that reads it: jr_rdo's ``o_cand_release`` (-44.1 ps), jr_recon's neighbour data ``o_nb_rd_top`` into jr_pred (-29.0 ps), jr_lf's SAO parameters ``o_sao`` into the coder (-20.5 ps), jr_xfm's ``o_cg_cmd`` into jr_recon (-9.9 ps, and -7.2 ps on the wire between them), the coder's token ``o_tok`` into the NAL packer (-6.1 ps) and jr_rdo's ``o_ctu`` (-4.7 ps). After synthesis jr_rdo's three commit outputs (``o_commit``, ``o_ring_commit`` and ``o_cand_release``) come from one register, which drives all three ports.
+
+The NAL packer's idle output feeds the frame-idle term of jr_regs, which ends the frame and pushes the frame result. The idle output waited for the burst checks, and those read the beat FIFO's head offset through the FIFO's read multiplexer (a 16-way select of 208-bit beats) before adding the ring base, cutting the burst at 4 KB and at the ring end and comparing the ring room. We now keep the head's offset in a register of its own in the packer. Beats are pushed back to back, so the beat behind the head starts at the head's end offset rounded down to a beat. Only the abort drop breaks that, and it empties the FIFO before the packer can go on. An assertion (``a_head_offset``) compares the register with the FIFO head whenever a beat waits outside a drop. The FIFO's copy of the offset is no longer read, and jr_nal went from 3,941 to 3,521 registers and from 2,273 to 2,084 um2. The idle output now leaves the packer at 1,990 ps instead of 2,122 ps, and its slack inside jr_nal went from 10.3 to 78.1 ps. The top-level part of the path, the port buffer and the AND of the unit idles, still shows -17.3 ps, because synthesis gave the three parts new shares of the cycle. Adding up the delays of the three parts, the frame end now reaches the registers of jr_regs when they need it, where before it was about 70 ps late. That sum is our own reading of the estimate, not a figure that synthesis reports. The AXI addresses and beats, the token handshakes and the idle output come in the same cycles as before: a trace of them, bound into the unit testbench of ``make test-unit-nal`` for the comparison, is the same over seeds 1 to 7, and the top-level reports of ``test-top-decision-64``, ``-frame-basic``, ``-sao-decision-64``, ``-sao-frame-basic``, ``-sao-merge``, ``-sao-frame-416x240``, ``-abort``, ``-abort-states`` and ``-b2b`` are unchanged.
+
+The scorer's stage A starts at the head of the evaluation queue, a FIFO of 64 evaluations, and its read multiplexer took about 500 ps of the whole-design path above before the stage's own work (the neighbour modes, the mode-rate compare and the rate sums). We now hold the queue head in a register of its own. It is loaded straight from the issue side when nothing waits in front, and otherwise from the FIFO behind it when the head is taken. The queue gives the same head, count, empty and full in every cycle as the single FIFO did, and an assertion (``a_eval_rest_count``) checks that the FIFO holds one evaluation fewer than the queue. The FIFO keeps 64 entries although it never holds more than 63, because a depth below a power of two adds a range guard to its read. ``make test-unit-rdo`` prints the same figures as before the change (the last CTU's cycles of each of its ten frames, the largest stage-2 CTU of 14,170 cycles, the stall cycles by cause and 28,493 checks passed), and the top-level reports named above are unchanged with both changes in. The synthesis figures above were measured before this change.
 
 Two paths that failed in earlier runs now meet the clock. In the coder-cycle count of the reconstruction pass (``jr_rdo_count``), sixteen steps of the Rice parameter chain and their sum shared one cycle (-210 ps). Each step takes the parameter up by one while it is below a bound that depends only on the level, so we now build the chain as a prefix of small functions of the parameter. Each level's step is a table of five values, two tables compose by a 5-to-1 multiplexer per entry, and a prefix over the 16 levels is four compositions deep. The counts are the same as the serial chain's (``test-unit-rdo``, and two million random CGs against the serial version). In the scorer's stage A (``jr_rdo_score``, -95 ps), the queue head, the bin-cost look-ups of the context states and up to ten chroma cbf costs shared one cycle. The snapshot of the context states holds still for a whole CTU, so the scorer now looks the bin costs up once at the CTU start, and takes a 64x64 CU's chroma cbf cost from the count of its coded TUs.
 
@@ -236,7 +258,7 @@ The SAO binarizer lays out the luma string and the chroma string (Cb, then Cr) w
 
 Stage 2's count (``jr_rdo_count``) now sums each CG's remainder bins rather than their cycles and adds the CG's sign bins less one, so the CG's string cycles are that sum shifted right by two. The model counts the same way. ``test-unit-cabac_top`` checks every CTU's coder cycles against the model and passes, with 859,934 bins in 545,425 cycles over its 32 frames (546,335 cycles before). Its stimulus has few escape codes, so the gain there is small.
 
-Before the change, one CTU of noise at QP 0 took 70,896 bins in 27,374 steps, 2.59 bins a step (``test-top-frame-qp0``), and noise at QP 22 took 17,615 coder cycles (``test-top-frame-qp22``). The top-level figures after the change have not been measured yet, and the new paths (the escape binarizer into the ring, the SAO layout and the string sum of ``jr_rdo_count``) have not been through synthesis.
+Before the change, one CTU of noise at QP 0 took 70,896 bins in 27,374 steps, 2.59 bins a step (``test-top-frame-qp0``), and noise at QP 22 took 17,615 coder cycles (``test-top-frame-qp22``). The top-level figures after the change have not been measured yet. In synthesis (Results above) the escape binarizer's write into the ring was the whole design's latest path in one run (-35 ps), and the SAO layout and the string sum of ``jr_rdo_count`` meet the clock in their units' own timing.
 
 Clock enables
 -------------

@@ -71,7 +71,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - They hold every CTU to 6,400 coder or stage-3 cycles and fail on the miss above.
    * - Bypass strings not measured at the top level
      - not measured
-     - The bypass bins of consecutive elements now share steps, four bins a step (implementation document, Coder bypass strings). Before that change noise at QP 0 took 70,896 bins in 27,374 steps, 2.59 bins a step (``test-top-frame-qp0``), and noise at QP 22 17,615 coder cycles (``test-top-frame-qp22``). The top-level tests have not been run on the new coder, so its figures on noise and the cycle-target tests above are not known yet. Its new paths have not been through synthesis either.
+     - The bypass bins of consecutive elements now share steps, four bins a step (implementation document, Coder bypass strings). Before that change noise at QP 0 took 70,896 bins in 27,374 steps, 2.59 bins a step (``test-top-frame-qp0``), and noise at QP 22 17,615 coder cycles (``test-top-frame-qp22``). The top-level tests have not been run on the new coder, so its figures on noise and the cycle-target tests above are not known yet. Its new paths have been through synthesis, where the escape writer of ``jr_cabac_cg_bypass`` was the whole design's latest path in one run (see the synthesis timing item).
    * - SAO decision point
      - weakness
      - The loop filter hands the SAO parameters to the coder at most 1,180 cycles after it accepts a CTU, within the specified D_max of 1,200 but above the aim of about 1,000.
@@ -86,7 +86,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - ``make clock-enable`` (33.2%) counts the register groups behind the gates inside the rough decision and the fetch at their declared widths, and synthesis keeps about 1,950 fewer registers in them, so the figure reads about half a point low. The gates' enables are new timing paths that only the whole-design synthesis times, and the design check now names them among its warnings of gated blocks that read registers of the same clock edge, the class that the unit gates already raise.
    * - Synthesis timing at 400 MHz
      - target missed
-     - ``make synth`` on the design with the rate-control, NAL and coder-count changes but before the issue-side split and the edge-copier idle fix gives 1,995,305 cells, 375,520 um2 and a worst slack of -210 ps (per-unit table in the implementation document). The worst path is in jr_rdo_count, from ``c2_walk_r`` to ``body_sum_r``, where sixteen Rice-chain steps and their sum share a cycle. It needs the chain built as a prefix over small functions of the Rice parameter. A second run put -95 ps in jr_rdo_score's stage A (the queue-head multiplexer, the bin-cost look-ups and up to ten chroma cbf costs in one cycle), which needs the scorer's timing changed with the decision schedule and the model. Between units, jr_rdo's ``o_cand_release`` misses by 41 ps, the neighbour data into jr_pred by 29 ps, the transpose store of jr_xfm by 27 ps and jr_nal's idle into the frame-idle term by 17 ps. jr_rc and jr_nal now meet timing.
+     - ``make synth`` misses the 2,500 ps clock by 66 ps in the whole-design timing (implementation document, Results). Its latest path is the scorer's stage A in ``jr_rdo_score``, from the evaluation queue's read pointer to ``b_rate_main_r`` (52 cells), which the unit's own timing passes with 54 ps. The queue head has since moved into a register, which takes about 500 ps off that path, but synthesis has not been run on that change. In the run before, the whole-design timing named the coder's escape writer in ``jr_cabac_cg_bypass`` instead, from ``todo_r`` to ``ring_r`` (-35 ps, 49 cells). The ports that miss are each a register and one inverter, short of the share of the cycle that the reading unit leaves them: jr_rdo's ``o_cand_release`` (-44.1 ps, one register with ``o_commit`` and ``o_ring_commit``), jr_recon's ``o_nb_rd_top`` into jr_pred (-29.0 ps), jr_lf's ``o_sao`` into the coder (-20.5 ps), jr_xfm's ``o_cg_cmd`` into jr_recon (-9.9 ps, and -7.2 ps on the top-level wire), the coder's ``o_tok`` into the NAL packer (-6.1 ps) and jr_rdo's ``o_ctu`` into jr_pred and jr_recon (-4.7 ps). The top-level part of the NAL packer's idle into the frame-idle term of jr_regs, one buffer and one AND gate, still shows -17.3 ps against its share, although the packer's own part gained 132 ps. The earlier failures in jr_rdo_count (-210 ps), the scorer's stages A and C (-95 and -36 ps in the unit's own timing), jr_xfm's row pass (-73 ps), jr_rc and jr_nal now meet the clock in their units.
    * - Power figure
      - not current
      - ``make power`` (879 mW) was run on the design before the gates inside the rough decision and the fetch and before the allowance bound, with that design's clock enables. It scales each unit by its own gate only, so the gates inside the units would not show in it even on a new run.
@@ -103,8 +103,8 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - rule broken
      - The SAO statistics walk keeps its three rotating block rows in 8,160 bits of flops (``row_buf_r`` in jr_lf_sao_walk), because each group reads up to four blocks of each of the three rows in one cycle. The synthesis script keeps its flop-memory limit raised to 8,192 bits for it, and a synthesis run with the default limit stops on it. A RAM version would bank each row by block column (four banks of five 160-bit words, read beside two writes a cycle), which the smallest one-read one-write macro (32 words) fits poorly.
    * - Top-level tests after the left-column RAM of the loop filter
-     - not run
-     - The loop filter's left-column store and the bounded reads were checked by ``make test-unit-lf`` (45 passed; longest CTU 2,138 cycles against 3,500, SAO decision at most 1,180 cycles after the CTU against 1,200, and every case's cycles, longest CTU, SAO decision point and changed samples the same as before the change), ``make test-unit-rmd``, ``-cabac``, ``-rdo``, ``-rdo_plan``, ``make formal``, ``make lint`` and ``make elab``. The top-level builds of the simulator were stopped twice by the machine running out of memory, so ``test-top-frame-basic``, ``-sao-frame-basic``, ``-sao-merge``, ``-sao-frame-416x240``, ``-decision-64`` and ``-sao-b8w1920c2`` have not run on this change, and the loop filter's cycles per CTU and SAO decision point have not been measured at the top level since.
+     - partly run
+     - The loop filter's left-column store and the bounded reads were checked by ``make test-unit-lf`` (45 passed; longest CTU 2,138 cycles against 3,500, SAO decision at most 1,180 cycles after the CTU against 1,200, and every case's cycles, longest CTU, SAO decision point and changed samples the same as before the change), ``make test-unit-rmd``, ``-cabac``, ``-rdo``, ``-rdo_plan``, ``make formal``, ``make lint`` and ``make elab``. On the default build's testbench, ``test-top-frame-basic``, ``-sao-frame-basic``, ``-sao-merge``, ``-sao-frame-416x240`` and ``-decision-64`` now pass on it. They give the loop filter at most 2,800 cycles per CTU (``-sao-merge``) and the SAO decision at most 1,180 cycles after the CTU (``-sao-frame-416x240`` and ``-sao-merge``). ``test-top-sao-b8w1920c2`` has not run on it.
    * - Area of jr_recon
      - weakness
      - jr_recon takes 115,929 um2 and 381 macros when synthesized alone (implementation document, Area of jr_recon). The recon CTU buffer and the block queue sit on 160 small fakeregfile_32x46 macros where 30 fakeregfile_128x64 would do, because the RAM wrappers pick the shape that wastes the fewest bits rather than the smallest area. The four same-depth level stores take 128 macros where one store addressed by level would take 64, and the edge capture of jr_recon_sd is 7,680 bits of flops that two small RAMs could hold. Together these would save about 13,200 um2 and 188 macros. They wait for the two-lane split of the jr_recon datapath.
