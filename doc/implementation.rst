@@ -31,20 +31,18 @@ Results
 
 The loop filter keeps its left CTU's columns for SAO in a single-port RAM (``u_left`` in ``jr_lf_out``, 38 words of 80 bits in the default build, three fakeram7_64x28 macros). Before, they were a 4,560-bit array of flops, read several rows at a time. Each word now holds the four rows of one block row and component, which is all that block row reads at once. The SAO statistics walk still holds its three rotating block rows in 8,160 bits of flops (``row_buf_r`` in ``jr_lf_sao_walk``). That array is over the synthesis tool's default limit for a memory built from flops, so the synthesis script keeps the limit raised to 8,192 bits. A synthesis run with the default limit stops on it. In the whole design jr_lf now has 40,311 registers and 205 macros in 59,955 um2, close to the 40,327 registers and 59,991 um2 that it has when synthesized alone (``make synth SYNTH_TOP=jr_lf SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"``).
 
-The design has 2,036,772 cells, 243,427 of them registers, in 385,845 um2, and misses the 2,500 ps clock by 66 ps (``make synth`` on the design with the coder's bypass strings, the loop filter's left-column RAM and the NAL packer's registered head offset). The last column gives each unit's slack in the first run of the same design before the NAL change below (2,037,723 cells, 386,002 um2, -35 ps). Only jr_nal changed between the two runs, but synthesis mapped every unit again, so units that did not change can move too.
+The design has 2,042,965 cells, 243,489 of them registers, in 385,992 um2, and misses the 2,500 ps clock by 67 ps (``make synth`` on the design with the coder's bypass strings, the loop filter's left-column RAM, and the NAL packer's and the evaluation queue's head registers described below). The last column gives each unit's slack in the first run of the same design before these two changes (2,037,723 cells, 386,002 um2, -35 ps). Synthesis maps a unit again when its text or its borders change, so units that did not change can move too.
 
 .. list-table::
    :header-rows: 1
 
-The table below gives the worst path of each unit. A path that ends at a unit's port is timed against the share of the cycle that synthesis gives that side of the port, so the same path between two units can show on either side, and such figures move from run to run by a few tens of picoseconds. The whole-design timing can find a path that the unit's own timing passes. Its latest path is then added to the unit that holds it, and it is the one given for jr_rdo.
-
-* - Unit
+   * - Unit
      - Cells
      - Registers
      - Macros
      - Area (um2)
      - Worst slack (ps)
-     - Before the NAL change (ps)
+     - First run (ps)
    * - jr_regs
      - 10,851
      - 2,964
@@ -60,11 +58,11 @@ The table below gives the worst path of each unit. A path that ends at a unit's 
      - 127.0
      - 127.6
    * - jr_rmd
-     - 490,816
+     - 488,104
      - 48,143
      - 46
-     - 73,488
-     - 0.9
+     - 72,766
+     - 4.5
      - 0.9
    * - jr_rc
      - 18,073
@@ -74,11 +72,11 @@ The table below gives the worst path of each unit. A path that ends at a unit's 
      - 3.9
      - 2.4
    * - jr_rdo
-     - 246,756
-     - 42,840
+     - 254,350
+     - 42,902
      - 28
-     - 40,568
-     - -66.0
+     - 41,223
+     - -67.0
      - -44.1
    * - jr_pred
      - 118,747
@@ -95,11 +93,11 @@ The table below gives the worst path of each unit. A path that ends at a unit's 
      - -9.9
      - -9.9
    * - jr_recon (with jr_itx)
-     - 579,660
+     - 580,971
      - 57,559
      - 381
-     - 116,032
-     - -29.0
+     - 116,246
+     - -29.7
      - -29.0
    * - jr_lf
      - 236,865
@@ -134,16 +132,64 @@ The table below gives the worst path of each unit. A path that ends at a unit's 
      - 2
      - 0
      - 9
-     - -17.3
+     - -10.9
      - -18.0
 
-The whole-design timing puts the latest path in the scorer's stage A of the decision pass, from the read pointer of the evaluation queue to ``b_rate_main_r`` of ``jr_rdo_score`` (-66 ps, 52 cells). The unit's own timing gives the same path 54 ps of slack. In the first run the whole-design timing passed it and named the coder's escape writer instead, from ``todo_r`` to ``ring_r`` of ``jr_cabac_cg_bypass`` (-35 ps, 49 cells, with 10 ps of slack in the unit's own timing). On paths this long the two timings part by about 100 ps, and the whole-design figure moves between runs, so both paths count as failing.
+The table below gives the worst path of each unit. A path that ends at a unit's port is timed against the share of the cycle that synthesis gives that side of the port, so the same path between two units can show on either side, and such figures move from run to run by a few tens of picoseconds. The whole-design timing can find a path that the unit's own timing passes. Its latest path is then added to the unit that holds it, and it is the one given for jr_rdo.
 
-The other negative figures are ports between units. Each is a register and one inverter on the driving side, and its share of the cycle is set by the logic that reads it: jr_rdo's ``o_cand_release`` (-44.1 ps), jr_recon's neighbour data ``o_nb_rd_top`` into jr_pred (-29.0 ps), jr_lf's SAO parameters ``o_sao`` into the coder (-20.5 ps), jr_xfm's ``o_cg_cmd`` into jr_recon (-9.9 ps, and -7.2 ps on the wire between them), the coder's token ``o_tok`` into the NAL packer (-6.1 ps) and jr_rdo's ``o_ctu`` (-4.7 ps). After synthesis jr_rdo's three commit outputs (``o_commit``, ``o_ring_commit`` and ``o_cand_release``) come from one register, which drives all three ports.
+.. list-table::
+   :header-rows: 1
 
-The NAL packer's idle output feeds the frame-idle term of jr_regs, which ends the frame and pushes the frame result. The idle output waited for the burst checks, and those read the beat FIFO's head offset through the FIFO's read multiplexer (a 16-way select of 208-bit beats) before adding the ring base, cutting the burst at 4 KB and at the ring end and comparing the ring room. We now keep the head's offset in a register of its own in the packer. Beats are pushed back to back, so the beat behind the head starts at the head's end offset rounded down to a beat. Only the abort drop breaks that, and it empties the FIFO before the packer can go on. An assertion (``a_head_offset``) compares the register with the FIFO head whenever a beat waits outside a drop. The FIFO's copy of the offset is no longer read, and jr_nal went from 3,941 to 3,521 registers and from 2,273 to 2,084 um2. The idle output now leaves the packer at 1,990 ps instead of 2,122 ps, and its slack inside jr_nal went from 10.3 to 78.1 ps. The top-level part of the path, the port buffer and the AND of the unit idles, still shows -17.3 ps, because synthesis gave the three parts new shares of the cycle. Adding up the delays of the three parts, the frame end now reaches the registers of jr_regs when they need it, where before it was about 70 ps late. That sum is our own reading of the estimate, not a figure that synthesis reports. The AXI addresses and beats, the token handshakes and the idle output come in the same cycles as before: a trace of them, bound into the unit testbench of ``make test-unit-nal`` for the comparison, is the same over seeds 1 to 7, and the top-level reports of ``test-top-decision-64``, ``-frame-basic``, ``-sao-decision-64``, ``-sao-frame-basic``, ``-sao-merge``, ``-sao-frame-416x240``, ``-abort``, ``-abort-states`` and ``-b2b`` are unchanged.
+   * - Unit
+     - Worst path (start to end)
+     - Slack (ps)
+   * - jr_regs
+     - ``cfg_r[355]`` to ``o_cfg[355]``
+     - 0.0
+   * - jr_fetch
+     - ``i_rmd_rd_addr[6]`` to ``u_store.g_slot[1].u_ram.g_row[0].g_col[0].g_m.u_macro/ce_in``
+     - 127.0
+   * - jr_rmd
+     - ``i_cand_rd_pu[2]`` to ``u_cand.g_row[12].g_col[0].g_m.u_macro/ren_in``
+     - 4.5
+   * - jr_rc
+     - ``i_satd_ctu[1]`` to ``satd_sum_r[0]``
+     - 3.9
+   * - jr_rdo
+     - ``u_rdo/u_dec.u_score.c_eval_r[58]`` to ``u_rdo/u_dec.u_score.cost16_r[177]``
+     - -67.0
+   * - jr_pred
+     - ``u_blk.o_valid`` to ``o_blk_valid``
+     - 1.5
+   * - jr_xfm
+     - ``u_sdh.out_cmd_r[5]`` to ``o_cg_cmd[5]``
+     - -9.9
+   * - jr_recon
+     - ``u_nb.o_top[3]`` to ``o_nb_rd_top[3]``
+     - -29.7
+   * - jr_lf
+     - ``u_sao.sao_r[81]`` to ``o_sao[81]``
+     - -20.5
+   * - jr_cabac
+     - ``u_bac.u_pack.tok_r[13]`` to ``o_tok[13]``
+     - -6.1
+   * - jr_nal
+     - ``err_r`` to ``o_err_write``
+     - 6.8
+   * - jr_axi_wr_arb
+     - ``i_bresp[0]`` to ``o_b0_resp[0]``
+     - 1.3
+   * - jr_venc
+     - ``u_nal/o_idle`` to ``u_regs/i_frame_idle``
+     - -10.9
 
-The scorer's stage A starts at the head of the evaluation queue, a FIFO of 64 evaluations, and its read multiplexer took about 500 ps of the whole-design path above before the stage's own work (the neighbour modes, the mode-rate compare and the rate sums). We now hold the queue head in a register of its own. It is loaded straight from the issue side when nothing waits in front, and otherwise from the FIFO behind it when the head is taken. The queue gives the same head, count, empty and full in every cycle as the single FIFO did, and an assertion (``a_eval_rest_count``) checks that the FIFO holds one evaluation fewer than the queue. The FIFO keeps 64 entries although it never holds more than 63, because a depth below a power of two adds a range guard to its read. ``make test-unit-rdo`` prints the same figures as before the change (the last CTU's cycles of each of its ten frames, the largest stage-2 CTU of 14,170 cycles, the stall cycles by cause and 28,493 checks passed), and the top-level reports named above are unchanged with both changes in. The synthesis figures above were measured before this change.
+The whole-design timing puts the latest path in the scorer's stage C of the decision pass, from ``c_eval_r`` to ``cost16_r`` of ``jr_rdo_score`` (-67 ps), which the unit's own timing passes, as it does every path inside jr_rdo with at least 75 ps. In the run before the evaluation queue's head register, the whole-design timing named the scorer's stage A (-66 ps, 52 cells, 54 ps in the unit's own timing), and in the first run the coder's escape writer, from ``todo_r`` to ``ring_r`` of ``jr_cabac_cg_bypass`` (-35 ps, 49 cells, 10 ps in the unit's own timing). On paths this long the two timings part by about 100 ps, and the whole-design figure moves from run to run, so each of these paths counts as failing.
+
+The other negative figures are ports between units. Each is a register and one inverter on the driving side, and its share of the cycle is set by the logic that reads it: jr_rdo's ``o_cand_release`` (-42.1 ps), jr_recon's neighbour data ``o_nb_rd_top`` into jr_pred (-29.7 ps), jr_lf's SAO parameters ``o_sao`` into the coder (-20.5 ps), jr_xfm's ``o_cg_cmd`` into jr_recon (-9.9 ps, and -7.2 ps on the wire between them), the coder's token ``o_tok`` into the NAL packer (-6.1 ps) and jr_rdo's ``o_ctu`` (-0.8 ps). After synthesis jr_rdo's three commit outputs (``o_commit``, ``o_ring_commit`` and ``o_cand_release``) come from one register, which drives all three ports.
+
+The NAL packer's idle output feeds the frame-idle term of jr_regs, which ends the frame and pushes the frame result. The idle output waited for the burst checks, and those read the beat FIFO's head offset through the FIFO's read multiplexer (a 16-way select of 208-bit beats) before adding the ring base, cutting the burst at 4 KB and at the ring end and comparing the ring room. We now keep the head's offset in a register of its own in the packer. Beats are pushed back to back, so the beat behind the head starts at the head's end offset rounded down to a beat. Only the abort drop breaks that, and it empties the FIFO before the packer can go on. An assertion (``a_head_offset``) compares the register with the FIFO head whenever a beat waits outside a drop. The FIFO's copy of the offset is no longer read, and jr_nal went from 3,941 to 3,521 registers and from 2,273 to 2,084 um2. The idle output now leaves the packer at 1,990 ps instead of 2,122 ps, and its slack inside jr_nal went from 10.3 to 78.1 ps. The top-level part of the path, the port buffer and the AND of the unit idles, still shows a miss against its share of the cycle (-17.3 ps in the run after this change, -10.9 ps in the last run), because synthesis gave the three parts new shares. Adding up the delays of the three parts in the run after this change, the frame end reaches the registers of jr_regs when they need it, where before it was about 70 ps late. That sum is our own reading of the estimate, not a figure that synthesis reports. The AXI addresses and beats, the token handshakes and the idle output come in the same cycles as before: a trace of them, bound into the unit testbench of ``make test-unit-nal`` for the comparison, is the same over seeds 1 to 7, and the top-level reports of ``test-top-decision-64``, ``-frame-basic``, ``-sao-decision-64``, ``-sao-frame-basic``, ``-sao-merge``, ``-sao-frame-416x240``, ``-abort``, ``-abort-states`` and ``-b2b`` are unchanged.
+
+The scorer's stage A starts at the head of the evaluation queue, a FIFO of 64 evaluations, and its read multiplexer took about 500 ps of the whole-design path above before the stage's own work (the neighbour modes, the mode-rate compare and the rate sums). We now hold the queue head in a register of its own. It is loaded straight from the issue side when nothing waits in front, and otherwise from the FIFO behind it when the head is taken. The queue gives the same head, count, empty and full in every cycle as the single FIFO did, and an assertion (``a_eval_rest_count``) checks that the FIFO holds one evaluation fewer than the queue. The FIFO keeps 64 entries although it never holds more than 63, because a depth below a power of two adds a range guard to its read. ``make test-unit-rdo`` prints the same figures as before the change (the last CTU's cycles of each of its ten frames, the largest stage-2 CTU of 14,170 cycles, the stall cycles by cause and 28,493 checks passed), and the top-level reports named above are unchanged with both changes in. In the last run jr_rdo grew from 40,568 to 41,223 um2 with the head register, and its worst path inside the unit's own timing is now in the rate estimator (75 ps).
 
 Two paths that failed in earlier runs now meet the clock. In the coder-cycle count of the reconstruction pass (``jr_rdo_count``), sixteen steps of the Rice parameter chain and their sum shared one cycle (-210 ps). Each step takes the parameter up by one while it is below a bound that depends only on the level, so we now build the chain as a prefix of small functions of the parameter. Each level's step is a table of five values, two tables compose by a 5-to-1 multiplexer per entry, and a prefix over the 16 levels is four compositions deep. The counts are the same as the serial chain's (``test-unit-rdo``, and two million random CGs against the serial version). In the scorer's stage A (``jr_rdo_score``, -95 ps), the queue head, the bin-cost look-ups of the context states and up to ten chroma cbf costs shared one cycle. The snapshot of the context states holds still for a whole CTU, so the scorer now looks the bin costs up once at the CTU start, and takes a 64x64 CU's chroma cbf cost from the count of its coded TUs.
 

@@ -86,7 +86,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - ``make clock-enable`` (33.2%) counts the register groups behind the gates inside the rough decision and the fetch at their declared widths, and synthesis keeps about 1,950 fewer registers in them, so the figure reads about half a point low. The gates' enables are new timing paths that only the whole-design synthesis times, and the design check now names them among its warnings of gated blocks that read registers of the same clock edge, the class that the unit gates already raise.
    * - Synthesis timing at 400 MHz
      - target missed
-     - ``make synth`` misses the 2,500 ps clock by 66 ps in the whole-design timing (implementation document, Results). Its latest path is the scorer's stage A in ``jr_rdo_score``, from the evaluation queue's read pointer to ``b_rate_main_r`` (52 cells), which the unit's own timing passes with 54 ps. The queue head has since moved into a register, which takes about 500 ps off that path, but synthesis has not been run on that change. In the run before, the whole-design timing named the coder's escape writer in ``jr_cabac_cg_bypass`` instead, from ``todo_r`` to ``ring_r`` (-35 ps, 49 cells). The ports that miss are each a register and one inverter, short of the share of the cycle that the reading unit leaves them: jr_rdo's ``o_cand_release`` (-44.1 ps, one register with ``o_commit`` and ``o_ring_commit``), jr_recon's ``o_nb_rd_top`` into jr_pred (-29.0 ps), jr_lf's ``o_sao`` into the coder (-20.5 ps), jr_xfm's ``o_cg_cmd`` into jr_recon (-9.9 ps, and -7.2 ps on the top-level wire), the coder's ``o_tok`` into the NAL packer (-6.1 ps) and jr_rdo's ``o_ctu`` into jr_pred and jr_recon (-4.7 ps). The top-level part of the NAL packer's idle into the frame-idle term of jr_regs, one buffer and one AND gate, still shows -17.3 ps against its share, although the packer's own part gained 132 ps. The earlier failures in jr_rdo_count (-210 ps), the scorer's stages A and C (-95 and -36 ps in the unit's own timing), jr_xfm's row pass (-73 ps), jr_rc and jr_nal now meet the clock in their units.
+     - ``make synth`` misses the 2,500 ps clock by 67 ps in the whole-design timing (implementation document, Results). Its latest path is the scorer's stage C in ``jr_rdo_score``, from ``c_eval_r`` to ``cost16_r``, which the unit's own timing passes. The run before named the scorer's stage A (-66 ps, 52 cells), which the evaluation queue's head register shortened, and the first run the coder's escape writer in ``jr_cabac_cg_bypass``, from ``todo_r`` to ``ring_r`` (-35 ps, 49 cells). The whole-design figure moves by tens of picoseconds from run to run. The ports that miss are each a register and one inverter, short of the share of the cycle that the reading unit leaves them: jr_rdo's ``o_cand_release`` (-42.1 ps, one register with ``o_commit`` and ``o_ring_commit``), jr_recon's ``o_nb_rd_top`` into jr_pred (-29.7 ps), jr_lf's ``o_sao`` into the coder (-20.5 ps), jr_xfm's ``o_cg_cmd`` into jr_recon (-9.9 ps, and -7.2 ps on the top-level wire), the coder's ``o_tok`` into the NAL packer (-6.1 ps) and jr_rdo's ``o_ctu`` into jr_pred and jr_recon (-0.8 ps). The top-level part of the NAL packer's idle into the frame-idle term of jr_regs, one buffer and one AND gate, still shows -10.9 ps against its share, although the packer's own part gained 132 ps. The earlier failures in jr_rdo_count (-210 ps), the scorer's stage A (-95 ps) in the unit's own timing, jr_xfm's row pass (-73 ps), jr_rc and jr_nal now meet the clock in their units.
    * - Seeds of the NAL packer's unit test
      - test weakness
      - ``make test-unit-nal`` runs seed 1 only. With seeds 2, 6 and 7 its random stimulus never aborts a frame while a burst is open and beats are queued, so the run fails its check that this case was reached (``+seed=N`` on the unit's simulator). Seeds 1, 3, 4 and 5 pass.
