@@ -19,6 +19,7 @@ STAGES = [
     ("elab-", "elab"),
     ("formal-", "formal"),
     ("mutant", "mutants"),
+    ("unit-build-", "unit tests"),
     ("test-unit-", "unit tests"),
     ("test-model", "unit tests"),
     ("test-top-", "top-level tests"),
@@ -63,20 +64,30 @@ def read_times(path):
 
 def read_jobs(path, times):
     """One job a line: target, kind (test or check), cores, then the targets it waits for,
-    each one that must pass or, with a leading +, one that must only have ended. The
-    testbench builds start first, then the jobs by their time in the times file, slowest
-    first, and in file order among equals."""
+    each one that must pass or, with a leading +, one that must only have ended. A job starts
+    by the length of the longest chain of jobs that it heads, longest first, timed from the
+    times file, and in file order among equals."""
     jobs = {}
     for number, line in enumerate(open(path)):
         fields = line.split()
         if fields and not fields[0].startswith("#"):
             jobs[fields[0]] = Job(fields, number)
+    waiting_on = {name: [] for name in jobs}
     for job in jobs.values():
         for name in job.after:
             if name.lstrip("+") not in jobs:
                 sys.exit(f"{job.name} waits for {name}, which is not in {path}")
-        first = job.name.startswith("tb-prepare-")
-        job.order = (not first, -times.get(job.name, DEFAULT_SECONDS), job.order)
+            waiting_on[name.lstrip("+")].append(job)
+    chain = {}
+
+    def chain_of(job):
+        if job.name not in chain:
+            chain[job.name] = times.get(job.name, DEFAULT_SECONDS) + max(
+                (chain_of(later) for later in waiting_on[job.name]), default=0)
+        return chain[job.name]
+
+    for job in jobs.values():
+        job.order = (-chain_of(job), job.order)
     return jobs
 
 
