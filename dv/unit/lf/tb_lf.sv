@@ -150,6 +150,14 @@ module tb_lf;
   int passed = 0;
   int failed = 0;
   int errors = 0;
+
+  // A planted fault stops at its first mismatch
+  bit stop_on_fail;
+  initial stop_on_fail = $test$plusargs("stop_on_fail");
+  always @(posedge clk) begin
+    if (stop_on_fail && (failed != 0 || errors != 0)) $fatal(1, "stopped at the first mismatch");
+  end
+
   longint cycle = 0;
   int unsigned seed = 1;
   bit slot_full[2];

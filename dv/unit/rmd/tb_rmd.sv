@@ -63,6 +63,14 @@ module tb_rmd;
 
   int                                                 passed = 0;
   int                                                 failed = 0;
+
+  // A planted fault stops at its first mismatch
+  bit stop_on_fail;
+  initial stop_on_fail = $test$plusargs("stop_on_fail");
+  always @(posedge clk) begin
+    if (stop_on_fail && failed != 0) $fatal(1, "stopped at the first mismatch");
+  end
+
   int                                                 seed = 1;
   longint                                             cycle = 0;
 
