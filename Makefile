@@ -17,8 +17,22 @@ build_gparams = -GBIT_DEPTH=$(word 1,$($(1)_PARAMS)) -GMAX_PIC_WIDTH=$(word 2,$(
 VLT_WARN := -Wall -Wno-DECLFILENAME
 # Every simulation build counts line, branch and cover-point coverage
 COVERAGE_VFLAGS := --coverage-line --coverage-user
-VLT_SIM := --binary --timing --assert -j 2 -O2 -CFLAGS "-O2 -std=c++17" -Wno-fatal -Wno-lint -Wno-style \
-           $(COVERAGE_VFLAGS)
+# The unit builds compile the simulation code at -O1 and the code that runs once at start-up
+# at -O0, which together take about half the CPU time of -O2 for the same run time. Files are
+# compiled one by one rather than in groups, so that the compiler cache can tell them apart.
+UNIT_OPT_FAST ?= -O1
+VLT_SIM = --binary --timing --assert -j 2 --output-groups 0 -O2 -CFLAGS -std=c++17 \
+          -MAKEFLAGS "OPT_FAST=$(UNIT_OPT_FAST) OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
+          -Wno-fatal -Wno-lint -Wno-style $(COVERAGE_VFLAGS)
+
+# Unit builds compile through ccache when it is installed. A planted fault builds its unit in
+# a copy of the tree with the same flags, so it shares the cache (in the main tree's build/)
+# and recompiles only the files that its changed line touches.
+CCACHE := $(shell command -v ccache 2>/dev/null)
+CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+CCACHE_ENV := OBJCACHE=ccache CCACHE_DIR=$(CCACHE_DIR) CCACHE_BASEDIR=$(CURDIR) CCACHE_NOHASHDIR=1 \
+  CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+UNIT_CACHE_ENV = $(if $(CCACHE),$(CCACHE_ENV))
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 
@@ -32,26 +46,32 @@ lint-%:
 	$(VERILATOR) --lint-only $(VLT_WARN) rtl/lint.vlt -f rtl/jr_venc.f --top-module $(TOP) $(call build_gparams,$*)
 	$(SLANG) -q -f rtl/jr_venc.f --top $(TOP) $(subst -G,-G ,$(call build_gparams,$*))
 
-TEST_TARGETS = $(addprefix test-unit-,$(UNIT_TESTS)) test-model $(TOP_TESTS)
-
 # make test and make ci hand a list of jobs to dv/run_tests.py, which runs them side by side
 # on JOBS cores. A line gives the target, whether it counts as a test or a check, the cores it
 # takes, and the targets it waits for: one that must pass, or with a + one that must only have
-# ended. The testbench builds start first and the rest in the order of dv/job_times.txt,
-# slowest first, so that the longest jobs do not end the run alone.
+# ended. The runner starts first the jobs that head the longest chains in dv/job_times.txt.
+# A unit test runs as its build and, on that build, one job per bench (or one for the whole).
 TB_BUILD_CORES ?= 2
 define newline
 
 
 endef
+unit_runs = $(foreach part,$(or $(UNIT_PARTS_$(1)),run),test-unit-$(1)-$(part))
+UNIT_RUNS = $(foreach unit,$(UNIT_TESTS),$(call unit_runs,$(unit)))
+TEST_TARGETS = $(UNIT_RUNS) test-model $(TOP_TESTS)
 test_job = $(1) test $(if $(filter test-model,$(1)),2,1) $(if $(TOP_TEST_BUILD_$(1)),tb-prepare-$(TOP_TEST_BUILD_$(1)))
 TEST_JOBS = $(foreach build,$(BUILDS),tb-prepare-$(build) check $(TB_BUILD_CORES)$(newline)) \
-  $(foreach target,$(TEST_TARGETS),$(call test_job,$(target))$(newline))
-MUTANT_IDS = $(shell python3 scripts/mutants.py ids)
+  $(foreach unit,$(UNIT_TESTS),unit-build-$(unit) check 1$(newline)$(foreach run,$(call unit_runs,$(unit)),$(run) test 1 unit-build-$(unit)$(newline))) \
+  $(foreach target,test-model $(TOP_TESTS),$(call test_job,$(target))$(newline))
+
+# A planted fault waits for its unit's build, whose objects it takes from the compiler cache
+MUTANT_UNITS_BY_ID = $(shell python3 scripts/mutants.py units)
+mutant_id = $(word 1,$(subst :, ,$(1)))
+MUTANT_IDS = $(foreach pair,$(MUTANT_UNITS_BY_ID),$(call mutant_id,$(pair)))
 CI_JOBS = $(TEST_JOBS) \
   $(foreach build,$(BUILDS),lint-$(build) check 1$(newline)elab-$(build) check 1$(newline)) \
   $(foreach proof,$(FORMAL_PROOFS),formal-$(proof) check 1$(newline)) \
-  $(foreach id,$(MUTANT_IDS),mutant-$(id) check 1$(newline)) \
+  $(foreach pair,$(MUTANT_UNITS_BY_ID),mutant-$(call mutant_id,$(pair)) check 1 +unit-build-$(word 2,$(subst :, ,$(pair)))$(newline)) \
   mutants-report check 1 $(addprefix +mutant-,$(MUTANT_IDS))$(newline) \
   ci-coverage check 1 $(addprefix +,$(TEST_TARGETS))
 RUN_TESTS = python3 dv/run_tests.py --cores $(JOBS) --results $(BUILD)/results --times dv/job_times.txt \
@@ -69,12 +89,33 @@ ci:
 	$(RUN_TESTS) $(BUILD)/jobs-ci.txt
 
 # A unit test lives in dv/unit/NAME: files.f lists its sources, tb_NAME is its top.
-# The simulator's own make does not know the model library, so the link is always redone.
-test-unit-%:
+# unit-build-NAME builds its simulator, which test-unit-NAME then runs. The simulator's own
+# make does not know the model library, so the link is always redone.
+UNIT_PLUSARGS ?=
+unit_run = cd $(BUILD)/unit/$(1) && ./sim +seed=1 $(UNIT_PLUSARGS) $(2)
+
+unit-build-%:
 	@mkdir -p $(BUILD)/unit/$*
-	@rm -f $(BUILD)/unit/$*/sim
-	$(VERILATOR) $(VLT_SIM) $(UNIT_VFLAGS_$*) -f dv/unit/$*/files.f --top-module tb_$* -Mdir $(BUILD)/unit/$* -o sim >$(BUILD)/unit/$*/build.log 2>&1 || (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
-	cd $(BUILD)/unit/$* && ./sim +seed=1
+	@rm -f $(BUILD)/unit/$*/sim $(BUILD)/unit/$*/coverage*.dat
+	$(UNIT_CACHE_ENV) $(VERILATOR) $(VLT_SIM) $(UNIT_VFLAGS_$*) -f dv/unit/$*/files.f --top-module tb_$* -Mdir $(BUILD)/unit/$* -o sim >$(BUILD)/unit/$*/build.log 2>&1 || (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
+
+test-unit-%: unit-build-%
+	$(call unit_run,$*)
+
+# A unit testbench that holds several benches runs each alone on one shared build, chosen by
+# +bench. Each part writes a coverage file of its own, and make ci runs the parts as jobs that
+# wait for the build. A part does not build, so it fails when the build is missing.
+UNIT_PARTS_recon := wide narrow two one
+UNIT_PARTS_pred := bench10 bench8
+SPLIT_UNITS := recon pred
+define unit_part
+.PHONY: test-unit-$(1)-$(2)
+test-unit-$(1)-$(2):
+	@test -x $(BUILD)/unit/$(1)/sim || { echo "$(BUILD)/unit/$(1)/sim is missing, run make unit-build-$(1)"; exit 1; }
+	$$(call unit_run,$(1),$(if $(filter run,$(2)),,+bench=$(2) +verilator+coverage+file+coverage-$(2).dat))
+endef
+$(foreach unit,$(SPLIT_UNITS),$(foreach part,$(UNIT_PARTS_$(unit)),$(eval $(call unit_part,$(unit),$(part)))))
+$(foreach unit,$(filter-out $(SPLIT_UNITS),$(UNIT_TESTS)),$(eval $(call unit_part,$(unit),run)))
 
 # Unit tests that take their expected values from the reference model link its library
 UNIT_MODEL_FLAGS = -CFLAGS -I$(CURDIR)/dv/model -LDFLAGS "$(CURDIR)/$(MODEL_BUILD)/libjr_model.a -lm -lpthread"
@@ -88,14 +129,13 @@ UNIT_VFLAGS_rmd = $(UNIT_MODEL_FLAGS)
 UNIT_VFLAGS_nal = $(UNIT_MODEL_FLAGS)
 UNIT_VFLAGS_pred = $(UNIT_MODEL_FLAGS)
 UNIT_VFLAGS_recon = $(UNIT_MODEL_FLAGS)
-test-unit-xfm test-unit-rc test-unit-rdo_plan test-unit-cabac test-unit-cabac_top test-unit-lf test-unit-rmd test-unit-nal \
-  test-unit-pred test-unit-recon: model
+$(addprefix unit-build-,xfm rc rdo_plan cabac cabac_top lf rmd nal pred recon): model
 
 # Coverage merged over every unit and top-level test that has run
 COVERAGE_DIR := $(BUILD)/coverage
 coverage:
 	@mkdir -p $(COVERAGE_DIR)
-	@data="$$(ls $(BUILD)/tb/*/*/coverage.dat $(BUILD)/unit/*/coverage.dat 2>/dev/null)"; \
+	@data="$$(ls $(BUILD)/tb/*/*/coverage.dat $(BUILD)/unit/*/coverage*.dat 2>/dev/null)"; \
 	if [ -z "$$data" ]; then echo "coverage: no coverage data, run make test first"; exit 1; fi; \
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$data && \
 	verilator_coverage --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat

@@ -10,6 +10,13 @@ import sys
 
 TABLE = "dv/mutants/table.csv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+TABLE_NOTE = ("# Deliberate one-line bugs for testing the unit tests. Each is planted in a copy of the "
+              "tree and never in the design.\n")
+
+
+def read_table():
+    """The table's rows, below its comment lines."""
+    return list(csv.DictReader(line for line in open(TABLE) if not line.startswith("#")))
 
 # Unit folder -> unit test that must catch its faults
 UNIT_TESTS = {
@@ -101,7 +108,7 @@ def shuffled(items, seed):
 def draw(count):
     rows = []
     if os.path.exists(TABLE):
-        rows = list(csv.DictReader(open(TABLE)))
+        rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     pool = {"control": [], "data": []}
     for unit in sorted(UNIT_TESTS):
@@ -131,6 +138,7 @@ def draw(count):
             picked += 1
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     with open(TABLE, "w", newline="") as handle:
+        handle.write(TABLE_NOTE)
         writer = csv.DictWriter(handle, fieldnames=FIELDS)
         writer.writeheader()
         writer.writerows(rows)
@@ -214,16 +222,31 @@ def apply_and_test(row, work):
         number = min(matches, key=lambda index: abs(index - number))
     lines[number] = lines[number].replace(row["old"], row["new"])
     open(target, "w").write("\n".join(lines))
-    unit_build = os.path.join(work, "build", "unit", row["test"].replace("test-unit-", ""))
+    unit = row["test"].replace("test-unit-", "")
+    unit_build = os.path.join(work, "build", "unit", unit)
+    # The copy builds with the unit test's own flags and the main tree's compiler cache, and its
+    # test stops at the first mismatch. Only a failing test is a kill: the testbench's cycle
+    # watchdog ends a hung fault that way, while a build error or the time limit does not.
+    cache = os.path.abspath(os.path.join("build", "ccache"))
     try:
-        result = subprocess.run(["make", "-C", work, "--no-print-directory", row["test"], "BUILD=build",
-                                 "COVERAGE_VFLAGS="],
-                                capture_output=True, text=True, timeout=1800)
+        subprocess.run(["make", "-C", work, "--no-print-directory", "unit-build-" + unit,
+                        "BUILD=build", "CCACHE_DIR=" + cache],
+                       capture_output=True, text=True, timeout=BUILD_SECONDS)
     except subprocess.TimeoutExpired:
         return "timeout"
     if not os.path.exists(os.path.join(unit_build, "sim")):
         return "no build"
+    try:
+        result = subprocess.run(["./sim", "+seed=1", "+stop_on_fail"], cwd=unit_build,
+                                capture_output=True, text=True, timeout=RUN_SECONDS)
+    except subprocess.TimeoutExpired:
+        return "timeout"
     return "killed" if result.returncode != 0 else "survived"
+
+
+# Wall-clock limits of a fault's build and of its test run
+BUILD_SECONDS = 1800
+RUN_SECONDS = 1800
 
 
 def known_survivors():
@@ -241,7 +264,7 @@ def known_survivors():
 
 def run(selection):
     """Runs the rows of the units named, or the rows given by id."""
-    rows = [row for row in csv.DictReader(open(TABLE))
+    rows = [row for row in read_table()
             if row["unit"] in selection or row["id"] in selection]
     workers = max(1, (os.cpu_count() or 2) // 2)
     with multiprocessing.Pool(workers) as pool:
@@ -255,7 +278,7 @@ OUTCOMES = os.path.join("build", "mutants", "outcomes")
 def run_single(number):
     """Runs one row and keeps its outcome for the report, so that a scheduler can run the rows
     as jobs of their own."""
-    rows = [row for row in csv.DictReader(open(TABLE)) if row["id"] == number]
+    rows = [row for row in read_table() if row["id"] == number]
     if not rows:
         print(f"mutant {number} is not in {TABLE}")
         return 1
@@ -272,7 +295,7 @@ def run_single(number):
 
 def report():
     """Sums the outcomes that run_single left. A row without one counts as a survivor."""
-    rows = list(csv.DictReader(open(TABLE)))
+    rows = read_table()
     outcomes = {}
     for row in rows:
         path = os.path.join(OUTCOMES, row["id"])
@@ -317,7 +340,10 @@ if __name__ == "__main__":
     elif len(sys.argv) == 2 and sys.argv[1] == "report":
         sys.exit(report())
     elif len(sys.argv) == 2 and sys.argv[1] == "ids":
-        print(" ".join(row["id"] for row in csv.DictReader(open(TABLE))))
+        print(" ".join(row["id"] for row in read_table()))
+    elif len(sys.argv) == 2 and sys.argv[1] == "units":
+        print(" ".join(row["id"] + ":" + row["test"].replace("test-unit-", "")
+                       for row in read_table()))
     else:
-        print("usage: mutants.py draw COUNT | run [UNIT or ID...] | one ID | report | ids")
+        print("usage: mutants.py draw COUNT | run [UNIT or ID...] | one ID | report | ids | units")
         sys.exit(2)
