@@ -129,7 +129,99 @@ Tests
 
 Each test is a make target, and ``make test`` runs them all. Tests of the default build use ``b10w4096c3``.
 
-``make test`` and ``make ci`` hand their targets to ``dv/run_tests.py``, which runs them side by side on ``JOBS`` cores (every core by default), each under a limit of 45 minutes and with its log in ``build/results/<target>.log``. The four testbench builds start first, on two cores each, and a top-level test waits only for the build of its own configuration. The other jobs start slowest first, in the order of ``dv/job_times.txt`` with the seconds each job took in an earlier run (``make ci RECORD_TIMES=1`` writes it), and in list order while that file is missing. A test whose build failed fails without running. The run ends with the wall and CPU time of each stage, the 15 slowest jobs, the total CPU time and the line ``N passed, M failed, K known failures``.
+``make test`` and ``make ci`` hand their targets to ``dv/run_tests.py``, which runs them side by side on ``JOBS`` cores (every core by default), each under a limit of 45 minutes and with its log in ``build/results/<target>.log``. A test waits for the build it runs on, a top-level test for the testbench build of its configuration (two cores each) and a unit test for its unit build. The runner starts first the job that heads the longest chain of waiting jobs, timed with the seconds each job took in an earlier run (``dv/job_times.txt``, which ``make ci RECORD_TIMES=1`` writes). A job missing from that file counts as two minutes. In practice the default testbench build starts first, and the unit builds with their runs and planted faults start beside it rather than behind all four testbench builds. A test whose build failed fails without running. The run ends with the wall and CPU time of each stage, the 15 slowest jobs, the total CPU time and the line ``N passed, M failed, K known failures``.
+
+A unit test is one build and one or more runs on it. ``make test-unit-<unit>`` does both, while the job list has ``unit-build-<unit>`` and then ``test-unit-<unit>-run``. The jr_recon and jr_pred testbenches hold several benches that run side by side, and there each bench is a job of its own on the shared build, chosen with ``+bench=<name>`` (``test-unit-recon-wide``, ``-narrow``, ``-two`` and ``-one``, ``test-unit-pred-bench10`` and ``-bench8``). The benches that were not chosen get no clock and count as done. Each part writes its own ``coverage-<name>.dat``. Note that the benches share one random generator, so a bench run alone draws different stimulus from the same seed than it does beside the others.
+
+Nearly all of a unit test's time goes into compiling the simulator's C++. We compile the simulation code at -O1 and the code that runs once at start-up (constructors and coverage tables) at -O0, one file at a time, through ccache with its cache in ``build/ccache`` (``.ci/run`` installs ccache, and without it the build runs uncached). The table gives the choice for ``test-unit-rmd`` in CPU seconds, measured alone on a loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - C++ optimization
+     - Build
+     - Run
+   * - -O2 throughout (before)
+     - 359
+     - 17
+   * - -O1 throughout
+     - 244
+     - 18
+   * - -O2 simulation code, -O0 start-up code
+     - 223
+     - 14
+   * - -O1 simulation code, -O0 start-up code (used)
+     - 164
+     - 17
+   * - -O0 throughout
+     - 91
+     - over 160, stopped
+
+A planted fault (``make mutant-<id>``) copies the tree to ``build/mutants/<id>``, changes its line in the copy and builds the unit there with the unit test's own flags and the main tree's cache. Only the C++ files that the changed line touches are compiled again (7 of 56 for fault 1), so each fault waits in the job list for its unit's build. The test then runs with ``+stop_on_fail``, which ends it at the first mismatch. A fault counts as killed only when its test fails, by a check or by the testbench's cycle watchdog. A build error or the 30-minute limit on the build or the run is never a kill.
+
+The table gives each unit test's CPU seconds with these builds, built and run alone with ``JOBS=2`` (``make unit-build-<unit>``, then ``make test-unit-<unit>-run``) on a loaded machine, next to the wall seconds of its whole test in the last ``make ci`` before the change, when every unit compiled at -O2 in one job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit test
+     - Build (CPU s)
+     - Run (CPU s)
+     - Before, whole test (s)
+   * - ``rmd``
+     - 164
+     - 18
+     - 753
+   * - ``lf``
+     - 134
+     - 22
+     - 849
+   * - ``xfm``
+     - 181
+     - 4
+     - 572
+   * - ``cabac_top``
+     - 83
+     - 15
+     - 470
+   * - ``regs``
+     - 100
+     - 0
+     - 440
+   * - ``fetch``
+     - 61
+     - 1
+     - 304
+   * - ``rc``
+     - 46
+     - 0
+     - 251
+   * - ``nal``
+     - 37
+     - 3
+     - 237
+   * - ``sb``
+     - 45
+     - 2
+     - 231
+   * - ``rdo_plan``
+     - 33
+     - 0
+     - 179
+   * - ``cabac``
+     - 10
+     - 0
+     - 140
+   * - ``clk_gate``
+     - 6
+     - 0
+     - 103
+   * - ``wr_arb``
+     - 7
+     - 0
+     - 84
+
+The small builds gain most from the cache, because the simulator's own run-time library is the same C++ in every unit and is compiled once. The planted faults measured the same way (``make mutant-<id>``) took 9 to 110 CPU seconds each when killed, 31 on average over the 21 that were run, and fault 27, which survives, 142 seconds with its whole test run.
 
 A new top-level test is a task in one of the ``tb_jr_venc_*.svh`` files, which hold the methods of the testbench's test class (``tb_tests``), and a line in its ``run`` task at the end of ``tb_jr_venc.sv`` that calls it for its ``+test=`` name (a new case of an existing test needs only its ``+case=`` name in that test). A line ``$(eval $(call top_test,NAME,BUILD,PLUSARGS))`` in ``dv/tb/tb.mk`` then makes it the target ``test-top-NAME``, which ``make test`` and ``make ci`` run. The tests are methods of a class rather than tasks of the module because the simulator inlines a module's tasks at every call, which made the whole test program one C++ function of about 180,000 lines that took about 15 minutes to compile in every build.
 
@@ -309,7 +401,7 @@ A new top-level test is a task in one of the ``tb_jr_venc_*.svh`` files, which h
 Coverage
 --------
 
-Every unit testbench is built with Verilator's line and cover-point counting, and the default top-level build (``b10w4096c3``) with cover-point counting. Each run writes its counts next to its results (``build/unit/<unit>/coverage.dat``, ``build/tb/<config>/<test>/coverage.dat``). ``make coverage`` merges what ``make test`` left, has the simulator's coverage tool write it as an lcov file, and reports per RTL file the lines and branches hit (``build/coverage/report.txt``). Lines and branches of the testbenches and the model are not counted. The check fails when lines or branches are under 90%, when a cover point was never hit, or when a waiver in ``dv/coverage_waivers.txt`` matches nothing. A waiver names a file and a line range and gives its reason.
+Every unit testbench is built with Verilator's line and cover-point counting, and the default top-level build (``b10w4096c3``) with cover-point counting. Each run writes its counts next to its results (``build/unit/<unit>/coverage.dat``, or ``coverage-<bench>.dat`` for a single bench, and ``build/tb/<config>/<test>/coverage.dat``). ``make coverage`` merges what ``make test`` left, has the simulator's coverage tool write it as an lcov file, and reports per RTL file the lines and branches hit (``build/coverage/report.txt``). Lines and branches of the testbenches and the model are not counted. The check fails when lines or branches are under 90%, when a cover point was never hit, or when a waiver in ``dv/coverage_waivers.txt`` matches nothing. A waiver names a file and a line range and gives its reason.
 
 Line and branch counting in the top-level build takes its build about four times as long (51 against 13 CPU minutes for ``b10w4096c3``) and its runs about half as long again, so the CI run counts lines and branches in the unit tests only. ``make test TOP_COVERAGE_VFLAGS="--coverage-line --coverage-user"`` followed by ``make coverage`` adds the top-level tests.
 

@@ -53,7 +53,7 @@ The test command, which CI runs through `.ci/run`, is:
 make ci
 ```
 
-It runs the checks of `make lint` (Verilator and slang on every shipped build), `make elab` (synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets), `make formal` (the proofs), `make mutants` (the planted faults, each against its unit test) and `make test` (every unit and top-level test) as one list of jobs on `JOBS` cores (every core by default), and then `make coverage` (line, branch and cover-point coverage of what the tests ran, against 90%). The four testbench builds start first, and the other jobs slowest first. The run ends with the time of each stage, the slowest jobs, the CPU total and a `N passed, M failed, K known failures` line, which `make test` also prints. The verification document describes the order and how a test is added. `make synth`, `make clock-enable` and `make power` run outside CI. Tests named in `dv/known_failures.txt` run but do not fail the check, and each stands in the known issues. ffmpeg comes from Debian's package and `.ci/run` installs it. The tools and their versions are listed in [tools/README.rst](tools/README.rst).
+It runs the checks of `make lint` (Verilator and slang on every shipped build), `make elab` (synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets), `make formal` (the proofs), `make mutants` (the planted faults, each against its unit test) and `make test` (every unit and top-level test) as one list of jobs on `JOBS` cores (every core by default), and then `make coverage` (line, branch and cover-point coverage of what the tests ran, against 90%). The jobs that head the longest chains of waiting jobs start first, and each unit testbench is built once for its test runs and its planted faults. The run ends with the time of each stage, the slowest jobs, the CPU total and a `N passed, M failed, K known failures` line, which `make test` also prints. The verification document describes the order and how a test is added. `make synth`, `make clock-enable` and `make power` run outside CI. Tests named in `dv/known_failures.txt` run but do not fail the check, and each stands in the known issues. ffmpeg comes from Debian's package and `.ci/run` installs it. The tools and their versions are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
