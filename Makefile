@@ -102,12 +102,11 @@ unit-build-%:
 test-unit-%: unit-build-%
 	$(call unit_run,$*)
 
-# A unit testbench that holds several benches runs each alone on one shared build, chosen by
+# The jr_recon testbench holds four benches, and each runs alone on one shared build, chosen by
 # +bench. Each part writes a coverage file of its own, and make ci runs the parts as jobs that
 # wait for the build. A part does not build, so it fails when the build is missing.
 UNIT_PARTS_recon := wide narrow two one
-UNIT_PARTS_pred := bench10 bench8
-SPLIT_UNITS := recon pred
+SPLIT_UNITS := recon
 define unit_part
 .PHONY: test-unit-$(1)-$(2)
 test-unit-$(1)-$(2):

@@ -13,32 +13,11 @@ module tb_pred;
   int failed8;
   longint cycles = 0;
 
-  // +bench=NAME runs one bench alone. The other never sees a clock edge, so it stays idle and
-  // counts as done.
-  string bench = "";
-  bit run10 = 1'b1;
-  bit run8 = 1'b1;
-  bit stop_on_fail;
-  logic clk10;
-  logic clk8;
-
-  initial begin
-    stop_on_fail = $test$plusargs("stop_on_fail");
-    if ($value$plusargs("bench=%s", bench)) begin
-      run10 = bench == "bench10";
-      run8 = bench == "bench8";
-      if (!(run10 || run8)) $fatal(1, "unknown bench %s", bench);
-    end
-  end
-
-  assign clk10 = clk && run10;
-  assign clk8 = clk && run8;
-
   tb_pred_bench #(
       .BIT_DEPTH(10),
       .BENCH    (0)
   ) u_bench10 (
-      .clk   (clk10),
+      .clk   (clk),
       .done  (done10),
       .passed(passed10),
       .failed(failed10)
@@ -48,7 +27,7 @@ module tb_pred;
       .BIT_DEPTH(8),
       .BENCH    (1)
   ) u_bench8 (
-      .clk   (clk8),
+      .clk   (clk),
       .done  (done8),
       .passed(passed8),
       .failed(failed8)
@@ -63,12 +42,14 @@ module tb_pred;
   end
 
   // A planted fault stops at its first mismatch
+  bit stop_on_fail;
+  initial stop_on_fail = $test$plusargs("stop_on_fail");
   always @(posedge clk) begin
     if (stop_on_fail && failed10 + failed8 != 0) $fatal(1, "stopped at the first mismatch");
   end
 
   initial begin
-    wait ((done10 === 1'b1 || !run10) && (done8 === 1'b1 || !run8));
+    wait (done10 === 1'b1 && done8 === 1'b1);
     $display("%0d passed, %0d failed", passed10 + passed8, failed10 + failed8);
     if (failed10 + failed8 != 0) $fatal(1, "jr_pred mismatches");
     $finish;
