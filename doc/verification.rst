@@ -168,14 +168,18 @@ The table gives each unit test's CPU seconds with these builds, built and run al
      - Build (CPU s)
      - Run (CPU s)
      - Before, whole test (s)
-   * - ``rmd``
-     - 164
-     - 18
-     - 753
    * - ``lf``
      - 134
      - 22
      - 849
+   * - ``pred``
+     - 117
+     - 4
+     - 780
+   * - ``rmd``
+     - 164
+     - 18
+     - 753
    * - ``xfm``
      - 181
      - 4
