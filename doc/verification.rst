@@ -168,6 +168,10 @@ The table gives each unit test's CPU seconds with these builds, built and run al
      - Build (CPU s)
      - Run (CPU s)
      - Before, whole test (s)
+   * - ``rdo``
+     - 166
+     - 21
+     - 944
    * - ``lf``
      - 134
      - 22
@@ -225,7 +229,7 @@ The table gives each unit test's CPU seconds with these builds, built and run al
      - 0
      - 84
 
-The small builds gain most from the cache, because the simulator's own run-time library is the same C++ in every unit and is compiled once. The planted faults measured the same way (``make mutant-<id>``) took 9 to 110 CPU seconds each when killed, 31 on average over the 21 that were run, and fault 27, which survives, 142 seconds with its whole test run.
+The small builds gain most from the cache, because the simulator's own run-time library is the same C++ in every unit and is compiled once. The planted faults measured the same way (``make mutant-<id>``) took 9 to 138 CPU seconds each when killed, 36 on average over the 27 that were run, and fault 27, which survives, 142 seconds with its whole test run.
 
 A new top-level test is a task in one of the ``tb_jr_venc_*.svh`` files, which hold the methods of the testbench's test class (``tb_tests``), and a line in its ``run`` task at the end of ``tb_jr_venc.sv`` that calls it for its ``+test=`` name (a new case of an existing test needs only its ``+case=`` name in that test). A line ``$(eval $(call top_test,NAME,BUILD,PLUSARGS))`` in ``dv/tb/tb.mk`` then makes it the target ``test-top-NAME``, which ``make test`` and ``make ci`` run. The tests are methods of a class rather than tasks of the module because the simulator inlines a module's tasks at every call, which made the whole test program one C++ function of about 180,000 lines that took about 15 minutes to compile in every build.
 
