@@ -146,4 +146,4 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - jr_recon is 116,193 um2 and 381 macros in the last ``make synth``, about 30% of the design. Its inverse-transform matrix stages are the largest part. The recon CTU buffer and the block queue are tiled from many small macros where a few of the larger register-file shape would fit, the four same-depth level stores could share one store addressed by level, and the edge capture of the candidates is held in flops. The RAM wrappers pick the smallest macro shape today, not the one of least area per bit.
    * - Run time of ``make ci``
      - target missed
-     - The last whole ``make ci`` (``.ci/run`` on a clean clone, before the unit builds changed) took 60.3 minutes on 8 cores and 300 CPU minutes, against half an hour on 8 cores and 120 minutes on a 2-core machine. Most of it was C++ compiling, because every unit test and every planted fault compiled its own testbench at -O2. Each unit testbench is now built once, at -O1 with its start-up code at -O0 and through ccache, its benches run as separate jobs on that build, and the planted faults take their objects from the same cache and stop at the first mismatch. Timed alone with ``JOBS=2``, 15 of the 16 unit tests now take 21 CPU minutes to build and run against 106 minutes of job time before, and 28 of the 30 planted faults 19 CPU minutes (the verification document gives each unit). ``make ci`` has not been run whole since. The estimate below takes the other jobs' times from ``dv/job_times.txt`` and is about 175 CPU minutes: 34 for the testbench builds, 48 for the top-level tests, at most 31 for ``test-model`` (917 s on two cores), 4 for lint, elab and the proofs, about 28 for the unit tests and about 28 for the planted faults. The equivalence proofs of faults 26 and 29 were not run again, and their 9 minutes in that figure come from their last times less the old build. That is about 25 minutes on 8 cores and 90 to 100 on 2, within the 2-core limit by a small margin. The testbench builds, the top-level tests and ``test-model`` are now most of the run and are unchanged. The build and runs of ``test-unit-recon`` were not timed, because its build waited for the machine's shared build slots until the end, so its share is scaled from the other units. For the same reason its four bench jobs (``+bench``) have only been linted and have not run, and a single bench run alone has not been compared for coverage with the four run together.
+     - The last whole ``make ci`` (``.ci/run`` on a clean clone, before the unit builds changed) took 60.3 minutes on 8 cores and 300 CPU minutes, against half an hour on 8 cores and 120 minutes on a 2-core machine. Most of it was C++ compiling, because every unit test and every planted fault compiled its own testbench at -O2. Each unit testbench is now built once, at -O1 with its start-up code at -O0 and through ccache, its benches run as separate jobs on that build, and the planted faults take their objects from the same cache and stop at the first mismatch. Timed alone with ``JOBS=2``, the 16 unit tests now take 29 CPU minutes to build and run against 142 minutes of job time before, and 28 of the 30 planted faults 19 CPU minutes (the verification document gives each unit). ``make ci`` has not been run whole since. The estimate below takes the other jobs' times from ``dv/job_times.txt`` and is about 175 CPU minutes: 34 for the testbench builds, 48 for the top-level tests, at most 31 for ``test-model`` (917 s on two cores), 4 for lint, elab and the proofs, 29 for the unit tests and about 28 for the planted faults. The equivalence proofs of faults 26 and 29 were not run again, and their 9 minutes in that figure come from their last times less the old build. That is about 25 minutes on 8 cores and 90 to 100 on 2, within the 2-core limit by a small margin. The testbench builds, the top-level tests and ``test-model`` are now most of the run and are unchanged.
