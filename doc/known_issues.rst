@@ -146,7 +146,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - ``make elab`` names 35 to 40 reads per build whose index is wider than its array (the RAM wrappers and the FIFO at depths that are not a power of two, the rough decision's lanes and decide, jr_ctx_init, jr_rdo, jr_rdo_count, jr_rdo_allow, jr_regs, the coder and the loop filter's SAO and output modules). Most indexes cannot reach past the end, but none is yet bounded at its cause or checked by an assertion.
    * - Run time of ``make ci``
      - target missed
-     - ``make ci`` on a clean clone took 60.3 minutes on 8 cores and 300 CPU minutes, against the aim of half an hour (``.ci/run``, with the machine otherwise lightly loaded for its first half). The four testbench builds took 12.6 minutes side by side (about 8.5 CPU minutes each, where the old build's single test function alone ran over 24 CPU minutes without finishing), the 145 top-level tests 48 CPU minutes, the 17 unit tests 102 and the 30 planted faults 112, because every unit test and every planted fault compiles its own testbench with coverage. ``test-unit-recon`` alone took 36 minutes. That run was in list order, and ``dv/job_times.txt`` now holds its times, so the next run starts the slowest jobs first. On 2 cores the same work would take about two and a half hours, past CI's limit, so the unit-test builds must be shared between a unit's test and its planted faults, and the slowest unit tests made cheaper, before the project can run on such a machine.
+     - The last whole ``make ci`` (``.ci/run`` on a clean clone, before the unit builds changed) took 60.3 minutes on 8 cores and 300 CPU minutes, against half an hour on 8 cores and 120 minutes on a 2-core machine. Most of it was C++ compiling, because every unit test and every planted fault compiled its own testbench at -O2. Each unit testbench is now built once, at -O1 with its start-up code at -O0 and through ccache, its benches run as separate jobs on that build, and the planted faults take their objects from the same cache and stop at the first mismatch. Timed alone with ``JOBS=2``, the 16 unit tests now take 29 CPU minutes to build and run against 142 minutes of job time before, and 28 of the 30 planted faults 19 CPU minutes (the verification document gives each unit). ``make ci`` has not been run whole since. The estimate below takes the other jobs' times from ``dv/job_times.txt`` and is about 175 CPU minutes: 34 for the testbench builds, 48 for the top-level tests, at most 31 for ``test-model`` (917 s on two cores), 4 for lint, elab and the proofs, 29 for the unit tests and about 28 for the planted faults. The equivalence proofs of faults 26 and 29 were not run again, and their 9 minutes in that figure come from their last times less the old build. That is about 25 minutes on 8 cores and 90 to 100 on 2, within the 2-core limit by a small margin. The testbench builds, the top-level tests and ``test-model`` are now most of the run and are unchanged.
    * - ``test-top-abort-slow`` and ``-abort-push``
      - failing tests, listed in ``dv/known_failures.txt``
      - An abort never completes when it is written while a write burst has beats left and the memory takes one beat in twenty (``u_mem.ready_percent`` 5, set back to 70 right after the abort). Stimulus: a 200x120 mandelbrot NV12 frame at QP 32 with a 64x64 job queued behind it, aborted once the coder has fed back three CTUs, at the first cycle in which WVALID is high with at least one write address accepted. Expected: ABORT_DONE within the AXI latency and the aborted frame's result entry. Seen: STATUS stays at BUSY and ABORTING (0x03, or 0x13 with the job pushed during the abort) for 1.6 million cycles, with no ABORT_DONE and no result entry, after 6 fetch handovers and 4 coder feedbacks. When the wait for ABORT_DONE gives up, 200,000 cycles after the abort, no AXI transaction is open and no request is valid, so a unit stays busy with nothing outstanding. The case without a push fails the same way, so the push is not the cause. ``test-top-abort-states``, whose burst case aborts inside a stream burst of ID 2 with one beat in ten taken, passes. The tests stop at the abort, so their checks of the result, the tags and the stream pointer have not run.

@@ -41,6 +41,13 @@ module tb_pred;
     end
   end
 
+  // A planted fault stops at its first mismatch
+  bit stop_on_fail;
+  initial stop_on_fail = $test$plusargs("stop_on_fail");
+  always @(posedge clk) begin
+    if (stop_on_fail && failed10 + failed8 != 0) $fatal(1, "stopped at the first mismatch");
+  end
+
   initial begin
     wait (done10 === 1'b1 && done8 === 1'b1);
     $display("%0d passed, %0d failed", passed10 + passed8, failed10 + failed8);
