@@ -542,6 +542,8 @@ module jr_cabac_walk
     end
   end
 
+  logic [7:0][1:0] line_entry;
+
   // CTU and CU records
   always_ff @(posedge i_clk) begin
     if (load_ctu) begin
@@ -581,8 +583,6 @@ module jr_cabac_walk
   end
 
   // Depth line of the CTU row above and the left CTU's splits
-  logic [7:0][1:0] line_entry;
-
   always_comb begin
     for (int x = 0; x < 8; x++) begin
       line_entry[x] = cell_depth(ctu_r.split, 2'(x >> 1), 2'd3);
