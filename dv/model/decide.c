@@ -36,6 +36,7 @@ typedef struct decision_state {
     int whole64;
     int choose64;
     int mode64;
+    int mpm;
     int rank;
     int shared64_only;
     uint16_t level_luma[LEVELS][CTB_SIZE * CTB_SIZE];
@@ -183,13 +184,13 @@ int add_missing_mpms(int *modes, int count, const int *mpm, int added)
 }
 
 /* The rough candidates that the work limit keeps, then those of the first most probable
-   modes that they lack */
+   modes that they lack, unless the work limit dropped them */
 static int candidate_list(const decision_state *state, int index, const int *mpm, int *modes)
 {
     const encoder *enc = state->enc;
     const rough_result *rough = &enc->rough;
     int count = 0;
-    int added = index == PU_64 && enc->job.mpm_skip64 ? 0 : enc->job.mpm_candidates;
+    int added = index == PU_64 && enc->job.mpm_skip64 ? 0 : state->mpm;
 
     for (int k = 0; k < kept_count(state, index); k++)
         modes[count++] = rough->mode[index][k];
@@ -808,9 +809,10 @@ static int shared_in_quadrant(const decision_state *state, int quadrant, int mod
            kept_candidate(state, level_base[3] + quadrant, mode);
 }
 
-/* Worst-case stage-2 cycles of a CTU at one rank and 64x64 rule. Every PU inside the
-   picture has the same number of rough candidates, so only the 32x32 and 64x64 lists matter. */
-static int plan_cycles(const work_plan_input *in, int rank, int shared64_only)
+/* Worst-case stage-2 cycles of a CTU at one rank and 64x64 rule, with 'mpm' added MPMs in
+   every PU. Every PU inside the picture has the same number of rough candidates, so only
+   the 32x32 and 64x64 lists matter. An MPM counts wherever the rough list could lack it. */
+static int plan_cycles(const work_plan_input *in, int mpm, int rank, int shared64_only)
 {
     int kept = in->rdo_candidates < rank ? in->rdo_candidates : rank;
     int whole64 = in->width == CTB_SIZE && in->height == CTB_SIZE;
@@ -818,9 +820,9 @@ static int plan_cycles(const work_plan_input *in, int rank, int shared64_only)
 
     for (int log2_size = 2; log2_size <= 5; log2_size++) {
         int size = 1 << log2_size;
-        blocks += kept * (in->width / size) * (in->height / size) << (2 * log2_size - 4);
+        blocks += (kept + mpm) * (in->width / size) * (in->height / size) << (2 * log2_size - 4);
     }
-    for (int q = 0; q < 4 && whole64 && !shared64_only; q++)
+    for (int q = 0; q < 4 && whole64 && !shared64_only; q++) {
         for (int k = 0; k < kept; k++) {
             int shared = 0;
             for (int j = 0; j < kept; j++)
@@ -828,6 +830,9 @@ static int plan_cycles(const work_plan_input *in, int rank, int shared64_only)
             if (!shared)
                 blocks += 64;
         }
+        if (in->mpm64)
+            blocks += 64 * mpm;
+    }
 
     int luma_blocks = (in->width / 4) * (in->height / 4);
     int chroma_blocks = (in->width / 8) * (in->height / 8);
@@ -838,24 +843,29 @@ static int plan_cycles(const work_plan_input *in, int rank, int shared64_only)
     return blocks + WORK_CHAIN_CYCLES;
 }
 
-/* Drops candidates for the whole CTU until the plan fits the budget, or nothing is left */
+/* Drops candidates for the whole CTU until the plan fits the budget, or nothing is left:
+   the added MPMs, then ranks 3 and above, then the 64x64 candidates that some quadrant
+   lacks, then rank 2 */
 void plan_work_limit(const work_plan_input *in, work_plan *plan)
 {
     int budget = in->budget ? in->budget : WORK_BUDGET_DEFAULT;
 
+    plan->mpm = in->mpm_candidates;
     plan->rank = MAX_CANDIDATES;
     plan->shared64_only = 0;
     plan->steps = 0;
-    plan->cycles = plan_cycles(in, plan->rank, 0);
+    plan->cycles = plan_cycles(in, plan->mpm, plan->rank, 0);
     int first = plan->cycles;
-    for (int step = 1; step <= 3 && plan->cycles > budget && in->work_limit; step++) {
-        if (step == 1 && plan->rank > 2)
+    for (int step = 1; step <= 4 && plan->cycles > budget && in->work_limit; step++) {
+        if (step == 1)
+            plan->mpm = 0;
+        if (step == 2 && plan->rank > 2)
             plan->rank = 2;
-        if (step == 2)
-            plan->shared64_only = 1;
         if (step == 3)
+            plan->shared64_only = 1;
+        if (step == 4)
             plan->rank = 1;
-        plan->cycles = plan_cycles(in, plan->rank, plan->shared64_only);
+        plan->cycles = plan_cycles(in, plan->mpm, plan->rank, plan->shared64_only);
         plan->steps = step;
     }
     plan->removed = first - plan->cycles;
@@ -883,8 +893,11 @@ static void plan_work(decision_state *state)
     in.transform_skip = enc->job.transform_skip;
     in.budget = enc->job.work_budget;
     in.work_limit = enc->job.work_limit;
+    in.mpm_candidates = enc->job.mpm_candidates;
+    in.mpm64 = !enc->job.mpm_skip64;
 
     plan_work_limit(&in, &plan);
+    state->mpm = plan.mpm;
     state->rank = plan.rank;
     state->shared64_only = plan.shared64_only;
     enc->work.plan = plan.cycles;

@@ -788,6 +788,8 @@ void jr_model_defaults(jr_model_job *job)
     job->quant_offset = 171;
     job->rdo_candidates = 3;
     job->same_depth = 1;
+    job->mpm_candidates = 1;
+    job->mpm_skip64 = 1;
 }
 
 int jr_model_check(const jr_model_job *job)

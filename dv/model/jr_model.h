@@ -44,11 +44,11 @@ typedef struct jr_model_job {
     /* Test hook in place of the SAO decision: N > 0 gives each CTU parameters from a
        fixed table of cases, starting at case N */
     int sao_pattern;
-    /* Decision-pass options, 0 for the decision that the RTL makes today: predict
-       from the reconstruction of the same PU size inside the CTU, add the DM chroma
-       cost to every split decision (2: the best of the five chroma modes, which the CU
-       keeps), add those of the first 0 to 3 most probable modes that a candidate list
-       lacks, and drop 64x64 candidates between quadrants */
+    /* Decision-pass options, whose defaults are the decision that the RTL makes: predict
+       from the reconstruction of the same PU size inside the CTU (default 1), add the DM
+       chroma cost to every split decision (2: the best of the five chroma modes, which
+       the CU keeps), add those of the first 0 to 3 most probable modes that a candidate
+       list lacks (default 1), and drop 64x64 candidates between quadrants */
     int same_depth;
     int split_chroma;
     int mpm_candidates;
@@ -80,8 +80,8 @@ typedef struct jr_model_job {
        for PUs and decisions up to the log2 size decided_top (0 for 5) */
     int decided_refs;
     int decided_top;
-    /* Model only: no MPMs added to the 64x64 list, and the decision pass's luma
-       below-left references inside the CTU from source samples */
+    /* No MPMs added to the 64x64 list (default 1, as the RTL does), and, model only,
+       the decision pass's luma below-left references inside the CTU from source samples */
     int mpm_skip64;
     int source_below_left;
     /* Early termination applied in the decision: a stopped candidate keeps its partial

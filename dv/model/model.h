@@ -478,9 +478,13 @@ typedef struct work_plan_input {
     int transform_skip;
     int budget;
     int work_limit;
+    /* MPMs that each PU's list may gain, and whether the 64x64 list gains them too */
+    int mpm_candidates;
+    int mpm64;
 } work_plan_input;
 
 typedef struct work_plan {
+    int mpm;
     int rank;
     int shared64_only;
     int cycles;

@@ -686,9 +686,9 @@ module tb_jr_venc;
     void'($value$plusargs("report=%s", report_path));
     void'($urandom(seed));
     begin
-      // The block decides on same-depth references, so the model does too unless a test
-      // asks for the first build's source references
-      int same_depth = 1, split_chroma = 0, mpm_candidates = 0, drop64 = 0, work_limit = 0;
+      // The block decides on same-depth references with the first MPM added, so the model
+      // does too unless a test asks otherwise
+      int same_depth = 1, split_chroma = 0, mpm_candidates = 1, drop64 = 0, work_limit = 0;
       int ts_trial = 0;
       void'($value$plusargs("same_depth=%d", same_depth));
       void'($value$plusargs("split_chroma=%d", split_chroma));

@@ -200,7 +200,7 @@ package jr_pkg;
     logic [MODE_W-1:0] mode;
     logic [QP_W-1:0]   qp;
     logic              ts;
-    logic [3:0]        tag;
+    logic [4:0]        tag;
   } jr_blk_cmd_t;
 
   // Coefficient ring words. A word is {kind, TU header, payload}. A CTU is

@@ -38,9 +38,10 @@ package jr_pred_pkg;
   localparam int EDGE_SAMPLES = 128;
 
   // Same-depth references: luma edge stores of the 4x4, 8x8, 16x16 and 32x32 levels,
-  // and the candidates of one PU whose edges are held until its best is known
+  // and the candidates of one PU (up to RDO_CAND 4 and the added MPM) whose edges are held
+  // until its best is known
   localparam int SD_LEVELS = 4;
-  localparam int SD_SLOTS = 4;
+  localparam int SD_SLOTS = 5;
 
   // PUs whose candidate edges can be held at once; tag context 3 captures nothing
   localparam int SD_CONTEXTS = 3;
@@ -50,7 +51,7 @@ package jr_pred_pkg;
     logic [2:0] log2_size;
     logic [3:0] x4;
     logic [3:0] y4;
-    logic [1:0] slot;
+    logic [2:0] slot;
     logic [1:0] ctx;
   } jr_sd_best_t;
 

@@ -22,7 +22,7 @@ module jr_rate
 
     // One result per TB
     output logic        o_valid,
-    output logic [ 3:0] o_tag,
+    output logic [ 4:0] o_tag,
     output logic        o_recon,
     output logic        o_cbf,
     output logic [31:0] o_bits
@@ -133,7 +133,7 @@ module jr_rate
     logic [2:0]        log2_size;
     logic [1:0]        scan;
     logic              ts;
-    logic [3:0]        tag;
+    logic [4:0]        tag;
     logic              recon;
     logic [BUF_AW-1:0] base;
     logic [5:0]        last_cg;
@@ -569,7 +569,7 @@ module jr_rate
   logic                                 s3_first_r;
   logic                                 s3_last_r;
   logic                                 s3_nz_r;
-  logic [         3:0]                  s3_tag_r;
+  logic [         4:0]                  s3_tag_r;
   logic                                 s3_recon_r;
   logic [NUM_BINS-1:0]                  s3_coded_r;
   logic [NUM_BINS-1:0]                  s3_bin_r;
@@ -618,7 +618,7 @@ module jr_rate
   logic                                       t_first_r;
   logic                                       t_last_r;
   logic                                       t_nz_r;
-  logic [               3:0]                  t_tag_r;
+  logic [               4:0]                  t_tag_r;
   logic                                       t_recon_r;
   logic [      NUM_BINS-1:0]                  t_coded_r;
   logic [      NUM_BINS-1:0]                  t_bin_r;
@@ -690,7 +690,7 @@ module jr_rate
   logic                              s4_first_r;
   logic                              s4_last_r;
   logic                              s4_nz_r;
-  logic [           3:0]             s4_tag_r;
+  logic [           4:0]             s4_tag_r;
   logic                              s4_recon_r;
   logic [NUM_GROUPS-1:0][PART_W-1:0] s4_part_r;
   logic [           7:0]             s4_rem_coded_r;
@@ -752,7 +752,7 @@ module jr_rate
   logic                   s5_first_r;
   logic                   s5_last_r;
   logic                   s5_nz_r;
-  logic [       3:0]      s5_tag_r;
+  logic [       4:0]      s5_tag_r;
   logic                   s5_recon_r;
   logic [BITS_W-1:0]      s5_regular_r;
   logic [       9:0]      s5_bypass_r;

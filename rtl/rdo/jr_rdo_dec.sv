@@ -92,6 +92,8 @@ module jr_rdo_dec
       .i_qg_depth       (i_qg_depth),
       .i_qg_qp          (i_qg_qp),
       .i_plan           (i_plan),
+      .i_left_avail     (i_left_avail),
+      .i_left_modes     (i_left_modes),
       .o_cand_rd_en     (o_cand_rd_en),
       .o_cand_rd_pu     (o_cand_rd_pu),
       .i_cand_rd_modes  (i_cand_rd_modes),

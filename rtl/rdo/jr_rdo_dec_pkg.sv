@@ -16,8 +16,13 @@ package jr_rdo_dec_pkg;
   // Up to four 64x64 candidates shared in each of four quadrants, 64 blocks each
   localparam int REUSE_W = 11;
 
+  // Most probable modes added to a PU's candidates where its rough list lacks them, the
+  // first MPM only and never in the 64x64 list
+  localparam int MPM_CAND = 1;
+
   // Work limit of one CTU, planned before its decision pass starts
   typedef struct packed {
+    logic       mpm_keep;
     logic [2:0] cand_keep;
     logic       drop64_unshared;
   } work_plan_t;
@@ -35,7 +40,7 @@ package jr_rdo_dec_pkg;
     logic [2:0]        level;
     logic [7:0]        pu;
     logic [MODE_W-1:0] mode;
-    logic [2:0]        slot;
+    logic [3:0]        slot;
     logic [1:0]        ctx;
     logic              first_of_pu;
     logic              last_of_pu;

@@ -1,8 +1,8 @@
 // Issue side of the decision pass. jr_rdo_pick offers the next ready PU in dependency
-// order, and we send its candidates to the datapath back to back, at 32x32 with the
-// 64x64 candidates that the quadrant does not share. A quadrant's chroma walk goes out
-// as soon as its luma is settled, quadrant 3's (or the whole CTU's) after the 64x64
-// comparison.
+// order, and we send its candidates to the datapath back to back: the rough ones, the
+// first MPM where the rough list lacks it, and at 32x32 the 64x64 candidates that the
+// quadrant does not share. A quadrant's chroma walk goes out as soon as its luma is
+// settled, quadrant 3's (or the whole CTU's) after the 64x64 comparison.
 module jr_rdo_issue
   import jr_pkg::*;
   import jr_rdo_pkg::*;
@@ -20,6 +20,8 @@ module jr_rdo_issue
     input logic       [           1:0]           i_qg_depth,
     input logic       [QG_PER_CTU-1:0][QP_W-1:0] i_qg_qp,
     input work_plan_t                            i_plan,
+    input logic                                  i_left_avail,
+    input logic       [          15:0][MODE_W-1:0] i_left_modes,
 
     // Rough candidates
     output logic                            o_cand_rd_en,
@@ -67,8 +69,10 @@ module jr_rdo_issue
     input logic [MODE_W-1:0]             i_mode64
 );
 
-  // Evaluation slots of a PU, padded to the slot counter's range
-  localparam int SLOTS = 8;
+  // Evaluation slots of a PU (its own candidates, then the 64x64 ones), padded to the
+  // slot counter's range
+  localparam int OWN = RDO_CAND + MPM_CAND;
+  localparam int SLOTS = 16;
 
   // Tag context of a block whose edges jr_recon_sd need not keep
   localparam logic [1:0] NO_CAPTURE = 2'd3;
@@ -96,7 +100,7 @@ module jr_rdo_issue
   logic         [         1:0]                           ctx_r;
   logic         [RDO_CAND-1:0][  MODE_W-1:0]             cand_r;
   logic         [RDO_CAND-1:0][  MODE_W-1:0]             cand64_r;
-  logic         [         2:0]                           slot_r;
+  logic         [         3:0]                           slot_r;
   logic         [         5:0]                           blk_r;
   logic                                                  inside64;
 
@@ -105,7 +109,8 @@ module jr_rdo_issue
   logic         [         2:0]                           setup_r;
   work_plan_t                                            plan_r;
 
-  // Current PU
+  // Current PU and its first MPM
+  logic         [  MODE_W-1:0]                           mpm_r;
   logic         [         7:0]                           pu_z4;
   logic         [         3:0]                           pu_x4;
   logic         [         3:0]                           pu_y4;
@@ -157,6 +162,33 @@ module jr_rdo_issue
       .o_luma_end   (luma_end)
   );
 
+  // First MPM of the picked PU (H.265 clause 8.4.2) from the decided PUs of its level, the
+  // left CTU's final modes and DC above the CTU. The pick waits for the left and above
+  // PUs, so their modes are in the maps by then.
+  logic [       7:0] pick_z4;
+  logic [       3:0] pick_x4;
+  logic [       3:0] pick_y4;
+  logic [MODE_W-1:0] pick_left;
+  logic [MODE_W-1:0] pick_above;
+  logic [MODE_W-1:0] pick_mpm;
+
+  always_comb begin
+    pick_z4 = z4_of(3'(pick_level), pick_pu);
+    pick_x4 = x4_of(pick_z4);
+    pick_y4 = y4_of(pick_z4);
+    if (pick_x4 != '0) begin
+      pick_left = map_at(3'(pick_level), zorder16(pick_x4 - 4'd1, pick_y4), i_map4, i_map8,
+                         i_map16, i_map32);
+    end else begin
+      pick_left = i_left_avail ? i_left_modes[pick_y4] : MODE_W'(MODE_DC);
+    end
+    pick_above = (pick_y4 != '0) ?
+        map_at(3'(pick_level), zorder16(pick_x4, pick_y4 - 4'd1), i_map4, i_map8, i_map16,
+               i_map32) : MODE_W'(MODE_DC);
+    pick_mpm = (pick_left == pick_above && pick_left < MODE_W'(2)) ? MODE_W'(MODE_PLANAR) :
+        pick_left;
+  end
+
   // A quadrant's chroma also waits for its luma evaluations to retire, so that its splits
   // are known
   assign chroma_go = chroma_due && (i_quad_pending[chroma_next_r] == '0);
@@ -195,8 +227,24 @@ module jr_rdo_issue
   logic [SLOTS-1:0] slot_in64;
   logic [SLOTS-1:0][1:0] slot_k64;
   logic [SLOTS-1:0] slot_qp0;
-  logic [2:0] slot_last;
-  logic [2:0] slot_next;
+  logic [3:0] slot_last;
+  logic [3:0] slot_next;
+
+  // The MPM runs unless a kept rough candidate has its mode or the plan dropped it
+  logic [OWN-1:0] own_valid;
+  logic [OWN-1:0][MODE_W-1:0] own_mode;
+
+  always_comb begin
+    for (int k = 0; k < RDO_CAND; k++) begin
+      own_valid[k] = keep[k];
+      own_mode[k]  = cand_cur[k];
+    end
+    own_valid[RDO_CAND] = plan_r.mpm_keep;
+    own_mode[RDO_CAND]  = mpm_r;
+    for (int k = 0; k < RDO_CAND; k++) begin
+      if (keep[k] && cand_cur[k] == mpm_r) own_valid[RDO_CAND] = 1'b0;
+    end
+  end
 
   // A 64x64 candidate already run as a 32x32 candidate at the same QP is shared
   logic [RDO_CAND-1:0] slot_dup;
@@ -204,8 +252,10 @@ module jr_rdo_issue
   always_comb begin
     slot_dup = '0;
     for (int j = 0; j < RDO_CAND; j++) begin
-      for (int k = 0; k < RDO_CAND; k++) begin
-        if (same_qp && keep[k] && keep64[j] && cand_cur[k] == cand64_r[j]) slot_dup[j] = 1'b1;
+      for (int k = 0; k < OWN; k++) begin
+        if (same_qp && own_valid[k] && keep64[j] && own_mode[k] == cand64_r[j]) begin
+          slot_dup[j] = 1'b1;
+        end
       end
     end
   end
@@ -217,13 +267,13 @@ module jr_rdo_issue
     slot_in64  = '0;
     slot_k64   = '0;
     slot_qp0   = '0;
-    for (int k = 0; k < RDO_CAND; k++) begin
-      slot_valid[k] = keep[k];
-      slot_mode[k]  = cand_cur[k];
+    for (int k = 0; k < OWN; k++) begin
+      slot_valid[k] = own_valid[k];
+      slot_mode[k]  = own_mode[k];
       slot_is32[k]  = 1'b1;
       if (level_r == 3'(LVL_32) && inside64 && same_qp) begin
         for (int j = RDO_CAND - 1; j >= 0; j--) begin
-          if (keep64[j] && cand64_r[j] == cand_cur[k]) begin
+          if (keep64[j] && cand64_r[j] == own_mode[k]) begin
             slot_in64[k] = 1'b1;
             slot_k64[k]  = 2'(j);
           end
@@ -232,20 +282,20 @@ module jr_rdo_issue
     end
     if (level_r == 3'(LVL_32) && inside64) begin
       for (int j = 0; j < RDO_CAND; j++) begin
-        slot_valid[RDO_CAND+j] = keep64[j] && !slot_dup[j];
-        slot_mode[RDO_CAND+j]  = cand64_r[j];
-        slot_in64[RDO_CAND+j]  = 1'b1;
-        slot_k64[RDO_CAND+j]   = 2'(j);
-        slot_qp0[RDO_CAND+j]   = 1'b1;
+        slot_valid[OWN+j] = keep64[j] && !slot_dup[j];
+        slot_mode[OWN+j]  = cand64_r[j];
+        slot_in64[OWN+j]  = 1'b1;
+        slot_k64[OWN+j]   = 2'(j);
+        slot_qp0[OWN+j]   = 1'b1;
       end
     end
     slot_last = '0;
-    for (int s = 0; s < 2 * RDO_CAND; s++) begin
-      if (slot_valid[s]) slot_last = 3'(s);
+    for (int s = 0; s < OWN + RDO_CAND; s++) begin
+      if (slot_valid[s]) slot_last = 4'(s);
     end
-    slot_next = slot_r + 3'd1;
-    for (int s = 2 * RDO_CAND - 1; s >= 0; s--) begin
-      if (s > int'(slot_r) && slot_valid[s]) slot_next = 3'(s);
+    slot_next = slot_r + 4'd1;
+    for (int s = OWN + RDO_CAND - 1; s >= 0; s--) begin
+      if (s > int'(slot_r) && slot_valid[s]) slot_next = 4'(s);
     end
   end
 
@@ -333,7 +383,7 @@ module jr_rdo_issue
       cmd_cur.mode      = slot_mode[slot_r];
       cmd_cur.qp        = slot_qp0[slot_r] ? qp0 : pu_qp;
       // A 64x64 candidate that only the 64x64 CU runs can never be the PU's best
-      cmd_cur.tag       = slot_is32[slot_r] ? {ctx_r, slot_r[1:0]} : {NO_CAPTURE, 2'd0};
+      cmd_cur.tag       = slot_is32[slot_r] ? {ctx_r, slot_r[2:0]} : {NO_CAPTURE, 3'd0};
     end
     cmd_cur.blk = blk_r;
     cmd_last_blk = 6'((7'd1 << (2 * (cmd_cur.log2_size - 3'd2))) - 7'd1);
@@ -524,6 +574,7 @@ module jr_rdo_issue
 
       // A picked PU starts with its first candidate
       if (pick) begin
+        mpm_r    <= pick_mpm;
         istate_r <= I_EVAL;
         level_r  <= 3'(pick_level);
         pu_r     <= pick_pu;

@@ -1,12 +1,14 @@
 // Work limit of one CTU, planned when stage 2 accepts it and before any decision work
 // issues. We read the rough lists of the four 32x32 PUs and the 64x64 PU, then charge
 // W = D + C from the geometry, the QG QPs and the job flags alone, at every candidate's
-// full count and after each of the three drop steps, and keep the first that fits the
-// budget. The plan holds until the next CTU is accepted, and its figures for the report
-// are copied again at commit so that they stay put while the CTU is handed on.
+// full count (an added MPM in every PU up to 32x32) and after each of the four drop
+// steps, and keep the first that fits the budget. The plan holds until the next CTU is
+// accepted, and its figures for the report are copied again at commit so that they stay
+// put while the CTU is handed on.
 module jr_rdo_plan
   import jr_pkg::*;
   import jr_rdo_dec_pkg::work_plan_t;
+  import jr_rdo_dec_pkg::MPM_CAND;
 #(
     parameter int RDO_CAND = 3,
     // Worst-case chain cycles of the decision schedule, the model's WORK_CHAIN_CYCLES
@@ -39,7 +41,7 @@ module jr_rdo_plan
     // Figures of the last committed CTU
     input  logic              i_commit,
     output logic [PLAN_W-1:0] o_last_cycles,
-    output logic [       1:0] o_last_steps,
+    output logic [       2:0] o_last_steps,
     output logic [PLAN_W-1:0] o_last_removed
 );
 
@@ -178,14 +180,18 @@ module jr_rdo_plan
     base_r <= PLAN_W'(CHAIN_CYCLES) + PLAN_W'(area8_r) * PLAN_W'(i_ts_en ? 20 : 16);
   end
 
-  // Stage 3: W after each step
+  // Stage 3: W after each step. The MPM of every PU counts, because the plan cannot know
+  // which rough lists will lack it.
   logic [PLAN_W-1:0] full_r;
+  logic [PLAN_W-1:0] no_mpm_r;
   logic [PLAN_W-1:0] rank_two_r;
   logic [PLAN_W-1:0] shared_only_r;
   logic [PLAN_W-1:0] rank_one_r;
 
   always_ff @(posedge i_clk) begin
-    full_r <= base_r + PLAN_W'(level_blocks_r) * PLAN_W'(RDO_CAND) +
+    full_r <= base_r + PLAN_W'(level_blocks_r) * PLAN_W'(RDO_CAND + MPM_CAND) +
+        (PLAN_W'(unshared_full_r) << 6);
+    no_mpm_r <= base_r + PLAN_W'(level_blocks_r) * PLAN_W'(RDO_CAND) +
         (PLAN_W'(unshared_full_r) << 6);
     rank_two_r <= base_r + PLAN_W'(level_blocks_r) * PLAN_W'(KEEP_STEP1) + (PLAN_W'(unshared_two_r) << 6);
     shared_only_r <= base_r + PLAN_W'(level_blocks_r) * PLAN_W'(KEEP_STEP1);
@@ -193,35 +199,38 @@ module jr_rdo_plan
   end
 
   // Stage 4: which plans fit, and what each step removes
-  logic [       3:0] fits_r;
-  logic [PLAN_W-1:0] planned_r[4];
-  logic [PLAN_W-1:0] removed_r[4];
+  logic [       4:0] fits_r;
+  logic [PLAN_W-1:0] planned_r[5];
+  logic [PLAN_W-1:0] removed_r[5];
 
   always_ff @(posedge i_clk) begin
     fits_r[0]    <= full_r <= budget_r;
-    fits_r[1]    <= rank_two_r <= budget_r;
-    fits_r[2]    <= shared_only_r <= budget_r;
-    fits_r[3]    <= 1'b1;
+    fits_r[1]    <= no_mpm_r <= budget_r;
+    fits_r[2]    <= rank_two_r <= budget_r;
+    fits_r[3]    <= shared_only_r <= budget_r;
+    fits_r[4]    <= 1'b1;
     planned_r[0] <= full_r;
-    planned_r[1] <= rank_two_r;
-    planned_r[2] <= shared_only_r;
-    planned_r[3] <= rank_one_r;
+    planned_r[1] <= no_mpm_r;
+    planned_r[2] <= rank_two_r;
+    planned_r[3] <= shared_only_r;
+    planned_r[4] <= rank_one_r;
     removed_r[0] <= '0;
-    removed_r[1] <= full_r - rank_two_r;
-    removed_r[2] <= full_r - shared_only_r;
-    removed_r[3] <= full_r - rank_one_r;
+    removed_r[1] <= full_r - no_mpm_r;
+    removed_r[2] <= full_r - rank_two_r;
+    removed_r[3] <= full_r - shared_only_r;
+    removed_r[4] <= full_r - rank_one_r;
   end
 
   // Stage 5: the first step that fits
-  logic [       1:0] steps;
-  logic [       1:0] steps_r;
+  logic [       2:0] steps;
+  logic [       2:0] steps_r;
   logic [PLAN_W-1:0] cycles_r;
   logic [PLAN_W-1:0] plan_removed_r;
 
   always_comb begin
-    steps = 2'd3;
-    for (int s = 2; s >= 0; s--) begin
-      if (fits_r[s]) steps = 2'(s);
+    steps = 3'd4;
+    for (int s = 3; s >= 0; s--) begin
+      if (fits_r[s]) steps = 3'(s);
     end
   end
 
@@ -230,18 +239,19 @@ module jr_rdo_plan
       steps_r        <= '0;
       cycles_r       <= '0;
       plan_removed_r <= '0;
-      o_plan         <= '{cand_keep: 3'(RDO_CAND), drop64_unshared: 1'b0};
+      o_plan         <= '{mpm_keep: 1'b1, cand_keep: 3'(RDO_CAND), drop64_unshared: 1'b0};
     end else if (state_r == P_CALC && calc_r == 3'(CALC_STAGES)) begin
       steps_r <= steps;
       cycles_r <= planned_r[steps];
       plan_removed_r <= removed_r[steps];
-      o_plan.cand_keep <= (steps == 2'd3) ? 3'd1 : (steps == 2'd0) ? 3'(RDO_CAND) : 3'(KEEP_STEP1);
-      o_plan.drop64_unshared <= (steps >= 2'd2);
+      o_plan.mpm_keep <= (steps == 3'd0);
+      o_plan.cand_keep <= (steps == 3'd4) ? 3'd1 : (steps <= 3'd1) ? 3'(RDO_CAND) : 3'(KEEP_STEP1);
+      o_plan.drop64_unshared <= (steps >= 3'd3);
     end else if (i_start && !i_decided) begin
       steps_r        <= '0;
       cycles_r       <= '0;
       plan_removed_r <= '0;
-      o_plan         <= '{cand_keep: 3'(RDO_CAND), drop64_unshared: 1'b0};
+      o_plan         <= '{mpm_keep: 1'b1, cand_keep: 3'(RDO_CAND), drop64_unshared: 1'b0};
     end
   end
 

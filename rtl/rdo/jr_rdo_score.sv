@@ -97,8 +97,8 @@ module jr_rdo_score
   // let C's compare pick one at the end of the stage, to keep that compare off the
   // mode-rate path.
   logic  [MODE_W-1:0]      c_best_mode;
-  logic  [       2:0]      c_best_slot;
-  logic  [       2:0]      best_slot_r;
+  logic  [       3:0]      c_best_slot;
+  logic  [       3:0]      best_slot_r;
   logic                    c_take;
   logic  [MODE_W-1:0]      best_mode_r;
   logic  [       7:0]      a_left_pu;
@@ -742,7 +742,7 @@ module jr_rdo_score
       o_sd_best.log2_size <= c_eval_r.level + 3'd2;
       o_sd_best.x4        <= x4_of(c_z4);
       o_sd_best.y4        <= y4_of(c_z4);
-      o_sd_best.slot      <= 2'(c_best_slot);
+      o_sd_best.slot      <= 3'(c_best_slot);
       o_sd_best.ctx       <= c_eval_r.ctx;
     end
   end

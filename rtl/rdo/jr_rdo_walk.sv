@@ -562,7 +562,7 @@ module jr_rdo_walk
       o_cmd.mode      <= tu.mode;
       o_cmd.qp        <= info_r.qg_qp;
       o_cmd.ts        <= 1'b0;
-      o_cmd.tag       <= tag_r;
+      o_cmd.tag       <= 5'(tag_r);
     end
   end
 

@@ -54,7 +54,7 @@ module jr_recon_sd
       row    = 3'(i_blk_by - i_blk_cmd.y4);
       for (int x = 0; x < SD_CONTEXTS; x++) begin
         for (int s = 0; s < SD_SLOTS; s++) begin
-          if (i_blk_cmd.tag == {2'(x), 2'(s)}) begin
+          if (i_blk_cmd.tag == {2'(x), 3'(s)}) begin
             if (4'(row) == last) begin
               for (int c = 0; c < 4; c++) bottom_r[x][s][{column, 2'(c)}] <= i_blk[12+c];
             end
@@ -112,7 +112,7 @@ module jr_recon_sd
     best_right = '0;
     for (int x = 0; x < SD_CONTEXTS; x++) begin
       for (int s = 0; s < SD_SLOTS; s++) begin
-        if (best_r.ctx == 2'(x) && best_r.slot == 2'(s)) begin
+        if (best_r.ctx == 2'(x) && best_r.slot == 3'(s)) begin
           best_bottom = bottom_r[x][s];
           best_right  = right_r[x][s];
         end

@@ -650,6 +650,18 @@ static int nb_mode(int level, int x4, int y4, int left) {
   }
 }
 
+/* The PU's rough candidates, then its first MPM where they lack it */
+static int cand_list(int pu, int level, int x4, int y4, int *modes) {
+  int a = nb_mode(level, x4, y4, 1), b = nb_mode(level, x4, y4, 0);
+  int mpm = (a == b && a < 2) ? 0 : a, count = 0, present = 0;
+  for (int k = 0; k < cfg_rdo_cand; k++) {
+    modes[count++] = ref_cand_mode(ctu_addr, pu, k);
+    present |= modes[k] == mpm;
+  }
+  if (!present) modes[count++] = mpm;
+  return count;
+}
+
 static int split_ctx(int depth, int x8, int y8) {
   int c = 0;
   if (x8 == 0 && left_avail && left_depth[y8] > depth) c++;
@@ -677,9 +689,9 @@ static void decide(uint32_t *split_out) {
       }
       if (x4 / 2 >= lim8x || y4 / 2 >= lim8y) continue;
       long long lam = lambda_of(qp_at(x4 / 2, y4 / 2)), best = 0;
-      int bm = 0;
-      for (int k = 0; k < cfg_rdo_cand; k++) {
-        int mode = ref_cand_mode(ctu_addr, z4, k), cbf;
+      int bm = 0, list[5], count = cand_list(z4, 0, x4, y4, list);
+      for (int k = 0; k < count; k++) {
+        int mode = list[k], cbf;
         long long r, sse;
         eval_tb(0, 2, x4, y4, mode, qp_at(x4 / 2, y4 / 2), &r, &cbf, &sse);
         r += bin_q15(ctx_now[8], cbf) + mode_bits(nb_mode(0, x4, y4, 1), nb_mode(0, x4, y4, 0), mode);
@@ -702,9 +714,9 @@ static void decide(uint32_t *split_out) {
       if (x4 / 2 >= lim8x || y4 / 2 >= lim8y) continue;
       int qp = qp_at(x4 / 2, y4 / 2);
       long long lam = lambda_of(qp), best = 0;
-      int bm = 0;
-      for (int k = 0; k < cfg_rdo_cand; k++) {
-        int mode = ref_cand_mode(ctu_addr, 256 + z8, k), cbf;
+      int bm = 0, list[5], count = cand_list(256 + z8, 1, x4, y4, list);
+      for (int k = 0; k < count; k++) {
+        int mode = list[k], cbf;
         long long r, sse;
         eval_tb(0, 3, x4, y4, mode, qp, &r, &cbf, &sse);
         r += bin_q15(ctx_now[9], cbf) + mode_bits(nb_mode(1, x4, y4, 1), nb_mode(1, x4, y4, 0), mode);
@@ -731,9 +743,9 @@ static void decide(uint32_t *split_out) {
       if (x8 + 2 > lim8x || y8 + 2 > lim8y) continue;
       int qp = qp_at(x8, y8), sc = split_ctx(2, x8, y8);
       long long lam = lambda_of(qp), best = 0;
-      int bm = 0;
-      for (int k = 0; k < cfg_rdo_cand; k++) {
-        int mode = ref_cand_mode(ctu_addr, 320 + z16, k), cbf;
+      int bm = 0, list[5], count = cand_list(320 + z16, 2, 2 * x8, 2 * y8, list);
+      for (int k = 0; k < count; k++) {
+        int mode = list[k], cbf;
         long long r, sse;
         eval_tb(0, 4, 2 * x8, 2 * y8, mode, qp, &r, &cbf, &sse);
         r += bin_q15(ctx_now[9], cbf) + mode_bits(nb_mode(2, 2 * x8, 2 * y8, 1), nb_mode(2, 2 * x8, 2 * y8, 0), mode);
@@ -760,10 +772,10 @@ static void decide(uint32_t *split_out) {
     if (qx + 4 > lim8x || qy + 4 > lim8y) continue;
     int qpq = qp_at(qx, qy), sc = split_ctx(1, qx, qy), same = (qpq == qp0);
     long long lam = lambda_of(qpq), best = 0;
-    int bm = 0, c32[4];
-    for (int k = 0; k < cfg_rdo_cand; k++) c32[k] = ref_cand_mode(ctu_addr, 336 + q, k);
-    for (int s = 0; s < 2 * cfg_rdo_cand; s++) {
-      int k = s, is32 = s < cfg_rdo_cand, j64 = -1, mode, qp;
+    int bm = 0, c32[5];
+    int own = cand_list(336 + q, 3, 2 * qx, 2 * qy, c32);
+    for (int s = 0; s < own + cfg_rdo_cand; s++) {
+      int k = s, is32 = s < own, j64 = -1, mode, qp;
       if (is32) {
         mode = c32[k];
         qp = qpq;
@@ -771,9 +783,9 @@ static void decide(uint32_t *split_out) {
           for (int j = 0; j < cfg_rdo_cand && j64 < 0; j++)
             if (c64[j] == mode) j64 = j;
       } else {
-        int j = s - cfg_rdo_cand, dup = 0;
+        int j = s - own, dup = 0;
         if (!inside64) continue;
-        for (int kk = 0; kk < cfg_rdo_cand; kk++)
+        for (int kk = 0; kk < own; kk++)
           if (same && c32[kk] == c64[j]) dup = 1;
         if (dup) continue;
         mode = c64[j];

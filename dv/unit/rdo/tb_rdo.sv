@@ -425,7 +425,7 @@ module tb_rdo;
   logic rate_sdh;
   logic rate_ts_en;
   logic rate_valid;
-  logic [3:0] rate_tag;
+  logic [4:0] rate_tag;
   logic rate_recon;
   logic rate_cbf;
   logic [31:0] rate_bits;
@@ -517,7 +517,7 @@ module tb_rdo;
       if ($urandom % 3 == 0) c.log2_size = 3'd2;
       c.mode = MODE_W'($urandom % 35);
       c.ts = (c.log2_size == 3'd2) ? 1'($urandom) : 1'b0;
-      c.tag = 4'(t);
+      c.tag = 5'(t);
       m = 1 << (c.log2_size - 2);
       for (int b = 0; b < m * m; b++) begin
         bit [255:0] lvl;

@@ -10,7 +10,7 @@ extern "C" {
 
 void plan_model(int rdo_candidates, int lim8_x, int lim8_y, const int *list32,
                 const int *list64, const int *qp_differs, int transform_skip, int budget,
-                int *cycles, int *steps, int *removed, int *rank, int *shared64_only)
+                int *cycles, int *steps, int *removed, int *mpm, int *rank, int *shared64_only)
 {
     work_plan_input in;
     work_plan plan;
@@ -29,11 +29,13 @@ void plan_model(int rdo_candidates, int lim8_x, int lim8_y, const int *list32,
     in.transform_skip = transform_skip;
     in.budget = budget;
     in.work_limit = 1;
+    in.mpm_candidates = 1;
 
     plan_work_limit(&in, &plan);
     *cycles = plan.cycles;
     *steps = plan.steps;
     *removed = plan.removed;
+    *mpm = plan.mpm;
     *rank = plan.rank;
     *shared64_only = plan.shared64_only;
 }

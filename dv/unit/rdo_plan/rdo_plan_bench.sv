@@ -25,6 +25,7 @@ module rdo_plan_bench
     output int cycles,
     output int steps,
     output int removed,
+    output int mpm,
     output int rank,
     output int shared64_only
   );
@@ -49,7 +50,7 @@ module rdo_plan_bench
   work_plan_t                              plan;
   logic                                    commit = 1'b0;
   logic       [          15:0]             last_cycles;
-  logic       [           1:0]             last_steps;
+  logic       [           2:0]             last_steps;
   logic       [          15:0]             last_removed;
 
   jr_rdo_plan #(
@@ -80,7 +81,7 @@ module rdo_plan_bench
   // Candidate RAM, one cycle from address to data
   logic [RDO_CAND-1:0][MODE_W-1:0] lists[5];
   int reads_outside = 0;
-  int steps_seen[4] = '{0, 0, 0, 0};
+  int steps_seen[5] = '{0, 0, 0, 0, 0};
 
   always @(posedge i_clk) begin
     if (cand_rd_en) begin
@@ -137,7 +138,7 @@ module rdo_plan_bench
     int list32[16];
     int quadrant[4];
     int qp_differs[4];
-    int full_cycles, cycles, steps, removed, rank, shared64_only;
+    int full_cycles, cycles, steps, removed, mpm, rank, shared64_only;
     int share = $urandom % 101;
     int wait_cycles = 0;
     int expected_keep;
@@ -167,24 +168,25 @@ module rdo_plan_bench
 
     // Budget around the full plan, the default now and then
     plan_model(RDO_CAND, int'(lim8_x), int'(lim8_y), list32, list64, qp_differs, int'(ts_en), 65535,
-               full_cycles, steps, removed, rank, shared64_only);
+               full_cycles, steps, removed, mpm, rank, shared64_only);
     full_cycles += removed;
     case ($urandom % 8)
       0: budget = '0;
       1: budget = 16'(full_cycles);
       2: budget = 16'(65535);
       default: begin
-        int value = full_cycles - int'($urandom % 3200);
+        int value = full_cycles - int'($urandom % 4400);
         budget = 16'((value < 1) ? 1 : (value > 65535) ? 65535 : value);
       end
     endcase
     plan_model(RDO_CAND, int'(lim8_x), int'(lim8_y), list32, list64, qp_differs, int'(ts_en),
-               int'(budget), cycles, steps, removed, rank, shared64_only);
+               int'(budget), cycles, steps, removed, mpm, rank, shared64_only);
     if (decided) steps_seen[steps]++;
     if (!decided) begin
       cycles = 0;
       steps = 0;
       removed = 0;
+      mpm = 1;
       rank = RDO_CAND;
       shared64_only = 0;
     end
@@ -204,11 +206,14 @@ module rdo_plan_bench
     end
     check(ready, $sformatf("case %0d: plan ready after %0d cycles", index, wait_cycles));
     expected_keep = (rank < RDO_CAND) ? rank : RDO_CAND;
-    check(int'(plan.cand_keep) == expected_keep && plan.drop64_unshared == shared64_only, $sformatf(
-          "case %0d: plan keeps %0d candidates, drop64 %0d, model %0d and %0d",
+    check(int'(plan.mpm_keep) == mpm && int'(plan.cand_keep) == expected_keep &&
+          plan.drop64_unshared == shared64_only, $sformatf(
+          "case %0d: plan keeps MPM %0d, %0d candidates, drop64 %0d, model %0d, %0d and %0d",
           index,
+          plan.mpm_keep,
           plan.cand_keep,
           plan.drop64_unshared,
+          mpm,
           expected_keep,
           shared64_only
           ));
@@ -243,14 +248,15 @@ module rdo_plan_bench
     for (int i = 0; i < i_cases; i++) run_case(i);
     check(reads_outside == 0, $sformatf("%0d reads outside the 32x32 and 64x64 PUs", reads_outside
           ));
-    // With two candidates the first step removes nothing, so no plan can stop there
-    for (int k = 0; k < 4; k++) begin
-      if (k != 1 || RDO_CAND > 2) begin
+    // With two candidates the rank step removes nothing, so no plan can stop there
+    for (int k = 0; k < 5; k++) begin
+      if (k != 2 || RDO_CAND > 2) begin
         check(steps_seen[k] != 0, $sformatf("no CTU planned with %0d steps", k));
       end
     end
-    $display("RDO_CAND %0d: %0d CTUs, %0d, %0d, %0d and %0d of them planned with 0 to 3 steps",
-             RDO_CAND, i_cases, steps_seen[0], steps_seen[1], steps_seen[2], steps_seen[3]);
+    $display("RDO_CAND %0d: %0d CTUs, %0d, %0d, %0d, %0d and %0d of them planned with 0 to 4 steps",
+             RDO_CAND, i_cases, steps_seen[0], steps_seen[1], steps_seen[2], steps_seen[3],
+             steps_seen[4]);
     o_done = 1'b1;
   end
 endmodule
