@@ -389,10 +389,10 @@ def main():
                         help="let a TU's result overtake the results of TUs issued before it")
     parser.add_argument("--source-below-left", action="store_true",
                         help="decide without waiting for same-level below-left neighbours")
-    parser.add_argument("--mpm", type=int, choices=(0, 1, 2, 3), default=0,
-                        help="most probable modes added to every candidate list")
-    parser.add_argument("--no-mpm-64x64", dest="mpm_64x64", action="store_false",
-                        help="add no most probable modes to the 64x64 list")
+    parser.add_argument("--mpm", type=int, choices=(0, 1, 2, 3), default=1,
+                        help="most probable modes added to the candidate lists of 4x4 to 32x32")
+    parser.add_argument("--mpm-64x64", action="store_true",
+                        help="add the most probable modes to the 64x64 list too")
     parser.add_argument("--shared-64x64", action="store_true",
                         help="every 64x64 candidate is one of the quadrant's own")
     parser.add_argument("--partition", default="4",
@@ -444,31 +444,36 @@ def main():
     if not cfg.search:
         return
 
-    # The plan drops ranks 3 and above, then the unshared 64x64 candidates, then rank 2,
-    # so the constant must also cover every build with fewer candidates kept
+    # The plan drops the added MPMs, then ranks 3 and above, then the unshared 64x64
+    # candidates, then rank 2, so the constant must also cover every build with fewer
+    # candidates kept
     print()
     print("| RDO_CAND | " + " | ".join(f"stall and tail constant{lane} | set by" for lane in lanes)
           + " |")
     stalls = {}
+    mpm = cfg.mpm
     for candidates in (int(c) for c in cfg.candidates.split(",")):
-        kept = [(k, False) for k in range(2, candidates + 1)] + [(2, True), (1, True)]
-        for k, shared in kept:
+        kept = ([(candidates, mpm, False)] if mpm else []) + \
+            [(k, 0, False) for k in range(2, candidates + 1)] + [(2, 0, True), (1, 0, True)]
+        for k, added, shared in kept:
+            cfg.mpm = added
             cfg.shared_64x64 = shared
             for transform_skip in (False, True):
                 for case in cases:
-                    key = (k, shared, transform_skip, case)
+                    key = (k, added, shared, transform_skip, case)
                     if key not in stalls:
                         cycles = worst_run(k, cfg, transform_skip, case, pool)["cycles"]
                         work = plan_work(k, cfg, transform_skip)
                         stalls[key] = [cycles - d for d in work]
         row = []
         for lane in range(len(lanes)):
-            state = max((state for state in stalls if state[:2] in kept),
+            state = max((state for state in stalls if state[:3] in kept),
                         key=lambda state: stalls[state][lane])
             row.append(f"{stalls[state][lane]} | {state[0]} kept, "
-                       f"{'shared' if state[1] else 'unshared'} 64x64, "
-                       f"{'with' if state[2] else 'no'} transform skip, "
-                       f"64x64 CU {CASE_NAMES[state[3]]}")
+                       f"{state[1]} MPM, "
+                       f"{'shared' if state[2] else 'unshared'} 64x64, "
+                       f"{'with' if state[3] else 'no'} transform skip, "
+                       f"64x64 CU {CASE_NAMES[state[4]]}")
         print(f"| {candidates} | " + " | ".join(row) + " |")
     pool.close()
 
