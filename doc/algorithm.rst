@@ -326,7 +326,7 @@ The model decides the CTU quadrant by quadrant (32x32, z-order). Inside a quadra
 - The 32x32 evaluation of quadrant q runs the union of the 32x32 PU's candidates and the 64x64 PU's candidates, in that order with duplicates removed. When the quadrant's QG QP differs from QG 0's, the 64x64 candidates are run as separate evaluations at QG 0's QP. The 64x64 cost of mode m is the sum of its four quadrant costs plus its mode rate once, and the 64x64 CU is chosen when its best cost plus the split flag's rate (value 0) is at most the sum of the four quadrant costs plus the split flag's rate (value 1), so a tie goes to the unsplit CU. A 64x64 candidate's quadrant evaluation uses the cbf_luma context of transform depth 1 and carries no mode rate, which is added once to the 64x64 sum. A mode that is in both lists is evaluated once and costed both ways.
 - A quadrant or node that crosses the picture edge is split without comparison, and its parts outside the picture are not evaluated.
 
-A PU's candidates are its RDO_CAND rough candidates. With the job option ``mpm_candidates`` N (0 to 3, model only, 0 in the adopted set) the first N modes of the PU's decision MPM list that the rough list lacks are appended in MPM order. The 64x64 list takes the MPM list built from the left CTU's final mode at (x0 - 1, y0) and DC above.
+A PU's candidates are its RDO_CAND rough candidates, followed by the first mode of its decision MPM list when the rough list lacks it. For example, a 4x4 PU with rough candidates 26, 10 and 1, whose left PU chose 18 and whose above PU chose 26, has the MPM list 18, 26, 0 and evaluates 26, 10, 1 and 18 in that order. The first MPM is the left neighbour's mode, or planar when both neighbours are planar or DC. The 64x64 list takes no MPM. The model's job option ``mpm_candidates`` N (0 to 3, default 1) appends the first N MPMs that the rough list lacks, in MPM order, and ``mpm_skip64`` 0 appends them to the 64x64 list too, from the MPM list built from the left CTU's final mode at (x0 - 1, y0) and DC above. Only the defaults are built in the RTL.
 
 When the job enables transform skip, a 4x4 PU can also try candidates with transform skip, in the same issue as its candidates and never after their comparison. The model option ``ts_trial`` selects the trials: 1 gives the rough rank-1 candidate a transform-skip trial, and 2 gives every candidate one. A candidate's transform-skip trial comes right after its own trial in candidate order, its rate includes transform_skip_flag with value 1, and it wins only when it is strictly cheaper than every trial before it. The winner's flag goes to the reconstruction pass with its mode, and that 4x4 luma TB is coded with transform skip. Chroma TBs and larger TBs never use it. With ``ts_trial`` 0, the model's default and what the RTL does today, the PPS enables transform skip but every transform_skip_flag is 0.
 
@@ -454,9 +454,9 @@ The options of the script are these:
    * - ``--source-below-left``
      - the decision pass stops waiting for same-level below-left neighbours and reads source samples there, which cuts the chains to 46, 22, 10 and 4 PUs
    * - ``--mpm N``
-     - the first N MPMs are added to every candidate list, the 64x64 list included, and none of them is already in the list
-   * - ``--no-mpm-64x64``
-     - no MPMs are added to the 64x64 list
+     - the first N MPMs (1 by default, as built) are added to every candidate list of 4x4 to 32x32, and none of them is already in the list. The one-lane figures above and the two-lane figures that name no MPM were taken before the first MPM was built, and repeat with ``--mpm 0``
+   * - ``--mpm-64x64``
+     - the MPMs are added to the 64x64 list too
    * - ``--shared-64x64``
      - every 64x64 candidate is also a candidate of each quadrant's 32x32 PU
    * - ``--partition``
@@ -589,7 +589,7 @@ With today's one-lane links on two lanes (``--links measured``) the all-4x4 CTU 
 
 The stage-2 plan gives figures for the two lanes, and this model gives them exactly for the all-4x4 CTU when the 64x64 CU loses: 5,551 and 5,971 cycles at RDO_CAND 3 and 4, 6,448 at RDO_CAND 4 with the large lane's decision links at 90 and 234 cycles (``--waits 21,30,90,234``), and 5,221 and 5,648 at RDO_CAND 3 and 4 with the below-left option and those links (``--source-below-left --waits 21,30,90,234``). They differ in four places:
 
-- The plan's MPM figures (5,798 cycles with the first MPM added at RDO_CAND 3, 6,783 with all three and 6,128 with all three and the below-left option) count no added MPM in the 64x64 list, and the model gives exactly those with ``--no-mpm-64x64``. The 64x64 list takes an MPM list of its own (Decision order), so in the worst case it also gains N candidates that no quadrant shares, and the model counts them by default: 5,971, 7,551 and 6,856 cycles.
+- The plan's MPM figures (5,798 cycles with the first MPM added at RDO_CAND 3, 6,783 with all three and 6,128 with all three and the below-left option) count no added MPM in the 64x64 list, as built, and the model gives exactly those (``--mpm 1``, its default, ``--mpm 3`` and ``--mpm 3 --source-below-left``). With ``--mpm-64x64`` the 64x64 list also gains N candidates that no quadrant shares: 5,971, 7,551 and 6,856 cycles.
 - Transform skip on the rank-1 candidate adds 116, 130 and 81 cycles in the all-4x4 CTU at RDO_CAND 2, 3 and 4, not about 80, because at RDO_CAND 2 and 3 the 4x4 chain is on the worst path and each of its links gets a block longer.
 - The winning tail is 295 cycles longer than the losing one at RDO_CAND 3 and 649 at RDO_CAND 4 in the all-4x4 CTU, against the estimate of 300 to 500. At RDO_CAND 4 the losing tail is quadrant 3's reconstruction alone, while at RDO_CAND 2 and 3 quadrant 2's is still running at the comparison and quadrant 3's waits for it. The winning tail rests on the assumed 32x32 reconstruction link of 226 cycles.
 - The all-4x4 CTU is not the worst, as shown above, and RDO_CAND 3 misses 6,400 even at the link targets.
@@ -624,9 +624,9 @@ The issue cycles of each lane in the worst-case CTU of the default build (all Nx
      - 2,560 to 2,816
      - 2,304
 
-The sums hold, and the two lanes together give the 4,864 issue cycles (5,120 with transform skip) of the Work limit section. A CTU of 32x32 CUs moves the 640 chroma-decision blocks and the 384 reconstruction blocks into the large lane, 3,328 in all, and leaves the small lane 1,536 to 1,792. At RDO_CAND n the small lane's luma work is 512 x n blocks and the large lane's 768 x n. The work limit plans a CTU before its partition is known, so each lane's ``D`` counts the chroma decision and the reconstruction pass in full: 512 x n + 1,024 (plus 256 with transform skip) in the small lane, and 768 x n + 1,024 in the large one, with 256 x n less when every 64x64 candidate is shared.
+The sums hold, and the two lanes together give the 4,864 issue cycles (5,120 with transform skip) of the Work limit section. A CTU of 32x32 CUs moves the 640 chroma-decision blocks and the 384 reconstruction blocks into the large lane, 3,328 in all, and leaves the small lane 1,536 to 1,792. At RDO_CAND n the small lane's luma work is 512 x n blocks and the large lane's 768 x n. The work limit plans a CTU before its partition is known, so each lane's ``D`` counts the chroma decision and the reconstruction pass in full: 512 x n + 1,024 (plus 256 with transform skip) in the small lane, and 768 x n + 1,024 in the large one, with 256 x n less when every 64x64 candidate is shared. The added MPM puts 512 more blocks in each lane.
 
-The work limit then charges ``W`` as the larger of the two lanes' ``D`` plus that lane's stall and tail constant. A constant must cover every CTU the plan can leave, so ``--search`` takes it over the build's own candidate count and every count that the plan's drops lead to (ranks 3 and above dropped, then the unshared 64x64 candidates, then rank 2), with and without transform skip, in both 64x64 cases and over the quadrant partitions above. MPM candidates are not in this search.
+The work limit then charges ``W`` as the larger of the two lanes' ``D`` plus that lane's stall and tail constant. A constant must cover every CTU the plan can leave, so ``--search`` takes it over the build's own candidate count and every count that the plan's drops lead to (ranks 3 and above dropped, then the unshared 64x64 candidates, then rank 2), with and without transform skip, in both 64x64 cases and over the quadrant partitions above. The search also runs the build's own count with the added MPM, which the plan drops first. That state sets no constant, because it adds as much to ``D`` as to the stage cycles or more, so the constants are those of the counts without the MPM.
 
 .. list-table:: Stall and tail constants per lane (``make stage2-schedule``)
    :header-rows: 1
@@ -637,24 +637,28 @@ The work limit then charges ``W`` as the larger of the two lanes' ``D`` plus tha
      - Large lane
      - Set by
      - ``W`` of a full CTU, no transform skip
+     - The same with the added MPM
    * - 2
      - 3,898
      - 2 kept, 64x64 CU wins
      - 3,534
      - 1 kept, 64x64 candidates shared, transform skip, 64x64 CU wins
      - 6,094
+     - 6,606
    * - 3
      - 4,063
      - 3 kept, 64x64 CU wins
      - 3,534
      - as above
      - 6,862
+     - 7,374
    * - 4
      - 4,185
      - 4 kept, 64x64 CU wins
      - 3,534
      - as above
      - 7,630
+     - 8,142
 
 ``W`` of a full CTU is set by the large lane in every build. At RDO_CAND 3 and 4 it passes the default budget of 6,336, so a full CTU of the default build cannot keep every candidate. The constants are a plan for the two-lane RTL and are not used by the block or the model yet.
 
@@ -784,6 +788,8 @@ Not yet built: the stop rule (early termination), the transform-skip trial, the 
 
 Measured choices
 ~~~~~~~~~~~~~~~~
+
+The figures of this section up to the first MPM's own part below were taken while the model's default added no MPM, and they repeat with ``--mpm-candidates 0`` added to their options (``--mpm-skip64 0`` where they name ``--mpm-candidates`` without ``--mpm-skip64``).
 
 Three changes to the first build's decision pass were measured in the model, alone and together, with ``make model-bdrate MODEL_OPTIONS="..."`` (RDO_CAND 3, the other job fields at their defaults, QP 22, 27, 32 and 37 on the four pictures of that target, mean BD-rate against the exhaustive decision). They were measured before SAO was built, when every CTU coded SAO as off. The target is a mean YUV BD-rate of at most 3.0%.
 
@@ -1125,7 +1131,7 @@ The rough ranking is not the cause. Doubling the weight of the mode bits in the 
 Proposed changes
 ^^^^^^^^^^^^^^^^
 
-The two large parts call for different changes. The MPMs are cheap in stage 2 and recover most of the rough lists' part. The references' part can only be recovered by making PUs wait for decided CUs, which lengthens the chains, and only the 4x4 and 8x8 levels can afford that. We propose the changes below for the architecture. None is built in the RTL, and the model's default stays the adopted set, which the RTL matches. The stage-2 cycles are the worst case of the two-lane schedule model (``scripts/stage2_schedule.py``, link targets, eight PUs in flight, RDO_CAND 3, no transform skip) for a 64x64 CU that loses and one that wins. The decided CUs' waits were added in a scratch copy of that model that the project does not keep, with each level's issue order sorted by the length of the chains that the waits give, so those figures are estimates.
+The two large parts call for different changes. The MPMs are cheap in stage 2 and recover most of the rough lists' part. The references' part can only be recovered by making PUs wait for decided CUs, which lengthens the chains, and only the 4x4 and 8x8 levels can afford that. We propose the changes below for the architecture. Of these the first MPM is now built (see below), and the others are not. The stage-2 cycles are the worst case of the two-lane schedule model (``scripts/stage2_schedule.py``, link targets, eight PUs in flight, RDO_CAND 3, no transform skip) for a 64x64 CU that loses and one that wins. The decided CUs' waits were added in a scratch copy of that model that the project does not keep, with each level's issue order sorted by the length of the chains that the waits give, so those figures are estimates.
 
 .. list-table:: Proposed sets, RDO_CAND 3
    :header-rows: 1
@@ -1162,6 +1168,57 @@ Only the first MPM fits the budget of 6,400 cycles whether the 64x64 CU loses or
 
 Each added MPM is one more evaluation of the PU in its own lane, issued with the PU's candidates, and the work limit must count it whenever the rough list could lack it. The MPM list comes from the PU's same-level neighbours, which the PU waits for already. The decided CUs need, for the 4x4 and 8x8 levels, a copy of the edges of each 8x8 comparison's winner into an edge store of decided CUs, and a 4x4 or 8x8 PU must wait for the comparisons of the 8x8 CUs it reads. In the model the changes sit in ``candidate_list`` (the MPMs), in ``evaluate_pu``, ``decide_node`` and ``write_decided`` (the decided CUs) and in ``build_references`` (the below-left samples). None of them is a fix of a cost model that the RTL implements.
 
+The first MPM, built
+^^^^^^^^^^^^^^^^^^^^
+
+The first MPM, left out of the 64x64 list, is now built in the RTL and is the model's default (``mpm_candidates`` 1 and ``mpm_skip64`` 1). The set that the model measured is the one the hardware can make. A PU's MPM list comes from the best candidates of its left and above PUs at the same level, which the picker waits for before it issues the PU, so the issue side knows the first MPM when it picks the PU and issues it right after the rough candidates. The rate of every candidate, the MPM included, is the mode rate of the decision's MPM list as before. The work limit counts the MPM of every PU of 4x4 to 32x32 and drops the MPMs first (Work limit).
+
+.. list-table:: The built set, mean BD-rate against the exhaustive decision, RDO_CAND 3
+   :header-rows: 1
+
+   * - Measured with
+     - BD-rate, luma
+     - BD-rate, YUV 6:1:1
+     - Without the MPM (the adopted set before)
+   * - ``make model-bdrate``
+     - 4.93%
+     - 4.55%
+     - 4.89%
+   * - ``make model-bdrate-wide`` (eight pictures, not the target's set)
+     - 4.26%
+     - 4.01%
+     - 4.32%
+
+The gain is 0.34% on the four pictures and 0.31% on the eight, and the target of 3.0% is missed by 1.55%. The ladder's parts of the adopted set's loss still stand: the rough lists 2.21% (of which the first MPM recovers 0.77% in the search on true references), the same-depth references 2.49%, and about 0.2% for the rest of the block's decision.
+
+The schedule model of the Two lanes section (``make stage2-schedule``, link targets) gives these stage-2 cycles with the MPM. Without it, RDO_CAND 3 takes 5,551 and 5,846 cycles in the all-4x4 CTU and 5,968 and 6,623 in the worst CTU of the search.
+
+.. list-table:: Stage-2 cycles with the first MPM, two lanes at the link targets
+   :header-rows: 1
+
+   * - RDO_CAND
+     - All-4x4 CTU, 64x64 CU loses and wins
+     - The same with transform skip
+     - Worst CTU of the search, 64x64 CU loses and wins
+     - The same with transform skip
+   * - 2
+     - 5,562 and 5,778
+     - 5,621 and 5,808
+     - 5,712 and 6,367
+     - 5,747 and 6,402
+   * - 3
+     - 5,798 and 6,305
+     - 6,001 and 6,383
+     - 6,346 and 7,001
+     - 6,424 and 7,079
+   * - 4
+     - 6,488 and 7,143
+     - 6,544 and 7,199
+     - 7,074 and 7,729
+     - 7,130 and 7,785
+
+The all-4x4 CTU of the default build stays within 6,400 cycles whether the 64x64 CU loses or wins. The worst CTU of the search has 32x32 CUs in quadrants 0 to 2 and an NxN quadrant 3, as without the MPM, and at RDO_CAND 3 it passes 6,400 when the 64x64 CU wins, by 601 cycles where it passed by 223 before. The large lane's extra 512 blocks lengthen its 16x16 chain and the 32x32 piece, so the MPM costs more there than in the all-4x4 CTU.
+
 Early termination
 ~~~~~~~~~~~~~~~~~
 
@@ -1178,7 +1235,7 @@ The model counts per CTU what the stop and the 64x64 reuse save and what the dro
 Work limit
 ~~~~~~~~~~
 
-The work limit is planned once per CTU, when stage 2 accepts it and before any of its work is issued. The plan uses only data that is known at that point: the build's RDO_CAND, the CTU's picture-edge geometry, the rough candidate lists of its 32x32 and 64x64 PUs, its QG QPs and the job's transform-skip and rough-only flags. It never looks at issue order, latencies, memory stalls or how far the coder has run, so the model computes the same plan and the decision is the same under every memory seed. Early termination does not enter the plan. Every candidate is counted at its full count. The block plans each CTU exactly as the model does, with the same constant ``C``, and the testbench compares the plan of every CTU with the model's.
+The work limit is planned once per CTU, when stage 2 accepts it and before any of its work is issued. The plan uses only data that is known at that point: the build's RDO_CAND, the CTU's picture-edge geometry, the rough candidate lists of its 32x32 and 64x64 PUs, its QG QPs and the job's transform-skip and rough-only flags. The MPM of a PU is not known then, because it comes from the decisions of its neighbours, so the plan counts one added MPM in every PU of 4x4 to 32x32. It never looks at issue order, latencies, memory stalls or how far the coder has run, so the model computes the same plan and the decision is the same under every memory seed. Early termination does not enter the plan. Every candidate is counted at its full count. The block plans each CTU exactly as the model does, with the same constant ``C``, and the testbench compares the plan of every CTU with the model's.
 
 The plan charges ``W = D + C``, where ``D`` is the datapath's issue cycles (one cycle per 4x4 block) and ``C`` the schedule's worst-case stall and tail cycles. ``D`` is the sum of these terms, each over the blocks inside the W8 x H8 picture:
 
@@ -1191,6 +1248,9 @@ The plan charges ``W = D + C``, where ``D`` is the datapath's issue cycles (one 
    * - Luma candidates of the 4x4, 8x8, 16x16 and 32x32 levels
      - kept candidates of every evaluated PU times its blocks (1, 4, 16, 64)
      - 4 x 256 x n
+   * - Added MPMs of the same levels, until the first step drops them
+     - one per evaluated PU times its blocks
+     - 4 x 256
    * - 64x64 candidates that a quadrant does not share
      - 64 per quadrant for every kept 64x64 candidate that is not a kept candidate of that quadrant's 32x32 PU, or every kept 64x64 candidate where the quadrant's QP differs from QG 0's
      - at most 256 x n
@@ -1270,11 +1330,12 @@ Transform skip adds one block to every 4x4 link (90 cycles on the 4x4 chain).
 
 When ``W`` passes the budget, candidates are dropped for the whole CTU in this order, and ``W`` is computed again after each step:
 
-1. Candidates of rank 3 and above are dropped at every level, including the 64x64 list.
-2. Every 64x64 candidate that is not shared by all four quadrants is dropped. The 64x64 CU is then costed from the shared candidates only, and with none left the CTU is split.
-3. Candidates of rank 2 are dropped at every level.
+1. The added MPMs are dropped at every level.
+2. Candidates of rank 3 and above are dropped at every level, including the 64x64 list.
+3. Every 64x64 candidate that is not shared by all four quadrants is dropped. The 64x64 CU is then costed from the shared candidates only, and with none left the CTU is split.
+4. Candidates of rank 2 are dropped at every level.
 
-The budget is ``JOB_WORK_BUDGET``, and 0 selects the default of 6,336 (the 6,400 target less 64 cycles for the CTU's fixed control steps). The plan, the steps taken and the blocks they removed are reported per CTU. Note that ``W`` bounds the stage-2 cycles only when it ends at or below the budget. With today's latencies a full CTU cannot get there: after step 2, ``W`` is 9,464 (9,720 with transform skip), and after step 3 it is 8,440 (8,696). Even at the TU latency targets of prediction to reconstruction (16, 28, 70 and 230 cycles) a full CTU gets there only after step 3 (``W`` of 6,062, or 6,318 with transform skip), because the reconstruction pass's chain of 4x4 TUs stays in ``C``. Until the reconstruction pass also issues in dependency order, every CTU's measured stage-2 cycles are checked against 6,400 separately.
+A step that removes nothing (step 2 at RDO_CAND 2) still counts as a step. The budget is ``JOB_WORK_BUDGET``, and 0 selects the default of 6,336 (the 6,400 target less 64 cycles for the CTU's fixed control steps). The plan, the steps taken and the blocks they removed are reported per CTU. Note that ``W`` bounds the stage-2 cycles only when it ends at or below the budget. With today's latencies a full CTU cannot get there. At RDO_CAND 3 it starts at 12,280 cycles with no 64x64 candidate shared, and after step 3 ``W`` is 9,464 (9,720 with transform skip), and after step 4 it is 8,440 (8,696). Even at the TU latency targets of prediction to reconstruction (16, 28, 70 and 230 cycles) a full CTU gets there only after step 4 (``W`` of 6,062, or 6,318 with transform skip), because the reconstruction pass's chain of 4x4 TUs stays in ``C``. Until the reconstruction pass also issues in dependency order, every CTU's measured stage-2 cycles are checked against 6,400 separately.
 
 Hard bit allowance
 ~~~~~~~~~~~~~~~~~~

@@ -96,7 +96,9 @@ The record writer also counts the coder cycles of the CTU, from the coder's cost
 Work limit
 ~~~~~~~~~~
 
-jr_rdo_plan plans the work limit of a CTU when jr_rdo accepts it, while the stage waits for the CTU's context snapshot. It reads the rough lists of the four 32x32 PUs and the 64x64 PU (PUs 336 to 340) through the candidate RAM's read port, five reads on consecutive cycles, and then charges ``W`` as the Work limit section of the algorithm document gives it, once at every candidate's full count and once after each drop step. The first that fits ``JOB_WORK_BUDGET`` (0 selects 6,336) becomes the plan (``work_plan_t``), which holds how many candidates each PU keeps and whether the 64x64 candidates that a quadrant does not share are dropped. The decision pass starts only once the plan is ready, so the read port is never shared with the issue side or the walker. A rough-only CTU skips the reads and gets the full plan at once.
+jr_rdo_plan plans the work limit of a CTU when jr_rdo accepts it, while the stage waits for the CTU's context snapshot. It reads the rough lists of the four 32x32 PUs and the 64x64 PU (PUs 336 to 340) through the candidate RAM's read port, five reads on consecutive cycles, and then charges ``W`` as the Work limit section of the algorithm document gives it, once at every candidate's full count and once after each drop step. The first that fits ``JOB_WORK_BUDGET`` (0 selects 6,336) becomes the plan (``work_plan_t``), which holds whether the added MPMs run, how many rough candidates each PU keeps and whether the 64x64 candidates that a quadrant does not share are dropped. The decision pass starts only once the plan is ready, so the read port is never shared with the issue side or the walker. A rough-only CTU skips the reads and gets the full plan at once.
+
+jr_rdo_issue works out the first MPM of a PU in the cycle it picks the PU, from the decided modes of the left and above PUs of the same level (the scorer's mode maps), the left CTU's final modes and DC above the CTU. The picker has already waited for those neighbours, and their modes reach the maps before their edges reach the edge store, so the maps are up to date at the pick. The MPM is issued after the kept rough candidates unless one of them has its mode, and at 32x32 a 64x64 candidate with the same mode shares its trial. With the MPM a PU has up to RDO_CAND + 1 candidates of its own, so the command tag carries a 3-bit slot and jr_recon_sd holds five candidates per capture context.
 
 The plan takes 12 cycles from acceptance: five reads, one to capture the last list, five pipeline stages (the 64x64 candidates shared per quadrant and the areas of each level, the unshared counts and the fixed part, ``W`` per step, the comparisons with the budget, the choice), and one to raise ``o_ready``. No stage has more than a 16-bit three-input add or a compare, and the products are of 4-bit terms or by constants.
 

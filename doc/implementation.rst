@@ -202,6 +202,8 @@ jr_recon is the largest unit. ``make synth SYNTH_TOP=jr_recon SYNTH_PARAMS="BIT_
      - 0
      - 1,834
 
+The edge capture now holds 15 candidates (9,600 bits of flops), five per context for the rough candidates and the added MPM at RDO_CAND 4, and it has not been synthesized since, so its row gives the 12-candidate figures.
+
 Some of this need not be there. The RAM wrappers pick the macro shape that wastes the fewest bits, and in ASAP7 that is often the smallest shape, which costs far more area per bit (fakeregfile_32x46 takes 0.056 um2 a bit, fakeregfile_128x64 0.034). The four same-depth level stores are never written or read at two levels in one cycle, and they use only the 16 luma words of their 22. The edge capture is a flop array that is written a 4-sample chunk at a time and read one chunk a cycle by the copy. We propose these removals, and have made none of them yet because the datapath of jr_recon is being split into two lanes:
 
 .. list-table::

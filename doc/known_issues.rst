@@ -53,7 +53,13 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - Their rules are fixed in the algorithm document and the model implements them as options. The exact stop saves rate and comparison work in jr_rate, not issue cycles.
    * - BD-rate at most 3.0% against the exhaustive 35-mode full RDO
      - target missed
-     - No set that fits the cycle budget reaches 3.0% (algorithm document, Measured choices). The adopted set, same-depth references, measures 4.89% with SAO (``make model-bdrate``, without the work limit). The model splits that into the loss of the rough lists (2.21%) and of the same-depth references (2.49%), and about 0.2% for the rest of the block's decision. The only set measured below 3.0% (2.63%) reads the decided CUs at every level and adds three MPMs, and the schedule model gives it 15,815 stage-2 cycles.
+     - No set that fits the cycle budget reaches 3.0% (algorithm document, Measured choices). The built set, same-depth references with the first MPM added where the rough list lacks it and none in the 64x64 list, measures 4.55% with SAO (luma 4.93%, ``make model-bdrate``, without the work limit), against 4.89% without the MPM, and 4.01% on the eight pictures of ``make model-bdrate-wide``. The model splits the loss without the MPM into the rough lists (2.21%, of which the first MPM recovers 0.77% in the search over the rough candidates), the same-depth references (2.49%) and about 0.2% for the rest of the block's decision. The only set measured below 3.0% (2.63%) reads the decided CUs at every level and adds three MPMs, and the schedule model gives it 15,815 stage-2 cycles.
+   * - The work limit's count of added MPMs
+     - weakness
+     - The plan counts an added MPM in every PU of 4x4 to 32x32, because the MPM is known only once the PU's neighbours are decided. A PU whose rough list already holds its first MPM runs one candidate fewer than planned, so the plan overstates the work of such CTUs and can drop candidates that would have fitted.
+   * - Edge capture and MPM timing in synthesis
+     - not measured
+     - The same-depth edge capture holds five candidates per context in every build (15 in all, 9,600 bits of flops), although RDO_CAND 2 and 3 need only three and four. The issue side's first MPM reads the level's mode map (up to 256 entries) in the cycle of the pick. Neither has been through synthesis since the change, so their area and timing are not known.
    * - Noise of the BD-rate figure
      - weakness
      - The mean over the four pictures of ``make model-bdrate`` moves by 0.2% to 0.4% (standard error of a change) between options that change little, and single pictures by up to 1.2%, so changes below about 0.5% are not results. ``make model-bdrate-wide`` runs eight pictures for such comparisons, and its figure is not the target's.

@@ -131,8 +131,8 @@ Command line
      - chroma cost in the split decisions: 1 for DM on each level's best luma candidate, 2 for the best of the five chroma modes, which the CU then keeps, and 3 for DM with the chroma decision on source samples, as without the option
      - 0
    * - ``--mpm-candidates``
-     - 0 to 3: the first N most probable modes that a candidate list lacks are added to it
-     - 0
+     - 0 to 3: the first N most probable modes that a candidate list lacks are added to it (the block adds the first)
+     - 1
    * - ``--drop64``
      - 64x64 candidates dropped between quadrants
      - 0
@@ -143,8 +143,8 @@ Command line
      - model only: 3, 4 or 5 to predict luma from the decided CUs outside the PU's own 8x8, 16x16 or 32x32 node instead of the level's plane (see below), and the largest log2 size of the PUs and comparisons that take part (0 for all)
      - 0, 0
    * - ``--mpm-skip64``, ``--source-below-left``
-     - model only: no MPMs added to the 64x64 list, and the decision pass's luma references below-left of a PU read source samples inside the CTU, so that a PU need not wait for its below-left neighbours
-     - 0, 0
+     - no MPMs added to the 64x64 list (as in the block), and, model only, the decision pass's luma references below-left of a PU read source samples inside the CTU, so that a PU need not wait for its below-left neighbours
+     - 1, 0
    * - ``--rough-weight``
      - model only: weight of the mode bits in the rough cost in quarters, 0 for the algorithm's weight of 4
      - 0
@@ -277,7 +277,7 @@ All counts are in 4x4 luma blocks of the decision pass and count what the model 
    * - ``P``
      - the work limit's planned cycles after its last step
    * - ``K``
-     - the number of plan steps taken (0 to 3), always 0 when the work limit is off
+     - the number of plan steps taken (0 to 4), always 0 when the work limit is off
    * - ``M``
      - the planned cycles that those steps removed
    * - ``A``

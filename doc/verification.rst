@@ -39,7 +39,7 @@ The testbench instantiates ``jr_venc`` with the parameters of the build and surr
      - ``jr_tb_venc_checker.sv``
      - Bound into ``jr_venc``, so that the RTL holds the design and its own assertions only. It counts each CTU's stage-3 cycles (``s3_cycles``), checks that every unit goes idle within 16 cycles of running out of work (with ``+unit_idle_checks``), and writes the clock-enable counts (with ``+clock_enable_report=FILE``).
 
-There is one simulator build per shipped configuration (``b10w4096c3``, ``b8w1920c2``, ``b10w1920c4``, ``b8w4096c3``), made in ``build/tb/<config>/`` and shared by all its tests, which are selected with ``+test=`` and ``+case=``. Every test prints ``N passed, M failed`` as its last line and exits non-zero on any failure, including an assertion that fired anywhere in the design or the testbench. A watchdog ends a test that runs past its cycle limit. The seed is ``+seed=N`` (1 in CI, ``SEED=N`` on the make command line). The model's decision options are chosen with ``+same_depth=N`` (1 unless a test says 0, because the block decides on same-depth references), ``+split_chroma=1``, ``+mpm_candidates=N``, ``+drop64=1``, ``+work_limit=1`` and ``+ts_trial=N``, and its allowances with ``+bit_allowance=1``, ``+coder_allowance=1`` and ``+coder_budget=N``, which ``MODEL_PLUSARGS`` passes to every top-level test (``make test-top-decision-64 MODEL_PLUSARGS=+mpm_candidates=1``). ``+work_budget=N`` writes N into ``JOB_WORK_BUDGET`` and gives the model the same budget (by default the register is written with its largest value, so the work limit stays open).A test run with ``+stage2_target`` fails on any CTU over 6,400 stage-2 cycles, and every report lists the model's work line of each CTU after the cycle table, followed by the block's work plan of each CTU.
+There is one simulator build per shipped configuration (``b10w4096c3``, ``b8w1920c2``, ``b10w1920c4``, ``b8w4096c3``), made in ``build/tb/<config>/`` and shared by all its tests, which are selected with ``+test=`` and ``+case=``. Every test prints ``N passed, M failed`` as its last line and exits non-zero on any failure, including an assertion that fired anywhere in the design or the testbench. A watchdog ends a test that runs past its cycle limit. The seed is ``+seed=N`` (1 in CI, ``SEED=N`` on the make command line). The model's decision options are chosen with ``+same_depth=N`` (1 unless a test says 0, because the block decides on same-depth references), ``+split_chroma=1``, ``+mpm_candidates=N`` (1 unless a test says otherwise, because the block adds the first MPM), ``+drop64=1``, ``+work_limit=1`` and ``+ts_trial=N``, and its allowances with ``+bit_allowance=1``, ``+coder_allowance=1`` and ``+coder_budget=N``, which ``MODEL_PLUSARGS`` passes to every top-level test (``make test-top-decision-64 MODEL_PLUSARGS=+split_chroma=1``). ``+work_budget=N`` writes N into ``JOB_WORK_BUDGET`` and gives the model the same budget (by default the register is written with its largest value, so the work limit stays open).A test run with ``+stage2_target`` fails on any CTU over 6,400 stage-2 cycles, and every report lists the model's work line of each CTU after the cycle table, followed by the block's work plan of each CTU.
 
 Checks on every frame
 ---------------------

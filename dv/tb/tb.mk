@@ -40,7 +40,7 @@ tb-build-%:
 	fi
 
 # test-top-NAME runs in configuration CFG with plusargs ARGS. MODEL_PLUSARGS selects the
-# model's decision options for every test, for example MODEL_PLUSARGS=+mpm_candidates=1.
+# model's decision options for every test, for example MODEL_PLUSARGS=+split_chroma=1.
 MODEL_PLUSARGS ?=
 define top_test
 TOP_TESTS += test-top-$(1)
