@@ -1219,7 +1219,7 @@ The schedule model of the Two lanes section (``make stage2-schedule``, link targ
 
 The all-4x4 CTU of the default build stays within 6,400 cycles whether the 64x64 CU loses or wins. The worst CTU of the search has 32x32 CUs in quadrants 0 to 2 and an NxN quadrant 3, as without the MPM, and at RDO_CAND 3 it passes 6,400 when the 64x64 CU wins, by 601 cycles where it passed by 223 before. The large lane's extra 512 blocks lengthen its 16x16 chain and the 32x32 piece, so the MPM costs more there than in the all-4x4 CTU.
 
-In the block, whose datapath is still the one lane of today, the CTU of ``make test-top-decision-64`` issues 4,292 decision blocks (the model's work report) and takes 12,684 stage-2 cycles with the MPM.
+In the block, whose datapath is still the one lane of today, the CTU of ``make test-top-decision-64`` issues 4,292 decision blocks (the model's work report) and takes 12,684 stage-2 cycles with the MPM, against 3,712 blocks and 12,070 cycles without it. It codes in 8,799 bits instead of 8,845.
 
 Early termination
 ~~~~~~~~~~~~~~~~~
