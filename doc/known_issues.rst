@@ -59,7 +59,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The plan counts an added MPM in every PU of 4x4 to 32x32, because the MPM is known only once the PU's neighbours are decided. A PU whose rough list already holds its first MPM runs one candidate fewer than planned, so the plan overstates the work of such CTUs and can drop candidates that would have fitted.
    * - Top-level tests of the first MPM
      - partly run
-     - On the default build (``b10w4096c3``) the first MPM passed ``make test-top-decision-64`` (20 passed), ``-decision-nxn`` (42), ``-decision-qg2`` (41), ``-decision-edge`` (38), ``-frame-basic`` (20), ``-frame-416x240`` (101) and ``-sao-decision-64`` (24), each with every stream decoded to the reconstruction and the records and plans equal to the model's. It also passed ``make test-unit-rdo`` (34,656 passed), ``make test-unit-rdo_plan`` (36,010), ``make test-model`` (1,994) and ``make lint`` in the three shipped RDO_CAND builds. In the RDO_CAND 4 build ``make test-top-b10w1920c4`` passed (20 passed). The RDO_CAND 2 build had not finished when this was written, so ``test-top-b8w1920c2`` has not run on it. With the MPM the CTU of ``test-top-decision-64`` takes 12,684 stage-2 cycles against 12,070 before the change (``MISS stage2`` in its report both times).
+     - On the default build (``b10w4096c3``) the first MPM passed ``make test-top-decision-64`` (20 passed), ``-decision-nxn`` (42), ``-decision-qg2`` (41), ``-decision-edge`` (38), ``-frame-basic`` (20), ``-frame-416x240`` (101) and ``-sao-decision-64`` (24), each with every stream decoded to the reconstruction and the records and plans equal to the model's. It also passed ``make test-unit-rdo`` (34,656 passed), ``make test-unit-rdo_plan`` (36,010), ``make test-model`` (1,994) and ``make lint`` in the three shipped RDO_CAND builds. In the RDO_CAND 4 and 2 builds ``make test-top-b10w1920c4`` and ``test-top-b8w1920c2`` passed (20 passed each). No other top-level test has run on the change. With the MPM the CTU of ``test-top-decision-64`` takes 12,684 stage-2 cycles against 12,070 before the change (``MISS stage2`` in its report both times).
    * - Edge capture and MPM timing in synthesis
      - not measured
      - The same-depth edge capture holds five candidates per context in every build (15 in all, 9,600 bits of flops), although RDO_CAND 2 and 3 need only three and four. The issue side's first MPM reads the level's mode map (up to 256 entries) in the cycle of the pick. Neither has been through synthesis since the change, so their area and timing are not known.
