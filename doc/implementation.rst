@@ -300,7 +300,7 @@ jr_recon is the largest unit. ``make synth SYNTH_TOP=jr_recon SYNTH_PARAMS="BIT_
      - 3,713 (3,302 in macros)
      - 64, 5,841
    * - Same-depth edge capture (``jr_recon_sd``)
-     - bottom rows and right columns of the candidates of eight PUs in two RAMs of 256 words of 40 bits, best queue
+     - bottom rows and right columns of the candidates of eight PUs in two RAMs of 320 words of 40 bits (256 when measured), best queue
      - 163
      - 4 fakeregfile_128x64
      - 1,213 (1,101 in macros)
@@ -313,6 +313,8 @@ jr_recon is the largest unit. ``make synth SYNTH_TOP=jr_recon SYNTH_PARAMS="BIT_
      - 0, 1,834
 
 Three changes took the unit from 381 to 191 macros and saved 14,946 um2 (13% of the unit).
+
+The capture RAMs hold five candidates per context, the rough candidates and the added MPM at RDO_CAND 4, addressed by context times five plus slot. The unit has not been synthesized with the fifth slot.
 
 The one-read one-write RAM wrapper (``jr_ram_1r1w``) now picks the macro shape that gives the least library area, and the fewest macros where two shapes tie. It used to pick the shape that wastes the fewest bits, which in ASAP7 is often the smallest one, and that costs far more area per bit (0.056 um2 a bit for fakeregfile_32x46, 0.034 for fakeregfile_128x64). The recon CTU buffer moved from 96 to 18 macros and the block queue from 64 to 12. The rule applies to every unit. By the same arithmetic the loop filter's work RAM (256 words of 160 bits) goes from 32 to 6 macros and the rough candidate lists of jr_rmd from 22 to 6, but the whole design has not been synthesized since. The edge-store banks and the column-pass ring keep fakeregfile_32x46, which is still the least area at their depth.
 

@@ -43,7 +43,6 @@ module jr_recon_sd
   localparam int CHUNKS = 8;
   localparam int CAPTURE_WORDS = CAPTURE_CONTEXTS * SD_SLOTS * CHUNKS;
   localparam int CAPTURE_ADDR_W = $clog2(CAPTURE_WORDS);
-  localparam int CONTEXT_W = $clog2(CAPTURE_CONTEXTS);
   localparam int CHUNK_W = 4 * BIT_DEPTH;
 
   typedef logic [3:0][BIT_DEPTH-1:0] chunk_t;
@@ -52,9 +51,10 @@ module jr_recon_sd
     $error("jr_recon_sd: more capture contexts than the RAMs hold");
   end
 
+  // Slots of a context are packed, so the context is scaled by SD_SLOTS
   function automatic logic [CAPTURE_ADDR_W-1:0] capture_addr(
-      input logic [1:0] ctx, input logic [1:0] slot, input logic [2:0] chunk);
-    return {CONTEXT_W'(ctx), slot, chunk};
+      input logic [1:0] ctx, input logic [2:0] slot, input logic [2:0] chunk);
+    return CAPTURE_ADDR_W'((int'(ctx) * SD_SLOTS + int'(slot)) * CHUNKS + int'(chunk));
   endfunction
 
   // Block of a copy step: the right column from the top, then the bottom row from
@@ -82,14 +82,14 @@ module jr_recon_sd
   chunk_t right_wr_data;
 
   always_comb begin
-    capture = i_blk_valid && (int'(i_blk_cmd.tag[3:2]) < SD_CONTEXTS);
+    capture = i_blk_valid && (int'(i_blk_cmd.tag[4:3]) < SD_CONTEXTS);
     blk_last = 4'((1 << (int'(i_blk_cmd.log2_size) - 2)) - 1);
     blk_column = 3'(i_blk_bx - i_blk_cmd.x4);
     blk_row = 3'(i_blk_by - i_blk_cmd.y4);
     bottom_we = capture && (4'(blk_row) == blk_last);
     right_we = capture && (4'(blk_column) == blk_last);
-    bottom_wr_addr = capture_addr(i_blk_cmd.tag[3:2], i_blk_cmd.tag[1:0], blk_column);
-    right_wr_addr = capture_addr(i_blk_cmd.tag[3:2], i_blk_cmd.tag[1:0], blk_row);
+    bottom_wr_addr = capture_addr(i_blk_cmd.tag[4:3], i_blk_cmd.tag[2:0], blk_column);
+    right_wr_addr = capture_addr(i_blk_cmd.tag[4:3], i_blk_cmd.tag[2:0], blk_row);
     for (int k = 0; k < 4; k++) begin
       bottom_wr_data[k] = i_blk[12+k];
       right_wr_data[k]  = i_blk[k*4+3];
@@ -169,7 +169,7 @@ module jr_recon_sd
   // The step of a new best is read in the cycle it leaves the queue.
   logic [2:0] read_log2_size;
   logic [1:0] read_ctx;
-  logic [1:0] read_slot;
+  logic [2:0] read_slot;
   logic [3:0] read_step;
   logic [2:0] read_column;
   logic [2:0] read_row;

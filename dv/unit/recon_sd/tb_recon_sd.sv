@@ -81,6 +81,11 @@ module tb_recon_sd
   int copied = 0;
   int outstanding = 0;
 
+  // Slots 0, 1 and the last, so that captures often meet the copy
+  function automatic int few_slot();
+    return ($urandom_range(0, 2) == 2) ? SD_SLOTS - 1 : $urandom_range(0, 1);
+  endfunction
+
   // Block of a TU, with the tag and the position inside it
   task automatic drive_block(input int ctx, input int slot, input int log2_size, input int x4,
                              input int y4, input int column, input int row);
@@ -91,7 +96,7 @@ module tb_recon_sd
     blk_cmd.log2_size = 3'(log2_size);
     blk_cmd.x4 = 4'(x4);
     blk_cmd.y4 = 4'(y4);
-    blk_cmd.tag = {2'(ctx), 2'(slot)};
+    blk_cmd.tag = {2'(ctx), 3'(slot)};
     blk_bx = 4'(x4 + column);
     blk_by = 4'(y4 + row);
     for (int i = 0; i < 16; i++) blk[i] = BIT_DEPTH'($urandom());
@@ -176,7 +181,7 @@ module tb_recon_sd
         int side;
         log2_size = $urandom_range(2, 5);
         side = 1 << (log2_size - 2);
-        drive_block($urandom_range(0, 3), $urandom_range(0, 1), log2_size, side * $urandom_range(
+        drive_block($urandom_range(0, 3), few_slot(), log2_size, side * $urandom_range(
                     0, 16 / side - 1), side * $urandom_range(0, 16 / side - 1), $urandom_range(
                     0, side - 1), $urandom_range(0, side - 1));
       end
@@ -190,7 +195,7 @@ module tb_recon_sd
         best.x4 = 4'(side * $urandom_range(0, 16 / side - 1));
         best.y4 = 4'(side * $urandom_range(0, 16 / side - 1));
         best.ctx = 2'($urandom_range(0, 3));
-        best.slot = 2'($urandom_range(0, 1));
+        best.slot = 3'(few_slot());
       end
     end
     @(negedge clk);
