@@ -203,6 +203,35 @@ package jr_pkg;
     logic [3:0]        tag;
   } jr_blk_cmd_t;
 
+  // Stage-2 datapath lanes, split by TB size
+  localparam int S2_LANES = 2;
+  localparam int LANE_SMALL = 0;
+  localparam int LANE_LARGE = 1;
+
+  typedef logic [$clog2(S2_LANES)-1:0] jr_lane_t;
+
+  function automatic jr_lane_t tb_lane(input logic [2:0] log2_size);
+    return (log2_size >= 3'd4) ? jr_lane_t'(LANE_LARGE) : jr_lane_t'(LANE_SMALL);
+  endfunction
+
+  function automatic int lane_min_log2(input int lane);
+    return (lane == LANE_LARGE) ? 4 : 2;
+  endfunction
+
+  function automatic int lane_max_log2(input int lane);
+    return (lane == LANE_LARGE) ? 5 : 3;
+  endfunction
+
+  // Blocks of the largest TB of a lane
+  function automatic int lane_max_blocks(input int lane);
+    return 1 << (2 * (lane_max_log2(lane) - 2));
+  endfunction
+
+  // Last block of a TB
+  function automatic logic tb_last_blk(input logic [2:0] log2_size, input logic [5:0] blk);
+    return blk == 6'((7'd1 << (2 * (log2_size - 3'd2))) - 7'd1);
+  endfunction
+
   // Coefficient ring words. A word is {kind, TU header, payload}. A CTU is
   // one REC_CTU word, then per CU in decoding order a REC_CU word followed by
   // its coded TBs in coding order: luma TB t, then Cb and Cr TB t (for NxN
