@@ -75,6 +75,9 @@ rtl/rmd/jr_rmd_lane_dir.sv
 rtl/rmd/jr_rmd_ref.sv
 rtl/rmd/jr_rmd_satd.sv
 rtl/xfm/jr_itx.sv
+rtl/xfm/jr_itx_lanes.sv
+rtl/xfm/jr_lane_merge.sv
+rtl/xfm/jr_xfm_lane.sv
 rtl/xfm/jr_xfm.sv
 rtl/xfm/jr_xfm_fast4.sv
 rtl/xfm/jr_xfm_mat.sv

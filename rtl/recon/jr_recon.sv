@@ -243,7 +243,7 @@ module jr_recon
     itx_lvl = keep_cg ? i_cg_lvl : '0;
   end
 
-  jr_itx u_itx (
+  jr_itx_lanes u_itx (
       .i_clk   (i_clk),
       .i_rst_n (work_rst_n),
       .i_cfg   (i_cfg),

@@ -1,11 +1,15 @@
-// Dequantization and inverse transform, one 4x4 block per cycle. Levels are
-// scaled (flat, m = 16), then a column pass and a row pass of the inverse
-// transform give the residual in raster order of 4x4 blocks. A 4x4 TU that
-// finds both passes empty takes a direct two-stage path instead.
+// One lane of the inverse path: dequantization and inverse transform, one
+// 4x4 block per cycle, for the TB sizes of the lane. Levels are scaled (flat,
+// m = 16), then a column pass and a row pass of the inverse transform give
+// the residual in raster order of 4x4 blocks. In the small lane a 4x4 TB
+// that finds both passes empty, with nothing older in the other lane, takes
+// a direct two-stage path instead.
 module jr_itx
   import jr_pkg::*;
   import jr_xfm_pkg::*;
-(
+#(
+    parameter int LANE = LANE_SMALL
+) (
     input logic    i_clk,
     input logic    i_rst_n,
     input jr_cfg_t i_cfg,
@@ -13,6 +17,10 @@ module jr_itx
     input logic                           i_valid,
     input jr_blk_cmd_t                    i_cmd,
     input logic        [15:0][COEF_W-1:0] i_lvl,
+
+    // Nothing older is in the other lane or held behind the lanes, so a
+    // direct block leaves in time
+    input logic i_direct_ok,
 
     output logic                     o_valid,
     output jr_blk_cmd_t              o_cmd,
@@ -24,6 +32,7 @@ module jr_itx
     output logic o_idle
 );
   localparam int SCALED_W = COEF_W + 11;
+  localparam bit DIRECT = lane_min_log2(LANE) == 2;
 
   logic        [ 3:0]               bd;
   logic        [ 5:0]               qp;
@@ -85,7 +94,8 @@ module jr_itx
 
   // A 4x4 TU that will find both passes empty takes the direct path, with
   // its own registers so that each path only sees its own groups
-  assign fast_in = i_valid && i_cmd.log2_size == 3'd2 && col_idle && row_idle && !scale_valid_r;
+  assign fast_in = DIRECT && i_valid && i_cmd.log2_size == 3'd2 && col_idle && row_idle &&
+      !scale_valid_r && i_direct_ok;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -144,10 +154,11 @@ module jr_itx
 
   jr_xfm_pass #(
       .PASS     (PASS_INV_COL),
+      .LANE     (LANE),
       .BIT_DEPTH(10),
       .IN_W     (16),
       .OUT_W    (16),
-      .DEPTH    (128),
+      .DEPTH    (lane_col_depth(LANE)),
       .OUT_REG  (1'b0)
   ) u_col (
       .i_clk  (i_clk),
@@ -165,10 +176,11 @@ module jr_itx
 
   jr_xfm_pass #(
       .PASS     (PASS_INV_ROW),
+      .LANE     (LANE),
       .BIT_DEPTH(10),
       .IN_W     (16),
       .OUT_W    (16),
-      .DEPTH    (16)
+      .DEPTH    (lane_row_depth(LANE))
   ) u_row (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -183,24 +195,33 @@ module jr_itx
       .o_idle (row_idle)
   );
 
-  jr_xfm_fast4 #(
-      .INVERSE  (1'b1),
-      .BIT_DEPTH(10),
-      .IN_W     (16),
-      .MID_W    (16),
-      .OUT_W    (16)
-  ) u_fast (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_cfg  (i_cfg),
-      .i_valid(fast_in_r),
-      .i_cmd  (fast_cmd_r),
-      .i_data (fast_deq),
-      .o_valid(fast_valid),
-      .o_cmd  (fast_cmd),
-      .o_data (fast_data),
-      .o_idle (fast_idle)
-  );
+  if (DIRECT) begin : g_direct
+    jr_xfm_fast4 #(
+        .INVERSE  (1'b1),
+        .BIT_DEPTH(10),
+        .IN_W     (16),
+        .MID_W    (16),
+        .OUT_W    (16)
+    ) u_fast (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_cfg  (i_cfg),
+        .i_valid(fast_in_r),
+        .i_cmd  (fast_cmd_r),
+        .i_data (fast_deq),
+        .o_valid(fast_valid),
+        .o_cmd  (fast_cmd),
+        .o_data (fast_data),
+        .o_idle (fast_idle)
+    );
+  end else begin : g_no_direct
+    logic unused_fast;
+    assign unused_fast = ^{fast_cmd_r, fast_deq};
+    assign fast_valid  = 1'b0;
+    assign fast_cmd    = '0;
+    assign fast_data   = '0;
+    assign fast_idle   = 1'b1;
+  end
 
   assign o_valid = row_valid || fast_valid;
   assign o_cmd = fast_valid ? fast_cmd : row_cmd;
@@ -215,6 +236,9 @@ module jr_itx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(row_valid && fast_valid));
   a_direct_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_direct |-> ##ITX_DIRECT_LAT fast_valid);
+  a_lane_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid |-> tb_lane(i_cmd.log2_size) == jr_lane_t'(LANE));
 `endif
 
 endmodule

@@ -1,7 +1,8 @@
-// Residual, forward transform, quantization and sign data hiding. A row pass
-// and a column pass of the 2D transform feed the quantizer, and the sign
-// hiding stage holds each TU until all its groups are quantized. A 4x4 TU
-// that finds both passes empty takes a direct path, and TU order is kept.
+// Residual, forward transform, quantization and sign data hiding on the two
+// stage-2 lanes. Each block goes to the lane of its TB size, and each lane
+// returns its TBs in its own order. The merge behind the lanes puts the
+// levels back into issue order, because jr_rdo and jr_recon still take one
+// stream of TBs in the order they were issued.
 module jr_xfm
   import jr_pkg::*;
   import jr_xfm_pkg::*;
@@ -23,207 +24,71 @@ module jr_xfm
 
     output logic o_idle
 );
-  localparam int RES_W = BIT_DEPTH + 1;
+  jr_lane_t                                       blk_lane;
+  logic        [S2_LANES-1:0]                     lane_valid;
+  jr_blk_cmd_t [S2_LANES-1:0]                     lane_cmd;
+  logic        [S2_LANES-1:0][15:0][COEF_W-1:0]   lane_lvl;
+  logic        [S2_LANES-1:0]                     lane_idle;
+  logic                                           unused_through;
+  logic                                           merge_idle;
 
-  logic                                row_in_valid;
+  assign blk_lane = tb_lane(i_blk_cmd.log2_size);
 
-  logic                                row_valid;
-  jr_blk_cmd_t                         row_cmd;
-  logic signed [15:0][  XFM_MID_W-1:0] row_data;
-  jr_qstep_t                           unused_row_step;
-  logic                                row_idle;
-
-  logic                                col_valid;
-  jr_blk_cmd_t                         col_cmd;
-  logic signed [15:0][ XFM_FULL_W-1:0] col_data;
-  jr_qstep_t                           col_step;
-  logic                                col_idle;
-
-  logic                                quant_valid;
-  jr_blk_cmd_t                         quant_cmd;
-  logic        [15:0]                  quant_sign;
-  logic        [15:0][  XFM_MAG_W-1:0] quant_mag;
-  logic signed [15:0][XFM_DELTA_W-1:0] quant_delta;
-  logic                                quant_idle;
-  logic                                sdh_idle;
-
-  logic                                fast_in;
-  logic signed [15:0][      RES_W-1:0] fast_res;
-  logic signed [15:0][      RES_W-1:0] res_nxt;
-  logic                                fast_valid;
-  jr_blk_cmd_t                         fast_cmd;
-  logic signed [15:0][ XFM_FULL_W-1:0] fast_data;
-  logic                                fast_idle;
-  jr_qstep_t                           fast_step;
-  logic                                fast_mid_r;
-  jr_qstep_t                           fast_step_mid_r;
-  jr_qstep_t                           fast_step_r;
-
-  // Residual. A 4x4 TU that will find both passes empty takes the direct
-  // path. Nothing is ahead of it there, and any TU behind it reaches the
-  // quantizer later. Both passes register the residual themselves, and the
-  // direct path sees it only for its own blocks so that its multipliers stay
-  // still otherwise.
-  assign fast_in = i_blk_valid && i_blk_cmd.log2_size == 3'd2 && row_idle && col_idle;
-  assign row_in_valid = i_blk_valid && !fast_in;
-
-  always_comb begin
-    for (int e = 0; e < 16; e++) begin
-      res_nxt[e]  = RES_W'({1'b0, i_blk_src[e]}) - RES_W'({1'b0, i_blk_pred[e]});
-      fast_res[e] = fast_in ? res_nxt[e] : '0;
-    end
-  end
-
-  jr_xfm_pass #(
-      .PASS     (PASS_FWD_ROW),
-      .BIT_DEPTH(BIT_DEPTH),
-      .IN_W     (RES_W),
-      .OUT_W    (XFM_MID_W),
-      .DEPTH    (16),
-      .OUT_REG  (1'b0)
-  ) u_row (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_cfg  (i_cfg),
-      .i_valid(row_in_valid),
-      .i_cmd  (i_blk_cmd),
-      .i_data (res_nxt),
-      .o_valid(row_valid),
-      .o_cmd  (row_cmd),
-      .o_data (row_data),
-      .o_step (unused_row_step),
-      .o_idle (row_idle)
-  );
-
-  jr_xfm_pass #(
-      .PASS     (PASS_FWD_COL),
-      .BIT_DEPTH(BIT_DEPTH),
-      .IN_W     (XFM_MID_W),
-      .OUT_W    (XFM_FULL_W),
-      .DEPTH    (128)
-  ) u_col (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_cfg  (i_cfg),
-      .i_valid(row_valid),
-      .i_cmd  (row_cmd),
-      .i_data (row_data),
-      .o_valid(col_valid),
-      .o_cmd  (col_cmd),
-      .o_data (col_data),
-      .o_step (col_step),
-      .o_idle (col_idle)
-  );
-
-  jr_xfm_fast4 #(
-      .INVERSE  (1'b0),
-      .BIT_DEPTH(BIT_DEPTH),
-      .IN_W     (RES_W),
-      .MID_W    (XFM_MID_W),
-      .OUT_W    (XFM_FULL_W)
-  ) u_fast (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_cfg  (i_cfg),
-      .i_valid(fast_in),
-      .i_cmd  (i_blk_cmd),
-      .i_data (fast_res),
-      .o_valid(fast_valid),
-      .o_cmd  (fast_cmd),
-      .o_data (fast_data),
-      .o_idle (fast_idle)
-  );
-
-  // Quantizer step of the direct path, kept in step with it
-  always_comb begin
-    logic [3:0] bd;
-    bd = bit_depth(i_cfg.fmt_p010, BIT_DEPTH);
-    fast_step = quant_step(qp_prime(i_blk_cmd.qp, i_blk_cmd.comp, i_cfg.cb_qp_offset,
-                                    i_cfg.cr_qp_offset, bd), 3'd2, bd);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fast_mid_r <= 1'b0;
-    end else begin
-      fast_mid_r <= fast_in;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (fast_in) begin
-      fast_step_mid_r <= fast_step;
-    end
-    if (fast_mid_r) begin
-      fast_step_r <= fast_step_mid_r;
-    end
-  end
-
-  jr_xfm_quant u_quant (
+  jr_xfm_lane #(
+      .LANE     (LANE_SMALL),
+      .BIT_DEPTH(BIT_DEPTH)
+  ) u_small (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_cfg      (i_cfg),
-      .i_valid    (col_valid),
-      .i_cmd      (col_cmd),
-      .i_coef     (col_data),
-      .i_step     (col_step),
-      .i_pre_valid(fast_valid),
-      .i_pre_cmd  (fast_cmd),
-      .i_pre_coef (fast_data),
-      .i_pre_step (fast_step_r),
-      .o_valid    (quant_valid),
-      .o_cmd      (quant_cmd),
-      .o_sign     (quant_sign),
-      .o_mag      (quant_mag),
-      .o_delta    (quant_delta),
-      .o_idle     (quant_idle)
+      .i_blk_valid(i_blk_valid && blk_lane == jr_lane_t'(LANE_SMALL)),
+      .i_blk_cmd  (i_blk_cmd),
+      .i_blk_pred (i_blk_pred),
+      .i_blk_src  (i_blk_src),
+      .o_cg_valid (lane_valid[LANE_SMALL]),
+      .o_cg_cmd   (lane_cmd[LANE_SMALL]),
+      .o_cg_lvl   (lane_lvl[LANE_SMALL]),
+      .o_idle     (lane_idle[LANE_SMALL])
   );
 
-  jr_xfm_sdh #(
-      .DEPTH(128)
-  ) u_sdh (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_cfg  (i_cfg),
-      .i_valid(quant_valid),
-      .i_cmd  (quant_cmd),
-      .i_sign (quant_sign),
-      .i_mag  (quant_mag),
-      .i_delta(quant_delta),
-      .o_valid(o_cg_valid),
-      .o_cmd  (o_cg_cmd),
-      .o_lvl  (o_cg_lvl),
-      .o_idle (sdh_idle)
+  jr_xfm_lane #(
+      .LANE     (LANE_LARGE),
+      .BIT_DEPTH(BIT_DEPTH)
+  ) u_large (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_cfg      (i_cfg),
+      .i_blk_valid(i_blk_valid && blk_lane == jr_lane_t'(LANE_LARGE)),
+      .i_blk_cmd  (i_blk_cmd),
+      .i_blk_pred (i_blk_pred),
+      .i_blk_src  (i_blk_src),
+      .o_cg_valid (lane_valid[LANE_LARGE]),
+      .o_cg_cmd   (lane_cmd[LANE_LARGE]),
+      .o_cg_lvl   (lane_lvl[LANE_LARGE]),
+      .o_idle     (lane_idle[LANE_LARGE])
   );
 
-  assign o_idle = row_idle && col_idle && fast_idle && quant_idle && sdh_idle;
+  // Issue order
+  jr_lane_merge #(
+      .WIDTH      (16 * COEF_W),
+      .SMALL_DEPTH(MERGE_SMALL_DEPTH),
+      .LARGE_DEPTH(MERGE_LARGE_DEPTH),
+      .ORDER_DEPTH(MERGE_ORDER_DEPTH)
+  ) u_merge (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_issue     (i_blk_valid && i_blk_cmd.blk == '0),
+      .i_issue_lane(blk_lane),
+      .i_valid     (lane_valid),
+      .i_cmd       (lane_cmd),
+      .i_data      (lane_lvl),
+      .o_valid     (o_cg_valid),
+      .o_cmd       (o_cg_cmd),
+      .o_data      (o_cg_lvl),
+      .o_small_through(unused_through),
+      .o_idle      (merge_idle)
+  );
 
-`ifndef SYNTHESIS
-  logic       blk_valid_r;
-  logic [5:0] blk_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      blk_valid_r <= 1'b0;
-    end else begin
-      blk_valid_r <= i_blk_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_blk_valid) begin
-      blk_r <= i_blk_cmd.blk;
-    end
-  end
-
-  a_one_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(col_valid && fast_valid));
-  a_blk_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_blk_valid && i_blk_cmd.blk != '0 |-> blk_valid_r && blk_r == i_blk_cmd.blk - 6'd1);
-  a_ts_4x4 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_blk_valid && i_blk_cmd.ts |-> i_blk_cmd.log2_size == 3'd2);
-`endif
+  assign o_idle = (&lane_idle) && merge_idle;
 
 endmodule

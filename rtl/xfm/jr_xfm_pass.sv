@@ -3,12 +3,15 @@
 // column pass starts once the TU's first column group is complete, so the
 // blocks of a TU must arrive on consecutive cycles. The ring absorbs the
 // backlog when a smaller TU follows a larger one, which keeps TU order. A row
-// pass keeps its ring in flops, a column pass in the banked RAM store.
+// pass keeps its ring in flops, a column pass in the banked RAM store. LANE
+// limits the pass to the TB sizes of its lane, so the small lane carries no
+// 16- or 32-point products.
 module jr_xfm_pass
   import jr_pkg::*;
   import jr_xfm_pkg::*;
 #(
     parameter int PASS = PASS_FWD_ROW,
+    parameter int LANE = LANE_LARGE,
     parameter int BIT_DEPTH = 10,
     parameter int IN_W = 16,
     parameter int OUT_W = 16,
@@ -39,6 +42,12 @@ module jr_xfm_pass
   localparam int PART_W = MAT_W + XFM_COEF_W + 3;
   localparam int PARTS = XFM_TAPS / 8;
   localparam int VALUE_W = XFM_ACC_W + 9;
+  localparam int MAX_N = 1 << lane_max_log2(LANE);
+  localparam int READS = MAX_N / 4;
+  // Forward slots: odd parts of the first and second butterfly stages, and
+  // four taps for the DST in a lane that takes 4x4 TBs
+  localparam int FWD_ODD1 = (MAX_N / 2 > 4) ? MAX_N / 2 : 4;
+  localparam int FWD_ODD2 = (MAX_N / 4 > 4 || lane_min_log2(LANE) > 2) ? MAX_N / 4 : 4;
 
   // Ring of queued blocks
   logic        [ DEPTH-1:0][         2:0]                             ring_log2n_r;
@@ -99,7 +108,7 @@ module jr_xfm_pass
   // TU sizes of the queued blocks
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      ring_log2n_r[wr_ptr_r] <= i_cmd.log2_size;
+      ring_log2n_r[wr_ptr_r] <= lane_log2n(LANE, i_cmd.log2_size);
     end
   end
 
@@ -110,7 +119,7 @@ module jr_xfm_pass
     head     = rd_ptr_r + AW'(prev_pop);
     avail    = {1'b0, count_r} + (AW + 2)'(i_valid) - (AW + 2)'(prev_pop);
     if (count_r == (AW + 1)'(prev_pop)) begin
-      head_log2n = i_cmd.log2_size;
+      head_log2n = lane_log2n(LANE, i_cmd.log2_size);
     end else begin
       head_log2n = ring_log2n_r[head];
     end
@@ -181,16 +190,16 @@ module jr_xfm_pass
     // stage, so the forward butterfly and the inverse products follow it.
     localparam int WORD_W = CMD_W + 16 * IN_W;
 
-    logic [7:0]             rd_lanes;
-    logic [7:0][    AW-1:0] rd_index;
-    logic [7:0][WORD_W-1:0] rd_word;
+    logic [READS-1:0]             rd_lanes;
+    logic [READS-1:0][    AW-1:0] rd_index;
+    logic [READS-1:0][WORD_W-1:0] rd_word;
     logic                   store_valid_r;
     logic [2:0]             store_group_r;
     logic [2:0]             store_log2n_r;
     logic [5:0]             store_step_r;
 
     always_comb begin
-      for (int e = 0; e < 8; e++) begin
+      for (int e = 0; e < READS; e++) begin
         rd_lanes[e] = e < (1 << (cur_log2n - 3'd2));
         rd_index[e] = cur_ptr + AW'(e << (cur_log2n - 3'd2)) + AW'(step_j);
       end
@@ -198,7 +207,8 @@ module jr_xfm_pass
 
     jr_xfm_tstore #(
         .DEPTH(DEPTH),
-        .WIDTH(WORD_W)
+        .WIDTH(WORD_W),
+        .BANKS(READS)
     ) u_store (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
@@ -237,7 +247,8 @@ module jr_xfm_pass
       op_cmd     = jr_blk_cmd_t'(rd_word[0][WORD_W-1-:CMD_W]);
       op_cmd.blk = store_step_r;
       op_raw     = rd_word[0][16*IN_W-1:0];
-      for (int e = 0; e < 8; e++) begin
+      op_data    = '0;
+      for (int e = 0; e < READS; e++) begin
         block = rd_word[e][16*IN_W-1:0];
         for (int r = 0; r < 4; r++) begin
           for (int c = 0; c < 4; c++) begin
@@ -274,7 +285,8 @@ module jr_xfm_pass
       end else begin
         rd_cmd = ring_cmd_r[cur_ptr+AW'(cur_step)];
       end
-      for (int e = 0; e < 8; e++) begin
+      lane_data = '0;
+      for (int e = 0; e < READS; e++) begin
         logic signed [15:0][IN_W-1:0] block;
         block = entry_data(cur_ptr + AW'(e));
         for (int r = 0; r < 4; r++) begin
@@ -450,10 +462,10 @@ module jr_xfm_pass
       .SIDE_W(SIDE_W),
       .SHARED(INVERSE),
       .OPERAND_REG(!(INVERSE && COLUMN)),
-      .TAPS0(INVERSE ? 32 : 4),
-      .TAPS1(INVERSE ? 32 : 16),
-      .TAPS2(INVERSE ? 32 : 8),
-      .TAPS3(INVERSE ? 32 : 16)
+      .TAPS0(INVERSE ? MAX_N : 4),
+      .TAPS1(INVERSE ? MAX_N : FWD_ODD1),
+      .TAPS2(INVERSE ? MAX_N : FWD_ODD2),
+      .TAPS3(INVERSE ? MAX_N : FWD_ODD1)
   ) u_mat (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

@@ -30,6 +30,37 @@ package jr_xfm_pkg;
   localparam int XFM_TAPS = 32;
   localparam int XFM_SCALE_W = 15;
 
+  // Ring depths of a lane, in 4x4 blocks. The small lane's rings only hold
+  // 4x4 and 8x8 TBs, so it has no 32x32 transpose store.
+  function automatic int lane_row_depth(input int lane);
+    return (lane == LANE_LARGE) ? 16 : 8;
+  endfunction
+
+  function automatic int lane_col_depth(input int lane);
+    return (lane == LANE_LARGE) ? 128 : 16;
+  endfunction
+
+  function automatic int lane_sdh_depth(input int lane);
+    return (lane == LANE_LARGE) ? 128 : 32;
+  endfunction
+
+  // Hold queues of the issue-order merge behind the lanes. A small-lane TB
+  // waits there while an older large-lane TB is still in its lane, and a
+  // large-lane TB while the small-lane TBs before it leave.
+  localparam int MERGE_SMALL_DEPTH = 256;
+  localparam int MERGE_LARGE_DEPTH = 128;
+  localparam int MERGE_ORDER_DEPTH = 256;
+
+  // TB size as a lane sees it, so that sizes it never takes are constant
+  function automatic logic [2:0] lane_log2n(input int lane, input logic [2:0] log2n);
+    if (log2n < 3'(lane_min_log2(lane))) begin
+      return 3'(lane_min_log2(lane));
+    end else if (log2n > 3'(lane_max_log2(lane))) begin
+      return 3'(lane_max_log2(lane));
+    end
+    return log2n;
+  endfunction
+
   // Quantizer step of a block
   typedef struct packed {
     logic [XFM_SCALE_W-1:0] scale;

@@ -1,13 +1,15 @@
 // Transposition store of a column pass. We keep the queued 4x4 blocks in
-// eight one-read one-write RAM banks, one block per word, and read up to eight
-// blocks of one block column per cycle. Entry i sits in bank (i + i / 8) mod 8
-// at address i / 8, so the blocks of a column of any TU size, wherever the TU
-// starts in the ring, land in different banks.
+// BANKS one-read one-write RAM banks, one block per word, and read up to
+// BANKS blocks of one block column per cycle. Entry i sits in bank
+// (i + i / BANKS) mod BANKS at address i / BANKS, so the blocks of a column
+// of any TU size the lane takes, wherever the TU starts in the ring, land in
+// different banks.
 module jr_xfm_tstore #(
     parameter  int DEPTH = 128,
     parameter  int WIDTH = 64,
+    parameter  int BANKS = 8,
     localparam int AW    = $clog2(DEPTH),
-    localparam int LANES = 8
+    localparam int LANES = BANKS
 ) (
     input logic i_clk,
     input logic i_rst_n,

@@ -8,6 +8,8 @@ rtl/xfm/jr_xfm_tstore.sv
 rtl/xfm/jr_xfm_pass.sv
 rtl/xfm/jr_xfm_fast4.sv
 rtl/xfm/jr_itx.sv
+rtl/xfm/jr_lane_merge.sv
+rtl/xfm/jr_itx_lanes.sv
 rtl/pred/jr_pred_pkg.sv
 rtl/pred/jr_pred_edge_store.sv
 rtl/recon/jr_recon_blkq.sv

@@ -1,4 +1,4 @@
-// Unit testbench for jr_xfm followed by jr_itx, checked against the reference model
+// Unit testbench for jr_xfm followed by the inverse lanes, checked against the reference model
 module tb_xfm;
   import jr_pkg::*;
   import jr_xfm_pkg::*;
@@ -83,17 +83,18 @@ module tb_xfm;
       .o_idle     (xfm_idle)
   );
 
-  jr_itx u_itx (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .i_cfg  (cfg),
-      .i_valid(itx_valid),
-      .i_cmd  (itx_cmd),
-      .i_lvl  (itx_lvl),
-      .o_valid(res_valid),
-      .o_cmd  (res_cmd),
-      .o_resid(res_data),
-      .o_idle (itx_idle)
+  jr_itx_lanes u_itx (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_cfg   (cfg),
+      .i_valid (itx_valid),
+      .i_cmd   (itx_cmd),
+      .i_lvl   (itx_lvl),
+      .o_valid (res_valid),
+      .o_cmd   (res_cmd),
+      .o_resid (res_data),
+      .o_direct(),
+      .o_idle  (itx_idle)
   );
 
   longint cycle = 0;
@@ -106,13 +107,35 @@ module tb_xfm;
 
   tu_t xfm_queue[$];
 
-  // Ring high-water marks
-  int peak[4] = '{0, 0, 0, 0};
+  // Ring high-water marks per lane, and of the merges' hold queues
+  int peak[2][4] = '{'{0, 0, 0, 0}, '{0, 0, 0, 0}};
+  int hold_peak[2][2] = '{'{0, 0}, '{0, 0}};
   always @(posedge clk) begin
-    if (int'(u_xfm.u_row.count_r) > peak[0]) peak[0] = int'(u_xfm.u_row.count_r);
-    if (int'(u_xfm.u_col.count_r) > peak[1]) peak[1] = int'(u_xfm.u_col.count_r);
-    if (int'(u_itx.u_col.count_r) > peak[2]) peak[2] = int'(u_itx.u_col.count_r);
-    if (int'(u_itx.u_row.count_r) > peak[3]) peak[3] = int'(u_itx.u_row.count_r);
+    if (int'(u_xfm.u_small.u_row.count_r) > peak[0][0]) peak[0][0] = int'(u_xfm.u_small.u_row.count_r);
+    if (int'(u_xfm.u_small.u_col.count_r) > peak[0][1]) peak[0][1] = int'(u_xfm.u_small.u_col.count_r);
+    if (int'(u_itx.u_small.u_col.count_r) > peak[0][2]) peak[0][2] = int'(u_itx.u_small.u_col.count_r);
+    if (int'(u_itx.u_small.u_row.count_r) > peak[0][3]) peak[0][3] = int'(u_itx.u_small.u_row.count_r);
+    if (int'(u_xfm.u_large.u_row.count_r) > peak[1][0]) peak[1][0] = int'(u_xfm.u_large.u_row.count_r);
+    if (int'(u_xfm.u_large.u_col.count_r) > peak[1][1]) peak[1][1] = int'(u_xfm.u_large.u_col.count_r);
+    if (int'(u_itx.u_large.u_col.count_r) > peak[1][2]) peak[1][2] = int'(u_itx.u_large.u_col.count_r);
+    if (int'(u_itx.u_large.u_row.count_r) > peak[1][3]) peak[1][3] = int'(u_itx.u_large.u_row.count_r);
+    if (int'(u_xfm.u_merge.g_lane[0].u_hold.total_r) > hold_peak[0][0])
+      hold_peak[0][0] = int'(u_xfm.u_merge.g_lane[0].u_hold.total_r);
+    if (int'(u_xfm.u_merge.g_lane[1].u_hold.total_r) > hold_peak[0][1])
+      hold_peak[0][1] = int'(u_xfm.u_merge.g_lane[1].u_hold.total_r);
+    if (int'(u_itx.u_merge.g_lane[0].u_hold.total_r) > hold_peak[1][0])
+      hold_peak[1][0] = int'(u_itx.u_merge.g_lane[0].u_hold.total_r);
+    if (int'(u_itx.u_merge.g_lane[1].u_hold.total_r) > hold_peak[1][1])
+      hold_peak[1][1] = int'(u_itx.u_merge.g_lane[1].u_hold.total_r);
+  end
+
+  // TBs taken by each lane, forward and inverse
+  int lane_tbs[2][2] = '{'{0, 0}, '{0, 0}};
+  always @(posedge clk) begin
+    if (rst_n && u_xfm.u_small.i_blk_valid && u_xfm.u_small.i_blk_cmd.blk == '0) lane_tbs[0][0]++;
+    if (rst_n && u_xfm.u_large.i_blk_valid && u_xfm.u_large.i_blk_cmd.blk == '0) lane_tbs[0][1]++;
+    if (rst_n && u_itx.u_small.i_valid && u_itx.u_small.i_cmd.blk == '0) lane_tbs[1][0]++;
+    if (rst_n && u_itx.u_large.i_valid && u_itx.u_large.i_cmd.blk == '0) lane_tbs[1][1]++;
   end
 
   // Both routes of a 4x4 TU must be taken
@@ -122,11 +145,11 @@ module tb_xfm;
   int slow4_itx = 0;
   int sdh_skips = 0;
   always @(posedge clk) begin
-    if (rst_n && u_xfm.fast_in) fast_xfm++;
-    if (rst_n && u_xfm.row_in_valid && u_xfm.i_blk_cmd.log2_size == 3'd2) slow4_xfm++;
-    if (rst_n && u_itx.fast_in_r) fast_itx++;
-    if (rst_n && u_itx.scale_valid_r && u_itx.scale_cmd_r.log2_size == 3'd2) slow4_itx++;
-    if (rst_n && u_xfm.u_sdh.skip) sdh_skips++;
+    if (rst_n && u_xfm.u_small.fast_in) fast_xfm++;
+    if (rst_n && u_xfm.u_small.row_in_valid && u_xfm.u_small.i_blk_cmd.log2_size == 3'd2) slow4_xfm++;
+    if (rst_n && u_itx.u_small.fast_in_r) fast_itx++;
+    if (rst_n && u_itx.u_small.scale_valid_r && u_itx.u_small.scale_cmd_r.log2_size == 3'd2) slow4_itx++;
+    if (rst_n && u_xfm.u_small.u_sdh.skip) sdh_skips++;
   end
   tu_t itx_queue[$];
 
@@ -650,8 +673,16 @@ module tb_xfm;
       end
     end
     $display("sign hiding changes: %0d at QP 0, %0d at QP 51", flips_qp0, flips_qp51);
-    $display("ring peaks: jr_xfm rows %0d, columns %0d; jr_itx columns %0d, rows %0d", peak[0],
-             peak[1], peak[2], peak[3]);
+    for (int lane = 0; lane < 2; lane++) begin
+      $display("%s lane: %0d TBs forward, %0d inverse; ring peaks: jr_xfm rows %0d, columns %0d; jr_itx columns %0d, rows %0d",
+               lane == 0 ? "small" : "large", lane_tbs[0][lane], lane_tbs[1][lane], peak[lane][0],
+               peak[lane][1], peak[lane][2], peak[lane][3]);
+      if (lane_tbs[0][lane] == 0 || lane_tbs[1][lane] == 0) begin
+        fail($sformatf("the %s lane took no TB", lane == 0 ? "small" : "large"));
+      end
+    end
+    $display("merge hold peaks: jr_xfm small %0d, large %0d; inverse small %0d, large %0d",
+             hold_peak[0][0], hold_peak[0][1], hold_peak[1][0], hold_peak[1][1]);
     $display(
         "4x4 routes: jr_xfm %0d direct, %0d through the passes; jr_itx %0d direct, %0d through the passes",
         fast_xfm, slow4_xfm, fast_itx, slow4_itx);
