@@ -133,6 +133,65 @@ Before those changes, the same design missed the clock by 199 ps in the rate est
 
 The rough decision's candidate rank missed by 180 ps at the lowest synthesis effort. We moved the sum of SATD and mode cost one stage earlier (``best_list_cost_r``), so the rank stage holds only the pairwise compares, and the unit now meets the clock.
 
+Stage-2 lanes
+-------------
+
+Stage 2 has two datapath lanes of one 4x4 block per cycle each. The small lane takes every 4x4 and 8x8 TB, luma and chroma, and the large lane every 16x16 and 32x32 TB. jr_pred, jr_xfm and the inverse path of jr_recon each hold one lane module per lane, built twice with the lane as a parameter, so a lane carries only the transform sizes and ring depths of its own TBs. A TB of size N passes its lane as (N/4)^2 blocks back to back, and each lane returns its TBs in the order it took them.
+
+.. list-table:: Lanes
+   :header-rows: 1
+
+   * - Lane
+     - TBs
+     - Forward lane (jr_xfm_lane)
+     - Inverse lane (jr_itx)
+   * - ``LANE_SMALL``
+     - 4x4 and 8x8
+     - 4- and 8-point passes, direct 4x4 path, 16-block column store, 32-group sign-hiding ring
+     - 4- and 8-point passes, direct 4x4 path, 16-block column store
+   * - ``LANE_LARGE``
+     - 16x16 and 32x32
+     - 16- and 32-point passes, 128-block column store (the 32x32 transpose), 128-group sign-hiding ring
+     - 16- and 32-point passes, 128-block column store
+
+The shared definitions come first, and every unit builds against them:
+
+* ``jr_pkg`` holds ``S2_LANES``, ``LANE_SMALL``, ``LANE_LARGE`` and the type ``jr_lane_t``, the rule that picks a TB's lane (``tb_lane``), each lane's smallest and largest TB (``lane_min_log2``, ``lane_max_log2``) and ``tb_last_blk``. The block command ``jr_blk_cmd_t`` stays one type for both lanes. It will take a speculation epoch bit when the lanes retire on their own, because then both lanes can hold reconstruction-pass TBs of a quadrant that the 64x64 CU has overruled.
+* ``jr_xfm_pkg`` holds each lane's ring depths (``lane_row_depth``, ``lane_col_depth``, ``lane_sdh_depth``) and ``lane_log2n``, which maps sizes a lane never takes onto its own, so that the small lane's 16- and 32-point logic is constant and removed.
+* ``jr_pred_pkg`` will give each lane its own command port, source read and neighbour read port. The source store already gives stage 2 32 samples a cycle, one block per lane.
+* ``jr_rdo_pkg`` will hold the per-lane TU result (tag, SSE, rate and epoch) and the per-lane state of the rate estimator.
+
+.. list-table:: Interfaces between the stage-2 units
+   :header-rows: 1
+
+   * - Path
+     - Per lane
+     - Now
+   * - TB commands, jr_rdo to jr_pred
+     - one command stream per lane, each picking its next PU in the cycle of its previous PU's last block
+     - one stream
+   * - Prediction and source blocks, jr_pred to jr_xfm and jr_recon
+     - one block per lane per cycle
+     - one stream, split by TB size inside jr_xfm and jr_recon
+   * - Levels, jr_xfm to jr_rdo and jr_recon
+     - each lane's groups in its own order, to its own rate estimator and inverse lane
+     - merged back into issue order (below)
+   * - Residual, inside jr_recon
+     - each inverse lane beside its own queue of predictions
+     - merged into issue order, one prediction queue
+   * - TU results (SSE, block done, TU done), jr_recon to jr_rdo
+     - one result port per lane, each in its lane's order
+     - one port in issue order
+   * - Neighbour reads, jr_pred to jr_recon
+     - one read port per lane, both served in the same cycle
+     - one port
+
+The final neighbour buffers serve both lanes in the same cycle without arbitration. The top-line words above the CTU and its right neighbour and the left CTU column are already copied into flops at the CTU start, so each lane gets its own read multiplexer on them. The edge stores behind them (jr_pred_edge_store, one-read one-write RAMs) are kept twice, one copy per reading lane, and every write goes to both copies. In the reconstruction pass both lanes write final edges, so each lane writes its own bank, and a flop per 4x4 position and component records which bank holds the newer edge. A read takes both banks and picks per position. The same-depth edge stores of the decision pass are written only by the lane of their level (the 4x4 and 8x8 levels by the small lane, the 16x16 and 32x32 levels by the large lane), so each has one writer and two read copies. The per-lane edge capture of the candidates holds at least eight PUs in flight, and it goes behind the RAM wrappers.
+
+The results come back per lane. jr_rdo has a rate estimator per lane, fed by that lane's levels, and the decision pass retires each lane's PUs as their results come. The reconstruction pass's allowance count is one unit that takes the TUs in coding order from both lanes, because the allowance, the context states, the QP predictor and the ring record all follow coding order. A TU that leaves its lane before an earlier TU of the other lane holds its reconstruction in jr_recon until its verdict.
+
+Until jr_rdo and jr_recon take results per lane, the lanes sit behind a merge (``jr_lane_merge``) in jr_xfm and in the inverse path of jr_recon (``jr_itx_lanes``). The merge keeps the lane of every TB in an order queue and passes a TB straight through when it leaves its lane as the oldest. Any other TB waits in its lane's hold queue and leaves as one run of blocks once it is the oldest. The hold queues are RAMs of 256 blocks in the small lane and 128 in the large one. For example, a 32x32 TB followed by 160 4x4 TBs leaves about 140 of them done and waiting when the 32x32 TB comes out. The small lane's direct 4x4 path of the inverse transform is taken only when no large-lane TB is in flight and nothing is held, so that the block done that jr_recon reports early still comes exactly ``ITX_DIRECT_LAT`` cycles ahead of the residual. The merge costs the area of four hold queues and keeps the issue-order wait that the lanes are there to remove. It goes when the consumers take each lane's results in its own order.
+
 Clock enables
 -------------
 
