@@ -78,7 +78,7 @@ jr_rc gives every quantization group a QP before the CTU enters stage 2, and pas
 Stage 2
 -------
 
-Stage 2 has one datapath of one 4x4 block (16 samples) per cycle. jr_pred predicts, jr_xfm forms the residual, transforms and quantizes, jr_recon dequantizes, inverse transforms, reconstructs and sums the SSE, and jr_rdo estimates rates, compares costs and schedules all of it. A TU of size N passes as (N/4)^2 blocks, and TUs follow each other with no bubble.
+Stage 2 has one datapath of one 4x4 block (16 samples) per cycle. jr_pred predicts, jr_xfm forms the residual, transforms and quantizes, jr_recon dequantizes, inverse transforms, reconstructs and sums the SSE, and jr_rdo estimates rates, compares costs and schedules all of it. A TU of size N passes as (N/4)^2 blocks, and TUs follow each other with no bubble. The transform and the inverse transform already run as two lanes, one for 4x4 and 8x8 TBs and one for 16x16 and 32x32 TBs, and a merge behind each puts their results back into issue order (implementation document, Stage-2 lanes).
 
 The stage makes two passes over a CTU that share the datapath.
 
@@ -107,9 +107,9 @@ The planned cycles, the steps and the cycles they removed are copied at the CTU'
 Transform path
 ~~~~~~~~~~~~~~
 
-jr_xfm and the inverse transform in jr_recon (``jr_itx``) each run a row pass and a column pass of the separable transform, both built from ``jr_xfm_pass``. A row pass starts when a strip of N/4 blocks is in, and a column pass when the first block of the TU's last strip is in. Both then emit one block per cycle in raster order. A TU that follows a larger one waits in the pass's ring, so TU order is always kept.
+Each lane of jr_xfm (``jr_xfm_lane``) and of the inverse transform in jr_recon (``jr_itx``) runs a row pass and a column pass of the separable transform, both built from ``jr_xfm_pass`` for the lane's TB sizes. A row pass starts when a strip of N/4 blocks is in, and a column pass when the first block of the TU's last strip is in. Both then emit one block per cycle in raster order. A TU that follows a larger one in its lane waits in the pass's ring, so each lane keeps its TU order.
 
-A column pass reads a whole block column per step, up to eight blocks. Its ring of 128 blocks is kept in eight one-read one-write RAM banks (``jr_xfm_tstore``), one block and its command per word. Entry i is placed in bank (i + i/8) mod 8 at address i/8, so the blocks of one column never share a bank, whatever the TU size and wherever the TU starts. For example, a 32x32 TU that starts at entry 13 reads entries 13, 21, ..., 69 for its first column, which are in banks 6, 7, 0, ..., 5. A block that is read in the cycle it is written is taken from the write port.
+A column pass reads a whole block column per step, up to eight blocks in the large lane and two in the small one. The large lane's ring of 128 blocks is kept in eight one-read one-write RAM banks (``jr_xfm_tstore``), one block and its command per word, and the small lane's ring of 16 blocks in two. With B banks, entry i is placed in bank (i + i/B) mod B at address i/B, so the blocks of one column never share a bank, whatever the TU size and wherever the TU starts. For example, a 32x32 TU that starts at entry 13 reads entries 13, 21, ..., 69 for its first column, which are in banks 6, 7, 0, ..., 5. A block that is read in the cycle it is written is taken from the write port.
 
 Sign data hiding decides each group's change on the way into its ring, once for a search over the whole group and once for a search that stops at the group's last significant coefficient. Which one applies is known only when every group of the TU is quantized, because only then is the group with the TU's last significant coefficient known. The first group of a TU therefore leaves jr_xfm only after its last group is quantized, and it does so in the same cycle, since the earlier groups are already in the ring.
 
