@@ -299,6 +299,15 @@ module tb_recon_bench #(
   endfunction
 
   // One TU, blocks on consecutive cycles; the model is updated as it is sent
+  // TBs taken by each inverse lane
+  int lane_tbs[2] = '{0, 0};
+  int direct_blocks = 0;
+  always @(posedge clk) begin
+    if (dut.u_itx.u_small.i_valid && dut.u_itx.u_small.i_cmd.blk == '0) lane_tbs[0]++;
+    if (dut.u_itx.u_large.i_valid && dut.u_itx.u_large.i_cmd.blk == '0) lane_tbs[1]++;
+    if (dut.u_itx.o_direct) direct_blocks++;
+  end
+
   task automatic send_tu(input int comp, input int log2n, input int x4, input int y4,
                          input int recon, input logic keep_tu);
     int n;
@@ -831,6 +840,12 @@ module tb_recon_bench #(
       failed++;
     end else begin
       passed++;
+    end
+    $display("inverse lanes: %0d TBs small, %0d large, %0d direct 4x4 blocks", lane_tbs[0],
+             lane_tbs[1], direct_blocks);
+    if (lane_tbs[0] == 0 || lane_tbs[1] == 0 || direct_blocks == 0) begin
+      $display("an inverse lane or the direct 4x4 path was never used");
+      failed++;
     end
     $display("%0d early reference reads checked, %0d cycles with a forwarded write", early_checks,
              forwarded);
