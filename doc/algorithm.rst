@@ -361,7 +361,7 @@ A ready PU can wait for the piece of work already issuing, but not for anything 
 
 The reconstruction pass of quadrant q starts as soon as the quadrant's luma and chroma are decided, so it runs under the decision of quadrant q + 1 (quadrant 3's waits for the 64x64 comparison). The walker keeps z-order, but a TU goes into the datapath as soon as the reconstruction scoreboard shows every block it reads, so it need not wait for the TU before it unless it reads that TU's samples. In an all-4x4 CTU that is still most of them, because 224 of the 255 4x4 TUs read the TU just before them in z-order. The z-order chain is then 1,318 cycles per quadrant at 23 cycles a link (5,206 over the CTU), and quadrant 3's chain is the tail.
 
-The worst case of this schedule is an all-4x4 CTU wholly inside the picture that shares none of its 64x64 candidates with the quadrants. ``scripts/stage2_schedule.py`` models the schedule cycle by cycle with the wait per link of the Work limit section (29, 54, 90 and 234 cycles after a PU's last block, of which 7 are scoring and the edge copy, and 23 cycles from a reconstruction-pass 4x4 TU to a TU that reads it). A TU's result never comes before the result of the TU issued ahead of it. The model takes the reconstruction pass TU by TU as above, with 11 walker cycles per CU that overlap the datapath, and lets it in at every TU boundary of the decision. It gives these figures, in which D is the issue cycles of the Work limit section and RDO_CAND n keeps n candidates per PU:
+The worst case of this schedule is an all-4x4 CTU wholly inside the picture that shares none of its 64x64 candidates with the quadrants. ``scripts/stage2_schedule.py`` models the schedule cycle by cycle. Run as ``scripts/stage2_schedule.py --lanes 1 --in-flight 3 --links measured --recon-link 23 --candidates 1,2,3,4 --case losing``, it models the datapath of today: one lane, three PUs in flight, the wait per link of the Work limit section (29, 54, 90 and 234 cycles after a PU's last block, of which 7 are scoring and the edge copy) and 23 cycles from a reconstruction-pass 4x4 TU to a TU that reads it, the link as it was measured when these figures were taken. A TU's result never comes before the result of the TU issued ahead of it. The model takes the reconstruction pass TU by TU as above, with 11 walker cycles per CU that overlap the datapath, and lets it in at every TU boundary of the decision. It gives these figures, in which D is the issue cycles of the Work limit section and RDO_CAND n keeps n candidates per PU:
 
 .. list-table:: Worst-case stage cycles of the schedule, today's datapath
    :header-rows: 1
@@ -392,9 +392,9 @@ The worst case of this schedule is an all-4x4 CTU wholly inside the picture that
      - 6,475
      - 12,652
 
-With one cursor per level the same model gives 11,175, 12,290 and 13,419 cycles at RDO_CAND 2, 3 and 4. The model's two options show what the datapath would have to change. ``--any-order`` lets a TU's result come after its own latency alone, and ``--waits 21,30,60,172 --recon-link 15`` takes the latency targets:
+An earlier version of the model with one cursor per level gave 11,175, 12,290 and 13,419 cycles at RDO_CAND 2, 3 and 4. The next table shows what the one-lane datapath would have to change. With the one-lane options above, ``--any-order`` lets a TU's result come after its own latency alone, and ``--waits 21,30,60,172 --recon-link 15`` in place of ``--links measured --recon-link 23`` takes the latency targets of that time:
 
-.. list-table:: Worst-case stage cycles under datapath changes
+.. list-table:: Worst-case stage cycles under datapath changes, one lane
    :header-rows: 1
 
    * - TU latencies
@@ -423,9 +423,240 @@ With one cursor per level the same model gives 11,175, 12,290 and 13,419 cycles 
      - 7,755
      - 8,851
 
-No row reaches 6,400. The constant ``C`` of the Work limit section (6,392 cycles) was taken from an earlier version of this model, in which results came back in any order and each level had one cursor. It no longer covers the model's worst case of 7,671 cycles. It is left as it is for now, because at the default budget no full CTU's plan fits with either value, and a new value changes the plans of CTUs at the picture edge in the RTL and the model alike.
+No row reaches 6,400. The constant ``C`` of the Work limit section (6,392 cycles) was taken from an earlier version of this model, in which results came back in any order and each level had one cursor. It no longer covers the one-lane worst case of 7,671 cycles. It is left as it is for now, because at the default budget no full CTU's plan fits with either value, and a new value changes the plans of CTUs at the picture edge in the RTL and the model alike.
 
-The script also prints the datapath's use per quadrant. At three candidates each quadrant issues 1,120 decision blocks and 96 reconstruction blocks. The datapath idles 360 to 1,141 cycles per quadrant before a decision block and 918 to 1,304 before a reconstruction block, so the reconstruction pass's chain now causes as many idle cycles as the decision's own chains.
+Two lanes
+^^^^^^^^^
+
+The datapath is therefore being split into two lanes by TB size. The small lane takes every 4x4 and 8x8 TB, luma and chroma, and the large lane every 16x16 and 32x32 TB. Each lane takes one 4x4 block a cycle and returns its results in its own issue order, and the two lanes retire independently, so a 4x4 PU never waits for a 32x32 TB. The script models this by default. Each lane follows the rules above on its own: at every TU boundary it takes the reconstruction pass's next TB if that TB is its own, then the rest of its piece, then the next chroma decision whose TBs it carries, then the ready PU of the earliest quadrant among its own two levels. Eight PUs can be in flight over both lanes, and when both lanes pick in the same cycle the small lane takes the free place first.
+
+The links are the design's targets (``--links targets``). A decision link runs from a PU's last block to its decided edges, and takes 21, 30, 60 and 172 cycles for 4x4 to 32x32. A reconstruction link runs from a TU's command to the command of a TU that reads it. Only its 4x4 target (12 cycles) is set, but the winning 64x64 CU below needs the 32x32 one, so we take the larger links as the decision link counted from the TU's first block less 9 cycles, which is the gap between the two 4x4 targets. That gives 24, 66 and 226 cycles. ``--links measured`` takes today's one-lane links instead (decision links of 29, 54, 90 and 234 cycles and reconstruction links of 16, 43, 91 and 283).
+
+In the reconstruction pass the walker keeps z-order and sends each TB to its own lane once the scoreboard shows every 4x4 block it reads (left, below-left, above-left, above and above-right, where z-scan has coded them). One count unit gives the keep or drop verdicts in coding order for both lanes, and a TB writes its samples only after its own verdict. The model puts a TB's verdict no earlier than its samples could be read and at least one cycle per block after the verdict of the TB before it, so a TB that finishes ahead of an earlier TB in the other lane waits for it. This is on the safe side, because the count really ends within the lane's inverse-transform latency. In an all-4x4 CTU every TB is in the small lane and the wait costs nothing. With 16x16 or 32x32 CUs it costs 8 to 30 cycles a CTU, most of it the count of the last Cb and Cr TBs after the last luma TB.
+
+When the 64x64 CU loses, quadrant 3's chroma decision and reconstruction follow the comparison, as in one lane. When it wins, the reconstruction work of the speculative epoch that has not issued yet is dropped, and the 64x64 CU's chroma decision follows the comparison as one piece of 640 large-lane blocks (its 16x16 Cb and Cr TBs in four TUs, five modes each). The CU's reconstruction waits for that decision and for the last TB of the old epoch. It then runs the four 32x32 luma TUs in coding order, each followed by its Cb and Cr TBs, and each luma TU reads the one before it. The winning tail is therefore 700 cycles of chroma decision, 11 walker cycles, four 32x32 links of 226 cycles and the verdicts of the last two chroma TBs, 1,646 cycles in every build. Every cycle of the 32x32 reconstruction link adds four. The first luma TU could start under the chroma decision, but the second one's verdict would still wait for the first TU's chroma, so that saves at most one link, and the model does not do it.
+
+The options of the script are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Effect
+   * - ``--lanes 1``
+     - every TB goes through one lane
+   * - ``--in-flight N``
+     - PUs issued and not yet decided, 8 by default
+   * - ``--links targets`` or ``measured``, ``--waits``, ``--recon-links``, ``--recon-link``
+     - the link set, or the decision links, the reconstruction links or the 4x4 reconstruction link alone, 4x4 to 32x32
+   * - ``--any-order``
+     - a TU's result may overtake the results of TUs issued before it in its lane
+   * - ``--source-below-left``
+     - the decision pass stops waiting for same-level below-left neighbours and reads source samples there, which cuts the chains to 46, 22, 10 and 4 PUs
+   * - ``--mpm N``
+     - the first N MPMs are added to every candidate list, the 64x64 list included, and none of them is already in the list
+   * - ``--no-mpm-64x64``
+     - no MPMs are added to the 64x64 list
+   * - ``--shared-64x64``
+     - every 64x64 candidate is also a candidate of each quadrant's 32x32 PU
+   * - ``--partition``
+     - the luma TB size of every CU of each quadrant when the 64x64 CU loses (4 for NxN CUs, the default), one value or four
+   * - ``--search``
+     - the worst over quadrants of NxN, 8x8, 16x16 and 32x32 CUs, and the stall and tail constants below, in ``--jobs`` processes (2)
+   * - ``--candidates``, ``--case``, ``--verbose``
+     - the RDO_CAND values, the 64x64 case, and each lane's blocks and idle cycles
+
+Every run is made with and without transform skip, which adds the rank-1 candidate's 4x4 trial to each 4x4 PU's piece.
+
+Worst case per build
+^^^^^^^^^^^^^^^^^^^^
+
+With two lanes the all-4x4 CTU is no longer the worst. Its small-lane chains fit at the targets, but a quadrant of 32x32 CUs puts its chroma decision (160 blocks) and its reconstruction (96 blocks) into the large lane, under the decision of the next quadrant, where the 16x16 and 32x32 chains already keep the lane busy. ``make stage2-schedule`` (``scripts/stage2_schedule.py --search``) therefore tries every quadrant with NxN, 8x8, 16x16 or 32x32 CUs, 256 CTUs when the 64x64 CU loses and 64 when it wins (quadrant 3's partition is then never coded), and keeps the worst. Partitions that mix CU sizes inside a quadrant are not tried.
+
+.. list-table:: Worst-case stage cycles per build, two lanes at the link targets (``make stage2-schedule``)
+   :header-rows: 1
+
+   * - RDO_CAND
+     - Transform skip
+     - 64x64 CU loses
+     - Quadrants' CUs
+     - Comparison at
+     - Tail
+     - 64x64 CU wins
+     - Worst
+   * - 2
+     - no
+     - 5,291
+     - 32, 32, 32, NxN
+     - 4,300
+     - 991
+     - 5,946
+     - 5,946
+   * - 2
+     - yes
+     - 5,374
+     - all NxN
+     - 3,745
+     - 1,629
+     - 5,984
+     - 5,984
+   * - 3
+     - no
+     - 5,968
+     - 32, 32, 32, NxN
+     - 4,977
+     - 991
+     - 6,623
+     - 6,623
+   * - 3
+     - yes
+     - 6,003
+     - 32, 32, 32, NxN
+     - 5,012
+     - 991
+     - 6,658
+     - 6,658
+   * - 4
+     - no
+     - 6,602
+     - 32, 32, 32, NxN
+     - 5,611
+     - 991
+     - 7,257
+     - 7,257
+   * - 4
+     - yes
+     - 6,680
+     - 32, 32, 32, NxN
+     - 5,689
+     - 991
+     - 7,335
+     - 7,335
+
+The winning case is the worse one in every build, with the same quadrants 0 to 2 of 32x32 CUs, and its tail is 1,646 cycles. RDO_CAND 2 meets 6,400, and RDO_CAND 3 and 4 do not. The figure is set chain by chain as follows. The script walks back from the last 32x32 PU to be decided through the neighbour or child that each PU waited for last:
+
+- With 32x32 CUs in quadrants 0 to 2 the comparison waits for the 16x16 chain. The path runs over 38 links of the 4x4 chain, one 8x8 PU, 11 links of the 16x16 chain (1,347 to 1,549 cycles) and quadrant 3's 32x32 PU with its 64x64 union (427 to 683 cycles). Its ready PUs wait another 1,539 to 2,312 cycles in all for the large lane, which carries 2,304 decision blocks at RDO_CAND 3 and 768 chroma and reconstruction blocks of quadrants 0 to 2 before the comparison. Giving the large lane's ready PUs priority over its chroma and reconstruction work gained 36 cycles in a modified copy of the script, so the lane's work, not its order, sets these figures.
+- The tail after the comparison is quadrant 3's all-4x4 reconstruction (991 cycles) when the 64x64 CU loses, and the winning CU's tail (1,646 cycles) when it wins.
+- In the all-4x4 CTU (next table) the 4x4 chain sets the comparison at RDO_CAND 2, over 88 of its 90 links (all 90 with transform skip), and at RDO_CAND 3 the path runs over 68 4x4 links into five 16x16 links. At RDO_CAND 4 it runs over 38 4x4 links into 11 16x16 links, as above. The 8x8 chain of 38 PUs and the 32x32 chain of 4 are on no worst path.
+
+.. list-table:: Stage cycles of the all-4x4 CTU, two lanes at the link targets (``scripts/stage2_schedule.py``)
+   :header-rows: 1
+
+   * - RDO_CAND
+     - Transform skip
+     - 64x64 CU loses
+     - Comparison at
+     - Tail when it loses
+     - 64x64 CU wins
+   * - 2
+     - no
+     - 5,258
+     - 3,675
+     - 1,583
+     - 5,321
+   * - 2
+     - yes
+     - 5,374
+     - 3,745
+     - 1,629
+     - 5,391
+   * - 3
+     - no
+     - 5,551
+     - 4,200
+     - 1,351
+     - 5,846
+   * - 3
+     - yes
+     - 5,681
+     - 4,237
+     - 1,444
+     - 5,883
+   * - 4
+     - no
+     - 5,971
+     - 4,974
+     - 997
+     - 6,620
+   * - 4
+     - yes
+     - 6,052
+     - 5,052
+     - 1,000
+     - 6,698
+
+With today's one-lane links on two lanes (``--links measured``) the all-4x4 CTU takes 7,653 cycles at RDO_CAND 3 when the 64x64 CU loses and 7,517 when it wins.
+
+The stage-2 plan gives figures for the two lanes, and this model gives them exactly for the all-4x4 CTU when the 64x64 CU loses: 5,551 and 5,971 cycles at RDO_CAND 3 and 4, 6,448 at RDO_CAND 4 with the large lane's decision links at 90 and 234 cycles (``--waits 21,30,90,234``), and 5,221 and 5,648 at RDO_CAND 3 and 4 with the below-left option and those links (``--source-below-left --waits 21,30,90,234``). They differ in four places:
+
+- The plan's MPM figures (5,798 cycles with the first MPM added at RDO_CAND 3, 6,783 with all three and 6,128 with all three and the below-left option) count no added MPM in the 64x64 list, and the model gives exactly those with ``--no-mpm-64x64``. The 64x64 list takes an MPM list of its own (Decision order), so in the worst case it also gains N candidates that no quadrant shares, and the model counts them by default: 5,971, 7,551 and 6,856 cycles.
+- Transform skip on the rank-1 candidate adds 116, 130 and 81 cycles in the all-4x4 CTU at RDO_CAND 2, 3 and 4, not about 80, because at RDO_CAND 2 and 3 the 4x4 chain is on the worst path and each of its links gets a block longer.
+- The winning tail is 295 cycles longer than the losing one at RDO_CAND 3 and 649 at RDO_CAND 4 in the all-4x4 CTU, against the estimate of 300 to 500. At RDO_CAND 4 the losing tail is quadrant 3's reconstruction alone, while at RDO_CAND 2 and 3 quadrant 2's is still running at the comparison and quadrant 3's waits for it. The winning tail rests on the assumed 32x32 reconstruction link of 226 cycles.
+- The all-4x4 CTU is not the worst, as shown above, and RDO_CAND 3 misses 6,400 even at the link targets.
+
+Lane work and the work limit
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The issue cycles of each lane in the worst-case CTU of the default build (all NxN, sharing no 64x64 candidate, no early termination) are these, one cycle per 4x4 block:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Work
+     - Small lane
+     - Large lane
+   * - Luma candidates, 256 blocks x 3 per level
+     - 768 at 4x4, 768 at 8x8
+     - 768 at 16x16, 768 at 32x32
+   * - 64x64 candidates that no quadrant shares
+     -
+     - at most 768
+   * - Transform skip on the rank-1 candidate of each 4x4 PU
+     - 256
+     -
+   * - Chroma decision, five modes, Cb and Cr, on 4x4 chroma TBs
+     - 640
+     -
+   * - Reconstruction pass, every TB 4x4
+     - 384
+     -
+   * - Total
+     - 2,560 to 2,816
+     - 2,304
+
+The sums hold, and the two lanes together give the 4,864 issue cycles (5,120 with transform skip) of the Work limit section. A CTU of 32x32 CUs moves the 640 chroma-decision blocks and the 384 reconstruction blocks into the large lane, 3,328 in all, and leaves the small lane 1,536 to 1,792. At RDO_CAND n the small lane's luma work is 512 x n blocks and the large lane's 768 x n. The work limit plans a CTU before its partition is known, so each lane's ``D`` counts the chroma decision and the reconstruction pass in full: 512 x n + 1,024 (plus 256 with transform skip) in the small lane, and 768 x n + 1,024 in the large one, with 256 x n less when every 64x64 candidate is shared.
+
+The work limit then charges ``W`` as the larger of the two lanes' ``D`` plus that lane's stall and tail constant. A constant must cover every CTU the plan can leave, so ``--search`` takes it over the build's own candidate count and every count that the plan's drops lead to (ranks 3 and above dropped, then the unshared 64x64 candidates, then rank 2), with and without transform skip, in both 64x64 cases and over the quadrant partitions above. MPM candidates are not in this search.
+
+.. list-table:: Stall and tail constants per lane (``make stage2-schedule``)
+   :header-rows: 1
+
+   * - RDO_CAND
+     - Small lane
+     - Set by
+     - Large lane
+     - Set by
+     - ``W`` of a full CTU, no transform skip
+   * - 2
+     - 3,898
+     - 2 kept, 64x64 CU wins
+     - 3,534
+     - 1 kept, 64x64 candidates shared, transform skip, 64x64 CU wins
+     - 6,094
+   * - 3
+     - 4,063
+     - 3 kept, 64x64 CU wins
+     - 3,534
+     - as above
+     - 6,862
+   * - 4
+     - 4,185
+     - 4 kept, 64x64 CU wins
+     - 3,534
+     - as above
+     - 7,630
+
+``W`` of a full CTU is set by the large lane in every build. At RDO_CAND 3 and 4 it passes the default budget of 6,336, so a full CTU of the default build cannot keep every candidate. The constants are a plan for the two-lane RTL and are not used by the block or the model yet.
 
 Measured use of the datapath
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -661,6 +892,275 @@ Transform skip was measured with ``BDRATE_OPTIONS="--transform-skip 1"``, which 
 Against the exhaustive decision without transform skip, ``--ts-trial 2`` gives 2.96% and ``--ts-trial 1`` 4.02%, but that only shows what transform skip is worth on these pictures. It is not a measure against the target.
 
 The figures above leave the work limit out. The model plans it per CTU as the Work limit section does (``--work-limit 1``), and with the chain constant first derived for today's TU latencies (4,111 cycles, before the Decision schedule section's model) every CTU wholly inside the picture ends at the third step, one candidate per PU, with a planned 6,159 cycles. With the same-depth references that gives 9.89% (luma 10.83%), worse than the first build. A build of the model with the constant of the latency targets (2,950 cycles) stops most such CTUs at the first step, two candidates per PU, and gives 6.39% (luma 6.99%). The 5.05% of the adopted set therefore holds only once the chains leave room for every candidate under the budget.
+
+Parts of the loss
+^^^^^^^^^^^^^^^^^
+
+With SAO built, we split the loss of the adopted set into its parts with a ladder of decisions. Each rung changes one thing, and each is measured against the exhaustive decision on the same four pictures and QPs at RDO_CAND 3 with ``make model-bdrate MODEL_OPTIONS="..."``. The first rungs are the exhaustive search limited to each PU's rough candidates (``--exhaustive 2``), first on the true reconstruction and then on same-depth references (``--search-same-depth 1``), which keep a plane per level as the decision pass does. The last rungs are the block's own decision. The options are described in the reference model document.
+
+.. list-table:: The ladder, RDO_CAND 3
+   :header-rows: 1
+
+   * - Decision
+     - ``MODEL_OPTIONS``
+     - BD-rate, luma
+     - BD-rate, YUV 6:1:1
+   * - rough candidates, true references
+     - ``--exhaustive 2``
+     - 2.78%
+     - 2.21%
+   * - the same with the first MPM added
+     - ``--exhaustive 2 --mpm-candidates 1``
+     - 1.90%
+     - 1.44%
+   * - the same with the three MPMs added
+     - ``--exhaustive 2 --mpm-candidates 3``
+     - 0.83%
+     - 0.50%
+   * - rough candidates, same-depth references
+     - ``--exhaustive 2 --search-same-depth 1``
+     - 5.40%
+     - 4.70%
+   * - the same with the three MPMs added
+     - ``--exhaustive 2 --search-same-depth 1 --mpm-candidates 3``
+     - 3.35%
+     - 2.91%
+   * - the block's decision (the adopted set)
+     - none
+     - 5.32%
+     - 4.89%
+   * - the block's decision with the 64x64 CU evaluated exactly
+     - ``--exact64 1``
+     - 5.36%
+     - 4.93%
+   * - the block's decision with chroma decided inside each split decision
+     - ``--split-chroma 2``
+     - 5.40%
+     - 4.77%
+
+Four more rungs check the rate estimate and the references on their own:
+
+.. list-table:: Side rungs
+   :header-rows: 1
+
+   * - Decision
+     - ``MODEL_OPTIONS``
+     - BD-rate, luma
+     - BD-rate, YUV 6:1:1
+   * - all 35 modes, rates from the lag-3 snapshot
+     - ``--exhaustive 1 --search-snapshot 1``
+     - -0.16%
+     - -0.16%
+   * - rough candidates, true references, lag-3 rates
+     - ``--exhaustive 2 --search-snapshot 1``
+     - 2.57%
+     - 2.05%
+   * - rough candidates, same-depth references, lag-3 rates
+     - ``--exhaustive 2 --search-same-depth 1 --search-snapshot 1``
+     - 5.03%
+     - 4.33%
+   * - all 35 modes, same-depth references
+     - ``--exhaustive 1 --search-same-depth 1``
+     - 3.42%
+     - 3.05%
+
+Taken as differences of the YUV figures, the parts are these:
+
+.. list-table:: Parts of the adopted set's loss, YUV 6:1:1
+   :header-rows: 1
+
+   * - Part
+     - Rungs compared
+     - BD-rate
+   * - the rough lists
+     - rough candidates on true references against the exhaustive decision
+     - 2.21%
+   * - of that, what the three MPMs recover
+     - rough candidates with and without the three MPMs
+     - 1.71%
+   * - the same-depth references
+     - rough candidates on same-depth against true references
+     - 2.49% (3.05% with all 35 modes)
+   * - the dependency order, the 64x64 reuse and where chroma is decided
+     - the block's decision against the rough candidates on same-depth references
+     - 0.19%
+   * - of that, the 64x64 reuse
+     - the block's decision without and with the exact 64x64 CU
+     - -0.04%
+   * - of that, where chroma is decided
+     - the block's decision without and with chroma in the split decisions
+     - 0.12%
+   * - the lag-3 snapshot
+     - each side rung against its rung
+     - -0.16% to -0.37%
+
+The loss is two parts of about the same size, the rough lists and the same-depth references, and the rest of the block's decision costs little. The 64x64 reuse costs nothing that can be measured, and the 0.12% of the chroma is within the noise described below. The rate estimate from the lag-3 snapshot costs nothing either. Every rung with it came out a little better, by no more than that noise.
+
+Most of the references' loss comes from near neighbours. The decision pass can read, outside a PU's own node of a given size, the luma of the CUs that the finished comparisons have decided instead of its level's plane (``--decided-refs``, see the reference model document). With nodes of 8x8 at every level the block's references come close to those of the exhaustive search. With 32x32 nodes it reads the decided CUs of the earlier quadrants only, and that gains nothing:
+
+.. list-table:: References from the decided CUs, the block's decision, RDO_CAND 3
+   :header-rows: 1
+
+   * - Decided CUs read
+     - ``MODEL_OPTIONS``
+     - BD-rate, luma
+     - BD-rate, YUV 6:1:1
+   * - none (the adopted set)
+     - none
+     - 5.32%
+     - 4.89%
+   * - outside the 32x32 node, every level
+     - ``--decided-refs 5``
+     - 5.47%
+     - 5.06%
+   * - outside the 16x16 node, every level
+     - ``--decided-refs 4``
+     - 5.05%
+     - 4.70%
+   * - outside the 8x8 node, 4x4 and 8x8 PUs only
+     - ``--decided-refs 3 --decided-top 3``
+     - 4.70%
+     - 4.44%
+   * - outside the 8x8 node, PUs up to 16x16
+     - ``--decided-refs 3 --decided-top 4``
+     - 4.00%
+     - 3.86%
+   * - outside the 8x8 node, every level
+     - ``--decided-refs 3``
+     - 3.77%
+     - 3.63%
+
+Measurement noise
+^^^^^^^^^^^^^^^^^
+
+Four small pictures give a noisy mean. The pictures differ so much (the noise picture stays near 0.4% whatever the option, the 416x240 pictures are near 7%) that we judge a change by its differences per picture against the adopted set. Options that change little move single pictures by up to 1.2%, mostly testsrc2 at 200x120, and the standard error of the mean difference is 0.2% to 0.4%. For example RDO_CAND 4 moves the four pictures by -0.16%, -0.51%, +1.16% and -0.01%, a mean of +0.12% with a standard error of 0.36%. A change of less than about 0.5% in the mean of the four pictures is therefore not a result.
+
+``make model-bdrate-wide`` adds the test set's other four 416x240 pictures (testsrc2 and mandelbrot in P010, noise in NV12 and P010) and prints the standard error of the mean as well. Its figures are not the target's. On the eight pictures:
+
+.. list-table:: Four and eight pictures, YUV 6:1:1
+   :header-rows: 1
+
+   * - ``MODEL_OPTIONS``
+     - four pictures
+     - eight pictures
+     - change on the eight
+     - its standard error
+   * - none (the adopted set)
+     - 4.89%
+     - 4.32%
+     - 
+     - 
+   * - ``--exhaustive 2``
+     - 2.21%
+     - 1.85%
+     - -2.47%
+     - 0.67%
+   * - ``--rdo-candidates 4``
+     - 5.01%
+     - 4.34%
+     - +0.01%
+     - 0.19%
+   * - ``--mpm-candidates 1``
+     - 4.57%
+     - 4.02%
+     - -0.30%
+     - 0.15%
+   * - ``--split-chroma 2``
+     - 4.77%
+     - 4.12%
+     - -0.20%
+     - 0.12%
+   * - ``--decided-refs 3 --decided-top 3``
+     - 4.44%
+     - 3.85%
+     - -0.47%
+     - 0.25%
+
+Every figure of the eight is lower than that of the four, because the two noise pictures added come out near zero whatever the option. The order of the options is the same on both sets. For the last four rows the standard error of a change falls from 0.16% to 0.45% on the four pictures to 0.12% to 0.25% on the eight. The first MPM and the decided 8x8 CUs then gain 0.30% and 0.47%, about two standard errors each, while RDO_CAND 4 gains nothing and the chroma in the split decisions stays below two standard errors.
+
+Chroma in the split decisions
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The chroma cost made every measured set worse although the exhaustive decision counts chroma in its splits. Term by term, the two cost models agree on the distortion (the Cb and Cr SSE, with the weight of the luma SSE), the lambda (the luma lambda of the CU's QP in both), the rate terms (intra_chroma_pred_mode, cbf_cb and cbf_cr with their contexts, and both residuals) and the levels (every CU of every level, the NxN alternative of an 8x8 CU included). They differ in these ways:
+
+- The block (``--split-chroma 1``) tries DM alone at each level. The exhaustive decision adds the best of the five chroma modes, and the CU keeps that mode.
+- The block's 64x64 side adds the chroma of the four 32x32 CUs in their own luma modes, not the 64x64 CU's four 16x16 TBs in its mode.
+- The block's option also moved the chroma decision on the decided partition from source samples to the level chroma planes, so the earlier measurement changed the final chroma modes as well.
+
+DM alone is the error in the block's model. DM is the CU's final chroma mode only where it wins the chroma decision, so the cost added at each level is not the one the CU will pay, and the two sides of a comparison are charged for modes they may not use. Taken apart:
+
+.. list-table:: Chroma in the split decisions, the block's decision, RDO_CAND 3
+   :header-rows: 1
+
+   * - Chroma cost in the splits
+     - ``MODEL_OPTIONS``
+     - BD-rate, luma
+     - BD-rate, YUV 6:1:1
+   * - none (the adopted set)
+     - none
+     - 5.32%
+     - 4.89%
+   * - DM, chroma decision on source samples
+     - ``--split-chroma 3``
+     - 5.64%
+     - 5.06%
+   * - DM, chroma decision on the level planes (the earlier option)
+     - ``--split-chroma 1``
+     - 6.04%
+     - 5.31%
+   * - best of five modes, kept by the CU
+     - ``--split-chroma 2``
+     - 5.40%
+     - 4.77%
+
+With the exhaustive decision's model the chroma cost helps, but by 0.12%, which is within the noise. It would need the level chroma planes and five chroma trials per CU at every level, 2,560 chroma blocks per full CTU instead of the 640 of today's chroma decision, so we do not propose it. The fix is in the model (``--split-chroma 2``, in ``level_chroma`` and ``decide_chroma`` of ``dv/model/decide.c``) and not in its default, because the RTL builds no split chroma.
+
+RDO_CAND 4 and the rough ranking
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A fourth rough candidate helps the search. Over the rough candidates it takes the loss from 2.21% to 1.43% on true references (``--exhaustive 2 --rdo-candidates 4``) and from 4.70% to 3.97% on same-depth references (``--exhaustive 2 --search-same-depth 1 --rdo-candidates 4``), about what the first MPM gives. In the block's decision it measured 5.01% against 4.89% on the four pictures and 4.34% against 4.32% on the eight. So the gain is lost between the search on same-depth references and the block's decision, in what the ladder's last step changes: the MPM lists and split flag contexts from the same level's PUs, the 64x64 reuse with four 64x64 candidates, where chroma is decided, and the lag-3 rates. We did not measure which of these it is.
+
+The rough ranking is not the cause. Doubling the weight of the mode bits in the rough cost (``--rough-weight 8``) takes the search over the rough candidates from 2.21% to 1.93% and leaves the block's decision at 4.90%. Halving it (``--rough-weight 2``) gives 2.24% and 5.45%. The rough MPM list is built from the rough best modes of the same-size PUs on source samples, not from the modes that the decision picks, so the ranking cannot favour the modes that the final coding codes cheaply as MPMs. In the search the three MPMs of the decision's own list recover 1.71%, against 0.78% for a fourth rough candidate, so they are worth more.
+
+Proposed changes
+^^^^^^^^^^^^^^^^
+
+The two large parts call for different changes. The MPMs are cheap in stage 2 and recover most of the rough lists' part. The references' part can only be recovered by making PUs wait for decided CUs, which lengthens the chains, and only the 4x4 and 8x8 levels can afford that. We propose the changes below for the architecture. None is built in the RTL, and the model's default stays the adopted set, which the RTL matches. The stage-2 cycles are the worst case of the two-lane schedule model (``scripts/stage2_schedule.py``, link targets, eight PUs in flight, RDO_CAND 3, no transform skip) for a 64x64 CU that loses and one that wins. The decided CUs' waits were added in a scratch copy of that model that the project does not keep, with each level's issue order sorted by the length of the chains that the waits give, so those figures are estimates.
+
+.. list-table:: Proposed sets, RDO_CAND 3
+   :header-rows: 1
+
+   * - Set
+     - ``MODEL_OPTIONS``
+     - BD-rate, YUV 6:1:1
+     - Candidate evaluations per PU
+     - Stage-2 cycles, 64x64 CU loses and wins
+   * - the adopted set
+     - none
+     - 4.89% (4.32% on the eight pictures)
+     - 3
+     - 5,551 and 5,846
+   * - first MPM, not in the 64x64 list
+     - ``--mpm-candidates 1 --mpm-skip64 1``
+     - 4.55%
+     - up to 4
+     - 5,798 and 6,305
+   * - three MPMs, not in the 64x64 list, below-left from source
+     - ``--mpm-candidates 3 --mpm-skip64 1 --source-below-left 1``
+     - 4.10%
+     - up to 6
+     - 6,128 and 6,765
+   * - first MPM as above, and decided 8x8 CUs for the 4x4 and 8x8 PUs
+     - ``--decided-refs 3 --decided-top 3 --mpm-candidates 1 --mpm-skip64 1 --source-below-left 1``
+     - 4.24%
+     - up to 4
+     - 5,985 and 6,483
+
+For comparison, the same model gives 5,220 and 5,236 cycles for the adopted set with the below-left relaxation alone (``--source-below-left 1``, which measures 5.24%), 5,971 and 6,620 with the first MPM also in the 64x64 list, 7,551 and 8,206 with all three MPMs and no relaxation, and 6,681 and 7,336 for the decided 8x8 CUs without the relaxation. With the first MPM in every list and no relaxation the decided 8x8 CUs measure 3.75% (``--decided-refs 3 --decided-top 3 --mpm-candidates 1``) at 7,128 and 7,783 cycles. The decided CUs of the earlier quadrants (``--decided-refs 5``) take 8,197 and 8,852 cycles and gain nothing, the decided 8x8 CUs up to the 16x16 PUs (``--decided-refs 3 --decided-top 4``) 10,073 and 10,728, and at every level 12,236 and 12,891. The best set measured, the decided 8x8 CUs at every level with the three MPMs (``--decided-refs 3 --mpm-candidates 3``), gives 2.63% (luma 2.49%), the only figure below 3.0%, but the schedule model gives it 15,815 and 16,470 cycles.
+
+Only the first MPM fits the budget of 6,400 cycles whether the 64x64 CU loses or wins, and it gives 4.55%, a gain of 0.34% (standard error 0.18%) over the adopted set. The relaxation costs 0.35% by itself and takes most of what the decided CUs gain, so with it they reach 4.24%, and the three MPMs reach 4.10%. Both stay within the budget only when the 64x64 CU loses. We therefore propose to build the first MPM, left out of the 64x64 list, as the set within the budget and to list its 4.55% as a miss of the target. The three MPMs with the relaxation are the next step if the tail of a winning 64x64 CU can be shortened by about 370 cycles. The decided 8x8 CUs are worth building only if the 4x4 and 8x8 chains can take them without the relaxation, because that relaxation costs about as much as they gain.
+
+Each added MPM is one more evaluation of the PU in its own lane, issued with the PU's candidates, and the work limit must count it whenever the rough list could lack it. The MPM list comes from the PU's same-level neighbours, which the PU waits for already. The decided CUs need, for the 4x4 and 8x8 levels, a copy of the edges of each 8x8 comparison's winner into an edge store of decided CUs, and a 4x4 or 8x8 PU must wait for the comparisons of the 8x8 CUs it reads. In the model the changes sit in ``candidate_list`` (the MPMs), in ``evaluate_pu``, ``decide_node`` and ``write_decided`` (the decided CUs) and in ``build_references`` (the below-left samples). None of them is a fix of a cost model that the RTL implements.
 
 Early termination
 ~~~~~~~~~~~~~~~~~
@@ -951,7 +1451,7 @@ The coder allowance keeps every CTU's coder cycles within the coder budget, so t
 
 The budget is ``JOB_CODER_BUDGET``. Its default (register value 0) is 6,400 less ``D_max`` (1,200 cycles, see SAO), less the CTU start (3 cycles), less the worst-case SAO cycles for the slice's SAO flags and the bit depth. The SAO syntax and the CTU start are therefore never counted against the budget, only the coding tree, the terminating bin and the slice and segment steps.
 
-The worst-case SAO cycles count two merge flags, one cycle for each type, four offsets of ``omax`` bins and the band offset's string of four signs and the band position (``ceil4(9) = 3``, more than an edge class) for luma, and twice the offsets and the band string for chroma:
+The worst-case SAO cycles count two merge flags and, for each type bin, one cycle and ``rest(t)`` for the longest string behind it. That string holds the second type bin, four offsets of ``omax`` bins and a band tail of four signs and five position bins (longer than an edge class), so ``t`` is ``4 * omax + 10`` for luma and ``8 * omax + 19`` for chroma, whose string carries Cb and Cr:
 
 .. list-table::
    :header-rows: 1
@@ -960,14 +1460,14 @@ The worst-case SAO cycles count two merge flags, one cycle for each type, four o
      - 8 bits
      - 10 bits
    * - luma only
-     - 14 (budget 5,183)
-     - 38 (5,159)
+     - 12 (budget 5,185)
+     - 36 (5,161)
    * - chroma only
-     - 25 (5,172)
-     - 73 (5,124)
+     - 21 (5,176)
+     - 69 (5,128)
    * - both
-     - 37 (5,160)
-     - 109 (5,088)
+     - 31 (5,166)
+     - 103 (5,094)
    * - neither
      - 0 (5,197)
      - 0 (5,197)
@@ -1091,7 +1591,7 @@ Coder cycle costs
 
 The coder hands the arithmetic coder one step a cycle. A step is one regular bin followed by up to four bypass bins, a run of up to four bypass bins, or one of the control steps below. We cost the syntax by the steps it takes, so the coder allowance of stage 2 can count every CTU exactly, and jr_cabac asserts that no CTU takes a cycle more or less.
 
-A bypass string that follows a regular bin of the same element rides with it. That cycle carries the regular bin and the first four bypass bins, and the rest of the string goes four bins a cycle. A bypass string that follows no regular bin starts a cycle of its own. Strings of two different elements never share a cycle, except where the table joins them into one string. In the table, ``ceil4(n)`` is ``(n + 3) >> 2`` and ``rest(n)`` is ``ceil4(max(0, n - 4))``.
+Bypass bins that follow each other form one string, whichever elements they belong to, so an element boundary inside a string costs no cycle. A string that follows a regular bin rides with it. That cycle carries the regular bin and the first four bypass bins, and the rest of the string goes four bins a cycle. A string that follows no regular bin starts a cycle of its own. For example, a CG whose greater-2 bin is followed by three signs and escape codes of 5, 1 and 2 bins has a string of 11 bins, so the greater-2 cycle carries four of them and two more cycles carry the other seven. In the table, ``ceil4(n)`` is ``(n + 3) >> 2`` and ``rest(n)`` is ``ceil4(max(0, n - 4))``.
 
 .. list-table::
    :header-rows: 1
@@ -1103,14 +1603,8 @@ A bypass string that follows a regular bin of the same element rides with it. Th
      - 3 per CTU
    * - ``sao_merge_left_flag``, ``sao_merge_up_flag``
      - 1 each where coded
-   * - ``sao_type_idx_luma``, ``sao_type_idx_chroma``, both bins
-     - 1 each where coded
-   * - ``sao_offset_abs``, a string of ``n`` bins
-     - ``ceil4(n)`` for each of the four offsets
-   * - ``sao_offset_sign`` and ``sao_band_position`` of a band-offset component, one string
-     - ``ceil4(s + 5)`` with ``s`` nonzero offsets
-   * - ``sao_eo_class_luma``, ``sao_eo_class_chroma``
-     - 1 each where coded (Cr codes none)
+   * - ``sao_type_idx_luma``, ``sao_type_idx_chroma``, then a string of ``t`` bins: the second type bin, the four ``sao_offset_abs``, and ``sao_offset_sign`` and ``sao_band_position`` or the ``sao_eo_class``, with Cr's offsets, signs and band position continuing the chroma string
+     - 1 each where coded, plus ``rest(t)``
    * - ``split_cu_flag``
      - 1 each
    * - ``part_mode``
@@ -1137,10 +1631,8 @@ A bypass string that follows a regular bin of the same element rides with it. Th
      - 1 where coded, an inferred flag costs nothing
    * - ``coeff_abs_level_greater1_flag``, ``coeff_abs_level_greater2_flag``
      - 1 each
-   * - ``coeff_sign_flag`` of a CG, one string of ``g`` bins
+   * - ``coeff_sign_flag`` and ``coeff_abs_level_remaining`` of a CG, one string of ``g`` bins
      - ``rest(g)``, riding with the greater-2 bin, or with the last greater-1 bin when the CG codes no greater-2 bin
-   * - ``coeff_abs_level_remaining``, a string of ``n`` bins
-     - ``ceil4(n)`` each
    * - ``end_of_slice_segment_flag``, with the flush when it is 1
      - 1
    * - Slice start (segment start and context load)

@@ -29,7 +29,7 @@ Results
 
 ``make synth`` builds the netlist in ``build/synth/jr_venc.v`` and prints the table below (``build/synth/summary.txt``). It fails if synthesis fails, a report is missing or a line it needs cannot be parsed. Slack is the synthesis estimate of the layout (wires, clock tree and the buffers that placement will add), not a timing of the bare netlist, whose high-fanout nets are still unbuffered.
 
-Since the SAO merge the loop filter holds its left CTU's columns in a 4,560-bit array of flops (``left_r`` in ``jr_lf_out``). That is over the synthesis tool's default limit for a memory built from flops, so the script raises the limit to 8,192 bits. The array is read several rows at a time, so a RAM macro would not fit it.
+The loop filter keeps its left CTU's columns for SAO in a single-port RAM (``u_left`` in ``jr_lf_out``, 38 words of 80 bits in the default build, three fakeram7_64x28 macros). Before, they were a 4,560-bit array of flops, read several rows at a time. Each word now holds the four rows of one block row and component, which is all that block row reads at once. The SAO statistics walk still holds its three rotating block rows in 8,160 bits of flops (``row_buf_r`` in ``jr_lf_sao_walk``). That array is over the synthesis tool's default limit for a memory built from flops, so the synthesis script keeps the limit raised to 8,192 bits. A synthesis run with the default limit stops on it, and before this change it stopped on both arrays. The table below was measured before the change. Synthesized alone after it (``make synth SYNTH_TOP=jr_lf SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"``), jr_lf has 40,327 registers, 205 macros and 59,991 um2, against 44,750 registers, 202 macros and 62,132 um2 in the table. The two runs differ in more than this change (one unit alone against the whole design), so only the drop in registers, close to the 4,560 bits that left the flops, is read from them.
 
 The design has 2,044,100 cells, 247,920 of them registers, in 386,944 um2, and misses the 2,500 ps clock by 73 ps (``make synth`` on the design with the bound of the hard bit allowance, the per-quadrant cursors of the decision pass, the shorter 4x4 link and the gates inside the rough decision and the fetch).
 
@@ -192,6 +192,111 @@ The results come back per lane. jr_rdo has a rate estimator per lane, fed by tha
 
 Until jr_rdo and jr_recon take results per lane, the lanes sit behind a merge (``jr_lane_merge``) in jr_xfm and in the inverse path of jr_recon (``jr_itx_lanes``). The merge keeps the lane of every TB in an order queue and passes a TB straight through when it leaves its lane as the oldest. Any other TB waits in its lane's hold queue and leaves as one run of blocks once it is the oldest. The hold queues are RAMs of 256 blocks in the small lane and 128 in the large one. For example, a 32x32 TB followed by 160 4x4 TBs leaves about 140 of them done and waiting when the 32x32 TB comes out. The small lane's direct 4x4 path of the inverse transform is taken only when no large-lane TB is in flight and nothing is held, so that the block done that jr_recon reports early still comes exactly ``ITX_DIRECT_LAT`` cycles ahead of the residual. The merge costs the area of four hold queues and keeps the issue-order wait that the lanes are there to remove. It goes when the consumers take each lane's results in its own order.
 
+Area of jr_recon
+~~~~~~~~~~~~~~~~
+
+jr_recon is the largest unit. ``make synth SYNTH_TOP=jr_recon SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"`` synthesizes it alone with every module below it kept, and gives 576,001 cells, 57,809 registers, 381 macros and 115,929 um2, with 63 ps of slack (``build/synth-jr_recon/summary.txt``). That is within 0.3% of its figure in the whole design. The table breaks it down by sub-block, each with the modules below it. Macro areas are those of the library (for example 82.4 um2 for a fakeregfile_32x46 and 275.2 um2 for a fakeregfile_128x64).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sub-block
+     - What it holds
+     - Registers
+     - Macros
+     - Area (um2)
+   * - Inverse transform, matrix stages of both passes (``jr_xfm_mat``, 2 copies)
+     - 512 products and their partial sums each, pipeline registers
+     - 32,164
+     - 0
+     - 48,096
+   * - Inverse transform, rest of the row pass
+     - rounding, clipping and output registers
+     - 4,478
+     - 0
+     - 5,020
+   * - Inverse transform, column-pass ring (``jr_xfm_tstore``)
+     - 8 banks of 16 words of 293 bits
+     - 334
+     - 56 fakeregfile_32x46
+     - 6,092 (4,615 in macros)
+   * - Inverse transform, rest of the column pass, the 4x4 direct path and control
+     - operand selection, the 4x4 fast path (2,680 um2), the residual output
+     - 1,734
+     - 0
+     - 7,151
+   * - Neighbour store, five edge stores (``jr_pred_edge_store``)
+     - the final edges and one store for each of the four same-depth levels, each 16 row banks and 16 column banks of 22 words of 40 bits
+     - 142
+     - 160 fakeregfile_32x46
+     - 16,986 (13,186 in macros)
+   * - Neighbour store, top line (``u_line`` of ``jr_recon_nb``)
+     - 64 words of 1,280 bits
+     - 0
+     - 5 fakeram7_64x256
+     - 7,587
+   * - Neighbour store, rest (``jr_recon_nb``)
+     - the packed pending edges, left column and current and next top line (6,400 bits), read selection
+     - 7,711
+     - 0
+     - 5,012
+   * - Recon CTU buffer (``u_buffer``)
+     - 768 words of 160 bits, two slots
+     - 5
+     - 96 fakeregfile_32x46
+     - 8,176 (7,912 in macros)
+   * - Block queue (``jr_recon_blkq``)
+     - 256 blocks of prediction, source and command, and two head entries in flops
+     - 751
+     - 64 fakeregfile_32x46
+     - 5,841 (5,274 in macros)
+   * - Same-depth edge capture (``jr_recon_sd``)
+     - bottom rows and right columns of 12 candidates (7,680 bits of flops), best queue
+     - 7,701
+     - 0
+     - 4,121
+   * - jr_recon itself
+     - QpY and TU-edge maps of two slots (1,792 bits), the add, clip and SSE stages
+     - 2,701
+     - 0
+     - 1,834
+
+Some of this need not be there. The RAM wrappers pick the macro shape that wastes the fewest bits, and in ASAP7 that is often the smallest shape, which costs far more area per bit (fakeregfile_32x46 takes 0.056 um2 a bit, fakeregfile_128x64 0.034). The four same-depth level stores are never written or read at two levels in one cycle, and they use only the 16 luma words of their 22. The edge capture is a flop array that is written a 4-sample chunk at a time and read one chunk a cycle by the copy. We propose these removals, and have made none of them yet because the datapath of jr_recon is being split into two lanes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Macros
+     - Area saved (um2)
+   * - Recon CTU buffer on 18 fakeregfile_128x64 in place of 96 fakeregfile_32x46
+     - 96 to 18
+     - 2,958
+   * - Block queue on 12 fakeregfile_128x64 in place of 64 fakeregfile_32x46
+     - 64 to 12
+     - 1,972
+   * - The four same-depth level stores as one store with the level in the address, 32 banks of 64 words on 64 fakeregfile_32x46
+     - 128 to 64
+     - 5,274 in macros, and some of the read selection
+   * - The edge capture of ``jr_recon_sd`` in two RAMs of 96 words of 40 bits (3 fakeregfile_32x46 each), with one more cycle in the copy
+     - 0 to 6
+     - about 3,000 (an estimate from the module's 4,121 um2, of which about 2,240 um2 are its flops)
+
+Together they would take jr_recon from 381 to 193 macros and save about 13,200 um2, 11% of the unit. The first two need the wrappers to pick their shape by area, which changes the macros of other units too. The column-pass ring uses half the depth of its 56 macros, but no shape of 16 words exists, and as flops it would be larger. The matrix stages are datapath, not storage, and take 41% of the unit.
+
+Coder bypass strings
+--------------------
+
+The coder hands the arithmetic coder one step a cycle, a regular bin with up to four bypass bins or up to four bypass bins alone (algorithm document, Coder cycle costs). Bypass bins that follow each other go out as one string, four bins a step, whichever elements they belong to. Escape-heavy residual and long SAO offsets therefore run at the full bypass rate, and an element boundary costs no cycle of its own.
+
+In the residual binarizer a CG's signs and its ``coeff_abs_level_remaining`` codes form one string. Which levels escape, and from which base, follows from the CG's own levels, so ``jr_cabac_cg_bypass`` works it out as the CG word is taken from the ring and does not wait for the greater-1 bins. From the next cycle it writes the sign bins and then one escape code a cycle into a ring of 128 bins, and the binarizer takes the string four bins at a time, the first four with the CG's last greater-1 or greater-2 bin. A CG codes at least one regular bin more than it has escape codes, so the whole string is in the ring by its first chunk unless the ring fills. A code is written into a 40-bin window, and the writer waits while that window could reach bins not yet taken. When it waits the ring holds more than 85 bins, and each of the at most 16 codes after it lowers the fill by three bins at most, so the ring always holds a full chunk while codes are outstanding (``a_no_starve``). Only a last CG with a single level of 1 at scan position 0 hands out its string in the cycle after it is taken, and that string is one sign, which comes straight from the sign logic.
+
+The SAO binarizer lays out the luma string and the chroma string (Cb, then Cr) when it takes the parameters, with the start of each offset, the end of its ones and the tail of signs and band position or edge class. Each cycle it picks the four bins at its position from that layout.
+
+Stage 2's count (``jr_rdo_count``) now sums each CG's remainder bins rather than their cycles and adds the CG's sign bins less one, so the CG's string cycles are that sum shifted right by two. The model counts the same way. ``test-unit-cabac_top`` checks every CTU's coder cycles against the model and passes, with 859,934 bins in 545,425 cycles over its 32 frames (546,335 cycles before). Its stimulus has few escape codes, so the gain there is small.
+
+Before the change, one CTU of noise at QP 0 took 70,896 bins in 27,374 steps, 2.59 bins a step (``test-top-frame-qp0``), and noise at QP 22 took 17,615 coder cycles (``test-top-frame-qp22``). The top-level figures after the change have not been measured yet, and the new paths (the escape binarizer into the ring, the SAO layout and the string sum of ``jr_rdo_count``) have not been through synthesis.
+
 Clock enables
 -------------
 
@@ -310,7 +415,7 @@ The lanes' valid chains now open the SATD stage gates, so a stray valid would cl
 Measurement
 ~~~~~~~~~~~
 
-``make clock-enable`` runs four top-level tests (``frame-basic``, ``frame-416x240``, ``b2b`` and ``decision-64``) with ``+clock_enable_report``, which counts the cycles out of reset and the cycles in which each unit's gate is enabled. Every ``jr_clk_gate`` also counts the edges of its input clock on which its enable is high, and the report lists each gate by its instance path. The input clock of a gate inside a unit is the unit's gated clock, so such a gate counts only cycles in which both gates are open. The figure is the share of register-cycles with the clock enabled:
+``make clock-enable`` runs four top-level tests (``frame-basic``, ``frame-416x240``, ``b2b`` and ``decision-64``) with ``+clock_enable_report``, with which the testbench's checker of ``jr_venc`` counts the cycles out of reset and the cycles in which each unit's gate is enabled. Every ``jr_clk_gate`` also counts the edges of its input clock on which its enable is high, and the report lists each gate by its instance path. The input clock of a gate inside a unit is the unit's gated clock, so such a gate counts only cycles in which both gates are open. The figure is the share of register-cycles with the clock enabled:
 
 .. code-block:: text
 
@@ -447,7 +552,7 @@ The inner groups are counted at their declared widths, and synthesis keeps about
 Unit idle checks
 ----------------
 
-Every unit must idle within 16 cycles of running out of work. ``jr_venc`` has one assertion per gated unit (``g_idle_check[u].a_unit_idle``), enabled with ``+unit_idle_checks``. A unit has work while a request or handshake is on its ports, or while a CTU, block or burst it has taken has not yet been handed on. The counts are kept at the top level from the handshakes, for example blocks into ``jr_pred`` (``cmd_valid``) against blocks out (``blk_valid``). After 16 cycles without work the unit's idle output must be high. ``make test-top-unit-idle`` runs the checks on ``frame-basic``.
+Every unit must idle within 16 cycles of running out of work. The testbench binds a checker to ``jr_venc`` (``jr_tb_venc_checker`` in ``dv/tb/``) that has one assertion per gated unit (``g_idle_check[u].a_unit_idle``), enabled with ``+unit_idle_checks``. A unit has work while a request or handshake is on its ports, or while a CTU, block or burst it has taken has not yet been handed on. The checker keeps the counts from the handshakes at the top level, for example blocks into ``jr_pred`` (``cmd_valid``) against blocks out (``blk_valid``). After 16 cycles without work the unit's idle output must be high. ``make test-top-unit-idle`` runs the checks on ``frame-basic``.
 
 Some work shows on no port while it runs. At frame start the decision pass initialises its context states and the NAL packer writes the parameter sets, and a segment start or frame end token sets the packer writing a slice header or flushing its last beat. Such work ends when the unit first reports idle after it was given. Frame start also restarts every unit's count, because it opens every gate. The loop filter hands a CTU on at its CTU end (``lf_ctu_done``), not at the slot release, because the write-back and the line store come after the release. With these rules ``make test-top-unit-idle`` passes, and so do ``frame-416x240`` and ``b2b`` when run with ``+unit_idle_checks``.
 

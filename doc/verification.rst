@@ -34,7 +34,10 @@ The testbench instantiates ``jr_venc`` with the parameters of the build and surr
      - Keeps a copy of the coefficient ring from ``ring_wr_*`` and decodes the words published by each ``ring_commit`` into the text of the model's records file, one line per CTU. Speculative words that are written again before the commit are never seen. CTUs of a first pass are skipped.
    * - Cycle monitor
      - ``jr_tb_monitor.sv``
-     - Per-CTU stage cycles at the descriptor handshakes, the bits, bins and cycles from the coder feedback (``fb_valid``, ``fb``), where the coder's cycles went (``coder_obs``) and the stage-3 cycles (``s3_cycles``), both read with ``fb_valid``.
+     - Per-CTU stage cycles at the descriptor handshakes, the bits, bins and cycles from the coder feedback (``fb_valid``, ``fb``), where the coder's cycles went (``coder_obs``) and the stage-3 cycles, both read with ``fb_valid``.
+   * - Block checker
+     - ``jr_tb_venc_checker.sv``
+     - Bound into ``jr_venc``, so that the RTL holds the design and its own assertions only. It counts each CTU's stage-3 cycles (``s3_cycles``), checks that every unit goes idle within 16 cycles of running out of work (with ``+unit_idle_checks``), and writes the clock-enable counts (with ``+clock_enable_report=FILE``).
 
 There is one simulator build per shipped configuration (``b10w4096c3``, ``b8w1920c2``, ``b10w1920c4``, ``b8w4096c3``), made in ``build/tb/<config>/`` and shared by all its tests, which are selected with ``+test=`` and ``+case=``. Every test prints ``N passed, M failed`` as its last line and exits non-zero on any failure, including an assertion that fired anywhere in the design or the testbench. A watchdog ends a test that runs past its cycle limit. The seed is ``+seed=N`` (1 in CI, ``SEED=N`` on the make command line). The model's decision options are chosen with ``+same_depth=N`` (1 unless a test says 0, because the block decides on same-depth references), ``+split_chroma=1``, ``+mpm_candidates=N``, ``+drop64=1``, ``+work_limit=1`` and ``+ts_trial=N``, and its allowances with ``+bit_allowance=1``, ``+coder_allowance=1`` and ``+coder_budget=N``, which ``MODEL_PLUSARGS`` passes to every top-level test (``make test-top-decision-64 MODEL_PLUSARGS=+mpm_candidates=1``). ``+work_budget=N`` writes N into ``JOB_WORK_BUDGET`` and gives the model the same budget (by default the register is written with its largest value, so the work limit stays open).A test run with ``+stage2_target`` fails on any CTU over 6,400 stage-2 cycles, and every report lists the model's work line of each CTU after the cycle table, followed by the block's work plan of each CTU.
 
@@ -90,10 +93,10 @@ A stage starts CTU k when the descriptor of k has been handed to it and it has p
      - at most 6,400
    * - stage3
      - ``s2_desc``
-     - from ``s3_cycles`` at ``fb_valid``
+     - the coder's last bin of the CTU, read from ``s3_cycles`` at ``fb_valid``
      - at most 6,400
 
-When a CTU finds the rough decision idle (the first CTU of a frame, or after the stage waited for input, or waited more than 32 cycles for its previous output to be taken), its rough figure is the latency from the handover, and it is reported with a ``*`` and without the 4,096 target, only with the 6,400 limit. Back to back, the figure is the initiation interval and must be 4,096 cycles. Every CTU's figures go into ``build/tb/report-<test>.txt`` with its bits and bins and the datapath blocks that the 64x64 reuse saved it (``reuse``, 64 for every 64x64 candidate that a quadrant shares with its 32x32 list, 0 for a rough-only CTU), which must equal ``reuse64`` in the model's work report, and a CTU that misses a target is marked ``MISS`` there and counts as a failure of the test. The work plan that stage 2 made for each CTU (planned cycles, steps and removed cycles) is read from jr_rdo_plan when the CTU is handed to the loop filter. When the model runs with ``+work_limit=1`` and the budget of the job (``+work_budget=N``, the largest value by default), the three figures must equal the model's. Without it the model takes no step, so only the plan before any step (planned plus removed cycles) is compared. When the job's budget is at most the default of 6,336, every CTU whose plan ends at or below it must take at most 6,400 stage-2 cycles, in every test. The wide-open budget of the other tests bounds nothing, so there the check does not apply. ``test-top-decision-budget`` runs the 200x120 decision case at the default budget with the model's work limit, and it fails until the stage finishes within its plan. The loop filter's figure runs from the CTU's handoff to the cycle in which ``lf_ctu_done`` names it, so it includes the SAO decision and the write-back with any AXI stalls. The stage-3 figure runs from the same handoff to the coder's feedback for the CTU, which follows its last bin, less the cycles in which the coder waited for stream space. The loop filter takes a CTU only once the coder has coded the one before, so the figure holds one CTU and includes the coder's wait for the SAO parameters.
+When a CTU finds the rough decision idle (the first CTU of a frame, or after the stage waited for input, or waited more than 32 cycles for its previous output to be taken), its rough figure is the latency from the handover, and it is reported with a ``*`` and without the 4,096 target, only with the 6,400 limit. Back to back, the figure is the initiation interval and must be 4,096 cycles. Every CTU's figures go into ``build/tb/report-<test>.txt`` with its bits and bins and the datapath blocks that the 64x64 reuse saved it (``reuse``, 64 for every 64x64 candidate that a quadrant shares with its 32x32 list, 0 for a rough-only CTU), which must equal ``reuse64`` in the model's work report, and a CTU that misses a target is marked ``MISS`` there and counts as a failure of the test. The work plan that stage 2 made for each CTU (planned cycles, steps and removed cycles) is read from jr_rdo_plan when the CTU is handed to the loop filter. When the model runs with ``+work_limit=1`` and the budget of the job (``+work_budget=N``, the largest value by default), the three figures must equal the model's. Without it the model takes no step, so only the plan before any step (planned plus removed cycles) is compared. When the job's budget is at most the default of 6,336, every CTU whose plan ends at or below it must take at most 6,400 stage-2 cycles, in every test. The wide-open budget of the other tests bounds nothing, so there the check does not apply. ``test-top-decision-budget`` runs the 200x120 decision case at the default budget with the model's work limit, and it fails until the stage finishes within its plan. The loop filter's figure runs from the CTU's handoff to the cycle in which ``lf_ctu_done`` names it, so it includes the SAO decision and the write-back with any AXI stalls. The stage-3 figure runs from the same handoff to the coder's last bin of the CTU, less the cycles in which the coder waited for stream space. The loop filter takes a CTU only once the coder has coded the one before, so the figure holds one CTU and includes the coder's wait for the SAO parameters.
 
 The coder's figure is its own count, which must equal the cost table of the algorithm document (the coder asserts that every counted cycle after the CTU start carries a step). The report gives the split of each CTU's coder cycles that ``coder_obs`` carries:
 
@@ -119,12 +122,16 @@ The coder's figure is its own count, which must equal the cost table of the algo
 
 Two more columns of the report come from stage 2. ``drops`` is the number of the CTU's TBs that had levels and were coded with cbf 0 because an allowance refused them, or ``min`` for a CTU coded minimally. ``counted`` is the coder cycles that stage 2 counted for the CTU, the ``cycles`` field of its REC_CTU word. It leaves out the SAO syntax and any dependent segment break, so it is below the ``coder`` column by those cycles when the coder follows its cost table. The testbench reads both at the CTU's ``s2_desc`` handshake from ``u_rdo`` (``last_bit_drops_r``, ``last_minimal_r`` and ``last_coder_cycles_r``), as it reads ``reuse``. Neither is compared with the model yet.
 
-The stage-3 figure runs from the loop filter's start on a CTU (its start in the loop filter column) to the coder's feedback for the CTU (``fb_valid`` naming it). The architecture ends stage 3 at the coder's last bin of the CTU, and the feedback comes with or after that bin, so the figure can only be too high. Every report lists it per CTU with the worst value, and a test run with ``+stage3_target`` fails when a CTU takes more than 6,400 cycles or has no figure.
+The stage-3 figure runs from the loop filter's start on a CTU (its start in the loop filter column) to the coder's last bin of the CTU, which is its ``end_of_slice_segment_flag`` in the range stage of the arithmetic coder (``u_cabac.u_bac``, read by the checker bound into the block), and the cycles in which the coder waited for stream space are left out. The coder's feedback for the CTU comes one cycle after that bin, or a few cycles later when segment and frame markers follow it, and the checker asserts that every feedback follows its own CTU's last bin. Every report lists the figure per CTU with the worst value, and a test run with ``+stage3_target`` fails when a CTU takes more than 6,400 cycles or has no figure.
 
 Tests
 -----
 
 Each test is a make target, and ``make test`` runs them all. Tests of the default build use ``b10w4096c3``.
+
+``make test`` and ``make ci`` hand their targets to ``dv/run_tests.py``, which runs them side by side on ``JOBS`` cores (every core by default), each under a limit of 45 minutes and with its log in ``build/results/<target>.log``. The four testbench builds start first, on two cores each, and a top-level test waits only for the build of its own configuration. The other jobs start slowest first, in the order of ``dv/job_times.txt`` with the seconds each job took in an earlier run (``make ci RECORD_TIMES=1`` writes it), and in list order while that file is missing. A test whose build failed fails without running. The run ends with the wall and CPU time of each stage, the 15 slowest jobs, the total CPU time and the line ``N passed, M failed, K known failures``.
+
+A new top-level test is a task in one of the ``tb_jr_venc_*.svh`` files, which hold the methods of the testbench's test class (``tb_tests``), and a line in its ``run`` task at the end of ``tb_jr_venc.sv`` that calls it for its ``+test=`` name (a new case of an existing test needs only its ``+case=`` name in that test). A line ``$(eval $(call top_test,NAME,BUILD,PLUSARGS))`` in ``dv/tb/tb.mk`` then makes it the target ``test-top-NAME``, which ``make test`` and ``make ci`` run. The tests are methods of a class rather than tasks of the module because the simulator inlines a module's tasks at every call, which made the whole test program one C++ function of about 180,000 lines that took about 15 minutes to compile in every build.
 
 .. list-table::
    :header-rows: 1
@@ -228,13 +235,16 @@ Each test is a make target, and ``make test`` runs them all. Tests of the defaul
      - Interrupts, unit enables and reset in every build
    * - ``test-top-limits-<build>``
      - A ``stripes`` picture of ``MAX_PIC_WIDTH`` by 16 with the full decision and both SAO flags. While it runs, jobs of ``MAX_PIC_WIDTH`` + 2 and (in a 1920 build) 4096 samples are refused with SIZE alone, and P010 is refused with FORMAT alone in an 8-bit build, each leaving the queue empty. A noise 100x58 frame queued behind must then carry tag 1, and both frames pass every frame check.
-     - ``MAX_PIC_WIDTH`` and the line buffers at full width, in every other build
+     - ``MAX_PIC_WIDTH`` and the line buffers at full width, in every build (``test-top-limits-b10w4096c3`` is the default build's 4096 by 16 picture in P010)
    * - ``test-top-frame-sizes``
      - Rate control in two passes (``TWO_PASS`` 64, job QP 32) on testsrc2, mandelbrot and noise at 64x64, 100x58, 200x120 and 416x240, in NV12 and P010, at two targets each: halfway between the model's fixed-QP sizes at QP 26 and 27, and at QP 36 and 37. The cap is 1/8 above the target. The six parts (``test-top-frame-sizes-testsrc2-nv12`` and so on) run ``JOBS`` at a time and take 6 to 11 minutes two at a time, then ``dv/tb/frame_sizes.py`` prints every frame's deviation and the worst one into ``build/tb/report-frame-sizes.txt``. It fails when a part fails or a frame passes its cap. ``make test`` runs the six parts as tests of their own, and each fails on a frame over its cap. The summary runs outside ``make test``.
      - Frame sizes against target and cap, two-pass frames (review case 9)
    * - ``test-top-rc-one-pass``, ``-slices``
      - Testsrc2 416x240 with ``TWO_PASS`` 0, and mandelbrot 200x120 in slices of three CTUs with QG depth 1 in two passes
      - The single-pass frame offset with its virtual bits, header bits per slice
+   * - ``test-top-rc-sao-two-pass``
+     - Mandelbrot 200x120 (P010 in a 10-bit build) in two passes with both SAO flags, a target halfway between the model's sizes at QP 30 and 31, and a cap of twice the target. The SAO monitor must have dropped one set for every CTU of the first pass, and the second pass's sets must equal the model's.
+     - SAO parameters at the observation point in a two-pass frame
    * - ``test-top-rc-qg1``, ``-qg2``
      - A flat 136x72 picture with faint texture that grows from the first quadrant of each CTU to the last and leaves the first 16x16 block of each quadrant flat, in one pass at QG depth 1 (NV12, QP 32) and 2 (P010, QP 37). The test fails unless the RTL's records hold a 64x64 CU in a CTU whose QG QPs differ, and a CU at a QG start without ``cu_qp_delta`` whose QpY is not its QG's QP.
      - Differing QG QPs, QpY and the 64x64 QP rule (review case 1)
@@ -280,6 +290,21 @@ Each test is a make target, and ``make test`` runs them all. Tests of the defaul
    * - ``test-top-stage3-qp0``, ``-decision-64``
      - ``test-top-frame-qp0`` and ``test-top-decision-64`` with both SAO flags and ``+stage3_target``
      - Stage 3 within 6,400 cycles on a noise CTU at QP 0 and under the full decision
+   * - ``test-top-lanes-order-bits``, ``-order-coder``
+     - The ``interleave`` picture (128x128, full decision, QP 32), whose CTUs run 16x16 CUs and 8x8 CUs in turn in coding order, three times with the memory settings of ``test-top-decision-seeds``. ``-order-bits`` sets a cap of 9,000 bits with rate control off and the model's bit allowance on, ``-order-coder`` a coder budget of 1,000 cycles with the model's coder allowance on. Every run must equal the model and the runs' records must be equal. The test fails unless the model drops TBs in a CTU that holds both 16x16 and 8x8 CUs and the RTL's records hold such a CTU. ``-order-bits`` also holds the frame to its cap.
+     - Drops decided in coding order across the two lanes (review case of the allowance order)
+   * - ``test-top-lanes-spec64``
+     - The ``quadswide`` picture (128x128, full decision, QP 32) three times as above. The model's work report must show a CTU where the 64x64 CU wins over a quadrant partition that puts TBs of quadrant 2 in both lanes, and the RTL's records must hold a 64x64 CU.
+     - Speculative reconstruction in both lanes before a 64x64 win
+   * - ``test-top-lanes-stop64``
+     - The ``stop64`` picture (128x128, full decision, QP 32) three times as above, with the model's early termination on (``--early-stop 1``). The model is also run with it off, and both streams, reconstructions and records must be equal. The model's work report must show a CTU whose 64x64 decision would change if the candidates shared with the 64x64 list stopped early (``unexempt64 1``).
+     - Evaluations that feed a 64x64 sum never stop, whatever the timing
+   * - ``test-top-lanes-win64-c4``
+     - The ``checknoise`` picture (256x192, full decision, QP 30) in ``b10w1920c4`` with ``+stage2_target``. The model's work report must show a CTU where the 64x64 CU wins over quadrants that decide NxN in all 64 8x8 CUs, and the RTL's records must hold a 64x64 CU.
+     - Stage-2 cycles when the 64x64 CU wins after the longest quadrant work
+   * - ``test-top-lanes-quads32``, ``-quads32-c4``
+     - The ``quads`` picture (128x128, full decision, QP 32) with ``+stage2_target``, in the default build and in ``b10w1920c4``. The RTL's records must hold a CTU of four 32x32 CUs.
+     - Stage-2 cycles of a CTU whose chroma decision and reconstruction all go to the large lane
 
 Coverage
 --------
@@ -296,7 +321,7 @@ The cover points sit in ``jr_tb_cover.sv`` and watch the ports and the observati
    * - Group
      - Cover points
    * - Registers and memory
-     - PSLVERR, a rising interrupt, an AXI read error and a write error, ARREADY and WREADY held low, a 16-beat read
+     - PSLVERR, a rising interrupt, an AXI read error and a write error, ARREADY and WREADY held low, an 8-beat read (a P010 row segment, the fetch's longest burst)
    * - Slices
      - a slice start at the left edge below the first row, a slice start in mid-row, a first-pass CTU of a two-pass frame
    * - Coding tree
@@ -350,6 +375,34 @@ The table gives the top-level coverage of the review cases that need a running b
      - ``test-top-work-seeds-qp0-c4`` and ``-qp22-c4``
    * - Stage 3 of one CTU within 6,400 cycles
      - ``test-top-stage3-qp0`` and ``-decision-64``
+   * - Allowance drops in coding order with 16x16 and 8x8 CUs interleaved, under several memory seeds
+     - ``test-top-lanes-order-bits`` and ``-order-coder``
+   * - A 64x64 win after a speculative quadrant pass that used both lanes
+     - ``test-top-lanes-spec64``
+   * - The 64x64 sums of candidates that early termination would stop, under several memory seeds
+     - ``test-top-lanes-stop64``
+   * - A CTU of NxN quadrants where the 64x64 CU wins, within 6,400 stage-2 cycles in RDO_CAND 4
+     - ``test-top-lanes-win64-c4``
+   * - A CTU of 32x32 CUs within 6,400 stage-2 cycles
+     - ``test-top-lanes-quads32`` and ``-quads32-c4``
+
+The pictures of the ``lanes`` tests were chosen with the model's own reports, at the job settings of their tests. ``dv/tests/cases/make_cases.py`` writes them. For each candidate picture the model was run from the command line with ``--records`` and ``--work``, and its CTU records and work lines were read:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Picture
+     - What the model showed
+   * - ``interleave``
+     - Every CTU has four to eight 16x16 CUs between 8x8 CUs, most of them NxN, in coding order. With the bit allowance under a cap of 9,000 bits the first CTU drops 19 TBs, among them a 16x16 luma TB followed by a kept 8x8 one (the frame is 10,696 bits without the cap). With a coder budget of 1,000 cycles every CTU drops 86 to 94 TBs, and the first CTU drops an 8x8 TB right after a kept 16x16 one as well as the other way round. These pairs were found by comparing each TB's cbf with and without the allowance in a CTU whose partition both runs share.
+   * - ``quadswide``
+     - The 64x64 CU wins in every CTU. In the third CTU the quadrants' own partition has 22 CUs, 5 of them NxN, and gives quadrant 2 37 small-lane and 2 large-lane TBs (``spec64 22,5,37,2``). Quadrant 2's reconstruction runs under quadrant 3's decision, so it has started when the 64x64 CU wins. Whether both lanes still hold TUs at that moment depends on the RTL's timing, which no input can force.
+   * - ``stop64``
+     - In the third CTU, candidates of rank 2 and 3 that the quadrants share with the 64x64 list (``{26, 27, 25}`` there) would stop early after 134 blocks in all, and with their 64x64 quadrant costs cut there the 64x64 CU would win against the split that the model codes (``exempt64 134 unexempt64 1``). The streams with and without ``--early-stop 1`` were equal in RDO_CAND 3 and 4.
+   * - ``checknoise``
+     - At QP 30 in RDO_CAND 4 the ninth CTU (at 0, 128) is one 64x64 CU, and its quadrants decide NxN in all 64 8x8 CUs (``spec64 64,64,96,0``). The picture came from a search over amplitudes, noise and QP. In RDO_CAND 3 the same CTU is not a 64x64 CU.
+   * - ``quads``
+     - The lower two CTUs are four 32x32 CUs each, in RDO_CAND 3 and 4, and the upper two are 64x64 CUs.
 
 Not written yet
 ---------------
@@ -357,7 +410,7 @@ Not written yet
 * Noise CTUs at QP 0 and 22 in RDO_CAND 4 where the work limit acts. The plan itself is built and compared with the model's on every CTU. The directed all-4x4, all-8x8, transform-skip, cut-off and memory-seed tests exist and hold every CTU to 6,400 stage-2 cycles.
 * SAO at a CTU coded at its reserve, and unit clock-enable changes under traffic. The testbench sets a wide-open work budget, so that the default tests run every candidate as the model's default does.
 * A 64x64 picture with a target of 8,000 bits and a cap of 10,000 that stays within 5% of its target with the bit allowance, and byte-limited noise at QP 22 with the coder allowance's segment-break charge.
-* Early termination, once it is built: quadrants in which 64x64 candidates would be stopped just above the best 32x32 cost must still give the 64x64 decision of the model without stop rules.
+* Early termination in the block: ``test-top-lanes-stop64`` runs the model with its stop on and compares the block with it, but the block does not stop candidates yet, so the test cannot show that the block's own stop spares the 64x64 sums.
 * Frames of more than one picture per source file beyond the first frame, and the 4096x128 pictures, which take too long in simulation for CI.
 
 Status

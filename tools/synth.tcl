@@ -40,16 +40,19 @@ set read_args [list -top $top -define JR_MACROS=1]
 foreach param $params {
   lappend read_args -parameter $param
 }
-# The loop filter's left-column store (4,560 bits at BIT_DEPTH 10) is meant as flops,
-# because its rows are read several at once, so the limit is raised above it
+# The SAO walk's three rotating block rows (8,160 bits at BIT_DEPTH 10) are flops,
+# because a cycle reads up to four blocks of each row, so the limit is raised above them
 set_memory_limit 8192
 
 read_rtl {*}$read_args {*}$files
 
-# Each unit stays a module, so its cells, area and slack can be told apart
+# Each unit stays a module, so its cells, area and slack can be told apart. A unit
+# synthesized alone keeps every module below it instead, for its area breakdown.
 set units {jr_regs jr_fetch jr_rmd jr_rc jr_rdo jr_pred jr_xfm jr_recon jr_lf jr_cabac jr_nal jr_axi_wr_arb}
 if {$top eq "jr_venc"} {
   set_keep_hierarchy -ports $units
+} else {
+  set_keep_hierarchy -all
 }
 
 set_thread_count $threads

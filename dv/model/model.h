@@ -279,6 +279,12 @@ typedef struct work_count {
     int dropped64;
     int changed64;
     int truncated64;
+    int exempt64;
+    int unexempt64;
+    int spec_cus;
+    int spec_nxn;
+    int spec_small;
+    int spec_large;
     int plan;
     int plan_steps;
     int plan_removed;
@@ -345,6 +351,13 @@ typedef struct encoder {
        (64 or 32 samples a row), and the luma size of the blocks written into it */
     const uint16_t *level_plane[3];
     int level_log2;
+
+    /* Luma of the decided CUs, read outside the current PU's node of size
+       1 << decided_log2 at (decided_x, decided_y) */
+    const uint16_t *decided_plane;
+    int decided_log2;
+    int decided_x;
+    int decided_y;
 
     rough_result rough;
     rough_result rough_left;
@@ -484,6 +497,8 @@ uint64_t residual_bits(const encoder *enc, const int16_t *levels, int log2_size,
 uint64_t mode_bits(const encoder *enc, int mode, const int *list);
 int64_t rate_cost(int lambda, uint64_t bits);
 int64_t trial_cost(int lambda, uint64_t sse, uint64_t bits);
+/* Appends the first 'added' most probable modes that a candidate list lacks */
+int add_missing_mpms(int *modes, int count, const int *mpm, int added);
 void reconstruct_ctu(encoder *enc);
 
 /* Allowances */

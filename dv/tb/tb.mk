@@ -7,10 +7,12 @@ TOP_COVERAGE_VFLAGS ?= --coverage-user
 TB_DIR := dv/tb
 TB_OUT := $(BUILD)/tb
 TB_SV := $(TB_DIR)/jr_tb_pkg.sv $(TB_DIR)/jr_tb_apb_if.sv $(TB_DIR)/jr_tb_axi_mem.sv $(TB_DIR)/jr_tb_monitor.sv \
-         $(TB_DIR)/jr_tb_sao_monitor.sv $(TB_DIR)/jr_tb_cover.sv $(TB_DIR)/jr_tb_s2_profile.sv $(TB_DIR)/tb_jr_venc.sv
+         $(TB_DIR)/jr_tb_sao_monitor.sv $(TB_DIR)/jr_tb_cover.sv $(TB_DIR)/jr_tb_s2_profile.sv \
+         $(TB_DIR)/jr_tb_venc_checker.sv $(TB_DIR)/tb_jr_venc.sv
 TB_CSRC := $(TB_DIR)/jr_tb_dpi.c $(TB_DIR)/jr_tb_errors.cpp
-TB_DEPS := $(TB_SV) $(TB_CSRC) $(TB_DIR)/tb_jr_venc_tests.svh $(TB_DIR)/tb_jr_venc_rc_tests.svh \
+TB_DEPS := $(TB_SV) $(TB_CSRC) $(TB_DIR)/tb_jr_venc_common.svh $(TB_DIR)/tb_jr_venc_tests.svh $(TB_DIR)/tb_jr_venc_rc_tests.svh \
            $(TB_DIR)/tb_jr_venc_jobs.svh $(TB_DIR)/tb_jr_venc_seg_tests.svh \
+           $(TB_DIR)/tb_jr_venc_review_tests.svh \
            sw/include/jr_venc_regs.h \
            $(shell cat rtl/jr_venc.f 2>/dev/null) rtl/jr_venc.f
 TB_VFLAGS := --binary --timing --assert -O2 -j $(JOBS) --x-initial unique \
@@ -42,6 +44,7 @@ tb-build-%:
 MODEL_PLUSARGS ?=
 define top_test
 TOP_TESTS += test-top-$(1)
+TOP_TEST_BUILD_test-top-$(1) := $(2)
 .PHONY: test-top-$(1)
 test-top-$(1): tb-prepare-$(2)
 	@mkdir -p $(TB_OUT)/$(2)/$(1)
@@ -112,6 +115,7 @@ $(foreach part,$(FRAME_SIZE_PARTS),$(eval $(call frame_size_part,$(part))))
 # The parts run as tests of their own, so each gets the test runner's time limit. The
 # summary runs them again and prints the deviations.
 TOP_TESTS += $(addprefix test-top-frame-sizes-,$(FRAME_SIZE_PARTS))
+$(foreach part,$(FRAME_SIZE_PARTS),$(eval TOP_TEST_BUILD_test-top-frame-sizes-$(part) := b10w4096c3))
 .PHONY: test-top-frame-sizes
 test-top-frame-sizes: tb-prepare-b10w4096c3
 	@rm -f $(addprefix $(TB_OUT)/sizes-,$(addsuffix .txt,$(FRAME_SIZE_PARTS))) \
@@ -131,6 +135,7 @@ $(eval $(call top_test,rc-tight-nxn,b10w4096c3,+test=rc +case=tight-nxn $(ALLOWA
 $(eval $(call top_test,rc-noise-qp0,b10w4096c3,+test=rc +case=noise-qp0 +timeout=6000000))
 $(eval $(call top_test,rc-one-pass,b10w4096c3,+test=rc +case=one-pass +timeout=3000000))
 $(eval $(call top_test,rc-slices,b10w4096c3,+test=rc +case=slices +timeout=2000000))
+$(eval $(call top_test,rc-sao-two-pass,b10w4096c3,+test=rc +case=sao-two-pass +timeout=2000000))
 $(eval $(call top_test,rc-qg1,b10w4096c3,+test=rc +case=qg1 +timeout=1000000))
 $(eval $(call top_test,rc-qg2,b10w4096c3,+test=rc +case=qg2 +timeout=1000000))
 
@@ -198,7 +203,7 @@ $(eval $(call top_test,stage3-qp0,b10w4096c3,+test=frame +case=qp0 +sao=3 +stage
 $(eval $(call top_test,stage3-decision-64,b10w4096c3,+test=decision +case=64 +sao=3 +stage3_target))
 
 # Pictures in the build's own format with the full decision and SAO, the job queue, abort in
-# each state and the picture limits, in the builds other than the default
+# each state, in the builds other than the default, and the picture limits in every build
 TB_DEPS += $(TB_DIR)/tb_jr_venc_builds.svh
 define build_picture
 $(eval $(call top_test,$(1)-$(2)-$(3),$(3),+test=builds +case=picture +source=$(1) +size=$(2) \
@@ -227,4 +232,15 @@ $(foreach build,$(OTHER_BUILDS),$(eval $(call top_test,irq-$(build),$(build),+te
 $(foreach build,$(OTHER_BUILDS),$(eval $(call top_test,ring-thresh-$(build),$(build),+test=ring-thresh +timeout=1000000)))
 $(foreach build,$(OTHER_BUILDS),$(eval $(call top_test,unit-en-$(build),$(build),+test=unit-en +timeout=1500000)))
 $(foreach build,$(OTHER_BUILDS),$(eval $(call top_test,reset-$(build),$(build),+test=reset +verilator+rand+reset+2 +verilator+seed+7 +timeout=1500000)))
-$(foreach build,$(OTHER_BUILDS),$(eval $(call top_test,limits-$(build),$(build),+test=builds +case=limits +timeout=3000000)))
+$(foreach build,$(BUILDS),$(eval $(call top_test,limits-$(build),$(build),+test=builds +case=limits +timeout=3000000)))
+
+# The two-lane review cases: allowance drops in coding order, speculation before a 64x64 win,
+# early termination beside the 64x64 sums, and stage-2 cycles of a winning 64x64 CU and of
+# 32x32 CUs
+$(eval $(call top_test,lanes-order-bits,b10w4096c3,+test=lanes +case=order-bits +bit_allowance=1 +timeout=3000000))
+$(eval $(call top_test,lanes-order-coder,b10w4096c3,+test=lanes +case=order-coder +coder_allowance=1 +coder_budget=1000 +timeout=3000000))
+$(eval $(call top_test,lanes-spec64,b10w4096c3,+test=lanes +case=spec64 +timeout=3000000))
+$(eval $(call top_test,lanes-stop64,b10w4096c3,+test=lanes +case=stop64 +timeout=3000000))
+$(eval $(call top_test,lanes-win64-c4,b10w1920c4,+test=lanes +case=win64 +stage2_target +timeout=3000000))
+$(eval $(call top_test,lanes-quads32,b10w4096c3,+test=lanes +case=quads32 +stage2_target +timeout=1500000))
+$(eval $(call top_test,lanes-quads32-c4,b10w1920c4,+test=lanes +case=quads32 +stage2_target +timeout=1500000))

@@ -53,7 +53,7 @@ The test command, which CI runs through `.ci/run`, is:
 make ci
 ```
 
-It runs `make lint` (Verilator and slang on every shipped build), `make elab` (synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets), `make formal` (the proofs), `make mutants` (the planted faults, each against its unit test) `make test` (every unit and top-level test, in parallel, ending with a `N passed, M failed, K known failures` line) and `make coverage` (line, branch and cover-point coverage of what the tests ran, against 90%). `make synth`, `make clock-enable` and `make power` run outside CI. Tests named in `dv/known_failures.txt` run but do not fail the check, and each stands in the known issues. ffmpeg comes from Debian's package and `.ci/run` installs it. The tools and their versions are listed in [tools/README.rst](tools/README.rst).
+It runs the checks of `make lint` (Verilator and slang on every shipped build), `make elab` (synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets), `make formal` (the proofs), `make mutants` (the planted faults, each against its unit test) and `make test` (every unit and top-level test) as one list of jobs on `JOBS` cores (every core by default), and then `make coverage` (line, branch and cover-point coverage of what the tests ran, against 90%). The four testbench builds start first, and the other jobs slowest first. The run ends with the time of each stage, the slowest jobs, the CPU total and a `N passed, M failed, K known failures` line, which `make test` also prints. The verification document describes the order and how a test is added. `make synth`, `make clock-enable` and `make power` run outside CI. Tests named in `dv/known_failures.txt` run but do not fail the check, and each stands in the known issues. ffmpeg comes from Debian's package and `.ci/run` installs it. The tools and their versions are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -68,7 +68,7 @@ Each figure was measured by the make target named beside it. The targets are the
 | Stage 2 per CTU, rough-only decision | up to 6,619 cycles in a 416x240 picture, 8,209 on a CTU of 10,359 bins, because the allowance bound is walked after the CTU | 6,400 (missed) | `make test-top-frame-416x240`, `make test-top-frame-basic` |
 | Stage 2 per CTU, full decision | 12,147 cycles on the 64x64 test, 10,561 to 13,064 on full CTUs of the directed tests | 6,400 (missed) | `make test-top-decision-64` and the directed decision tests |
 | Coder per CTU | 7,932 cycles for 10,359 bins, 27,377 on noise at QP 0 | 6,400 (missed) | `make test-top-cycle-targets-rough`, `make test-top-frame-qp0` |
-| Stage 3 per CTU, loop filter start to the coder's last bin | 7,936 cycles for 10,359 bins, up to 7,554 in a 416x240 picture with SAO | 6,400 (missed) | `make test-top-frame-basic`, `make test-top-sao-frame-416x240` |
+| Stage 3 per CTU, loop filter start to the coder's last bin | 7,933 cycles for 10,359 bins, up to 7,553 in a 416x240 picture with SAO | 6,400 (missed) | `make test-top-frame-basic`, `make test-top-sao-frame-416x240` |
 | Loop filter per CTU, SAO included | 1,600 to 2,600 cycles, write-back stalls included | 3,500 | `make test` (test-top-* report files) |
 | SAO decision after the loop filter takes a CTU | at most 1,180 cycles | 1,200 | `make test-top-sao-merge` |
 | Transform path latency, 4x4 / 8x8 / 16x16 / 32x32 | 11 / 34 / 82 / 274 cycles | 16 / 28 / 70 / 230 with prediction and reconstruction (missed from 8x8) | `make test-unit-xfm` |
@@ -77,8 +77,9 @@ Each figure was measured by the make target named beside it. The targets are the
 | Clock enables asserted, share of register-cycles | 33.2% | at most 40% | `make clock-enable` |
 | Synthesis of the default build at 400 MHz, slow corner | 2,044,100 cells, 386,944 um2, worst slack -73 ps (jr_xfm's row pass) | no negative slack (missed) | `make synth` |
 | Power at the slow corner, from the unit timings scaled by the clock-enable shares | 879 mW (674 mW of it macros, an upper bound), on the design before the gates inside the rough decision and the fetch | none stated | `make power` |
+| Run time of `.ci/run` on 8 cores | 60.3 minutes, 300 CPU minutes | 30 minutes (missed) | `make ci` |
 | Formal proofs (scoreboard, slot FIFO order, coder range) | 3 of 3 proved, unbounded | all | `make formal` |
-| Planted faults caught | 27 of 30 killed, 2 proved equivalent (fault 29 in a run of its own after the proof learnt to read clock gates), 1 survivor (fault 27, with its reason in `dv/mutants/survivors.txt`) | 30, at most two waived, each with a reason | `make mutants` |
-| Line and branch coverage of the RTL in the unit tests, and the test plan's cover points in the top-level tests | lines 98.6%, branches 97.1%, 24 of 27 cover points hit | 90% and every cover point (missed) | `make coverage` after `make test` |
+| Planted faults caught | 27 of 30 killed, 2 proved equivalent, 1 survivor (fault 27, with its reason in `dv/mutants/survivors.txt`) | 30, at most two waived, each with a reason | `make mutants` |
+| Line and branch coverage of the RTL in the unit tests, and the test plan's cover points in the top-level tests | lines 98.6%, branches 97.1%, 25 of 27 cover points hit (a minimally coded CTU and a transform-skip TU wait for their features) | 90% and every cover point (missed) | `make coverage` after `make test` |
 
 Not measured yet: line and branch coverage of the top-level tests, and layout. The power figure has no clock tree, and the macro libraries charge every clock edge whether or not a macro is selected. The misses and their reasons are in [doc/known_issues.rst](doc/known_issues.rst).
