@@ -298,7 +298,6 @@ module tb_recon_bench #(
     return (1 << bd) - 1;
   endfunction
 
-  // One TU, blocks on consecutive cycles; the model is updated as it is sent
   // TBs taken by each inverse lane
   int lane_tbs[2] = '{0, 0};
   int direct_blocks = 0;
@@ -308,6 +307,7 @@ module tb_recon_bench #(
     if (dut.u_itx.o_direct) direct_blocks++;
   end
 
+  // One TU, blocks on consecutive cycles; the model is updated as it is sent
   task automatic send_tu(input int comp, input int log2n, input int x4, input int y4,
                          input int recon, input logic keep_tu);
     int n;
