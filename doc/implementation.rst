@@ -192,6 +192,39 @@ The results come back per lane. jr_rdo has a rate estimator per lane, fed by tha
 
 Until jr_rdo and jr_recon take results per lane, the lanes sit behind a merge (``jr_lane_merge``) in jr_xfm and in the inverse path of jr_recon (``jr_itx_lanes``). The merge keeps the lane of every TB in an order queue and passes a TB straight through when it leaves its lane as the oldest. Any other TB waits in its lane's hold queue and leaves as one run of blocks once it is the oldest. The hold queues are RAMs of 256 blocks in the small lane and 128 in the large one. For example, a 32x32 TB followed by 160 4x4 TBs leaves about 140 of them done and waiting when the 32x32 TB comes out. The small lane's direct 4x4 path of the inverse transform is taken only when no large-lane TB is in flight and nothing is held, so that the block done that jr_recon reports early still comes exactly ``ITX_DIRECT_LAT`` cycles ahead of the residual. The merge costs the area of four hold queues and keeps the issue-order wait that the lanes are there to remove. It goes when the consumers take each lane's results in its own order.
 
+TU latency per lane
+~~~~~~~~~~~~~~~~~~~
+
+Each lane's passes are built for its own sizes, and the small lane uses that to drop a stage. Its dot products have at most eight taps (the 8-point inverse, and the butterfly halves of the forward transform), so ``jr_xfm_mat`` there adds them straight into the pass's final sum (``PART_REG`` off) instead of registering an 8-tap partial sum first. That takes one cycle out of each of the four passes an 8x8 TU goes through. The large lane keeps the register, because its 32-tap sums are split into four parts that the final sum adds up. The direct 4x4 paths are unchanged. The small lane's final-sum stage now holds an eight-input add ahead of the rounding, shift and clip, and it has not been synthesized since, so its slack is not known.
+
+``make test-unit-xfm`` gives the latency from a TU's first block into jr_xfm to its last residual block out of jr_itx, for TUs sent to an empty lane. Every level and residual still equals the reference model's, and the testbench checks the latency of each stage against ``XFM_LAT_*`` and ``ITX_LAT_*``.
+
+.. list-table:: TU latency (``make test-unit-xfm``)
+   :header-rows: 1
+
+   * - TU
+     - Lane
+     - Before (cycles)
+     - Now (cycles)
+   * - 4x4
+     - small
+     - 11
+     - 11
+   * - 8x8
+     - small
+     - 34
+     - 30
+   * - 16x16
+     - large
+     - 82
+     - 82
+   * - 32x32
+     - large
+     - 274
+     - 274
+
+These are transform latencies, not the link of the schedule. The decision links (a PU's last block to its decided edges) are to be 21, 30, 60 and 172 cycles for 4x4 to 32x32, and they also hold prediction, the rate estimate and the edge write. The large lane is bound by its waits rather than its stages. A 32x32 TU spends 252 of its 274 cycles waiting for whole block columns in both column passes and for its last group in sign hiding, so a shorter pipeline there would give a few percent at most.
+
 Area of jr_recon
 ~~~~~~~~~~~~~~~~
 

@@ -4,6 +4,8 @@
 // butterfly part its frequency needs; with SHARED all slots take the lane's
 // 32 operands. Operands are registered on entry and held while idle, unless
 // OPERAND_REG is cleared for a caller whose operands come from a RAM.
+// Without PART_REG the partial sums go straight to the caller's final sum,
+// for a lane whose slots have at most eight taps and so one part each.
 module jr_xfm_mat
   import jr_xfm_pkg::*;
 #(
@@ -11,6 +13,7 @@ module jr_xfm_mat
     parameter int SIDE_W = 1,
     parameter bit SHARED = 1'b1,
     parameter bit OPERAND_REG = 1'b1,
+    parameter bit PART_REG = 1'b1,
     parameter int TAPS0 = 32,
     parameter int TAPS1 = 32,
     parameter int TAPS2 = 32,
@@ -46,8 +49,8 @@ module jr_xfm_mat
   logic [SIDE_W-1:0] op_side;
   logic              prod_valid_r;
   logic [SIDE_W-1:0] prod_side_r;
-  logic              part_valid_r;
-  logic [SIDE_W-1:0] part_side_r;
+  logic              part_valid;
+  logic [SIDE_W-1:0] part_side;
 
   if (OPERAND_REG) begin : g_op_reg
     logic              op_valid_r;
@@ -77,10 +80,8 @@ module jr_xfm_mat
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       prod_valid_r <= 1'b0;
-      part_valid_r <= 1'b0;
     end else begin
       prod_valid_r <= op_valid;
-      part_valid_r <= prod_valid_r;
     end
   end
 
@@ -88,9 +89,31 @@ module jr_xfm_mat
     if (op_valid) begin
       prod_side_r <= op_side;
     end
-    if (prod_valid_r) begin
-      part_side_r <= prod_side_r;
+  end
+
+  if (PART_REG) begin : g_part_reg
+    logic              part_valid_r;
+    logic [SIDE_W-1:0] part_side_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        part_valid_r <= 1'b0;
+      end else begin
+        part_valid_r <= prod_valid_r;
+      end
     end
+
+    always_ff @(posedge i_clk) begin
+      if (prod_valid_r) begin
+        part_side_r <= prod_side_r;
+      end
+    end
+
+    assign part_valid = part_valid_r;
+    assign part_side  = part_side_r;
+  end else begin : g_part_wire
+    assign part_valid = prod_valid_r;
+    assign part_side  = prod_side_r;
   end
 
   // Operands shared by the four slots
@@ -127,7 +150,7 @@ module jr_xfm_mat
     logic signed [     3:0][      TAPS-1:0][PROD_W-1:0] prod_nxt;
     logic signed [     3:0][      TAPS-1:0][PROD_W-1:0] prod_r;
     logic signed [     3:0][     NPART-1:0][PART_W-1:0] part_nxt;
-    logic signed [     3:0][     NPART-1:0][PART_W-1:0] part_r;
+    logic signed [     3:0][     NPART-1:0][PART_W-1:0] part_sum;
 
     // Operand registers
     if (OPERAND_REG) begin : g_coef
@@ -209,24 +232,32 @@ module jr_xfm_mat
       end
     end
 
-    always_ff @(posedge i_clk) begin
-      if (prod_valid_r) begin
-        part_r <= part_nxt;
+    if (PART_REG) begin : g_part_reg
+      logic signed [3:0][NPART-1:0][PART_W-1:0] part_r;
+
+      always_ff @(posedge i_clk) begin
+        if (prod_valid_r) begin
+          part_r <= part_nxt;
+        end
       end
+
+      assign part_sum = part_r;
+    end else begin : g_part_wire
+      assign part_sum = part_nxt;
     end
 
     always_comb begin
       for (int lane = 0; lane < 4; lane++) begin
         for (int part = 0; part < PARTS; part++) begin
-          o_part[lane][out][part] = (part < NPART) ? part_r[lane][part%NPART] : '0;
+          o_part[lane][out][part] = (part < NPART) ? part_sum[lane][part%NPART] : '0;
         end
       end
     end
   end
 
-  assign o_valid = part_valid_r;
-  assign o_side  = part_side_r;
-  assign o_busy  = (OPERAND_REG && op_valid) || prod_valid_r || part_valid_r;
+  assign o_valid = part_valid;
+  assign o_side  = part_side;
+  assign o_busy  = (OPERAND_REG && op_valid) || prod_valid_r || (PART_REG && part_valid);
 
   // Slots read only their own taps
   logic unused_operands;

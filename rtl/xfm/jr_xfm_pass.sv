@@ -462,6 +462,7 @@ module jr_xfm_pass
       .SIDE_W(SIDE_W),
       .SHARED(INVERSE),
       .OPERAND_REG(!(INVERSE && COLUMN)),
+      .PART_REG(MAX_N > 8),
       .TAPS0(INVERSE ? MAX_N : 4),
       .TAPS1(INVERSE ? MAX_N : FWD_ODD1),
       .TAPS2(INVERSE ? MAX_N : FWD_ODD2),

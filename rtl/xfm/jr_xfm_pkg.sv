@@ -8,12 +8,12 @@ package jr_xfm_pkg;
   // at all, since only then does it take the direct path. Otherwise the TU
   // leaves right behind the one ahead of it, so order is always kept.
   localparam int XFM_LAT_4 = 7;
-  localparam int XFM_LAT_8 = 19;
+  localparam int XFM_LAT_8 = 17;
   localparam int XFM_LAT_16 = 43;
   localparam int XFM_LAT_32 = 139;
 
   localparam int ITX_LAT_4 = 4;
-  localparam int ITX_LAT_8 = 12;
+  localparam int ITX_LAT_8 = 10;
   localparam int ITX_LAT_16 = 24;
   localparam int ITX_LAT_32 = 72;
 
