@@ -195,7 +195,7 @@ Until jr_rdo and jr_recon take results per lane, the lanes sit behind a merge (`
 TU latency per lane
 ~~~~~~~~~~~~~~~~~~~
 
-Each lane's passes are built for its own sizes, and the small lane uses that to drop a stage. Its dot products have at most eight taps (the 8-point inverse, and the butterfly halves of the forward transform), so ``jr_xfm_mat`` there adds them straight into the pass's final sum (``PART_REG`` off) instead of registering an 8-tap partial sum first. That takes one cycle out of each of the four passes an 8x8 TU goes through. The large lane keeps the register, because its 32-tap sums are split into four parts that the final sum adds up. The direct 4x4 paths are unchanged. The small lane's final-sum stage now holds an eight-input add ahead of the rounding, shift and clip, and it has not been synthesized since, so its slack is not known.
+Each lane's passes are built for its own sizes, and the small lane uses that to drop a stage. Its dot products have at most eight taps (the 8-point inverse, and the butterfly halves of the forward transform), so ``jr_xfm_mat`` there adds them straight into the pass's final sum (``PART_REG`` off) instead of registering an 8-tap partial sum first. That takes one cycle out of each of the four passes an 8x8 TU goes through. The large lane keeps the register, because its 32-tap sums are split into four parts that the final sum adds up. The direct 4x4 paths are unchanged. The small lane's final-sum stage now holds an eight-input add ahead of the rounding, shift and clip. Synthesized alone, the small forward lane (``make synth SYNTH_TOP=jr_xfm_lane SYNTH_PARAMS="LANE=0 BIT_DEPTH=10"``) meets the clock by 42 ps and the small inverse lane (``make synth SYNTH_TOP=jr_itx SYNTH_PARAMS="LANE=0"``) by 43 ps. No pass is among the four latest paths of either, which are in sign hiding and in the direct 4x4 paths. The whole design has not been synthesized with this change.
 
 ``make test-unit-xfm`` gives the latency from a TU's first block into jr_xfm to its last residual block out of jr_itx, for TUs sent to an empty lane. Every level and residual still equals the reference model's, and the testbench checks the latency of each stage against ``XFM_LAT_*`` and ``ITX_LAT_*``.
 

@@ -62,7 +62,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The mean over the four pictures of ``make model-bdrate`` moves by 0.2% to 0.4% (standard error of a change) between options that change little, and single pictures by up to 1.2%, so changes below about 0.5% are not results. ``make model-bdrate-wide`` runs eight pictures for such comparisons, and its figure is not the target's.
    * - TU latency of the transform path
      - target missed
-     - ``make test-unit-xfm`` measures 11, 30, 82 and 274 cycles for 4x4 to 32x32 against whole-TU budgets of 16, 28, 70 and 230 with prediction and reconstruction. The small lane's passes dropped their partial-sum register, which took the 8x8 TU from 34 cycles, and their longer final-sum stage has not been synthesized yet. The large lane's figures are set by its waits, 252 of the 32x32 TU's 274 cycles. Exact sign hiding holds a TU until its last group is quantized, and the inverse transform needs every group before its first block. The 4x4 link of the reconstruction pass (one TU's command to the command of the TU that reads it) is 16 cycles, down from 23: jr_pred skips a stage for a 4x4 TU after an idle cycle, the direct forward path lost two registers, and jr_recon reports a direct-path 4x4 block done with its levels, four cycles before its write, while its edge store forwards the late write. The links of 8x8 to 32x32 TUs were 43, 91 and 283 cycles before the small lane's passes lost their partial-sum register, and the 8x8 link has not been measured since.
+     - ``make test-unit-xfm`` measures 11, 30, 82 and 274 cycles for 4x4 to 32x32 against whole-TU budgets of 16, 28, 70 and 230 with prediction and reconstruction. The small lane's passes dropped their partial-sum register, which took the 8x8 TU from 34 cycles. The large lane's figures are set by its waits, 252 of the 32x32 TU's 274 cycles. Exact sign hiding holds a TU until its last group is quantized, and the inverse transform needs every group before its first block. The 4x4 link of the reconstruction pass (one TU's command to the command of the TU that reads it) is 16 cycles, down from 23: jr_pred skips a stage for a 4x4 TU after an idle cycle, the direct forward path lost two registers, and jr_recon reports a direct-path 4x4 block done with its levels, four cycles before its write, while its edge store forwards the late write. The links of 8x8 to 32x32 TUs were 43, 91 and 283 cycles before the small lane's passes lost their partial-sum register, and the 8x8 link has not been measured since.
    * - Early block report of jr_recon
      - weakness
      - The early report is safe only while the next TU's reference read comes at least three cycles after the block done. Today jr_rdo's two registers and jr_pred's first stage give that, but no assertion checks it across the units. jr_pred's short 4x4 path applies only after a cycle without a command, so a Cr TB right behind its Cb TB takes 9 cycles.
