@@ -21,7 +21,7 @@ jr_rc            jr_pred             |  SAO parameters                          
 
 - 64x64 CTUs, CUs from 64x64 to 8x8 with the 4x4 NxN partition, TBs from 32x32 to 4x4.
 - Rough mode decision on source samples in a nine-lane engine.
-- A fine decision in stage 2 on same-depth reconstructed references, from the rough candidates of every PU from 4x4 to 32x32, with the four levels issued side by side in dependency order and the 64x64 CU costed from the quadrants' 32x32 evaluations.
+- A fine decision in stage 2 on same-depth reconstructed references, from the rough candidates of every PU from 4x4 to 32x32 and its first most probable mode where the rough list lacks it, with the four levels issued side by side in dependency order and the 64x64 CU costed from the quadrants' 32x32 evaluations.
 - A work limit planned per CTU from its rough lists before stage 2 starts it (`JOB_WORK_BUDGET`).
 - CABAC coding of every CTU syntax element at one step a cycle with a fixed cycle cost per element, deblocking, and SAO with its own decision (band offset, four edge classes, merge left and up). Stage 3 holds one CTU, and the coder starts it as soon as its SAO parameters are decided.
 - Slices by CTU count, starting anywhere in a row, and dependent slice segments under a byte limit, which the coder ends from the exact segment size and each CTU's bound from stage 2.
@@ -67,15 +67,15 @@ Each figure was measured by the make target named beside it. The targets are the
 | Prefetch per CTU at 100-cycle read latency | at most 1,334 (NV12) and 1,394 (P010) cycles | 1,600 | `make test-unit-fetch` |
 | Stage 2 per CTU, rough-only decision | up to 6,619 cycles in a 416x240 picture, 8,209 on a CTU of 10,359 bins, because the allowance bound is walked after the CTU | 6,400 (missed) | `make test-top-frame-416x240`, `make test-top-frame-basic` |
 | Stage 2 per CTU, full decision | 12,147 cycles on the 64x64 test, 10,561 to 13,064 on full CTUs of the directed tests | 6,400 (missed) | `make test-top-decision-64` and the directed decision tests |
-| Coder per CTU | 7,932 cycles for 10,359 bins, 27,377 on noise at QP 0 | 6,400 (missed) | `make test-top-cycle-targets-rough`, `make test-top-frame-qp0` |
-| Stage 3 per CTU, loop filter start to the coder's last bin | 7,933 cycles for 10,359 bins, up to 7,553 in a 416x240 picture with SAO | 6,400 (missed) | `make test-top-frame-basic`, `make test-top-sao-frame-416x240` |
+| Coder per CTU | 7,624 cycles for 10,359 bins, 25,089 on noise at QP 0 | 6,400 (missed) | `make test-top-cycle-targets-rough`, `make test-top-frame-qp0` |
+| Stage 3 per CTU, loop filter start to the coder's last bin | 7,627 cycles for 10,359 bins, up to 7,361 in a 416x240 picture with SAO | 6,400 (missed) | `make test-top-frame-basic`, `make test-top-sao-frame-416x240` |
 | Loop filter per CTU, SAO included | 1,600 to 2,600 cycles, write-back stalls included | 3,500 | `make test` (test-top-* report files) |
 | SAO decision after the loop filter takes a CTU | at most 1,157 cycles | 1,200 | `make test-top-sao-merge` |
-| Transform path latency, 4x4 / 8x8 / 16x16 / 32x32 | 11 / 34 / 82 / 274 cycles | 16 / 28 / 70 / 230 with prediction and reconstruction (missed from 8x8) | `make test-unit-xfm` |
-| BD-rate against the exhaustive 35-mode RDO, on the reference model without the work limit | 4.89% (YUV 6:1:1) | 3.0% (missed) | `make model-bdrate` |
+| Transform path latency, 4x4 / 8x8 / 16x16 / 32x32 | 11 / 30 / 82 / 274 cycles | 16 / 28 / 70 / 230 with prediction and reconstruction (missed from 8x8) | `make test-unit-xfm` |
+| BD-rate against the exhaustive 35-mode RDO, on the reference model without the work limit | 4.55% (YUV 6:1:1) | 3.0% (missed) | `make model-bdrate` |
 | Frame size against target, two passes | 26 of 48 frames within 5%, none over the cap. Noise ends 34% to 63% under, and six one- and two-CTU frames 10% to 19% under | within 5%, never over the cap | `make test-top-frame-sizes` |
 | Clock enables asserted, share of register-cycles | 33.2% | at most 40% | `make clock-enable` |
-| Synthesis of the default build at 400 MHz, slow corner | 2,044,100 cells, 386,944 um2, worst slack -73 ps (jr_xfm's row pass) | no negative slack (missed) | `make synth` |
+| Synthesis of the default build at 400 MHz, slow corner | 2,042,965 cells, 385,992 um2, worst slack -67 ps (jr_rdo_score's stage C), on the design before the transform lanes, the first MPM candidate and the RAMs of the SAO walk and jr_recon | no negative slack (missed) | `make synth` |
 | Power at the slow corner, from the unit timings scaled by the clock-enable shares | 879 mW (674 mW of it macros, an upper bound), on the design before the gates inside the rough decision and the fetch | none stated | `make power` |
 | Run time of `.ci/run` on 8 cores | 60.3 minutes, 300 CPU minutes | 30 minutes (missed) | `make ci` |
 | Formal proofs (scoreboard, slot FIFO order, coder range) | 3 of 3 proved, unbounded | all | `make formal` |
