@@ -34,6 +34,7 @@ module jr_pred_edge_store
   logic [3:0] wr_col_bank;
   logic wr_row_en;
   logic wr_col_en;
+  logic rd_en;
   logic [WORD_W-1:0] wr_row_data;
   logic [WORD_W-1:0] wr_col_data;
   logic [NB_ADDR_W-1:0] rd_row_addr;
@@ -47,10 +48,14 @@ module jr_pred_edge_store
   logic [NB_BANKS-1:0][3:0][BIT_DEPTH-1:0] col_data;
 
   // Write side
+  // Both ports are held off while i_rst_n is low. The callers' enables come from
+  // flops with a synchronous reset, so in the first reset cycle they are still
+  // unknown and could reach a word past the end of the RAM.
   always_comb begin
     wr_last = (i_wr_comp == COMP_Y) ? 4'd15 : 4'd7;
-    wr_row_en = i_wr_en && (i_wr_by != wr_last);
-    wr_col_en = i_wr_en && (i_wr_bx != wr_last);
+    wr_row_en = i_rst_n && i_wr_en && (i_wr_by != wr_last);
+    wr_col_en = i_rst_n && i_wr_en && (i_wr_bx != wr_last);
+    rd_en = i_rst_n && i_rd_en;
     wr_row_bank = (i_wr_comp == COMP_CR) ? {1'b1, i_wr_bx[2:0]} : i_wr_bx;
     wr_col_bank = (i_wr_comp == COMP_CR) ? {1'b1, i_wr_by[2:0]} : i_wr_by;
     wr_row_data = {i_wr_blk[15], i_wr_blk[14], i_wr_blk[13], i_wr_blk[12]};
@@ -68,7 +73,7 @@ module jr_pred_edge_store
         .i_wr_en  (wr_row_en && (wr_row_bank == 4'(bank))),
         .i_wr_addr(nb_word(i_wr_comp, i_wr_by)),
         .i_wr_data(wr_row_data),
-        .i_rd_en  (i_rd_en),
+        .i_rd_en  (rd_en),
         .i_rd_addr(rd_row_addr),
         .o_rd_data(row_q[bank])
     );
@@ -81,7 +86,7 @@ module jr_pred_edge_store
         .i_wr_en  (wr_col_en && (wr_col_bank == 4'(bank))),
         .i_wr_addr(nb_word(i_wr_comp, i_wr_bx)),
         .i_wr_data(wr_col_data),
-        .i_rd_en  (i_rd_en),
+        .i_rd_en  (rd_en),
         .i_rd_addr(rd_col_addr),
         .o_rd_data(col_q[bank])
     );
