@@ -513,6 +513,7 @@ module jr_venc
     .i_clk       (unit_clk[UNIT_XFM]),
     .i_rst_n     (i_rst_n),
     .i_cfg       (cfg),
+    .i_abort     (abort),
     .i_blk_valid (blk_valid),
     .i_blk_cmd   (blk_cmd),
     .i_blk_pred  (blk_pred),

@@ -11,6 +11,7 @@ module jr_xfm
     input logic    i_clk,
     input logic    i_rst_n,
     input jr_cfg_t i_cfg,
+    input logic    i_abort,
 
     input logic                              i_blk_valid,
     input jr_blk_cmd_t                       i_blk_cmd,
@@ -24,6 +25,13 @@ module jr_xfm
     output logic o_idle
 );
   localparam int RES_W = BIT_DEPTH + 1;
+
+  // Abort clears every stage. The prediction drops its blocks from the abort
+  // cycle on, so a TU can be cut short, and the column pass would otherwise
+  // wait for the rest of that TU and never go idle.
+  logic unit_rst_n;
+
+  assign unit_rst_n = i_rst_n && !i_abort;
 
   logic                                row_in_valid;
 
@@ -83,7 +91,7 @@ module jr_xfm
       .OUT_REG  (1'b0)
   ) u_row (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(unit_rst_n),
       .i_cfg  (i_cfg),
       .i_valid(row_in_valid),
       .i_cmd  (i_blk_cmd),
@@ -103,7 +111,7 @@ module jr_xfm
       .DEPTH    (128)
   ) u_col (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(unit_rst_n),
       .i_cfg  (i_cfg),
       .i_valid(row_valid),
       .i_cmd  (row_cmd),
@@ -123,7 +131,7 @@ module jr_xfm
       .OUT_W    (XFM_FULL_W)
   ) u_fast (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(unit_rst_n),
       .i_cfg  (i_cfg),
       .i_valid(fast_in),
       .i_cmd  (i_blk_cmd),
@@ -143,7 +151,7 @@ module jr_xfm
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!unit_rst_n) begin
       fast_mid_r <= 1'b0;
     end else begin
       fast_mid_r <= fast_in;
@@ -161,7 +169,7 @@ module jr_xfm
 
   jr_xfm_quant u_quant (
       .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_rst_n    (unit_rst_n),
       .i_cfg      (i_cfg),
       .i_valid    (col_valid),
       .i_cmd      (col_cmd),
@@ -183,7 +191,7 @@ module jr_xfm
       .DEPTH(128)
   ) u_sdh (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(unit_rst_n),
       .i_cfg  (i_cfg),
       .i_valid(quant_valid),
       .i_cmd  (quant_cmd),

@@ -73,6 +73,7 @@ module tb_xfm;
       .i_clk      (clk),
       .i_rst_n    (rst_n),
       .i_cfg      (cfg),
+      .i_abort    (1'b0),
       .i_blk_valid(blk_valid),
       .i_blk_cmd  (blk_cmd),
       .i_blk_pred (blk_pred),
