@@ -408,6 +408,11 @@ module jr_cabac
         o_obs.resid_bubbles
     );
 
+  // The walk takes the commit pointer as its read pointer in the cycle after an
+  // abort, so a commit then would leave a CTU of the aborted frame to be coded
+  a_no_commit_after_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_r |-> !i_ring_commit);
+
   a_ring_not_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ring_commit |-> (i_ring_commit_ptr - o_ring_rd_ptr) <= (RING_AW + 1)'(RING_DEPTH));

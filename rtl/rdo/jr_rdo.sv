@@ -675,9 +675,18 @@ module jr_rdo
   end
 
   // Commit and hand-off
+  // A commit or CTU start in the abort cycle is dropped, with the commit pointer
+  // left where it was. Sent a cycle later, it would reach units that the abort
+  // has already reset. The coder would then start on the aborted frame's CTU
+  // with no frame to write it to, and never report idle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       commit_ptr_r   <= '0;
+      o_ring_commit  <= 1'b0;
+      o_commit       <= 1'b0;
+      o_cand_release <= 1'b0;
+      o_ctu_start    <= 1'b0;
+    end else if (i_abort) begin
       o_ring_commit  <= 1'b0;
       o_commit       <= 1'b0;
       o_cand_release <= 1'b0;
@@ -698,8 +707,9 @@ module jr_rdo
   assign rollback = rb_pending_r && walk_at_boundary && !walk_busy && rec_idle && allow_idle &&
       cu_info_empty && (tu_done_count_r == walk_tu_count);
 
+  // A rollback still pending at an abort belongs to the aborted CTU
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_abort) begin
       rb_pending_r <= 1'b0;
       o_rollback   <= 1'b0;
     end else begin
