@@ -284,6 +284,10 @@ A unit's idle output is high when it holds no valid output, has no transaction o
 
 Two hazards decide most of these terms. A registered pulse output would stay high for as long as the gate is closed, so every such pulse keeps its unit busy for its cycle (``o_ring_commit`` and ``o_ctu_start`` of ``jr_rdo``, ``o_sd_done`` of ``jr_recon``). A read whose result is registered a second time inside the unit keeps the unit busy for that cycle, because the wake covers only the request (the neighbour store of ``jr_recon``). The NAL packer can wait for ring space with its clock stopped, but ring space appears when the host writes ``RING_RPTR``, which is no handshake on its ports. The top level therefore opens the packer's gate in the cycle after every APB write.
 
+The abort pulse clears the units in its own cycle, which brings two hazards. The prediction drops its blocks from the abort cycle on, so a TU can be cut short on its way into ``jr_xfm``, and its column pass would then wait for the rest of that TU and never go idle. ``jr_xfm`` is therefore cleared by the abort like the other units. Also, a pulse that a unit registers in the abort cycle reaches the others only after they are cleared. ``jr_rdo`` drops its commit, CTU-start, candidate-release and rollback pulses in the abort cycle, keeps its commit pointer where it was and clears a pending rollback. A ring commit let through there would leave a CTU of the aborted frame ahead of the coder's read pointer, and the coder would start on it with no frame to write to. ``jr_cabac`` asserts that no ring commit comes in the cycle after an abort (``a_no_commit_after_abort``).
+
+Reset has a similar hazard. The valid flops of the pipelines have a synchronous reset, so up to the first reset edge they hold whatever state the flops powered up in. The edge stores (``jr_pred_edge_store``) qualify their RAM write and read enables with ``i_rst_n``, because their chroma word addresses can pass the end of the RAM for a random command.
+
 Gates inside the units
 ~~~~~~~~~~~~~~~~~~~~~~
 

@@ -150,12 +150,6 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - Run time of ``make ci``
      - target missed
      - ``make ci`` on a clean clone took 60.3 minutes on 8 cores and 300 CPU minutes, against the aim of half an hour (``.ci/run``, with the machine otherwise lightly loaded for its first half). The four testbench builds took 12.6 minutes side by side (about 8.5 CPU minutes each, where the old build's single test function alone ran over 24 CPU minutes without finishing), the 145 top-level tests 48 CPU minutes, the 17 unit tests 102 and the 30 planted faults 112, because every unit test and every planted fault compiles its own testbench with coverage. ``test-unit-recon`` alone took 36 minutes. That run was in list order, and ``dv/job_times.txt`` now holds its times, so the next run starts the slowest jobs first. On 2 cores the same work would take about two and a half hours, past CI's limit, so the unit-test builds must be shared between a unit's test and its planted faults, and the slowest unit tests made cheaper, before the project can run on such a machine.
-   * - ``test-top-abort-slow`` and ``-abort-push``
-     - failing tests, listed in ``dv/known_failures.txt``
-     - An abort never completes when it is written while a write burst has beats left and the memory takes one beat in twenty (``u_mem.ready_percent`` 5, set back to 70 right after the abort). Stimulus: a 200x120 mandelbrot NV12 frame at QP 32 with a 64x64 job queued behind it, aborted once the coder has fed back three CTUs, at the first cycle in which WVALID is high with at least one write address accepted. Expected: ABORT_DONE within the AXI latency and the aborted frame's result entry. Seen: STATUS stays at BUSY and ABORTING (0x03, or 0x13 with the job pushed during the abort) for 1.6 million cycles, with no ABORT_DONE and no result entry, after 6 fetch handovers and 4 coder feedbacks. When the wait for ABORT_DONE gives up, 200,000 cycles after the abort, no AXI transaction is open and no request is valid, so a unit stays busy with nothing outstanding. The case without a push fails the same way, so the push is not the cause. ``test-top-abort-states``, whose burst case aborts inside a stream burst of ID 2 with one beat in ten taken, passes. The tests stop at the abort, so their checks of the result, the tags and the stream pointer have not run.
-   * - ``test-top-reset-traffic``
-     - failing test, listed in ``dv/known_failures.txt``
-     - From the random initial state of ``+verilator+seed+11``, the RAM wrapper's address assertion in ``u_pred.u_src_edges`` (bank 8, ``a_wr_addr_in_range``) fires at 1 ns, while ``i_rst_n`` is low and before the first reset cycle has ended: a write to address 24 of a RAM of depth 22. Either the assertion must be disabled in reset or the write enable must not depend on unreset state. The test's own checks all pass (129 of them): the one-cycle reset in mid-traffic, the reset inside a stream write burst with a push as the first transfer, the reset of the block alone, every unit clock enabled in each reset cycle, no AXI request or interrupt in the first cycle after reset, and tag 0 on the next frame. ``test-top-reset`` (seed 7) does not hit the assertion.
    * - APB read phase check
      - test weakness
      - The check that read data belongs to the access phase compares IRQ_STATUS with ``o_irq``, so it sees the phase only on a read during which an interrupt rises. ``make test-top-apb-phase`` makes such reads on purpose, and found one in the 96 reads around the four idle aborts and one more in the 10,328 reads through the frame. Other tests meet them only by chance. No planted fault in the register block has shown that the check fails, because the test is written without the RTL.
