@@ -677,8 +677,8 @@ module jr_rdo
   // Commit and hand-off
   // A commit or CTU start in the abort cycle is dropped, with the commit pointer
   // left where it was. Sent a cycle later, it would reach units that the abort
-  // has already reset. The coder would then start on the aborted frame's CTU
-  // with no frame to write it to, and never report idle.
+  // has already reset, and the coder would start on the aborted frame's CTU
+  // after the abort.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       commit_ptr_r   <= '0;
