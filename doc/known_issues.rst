@@ -159,12 +159,6 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - Run time of ``make ci``
      - target missed
      - The last whole ``make ci`` (``.ci/run`` on a clean clone, before the unit builds changed) took 60.3 minutes on 8 cores and 300 CPU minutes, against half an hour on 8 cores and 120 minutes on a 2-core machine. Most of it was C++ compiling, because every unit test and every planted fault compiled its own testbench at -O2. Each unit testbench is now built once, at -O1 with its start-up code at -O0 and through ccache, its benches run as separate jobs on that build, and the planted faults take their objects from the same cache and stop at the first mismatch. Timed alone with ``JOBS=2``, the 16 unit tests now take 29 CPU minutes to build and run against 142 minutes of job time before, and 28 of the 30 planted faults 19 CPU minutes (the verification document gives each unit). ``make ci`` has not been run whole since. The estimate below takes the other jobs' times from ``dv/job_times.txt`` and is about 175 CPU minutes: 34 for the testbench builds, 48 for the top-level tests, at most 31 for ``test-model`` (917 s on two cores), 4 for lint, elab and the proofs, 29 for the unit tests and about 28 for the planted faults. The equivalence proofs of faults 26 and 29 were not run again, and their 9 minutes in that figure come from their last times less the old build. That is about 25 minutes on 8 cores and 90 to 100 on 2, within the 2-core limit by a small margin. The testbench builds, the top-level tests and ``test-model`` are now most of the run and are unchanged.
-   * - ``test-top-abort-slow`` and ``-abort-push``
-     - failing tests, listed in ``dv/known_failures.txt``
-     - An abort never completes when it is written while a write burst has beats left and the memory takes one beat in twenty (``u_mem.ready_percent`` 5, set back to 70 right after the abort). Stimulus: a 200x120 mandelbrot NV12 frame at QP 32 with a 64x64 job queued behind it, aborted once the coder has fed back three CTUs, at the first cycle in which WVALID is high with at least one write address accepted. Expected: ABORT_DONE within the AXI latency and the aborted frame's result entry. Seen: STATUS stays at BUSY and ABORTING (0x03, or 0x13 with the job pushed during the abort) for 1.6 million cycles, with no ABORT_DONE and no result entry, after 6 fetch handovers and 4 coder feedbacks. When the wait for ABORT_DONE gives up, 200,000 cycles after the abort, no AXI transaction is open and no request is valid, so a unit stays busy with nothing outstanding. The case without a push fails the same way, so the push is not the cause. ``test-top-abort-states``, whose burst case aborts inside a stream burst of ID 2 with one beat in ten taken, passes. The tests stop at the abort, so their checks of the result, the tags and the stream pointer have not run.
-   * - ``test-top-reset-traffic``
-     - failing test, listed in ``dv/known_failures.txt``
-     - From the random initial state of ``+verilator+seed+11``, the RAM wrapper's address assertion in ``u_pred.u_src_edges`` (bank 8, ``a_wr_addr_in_range``) fires at 1 ns, while ``i_rst_n`` is low and before the first reset cycle has ended: a write to address 24 of a RAM of depth 22. Either the assertion must be disabled in reset or the write enable must not depend on unreset state. The test's own checks all pass (129 of them): the one-cycle reset in mid-traffic, the reset inside a stream write burst with a push as the first transfer, the reset of the block alone, every unit clock enabled in each reset cycle, no AXI request or interrupt in the first cycle after reset, and tag 0 on the next frame. ``test-top-reset`` (seed 7) does not hit the assertion.
    * - APB read phase check
      - test weakness
      - The check that read data belongs to the access phase compares IRQ_STATUS with ``o_irq``, so it sees the phase only on a read during which an interrupt rises. ``make test-top-apb-phase`` makes such reads on purpose, and found one in the 96 reads around the four idle aborts and one more in the 10,328 reads through the frame. Other tests meet them only by chance. No planted fault in the register block has shown that the check fails, because the test is written without the RTL.

@@ -12,6 +12,7 @@ module jr_xfm
     input logic    i_clk,
     input logic    i_rst_n,
     input jr_cfg_t i_cfg,
+    input logic    i_abort,
 
     input logic                              i_blk_valid,
     input jr_blk_cmd_t                       i_blk_cmd,
@@ -32,6 +33,12 @@ module jr_xfm
   logic                                           unused_through;
   logic                                           merge_idle;
 
+  // Abort clears both lanes and the merge. The prediction drops its blocks from
+  // the abort cycle on, so a TU can be cut short, and a column pass would
+  // otherwise wait for the rest of that TU and never go idle.
+  logic unit_rst_n;
+
+  assign unit_rst_n = i_rst_n && !i_abort;
   assign blk_lane = tb_lane(i_blk_cmd.log2_size);
 
   jr_xfm_lane #(
@@ -39,7 +46,7 @@ module jr_xfm
       .BIT_DEPTH(BIT_DEPTH)
   ) u_small (
       .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_rst_n    (unit_rst_n),
       .i_cfg      (i_cfg),
       .i_blk_valid(i_blk_valid && blk_lane == jr_lane_t'(LANE_SMALL)),
       .i_blk_cmd  (i_blk_cmd),
@@ -56,7 +63,7 @@ module jr_xfm
       .BIT_DEPTH(BIT_DEPTH)
   ) u_large (
       .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_rst_n    (unit_rst_n),
       .i_cfg      (i_cfg),
       .i_blk_valid(i_blk_valid && blk_lane == jr_lane_t'(LANE_LARGE)),
       .i_blk_cmd  (i_blk_cmd),
@@ -76,7 +83,7 @@ module jr_xfm
       .ORDER_DEPTH(MERGE_ORDER_DEPTH)
   ) u_merge (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (unit_rst_n),
       .i_issue     (i_blk_valid && i_blk_cmd.blk == '0),
       .i_issue_lane(blk_lane),
       .i_valid     (lane_valid),
