@@ -176,7 +176,7 @@ task automatic test_segments(string name);
     end
     "merge": begin
       job = default_job("seg-merge", "saorepeat", 320, 192, 1'b0);
-      job.slice_bytes = 1200;
+      job.slice_bytes = 1100;
       wanted = '{"merge left across a segment", "merge up across a segment"};
     end
     "noise": begin
