@@ -517,6 +517,8 @@ The split of the steps, from the same runs:
      - 440 (108)
      - 1.31
 
+Before the bypass strings the same noise CTUs took 27,374 steps at QP 0 (2.59 bins a step) and about 17,612 at QP 22 (1.99 bins a step, from its 17,615 coder cycles less the three of the CTU start), with the same bins.
+
 On ``basic`` and on the camera-like 416x240 picture the coder is bound by its regular bins, which fill over 90% of the steps. Noise is bound by the bypass strings. At QP 0 three steps in five carry bypass bins alone, because a CG's signs and escape codes can only ride behind the CG's own last greater-1 or greater-2 bin, while the regular bins of the next CG carry none. One regular bin and four bypass bins a step would code that CTU in about 14,200 steps instead of 25,088. Getting there needs a step that codes bypass bins ahead of its regular bin, so that the tail of a string rides with the next CG's flags. That changes the arithmetic coder's low update, both binarizers, the cost table, ``jr_rdo_count`` and the model, and it has not been started.
 
 Clock enables

@@ -32,7 +32,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The architecture names a reciprocal table for the ratios. jr_rc takes every ratio as a difference of log2 values from a table instead, which also needs no divider (algorithm document, Rate control).
    * - Stage-2 cycles with the full decision
      - target missed
-     - The four levels issue interleaved in dependency order, each level with one cursor per quadrant, and a full decided CTU takes 10,561 to 13,064 stage-2 cycles against 6,400 (12,147 in ``make test-top-decision-64``, and the directed decision tests). In the decision-pass unit testbench, decided CTUs take 8,547 to 13,055 cycles at RDO_CAND 3 (``make test-unit-rdo`` with ``+verbose``, which prints the idle cycles by cause). The largest idle cause is now the window of three PUs in flight, which jr_recon_sd's three capture contexts set: about 4,600 cycles a CTU with the window full, 3,208 of them holding back a ready PU. A copy of the picker with a window of 4 brought the unit testbench's mean from 11,228 to 10,160 cycles, and one of 6 to 9,684. The datapath also returns TU results in issue order, which ties every short link to the long TUs ahead of it. The schedule model of one lane (``scripts/stage2_schedule.py --lanes 1 --in-flight 3 --links measured --recon-link 23``) gives 11,704 cycles at RDO_CAND 3, 9,592 if results could return in any order, and still 7,755 with the TU latency targets as well, so no change to the issue side alone reaches 6,400. In all-4x4 CTUs the reconstruction of a quadrant takes 1,400 to 2,500 cycles and quadrant 3 leaves a tail of about 940 cycles after it is decided.
+     - The four levels issue interleaved in dependency order, each level with one cursor per quadrant, and a full decided CTU takes 10,789 to 13,327 stage-2 cycles against 6,400 in the directed decision tests (12,485 in ``make test-top-decision-64`` with the transform lanes and the first MPM candidate, 12,147 before both). In the decision-pass unit testbench, decided CTUs take 8,547 to 13,055 cycles at RDO_CAND 3 (``make test-unit-rdo`` with ``+verbose``, which prints the idle cycles by cause). The largest idle cause is now the window of three PUs in flight, which jr_recon_sd's three capture contexts set: about 4,600 cycles a CTU with the window full, 3,208 of them holding back a ready PU. A copy of the picker with a window of 4 brought the unit testbench's mean from 11,228 to 10,160 cycles, and one of 6 to 9,684. The datapath also returns TU results in issue order, which ties every short link to the long TUs ahead of it. The schedule model of one lane (``scripts/stage2_schedule.py --lanes 1 --in-flight 3 --links measured --recon-link 23``) gives 11,704 cycles at RDO_CAND 3, 9,592 if results could return in any order, and still 7,755 with the TU latency targets as well, so no change to the issue side alone reaches 6,400. In all-4x4 CTUs the reconstruction of a quadrant takes 1,400 to 2,500 cycles and quadrant 3 leaves a tail of about 940 cycles after it is decided.
    * - The two stage-2 lanes
      - partly built
      - jr_xfm and the inverse path of jr_recon run as a small lane (4x4 and 8x8 TBs) and a large lane (16x16 and 32x32 TBs), each built from one lane module (implementation document, Stage-2 lanes). jr_pred, the neighbour buffers' second read port, the per-lane edge capture of eight PUs, jr_rdo's per-lane issue and rate estimators and the lanes' independent retirement are not built. Until they are, a merge puts each lane's results back into issue order, so a 4x4 PU still waits for a 32x32 TB issued before it and stage-2 cycles do not come down. ``make test-top-decision-64`` takes 11,894 stage-2 cycles on its CTU behind the merge with the small lane's shorter passes, against 12,070 before them and 12,147 with one lane. The merge holds up to 256 small-lane and 128 large-lane blocks in jr_xfm and again in jr_recon, RAM that goes when the consumers take each lane's results in its own order. The small lane's direct 4x4 path in jr_recon is taken only while no large-lane TB is in flight, as before the split.
@@ -156,9 +156,9 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - Out-of-range array reads named by the design check
      - weakness
      - ``make elab`` names 35 to 40 reads per build whose index is wider than its array (the RAM wrappers and the FIFO at depths that are not a power of two, the rough decision's lanes and decide, jr_ctx_init, jr_rdo, jr_rdo_count, jr_rdo_allow, jr_regs, the coder and the loop filter's SAO and output modules). Most indexes cannot reach past the end, but none is yet bounded at its cause or checked by an assertion.
-   * - Run time of ``make ci``
-     - target missed
-     - The last whole ``make ci`` (``.ci/run`` on a clean clone, before the unit builds changed) took 60.3 minutes on 8 cores and 300 CPU minutes, against half an hour on 8 cores and 120 minutes on a 2-core machine. Most of it was C++ compiling, because every unit test and every planted fault compiled its own testbench at -O2. Each unit testbench is now built once, at -O1 with its start-up code at -O0 and through ccache, its benches run as separate jobs on that build, and the planted faults take their objects from the same cache and stop at the first mismatch. Timed alone with ``JOBS=2``, the 16 unit tests now take 29 CPU minutes to build and run against 142 minutes of job time before, and 28 of the 30 planted faults 19 CPU minutes (the verification document gives each unit). ``make ci`` has not been run whole since. The estimate below takes the other jobs' times from ``dv/job_times.txt`` and is about 175 CPU minutes: 34 for the testbench builds, 48 for the top-level tests, at most 31 for ``test-model`` (917 s on two cores), 4 for lint, elab and the proofs, 29 for the unit tests and about 28 for the planted faults. The equivalence proofs of faults 26 and 29 were not run again, and their 9 minutes in that figure come from their last times less the old build. That is about 25 minutes on 8 cores and 90 to 100 on 2, within the 2-core limit by a small margin. The testbench builds, the top-level tests and ``test-model`` are now most of the run and are unchanged.
+   * - Run time of ``make ci`` on two cores
+     - not measured
+     - ``.ci/run`` on a clean clone took 20.7 minutes on 8 cores and 157 CPU minutes (``make ci``), down from 60.3 minutes and 300 CPU minutes. Each unit testbench is now built once, at -O1 with its start-up code at -O0 and through ccache, its benches run as separate jobs on that build, and the planted faults take their objects from the same cache and stop at the first mismatch. On a 2-core machine the same work would take about 80 minutes if the jobs packed well, which has not been measured. The testbench builds (31 CPU minutes), the top-level tests (53) and ``test-model`` (15) are now most of the run.
    * - APB read phase check
      - test weakness
      - The check that read data belongs to the access phase compares IRQ_STATUS with ``o_irq``, so it sees the phase only on a read during which an interrupt rises. ``make test-top-apb-phase`` makes such reads on purpose, and found one in the 96 reads around the four idle aborts and one more in the 10,328 reads through the frame. Other tests meet them only by chance. No planted fault in the register block has shown that the check fails, because the test is written without the RTL.

@@ -65,8 +65,8 @@ Each figure was measured by the make target named beside it. The targets are the
 | Streams, reconstructions, per-CTU records and SAO parameters equal to the reference model | every frame of the top-level tests | every frame | `make test` (test-top-*) |
 | Rough decision per CTU | 4,096 cycles initiation interval | 4,096 | `make test-unit-rmd` |
 | Prefetch per CTU at 100-cycle read latency | at most 1,334 (NV12) and 1,394 (P010) cycles | 1,600 | `make test-unit-fetch` |
-| Stage 2 per CTU, rough-only decision | up to 6,619 cycles in a 416x240 picture, 8,209 on a CTU of 10,359 bins, because the allowance bound is walked after the CTU | 6,400 (missed) | `make test-top-frame-416x240`, `make test-top-frame-basic` |
-| Stage 2 per CTU, full decision | 12,147 cycles on the 64x64 test, 10,561 to 13,064 on full CTUs of the directed tests | 6,400 (missed) | `make test-top-decision-64` and the directed decision tests |
+| Stage 2 per CTU, rough-only decision | up to 6,435 cycles in a 416x240 picture, 7,904 on a CTU of 10,359 bins, because the allowance bound is walked after the CTU | 6,400 (missed) | `make test-top-frame-416x240`, `make test-top-frame-basic` |
+| Stage 2 per CTU, full decision | 12,485 cycles on the 64x64 test, 10,789 to 13,327 on full CTUs of the directed tests | 6,400 (missed) | `make test-top-decision-64` and the directed decision tests |
 | Coder per CTU | 7,624 cycles for 10,359 bins, 25,089 on noise at QP 0 | 6,400 (missed) | `make test-top-cycle-targets-rough`, `make test-top-frame-qp0` |
 | Stage 3 per CTU, loop filter start to the coder's last bin | 7,627 cycles for 10,359 bins, up to 7,361 in a 416x240 picture with SAO | 6,400 (missed) | `make test-top-frame-basic`, `make test-top-sao-frame-416x240` |
 | Loop filter per CTU, SAO included | 1,600 to 2,600 cycles, write-back stalls included | 3,500 | `make test` (test-top-* report files) |
@@ -77,9 +77,9 @@ Each figure was measured by the make target named beside it. The targets are the
 | Clock enables asserted, share of register-cycles | 33.2% | at most 40% | `make clock-enable` |
 | Synthesis of the default build at 400 MHz, slow corner | 2,042,965 cells, 385,992 um2, worst slack -67 ps (jr_rdo_score's stage C), on the design before the transform lanes, the first MPM candidate and the RAMs of the SAO walk and jr_recon | no negative slack (missed) | `make synth` |
 | Power at the slow corner, from the unit timings scaled by the clock-enable shares | 879 mW (674 mW of it macros, an upper bound), on the design before the gates inside the rough decision and the fetch | none stated | `make power` |
-| Run time of `.ci/run` on 8 cores | 60.3 minutes, 300 CPU minutes | 30 minutes (missed) | `make ci` |
+| Run time of `.ci/run` on 8 cores | 20.7 minutes, 157 CPU minutes | 30 minutes | `make ci` |
 | Formal proofs (scoreboard, slot FIFO order, coder range) | 3 of 3 proved, unbounded | all | `make formal` |
 | Planted faults caught | 27 of 30 killed, 2 proved equivalent, 1 survivor (fault 27, with its reason in `dv/mutants/survivors.txt`) | 30, at most two waived, each with a reason | `make mutants` |
-| Line and branch coverage of the RTL in the unit tests, and the test plan's cover points in the top-level tests | lines 98.6%, branches 97.1%, 25 of 27 cover points hit (a minimally coded CTU and a transform-skip TU wait for their features) | 90% and every cover point (missed) | `make coverage` after `make test` |
+| Line and branch coverage of the RTL in the unit tests, and the test plan's cover points in the top-level tests | lines 98.7%, branches 97.2%, 25 of 27 cover points hit (a minimally coded CTU and a transform-skip TU wait for their features) | 90% and every cover point (missed) | `make coverage` after `make test` |
 
 Not measured yet: line and branch coverage of the top-level tests, and layout. The power figure has no clock tree, and the macro libraries charge every clock edge whether or not a macro is selected. The misses and their reasons are in [doc/known_issues.rst](doc/known_issues.rst).
