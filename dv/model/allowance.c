@@ -486,6 +486,14 @@ void allowance_ctu_finish(encoder *enc)
     allow->final_bound[enc->ctu_address] = allow->bound;
     if (refusal(enc, allow->bound, allow->cycles) < 0)
         return;
+    allowance_ctu_minimal(enc);
+}
+
+/* Minimal coding of the current CTU, from the states and QP before its pass */
+void allowance_ctu_minimal(encoder *enc)
+{
+    allowance *allow = &enc->allow;
+
     memcpy(allow->contexts, allow->start_contexts, NUM_CTX);
     enc->last_qpy = allow->start_qpy;
     memset(allow->drops, 0, sizeof(allow->drops));

@@ -96,9 +96,8 @@ static void try_luma(encoder *enc, int x, int y, int log2_size, int mode, int qp
     int size = 1 << log2_size;
     int scan_index = scan_index_for(log2_size, 0, mode);
     const plane *source = &enc->source[0];
-    block_result result = code_block(enc, 0, x, y, log2_size, mode, component_qp(enc, qp, 0),
-                                     REFS_DECISION, x, y, scan_index, transform_skip, levels,
-                                     trial->recon, size);
+    block_result result = code_block_qpy(enc, 0, x, y, log2_size, mode, qp, REFS_DECISION, x, y,
+                                         scan_index, transform_skip, levels, trial->recon, size);
     bin_sink sink = {.contexts = enc->estimate_contexts, .estimate = 1};
 
     trial->sse = result.sse;
@@ -279,10 +278,9 @@ static int64_t chroma_trial(encoder *enc, int x, int y, int log2_size, int luma_
             uint16_t *out = recon_out ? recon_out[component - 1] + ((ly & 63) / 2) * 32 +
                                             (lx & 63) / 2
                                       : NULL;
-            block_result result = code_block(enc, component, lx / 2, ly / 2, log2_chroma,
-                                             chroma_mode, component_qp(enc, qp, component),
-                                             REFS_DECISION, lx, ly, scan_index, 0, levels, out,
-                                             32);
+            block_result result = code_block_qpy(enc, component, lx / 2, ly / 2, log2_chroma,
+                                                 chroma_mode, qp, REFS_DECISION, lx, ly,
+                                                 scan_index, 0, levels, out, 32);
             sse += result.sse;
             cbf[t] = result.nonzero > 0;
             any |= cbf[t];

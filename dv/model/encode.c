@@ -19,12 +19,12 @@ static void reconstruct_block(encoder *enc, transform_block *block, int mode, in
     block->levels = take_levels(&enc->syntax, block->log2_size);
     block->scan_index = scan_index_for(block->log2_size, block->component, mode);
     block->transform_skip = transform_skip;
-    block_result result = code_block(enc, block->component, block->x, block->y,
-                                     block->log2_size, mode, component_qp(enc, qp, block->component),
-                                     REFS_RECON, x_current, y_current, block->scan_index,
-                                     transform_skip, block->levels,
-                                     target->samples + block->y * target->stride + block->x,
-                                     target->stride);
+    block_result result = code_block_qpy(enc, block->component, block->x, block->y,
+                                         block->log2_size, mode, qp, REFS_RECON, x_current,
+                                         y_current, block->scan_index, transform_skip,
+                                         block->levels,
+                                         target->samples + block->y * target->stride + block->x,
+                                         target->stride);
     block->nonzero = allowance_block(enc, block, mode, x_current, y_current, result.nonzero);
     block->cbf = block->nonzero > 0;
 }

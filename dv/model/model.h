@@ -359,6 +359,13 @@ typedef struct encoder {
     int decided_x;
     int decided_y;
 
+    /* Unit testbench of jr_rdo only: levels and SSE of every block in place of its
+       prediction, transform and quantization (NULL in the encoder) */
+    struct block_result (*stimulus)(void *context, int component, int x, int y, int log2_size,
+                                    int mode, int qpy, enum reference_source source,
+                                    int16_t *levels);
+    void *stimulus_context;
+
     rough_result rough;
     rough_result rough_left;
     uint32_t rough_satd8[64][NUM_MODES];
@@ -444,6 +451,13 @@ block_result code_block(const encoder *enc, int component, int x, int y,
                         int y_current, int scan_index, int transform_skip,
                         int16_t *levels, uint16_t *recon_out, int recon_stride);
 
+/* The same at luma QP qpy, from the stimulus when the encoder has one */
+block_result code_block_qpy(const encoder *enc, int component, int x, int y,
+                            int log2_size, int mode, int qpy,
+                            enum reference_source source, int x_current,
+                            int y_current, int scan_index, int transform_skip,
+                            int16_t *levels, uint16_t *recon_out, int recon_stride);
+
 int scan_index_for(int log2_size, int component, int mode);
 int chroma_mode_from(int chroma_index, int luma_mode);
 
@@ -512,6 +526,7 @@ void allowance_ctu_start(encoder *enc);
 void allowance_cu_start(encoder *enc, const cu_decision *cu);
 void allowance_cu_end(encoder *enc, int index, const coding_unit *cu);
 void allowance_ctu_finish(encoder *enc);
+void allowance_ctu_minimal(encoder *enc);
 int allowance_block(encoder *enc, transform_block *block, int mode, int x_current,
                     int y_current, int nonzero);
 void allowance_ctu_end(encoder *enc, const byte_buffer *slice_header, int last,

@@ -315,3 +315,23 @@ block_result code_block(const encoder *enc, int component, int x, int y,
         }
     return result;
 }
+
+block_result code_block_qpy(const encoder *enc, int component, int x, int y,
+                            int log2_size, int mode, int qpy,
+                            enum reference_source source, int x_current,
+                            int y_current, int scan_index, int transform_skip,
+                            int16_t *levels, uint16_t *recon_out, int recon_stride)
+{
+    if (!enc->stimulus)
+        return code_block(enc, component, x, y, log2_size, mode,
+                          component_qp(enc, qpy, component), source, x_current, y_current,
+                          scan_index, transform_skip, levels, recon_out, recon_stride);
+
+    /* The stimulus has no samples, so the reconstruction is left flat */
+    int size = 1 << log2_size;
+    block_result result = enc->stimulus(enc->stimulus_context, component, x, y, log2_size, mode,
+                                        qpy, source, levels);
+    for (int j = 0; j < size && recon_out; j++)
+        memset(&recon_out[j * recon_stride], 0, sizeof(uint16_t) * (size_t)size);
+    return result;
+}

@@ -101,7 +101,12 @@ void unit_coder_place_cu(unit_coder *coder, const coding_unit *cu)
 void unit_coder_mode_syntax(const unit_coder *coder, const coding_unit *cu, int part,
                             int *flag, int *mpm_index, int *remaining)
 {
-    const encoder *enc = &coder->enc;
+    unit_mode_syntax(&coder->enc, cu, part, flag, mpm_index, remaining);
+}
+
+void unit_mode_syntax(const encoder *enc, const coding_unit *cu, int part, int *flag,
+                      int *mpm_index, int *remaining)
+{
     int half = cu->nxn ? 4 : 0;
     int x = cu->x + (part & 1) * half, y = cu->y + (part >> 1) * half;
     int mode = cu->luma_mode[part];

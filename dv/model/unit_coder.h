@@ -58,6 +58,8 @@ int16_t *unit_coder_levels(unit_coder *coder, int log2_size);
 void unit_coder_place_cu(unit_coder *coder, const coding_unit *cu);
 void unit_coder_mode_syntax(const unit_coder *coder, const coding_unit *cu, int part,
                             int *flag, int *mpm_index, int *remaining);
+void unit_mode_syntax(const encoder *enc, const coding_unit *cu, int part, int *flag,
+                      int *mpm_index, int *remaining);
 void unit_coder_last_position(const transform_block *block, int *x, int *y);
 void unit_coder_resolve_sao(unit_coder *coder);
 
