@@ -128,7 +128,8 @@ UNIT_VFLAGS_rmd = $(UNIT_MODEL_FLAGS)
 UNIT_VFLAGS_nal = $(UNIT_MODEL_FLAGS)
 UNIT_VFLAGS_pred = $(UNIT_MODEL_FLAGS)
 UNIT_VFLAGS_recon = $(UNIT_MODEL_FLAGS)
-$(addprefix unit-build-,xfm rc rdo_plan cabac cabac_top lf rmd nal pred recon): model
+UNIT_VFLAGS_rdo = $(UNIT_MODEL_FLAGS)
+$(addprefix unit-build-,xfm rc rdo rdo_plan cabac cabac_top lf rmd nal pred recon): model
 
 # Coverage merged over every unit and top-level test that has run
 COVERAGE_DIR := $(BUILD)/coverage
