@@ -360,11 +360,9 @@ typedef struct encoder {
     int decided_y;
 
     /* Unit testbench of jr_rdo only: levels and SSE of every block in place of its
-       prediction, transform and quantization (NULL in the encoder) */
-    struct block_result (*stimulus)(void *context, int component, int x, int y, int log2_size,
-                                    int mode, int qpy, enum reference_source source,
-                                    int16_t *levels);
-    void *stimulus_context;
+       prediction, transform and quantization (NULL in the picture loop) */
+    struct block_result (*stimulus)(int component, int x, int y, int log2_size, int mode,
+                                    int qpy, enum reference_source source, int16_t *levels);
 
     rough_result rough;
     rough_result rough_left;

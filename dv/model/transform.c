@@ -329,8 +329,7 @@ block_result code_block_qpy(const encoder *enc, int component, int x, int y,
 
     /* The stimulus has no samples, so the reconstruction is left flat */
     int size = 1 << log2_size;
-    block_result result = enc->stimulus(enc->stimulus_context, component, x, y, log2_size, mode,
-                                        qpy, source, levels);
+    block_result result = enc->stimulus(component, x, y, log2_size, mode, qpy, source, levels);
     for (int j = 0; j < size && recon_out; j++)
         memset(&recon_out[j * recon_stride], 0, sizeof(uint16_t) * (size_t)size);
     return result;

@@ -115,12 +115,11 @@ int ref_sse2(int addr, int comp, int log2, int x4, int y4, int mode, int qp, int
 
 /* The model's blocks take the levels and SSE that the testbench's datapath returns for the
  * same command. Positions are in 4-sample units of the component inside the CTU. */
-static block_result stimulus(void *context, int component, int x, int y, int log2_size, int mode,
-                             int qpy, enum reference_source source, int16_t *levels) {
+static block_result stimulus(int component, int x, int y, int log2_size, int mode, int qpy,
+                             enum reference_source source, int16_t *levels) {
   int n = 1 << log2_size, m = n / 4, mask = component ? 31 : 63;
   int x4 = (x & mask) >> 2, y4 = (y & mask) >> 2;
   block_result result = {0, 0};
-  (void)context;
   for (int cg = 0; cg < m * m; cg++)
     for (int p = 0; p < 16; p++) {
       int v = tb_level(ctu_addr, component, log2_size, x4, y4, cg, mode, qpy, p);
