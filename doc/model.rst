@@ -52,7 +52,7 @@ The model follows the block's stages, one CTU at a time in raster order.
    * - ``unit_rdo.c``
      - Decision pass, reconstruction pass and allowance of given levels and SSE for the unit testbench of jr_rdo, with the REC_CTU bound and coder cycles and the residual rate of a given TB
 
-The unit testbenches of jr_cabac, jr_lf, jr_pred, jr_recon and jr_rdo bring their own random stimulus and take every expected value from ``unit_coder.c``, ``unit_filter.c``, ``unit_pred.c``, ``unit_recon.c`` and ``unit_rdo.c``, which run the same code as the picture loop. The coder's entry takes the CTU syntax as the ring records carry it and the SAO parameters as jr_lf hands them over. It decides segment breaks with the bound that the testbench writes into the REC_CTU word, where the picture loop uses its stand-in bound. The filter's entry deblocks CTU by CTU, takes the SAO statistics and decision after each CTU's pass, and applies SAO to the whole picture, as the picture loop does. The prediction entry predicts a decision-pass TU as the block does, with source references inside the CTU for chroma and the CTU's reconstruction standing in for the luma level being decided. The jr_rdo entry runs ``fine_decide``, the reconstruction pass and the allowance on the CTU's rough candidates, QG QPs and context snapshot as the testbench hands them over. Its testbench has no samples, so the encoder's ``stimulus`` hook gives the levels and SSE of every block in place of prediction, transform and quantization. The picture loop leaves the hook empty, and every block then goes through ``code_block`` as before. A CTU that rate control marks minimal skips the decision and is coded as the allowance codes a refused CTU.
+The unit testbenches of jr_cabac, jr_lf, jr_pred, jr_recon and jr_rdo bring their own random stimulus and take every expected value from ``unit_coder.c``, ``unit_filter.c``, ``unit_pred.c``, ``unit_recon.c`` and ``unit_rdo.c``, which run the same code as the picture loop. The coder's entry takes the CTU syntax as the ring records carry it and the SAO parameters as jr_lf hands them over. It decides segment breaks with the bound that the testbench writes into the REC_CTU word, where the picture loop uses its stand-in bound. The filter's entry deblocks CTU by CTU, takes the SAO statistics and decision after each CTU's pass, and applies SAO to the whole picture, as the picture loop does. The prediction entry predicts a decision-pass TU as the block does, with source references inside the CTU for chroma and the CTU's reconstruction standing in for the luma level being decided. The jr_rdo entry runs ``fine_decide``, the reconstruction pass and the allowance on the CTU's rough candidates, QG QPs and context snapshot as the testbench hands them over. Its testbench has no samples, so the encoder's ``stimulus`` hook gives the levels and SSE of every block in place of prediction, transform and quantization. The picture loop leaves the hook empty, so every block there goes through ``code_block``. A CTU that rate control marks minimal skips the decision and is coded as the allowance codes a refused CTU.
 
 The rate estimator and the coder call the same binarization code through a bin sink. A sink either codes a bin with the arithmetic coder and adapts its context, or adds the bin's fractional cost from a frozen set of context states. Context selection and Rice parameter updates are therefore the same in both by construction.
 
