@@ -126,9 +126,6 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - Line and branch coverage
      - target missed
      - ``make coverage`` counts lines and branches in the unit tests only, because counting them in the top-level build takes that build about four times as long. It measures 98.6% of lines and 97.1% of branches there, but two of the 27 cover points are never hit: a CTU coded minimally (nothing marks one yet) and a transform-skip TU (the trial is not built). The 16-beat read burst of the earlier plan is now the fetch's longest burst of 8 beats, which the tests reach. ``coverage`` stands in ``dv/known_failures.txt``.
-   * - QG QPs of the jr_rdo unit testbench
-     - test weakness
-     - The unit testbench of jr_rdo keeps its QG QPs inside the rate-control window (slice QP -13 to +12), so every cu_qp_delta lies within -26 to 25 and the RTL's wrap of a larger jump is not tested. The model codes such a jump unwrapped. With QPs 0 and 51 at any slice QP, ``make test-unit-rdo`` found 7 mismatches at seed 1, all of this kind: for example the model coded a cu_qp_delta of -33 in the 10-bit build, outside the -32 to 31 that H.265 clause 7.4.9.14 allows, where the RTL coded the wrapped value 31. Both give the same QpY, and H.265 requires the wrapped one. The model's own jobs never make such a jump.
    * - Planted faults that survive their unit tests
      - test weakness
      - Fault 3 is now killed by a check in the jr_rdo unit testbench that no decision-pass chroma TU goes out twice in a CTU (the fault issues an extra chroma decision on edge CTUs, which costs about 130 stage-2 cycles but changes no record). Faults 26 and 29 are proved equivalent with Yosys's equivalence passes, five cycles deep, rather than with eqy, whose partitioned runs on faults 27 and 29 did not finish; both are also listed as survivors in case a proof runs out of its 30 minutes. The proof of 29 now also reads the clock-gate wrapper, because jr_rmd_decide holds clock gates of its own. Fault 27 is undecided: the equivalence passes proved about 3,200 of 17,587 points in 30 minutes. The list with reasons is ``dv/mutants/survivors.txt``.

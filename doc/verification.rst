@@ -153,7 +153,7 @@ Each test is a make target, and ``make test`` runs them all. Tests of the defaul
 
 A unit test is one build and one or more runs on it. ``make test-unit-<unit>`` does both, while the job list has ``unit-build-<unit>`` and then ``test-unit-<unit>-run``. The jr_recon testbench holds four benches that run side by side, and there each bench is a job of its own on the shared build, chosen with ``+bench=<name>`` (``test-unit-recon-wide``, ``-narrow``, ``-two`` and ``-one``). The benches that were not chosen get no clock and count as done. Each part writes its own ``coverage-<name>.dat``. The four jr_recon benches run alone make the same 693,417 checks as the four together and reach the same 1,211 of 1,432 RTL coverage points, in 9 CPU seconds against 29.
 
-The jr_rdo testbench stands in for the datapath, rate control, the rough decision and the coder. Its candidate lists, QG QPs, levels and SSE are hashes of the CTU address and of the command's component, size, place, mode and QP (``dv/unit/rdo/rdo_ref.c``), so the same command always returns the same values. The QG QPs stay inside the rate-control window of the slice QP. The expected values come from the model's jr_rdo entry (``unit_rdo.c``), which decides and reconstructs every CTU on the same stimulus: the ring words of every committed CTU (CTU word with its split flags, bound and coder cycles, then the CU, TU and CG words), the CU records, and the rate that jr_rate gives for every TB, also on a burst of 3,000 random TBs. The C file only packs the model's syntax into words and converts the context states. ``make test-unit-rdo`` makes 34,926 checks with seed 1 and passes.
+The jr_rdo testbench stands in for the datapath, rate control, the rough decision and the coder. Its candidate lists, QG QPs, levels and SSE are hashes of the CTU address and of the command's component, size, place, mode and QP (``dv/unit/rdo/rdo_ref.c``), so the same command always returns the same values. One QG in eight gets QP 0 and one QP 51, so cu_qp_delta must wrap into its range (H.265 clause 7.4.9.14) at every slice QP. The expected values come from the model's jr_rdo entry (``unit_rdo.c``), which decides and reconstructs every CTU on the same stimulus: the ring words of every committed CTU (CTU word with its split flags, bound and coder cycles, then the CU, TU and CG words), the CU records, and the rate that jr_rate gives for every TB, also on a burst of 3,000 random TBs. The C file only packs the model's syntax into words and converts the context states. ``make test-unit-rdo`` makes 34,656 checks with seed 1 and passes.
 
 Nearly all of a unit test's time goes into compiling the simulator's C++. We compile the simulation code at -O1 and the code that runs once at start-up (constructors and coverage tables) at -O0, one file at a time, through ccache with its cache in ``build/ccache`` (``.ci/run`` installs ccache, and without it the build runs uncached). The table gives the choice for ``test-unit-rmd`` in CPU seconds, measured alone on a loaded machine.
 

@@ -73,11 +73,31 @@ int intended_qp(const encoder *enc, int x, int y)
     return enc->qg_qp[z_index((x & 63) >> 4, (y & 63) >> 4)];
 }
 
-static void mark_delta(coding_unit *cu, group_state *group, int tu, int has_residual)
+/* CuQpDeltaVal wraps into its range (H.265 clause 7.4.9.14), and QpY follows clause 8.6.1 */
+static int wrap_delta(int delta, int bit_depth)
+{
+    int offset = 6 * (bit_depth - 8);
+
+    if (delta < -(26 + offset / 2))
+        return delta + 52 + offset;
+    if (delta > 25 + offset / 2)
+        return delta - 52 - offset;
+    return delta;
+}
+
+static int qpy_from_delta(int predicted, int delta, int bit_depth)
+{
+    int offset = 6 * (bit_depth - 8);
+
+    return ((predicted + delta + 52 + 2 * offset) % (52 + offset)) - offset;
+}
+
+static void mark_delta(const encoder *enc, coding_unit *cu, group_state *group, int tu,
+                       int has_residual)
 {
     if (!has_residual || group->delta_coded)
         return;
-    group->delta = cu->qp - group->predicted;
+    group->delta = wrap_delta(cu->qp - group->predicted, enc->bit_depth);
     group->delta_coded = 1;
     cu->qp_delta_coded = 1;
     cu->qp_delta = group->delta;
@@ -113,7 +133,7 @@ static void reconstruct_cu(encoder *enc, const cu_decision *decision, group_stat
             reconstruct_block(enc, &cu->luma[t], cu->luma_mode[0], cu->qp, tx, ty, 0);
             reconstruct_block(enc, &cu->cb[t], cu->chroma_mode, cu->qp, tx, ty, 0);
             reconstruct_block(enc, &cu->cr[t], cu->chroma_mode, cu->qp, tx, ty, 0);
-            mark_delta(cu, group, t, cu->luma[t].cbf || cu->cb[t].cbf || cu->cr[t].cbf);
+            mark_delta(enc, cu, group, t, cu->luma[t].cbf || cu->cb[t].cbf || cu->cr[t].cbf);
         }
     } else if (cu->nxn) {
         cu->luma_count = 4;
@@ -130,7 +150,7 @@ static void reconstruct_cu(encoder *enc, const cu_decision *decision, group_stat
         reconstruct_block(enc, &cu->cr[0], cu->chroma_mode, cu->qp, x, y, 0);
         int chroma = cu->cb[0].cbf || cu->cr[0].cbf;
         for (int t = 0; t < 4; t++)
-            mark_delta(cu, group, t, cu->luma[t].cbf || chroma);
+            mark_delta(enc, cu, group, t, cu->luma[t].cbf || chroma);
     } else {
         cu->luma_count = 1;
         cu->chroma_count = 1;
@@ -140,10 +160,10 @@ static void reconstruct_cu(encoder *enc, const cu_decision *decision, group_stat
         reconstruct_block(enc, &cu->luma[0], cu->luma_mode[0], cu->qp, x, y, 0);
         reconstruct_block(enc, &cu->cb[0], cu->chroma_mode, cu->qp, x, y, 0);
         reconstruct_block(enc, &cu->cr[0], cu->chroma_mode, cu->qp, x, y, 0);
-        mark_delta(cu, group, 0, cu->luma[0].cbf || cu->cb[0].cbf || cu->cr[0].cbf);
+        mark_delta(enc, cu, group, 0, cu->luma[0].cbf || cu->cb[0].cbf || cu->cr[0].cbf);
     }
 
-    cu->qpy = group->predicted + group->delta;
+    cu->qpy = qpy_from_delta(group->predicted, group->delta, enc->bit_depth);
     enc->last_qpy = cu->qpy;
 
     /* Maps for prediction, syntax and the loop filter */

@@ -58,23 +58,19 @@ int ref_cand_mode(int addr, int pu, int k) {
   return (int)((h >> 16) % 35);
 }
 
-/* QG QPs stay inside the window of rate control (slice QP -13 to +12), where every
- * cu_qp_delta is in range without the wrap of H.265 clause 8.6.1. The model codes a larger
- * jump unwrapped, so it cannot judge one. */
+/* QPs 0 and 51 make jumps that only the wrap of cu_qp_delta can code */
 int ref_qg_qp(int addr, int idx16) {
   int shift = 2 * (2 - cfg.qg_depth);
   int origin = (idx16 >> shift) << shift;
   uint64_t h = hash(2, addr, origin, 0, 0, 0, 0, 0);
-  int low = cfg.slice_qp - 13 > 0 ? cfg.slice_qp - 13 : 0;
-  int high = cfg.slice_qp + 12 < 51 ? cfg.slice_qp + 12 : 51;
   int qp;
   switch (h & 15) {
-  case 0: qp = low; break;
-  case 1: qp = high; break;
+  case 0: qp = 0; break;
+  case 1: qp = 51; break;
   default: qp = cfg.slice_qp + (int)((h >> 8) % 9) - 4; break;
   }
-  if (qp < low) qp = low;
-  if (qp > high) qp = high;
+  if (qp < 0) qp = 0;
+  if (qp > 51) qp = 51;
   return qp;
 }
 
