@@ -44,7 +44,9 @@ test-model: model sources
 # Rate of the block's decision against the exhaustive decision, QP 22 to 37.
 # MODEL_OPTIONS gives job options to the block's encodes only, for example
 # MODEL_OPTIONS="--same-depth 1", and BDRATE_OPTIONS to both encodes; each set of
-# options works in its own folder, so two runs can go at once.
+# options works in its own folder, so two runs can go at once. The exhaustive encodes
+# are kept per model binary and BDRATE_OPTIONS, so later runs only encode the tested
+# side. BDRATE_BASELINE names the results.json of an earlier run to compare with.
 BDRATE_PICTURES := testsrc2_416x240_nv12 mandelbrot_416x240_nv12 testsrc2_200x120_p010 noise_200x120_p010
 MODEL_OPTIONS ?=
 BDRATE_OPTIONS ?=
@@ -52,10 +54,13 @@ model_empty :=
 model_space := $(model_empty) $(model_empty)
 model_tag = $(subst $(model_space),,$(subst --,-,$(strip $(1))))
 BDRATE_WORK := $(MODEL_BUILD)/bdrate$(call model_tag,$(BDRATE_OPTIONS))$(if $(strip $(BDRATE_OPTIONS)),_)$(call model_tag,$(MODEL_OPTIONS))
+BDRATE_BASELINE ?=
+BDRATE_FLAGS = --model $(MODEL_BUILD)/jr_model --anchor-cache $(MODEL_BUILD)/bdrate_anchor \
+	--jobs $(or $(JOBS),1) $(if $(BDRATE_BASELINE),--baseline $(BDRATE_BASELINE)) \
+	--options "$(BDRATE_OPTIONS)" --test-options "$(MODEL_OPTIONS)"
 
 model-bdrate: model sources
-	python3 $(MODEL_DIR)/bdrate.py --model $(MODEL_BUILD)/jr_model --work $(BDRATE_WORK) \
-		--options "$(BDRATE_OPTIONS)" --test-options "$(MODEL_OPTIONS)" \
+	python3 $(MODEL_DIR)/bdrate.py $(BDRATE_FLAGS) --work $(BDRATE_WORK) \
 		$(addprefix $(CASES_DIR)/,$(addsuffix .yuv,$(BDRATE_PICTURES)))
 
 # The same against a wider set, the four pictures and the test set's other 416x240
@@ -64,6 +69,5 @@ BDRATE_WIDE_PICTURES := $(BDRATE_PICTURES) testsrc2_416x240_p010 mandelbrot_416x
 	noise_416x240_nv12 noise_416x240_p010
 
 model-bdrate-wide: model sources
-	python3 $(MODEL_DIR)/bdrate.py --model $(MODEL_BUILD)/jr_model --work $(BDRATE_WORK)_wide \
-		--measure-only --options "$(BDRATE_OPTIONS)" --test-options "$(MODEL_OPTIONS)" \
+	python3 $(MODEL_DIR)/bdrate.py $(BDRATE_FLAGS) --work $(BDRATE_WORK)_wide --measure-only \
 		$(addprefix $(CASES_DIR)/,$(addsuffix .yuv,$(BDRATE_WIDE_PICTURES)))
