@@ -77,6 +77,22 @@ uint64_t residual_bits(const encoder *enc, const int16_t *levels, int log2_size,
     return sink.bits_q15;
 }
 
+/* Lambda of the luma decisions, scaled when the model measures another weight */
+static int luma_lambda(const encoder *enc, int qp)
+{
+    int lambda = lambda_q8(qp, enc->bit_depth);
+
+    if (enc->job.decision_lambda)
+        lambda = (int)(((int64_t)lambda * enc->job.decision_lambda + 8) >> 4);
+    return lambda;
+}
+
+/* A side of a comparison weighed by a bias in 1/256 */
+static int64_t biased(int64_t cost, int bias)
+{
+    return cost + ((cost * bias) >> 8);
+}
+
 /* References of the decision pass: the level's own plane, or source samples inside the CTU */
 static void use_level(decision_state *state, int level, int chroma, int log2_block)
 {
@@ -194,7 +210,19 @@ static int candidate_list(const decision_state *state, int index, const int *mpm
 
     for (int k = 0; k < kept_count(state, index); k++)
         modes[count++] = rough->mode[index][k];
-    return add_missing_mpms(modes, count, mpm, added);
+    int rough_count = count;
+    count = add_missing_mpms(modes, count, mpm, added);
+
+    /* The model can fill the slot of an MPM that the rough list already holds */
+    if (enc->job.mpm_fill && added && count < rough_count + added &&
+        rough_count == rough->count[index] && rough->spare[index] >= 0) {
+        int present = 0;
+        for (int k = 0; k < count; k++)
+            present |= modes[k] == rough->spare[index];
+        if (!present)
+            modes[count++] = rough->spare[index];
+    }
+    return count;
 }
 
 /* The split flag context sees only final depths outside the CTU */
@@ -309,6 +337,18 @@ static int64_t level_chroma(decision_state *state, int x, int y, int log2_size, 
 
     if (!enc->job.split_chroma)
         return 0;
+
+    /* Chroma syntax alone: the DM bin and the likelier value of cbf_cb and cbf_cr */
+    if (enc->job.split_chroma == 4) {
+        bin_sink sink = {.contexts = enc->estimate_contexts, .estimate = 1};
+        code_chroma_index(&sink, 4);
+        uint64_t bits = sink.bits_q15;
+        uint64_t zero = bin_bits(enc, CTX_CBF_CHROMA + 0, 0);
+        uint64_t one = bin_bits(enc, CTX_CBF_CHROMA + 0, 1);
+        bits += 2 * (zero < one ? zero : one);
+        state->chroma_choice[level][z] = 4;
+        return rate_cost(luma_lambda(enc, intended_qp(enc, x, y)), bits);
+    }
     use_level(state, level, 1, log2_size);
     if (enc->job.split_chroma == 2) {
         int64_t best = INT64_MAX;
@@ -342,11 +382,11 @@ static void evaluate_pu(decision_state *state, int x, int y, int log2_size, int 
     int blocks = 1 << (2 * log2_size - 4);
     int index = pu_index(log2_size, x, y);
     int qp = intended_qp(enc, x, y);
-    int lambda = lambda_q8(qp, enc->bit_depth);
+    int lambda = luma_lambda(enc, qp);
     int z = z_index((x & 63) >> log2_size, (y & 63) >> log2_size);
     int list[3], modes[MAX_LIST];
     int64_t best_cost = INT64_MAX;
-    int best = 0;
+    int best_mode = 0;
     const luma_trial *best_trial = NULL;
     int skip_trials = log2_size == 2 && enc->job.transform_skip ? enc->job.ts_trial : 0;
 
@@ -399,7 +439,7 @@ static void evaluate_pu(decision_state *state, int x, int y, int log2_size, int 
         }
         if (cost < best_cost) {
             best_cost = cost;
-            best = k;
+            best_mode = modes[k];
             best_trial = trial;
             if (level == 0)
                 state->best_skip[z] = 0;
@@ -407,21 +447,30 @@ static void evaluate_pu(decision_state *state, int x, int y, int log2_size, int 
 
         /* The transform-skip trial follows its candidate's own trial */
         if (skip_trials == 2 || (skip_trials == 1 && k == 0)) {
+            int skip_mode = modes[k];
+            if (skip_trials == 1 && enc->job.ts_choice == 1)
+                skip_mode = enc->rough.ts_mode[index];
+            if (skip_trials == 1 && enc->job.ts_choice == 2)
+                skip_mode = list[0];
+            for (int i = 1; skip_trials == 1 && enc->job.ts_choice == 3 && i < count; i++)
+                if (enc->rough.sad_cost[index][modes[i]] < enc->rough.sad_cost[index][skip_mode])
+                    skip_mode = modes[i];
             trial = &skipped[k];
-            try_luma(enc, x, y, log2_size, modes[k], qp, 1, trial);
-            bits = trial->residual_bits + bin_bits(enc, cbf_context, trial->cbf) + rate_mode;
+            try_luma(enc, x, y, log2_size, skip_mode, qp, 1, trial);
+            bits = trial->residual_bits + bin_bits(enc, cbf_context, trial->cbf) +
+                   mode_bits(enc, skip_mode, list);
             cost = trial_cost(lambda, trial->sse, bits);
             work->candidates++;
             work->blocks += blocks;
             if (cost < best_cost) {
                 best_cost = cost;
-                best = k;
+                best_mode = skip_mode;
                 best_trial = trial;
                 state->best_skip[z] = 1;
             }
         }
     }
-    state->best_mode[level][z] = modes[best];
+    state->best_mode[level][z] = best_mode;
     state->best_cost[level][z] = best_cost;
     for (int j = 0; j < size; j++)
         memcpy(&state->level_luma[level][((y & 63) + j) * CTB_SIZE + (x & 63)],
@@ -429,7 +478,7 @@ static void evaluate_pu(decision_state *state, int x, int y, int log2_size, int 
 
     /* 64x64 candidates share the trial when the quadrant runs at QG 0's QP */
     if (with64) {
-        int lambda64 = lambda_q8(qp64, enc->bit_depth);
+        int lambda64 = luma_lambda(enc, qp64);
         luma_trial *trial = malloc(sizeof(luma_trial));
         for (int k = 0; k < state->count64; k++) {
             const luma_trial *used = trial;
@@ -497,7 +546,7 @@ static int64_t decide_node(decision_state *state, int x, int y, int log2_size)
     int half = size >> 1;
     int level = log2_size - 2;
     int z = z_index((x & 63) >> log2_size, (y & 63) >> log2_size);
-    int lambda = lambda_q8(intended_qp(enc, x, y), enc->bit_depth);
+    int lambda = luma_lambda(enc, intended_qp(enc, x, y));
 
     if (log2_size == 3) {
         int64_t nxn = 0;
@@ -512,10 +561,10 @@ static int64_t decide_node(decision_state *state, int x, int y, int log2_size)
         evaluate_pu(state, x, y, 3, CTX_CBF_LUMA + 1);
         int64_t whole = state->best_cost[1][z] + rate_cost(lambda, bin_bits(enc, CTX_PART_MODE, 1));
         whole += level_chroma(state, x, y, 3, 1, state->best_mode[1][z]);
-        state->split[1][z] = nxn < whole;
+        state->split[1][z] = biased(nxn, enc->job.nxn_bias) < whole;
         if (decided_size(enc, 3))
             write_decided(state, x, y, 3);
-        return nxn < whole ? nxn : whole;
+        return state->split[1][z] ? nxn : whole;
     }
 
     int inside = x + size <= enc->width8 && y + size <= enc->height8;
@@ -539,10 +588,10 @@ static int64_t decide_node(decision_state *state, int x, int y, int log2_size)
                   rate_cost(lambda, split_bits(state, x, y, log2_size, 0));
     if (log2_size == 5)
         state->chroma32[z] = chroma;
-    state->split[level][z] = children < own;
+    state->split[level][z] = biased(children, enc->job.split_bias) < own;
     if (decided_size(enc, log2_size) && log2_size >= enc->job.decided_refs)
         write_decided(state, x, y, log2_size);
-    return children < own ? children : own;
+    return state->split[level][z] ? children : own;
 }
 
 /* The 64x64 CU against the four quadrants, with the candidates that the
@@ -552,7 +601,7 @@ static void choose_ctu64(decision_state *state, int64_t (*costs)[MAX_LIST], cons
 {
     encoder *enc = state->enc;
     int x0 = state->x0, y0 = state->y0;
-    int lambda = lambda_q8(intended_qp(enc, x0, y0), enc->bit_depth);
+    int lambda = luma_lambda(enc, intended_qp(enc, x0, y0));
     int list[3];
     int64_t best = INT64_MAX, quadrants = 0, chroma = 0;
 
@@ -573,13 +622,17 @@ static void choose_ctu64(decision_state *state, int64_t (*costs)[MAX_LIST], cons
         quadrants += state->quadrant_cost[q];
         chroma += state->chroma32[q];
     }
+
+    /* The chroma syntax of the 64x64 CU is coded once, not once per quadrant */
+    if (enc->job.split_chroma == 4)
+        chroma = state->chroma32[0];
     if (best == INT64_MAX) {
         *choose = 0;
         return;
     }
     int64_t own = best + chroma + rate_cost(lambda, split_bits(state, x0, y0, 6, 0));
     int64_t split = quadrants + rate_cost(lambda, split_bits(state, x0, y0, 6, 1));
-    *choose = !(split < own);
+    *choose = !(biased(split, enc->job.split_bias) < own);
 }
 
 /* The 64x64 CU as the reconstruction pass codes it, four 32x32 TUs in z-order that
@@ -786,7 +839,7 @@ static void decide_chroma(decision_state *state, cu_decision *cu)
 
     /* Split chroma 3 counts DM in the split decisions but decides on source samples */
     use_level(state, level, 1, cu->log2_size == 6 ? 5 : cu->log2_size);
-    if (!enc->job.split_chroma || enc->job.split_chroma == 3)
+    if (!enc->job.split_chroma || enc->job.split_chroma >= 3)
         enc->level_plane[1] = enc->level_plane[2] = NULL;
     for (int k = 0; k < 5; k++) {
         int64_t cost = chroma_trial(enc, cu->x, cu->y, cu->log2_size, cu->luma_mode[0], order[k],

@@ -812,7 +812,7 @@ int jr_model_check(const jr_model_job *job)
         job->two_pass_ctus < 0 || job->two_pass_ctus > 127 || job->sao_pattern < 0)
         return -5;
     if (job->same_depth < 0 || job->same_depth > 1 || job->split_chroma < 0 ||
-        job->split_chroma > 3 || job->mpm_candidates < 0 || job->mpm_candidates > 3 ||
+        job->split_chroma > 4 || job->mpm_candidates < 0 || job->mpm_candidates > 3 ||
         job->drop64 < 0 || job->drop64 > 1 || job->work_limit < 0 || job->work_limit > 1 ||
         job->ts_trial < 0 || job->ts_trial > 2 || job->early_stop < 0 || job->early_stop > 1 ||
         job->work_budget < 0 || job->work_budget > 65535 || job->bit_allowance < 0 ||
@@ -828,6 +828,14 @@ int jr_model_check(const jr_model_job *job)
         (job->decided_top && (job->decided_top < job->decided_refs || job->decided_top > 5)) ||
         job->mpm_skip64 < 0 || job->mpm_skip64 > 1 || job->source_below_left < 0 ||
         job->source_below_left > 1)
+        return -8;
+    if (job->rough_bits < 0 || job->rough_bits > 777 || job->rough_hadamard < 0 ||
+        job->rough_hadamard > 5 || job->rough_unfiltered < 0 || job->rough_unfiltered > 1 ||
+        job->split_bias < -128 || job->split_bias > 128 || job->nxn_bias < -128 ||
+        job->nxn_bias > 128 || job->decision_lambda < 0 || job->decision_lambda > 64 ||
+        job->ts_choice < 0 || job->ts_choice > 3 || job->mpm_fill < 0 || job->mpm_fill > 1 ||
+        job->rough_planar < 0 || job->rough_planar > 1 || job->rough_spread < 0 ||
+        job->rough_spread > 1)
         return -8;
     return 0;
 }

@@ -87,6 +87,25 @@ typedef struct jr_model_job {
     /* Early termination applied in the decision: a stopped candidate keeps its partial
        cost. It never changes a decision, so the output equals that without it. */
     int early_stop;
+    /* Model only, rough decision: mode bits of MPM 0, MPMs 1 and 2 and the other modes
+       as three digits (0 for 236), the largest log2 PU size scored with 4x4 Hadamards
+       (0 for none), unfiltered references, planar last in a list that lacks it, and
+       angular modes next to a listed one passed over */
+    int rough_bits;
+    int rough_hadamard;
+    int rough_unfiltered;
+    int rough_planar;
+    int rough_spread;
+    /* Model only, fine decision: the split side of the 16x16 to 64x64 decisions and the
+       NxN side weighed by 1 + N/256, the luma decisions' lambda in sixteenths (0 for 16),
+       the mode of the rank-1 transform-skip trial (1 the lowest rough SAD cost of the 35
+       modes, 2 the first MPM, 3 the lowest rough SAD cost of the PU's candidates), and
+       the next rough mode where the rough list already holds the first MPM */
+    int split_bias;
+    int nxn_bias;
+    int decision_lambda;
+    int ts_choice;
+    int mpm_fill;
 } jr_model_job;
 
 /* Source planes in the layout the block reads (NV12 or P010) */

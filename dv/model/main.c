@@ -54,6 +54,16 @@ static const option_entry job_options[] = {
     {"--mpm-skip64", offsetof(jr_model_job, mpm_skip64)},
     {"--source-below-left", offsetof(jr_model_job, source_below_left)},
     {"--early-stop", offsetof(jr_model_job, early_stop)},
+    {"--rough-bits", offsetof(jr_model_job, rough_bits)},
+    {"--rough-hadamard", offsetof(jr_model_job, rough_hadamard)},
+    {"--rough-unfiltered", offsetof(jr_model_job, rough_unfiltered)},
+    {"--split-bias", offsetof(jr_model_job, split_bias)},
+    {"--nxn-bias", offsetof(jr_model_job, nxn_bias)},
+    {"--decision-lambda", offsetof(jr_model_job, decision_lambda)},
+    {"--ts-choice", offsetof(jr_model_job, ts_choice)},
+    {"--mpm-fill", offsetof(jr_model_job, mpm_fill)},
+    {"--rough-planar", offsetof(jr_model_job, rough_planar)},
+    {"--rough-spread", offsetof(jr_model_job, rough_spread)},
 };
 
 static void usage(void)

@@ -208,6 +208,9 @@ typedef struct rough_result {
     int mode[PU_COUNT][MAX_CANDIDATES];
     uint32_t cost[PU_COUNT][MAX_CANDIDATES];
     int best[PU_COUNT];
+    int spare[PU_COUNT];
+    int ts_mode[256];
+    uint32_t sad_cost[256][NUM_MODES];
     uint32_t satd_ctu;
     uint32_t satd_qg[16];
 } rough_result;

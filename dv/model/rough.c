@@ -83,26 +83,34 @@ static uint32_t hadamard8(const int32_t *difference, int stride)
     return (sum + 2) >> 2;
 }
 
-static uint32_t block_satd(const int32_t *difference, int log2_size)
+static uint32_t block_satd(const int32_t *difference, int log2_size, int largest4)
 {
     int size = 1 << log2_size;
     uint32_t sum = 0;
 
     if (log2_size == 2)
         return hadamard4(difference, 4);
+    if (log2_size <= largest4) {
+        for (int j = 0; j < size; j += 4)
+            for (int i = 0; i < size; i += 4)
+                sum += hadamard4(difference + j * size + i, size);
+        return sum;
+    }
     for (int j = 0; j < size; j += 8)
         for (int i = 0; i < size; i += 8)
             sum += hadamard8(difference + j * size + i, size);
     return sum;
 }
 
-static int rough_mode_bits(int mode, const int *list)
+static int rough_mode_bits(const encoder *enc, int mode, const int *list)
 {
+    int digits = enc->job.rough_bits ? enc->job.rough_bits : 236;
+
     if (mode == list[0])
-        return 2;
+        return digits / 100;
     if (mode == list[1] || mode == list[2])
-        return 3;
-    return 6;
+        return digits / 10 % 10;
+    return digits % 10;
 }
 
 /* The model can weigh the mode bits differently, in quarters; the block's weight is 4 */
@@ -110,24 +118,57 @@ static uint32_t rough_rate(const encoder *enc, int sqrt_lambda, int mode, const 
 {
     int weight = enc->job.rough_weight ? enc->job.rough_weight : 4;
 
-    return (uint32_t)(((int64_t)sqrt_lambda * rough_mode_bits(mode, list) * weight + 512) >> 10);
+    return (uint32_t)(((int64_t)sqrt_lambda * rough_mode_bits(enc, mode, list) * weight + 512) >> 10);
 }
 
-static void keep_candidates(rough_result *rough, int index, const uint32_t *cost, int keep)
+static int next_to_kept(const uint8_t *taken, int mode)
+{
+    if (mode < 2)
+        return 0;
+    return (mode > 2 && taken[mode - 1]) || (mode < NUM_MODES - 1 && taken[mode + 1]);
+}
+
+static void keep_candidates(const encoder *enc, rough_result *rough, int index,
+                            const uint32_t *cost, int keep)
 {
     uint8_t taken[NUM_MODES] = {0};
+    uint8_t passed[NUM_MODES] = {0};
 
     rough->count[index] = keep;
     for (int k = 0; k < keep; k++) {
         int best = -1;
         for (int m = 0; m < NUM_MODES; m++)
-            if (!taken[m] && (best < 0 || cost[m] < cost[best]))
+            if (!taken[m] && !passed[m] && (best < 0 || cost[m] < cost[best]))
                 best = m;
+
+        /* Pass over a mode next to a kept one while another mode is left */
+        while (enc->job.rough_spread && k > 0 && next_to_kept(taken, best)) {
+            passed[best] = 1;
+            int other = -1;
+            for (int m = 0; m < NUM_MODES; m++)
+                if (!taken[m] && !passed[m] && (other < 0 || cost[m] < cost[other]))
+                    other = m;
+            if (other < 0)
+                break;
+            best = other;
+        }
         taken[best] = 1;
         rough->mode[index][k] = best;
         rough->cost[index][k] = cost[best];
     }
+    if (enc->job.rough_planar && keep > 1 && !taken[0]) {
+        taken[rough->mode[index][keep - 1]] = 0;
+        taken[0] = 1;
+        rough->mode[index][keep - 1] = 0;
+        rough->cost[index][keep - 1] = cost[0];
+    }
     rough->best[index] = rough->mode[index][0];
+
+    /* The next mode in rank, for the model's filled lists */
+    rough->spare[index] = -1;
+    for (int m = 0; m < NUM_MODES; m++)
+        if (!taken[m] && (rough->spare[index] < 0 || cost[m] < cost[rough->spare[index]]))
+            rough->spare[index] = m;
 }
 
 static void rough_pu(encoder *enc, int log2_size, int column, int row,
@@ -147,8 +188,10 @@ static void rough_pu(encoder *enc, int log2_size, int column, int row,
     const plane *source = &enc->source[0];
 
     build_references(enc, 0, x, y, log2_size, REFS_SOURCE, x, y, references);
-    if (log2_size > 2)
+    if (log2_size > 2 && !enc->job.rough_unfiltered)
         filter_references(references, log2_size, enc->bit_depth, filtered, &strong);
+    else
+        memcpy(filtered, references, sizeof(filtered));
 
     /* Neighbours at the same PU size. A neighbour position outside the picture is
        unavailable, as in H.265 6.4.1, which only matters for PUs that start outside it. */
@@ -165,6 +208,7 @@ static void rough_pu(encoder *enc, int log2_size, int column, int row,
     above = above_inside ? rough->best[pu_index(log2_size, column, row - 1)] : 1;
     mpm_list(left, above, list);
 
+    uint32_t ts_best = UINT32_MAX;
     for (int mode = 0; mode < NUM_MODES; mode++) {
         const int32_t *from = mode_uses_filter(mode, log2_size) ? filtered : references;
         predict_from_references(from, 0, log2_size, mode, enc->bit_depth, prediction);
@@ -172,14 +216,27 @@ static void rough_pu(encoder *enc, int log2_size, int column, int row,
             for (int i = 0; i < size; i++)
                 difference[j * size + i] =
                     source->samples[(y + j) * source->stride + x + i] - prediction[j * size + i];
-        uint32_t satd = block_satd(difference, log2_size);
+        uint32_t satd = block_satd(difference, log2_size, enc->job.rough_hadamard);
         if (log2_size == 5)
             satd32[z_index(column, row)][mode] = satd;
         if (log2_size == 3)
             enc->rough_satd8[z_index(column, row)][mode] = satd;
         cost[mode] = satd + rough_rate(enc, sqrt_lambda, mode, list);
+
+        /* A transform-skip residual is coded as it is, so its rough score is the SAD */
+        if (log2_size == 2) {
+            uint32_t sad = 0;
+            for (int i = 0; i < 16; i++)
+                sad += (uint32_t)abs(difference[i]);
+            sad = ((sad + 1) >> 1) + rough_rate(enc, sqrt_lambda, mode, list);
+            rough->sad_cost[index][mode] = sad;
+            if (sad < ts_best) {
+                ts_best = sad;
+                rough->ts_mode[index] = mode;
+            }
+        }
     }
-    keep_candidates(rough, index, cost, enc->job.rdo_candidates);
+    keep_candidates(enc, rough, index, cost, enc->job.rdo_candidates);
 }
 
 void rough_decide(encoder *enc)
@@ -207,7 +264,7 @@ void rough_decide(encoder *enc)
         uint32_t satd = satd32[0][mode] + satd32[1][mode] + satd32[2][mode] + satd32[3][mode];
         cost[mode] = satd + rough_rate(enc, sqrt_lambda, mode, list);
     }
-    keep_candidates(rough, PU_64, cost, enc->job.rdo_candidates);
+    keep_candidates(enc, rough, PU_64, cost, enc->job.rdo_candidates);
 
     /* SATD for rate control, 8x8 PUs inside the picture only */
     for (int z = 0; z < 64; z++) {
