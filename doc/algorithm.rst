@@ -328,7 +328,7 @@ The model decides the CTU quadrant by quadrant (32x32, z-order). Inside a quadra
 
 A PU's candidates are its RDO_CAND rough candidates, followed by the first mode of its decision MPM list when the rough list lacks it. For example, a 4x4 PU with rough candidates 26, 10 and 1, whose left PU chose 18 and whose above PU chose 26, has the MPM list 18, 26, 0 and evaluates 26, 10, 1 and 18 in that order. The first MPM is the left neighbour's mode, or planar when both neighbours are planar or DC. The 64x64 list takes no MPM. The model's job option ``mpm_candidates`` N (0 to 3, default 1) appends the first N MPMs that the rough list lacks, in MPM order, and ``mpm_skip64`` 0 appends them to the 64x64 list too, from the MPM list built from the left CTU's final mode at (x0 - 1, y0) and DC above. Only the defaults are built in the RTL.
 
-When the job enables transform skip, a 4x4 PU can also try candidates with transform skip, in the same issue as its candidates and never after their comparison. The model option ``ts_trial`` selects the trials: 1 gives the rough rank-1 candidate a transform-skip trial, and 2 gives every candidate one. A candidate's transform-skip trial comes right after its own trial in candidate order, its rate includes transform_skip_flag with value 1, and it wins only when it is strictly cheaper than every trial before it. The winner's flag goes to the reconstruction pass with its mode, and that 4x4 luma TB is coded with transform skip. Chroma TBs and larger TBs never use it. With ``ts_trial`` 0, the model's default and what the RTL does today, the PPS enables transform skip but every transform_skip_flag is 0.
+When the job enables transform skip, a 4x4 PU can also try candidates with transform skip, in the same issue as its candidates and never after their comparison. The model option ``ts_trial`` selects the trials: 1 gives the rough rank-1 candidate a transform-skip trial, and 2 gives every candidate one. A candidate's transform-skip trial comes right after its own trial in candidate order, its rate includes transform_skip_flag with value 1, and it wins only when it is strictly cheaper than every trial before it. The winner's flag goes to the reconstruction pass with its mode, and that 4x4 luma TB is coded with transform skip. Chroma TBs and larger TBs never use it. With ``ts_trial`` 0, the model's default and what the RTL does today, the PPS enables transform skip but every transform_skip_flag is 0. The model option ``ts_choice`` gives the rank-1 trial another mode, for measurements only (see Changes without stage-2 cycles).
 
 Chroma is decided per CU on the decided partition. The five chroma modes are tried in the order DM, planar, vertical, horizontal, DC, and the cost is the Cb and Cr SSE plus the rate of both TUs and of intra_chroma_pred_mode. The lowest cost wins, the earlier mode on a tie.
 
@@ -1220,6 +1220,192 @@ The schedule model of the Two lanes section (``make stage2-schedule``, link targ
 The all-4x4 CTU of the default build stays within 6,400 cycles whether the 64x64 CU loses or wins. The worst CTU of the search has 32x32 CUs in quadrants 0 to 2 and an NxN quadrant 3, as without the MPM, and at RDO_CAND 3 it passes 6,400 when the 64x64 CU wins, by 601 cycles where it passed by 223 before. The large lane's extra 512 blocks lengthen its 16x16 chain and the 32x32 piece, so the MPM costs more there than in the all-4x4 CTU.
 
 In the block, whose datapath is still the one lane of today, the CTU of ``make test-top-decision-64`` issues 4,292 decision blocks (the model's work report) and takes 12,684 stage-2 cycles with the MPM, against 3,712 blocks and 12,070 cycles without it. It codes in 8,799 bits instead of 8,845.
+
+Changes without stage-2 cycles
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Stage 2 has no cycles to spare, so we also measured changes that leave its work as it is. They sit in the rough decision (jr_rmd keeps its nine lanes, four batches and 4,096 cycles), in how the candidates are ranked and chosen, in the fine decision's cost model and in the mode of the rank-1 transform-skip trial. Each is a model option (see the reference model document). Every figure below comes from ``make model-bdrate-wide MODEL_OPTIONS="..." BDRATE_BASELINE=...``, which gives the mean YUV BD-rate of the eight pictures and the mean change per picture against the run named as baseline, with its standard error. The built set measures 4.01% there, and we judge a change by the rule of Measurement noise.
+
+.. list-table:: Rough decision and candidate lists, eight pictures, against the built set
+   :header-rows: 1
+
+   * - Change
+     - ``MODEL_OPTIONS``
+     - BD-rate, YUV 6:1:1
+     - Change
+     - Standard error
+   * - mode bits weighed 3/4
+     - ``--rough-weight 3``
+     - 4.12%
+     - +0.11%
+     - 0.06%
+   * - mode bits weighed 6/4
+     - ``--rough-weight 6``
+     - 3.97%
+     - -0.04%
+     - 0.10%
+   * - mode bits weighed 8/4
+     - ``--rough-weight 8``
+     - 4.06%
+     - +0.05%
+     - 0.08%
+   * - mode bits 1, 3 and 6
+     - ``--rough-bits 136``
+     - 4.13%
+     - +0.12%
+     - 0.05%
+   * - mode bits 1, 3 and 7
+     - ``--rough-bits 137``
+     - 4.10%
+     - +0.09%
+     - 0.07%
+   * - mode bits 2, 3 and 7
+     - ``--rough-bits 237``
+     - 4.05%
+     - +0.04%
+     - 0.09%
+   * - mode bits 2, 4 and 7
+     - ``--rough-bits 247``
+     - 4.15%
+     - +0.14%
+     - 0.05%
+   * - 4x4 Hadamards for the 8x8 PUs
+     - ``--rough-hadamard 3``
+     - 4.38%
+     - +0.37%
+     - 0.13%
+   * - 4x4 Hadamards for every PU
+     - ``--rough-hadamard 5``
+     - 4.42%
+     - +0.41%
+     - 0.14%
+   * - unfiltered references
+     - ``--rough-unfiltered 1``
+     - 4.20%
+     - +0.19%
+     - 0.09%
+   * - planar in the last place of a list that lacks it
+     - ``--rough-planar 1``
+     - 4.13%
+     - +0.12%
+     - 0.14%
+   * - angular modes next to a listed one passed over
+     - ``--rough-spread 1``
+     - 4.48%
+     - +0.47%
+     - 0.19%
+   * - next rough mode where the list holds the first MPM
+     - ``--mpm-fill 1``
+     - 4.04%
+     - +0.02%
+     - 0.12%
+
+The mode bits are 2, 3 and 6 for MPM 0, MPMs 1 and 2 and the other modes, and the weight is in quarters of ``sqrt_lambda``. The last row keeps every PU at RDO_CAND + 1 evaluations, which the work limit already plans for, so its worst case is that of the built set.
+
+None of these gains. To tell whether the rough lists got better and the block's decision merely hid it, we ran six of them again in the search over the rough candidates on true references (``--exhaustive 2``, 1.20% on the eight pictures). There they moved the mean by -0.06% (``--rough-bits 237``), -0.05% (``--rough-planar 1``), -0.03% (``--rough-weight 6``), +0.12% (``--rough-hadamard 3`` and ``--rough-unfiltered 1``) and +0.17% (``--rough-spread 1``), with standard errors of 0.05% to 0.14%. So the ranking by SATD and mode bits is already about as good as three candidates allow, and the 8x8 Hadamard is the better measure for PUs of 8x8 and up.
+
+.. list-table:: Fine decision's cost model, eight pictures, against the built set
+   :header-rows: 1
+
+   * - Change
+     - ``MODEL_OPTIONS``
+     - BD-rate, YUV 6:1:1
+     - Change
+     - Standard error
+   * - split side of the 16x16 to 64x64 decisions weighed 1 + 6/256
+     - ``--split-bias 6``
+     - 3.86%
+     - -0.15%
+     - 0.12%
+   * - the same, 1 + 16/256
+     - ``--split-bias 16``
+     - 4.02%
+     - +0.01%
+     - 0.18%
+   * - the same, 1 - 16/256
+     - ``--split-bias -16``
+     - 5.00%
+     - +0.99%
+     - 0.37%
+   * - NxN side of the 8x8 decision weighed 1 + 6/256
+     - ``--nxn-bias 6``
+     - 4.16%
+     - +0.15%
+     - 0.07%
+   * - the same, 1 + 16/256
+     - ``--nxn-bias 16``
+     - 4.02%
+     - +0.01%
+     - 0.08%
+   * - the same, 1 - 16/256
+     - ``--nxn-bias -16``
+     - 4.19%
+     - +0.18%
+     - 0.08%
+   * - lambda of the luma decisions 12/16
+     - ``--decision-lambda 12``
+     - 4.57%
+     - +0.56%
+     - 0.16%
+   * - lambda of the luma decisions 20/16
+     - ``--decision-lambda 20``
+     - 4.18%
+     - +0.17%
+     - 0.18%
+   * - chroma syntax rate in the split decisions
+     - ``--split-chroma 4``
+     - 4.09%
+     - +0.08%
+     - 0.09%
+
+The chroma syntax rate is the DM bin of intra_chroma_pred_mode and the likelier value of cbf_cb and cbf_cr, from the lag-3 snapshot, once per CU on each side. It needs no chroma prediction, so it would have been the cheap part of the chroma cost, but it gains nothing either. Only the split bias moves the mean below zero, and only through the two noise pictures, which gain 0.65% each at both +6 and +16 while testsrc2 and mandelbrot lose up to 0.76%. That is a property of the content and not a fix of the cost model, so we do not propose it.
+
+Transform skip is the exception. The rank-1 trial (``--ts-trial 1``) takes the rough rank-1 mode, which SATD ranks for a transformed residual. A transform-skip residual is coded as it stands, so we gave the trial the mode with the lowest rough SAD cost instead: ``(SAD + 1) >> 1`` of the 4x4 residual plus the same mode-bit cost as the rough cost. These runs set ``BDRATE_OPTIONS="--transform-skip 1"``, so the exhaustive decision also tries every 4x4 mode with and without transform skip, and the baseline is the built set with transform skip enabled and no trial (6.89% on the eight pictures).
+
+.. list-table:: Mode of the transform-skip trial, eight pictures, transform skip enabled in both encodes
+   :header-rows: 1
+
+   * - Trial
+     - ``MODEL_OPTIONS``
+     - BD-rate, YUV 6:1:1
+     - Change
+     - Standard error
+   * - none (the built set)
+     - none
+     - 6.89%
+     -
+     -
+   * - the rank-1 candidate
+     - ``--ts-trial 1``
+     - 6.01%
+     - -0.88%
+     - 0.47%
+   * - the first MPM of the decision's list
+     - ``--ts-trial 1 --ts-choice 2``
+     - 6.12%
+     - -0.77%
+     - 0.36%
+   * - the lowest rough SAD cost of the PU's candidates
+     - ``--ts-trial 1 --ts-choice 3``
+     - 5.47%
+     - -1.42%
+     - 0.69%
+   * - the lowest rough SAD cost of the 35 modes
+     - ``--ts-trial 1 --ts-choice 1``
+     - 5.12%
+     - -1.76%
+     - 0.77%
+   * - every candidate (a trial per candidate)
+     - ``--ts-trial 2``
+     - 4.99%
+     - -1.90%
+     - 0.84%
+
+Against the rank-1 trial, the lowest SAD cost of the 35 modes gains 0.89% (standard error 0.34%) on the eight pictures and 1.0% to 2.1% on each testsrc2 and mandelbrot picture, while the noise pictures lose 0.18% to 0.26%. It comes within 0.13% of a trial on every candidate with one trial per 4x4 PU. Choosing among the PU's own candidates by SAD already gives 0.54% (standard error 0.23%) of that, so most of the gain is the better ranking and the rest the wider choice. On the four pictures of ``make model-bdrate`` with transform skip enabled, the built set measures 8.50% (luma 9.40%), the rank-1 trial 7.26%, the SAD choice 6.17% (luma 6.68%) and a trial on every candidate 6.00%, so the SAD choice gains 1.09% (standard error 0.50%) over the rank-1 trial there.
+
+We do not adopt it, because the transform-skip trial is not built in the RTL and the model's default (``ts_trial`` 0) makes no trial. We propose that the rank-1 trial, when it is built, take the mode of lowest rough SAD cost. jr_rmd then sums the absolute residual of every 4x4 PU's 35 predictions beside the 4x4 Hadamard, adds the mode-bit cost, keeps the mode of the lowest sum (the lower mode number on a tie) and hands it over with the candidate list, where the model keeps it as ``ts_mode`` in ``rough_pu`` of ``dv/model/rough.c``. Stage 2 runs the trial in that mode with that mode's rate, right after the rank-1 candidate's own trial, as today's rule places it. It issues the same 256 blocks per CTU as the rank-1 trial. Whether the extra minimum still fits the four cycles between 4x4 PUs in jr_rmd's decide step has not been checked.
+
+The built set stays the model's default, and the RTL is unchanged.
 
 Early termination
 ~~~~~~~~~~~~~~~~~

@@ -53,10 +53,10 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The schedule model of the two lanes at the link targets (``make stage2-schedule``) gives a worst case of 5,946 cycles at RDO_CAND 2, 6,623 at RDO_CAND 3 and 7,257 at RDO_CAND 4 (6,658 and 7,335 with transform skip), against 6,400. The worst CTU has 32x32 CUs in quadrants 0 to 2, whose chroma decision and reconstruction load the large lane during the decision, and a winning 64x64 CU, whose tail is 1,646 cycles. With every quadrant of NxN CUs the figures are 5,846 and 6,620 cycles at RDO_CAND 3 and 4. The winning tail rests on a 32x32 reconstruction link of 226 cycles, which no target sets yet. With the model's stall and tail constants, ``W`` of a full CTU of the default build is 6,862 cycles, above the default budget of 6,336 (algorithm document, Decision schedule).
    * - Early termination and the transform-skip trial
      - not built
-     - Their rules are fixed in the algorithm document and the model implements them as options. The exact stop saves rate and comparison work in jr_rate, not issue cycles.
+     - Their rules are fixed in the algorithm document and the model implements them as options. The exact stop saves rate and comparison work in jr_rate, not issue cycles. For the rank-1 transform-skip trial the model also measures the mode of lowest rough SAD cost (``--ts-choice 1``), which gains 0.89% over the rank-1 mode on the eight pictures of ``make model-bdrate-wide`` with transform skip enabled. It is proposed for the trial, not adopted, because neither the trial nor the SAD sum in jr_rmd is built.
    * - BD-rate at most 3.0% against the exhaustive 35-mode full RDO
      - target missed
-     - No set that fits the cycle budget reaches 3.0% (algorithm document, Measured choices). The built set, same-depth references with the first MPM added where the rough list lacks it and none in the 64x64 list, measures 4.55% with SAO (luma 4.93%, ``make model-bdrate``, without the work limit), against 4.89% without the MPM, and 4.01% on the eight pictures of ``make model-bdrate-wide``. The model splits the loss without the MPM into the rough lists (2.21%, of which the first MPM recovers 0.77% in the search over the rough candidates), the same-depth references (2.49%) and about 0.2% for the rest of the block's decision. The only set measured below 3.0% (2.63%) reads the decided CUs at every level and adds three MPMs, and the schedule model gives it 15,815 stage-2 cycles.
+     - No set that fits the cycle budget reaches 3.0% (algorithm document, Measured choices). The built set, same-depth references with the first MPM added where the rough list lacks it and none in the 64x64 list, measures 4.55% with SAO (luma 4.93%, ``make model-bdrate``, without the work limit), against 4.89% without the MPM, and 4.01% on the eight pictures of ``make model-bdrate-wide``. The model splits the loss without the MPM into the rough lists (2.21%, of which the first MPM recovers 0.77% in the search over the rough candidates), the same-depth references (2.49%) and about 0.2% for the rest of the block's decision. The only set measured below 3.0% (2.63%) reads the decided CUs at every level and adds three MPMs, and the schedule model gives it 15,815 stage-2 cycles. Of the changes that leave stage 2's work as it is (the rough cost's weights and mode bits, the Hadamard size, unfiltered rough references, other list rules, biases and lambda in the comparisons, and the chroma syntax rate in the split decisions), none gains beyond the noise on the eight pictures, so the default is unchanged (algorithm document, Changes without stage-2 cycles).
    * - The work limit's count of added MPMs
      - weakness
      - The plan counts an added MPM in every PU of 4x4 to 32x32, because the MPM is known only once the PU's neighbours are decided. A PU whose rough list already holds its first MPM runs one candidate fewer than planned, so the plan overstates the work of such CTUs and can drop candidates that would have fitted.

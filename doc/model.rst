@@ -365,7 +365,7 @@ The decision pass has one option of this kind. With ``--decided-refs N`` every n
 
 ``make model-bdrate`` encodes four test pictures at QP 22, 27, 32 and 37 with the block's decision and with the exhaustive one, and prints the Bjontegaard rate difference per picture (cubic fit of log rate over PSNR, for luma PSNR and for the 6:1:1 weighted YUV PSNR) and the mean. It passes when the mean YUV value is at most 3.0%. ``dv/model/bdrate.py --options`` passes extra job options to both encodes, and ``--test-options`` to the tested one only. The make variable ``MODEL_OPTIONS`` passes job options to the tested encodes (``make model-bdrate MODEL_OPTIONS="--same-depth 1"``) and ``BDRATE_OPTIONS`` to both, and each set of options has its own work folder under ``build/model/``, so two runs can go at once. ``JOBS`` encodes run at once within a run.
 
-The exhaustive encodes depend only on the model binary and ``BDRATE_OPTIONS``, so we keep their figures in ``build/model/bdrate_anchor/``, in a folder named by a hash of both, and a later run with other ``MODEL_OPTIONS`` encodes only the tested side. Any change to the model's sources gives a new binary and so a new folder, and the first run after it encodes the exhaustive side again. Every run writes its figures per picture to ``results.json`` in its work folder. ``BDRATE_BASELINE`` names such a file from an earlier run, and the target then also prints the mean change per picture against it with its standard error, for example ``make model-bdrate-wide MODEL_OPTIONS="--split-bias 16" BDRATE_BASELINE=build/model/bdrate_wide/results.json``. At ``JOBS=2`` on an idle machine, ``make model-bdrate-wide`` takes about two minutes when it fills the cache and about 40 seconds after that.
+The exhaustive encodes depend only on the model binary and ``BDRATE_OPTIONS``, so we keep their figures in ``build/model/bdrate_anchor/``, in a folder named by a hash of both, and a later run with other ``MODEL_OPTIONS`` encodes only the tested side. Any change to the model's sources gives a new binary and so a new folder, and the first run after it encodes the exhaustive side again. Every run writes its figures per picture to ``results.json`` in its work folder. ``BDRATE_BASELINE`` names such a file from an earlier run, and the target then also prints the mean change per picture against it with its standard error, for example ``make model-bdrate-wide MODEL_OPTIONS="--split-bias 16" BDRATE_BASELINE=build/model/bdrate_wide/results.json``. At ``JOBS=2``, on a machine shared with other builds, ``make model-bdrate-wide`` took about two minutes when it filled the cache and about a minute after that.
 
 The figures of the decision options are in the algorithm document. The last run of ``make model-bdrate`` without options (RDO_CAND 3, the other job fields at their defaults) gave these values, so the block's decision misses the 3.0% target by a wide margin. On testsrc2 (P010) and mandelbrot (NV12) at 200x120, ``--options "--rdo-candidates N"`` gave a mean YUV BD-rate of 10.0% for one candidate, 8.3% for two and 8.3% for four. On the same two pictures ``--test-options "--exhaustive 2"`` gave 2.5% (YUV), which is the cost of keeping three rough candidates, and the block's decision measured against that limited search gave about 5.6%, which is the cost of the decision pass itself (source references inside the CTU and luma-only split decisions). Running the decision pass with the coder's current context states instead of the lag-3 snapshot, in a modified build, changed the mean by less than 0.1%.
 
