@@ -1317,6 +1317,11 @@ None of these gains. To tell whether the rough lists got better and the block's 
      - 3.86%
      - -0.15%
      - 0.12%
+   * - the same, 1 + 10/256
+     - ``--split-bias 10``
+     - 3.93%
+     - -0.08%
+     - 0.14%
    * - the same, 1 + 16/256
      - ``--split-bias 16``
      - 4.02%
@@ -1357,8 +1362,13 @@ None of these gains. To tell whether the rough lists got better and the block's 
      - 4.09%
      - +0.08%
      - 0.09%
+   * - split bias 6/256 with the rough mode bits weighed 6/4
+     - ``--split-bias 6 --rough-weight 6``
+     - 3.84%
+     - -0.17%
+     - 0.14%
 
-The chroma syntax rate is the DM bin of intra_chroma_pred_mode and the likelier value of cbf_cb and cbf_cr, from the lag-3 snapshot, once per CU on each side. It needs no chroma prediction, so it would have been the cheap part of the chroma cost, but it gains nothing either. Only the split bias moves the mean below zero, and only through the two noise pictures, which gain 0.65% each at both +6 and +16 while testsrc2 and mandelbrot lose up to 0.76%. That is a property of the content and not a fix of the cost model, so we do not propose it.
+The chroma syntax rate is the DM bin of intra_chroma_pred_mode and the likelier value of cbf_cb and cbf_cr, from the lag-3 snapshot, once per CU on each side. It needs no chroma prediction, so it would have been the cheap part of the chroma cost, but it gains nothing either. Only the split bias moves the mean below zero, and only through the two noise pictures, which gain about 0.65% each at +6, +10 and +16 while testsrc2 and mandelbrot lose up to 0.76%. Together with the best rough weight it reaches -0.17%, still near one standard error. That is a property of the content and not a fix of the cost model, so we do not propose it.
 
 Transform skip is the exception. The rank-1 trial (``--ts-trial 1``) takes the rough rank-1 mode, which SATD ranks for a transformed residual. A transform-skip residual is coded as it stands, so we gave the trial the mode with the lowest rough SAD cost instead: ``(SAD + 1) >> 1`` of the 4x4 residual plus the same mode-bit cost as the rough cost. These runs set ``BDRATE_OPTIONS="--transform-skip 1"``, so the exhaustive decision also tries every 4x4 mode with and without transform skip, and the baseline is the built set with transform skip enabled and no trial (6.89% on the eight pictures).
 
