@@ -1299,8 +1299,13 @@ Stage 2 has no cycles to spare, so we also measured changes that leave its work 
      - 4.04%
      - +0.02%
      - 0.12%
+   * - next MPM where the list holds the first MPM
+     - ``--mpm-fill 2``
+     - 3.87%
+     - -0.14%
+     - 0.15%
 
-The mode bits are 2, 3 and 6 for MPM 0, MPMs 1 and 2 and the other modes, and the weight is in quarters of ``sqrt_lambda``. The last row keeps every PU at RDO_CAND + 1 evaluations, which the work limit already plans for, so its worst case is that of the built set.
+The mode bits are 2, 3 and 6 for MPM 0, MPMs 1 and 2 and the other modes, and the weight is in quarters of ``sqrt_lambda``. The last two rows keep every PU at RDO_CAND + 1 evaluations, which the work limit already plans for, so their worst case is that of the built set.
 
 None of these gains. To tell whether the rough lists got better and the block's decision merely hid it, we ran six of them again in the search over the rough candidates on true references (``--exhaustive 2``, 1.20% on the eight pictures). There they moved the mean by -0.06% (``--rough-bits 237``), -0.05% (``--rough-planar 1``), -0.03% (``--rough-weight 6``), +0.12% (``--rough-hadamard 3`` and ``--rough-unfiltered 1``) and +0.17% (``--rough-spread 1``), with standard errors of 0.05% to 0.14%. So the ranking by SATD and mode bits is already about as good as three candidates allow, and the 8x8 Hadamard is the better measure for PUs of 8x8 and up.
 

@@ -213,8 +213,16 @@ static int candidate_list(const decision_state *state, int index, const int *mpm
     int rough_count = count;
     count = add_missing_mpms(modes, count, mpm, added);
 
-    /* The model can fill the slot of an MPM that the rough list already holds */
-    if (enc->job.mpm_fill && added && count < rough_count + added &&
+    /* The model can fill the slot of an MPM that the rough list already holds, with the
+       next MPM or the next rough mode */
+    for (int i = added; enc->job.mpm_fill == 2 && i < 3 && count < rough_count + added; i++) {
+        int present = 0;
+        for (int k = 0; k < count; k++)
+            present |= modes[k] == mpm[i];
+        if (!present)
+            modes[count++] = mpm[i];
+    }
+    if (enc->job.mpm_fill == 1 && added && count < rough_count + added &&
         rough_count == rough->count[index] && rough->spare[index] >= 0) {
         int present = 0;
         for (int k = 0; k < count; k++)

@@ -833,7 +833,7 @@ int jr_model_check(const jr_model_job *job)
         job->rough_hadamard > 5 || job->rough_unfiltered < 0 || job->rough_unfiltered > 1 ||
         job->split_bias < -128 || job->split_bias > 128 || job->nxn_bias < -128 ||
         job->nxn_bias > 128 || job->decision_lambda < 0 || job->decision_lambda > 64 ||
-        job->ts_choice < 0 || job->ts_choice > 3 || job->mpm_fill < 0 || job->mpm_fill > 1 ||
+        job->ts_choice < 0 || job->ts_choice > 3 || job->mpm_fill < 0 || job->mpm_fill > 2 ||
         job->rough_planar < 0 || job->rough_planar > 1 || job->rough_spread < 0 ||
         job->rough_spread > 1)
         return -8;

@@ -100,7 +100,8 @@ typedef struct jr_model_job {
        NxN side weighed by 1 + N/256, the luma decisions' lambda in sixteenths (0 for 16),
        the mode of the rank-1 transform-skip trial (1 the lowest rough SAD cost of the 35
        modes, 2 the first MPM, 3 the lowest rough SAD cost of the PU's candidates), and
-       the next rough mode where the rough list already holds the first MPM */
+       where the rough list already holds the first MPM, the next rough mode (1) or the
+       next MPM that it lacks (2) */
     int split_bias;
     int nxn_bias;
     int decision_lambda;

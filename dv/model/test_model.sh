@@ -114,7 +114,7 @@ configs=(
     "segments-q32|--qp 32 --slice-bytes 900 --slice-ctus 5"
     "segments-q22-rc|--qp 22 --slice-bytes 400 --rc-enable 1 --two-pass 64 --target-bits 40000 --qg-depth 1"
     "rough-lists-q27|--qp 27 --rough-bits 137 --rough-hadamard 3 --rough-unfiltered 1 --rough-planar 1 --rough-spread 1 --mpm-fill 1 --transform-skip 1 --ts-trial 1 --ts-choice 2 --qg-depth 1 --qp-spread 3"
-    "decision-bias-q32-ts|--qp 32 --split-bias 16 --nxn-bias -16 --decision-lambda 20 --split-chroma 4 --transform-skip 1 --ts-trial 1 --ts-choice 1"
+    "decision-bias-q32-ts|--qp 32 --mpm-fill 2 --split-bias 16 --nxn-bias -16 --decision-lambda 20 --split-chroma 4 --transform-skip 1 --ts-trial 1 --ts-choice 1"
     "ts-choice-q22|--qp 22 --transform-skip 1 --ts-trial 1 --ts-choice 3 --rough-hadamard 5 --work-limit 1"
 )
 
