@@ -99,9 +99,6 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - Synthesis timing at 400 MHz
      - target missed
      - ``make synth`` misses the 2,500 ps clock by 67 ps in the whole-design timing (implementation document, Results). Its latest path is the scorer's stage C in ``jr_rdo_score``, from ``c_eval_r`` to ``cost16_r``, which the unit's own timing passes. The run before named the scorer's stage A (-66 ps, 52 cells), which the evaluation queue's head register shortened, and the first run the coder's escape writer in ``jr_cabac_cg_bypass``, from ``todo_r`` to ``ring_r`` (-35 ps, 49 cells). The whole-design figure moves by tens of picoseconds from run to run. The ports that miss are each a register and one inverter, short of the share of the cycle that the reading unit leaves them: jr_rdo's ``o_cand_release`` (-42.1 ps, one register with ``o_commit`` and ``o_ring_commit``), jr_recon's ``o_nb_rd_top`` into jr_pred (-29.7 ps), jr_lf's ``o_sao`` into the coder (-20.5 ps), jr_xfm's ``o_cg_cmd`` into jr_recon (-9.9 ps, and -7.2 ps on the top-level wire), the coder's ``o_tok`` into the NAL packer (-6.1 ps) and jr_rdo's ``o_ctu`` into jr_pred and jr_recon (-0.8 ps). The top-level part of the NAL packer's idle into the frame-idle term of jr_regs, one buffer and one AND gate, still shows -10.9 ps against its share, although the packer's own part gained 132 ps. The earlier failures in jr_rdo_count (-210 ps), the scorer's stage A (-95 ps) in the unit's own timing, jr_xfm's row pass (-73 ps), jr_rc and jr_nal now meet the clock in their units.
-   * - Seeds of the NAL packer's unit test
-     - test weakness
-     - ``make test-unit-nal`` runs seed 1 only. With seeds 2, 6 and 7 its random stimulus never aborts a frame while a burst is open and beats are queued, so the run fails its check that this case was reached (``+seed=N`` on the unit's simulator). Seeds 1, 3, 4 and 5 pass.
    * - Power figure
      - not current
      - ``make power`` (879 mW) was run on the design before the gates inside the rough decision and the fetch and before the allowance bound, with that design's clock enables. It scales each unit by its own gate only, so the gates inside the units would not show in it even on a new run.

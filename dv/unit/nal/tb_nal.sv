@@ -280,11 +280,16 @@ module tb_nal;
   // start code and decode.
   int aborts_with_beats = 0;
 
-  task automatic abort_frame(input int cut);
+  task automatic abort_frame(input int cut, input bit wait_for_beats = 1'b0);
     int cycles;
     int from;
     decodable_frame(2, 0);
     repeat (cut) @(posedge clk);
+    cycles = 0;
+    while (wait_for_beats && !(u_nal.beat_count != 0 && u_nal.axi_r != 0) && cycles < 20_000) begin
+      @(posedge clk);
+      cycles++;
+    end
     if (u_nal.beat_count != 0 && u_nal.axi_r != 0) aborts_with_beats++;
     abort <= 1'b1;
     @(posedge clk);
@@ -517,7 +522,14 @@ module tb_nal;
     ready_percent = 25;
     abort_frame(0);
     for (int i = 0; i < 12; i++) abort_frame($urandom_range(400, 5));
-    check(aborts_with_beats > 0, "an abort with a burst open and beats queued");
+
+    // Directed abort with a burst open and beats queued
+    begin
+      int random_hits;
+      random_hits = aborts_with_beats;
+      abort_frame(0, 1'b1);
+      check(aborts_with_beats > random_hits, "an abort with a burst open and beats queued");
+    end
 
     check(split_4k_seen > 0, "a burst ended at a 4 KB boundary");
     check(wrap_seen > 0, "a burst ended at the ring end");
