@@ -193,9 +193,14 @@ module jr_rmd
         setup_word_r <= '0;
       end else if (setup_busy_r) begin
         setup_word_r <= setup_word_r + 1'b1;
+        // Start the CTU while the row above is still being copied. Word w lands
+        // three cycles after the accept plus w, and no gather needs it before
+        // slot w (a_above_copied).
+        if (setup_word_r == '0) begin
+          next_ready_r <= 1'b1;
+        end
         if (setup_word_r == 5'(SETUP_WORDS)) begin
           setup_busy_r <= 1'b0;
-          next_ready_r <= 1'b1;
         end
       end
       if (start) begin
@@ -698,6 +703,15 @@ module jr_rmd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ctu_done |-> open_ctus_r != '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     setup_busy_r || next_ready_r || run_r || (tok_valid_r != '0) |-> !o_idle);
+
+  // A gather on the top row finds every word of the row above it reads
+  logic [4:0] above_last_word;
+
+  assign above_last_word = 5'(({run_info.pu_x, 2'b00} + (7'd8 << run_info.level) - 7'd1) >> 3);
+
+  a_above_copied :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    gather && run_info.pu_y == '0 && setup_busy_r |-> setup_word_r >= above_last_word + 5'd2);
 
   // The lanes' valid chains open their stage clock gates, so each must follow
   // the slot tokens exactly, also after reset and abort

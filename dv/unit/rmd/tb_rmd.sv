@@ -205,6 +205,37 @@ module tb_rmd;
     end
   end
 
+  // A CTU that finds the stage idle, its accept more than 32 cycles after the previous
+  // output appeared, must appear within 4,096 cycles and the top-level allowance of 32
+  localparam int IDLE_ALLOWANCE = 32;
+  longint accept_cycle[int];
+  longint last_new_out = -1;
+  logic   out_shown_r = 1'b0;
+  int     idle_starts = 0;
+  longint idle_latency_max = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort || frame_start) begin
+      accept_cycle.delete();
+      last_new_out = -1;
+      out_shown_r <= 1'b0;
+    end else begin
+      if (in_valid && in_ready) accept_cycle[int'(in_desc.addr)] = cycle;
+      if (out_valid && !out_shown_r && accept_cycle.exists(int'(out_desc.addr))) begin
+        longint start;
+        start = accept_cycle[int'(out_desc.addr)];
+        if (last_new_out < 0 || start - last_new_out > IDLE_ALLOWANCE) begin
+          idle_starts++;
+          if (cycle - start > idle_latency_max) idle_latency_max = cycle - start;
+          check(cycle - start <= CTU_CYCLES + IDLE_ALLOWANCE, $sformatf(
+                "CTU %0d found the stage idle and took %0d cycles", out_desc.addr, cycle - start));
+        end
+        last_new_out = cycle;
+      end
+      out_shown_r <= out_valid && !out_ready;
+    end
+  end
+
   // Output: random ready
   always @(negedge clk) begin
     out_ready <= ($urandom_range(0, 99) < ready_pct);
@@ -448,6 +479,9 @@ module tb_rmd;
       run_frame(MAX_PIC_WIDTH, 72, 10, 32, 3, 100, 0, 1'b1);
     end
 
+    check(idle_starts > 0, "a CTU found the stage idle");
+    $display("CTUs that found the stage idle %0d, longest from accept to output %0d cycles",
+             idle_starts, idle_latency_max);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
