@@ -29,7 +29,7 @@ Results
 
 ``make synth`` builds the netlist in ``build/synth/jr_venc.v`` and prints the table below (``build/synth/summary.txt``). It fails if synthesis fails, a report is missing or a line it needs cannot be parsed. Slack is the synthesis estimate of the layout (wires, clock tree and the buffers that placement will add), not a timing of the bare netlist, whose high-fanout nets are still unbuffered.
 
-The loop filter now keeps no array over 4,096 bits in flops, so synthesis runs with the tool's default limit for a memory built from flops. A synthesis run of the whole default build to its word-level stage with that limit finds no array over it in any unit. Its left CTU's columns for SAO sit in a single-port RAM (``u_left`` in ``jr_lf_out``, 38 words of 80 bits in the default build, three fakeram7_64x28 macros), one word per block row and component. The SAO statistics walk keeps its three rotating block rows in twelve one-read one-write RAMs (``g_rot[r].g_bank[b].u_row`` in ``jr_lf_sao_walk``), four banks per row split by block column, each of five 160-bit words on four fakeregfile_32x46 macros. The whole-design table below was measured with the left-column RAM but before the walk's RAMs, when jr_lf had 40,311 registers, 205 macros and 59,955 um2. Synthesized alone before the walk's RAMs and after them and its new order (``make synth SYNTH_TOP=jr_lf SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"``), jr_lf gives:
+The loop filter now keeps no array over 4,096 bits in flops, so synthesis runs with the tool's default limit for a memory built from flops. A synthesis run of the whole default build to its word-level stage with that limit finds no array over it in any unit. Its left CTU's columns for SAO sit in a single-port RAM (``u_left`` in ``jr_lf_out``, 38 words of 80 bits in the default build, three fakeram7_64x28 macros), one word per block row and component. The SAO statistics walk keeps its three rotating block rows in twelve one-read one-write RAMs (``g_rot[r].g_bank[b].u_row`` in ``jr_lf_sao_walk``), four banks per row split by block column, each of five 160-bit words on four fakeregfile_32x46 macros. The whole-design table below includes both. Synthesized alone before the walk's RAMs and after them and its new order (``make synth SYNTH_TOP=jr_lf SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"``), jr_lf gives:
 
 .. list-table::
    :header-rows: 1
@@ -55,7 +55,7 @@ The loop filter now keeps no array over 4,096 bits in flops, so synthesis runs w
 
 jr_lf_sao_walk went from 8,793 registers and 5,153 um2 to 1,659 registers and 5,141 um2, of which 3,956 um2 are its 48 macros. The area is about even because each bank uses 5 of its macros' 32 words. In both runs the worst path lies in jr_lf_sao_dec, which the change did not touch.
 
-The design has 2,042,965 cells, 243,489 of them registers, in 385,992 um2, and misses the 2,500 ps clock by 67 ps (``make synth`` on the design with the coder's bypass strings, the loop filter's left-column RAM, and the NAL packer's and the evaluation queue's head registers described below). The last column gives each unit's slack in the first run of the same design before these two changes (2,037,723 cells, 386,002 um2, -35 ps). Synthesis maps a unit again when its text or its borders change, so units that did not change can move too.
+The design has 2,157,637 cells, 253,519 of them registers, in 406,732 um2, and misses the 2,500 ps clock by 119 ps (``make synth`` on the design with both transform lanes and their merges, the first MPM candidate, the SAO walk's RAMs and the RAM wrapper that picks its macro shape by area). The last column gives each unit's slack in the run before (2,042,965 cells, 385,992 um2, -67 ps). The transform lanes account for most of the growth: jr_xfm went from 42,487 to 61,046 um2 and jr_recon from 116,246 to 121,112 um2, while jr_recon dropped from 381 to 232 macros.
 
 .. list-table::
    :header-rows: 1
@@ -66,84 +66,84 @@ The design has 2,042,965 cells, 243,489 of them registers, in 385,992 um2, and m
      - Macros
      - Area (um2)
      - Worst slack (ps)
-     - First run (ps)
+     - Run before (ps)
    * - jr_regs
-     - 10,851
+     - 10,855
      - 2,964
      - 0
-     - 1,606
-     - 0.0
+     - 1,608
      - 2.5
+     - 0.0
    * - jr_fetch
      - 20,121
      - 3,460
      - 156
      - 13,295
+     - 122.5
      - 127.0
-     - 127.6
    * - jr_rmd
-     - 488,104
-     - 48,143
-     - 46
-     - 72,766
+     - 491,583
+     - 48,141
+     - 30
+     - 72,827
+     - 3.0
      - 4.5
-     - 0.9
    * - jr_rc
-     - 18,073
+     - 18,085
      - 4,355
      - 0
-     - 2,588
+     - 2,591
+     - 5.5
      - 3.9
-     - 2.4
    * - jr_rdo
-     - 254,350
-     - 42,902
+     - 250,220
+     - 42,997
      - 28
-     - 41,223
+     - 40,972
+     - -41.9
      - -67.0
-     - -44.1
    * - jr_pred
-     - 118,747
-     - 8,699
+     - 117,329
+     - 8,708
      - 32
-     - 18,086
-     - 1.5
+     - 17,990
+     - 0.2
      - 1.5
    * - jr_xfm
-     - 264,864
-     - 25,342
-     - 69
-     - 42,487
-     - -9.9
+     - 352,527
+     - 37,217
+     - 108
+     - 61,046
+     - -73.6
      - -9.9
    * - jr_recon (with jr_itx)
-     - 580,971
-     - 57,559
-     - 381
-     - 116,246
+     - 639,653
+     - 62,782
+     - 232
+     - 121,112
+     - -119.0
      - -29.7
-     - -29.0
    * - jr_lf
-     - 236,865
-     - 40,311
-     - 205
-     - 59,955
-     - -20.5
+     - 207,014
+     - 33,141
+     - 201
+     - 57,549
+     - -14.8
      - -20.5
    * - jr_cabac
-     - 34,839
+     - 35,090
      - 6,172
      - 40
-     - 15,593
+     - 15,603
+     - -4.6
      - -6.1
-     - -35.0
    * - jr_nal
-     - 14,684
+     - 14,664
      - 3,521
      - 0
-     - 2,084
+     - 2,075
+     - 6.9
      - 6.8
-     - 7.0
    * - jr_axi_wr_arb
      - 408
      - 59
@@ -156,10 +156,10 @@ The design has 2,042,965 cells, 243,489 of them registers, in 385,992 um2, and m
      - 2
      - 0
      - 9
+     - -9.0
      - -10.9
-     - -18.0
 
-The table below gives the worst path of each unit. A path that ends at a unit's port is timed against the share of the cycle that synthesis gives that side of the port, so the same path between two units can show on either side, and such figures move from run to run by a few tens of picoseconds. The whole-design timing can find a path that the unit's own timing passes. Its latest path is then added to the unit that holds it, and it is the one given for jr_rdo.
+The table below gives the worst path of each unit. A path that ends at a unit's port is timed against the share of the cycle that synthesis gives that side of the port, so the same path between two units can show on either side, and such figures move from run to run by a few tens of picoseconds. The whole-design timing can find a path that the unit's own timing passes. Its latest path is then added to the unit that holds its end, and here that is jr_recon.
 
 .. list-table::
    :header-rows: 1
@@ -168,48 +168,54 @@ The table below gives the worst path of each unit. A path that ends at a unit's 
      - Worst path (start to end)
      - Slack (ps)
    * - jr_regs
-     - ``cfg_r[355]`` to ``o_cfg[355]``
-     - 0.0
+     - ``cfg_r[55]`` to ``o_cfg[55]``
+     - 2.5
    * - jr_fetch
-     - ``i_rmd_rd_addr[6]`` to ``u_store.g_slot[1].u_ram.g_row[0].g_col[0].g_m.u_macro/ce_in``
-     - 127.0
+     - ``busy_r`` to ``o_idle``
+     - 122.5
    * - jr_rmd
-     - ``i_cand_rd_pu[2]`` to ``u_cand.g_row[12].g_col[0].g_m.u_macro/ren_in``
-     - 4.5
+     - ``i_cand_rd_en`` to ``u_cand.rd_row_r[1]``
+     - 3.0
    * - jr_rc
-     - ``i_satd_ctu[1]`` to ``satd_sum_r[0]``
-     - 3.9
+     - ``i_satd_ctu[0]`` to ``satd_sum_r[0]``
+     - 5.5
    * - jr_rdo
-     - ``u_rdo/u_dec.u_score.c_eval_r[58]`` to ``u_rdo/u_dec.u_score.cost16_r[177]``
-     - -67.0
+     - ``o_ring_commit`` to ``o_cand_release``
+     - -41.9
    * - jr_pred
      - ``u_blk.o_valid`` to ``o_blk_valid``
-     - 1.5
+     - 0.2
    * - jr_xfm
-     - ``u_sdh.out_cmd_r[5]`` to ``o_cg_cmd[5]``
-     - -9.9
+     - ``u_large.u_col.g_store.u_store.lane_pick_r[6]`` to ``u_large.u_col.u_mat.g_slot[0].g_data.data_r[21]``
+     - -73.6
    * - jr_recon
-     - ``u_nb.o_top[3]`` to ``o_nb_rd_top[3]``
-     - -29.7
+     - ``u_xfm/u_merge.u_order.rd_ptr_r[0]`` to ``u_recon/u_itx.u_small.fast_scaled_r[50]``
+     - -119.0
    * - jr_lf
-     - ``u_sao.sao_r[81]`` to ``o_sao[81]``
-     - -20.5
+     - ``u_sao.sao_r[78]`` to ``o_sao[78]``
+     - -14.8
    * - jr_cabac
      - ``u_bac.u_pack.tok_r[13]`` to ``o_tok[13]``
-     - -6.1
+     - -4.6
    * - jr_nal
      - ``err_r`` to ``o_err_write``
-     - 6.8
+     - 6.9
    * - jr_axi_wr_arb
      - ``i_bresp[0]`` to ``o_b0_resp[0]``
      - 1.3
    * - jr_venc
      - ``u_nal/o_idle`` to ``u_regs/i_frame_idle``
-     - -10.9
+     - -9.0
 
-The whole-design timing puts the latest path in the scorer's stage C of the decision pass, from ``c_eval_r`` to ``cost16_r`` of ``jr_rdo_score`` (-67 ps), which the unit's own timing passes, as it does every path inside jr_rdo with at least 75 ps. In the run before the evaluation queue's head register, the whole-design timing named the scorer's stage A (-66 ps, 52 cells, 54 ps in the unit's own timing), and in the first run the coder's escape writer, from ``todo_r`` to ``ring_r`` of ``jr_cabac_cg_bypass`` (-35 ps, 49 cells, 10 ps in the unit's own timing). On paths this long the two timings part by about 100 ps, and the whole-design figure moves from run to run, so each of these paths counts as failing.
+The whole-design timing puts the latest path across the border of jr_xfm and jr_recon. It starts at the read pointer of the order queue in jr_xfm's lane merge (``u_merge.u_order.rd_ptr_r``), which picks the next command out of the queue, leaves on ``o_cg_cmd`` about 750 ps into the cycle, and ends in the small lane's direct 4x4 path of jr_recon's inverse transform (``fast_scaled_r``), which scales by that command in the same cycle. jr_recon's own timing shows the same path from ``i_cg_cmd`` (-35.3 ps). Both units belong to stage 2, which is being reworked, so we have not changed them. The fix we propose is to drive ``o_cg_cmd`` from a register of the merge, as the sign-hiding stage's ``out_cmd_r`` drove it before the lanes, for example by holding the order queue's head in a register of its own as the evaluation queue of jr_rdo does.
 
-The other negative figures are ports between units. Each is a register and one inverter on the driving side, and its share of the cycle is set by the logic that reads it: jr_rdo's ``o_cand_release`` (-42.1 ps), jr_recon's neighbour data ``o_nb_rd_top`` into jr_pred (-29.7 ps), jr_lf's SAO parameters ``o_sao`` into the coder (-20.5 ps), jr_xfm's ``o_cg_cmd`` into jr_recon (-9.9 ps, and -7.2 ps on the wire between them), the coder's token ``o_tok`` into the NAL packer (-6.1 ps) and jr_rdo's ``o_ctu`` (-0.8 ps). After synthesis jr_rdo's three commit outputs (``o_commit``, ``o_ring_commit`` and ``o_cand_release``) come from one register, which drives all three ports.
+The other paths inside stage-2 units are these. In jr_xfm the large lane's column pass misses by 73.6 ps from the transpose store's lane select (``lane_pick_r``) through the store's read multiplexer into the matrix stage's data register, and the same structure in jr_recon's inverse transform misses by 29.7 ps (``store_log2n_r`` to ``prod_r``). Decoding the select into a one-hot register a cycle earlier, or registering the store's read before the matrix stage, would take the multiplexer out of that cycle. In jr_recon the loop filter's read of the edge map passes straight through from ``i_lf_rd_slot`` to ``o_lf_edge_map`` (-25.9 ps), and a register on the selected map would end it. jr_rdo's ``o_cand_release`` (-41.9 ps) is driven by one register that synthesis shares with ``o_commit`` and ``o_ring_commit``, so that register carries the load of three ports. A copy of the register for each port, kept apart from the others, would give each port one load.
+
+The misses of jr_lf and the coder are at ports. Each is a register and one inverter against a share of the cycle of about 117 ps, which the reading side leaves: jr_lf's ``o_sao`` into the coder (-14.8 ps) and the coder's ``o_tok`` into the NAL packer (-4.6 ps), as for jr_rdo's ``o_ctu`` (-1.3 ps). Adding the two sides of the same estimate, ``o_sao`` passes by about 99 ps, because the coder's path from ``i_sao`` to the SAO layout register ``cr_r`` has 133.5 ps to spare, and ``o_tok`` by at least 59 ps, because no path from ``i_tok`` is among the four worst of jr_nal (the fourth has 63.4 ps). We have not changed these.
+
+The path from the NAL packer's idle output into the frame end of jr_regs still misses. Its top-level part, the port buffer and the AND of the unit idles, shows -9.0 ps against its share, while the packer's side passes by 25.8 ps and the side of jr_regs, which pushes the frame result, by 8.2 ps. Adding up the delays of the three parts, the frame end reaches the result FIFO about 40 ps late. That sum is our own reading of the estimate. The path was named from the packer's ``i_ring_rptr``, so in a second run we compared the ring room against a copy of the host's read pointer registered in the packer. The idle output then left at 2,047 ps instead of 2,043 ps, named from ``issue_r``, and the top-level part showed -15.4 ps. The length lies in the packer's own ring-room arithmetic (the bytes in use, the burst cut at 4 KB and at the ring end, and the room compare, all built as ripple adders), not in where the pointer comes from, so we took the change out again. A fix would register the bytes in use and the burst limit a cycle ahead. That is safe after a burst, because the next one cannot start for two cycles, but the check must wait a cycle after the head offset loads into an empty FIFO, which moves the packer's AXI timing by a cycle there.
+
+The second run also held the rough decision's early start (design document, Stage 1) and gave 2,157,791 cells, 406,705 um2 and -126 ps on the same latest path. jr_rmd showed -1.8 ps there, on the input path from stage 2's read enable ``i_cand_rd_en`` to the candidate RAM's row register (3.0 ps in the first run). The early start does not touch that path, and only the share that synthesis gave the port moved.
 
 The NAL packer's idle output feeds the frame-idle term of jr_regs, which ends the frame and pushes the frame result. The idle output waited for the burst checks, and those read the beat FIFO's head offset through the FIFO's read multiplexer (a 16-way select of 208-bit beats) before adding the ring base, cutting the burst at 4 KB and at the ring end and comparing the ring room. We now keep the head's offset in a register of its own in the packer. Beats are pushed back to back, so the beat behind the head starts at the head's end offset rounded down to a beat. Only the abort drop breaks that, and it empties the FIFO before the packer can go on. An assertion (``a_head_offset``) compares the register with the FIFO head whenever a beat waits outside a drop. The FIFO's copy of the offset is no longer read, and jr_nal went from 3,941 to 3,521 registers and from 2,273 to 2,084 um2. The idle output now leaves the packer at 1,990 ps instead of 2,122 ps, and its slack inside jr_nal went from 10.3 to 78.1 ps. The top-level part of the path, the port buffer and the AND of the unit idles, still shows a miss against its share of the cycle (-17.3 ps in the run after this change, -10.9 ps in the last run), because synthesis gave the three parts new shares. Adding up the delays of the three parts in the run after this change, the frame end reaches the registers of jr_regs when they need it, where before it was about 70 ps late. That sum is our own reading of the estimate, not a figure that synthesis reports. The AXI addresses and beats, the token handshakes and the idle output come in the same cycles as before: a trace of them, bound into the unit testbench of ``make test-unit-nal`` for the comparison, is the same over seeds 1 to 7, and the top-level reports of ``test-top-decision-64``, ``-frame-basic``, ``-sao-decision-64``, ``-sao-frame-basic``, ``-sao-merge``, ``-sao-frame-416x240``, ``-abort``, ``-abort-states`` and ``-b2b`` are unchanged.
 

@@ -64,8 +64,8 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - partly run
      - On the default build (``b10w4096c3``) the first MPM passed ``make test-top-decision-64`` (20 passed), ``-decision-nxn`` (42), ``-decision-qg2`` (41), ``-decision-edge`` (38), ``-frame-basic`` (20), ``-frame-416x240`` (101) and ``-sao-decision-64`` (24), each with every stream decoded to the reconstruction and the records and plans equal to the model's. It also passed ``make test-unit-rdo`` (34,656 passed), ``make test-unit-rdo_plan`` (36,010), ``make test-model`` (1,994) and ``make lint`` in the three shipped RDO_CAND builds. In the RDO_CAND 4 and 2 builds ``make test-top-b10w1920c4`` and ``test-top-b8w1920c2`` passed (20 passed each). No other top-level test has run on the change. With the MPM the CTU of ``test-top-decision-64`` takes 12,684 stage-2 cycles against 12,070 before the change (``MISS stage2`` in its report both times).
    * - Edge capture and MPM timing in synthesis
-     - not measured
-     - The same-depth edge capture holds five candidates per context in every build (15 in all, 9,600 bits of flops), although RDO_CAND 2 and 3 need only three and four. The issue side's first MPM reads the level's mode map (up to 256 entries) in the cycle of the pick. Neither has been through synthesis since the change, so their area and timing are not known.
+     - partly measured
+     - The same-depth edge capture holds five candidates per context in every build (15 in all, 9,600 bits of flops), although RDO_CAND 2 and 3 need only three and four. In the whole-design run jr_recon has 62,782 registers, 5,223 more than before the capture and the lanes, but the run keeps no module below a unit, so the capture's own area is not known. The issue side's first MPM reads the level's mode map (up to 256 entries) in the cycle of the pick, and none of the 13 paths that the estimate lists for jr_rdo is in the issue side. Apart from its output ports, the worst of them has 52.3 ps.
    * - Noise of the BD-rate figure
      - weakness
      - The mean over the four pictures of ``make model-bdrate`` moves by 0.2% to 0.4% (standard error of a change) between options that change little, and single pictures by up to 1.2%, so changes below about 0.5% are not results. ``make model-bdrate-wide`` runs eight pictures for such comparisons, and its figure is not the target's.
@@ -98,7 +98,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - ``make clock-enable`` (33.2%) counts the register groups behind the gates inside the rough decision and the fetch at their declared widths, and synthesis keeps about 1,950 fewer registers in them, so the figure reads about half a point low. The gates' enables are new timing paths that only the whole-design synthesis times, and the design check now names them among its warnings of gated blocks that read registers of the same clock edge, the class that the unit gates already raise.
    * - Synthesis timing at 400 MHz
      - target missed
-     - ``make synth`` misses the 2,500 ps clock by 67 ps in the whole-design timing (implementation document, Results). Its latest path is the scorer's stage C in ``jr_rdo_score``, from ``c_eval_r`` to ``cost16_r``, which the unit's own timing passes. The run before named the scorer's stage A (-66 ps, 52 cells), which the evaluation queue's head register shortened, and the first run the coder's escape writer in ``jr_cabac_cg_bypass``, from ``todo_r`` to ``ring_r`` (-35 ps, 49 cells). The whole-design figure moves by tens of picoseconds from run to run. The ports that miss are each a register and one inverter, short of the share of the cycle that the reading unit leaves them: jr_rdo's ``o_cand_release`` (-42.1 ps, one register with ``o_commit`` and ``o_ring_commit``), jr_recon's ``o_nb_rd_top`` into jr_pred (-29.7 ps), jr_lf's ``o_sao`` into the coder (-20.5 ps), jr_xfm's ``o_cg_cmd`` into jr_recon (-9.9 ps, and -7.2 ps on the top-level wire), the coder's ``o_tok`` into the NAL packer (-6.1 ps) and jr_rdo's ``o_ctu`` into jr_pred and jr_recon (-0.8 ps). The top-level part of the NAL packer's idle into the frame-idle term of jr_regs, one buffer and one AND gate, still shows -10.9 ps against its share, although the packer's own part gained 132 ps. The earlier failures in jr_rdo_count (-210 ps), the scorer's stage A (-95 ps) in the unit's own timing, jr_xfm's row pass (-73 ps), jr_rc and jr_nal now meet the clock in their units.
+     - ``make synth`` misses the 2,500 ps clock by 119 ps in the whole-design timing (implementation document, Results), against 67 ps before the transform lanes. The latest path runs from the order queue of jr_xfm's lane merge through ``o_cg_cmd`` into the small lane's direct 4x4 path of jr_recon's inverse transform (``fast_scaled_r``). Inside the units, jr_xfm's large-lane column pass misses by 73.6 ps and jr_recon's inverse column pass by 29.7 ps, both from the transpose store's lane select into the matrix stage, jr_recon's edge-map read for the loop filter by 25.9 ps, and jr_recon takes ``i_cg_cmd`` 35.3 ps late. The ports that miss are each a register and one inverter, short of the share of the cycle that the reading unit leaves them: jr_rdo's ``o_cand_release`` (-41.9 ps, one register with ``o_commit`` and ``o_ring_commit``), jr_recon's ``o_nb_rd_top`` into jr_pred (-31.8 ps), jr_lf's ``o_sao`` into the coder (-14.8 ps), the coder's ``o_tok`` into the NAL packer (-4.6 ps) and jr_rdo's ``o_ctu`` (-1.3 ps). The whole paths of ``o_sao`` and ``o_tok`` pass by the sum of both sides. The top-level part of the NAL packer's idle into the frame-idle term of jr_regs, one buffer and one AND gate, shows -9.0 ps against its share, and by the sum of its three parts the frame end reaches the result FIFO about 40 ps late, because of the packer's ring-room arithmetic in front of its idle output. A second run gave -126 ps on the same latest path, and jr_rmd showed -1.8 ps on its input from ``i_cand_rd_en`` (3.0 ps in the first run). The whole-design figure moves by tens of picoseconds from run to run.
    * - Power figure
      - not current
      - ``make power`` (879 mW) was run on the design before the gates inside the rough decision and the fetch and before the allowance bound, with that design's clock enables. It scales each unit by its own gate only, so the gates inside the units would not show in it even on a new run.
@@ -119,7 +119,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The left-column RAM and the SAO walk's row-buffer RAMs pass ``make test-unit-lf`` (45 passed, with every case's changed samples the same as before and cycles the same or fewer) and, on the default build, ``test-top-frame-basic``, ``-decision-64``, ``-rc-sao-two-pass`` and every ``test-top-sao-*`` test of that build. ``test-top-sao-b8w1920c2``, ``-sao-b10w1920c4``, ``-sao-b8w4096c3`` and ``-sao-offsets8-b8w1920c2`` run in the other builds and have not run on these changes.
    * - Area of jr_recon
      - weakness
-     - jr_recon takes 100,983 um2 and 191 macros when synthesized alone, down from 115,929 um2 and 381 macros (``make synth SYNTH_TOP=jr_recon SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"``, implementation document, Area of jr_recon). The inverse-transform matrix stages are the largest part at 47,921 um2. The top line still sits on five fakeram7_64x256, the single-port shape of most area per bit, because the least-area tiling takes 61 small macros. The whole design has not been synthesized since the one-read one-write RAM wrapper began to pick its shape by area, which also changes the macros of the loop filter and the rough decision.
+     - jr_recon takes 100,983 um2 and 191 macros when synthesized alone, down from 115,929 um2 and 381 macros (``make synth SYNTH_TOP=jr_recon SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"``, implementation document, Area of jr_recon). The inverse-transform matrix stages are the largest part at 47,921 um2. The top line still sits on five fakeram7_64x256, the single-port shape of most area per bit, because the least-area tiling takes 61 small macros. In the whole design, with the transform lanes, jr_recon takes 121,112 um2 and 232 macros (``make synth``).
    * - Line and branch coverage
      - target missed
      - ``make coverage`` counts lines and branches in the unit tests only, because counting them in the top-level build takes that build about four times as long. It measures 98.6% of lines and 97.1% of branches there, but two of the 27 cover points are never hit: a CTU coded minimally (nothing marks one yet) and a transform-skip TU (the trial is not built). The 16-beat read burst of the earlier plan is now the fetch's longest burst of 8 beats, which the tests reach. ``coverage`` stands in ``dv/known_failures.txt``.
