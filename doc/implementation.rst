@@ -715,7 +715,7 @@ Before the gates inside the units, ``make clock-enable`` measured 43.3% over 208
 
 The rough decision held 39% of the enabled register-cycles. Its slot pipeline runs for 4,096 cycles of every CTU, and in these tests it has a CTU in about 85% of the cycles, so its own gate cannot close more often without less work. That is why the gates inside it matter most. The lanes and the first three SATD stages load in every slot and stay on the unit's clock.
 
-With the gates inside the rough decision and the fetch, ``make clock-enable`` measures 33.2% over 233,732 cycles, within the target of 40%. It was run on the design whose synthesis table is above, with that table's register counts. The inner column gives the share of the unit's registers that sit behind gates of their own, and the script also prints each inner gate's share of cycles.
+With the gates inside the rough decision and the fetch, ``make clock-enable`` measures 32.1% over 231,596 cycles, within the target of 40%. It was run on the design with the transform lanes, the first MPM and the rough decision's early start, with the register counts of the first whole-design run in the synthesis table above. The inner column gives the share of the unit's registers that sit behind gates of their own, and the script also prints each inner gate's share of cycles. The run before, on the design before the transform lanes, measured 33.2% over 233,732 cycles. jr_xfm and jr_recon now hold 17,098 more registers, and their part of the enabled register-cycles grew from 23.2% to 28.1%, while jr_lf's part fell from 21.7% to 16.4% with its 11,609 fewer registers.
 
 .. list-table::
    :header-rows: 1
@@ -732,52 +732,52 @@ With the gates inside the rough decision and the fetch, ``make clock-enable`` me
      - 3.6%
    * - jr_fetch
      - 3,460
-     - 90.5%
+     - 90.8%
      - 83.5%
      - 0.7%
    * - jr_rmd
-     - 48,143
-     - 86.6%
+     - 48,141
+     - 86.7%
      - 82.9%
-     - 17.0%
+     - 17.3%
    * - jr_rc
      - 4,355
-     - 6.7%
+     - 6.0%
      - none
-     - 0.4%
+     - 0.3%
    * - jr_pred
-     - 8,699
-     - 9.0%
+     - 8,708
+     - 9.3%
      - none
      - 1.0%
    * - jr_xfm
-     - 25,342
-     - 16.5%
+     - 37,217
+     - 16.8%
      - none
-     - 5.1%
+     - 7.7%
    * - jr_recon
-     - 57,559
-     - 25.9%
+     - 62,782
+     - 26.4%
      - none
-     - 18.1%
+     - 20.4%
    * - jr_rdo
-     - 42,706
-     - 56.0%
+     - 42,997
+     - 55.0%
      - none
-     - 29.0%
+     - 29.1%
    * - jr_lf
-     - 44,750
-     - 40.0%
-     - none
-     - 21.7%
-   * - jr_cabac
-     - 5,940
+     - 33,141
      - 40.1%
      - none
-     - 2.9%
+     - 16.4%
+   * - jr_cabac
+     - 6,172
+     - 39.3%
+     - none
+     - 3.0%
    * - jr_nal
-     - 3,941
-     - 11.2%
+     - 3,521
+     - 11.4%
      - none
      - 0.5%
 
