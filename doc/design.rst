@@ -73,7 +73,7 @@ jr_fetch reads NV12 or P010 with one INCR burst per CTU row segment, splitting a
 
 jr_rmd is the nine-lane rough-decision engine of "Parallel Pipeline Hardware Design of Intra Rate-Distortion Optimization Prediction Mode in HEVC" (sections 2.1 to 2.4). It predicts from source samples, walks the 256 4x4 blocks of the CTU in z-order for each PU size from 4x4 to 32x32, and runs the 35 modes as four batches of nine lanes. Each size takes 1,024 cycles and the CTU 4,096. Costs are SATD plus sqrt(lambda) times the MPM-based mode bits. The 64x64 cost of a mode is the sum of the four 32x32 SATDs of that mode, which is exact because a 64x64 intra CU is predicted as four 32x32 TUs. The best RDO_CAND modes of each of the 341 PUs go into a two-slot RAM, and the SATD sums go to jr_rc.
 
-While the stage is busy, a CTU's setup (its copy of the row above from the line buffer and of the left CTU's last column) runs in the last slots of the CTU before it, so CTUs leave exactly 4,096 cycles apart. A CTU that finds the stage idle starts its first slot three cycles after its handover, while the row above is still being copied one word a cycle. Word w of the copy is in place w + 3 cycles after the handover, and no PU on the CTU's top row that reads word w starts before slot w, so the copy stays ahead of every gather (the assertion ``a_above_copied`` checks it). Such a CTU leaves 4,119 cycles after its handover: 3 cycles to the first slot, the 4,096 slots, and 20 cycles in which the last 32x32 PU and then the 64x64 PU pass the SATD stages and the decision, up to the write of the 64x64 candidate list.
+While the stage is busy, a CTU's setup (its copy of the row above from the line buffer and of the left CTU's last column) runs in the last slots of the CTU before it, so CTUs leave exactly 4,096 cycles apart. A CTU that finds the stage idle starts its first slot three cycles after its handover, while the row above is still being copied one word a cycle. Word w of the copy is in place w + 3 cycles after the handover, and no PU on the CTU's top row that reads word w starts before slot w, so the copy stays ahead of every gather (the assertion ``a_above_copied`` checks it). Such a CTU leaves 4,119 cycles after its handover: 3 cycles to the first slot, the 4,096 slots, and 20 cycles in which the last 32x32 PU and then the 64x64 PU pass the SATD stages, the decision and the output queue.
 
 jr_rc gives every quantization group a QP before the CTU enters stage 2, and passes H.265's per-CTU limit on as the CTU's bit allowance. It also works out the coder budget from ``JOB_CODER_BUDGET`` (or its default), but stage 2 does not take it yet. With rate control off every QG takes the job QP. With it on, a small sequencer sets each CTU's QPs from the coded sizes of the CTUs up to three places back in the same pass, from the rough SATD, and from a floor that keeps busy CTUs within the coder's cycle budget. Every ratio is a difference of log2 values read from a 128-entry table, so there is no divider, and the two multiplies (the QP slope and the virtual bits of a single pass) each get a sequencer step of their own. The sequencer takes about 140 cycles per CTU. A small frame (up to ``TWO_PASS`` CTUs) runs through the pipeline twice: the first run measures every CTU's size with the stream and recon writes off, and the second corrects the QPs from it. The QP that the decoder derives for a CU is computed in stage 2.
 
