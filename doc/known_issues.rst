@@ -101,7 +101,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - ``make synth`` misses the 2,500 ps clock by 119 ps in the whole-design timing (implementation document, Results), against 67 ps before the transform lanes. The latest path runs from the order queue of jr_xfm's lane merge through ``o_cg_cmd`` into the small lane's direct 4x4 path of jr_recon's inverse transform (``fast_scaled_r``). Inside the units, jr_xfm's large-lane column pass misses by 73.6 ps and jr_recon's inverse column pass by 29.7 ps, both from the transpose store's lane select into the matrix stage, jr_recon's edge-map read for the loop filter by 25.9 ps, and jr_recon takes ``i_cg_cmd`` 35.3 ps late. The ports that miss are each a register and one inverter, short of the share of the cycle that the reading unit leaves them: jr_rdo's ``o_cand_release`` (-41.9 ps, one register with ``o_commit`` and ``o_ring_commit``), jr_recon's ``o_nb_rd_top`` into jr_pred (-31.8 ps), jr_lf's ``o_sao`` into the coder (-14.8 ps), the coder's ``o_tok`` into the NAL packer (-4.6 ps) and jr_rdo's ``o_ctu`` (-1.3 ps). The whole paths of ``o_sao`` and ``o_tok`` pass by the sum of both sides. The top-level part of the NAL packer's idle into the frame-idle term of jr_regs, one buffer and one AND gate, shows -9.0 ps against its share, and by the sum of its three parts the frame end reaches the result FIFO with under 1 ps to spare, behind the packer's ring-room arithmetic in front of its idle output. A second run gave -126 ps on the same latest path, and jr_rmd showed -1.8 ps on its input from ``i_cand_rd_en`` (3.0 ps in the first run). The whole-design figure moves by tens of picoseconds from run to run.
    * - Power figure
      - not current
-     - ``make power`` (879 mW) was run on the design before the gates inside the rough decision and the fetch, the allowance bound and the transform lanes, with that design's clock enables. It has not been run on the current design, and its last run took about 96 minutes. ``make clock-enable`` was run on the current design (32.1%, implementation document, Clock enables). The power script scales each unit by its own gate only, so the gates inside the units would not show in it even on a new run.
+     - ``make power`` (879 mW) was run on the design before the gates inside the rough decision and the fetch, the allowance bound and the transform lanes, with that design's clock enables. Its last full run took about 96 minutes. A run on the current netlist was stopped after 41 minutes, before the timer had finished jr_recon and jr_rmd, so there is no figure for the current design. ``make clock-enable`` was run on the current design (32.1%, implementation document, Clock enables). The power script scales each unit by its own gate only, so the gates inside the units would not show in it even on a new run.
    * - Layout and timing sign-off
      - not run
      - The router has not been run, and no equivalence check or gate-level test has been made.
