@@ -131,7 +131,10 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - After a roll-back the decision pass issues the chroma TUs of the top two 32x32 CUs again (16 repeated TUs in CTU 5 of the jr_rdo unit testbench's 256x128 frame), which costs stage-2 cycles. The new check of repeated chroma TUs lets repeats after a roll-back pass, so it does not catch this.
    * - Rough-decision cycles of a CTU that finds the stage idle
      - target missed
-     - Back to back, each CTU's rough figure is 4,096 cycles after the previous CTU's output. A CTU that finds the rough decision idle (the first CTU of a frame, or one handed over more than 32 cycles after the stage's previous output) now starts its slots while the row above is still being copied, and takes 4,119 cycles from its handover to its output instead of 4,135 (design document, Stage 1). ``make test-top-rough-416x240`` finds CTUs 0, 2, 3 and 20 at 4,119 and passes, because its allowance is 32 cycles, but such a CTU is still 23 cycles over 4,096. The 20 cycles behind the last slot are the SATD stages, the decision and the output queue of the last 32x32 PU and the 64x64 PU. Removing them would mean handing the CTU to jr_rc once its SATD sums are complete and holding stage 2's candidate reads until the 64x64 list is written. ``make test-unit-rmd`` holds the interval and, with the same allowance, the latency of every CTU that finds the stage idle (11 such CTUs, 4,119 cycles at most).
+     - Back to back, each CTU's rough figure is 4,096 cycles after the previous CTU's output. A CTU that finds the rough decision idle (the first CTU of a frame, or one handed over more than 32 cycles after the stage's previous output) now starts its slots while the row above is still being copied, and takes 4,119 cycles from its handover to its output instead of 4,135 (design document, Stage 1). ``make test-top-rough-416x240`` finds CTUs 0, 2, 3 and 20 at 4,119, 23 cycles over 4,096, and fails. The 20 cycles behind the last slot are the SATD stages, the decision and the output queue of the last 32x32 PU and the 64x64 PU. Removing them would mean handing the CTU to jr_rc once its SATD sums are complete and holding stage 2's candidate reads until the 64x64 list is written. ``make test-unit-rmd`` holds the interval, and holds the latency of every CTU that finds the stage idle to 4,096 cycles plus an allowance of 32 (11 such CTUs, 4,119 cycles at most), so that it keeps passing while the top-level test shows the miss.
+   * - ``test-top-rough-416x240``
+     - failing test, listed in ``dv/known_failures.txt``
+     - It holds every CTU to the rough decision's 4,096 cycles and fails on the miss above.
    * - Unit idle check of jr_recon and the idle test
      - test weakness
      - jr_recon's idle check holds only between frames in fine-decision frames, because decision-pass blocks never complete a block count. ``test-top-unit-idle`` runs one rough-only CTU.

@@ -462,7 +462,7 @@ task automatic check_frame(job_t job, result_t result, bit model_ok,
     // Every CTU's rough figure runs from the later of its handover and the previous CTU's
     // output, so a CTU that found the stage idle (marked *) is held to 4,096 as well
     idle_start = !(u_mon.stages[1].exists(k) && !u_mon.stages[1][k].from_input);
-    if (cycles[1] < 4096 || cycles[1] > 4096 + 32) begin
+    if (cycles[1] != 4096) begin
       miss = {miss, " rough"};
       rough_misses++;
     end
