@@ -160,6 +160,9 @@ module jr_venc
   logic                                 cu_valid;
   jr_rec_cu_t                           cu;
   logic                                 recon_commit;
+  logic                          [31:0] commit_bound;
+  logic                                 param_valid;
+  logic                          [31:0] param_bytes;
   logic                                 recon_rollback;
 
   // Coefficient ring
@@ -259,7 +262,7 @@ module jr_venc
   // Stage 2 reads candidates only while jr_rdo is busy, so its registered idle
   // wakes the rough decision in place of the late candidate read enable.
   assign unit_wake[UNIT_RMD]   = fetch_desc_valid | ~unit_idle[UNIT_RDO];
-  assign unit_wake[UNIT_RC]    = rmd_desc_valid | fb_valid;
+  assign unit_wake[UNIT_RC]    = rmd_desc_valid | fb_valid | recon_commit;
   assign unit_wake[UNIT_PRED]  = cmd_valid | s2_ctu_start;
   assign unit_wake[UNIT_XFM]   = blk_valid;
   assign unit_wake[UNIT_RECON] = blk_valid | cg_valid | keep_valid | cu_valid | recon_commit |
@@ -414,8 +417,13 @@ module jr_venc
     .o_qp_set      (rc_qp_set),
     .i_fb_valid    (fb_valid),
     .i_fb          (fb),
+    .i_param_valid (param_valid),
+    .i_param_bytes (param_bytes),
+    .i_bound_valid (recon_commit),
+    .i_bound       (commit_bound),
     .o_qp_sum      (qp_sum),
     .o_coder_budget(),
+    .o_floor_set   (),
     .o_idle        (unit_idle[UNIT_RC])
   );
 
@@ -458,6 +466,7 @@ module jr_venc
     .o_cu_valid        (cu_valid),
     .o_cu              (cu),
     .o_commit          (recon_commit),
+    .o_commit_bound    (commit_bound),
     .o_rollback        (recon_rollback),
     .o_sd_best_valid   (sd_best_valid),
     .o_sd_best         (sd_best),
@@ -686,6 +695,8 @@ module jr_venc
     .i_ring_rptr    (ring_rptr),
     .o_ring_wptr    (ring_wptr),
     .o_frame_bytes  (frame_bytes),
+    .o_param_valid  (param_valid),
+    .o_param_bytes  (param_bytes),
     .o_frame_offset (frame_offset),
     .o_oversize_seg (oversize_seg),
     .o_err_write    (err_write_nal),

@@ -294,7 +294,6 @@ void allowance_frame_start(encoder *enc)
 
     allow->final_bound = calloc((size_t)enc->ctb_count, sizeof(int64_t));
     allow->reserve = calloc((size_t)enc->ctb_count, sizeof(int64_t));
-    allow->coded = calloc((size_t)enc->ctb_count, sizeof(int64_t));
     allow->parameter_bits = 8 * (int64_t)enc->stream.size;
     for (int k = 0; k < enc->ctb_count; k++) {
         enc->ctu_x = k % enc->ctb_columns;
@@ -309,27 +308,67 @@ void allowance_free(encoder *enc)
 {
     free(enc->allow.final_bound);
     free(enc->allow.reserve);
-    free(enc->allow.coded);
 }
 
-/* Room of CTU k in the frame's cap */
+/* Room of CTU k in the cap, from the counts that jr_rc holds when it hands the CTU on. The
+   coded CTUs are charged their reported shifts and every slice its header charge. */
+int64_t room_of_ctu(const room_counts *counts, int k)
+{
+    int n = k - 2 > 0 ? k - 2 : 0;
+    int64_t room = counts->cap - counts->parameter_bits -
+                   (int64_t)SEGMENT_HEADER_BITS * counts->slices;
+
+    if (counts->byte_limit)
+        room -= (int64_t)SEGMENT_HEADER_BITS * n;
+    for (int j = 0; j < n && counts->reported; j++)
+        room -= counts->reported[j];
+    for (int j = n; j < k; j++)
+        room -= scaled(counts->final_bound[j]);
+    for (int j = k + 1; j < counts->ctb_count; j++)
+        room -= scaled(counts->reserve[j]);
+    return room;
+}
+
+/* Largest final bound that fits both the per-CTU limit and the room, 3B <= 2V */
+int64_t allowance_of_room(int64_t limit, int has_room, int64_t room)
+{
+    int64_t fit = room > 0 ? 2 * room / 3 : 0;
+
+    if (!has_room || fit > limit)
+        return limit;
+    return fit;
+}
+
 static int64_t frame_room(const encoder *enc)
 {
     const allowance *allow = &enc->allow;
-    int k = enc->ctu_address;
-    int n = k - 2 > 0 ? k - 2 : 0;
-    int64_t room = (int64_t)enc->job.cap_bits - allow->parameter_bits;
+    room_counts counts = {0};
 
-    for (int j = n; j < enc->ctb_count; j++)
-        if (enc->slice_start[j] == j)
-            room -= SEGMENT_HEADER_BITS;
-    if (n > 0)
-        room -= allow->coded[n - 1];
-    for (int j = n; j < k; j++)
-        room -= scaled(allow->final_bound[j]);
-    for (int j = k + 1; j < enc->ctb_count; j++)
-        room -= scaled(allow->reserve[j]);
-    return room;
+    counts.cap = enc->job.cap_bits;
+    counts.parameter_bits = allow->parameter_bits;
+    for (int j = 0; j < enc->ctb_count; j++)
+        counts.slices += enc->slice_start[j] == j;
+    counts.byte_limit = enc->job.slice_bytes != 0;
+    counts.ctb_count = enc->ctb_count;
+    counts.reported = enc->rc ? enc->rc->bits : NULL;
+    counts.final_bound = allow->final_bound;
+    counts.reserve = allow->reserve;
+    return room_of_ctu(&counts, enc->ctu_address);
+}
+
+/* Room of the current CTU, before its decision. A CTU whose room is below its own reserve
+   is coded minimally from the start, as jr_rc marks it. */
+int allowance_room(encoder *enc)
+{
+    allowance *allow = &enc->allow;
+    int address = enc->ctu_address;
+
+    /* The first of two passes measures sizes for rate control, so the cap does not cut them */
+    allow->has_room = enc->job.cap_bits != 0 && !(enc->rc && enc->rc->pass == 1);
+    allow->room = allow->has_room ? frame_room(enc) : 0;
+    allow->minimal_first = enc->job.bit_allowance && allow->has_room &&
+                           3 * allow->reserve[address] > 2 * allow->room;
+    return allow->minimal_first;
 }
 
 /* The first check that refuses a bound and whose allowance is on, or -1 */
@@ -442,10 +481,7 @@ void allowance_ctu_start(encoder *enc)
     memcpy(allow->start_contexts, allow->contexts, NUM_CTX);
     allow->start_qpy = enc->last_qpy;
     allow->budget = coder_budget(enc);
-    /* The first of two passes measures sizes for rate control, so the cap does not cut them */
-    allow->has_room = enc->job.cap_bits != 0 && !(enc->rc && enc->rc->pass == 1);
-    allow->room = allow->has_room ? frame_room(enc) : 0;
-    allow->minimal = 0;
+    allow->minimal = allow->minimal_first;
     memset(allow->drops, 0, sizeof(allow->drops));
     allow->next_quadrant = 0;
 
@@ -483,6 +519,10 @@ void allowance_ctu_finish(encoder *enc)
 {
     allowance *allow = &enc->allow;
 
+    if (allow->minimal) {
+        allow->final_bound[enc->ctu_address] = allow->reserve[enc->ctu_address];
+        return;
+    }
     allow->final_bound[enc->ctu_address] = allow->bound;
     if (refusal(enc, allow->bound, allow->cycles) < 0)
         return;
@@ -579,13 +619,10 @@ size_t escaped_size(const byte_buffer *header, const uint8_t *data, size_t size)
     return total;
 }
 
-/* End of the CTU, after its terminating bin and any flush: its final bound, its exact coder
-   cycles and the frame's bits so far */
-void allowance_ctu_end(encoder *enc, const byte_buffer *slice_header, int last,
-                       uint64_t coded_bits)
+/* End of the CTU, after its terminating bin and any flush: its exact coder cycles */
+void allowance_ctu_end(encoder *enc, uint64_t coded_bits)
 {
     allowance *allow = &enc->allow;
-    int address = enc->ctu_address;
     uint8_t contexts[NUM_CTX];
     bin_sink sink = {0};
 
@@ -602,15 +639,6 @@ void allowance_ctu_end(encoder *enc, const byte_buffer *slice_header, int last,
     code_sao(enc, &sink);
     allow->exact_cycles = CTU_START_CYCLES + total + 1 + slice_cycles(enc);
     allow->tree_cycles = CTU_START_CYCLES + total - sink.cycles + 1 + slice_cycles(enc);
-
-    int64_t bits = 8 * ((int64_t)enc->stream.size) - allow->parameter_bits;
-    if (!last) {
-        const cabac_coder *coder = &enc->coder;
-        int64_t pending = 8 * (int64_t)coder->buffered_count + 23 - coder->bits_left;
-        bits += 8 * (6 + (int64_t)escaped_size(slice_header, coder->out.data, coder->out.size));
-        bits += scaled(pending);
-    }
-    allow->coded[address] = bits;
 }
 
 void allowance_record(encoder *enc)
@@ -620,7 +648,8 @@ void allowance_record(encoder *enc)
     buffer_printf(&enc->work_report, " bits %llu bound %lld", (unsigned long long)allow->coded_bits,
                   (long long)allow->final_bound[enc->ctu_address]);
     if (allow->has_room)
-        buffer_printf(&enc->work_report, " room %lld", (long long)allow->room);
+        buffer_printf(&enc->work_report, " room %lld allowance %lld", (long long)allow->room,
+                      (long long)allowance_of_room(ctu_limit(enc), 1, allow->room));
     else
         buffer_printf(&enc->work_report, " room none");
     buffer_printf(&enc->work_report, " minimal %d cycles %d tree %d dropped %d,%d,%d",

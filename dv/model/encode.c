@@ -719,7 +719,9 @@ static void encode_picture(encoder *enc)
         else
             set_group_qps(enc);
         memset(&enc->work, 0, sizeof(enc->work));
-        if (enc->job.exhaustive) {
+        if (allowance_room(enc)) {
+            rough_only_decide(enc);
+        } else if (enc->job.exhaustive) {
             /* The software reference sees the coder's current states */
             if (!enc->job.search_snapshot)
                 memcpy(enc->estimate_contexts, enc->contexts, NUM_CTX);
@@ -768,7 +770,7 @@ static void encode_picture(encoder *enc)
             ctu_bits = cabac_shifts(&enc->coder) - open_shifts + (enc->coder.range - 2 < 256 ? 1 : 0);
             open_address = address;
         }
-        allowance_ctu_end(enc, &slice.bytes, last, ctu_bits);
+        allowance_ctu_end(enc, ctu_bits);
         record_work(enc);
         enc->rough_left = enc->rough;
     }

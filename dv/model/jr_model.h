@@ -151,6 +151,15 @@ int jr_model_rc_ctu(int pass1, int address, int slice_start, uint32_t satd_ctu,
 void jr_model_rc_feedback(int pass1, int address, uint32_t bits);
 int jr_model_rc_allowance(int p010);
 
+/* Frame room of the same frame. jr_model_rc_room_frame gives the picture and the counts of
+   the frame, jr_model_rc_bound each CTU's final bound from stage 2 (before the 3/2 factor),
+   and jr_model_rc_room the allowance and minimal mark that jr_rc hands on with CTU address,
+   or -2 while a report or bound it needs is missing. */
+int jr_model_rc_room_frame(int width, int height, int sao_luma, int sao_chroma, int byte_limit,
+                           int slice_ctus, uint32_t cap_bits, uint32_t parameter_bits);
+void jr_model_rc_bound(int address, int64_t bound);
+int jr_model_rc_room(int pass1, int address, uint32_t *allowance_bits, int *minimal);
+
 /* Rough decision of one CTU alone, for the unit testbench of jr_rmd. The CTU's 64x64
    luma samples come row by row, replicated past the picture edge as the fetch does.
    above holds p[-1][-1] then p[0..127][-1], left holds p[-1][0..63], and left_best the

@@ -305,6 +305,7 @@ typedef struct allowance {
     int budget;
     int has_room;
     int64_t room;
+    int minimal_first;
     int minimal;
     int64_t bound;
     int cycles;
@@ -322,8 +323,19 @@ typedef struct allowance {
     int64_t parameter_bits;
     int64_t *final_bound;
     int64_t *reserve;
-    int64_t *coded;
 } allowance;
+
+/* What jr_rc knows of the frame when it forms a CTU's room */
+typedef struct room_counts {
+    int64_t cap;
+    int64_t parameter_bits;
+    int slices;
+    int byte_limit;
+    int ctb_count;
+    const uint32_t *reported;
+    const int64_t *final_bound;
+    const int64_t *reserve;
+} room_counts;
 
 /* Whole encoder state for one job */
 typedef struct encoder {
@@ -508,14 +520,16 @@ void reconstruct_ctu(encoder *enc);
 /* Allowances */
 void allowance_frame_start(encoder *enc);
 void allowance_free(encoder *enc);
+int64_t room_of_ctu(const room_counts *counts, int k);
+int64_t allowance_of_room(int64_t limit, int has_room, int64_t room);
+int allowance_room(encoder *enc);
 void allowance_ctu_start(encoder *enc);
 void allowance_cu_start(encoder *enc, const cu_decision *cu);
 void allowance_cu_end(encoder *enc, int index, const coding_unit *cu);
 void allowance_ctu_finish(encoder *enc);
 int allowance_block(encoder *enc, transform_block *block, int mode, int x_current,
                     int y_current, int nonzero);
-void allowance_ctu_end(encoder *enc, const byte_buffer *slice_header, int last,
-                       uint64_t coded_bits);
+void allowance_ctu_end(encoder *enc, uint64_t coded_bits);
 void allowance_record(encoder *enc);
 int64_t allowance_segment_bound(const encoder *enc);
 

@@ -299,3 +299,77 @@ int jr_model_rc_allowance(int p010)
 {
     return 5 * 6144 * (p010 ? 10 : 8) / 3;
 }
+
+/* Frame room of the unit testbench's frame: the picture's geometry and the counts that jr_rc
+   takes in, the stage-2 bounds given unscaled */
+static encoder *unit_room;
+static uint8_t *unit_bounded;
+static int unit_slices;
+
+int jr_model_rc_room_frame(int width, int height, int sao_luma, int sao_chroma, int byte_limit,
+                           int slice_ctus, uint32_t cap_bits, uint32_t parameter_bits)
+{
+    if (unit_room) {
+        allowance_free(unit_room);
+        free(unit_room);
+        free(unit_bounded);
+    }
+    unit_room = calloc(1, sizeof(encoder));
+    unit_room->job.sao_luma = sao_luma;
+    unit_room->job.sao_chroma = sao_chroma;
+    unit_room->job.slice_bytes = byte_limit;
+    unit_room->job.cap_bits = cap_bits;
+    unit_room->job.p010 = unit_state.bit_depth == 10;
+    unit_room->width8 = (width + 7) & ~7;
+    unit_room->height8 = (height + 7) & ~7;
+    unit_room->ctb_columns = (width + 63) >> 6;
+    unit_room->ctb_count = unit_room->ctb_columns * ((height + 63) >> 6);
+    if (unit_room->ctb_count != unit_state.ctu_count)
+        return -1;
+    allowance_frame_start(unit_room);
+    unit_room->allow.parameter_bits = parameter_bits;
+    unit_bounded = calloc((size_t)unit_room->ctb_count, 1);
+    unit_slices = slice_ctus ? (unit_room->ctb_count + slice_ctus - 1) / slice_ctus : 1;
+    return 0;
+}
+
+void jr_model_rc_bound(int address, int64_t bound)
+{
+    if (unit_room && address >= 0 && address < unit_room->ctb_count) {
+        unit_room->allow.final_bound[address] = bound;
+        unit_bounded[address] = 1;
+    }
+}
+
+/* Allowance and minimal mark of CTU k, 0, or -2 while a report or bound is missing */
+int jr_model_rc_room(int pass1, int address, uint32_t *allowance_bits, int *minimal)
+{
+    int64_t limit = jr_model_rc_allowance(unit_state.bit_depth == 10);
+    int n = address - FEEDBACK_LAG > 0 ? address - FEEDBACK_LAG : 0;
+    room_counts counts = {0};
+
+    *allowance_bits = (uint32_t)limit;
+    *minimal = 0;
+    if (!unit_room || address < 0 || address >= unit_room->ctb_count)
+        return -1;
+    if (pass1 || unit_room->job.cap_bits == 0)
+        return 0;
+    for (int j = 0; j < n; j++)
+        if (!unit_state.reported[j])
+            return -2;
+    for (int j = 0; j < address; j++)
+        if (!unit_bounded[j])
+            return -2;
+    counts.cap = unit_room->job.cap_bits;
+    counts.parameter_bits = unit_room->allow.parameter_bits;
+    counts.slices = unit_slices;
+    counts.byte_limit = unit_room->job.slice_bytes != 0;
+    counts.ctb_count = unit_room->ctb_count;
+    counts.reported = unit_state.bits;
+    counts.final_bound = unit_room->allow.final_bound;
+    counts.reserve = unit_room->allow.reserve;
+    int64_t room = room_of_ctu(&counts, address);
+    *allowance_bits = (uint32_t)allowance_of_room(limit, 1, room);
+    *minimal = 3 * unit_room->allow.reserve[address] > 2 * room;
+    return 0;
+}

@@ -44,6 +44,8 @@ module jr_nal
     // Frame result
     output logic [31:0] o_frame_bytes,
     output logic [31:0] o_frame_offset,
+    output logic        o_param_valid,
+    output logic [31:0] o_param_bytes,
     output logic        o_oversize_seg,
     output logic        o_err_write,
     output logic        o_idle
@@ -725,6 +727,23 @@ module jr_nal
     end
   end
 
+  // Size of the parameter sets for the frame room, taken once they have left the byte path
+  logic        param_valid_r;
+  logic [31:0] param_bytes_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      param_valid_r <= 1'b0;
+    end else if (i_frame_start && seq_r == SQ_IDLE) begin
+      param_valid_r <= 1'b0;
+    end else if (seq_r == SQ_WAIT_TOK && byte_path_empty && !param_valid_r) begin
+      param_valid_r <= 1'b1;
+      param_bytes_r <= frame_bytes_r;
+    end
+  end
+
+  assign o_param_valid = param_valid_r;
+  assign o_param_bytes = param_bytes_r;
   assign o_frame_bytes = frame_bytes_r;
   assign o_frame_offset = frame_offset_r;
   assign o_seg_bytes = seg_bytes_r;

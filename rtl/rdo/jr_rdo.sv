@@ -65,6 +65,7 @@ module jr_rdo
     output logic       o_cu_valid,
     output jr_rec_cu_t o_cu,
     output logic       o_commit,
+    output logic [31:0] o_commit_bound,
     output logic       o_rollback,
 
     // Best candidate of each decided PU, for the same-depth references in jr_recon
@@ -697,7 +698,8 @@ module jr_rdo
       o_cand_release <= commit;
       o_ctu_start    <= start_pulse;
       if (commit) begin
-        commit_ptr_r <= rec_end_ptr;
+        commit_ptr_r   <= rec_end_ptr;
+        o_commit_bound <= ctu_rec.bound;
       end
     end
   end

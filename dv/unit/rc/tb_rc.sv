@@ -29,6 +29,26 @@ module tb_rc;
     input int unsigned bits
   );
   import "DPI-C" function int jr_model_rc_allowance(input int p010);
+  import "DPI-C" function int jr_model_rc_room_frame(
+    input int width,
+    input int height,
+    input int sao_luma,
+    input int sao_chroma,
+    input int byte_limit,
+    input int slice_ctus,
+    input int unsigned cap_bits,
+    input int unsigned parameter_bits
+  );
+  import "DPI-C" function void jr_model_rc_bound(
+    input int address,
+    input longint bound
+  );
+  import "DPI-C" function int jr_model_rc_room(
+    input int pass1,
+    input int address,
+    output int unsigned allowance,
+    output int minimal
+  );
 
   localparam int WATCHDOG = 2_000_000;
   localparam int MAX_CTUS = 128;
@@ -51,6 +71,11 @@ module tb_rc;
   jr_fb_t                              fb;
   logic         [          31:0]       qp_sum;
   logic                                idle;
+  logic                                param_valid;
+  logic         [          31:0]       param_bytes;
+  logic                                bound_valid;
+  logic         [          31:0]       bound;
+  logic                                floor_set;
 
   int                                  passed = 0;
   int                                  failed = 0;
@@ -74,9 +99,20 @@ module tb_rc;
       .o_qp_set     (qp_set),
       .i_fb_valid   (fb_valid),
       .i_fb         (fb),
+      .i_param_valid(param_valid),
+      .i_param_bytes(param_bytes),
+      .i_bound_valid(bound_valid),
+      .i_bound      (bound),
       .o_qp_sum     (qp_sum),
+      .o_coder_budget(),
+      .o_floor_set  (floor_set),
       .o_idle       (idle)
   );
+
+  // The cap is checked outside the first of two passes
+  function automatic bit room_on();
+    return cfg.cap_bits != '0 && !cfg.first_pass;
+  endfunction
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -109,6 +145,9 @@ module tb_rc;
   int bits_lo;
   int bits_hi;
   longint frame_qp_sum;
+  int minimal_count = 0;
+  int room_count = 0;
+  int floor_count = 0;
 
   always @(posedge clk) begin
     if (!rst_n || frame_start || abort) fb_seen <= 0;
@@ -138,6 +177,30 @@ module tb_rc;
   always @(posedge clk) begin
     if (rst_n && fb_valid && !abort) begin
       jr_model_rc_feedback(int'(cfg.first_pass), int'(fb.addr), fb.bits);
+    end
+  end
+
+  // Stage 2: the final bound of each CTU, in order, a random time after it left. A bound
+  // is sometimes far above the others, so that the room runs out.
+  int bound_sent;
+  int bound_due[$];
+  int bound_hi;
+
+  always @(posedge clk) begin
+    if (!rst_n || frame_start || abort) begin
+      bound_valid <= 1'b0;
+    end else begin
+      bound_valid <= 1'b0;
+      if (bound_due.size() > 0 && bound_due[0] <= cycle) begin
+        longint unscaled;
+        void'(bound_due.pop_front());
+        unscaled = $urandom_range(60, bound_hi);
+        if ($urandom_range(0, 15) == 0) unscaled = $urandom_range(20_000, 102_400);
+        jr_model_rc_bound(bound_sent, unscaled);
+        bound_valid <= 1'b1;
+        bound <= 32'((3 * unscaled + 1) / 2);
+        bound_sent++;
+      end
     end
   end
 
@@ -186,12 +249,30 @@ module tb_rc;
         check(qp_set.ctu_qp == cfg.qp, "ctu_qp");
         check(qp_set.qg_qp == {QG_PER_CTU{cfg.qp}}, "qg_qp");
       end
-      check(qp_set.allowance == 32'(jr_model_rc_allowance(int'(cfg.fmt_p010))) && !qp_set.minimal,
-            "allowance");
+      if (room_on()) begin
+        int unsigned expected_allowance;
+        int expected_minimal;
+        int status;
+        status = jr_model_rc_room(int'(out_desc.pass1), int'(out_desc.addr), expected_allowance,
+                                  expected_minimal);
+        check(status == 0, $sformatf("model has no room for CTU %0d (%0d)", out_desc.addr,
+                                     status));
+        check(qp_set.allowance == expected_allowance && qp_set.minimal == expected_minimal[0],
+              $sformatf("CTU %0d: allowance %0d minimal %0d, model %0d and %0d", out_desc.addr,
+                        qp_set.allowance, qp_set.minimal, expected_allowance, expected_minimal));
+        if (qp_set.minimal) minimal_count++;
+        if (!qp_set.minimal && qp_set.allowance < 32'(jr_model_rc_allowance(int'(cfg.fmt_p010))))
+          room_count++;
+      end else begin
+        check(qp_set.allowance == 32'(jr_model_rc_allowance(int'(cfg.fmt_p010))) &&
+              !qp_set.minimal, "allowance");
+      end
+      if (floor_set) floor_count++;
       check(!idle, "idle while a CTU is valid");
       if (!out_desc.pass1) frame_qp_sum += qp_set.ctu_qp;
       out_count++;
       fb_due.push_back(int'(cycle) + $urandom_range(1, 40));
+      bound_due.push_back(int'(cycle) + $urandom_range(2, 60));
     end
   end
 
@@ -199,7 +280,7 @@ module tb_rc;
   bit stop_by_reset;
   always @(posedge clk) begin
     int pos;
-    if (rst_n && in_valid && in_ready && !abort && !frame_start && !cfg.rc_en) begin
+    if (rst_n && in_valid && in_ready && !abort && !frame_start && !cfg.rc_en && !room_on()) begin
       pos = int'(in_desc.addr) - int'(in_desc.slice_addr);
       check(pos < 3 || fb_seen >= int'(in_desc.addr) - 2, $sformatf(
             "descriptor %0d slice %0d pass1 %0d taken with %0d reports",
@@ -215,7 +296,7 @@ module tb_rc;
   // three places back are in
   always @(posedge clk) begin
     int need;
-    if (rst_n && out_valid && out_ready && !abort && cfg.rc_en) begin
+    if (rst_n && out_valid && out_ready && !abort && (cfg.rc_en || room_on())) begin
       need = (int'(out_desc.addr) >= 3) ? int'(out_desc.addr) - 2 : 0;
       check(out_desc.pass1 == cfg.first_pass, "pass flag");
       check(fb_seen >= need, $sformatf(
@@ -226,7 +307,7 @@ module tb_rc;
   // A descriptor that may go must not wait more than two cycles
   int stall;
   always @(posedge clk) begin
-    if (!rst_n || !in_valid || in_ready || out_valid || cfg.rc_en) begin
+    if (!rst_n || !in_valid || in_ready || out_valid || cfg.rc_en || room_on()) begin
       stall <= 0;
     end else begin
       if (int'(in_desc.addr) - int'(in_desc.slice_addr) < 3 ||
@@ -252,11 +333,14 @@ module tb_rc;
   endtask
 
   // Inputs change only at the falling edge
-  task automatic send_ctu(input int addr, input int slice_addr, input bit pass1, input bit last);
+  task automatic send_ctu(input int addr, input int cols, input int slice_addr, input bit pass1,
+                          input bit last);
     bit taken;
     in_desc = '0;
     in_desc.tag = cfg.tag;
     in_desc.addr = CTU_ADDR_W'(addr);
+    in_desc.x = CTU_COORD_W'(addr % cols);
+    in_desc.y = CTU_COORD_W'(addr / cols);
     in_desc.slice_addr = CTU_ADDR_W'(slice_addr);
     in_desc.first_in_slice = (addr == slice_addr);
     in_desc.last_in_frame = last;
@@ -294,6 +378,14 @@ module tb_rc;
     cfg.target_bits = 32'($urandom_range(100, 400_000));
     cfg.cap_bits = ($urandom_range(0, 2) == 0) ? '0 :
         cfg.target_bits + 32'($urandom_range(0, 100_000)) - 32'($urandom_range(0, 50));
+    // Caps from below the frame's reserves to a few thousand bits a CTU
+    if (cfg.cap_bits != '0 && $urandom_range(0, 1) == 0)
+      cfg.cap_bits = 32'($urandom_range(1, ctus * 4000));
+    cfg.sao_luma = 1'($urandom_range(0, 1));
+    cfg.sao_chroma = 1'($urandom_range(0, 1));
+    cfg.slice_bytes = ($urandom_range(0, 3) == 0) ? 16'($urandom_range(200, 2000)) : '0;
+    cfg.slice_ctus = CTU_ADDR_W'(slice_ctus);
+    bound_hi = $urandom_range(100, 4000);
     bits_lo = $urandom_range(0, 2000);
     bits_hi = bits_lo + $urandom_range(0, 60_000);
     if ($urandom_range(0, 15) == 0) bits_hi = 1_500_000;
@@ -314,10 +406,26 @@ module tb_rc;
       frame_qp_sum = 0;
       fb_sent = 0;
       fb_due.delete();
+      bound_sent = 0;
+      bound_due.delete();
+      param_valid = 1'b0;
+      param_bytes = 32'($urandom_range(40, 140));
+      check(jr_model_rc_room_frame(int'(cfg.pic_w), int'(cfg.pic_h), int'(cfg.sao_luma),
+                                   int'(cfg.sao_chroma), int'(cfg.slice_bytes), slice_ctus,
+                                   cfg.cap_bits, 8 * param_bytes) == 0, "room frame set up");
       @(negedge clk);
       frame_start = 1'b1;
       @(negedge clk);
       frame_start = 1'b0;
+      // The packer writes the parameter sets of a coded pass only
+      if (!cfg.first_pass) begin
+        fork
+          begin
+            repeat ($urandom_range(1, 300)) @(negedge clk);
+            param_valid = 1'b1;
+          end
+        join_none
+      end
       for (int a = 0; a < ctus; a++) begin
         if (a == abort_at && p == passes - 1) begin
           if (stop_by_reset) rst_n = 1'b0;
@@ -338,7 +446,7 @@ module tb_rc;
             end
           join_none
         end
-        send_ctu(a, slice_ctus == 0 ? 0 : (a / slice_ctus) * slice_ctus, cfg.first_pass,
+        send_ctu(a, cols, slice_ctus == 0 ? 0 : (a / slice_ctus) * slice_ctus, cfg.first_pass,
                  a == ctus - 1);
       end
       // The unit idles while it waits for reports, so a first pass ends once the last of
@@ -366,6 +474,8 @@ module tb_rc;
     satd_ctu = '0;
     satd_qg = '0;
     fb_hold = 0;
+    param_valid = 1'b0;
+    param_bytes = '0;
     ready_pct = 100;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -396,6 +506,10 @@ module tb_rc;
                 0, 51), 1'($urandom_range(0, 3) != 0), -1);
     end
 
+    $display("%0d CTUs under the room, %0d marked minimal, %0d with the coder floor", room_count,
+             minimal_count, floor_count);
+    check(room_count > 0 && minimal_count > 0 && floor_count > 0,
+          "coverage: the room, the minimal mark and the coder floor each act");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
