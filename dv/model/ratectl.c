@@ -232,6 +232,11 @@ int ratectl_ctu(rate_control *rc, int address, int slice_start, uint32_t satd_ct
         floor_qp = floor_qp > 51 ? 51 : floor_qp;
     }
 
+    /* The first 2^m entries of the dither sit 16 / 2^m apart from 15 down, so a frame of
+       fewer than eight QGs takes them down to centre them on the fraction */
+    int total = rc->ctu_count * groups;
+    int centre = total >= 8 ? 0 : total >= 4 ? 1 : total >= 2 ? 3 : 7;
+
     int low = rc->qp - 13 > 0 ? rc->qp - 13 : 0;
     int high = rc->qp + 12 < 51 ? rc->qp + 12 : 51;
     for (int g = 0; g < groups; g++) {
@@ -244,7 +249,7 @@ int ratectl_ctu(rate_control *rc, int address, int slice_start, uint32_t satd_ct
                                               rc_log2(satd_ctu), 2));
         }
         int x = 16 * rc->qp + ctu_offset + group_offset + frame_dq;
-        int q = asr(x + dither[(address * groups + g) & 15], 4);
+        int q = asr(x + dither[(address * groups + g) & 15] - centre, 4);
         q = q > floor_qp ? q : floor_qp;
         q = clip3(low, high, q);
         for (int i = 0; i < blocks; i++)

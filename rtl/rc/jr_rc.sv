@@ -697,6 +697,15 @@ module jr_rc
   // ------------------------------------------------------------------
   assign qg_num = 4'(step_r - STEP_QG_FIRST);
 
+  // The first 2^m dither entries sit 16 / 2^m apart from 15 down, so a frame of fewer
+  // than eight QGs takes them down to centre them on the fraction
+  logic [FB_COUNT_W+3:0] frame_groups;
+  logic [           2:0] dither_centre;
+
+  assign frame_groups = (FB_COUNT_W + 4)'(ctus_total_r) << (2 * i_cfg.qg_depth);
+  assign dither_centre = (frame_groups >= 8) ? 3'd0 : (frame_groups >= 4) ? 3'd1 :
+      (frame_groups >= 2) ? 3'd3 : 3'd7;
+
   always_ff @(posedge i_clk) begin
     if (state_r == S_STEP && step_r >= STEP_QG_FIRST) begin
       case (phase_r)
@@ -716,7 +725,8 @@ module jr_rc
         end
         2'd1: begin
           qg_sum_r <= base_r + qg_adj_r +
-              Q4_W'(dither(dither_index(i_cfg.qg_depth, desc_r.addr[3:0], qg_num)));
+              Q4_W'(dither(dither_index(i_cfg.qg_depth, desc_r.addr[3:0], qg_num))) -
+              Q4_W'(dither_centre);
         end
         default: ;
       endcase
@@ -724,6 +734,7 @@ module jr_rc
   end
 
   logic [QP_W-1:0] qg_final;
+
 
   assign qg_final = window_qp(qg_sum_r, floor_r, window_lo_r, window_hi_r);
 
