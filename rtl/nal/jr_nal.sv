@@ -749,8 +749,11 @@ module jr_nal
   assign o_seg_bytes = seg_bytes_r;
   assign o_oversize_seg = oversize_r;
   // Waiting for a token or for ring space needs no clock. Tokens and host writes of
-  // the read pointer open our gate at the top level.
-  assign o_idle = (seq_r == SQ_IDLE || seq_r == SQ_WAIT_TOK || seq_r == SQ_DATA) &&
+  // the read pointer open our gate at the top level. The first wait for a token holds
+  // the clock until the parameter sets' size is taken, because rate control waits for
+  // it before the frame's first CTU, and no token comes before that CTU.
+  assign o_idle = (seq_r == SQ_IDLE || (seq_r == SQ_WAIT_TOK && param_valid_r) ||
+                   seq_r == SQ_DATA) &&
       axi_r == AX_IDLE && b_empty && !burst_go && byte_path_empty && !drop_r;
 
 `ifndef SYNTHESIS
