@@ -357,7 +357,8 @@ static int64_t frame_room(const encoder *enc)
 }
 
 /* Room of the current CTU, before its decision. A CTU whose room is below its own reserve
-   is coded minimally from the start, as jr_rc marks it. */
+   is coded minimally from the start, as jr_rc marks it. jr_rc has no switch for this, so
+   the mark does not wait for the bit allowance option, which stands for stage 2's drops. */
 int allowance_room(encoder *enc)
 {
     allowance *allow = &enc->allow;
@@ -366,8 +367,7 @@ int allowance_room(encoder *enc)
     /* The first of two passes measures sizes for rate control, so the cap does not cut them */
     allow->has_room = enc->job.cap_bits != 0 && !(enc->rc && enc->rc->pass == 1);
     allow->room = allow->has_room ? frame_room(enc) : 0;
-    allow->minimal_first = enc->job.bit_allowance && allow->has_room &&
-                           3 * allow->reserve[address] > 2 * allow->room;
+    allow->minimal_first = allow->has_room && 3 * allow->reserve[address] > 2 * allow->room;
     return allow->minimal_first;
 }
 

@@ -905,6 +905,19 @@ static void plan_work(decision_state *state)
     enc->work.plan_removed = plan.removed;
 }
 
+/* Work plan of a CTU that rate control marked minimal: stage 2 plans every CTU before it
+   starts it, whether or not the CTU is decided */
+void plan_minimal_ctu(encoder *enc)
+{
+    decision_state *state = calloc(1, sizeof(decision_state));
+
+    state->enc = enc;
+    state->x0 = enc->ctu_x << CTB_LOG2;
+    state->y0 = enc->ctu_y << CTB_LOG2;
+    plan_work(state);
+    free(state);
+}
+
 void fine_decide(encoder *enc)
 {
     decision_state *state = calloc(1, sizeof(decision_state));

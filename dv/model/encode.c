@@ -720,6 +720,7 @@ static void encode_picture(encoder *enc)
             set_group_qps(enc);
         memset(&enc->work, 0, sizeof(enc->work));
         if (allowance_room(enc)) {
+            plan_minimal_ctu(enc);
             rough_only_decide(enc);
         } else if (enc->job.exhaustive) {
             /* The software reference sees the coder's current states */

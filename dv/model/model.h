@@ -476,6 +476,7 @@ int split_flag_context(const encoder *enc, int x, int y, int depth);
 int intended_qp(const encoder *enc, int x, int y);
 void rough_decide(encoder *enc);
 void rough_only_decide(encoder *enc);
+void plan_minimal_ctu(encoder *enc);
 void fine_decide(encoder *enc);
 void exhaustive_decide(encoder *enc);
 
