@@ -15,6 +15,7 @@ module jr_tb_monitor
     input logic         i_rc_ready,
     input jr_ctu_desc_t i_rc_desc,
     input jr_qp_set_t   i_rc_qp_set,
+    input logic         i_rc_floor,
     input logic         i_s2_valid,
     input logic         i_s2_ready,
     input jr_ctu_desc_t i_s2_desc,
@@ -71,6 +72,9 @@ module jr_tb_monitor
     jr_tb_pkg::jr_tb_bin_split_t split;
     int qp;
     logic [QG_PER_CTU-1:0][QP_W-1:0] qg_qp;
+    bit floor;
+    bit minimal;
+    int allowance;
     bit seen;
     longint seen_at;
   } ctu_fb_t;
@@ -214,6 +218,9 @@ module jr_tb_monitor
         if (!i_rc_desc.pass1) begin
           feedback[key(i_rc_desc.tag, i_rc_desc.addr)].qp = int'(i_rc_qp_set.ctu_qp);
           feedback[key(i_rc_desc.tag, i_rc_desc.addr)].qg_qp = i_rc_qp_set.qg_qp;
+          feedback[key(i_rc_desc.tag, i_rc_desc.addr)].floor = i_rc_floor;
+          feedback[key(i_rc_desc.tag, i_rc_desc.addr)].minimal = i_rc_qp_set.minimal;
+          feedback[key(i_rc_desc.tag, i_rc_desc.addr)].allowance = int'(i_rc_qp_set.allowance);
         end
       end
       if (i_s2_valid) stage_out(STAGE_S2, key(i_s2_desc.tag, i_s2_desc.addr), i_s2_desc.pass1);

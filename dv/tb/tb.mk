@@ -100,6 +100,7 @@ $(eval $(call top_test,unit-idle,b10w4096c3,+test=frame +case=basic +unit_idle_c
 # test size at two targets, then a summary that fails on any frame over its cap
 FRAME_SIZE_PARTS := $(foreach source,testsrc2 mandelbrot noise,$(foreach format,nv12 p010,$(source)-$(format)))
 FRAME_SIZE_JOBS ?= $(JOBS)
+comma := ,
 
 define frame_size_part
 .PHONY: test-top-frame-sizes-$(1)
@@ -124,7 +125,7 @@ test-top-frame-sizes: tb-prepare-b10w4096c3
 	-@$(MAKE) --no-print-directory -k -j $(FRAME_SIZE_JOBS) \
 	  $(addprefix test-top-frame-sizes-,$(FRAME_SIZE_PARTS)) >$(TB_OUT)/frame-sizes.log 2>&1
 	python3 $(TB_DIR)/frame_sizes.py --frames 8 $(foreach part,$(FRAME_SIZE_PARTS), \
-	  $(part)=$(TB_OUT)/sizes-$(part).txt,$(TB_OUT)/b10w4096c3/frame-sizes-$(part).log) \
+	  $(part)=$(TB_OUT)/sizes-$(part).txt,$(TB_OUT)/b10w4096c3/frame-sizes-$(part).log$(if $(filter noise-%,$(part)),$(comma)12)) \
 	  | tee $(TB_OUT)/report-frame-sizes.txt; exit $${PIPESTATUS[0]}
 
 # Rate control against the decoder and the model. The tests of the allowances turn them on

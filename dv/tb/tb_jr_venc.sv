@@ -410,6 +410,7 @@ module tb_jr_venc;
       .i_rc_ready       (u_dut.rc_desc_ready),
       .i_rc_desc        (u_dut.rc_desc),
       .i_rc_qp_set      (u_dut.rc_qp_set),
+      .i_rc_floor       (u_dut.u_rc.o_floor_set),
       .i_s2_valid       (u_dut.s2_desc_valid),
       .i_s2_ready       (u_dut.s2_desc_ready),
       .i_s2_desc        (u_dut.s2_desc),

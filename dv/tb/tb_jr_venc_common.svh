@@ -525,7 +525,7 @@ task automatic check_frame(job_t job, result_t result, bit model_ok,
     check(plans_held > 0, $sformatf(
           "%s: %0d CTUs plan within the work budget, so their stage-2 cycles were checked",
           job.name, plans_held));
-  if (job.rc_enable) check_frame_size(job, result);
+  if (job.rc_enable) check_frame_size(job, result, tag, model_ok);
   if (model_ok)
     for (int addr = 0; addr < ctus; addr++)
       $fdisplay(report, "  model work %s", jr_tb_model_work(job.slot, addr));
@@ -653,20 +653,40 @@ function automatic void sao_plusarg(ref job_t job);
 endfunction
 
 // Frame size against the job's target and cap (0 is no cap), headers included. Only the
-// cap fails the test. The deviation goes to the report and, with +sizes, to the summary.
-task automatic check_frame_size(job_t job, result_t result);
+// cap fails the test. The deviation goes to the report and, with +sizes, to the summary,
+// with the CTUs whose QPs the coder floor raised and the residuals that the coder allowance
+// dropped. Stage 2 reports its drops without their reason, so the coder's share is the
+// model's, whose records the frame has already matched.
+task automatic check_frame_size(job_t job, result_t result, int tag = -1, bit model_ok = 1'b0);
   longint bits = longint'(result.bytes) * 8;
   real deviation = 100.0 * (real'(bits) - real'(job.target_bits)) / real'(job.target_bits);
   bit over_cap = job.cap_bits != 0 && bits > longint'(job.cap_bits);
+  int ctus = ((job.width + 63) / 64) * ((job.height + 63) / 64);
+  int floor_ctus = 0;
+  int coder_drops = 0;
   string miss = "";
+  for (int addr = 0; addr < ctus && tag >= 0; addr++) begin
+    int key = tag * 8192 + addr;
+    int minimal;
+    int cycles;
+    int limit_drops;
+    int room_drops;
+    int drops;
+    longint coded;
+    longint bound;
+    if (u_mon.feedback.exists(key) && u_mon.feedback[key].floor) floor_ctus++;
+    if (model_ok && jr_tb_model_allowance(job.slot, addr, minimal, cycles, limit_drops,
+                                          room_drops, drops, coded, bound) == 0)
+      coder_drops += drops;
+  end
   if (over_cap) miss = "  MISS cap";
   else if (deviation > 5.0 || deviation < -5.0) miss = "  MISS target";
-  $fdisplay(report, "  frame %0d bits, target %0d (%0.2f%%), cap %0d%s", bits, job.target_bits,
-            deviation, job.cap_bits, miss);
+  $fdisplay(report, "  frame %0d bits, target %0d (%0.2f%%), cap %0d%s, %0d CTUs at the coder floor, %0d coder drops",
+            bits, job.target_bits, deviation, job.cap_bits, miss, floor_ctus, coder_drops);
   if (sizes != 0)
-    $fdisplay(sizes, "%s %s %0dx%0d %s %0d %0d %0d %0.2f", job.name, job.source, job.width,
+    $fdisplay(sizes, "%s %s %0dx%0d %s %0d %0d %0d %0.2f %0d %0d", job.name, job.source, job.width,
               job.height, job.p010 ? "p010" : "nv12", job.target_bits, job.cap_bits, bits,
-              deviation);
+              deviation, floor_ctus, coder_drops);
   check(!over_cap, $sformatf(
         "%s: frame of %0d bits within its cap of %0d", job.name, bits, job.cap_bits));
 endtask

@@ -57,13 +57,15 @@ task automatic rc_setup();
   reader_on = 1'b1;
 endtask
 
-// Every test size of one picture and format at a high and a low target, cap 12.5% above
+// Every test size of one picture and format at a high and a low target, cap 12.5% above.
+// The coder floor holds noise at QP 51, so noise also runs its own size at QP 51 as a target,
+// one at which the floor and rate control agree.
 task automatic test_frame_sizes();
   string source = "testsrc2";
   string format = "nv12";
   int widths[4] = '{64, 100, 200, 416};
   int heights[4] = '{64, 58, 120, 240};
-  int target_qps[2] = '{26, 36};
+  int target_qps[$] = '{26, 36};
   bit p010;
   void'($value$plusargs("source=%s", source));
   void'($value$plusargs("format=%s", format));
@@ -72,12 +74,20 @@ task automatic test_frame_sizes();
     check(1'b0, "sizes: P010 needs a 10-bit build");
     return;
   end
+  if (source == "noise") target_qps.push_back(51);
   rc_setup();
   foreach (widths[i]) begin
     foreach (target_qps[t]) begin
       job_t job = rc_job($sformatf("%s-%0dx%0d-%s-q%0d", source, widths[i], heights[i], format,
                                    target_qps[t]), source, widths[i], heights[i], p010);
-      set_target(job, target_qps[t]);
+      if (target_qps[t] == 51) begin
+        longint bits;
+        job.qp = 51;
+        model_bits_at_qp(job, 51, bits);
+        job.target_bits = 32'(bits);
+      end else begin
+        set_target(job, target_qps[t]);
+      end
       job.cap_bits = job.target_bits + job.target_bits / 8;
       run_frame(job);
     end
@@ -183,6 +193,10 @@ task automatic check_allowances(job_t job, bit bits_kept, bit must_act);
   int missing = 0;
   int slow = 0;
   int worst_cycles = 0;
+  int coded_tag = 0;
+  int room_missing = 0;
+  int room_checked = 0;
+  int room_wrong = 0;
 
   for (int addr = 0; addr < ctus; addr++) begin
     int minimal;
@@ -218,6 +232,39 @@ task automatic check_allowances(job_t job, bit bits_kept, bit must_act);
                u_mon.stages[4][k].cycles);
       slow++;
     end
+
+  // The allowance that rate control handed stage 2 with each CTU of the coded pass, the
+  // latest frame of the test, against the model's room
+  foreach (u_mon.feedback[k]) if (k / 8192 > coded_tag) coded_tag = k / 8192;
+  for (int addr = 0; addr < ctus; addr++) begin
+    string line = jr_tb_model_work(job.slot, addr);
+    int key = coded_tag * 8192 + addr;
+    longint room;
+    longint allowance;
+    int at = -1;
+    for (int i = 0; i + 6 <= line.len(); i++)
+      if (line.substr(i, i + 5) == " room ") begin
+        at = i;
+        break;
+      end
+    if (at < 0 || !u_mon.feedback.exists(key)) begin
+      room_missing++;
+      continue;
+    end
+    if ($sscanf(line.substr(at, line.len() - 1), " room %d allowance %d", room, allowance) != 2)
+      continue;
+    room_checked++;
+    if (longint'(u_mon.feedback[key].allowance) != allowance) begin
+      if (room_wrong < 3)
+        $display("  CTU %0d: allowance %0d from rate control, model %0d (room %0d)", addr,
+                 u_mon.feedback[key].allowance, allowance, room);
+      room_wrong++;
+    end
+  end
+  check(room_missing == 0, $sformatf("%s: %0d CTUs without a room report or a rate-control set",
+                                     job.name, room_missing));
+  check(room_wrong == 0, $sformatf("%s: %0d of %0d allowances differ from the model's", job.name,
+                                   room_wrong, room_checked));
 
   $display("%s: model drops %0d by the CTU limit, %0d by the frame room, %0d by the coder budget, %0d minimal CTUs, at most %0d coder cycles",
            job.name, limit_total, room_total, coder_total, minimal_count, worst_cycles);
