@@ -276,11 +276,15 @@ QG QPs
 For QG ``g`` of CTU ``k``:
 
 1. ``x = 16 * QP + AC(k) + AG(g) + DQ(k)``, where ``QP`` is the job QP.
-2. ``q = (x + DITHER[(k * G + g) & 15]) >>> 4``. The dither spreads the fractional part over consecutive QGs, so 16 QGs in a row average it exactly.
+2. ``q = (x + DITHER[(k * G + g) & 15] - E) >>> 4``. The dither spreads the fractional part over consecutive QGs, so 16 QGs in a row average it exactly. ``E`` centres the dither in frames of few QGs, where only the first entries of the table are used. With ``M = N * G`` QGs in the frame, ``E`` is 7 for ``M = 1``, 3 for ``M`` of 2 or 3, 1 for 4 to 7 and 0 from 8 on.
 3. ``q = max(q, QF(k))``.
 4. ``q = Clip3(max(0, QP - 13), min(51, QP + 12), q)``.
 
+The first ``2^m`` entries of ``DITHER`` lie ``16 / 2^m`` apart from 15 down, so without ``E`` a one-QG frame always rounds its QP up and a two-QG frame rounds up three times in four. With ``E`` a one-QG frame rounds to the nearest QP and a two-QG frame adds 4 and 12.
+
 Every 16x16 block of the QG carries ``q``. The window of step 4 keeps every ``cu_qp_delta`` within -26 to 25, which H.265 allows at any bit depth. The CTU QP is the QP of QG 0, and ``RESULT_QP_SUM`` adds it up over the coded pass. The dither is applied in both passes, so the first pass measures the same QP map as the second at ``DQ = 0``.
+
+``make test-top-frame-sizes`` measures the result on 56 frames from 64x64 to 416x240 (Verification document). It puts 26 within 5% of their target and none over the cap. Every 416x240 frame of testsrc2 and mandelbrot lands within 1.1% of its target. The one- to eight-CTU frames fare worse, for two reasons. A frame of one or two QGs gets one correction from its first pass by ``SLOPE`` and none after it, which leaves mandelbrot at 64x64 10% to 11% under its QP 36 target. And under a cap one eighth above target, the room of a frame of two to eight CTUs runs out before its last CTUs, because the two CTUs in flight are charged their bounds with the 3/2 factor, so those CTUs are coded minimally (mandelbrot at 100x58 30% to 35% under).
 
 jr_rc also gives each CTU the frame room of the hard bit allowance, and stage 2 holds every CTU within H.265's per-CTU limit, 5 x RawCtuBits / 3 (81,920 bits at 8 bits and 102,400 at 10), and the coder budget (see Hard bit allowance and Coder allowance).
 
@@ -1457,14 +1461,14 @@ The reserve ``R(k)`` of CTU ``k`` is the bound of its minimal coding, also charg
 Minimal coding
 ^^^^^^^^^^^^^^
 
-A CTU coded minimally has the partition that the picture edge forces, each node split only where it crosses the W8 x H8 edge, so every CU is the largest node wholly inside the picture (one 64x64 CU inside the picture). Every CU is 2Nx2N with the rough best mode of its PU (PU 340 for 64x64), chroma index 4 (DM), and every cbf 0. No cu_qp_delta is coded, so each CU's QpY is its qPY_PRED. SAO is off. jr_rdo tells jr_lf, which then codes the merge flags and type indices as 0 and applies no SAO to the CTU. A later CTU may merge with these parameters like with any others. The CTU QP of the record and of ``RESULT_QP_SUM`` stays QG 0's QP from rate control.
+jr_rc marks a CTU minimal when its room is below its reserve with the 3/2 factor (Frame room), and stage 2 then codes it minimally without a decision. A CTU whose final bound does not fit is coded minimally after its pass (step 5 below). A CTU coded minimally has the partition that the picture edge forces, each node split only where it crosses the W8 x H8 edge, so every CU is the largest node wholly inside the picture (one 64x64 CU inside the picture). Every CU is 2Nx2N with the rough best mode of its PU (PU 340 for 64x64), chroma index 4 (DM), and every cbf 0. No cu_qp_delta is coded, so each CU's QpY is its qPY_PRED. SAO is off. jr_rdo tells jr_lf, which then codes the merge flags and type indices as 0 and applies no SAO to the CTU. A later CTU may merge with these parameters like with any others. The CTU QP of the record and of ``RESULT_QP_SUM`` stays QG 0's QP from rate control.
 
 Frame room
 ^^^^^^^^^^
 
 jr_rc forms the room ``V(k)`` of CTU ``k`` when it gives the CTU its QPs, from the reports that rate control already waits for (CTUs 0 to ``n - 1``, ``n = max(0, k - 2)``) and from the final bounds that stage 2 reports for CTUs ``n`` to ``k - 1``. With ``C`` the cap, in signed arithmetic:
 
-``V(k) = C - 8 * PS - 96 * S(n) - Q(n) - sum over j = n .. k-1 of ceil(3 * Bd(j) / 2) - sum over j = k+1 .. N-1 of ceil(3 * R(j) / 2)``
+``V(k) = C - 8 * PS - 96 * S - F(k) - 96 * n * Y - sum over j = n .. k-1 of Bs(j) - sum over j = k+1 .. N-1 of ceil(3 * R(j) / 2)``
 
 .. list-table::
    :header-rows: 1
@@ -1472,21 +1476,33 @@ jr_rc forms the room ``V(k)`` of CTU ``k`` when it gives the CTU its QPs, from t
    * - Term
      - Meaning
    * - ``PS``
-     - the bytes of the VPS, SPS and PPS NAL units as written, start codes included
-   * - ``S(n)``
-     - the independent slices whose first CTU is ``n`` or later, each charged for its start code, NAL header and slice header
-   * - ``Q(n)``
-     - the frame's bits after the parameter sets once CTU ``n - 1`` is coded (defined below), 0 for ``n = 0``
-   * - ``Bd(j)``
-     - the final bound of CTU ``j``, its ``B`` after its last CU (the SAO charge, the terminating bin and every coded bin at its adapted state), or ``R(j)`` for a minimal CTU
+     - the bytes of the VPS, SPS and PPS NAL units as the packer wrote them, start codes included
+   * - ``S``
+     - the independent slices of the frame, each charged for its start code, NAL header, slice header and trailing bits
+   * - ``F(k)``
+     - the sum of the reported shifts ``b'(j)`` of CTUs 0 to ``n - 1`` (Frame quantities)
+   * - ``Y``
+     - 1 when a byte limit is set, so that every coded CTU is charged the header of a dependent segment, as its bound was
+   * - ``Bs(j)``
+     - the final bound of CTU ``j`` with the 3/2 factor, ``ceil(3 * Bd(j) / 2)``, as its REC_CTU word carries it. ``Bd(j)`` is its ``B`` after its last CU (the SAO charge, the terminating bin and every coded bin at its adapted state), or ``R(j)`` for a minimal CTU
    * - ``R(j)``
      - the reserve of CTU ``j``
 
-``Q(n)`` counts, after emulation prevention, every stream byte of the frame after the parameter sets that is final when the coder has coded the terminating bin of CTU ``n - 1``, and its flush when that CTU ends a segment (start codes, NAL and slice headers, and slice data). The bits the coder holds back at that point (the bits of the low register and the outstanding bytes that a carry can still change, ``u`` bits in all) are counted as ``ceil(3 * u / 2)``. In the terms of Rate control, ``u = b - 8F`` for a segment of ``b`` shifts so far of which ``F`` whole bytes are final.
+The coded CTUs are charged the shifts that the coder reports for them, not their bytes in the stream. The coder reports the shifts of every CTU already, while its bytes after emulation prevention are known only once the packer has taken them, which depends on how far the stream has run. Shifts count every bit the coder has put out or still holds, and the flush of a segment's last CTU. The 96 bits of a slice cover its start code (32), NAL header (16), slice header and trailing bits. The packer gives ``PS`` once it has written the parameter sets, and jr_rc waits for it.
 
-The 3/2 factor is the most that emulation prevention can add, one byte for every two. It applies to the bounds of CTUs in flight, to the reserves, to the pending bits and to the CTU's own bound, and never to the per-CTU limit, which H.265 sets on the coded CTU before emulation prevention. Each ceiling is taken on its own term. With a cap of 0 the frame room is not checked and only the per-CTU limit acts. Nor is it checked in the first pass of a two-pass frame, whose sizes rate control uses to set the second pass's QPs. A first pass cut down to the cap would make rate control lower the QPs and leave the second pass to drop residuals instead. The per-CTU limit and the coder budget act in both passes.
+jr_rc hands stage 2 the allowance ``A(k)``, the largest final bound that fits both the per-CTU limit and the room:
 
-The allowance guarantees a cap only when the cap leaves room for the frame's minimal coding, ``8 * PS + 96 * S(0)`` and the reserves of all CTUs with the 3/2 factor. Below that every CTU is minimal and the frame may pass the cap. A 416x240 frame in one slice with both SAO flags needs 7,126 bits (560 for the parameter sets, 96 for the slice and 6,470 for the 28 reserves), although its minimal coding is only about 950 bits.
+``A(k) = min(L, floor(2 * V(k) / 3))``, and 0 when ``V(k) <= 0``
+
+A bound ``B`` then fits when ``B <= A(k)``, which is ``B <= L`` and ``3 * B <= 2 * V(k)``. jr_rc takes the division as a multiply by 349,526 and a shift by 20, exact for ``2 * V`` below 2^19, and gives ``L`` outright when ``2 * V >= 3 * L``. It marks the CTU minimal when ``3 * R(k) > 2 * V(k)``, so that stage 2 codes it minimally from the start (Minimal coding).
+
+Every term but ``Bs(k - 1)`` is known while stage 2 still codes CTU ``k - 1``, so jr_rc sums them first and hands CTU ``k`` on three cycles after stage 2 has committed CTU ``k - 1``. The reserves of the CTUs to come are kept as the frame's total, formed from the four kinds of CTU (inside, last column, last row, corner), less the reserves of the CTUs already handed on. The slices of the frame are counted at frame start by stepping from slice start to slice start.
+
+The 3/2 factor is the most that emulation prevention can add, one byte for every two. It applies to the bounds of CTUs in flight, to the reserves and to the CTU's own bound, and never to the per-CTU limit, which H.265 sets on the coded CTU before emulation prevention. Each ceiling is taken on its own term. With a cap of 0 the frame room is not checked and only the per-CTU limit acts. Nor is it checked in the first pass of a two-pass frame, whose sizes rate control uses to set the second pass's QPs. A first pass cut down to the cap would make rate control lower the QPs and leave the second pass to drop residuals instead. The per-CTU limit and the coder budget act in both passes.
+
+For example, take a 64x64 frame at 8 bits with both SAO flags, one slice and a cap of 10,921 bits, whose parameter sets take 69 bytes. CTU 0 has ``V = 10,921 - 552 - 96 = 10,273`` and ``A = 6,848``, so a CTU whose final bound is 8,674 drops residual although the frame would code in 8,560 bits.
+
+The allowance guarantees a cap only when the cap leaves room for the frame's minimal coding, ``8 * PS + 96 * S`` and the reserves of all CTUs with the 3/2 factor. Below that every CTU is minimal and the frame may pass the cap. A 416x240 frame in one slice with both SAO flags needs 7,126 bits (560 for the parameter sets, 96 for the slice and 6,470 for the 28 reserves), although its minimal coding is only about 950 bits. Emulation prevention bytes that the packer inserts into slice data already coded are not charged, so the cap holds up to those bytes.
 
 Order in the reconstruction pass
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

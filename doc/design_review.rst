@@ -126,7 +126,7 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - The first wording exempted from the 5% figure every target above 4,085 bits per CTU, the 4K30 share of 250 Mbit/s. A 416x240 frame at 4 Mbit/s gets 4,762 bits per CTU and would have been held to its cap alone, though the coder may not bind at all.
      - serious
      - A frame leaves the 5% figure only when its own per-CTU reports show that the coder allowance dropped residual or that the coder floor set its QPs. It is then held to its cap and listed with its reason, and every picture also runs targets at which the coder does not bind.
-     - Not yet. ``test-top-frame-sizes`` holds every frame to its cap and reports its deviation from the target, but it does not read the per-CTU reports to excuse a frame.
+     - ``test-top-frame-sizes`` reads jr_rc's per-CTU report of the coder floor and the count of residuals that the coder allowance dropped, exempts a frame outside 5% only on those and lists it with its size and reason, and runs noise also at its own size at QP 51, where the floor does not hold it off.
    * - The lane table gave one CTU's split, not each lane's worst case. A CTU of 32x32 CUs puts 640 chroma-decision and 384 reconstruction blocks in the large lane, 3,328 in all. The edge-store writer was named per level, though chroma TBs change lane with their size.
      - minor
      - Each lane's worst case is given, and each lane writes the edge stores of the TBs it reconstructs.

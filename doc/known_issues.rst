@@ -11,7 +11,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - Reason
    * - The checks of the hard bit allowance and the coder allowance
      - partly built
-     - Stage 2 can refuse a TU's residual (cbf 0, reconstruction equal to the prediction, QpY and cu_qp_delta following), code a CTU minimally, count each CTU's coder cycles exactly from the coder's cost table, and now writes each CTU's final bound into the REC_CTU ``bound`` field (jr_rdo_allow, unit-tested against a C count of its own in ``make test-unit-rdo``). jr_rc works out the coder budget from ``JOB_CODER_BUDGET``, but jr_rdo has no input for it yet. Nothing decides a drop: the per-TU checks against the per-CTU limit, the frame room and the coder budget, the start and quadrant charges, and the frame room in jr_rc are not built, and jr_rc never marks a CTU minimal. The frame room also needs the coder's count of the frame's bits and the parameter sets' size, which the coder does not report yet.
+     - Stage 2 can refuse a TU's residual (cbf 0, reconstruction equal to the prediction, QpY and cu_qp_delta following), code a CTU minimally, count each CTU's coder cycles exactly from the coder's cost table, and now writes each CTU's final bound into the REC_CTU ``bound`` field (jr_rdo_allow, unit-tested against a C count of its own in ``make test-unit-rdo``). jr_rc works out the coder budget from ``JOB_CODER_BUDGET``, but jr_rdo has no input for it yet. jr_rc forms each CTU's frame room and hands stage 2 the allowance and the minimal mark (algorithm document, Frame room), equal to the model's in ``make test-unit-rc``. Nothing in stage 2 decides a drop against that allowance yet: the per-TU checks against the per-CTU limit, the frame room and the coder budget, and the start and quadrant charges, are not built.
    * - A per-TU drop before reconstruction
      - design gap
      - jr_recon takes a TU's keep verdict with its first CG, but the TU's bound needs all of its levels, last CG first. jr_recon must hold a reconstruction-pass TU until the verdict comes, which lengthens that pass's TU latency. The final bound is worked out by a walk over the CTU's ring words after they are written, which gives no verdict before reconstruction, so the per-TU charge has to be counted as the levels come out of the quantizer.
@@ -23,7 +23,10 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - They run the model with its allowances on, and the RTL drops nothing. The tight-cap frames end 10% to 17% over their caps, and the coder-allowance tests take up to 33,041 coder cycles per CTU where the model keeps 5,191.
    * - Frame sizes within 5% of target
      - target missed
-     - ``make test-top-frame-sizes`` (two passes, allowances off) puts 26 of 48 frames within 5% and none over its cap. Noise frames end 34% to 63% under target, because the coder floor holds them at the job QP plus 12, and six of the 16 one- and two-CTU frames end 10% to 19% under. With both allowances on, the model keeps every frame within its cap but only 8 of 48 within 5%, because the 3/2 emulation factor on the CTU's whole bound and the all-NxN charge of undecided quadrants leave too little room under a cap one eighth above target.
+     - ``make test-top-frame-sizes`` (two passes, stage 2 dropping nothing, rate control's minimal mark on) puts 26 of 56 frames within 5% and none over its cap. 18 are exempt because the coder floor set their QPs: the 16 noise frames at the QP 26 and 36 targets, 34% to 63% under, and the two 64x64 testsrc2 frames at QP 26, 12% to 13% under. 12 miss. Nine of them are 100x58 and 200x120 frames whose room runs out before their last CTUs, which rate control then marks minimal (mandelbrot 13% to 35% under, testsrc2 at 200x120, P010, QP 26 9% under). The room charges the two CTUs in flight their final bounds with the 3/2 emulation factor, and in a frame of two to eight CTUs those two take more than the eighth of headroom that the cap leaves above the target. The other three (mandelbrot 64x64 at QP 36, 10% and 11% under, and testsrc2 100x58, P010, QP 26, 6% under) have one or two QGs, and the second pass moves them by ``SLOPE`` from a single measurement with nothing left to correct it. Before rate control marked CTUs minimal, the same target (48 frames, without the noise targets at QP 51) put 26 within 5%. Stage 2's drops, once built, act on the same room and will take more frames out. ``test-top-frame-sizes`` is listed in ``dv/known_failures.txt``.
+   * - Emulation prevention in the frame room
+     - weakness
+     - The frame room charges coded CTUs their reported shifts, not their bytes after emulation prevention, because the coder has no count of those bytes that is independent of how far the stream has run. An emulation prevention byte that the packer inserts into slice data already coded is therefore not charged, and a frame that fills its cap to the last bits can pass it by those bytes.
    * - The cap with very tight caps
      - specification limit
      - The cap is only guaranteed when it covers the frame's minimal coding with the 3/2 factor (7,126 bits for 416x240 in one slice). ``test-top-rc-tight-nxn`` sets 1,490 bits, and the model's frame fits only because its real minimal frame is 952 bits.
@@ -125,7 +128,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - jr_recon takes 100,983 um2 and 191 macros when synthesized alone, down from 115,929 um2 and 381 macros (``make synth SYNTH_TOP=jr_recon SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"``, implementation document, Area of jr_recon). The inverse-transform matrix stages are the largest part at 47,921 um2. The top line still sits on five fakeram7_64x256, the single-port shape of most area per bit, because the least-area tiling takes 61 small macros. The whole design has not been synthesized since the one-read one-write RAM wrapper began to pick its shape by area, which also changes the macros of the loop filter and the rough decision.
    * - Line and branch coverage
      - target missed
-     - ``make coverage`` counts lines and branches in the unit tests only, because counting them in the top-level build takes that build about four times as long. It measures 98.6% of lines and 97.1% of branches there, but two of the 27 cover points are never hit: a CTU coded minimally (nothing marks one yet) and a transform-skip TU (the trial is not built). The 16-beat read burst of the earlier plan is now the fetch's longest burst of 8 beats, which the tests reach. ``coverage`` stands in ``dv/known_failures.txt``.
+     - ``make coverage`` counts lines and branches in the unit tests only, because counting them in the top-level build takes that build about four times as long. It measures 98.6% of lines and 97.1% of branches there, but two of the 27 cover points are never hit: a CTU coded minimally and a transform-skip TU (the trial is not built). Rate control now marks CTUs minimal, and ``test-top-rc-slices`` and ``test-top-frame-sizes`` code such CTUs, but ``make coverage`` has not run since. The 16-beat read burst of the earlier plan is now the fetch's longest burst of 8 beats, which the tests reach. ``coverage`` stands in ``dv/known_failures.txt``.
    * - Unit testbench of jr_rdo with its own C reference
      - rule broken
      - The unit testbench of jr_rdo still takes its expected values from a C reimplementation of its own, and so does its check of the new REC_CTU bound. jr_pred, jr_recon, jr_xfm, jr_rc, jr_rdo_plan, jr_rmd, jr_lf and jr_cabac use the model.

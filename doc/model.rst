@@ -251,7 +251,7 @@ The work file has one line per CTU:
 
 .. code-block:: text
 
-   ctu ADDR candidates N blocks B reuse64 R stopped S dropped64 D changed64 C truncated64 T plan P steps K removed M bits A bound U room V minimal I cycles Y tree G dropped L,F,Z exempt64 E unexempt64 X spec64 W
+   ctu ADDR candidates N blocks B reuse64 R stopped S dropped64 D changed64 C truncated64 T plan P steps K removed M bits A bound U room V allowance A2 minimal I cycles Y tree G dropped L,F,Z exempt64 E unexempt64 X spec64 W
 
 All counts are in 4x4 luma blocks of the decision pass and count what the model evaluates, whatever the decision options.
 
@@ -285,7 +285,9 @@ All counts are in 4x4 luma blocks of the decision pass and count what the model 
    * - ``U``
      - the CTU's final bound of the hard bit allowance, ``Bd(j)``, which is its reserve when the CTU is minimal
    * - ``V``
-     - the frame room ``V(k)``, or ``none`` without a cap
+     - the frame room ``V(k)``, or ``none`` without a cap (then without the allowance field)
+   * - ``A2``
+     - the allowance ``A(k)`` that jr_rc hands on with the CTU
    * - ``I``
      - 1 when the CTU is coded minimally
    * - ``Y``
@@ -301,7 +303,7 @@ All counts are in 4x4 luma blocks of the decision pass and count what the model 
    * - ``W``
      - ``-`` unless the 64x64 CU wins. Then ``C,N,S,L``: the CUs of the four quadrants' own partition that the 64x64 CU replaces, how many of them are NxN, and the TBs of quadrant 2 in that partition that would go to the small lane (4x4 and 8x8, luma and chroma) and to the large lane
 
-The allowance fields are computed for every job, and the drops and minimal CTUs happen only with ``--bit-allowance 1`` or ``--coder-allowance 1``, so the stream of a job without them is the one the RTL codes today. ``A`` never passes ``U`` in any job, which ``make test-model`` checks.
+The allowance fields are computed for every job, and the drops and the minimal CTUs of step 5 happen only with ``--bit-allowance 1`` or ``--coder-allowance 1``, so the stream of a job without them is the one the RTL codes today. A CTU whose room is below its reserve is coded minimally in every job with a cap, because jr_rc marks it whatever the options. ``A`` never passes ``U`` in any job, which ``make test-model`` checks.
 
 The testbench prints the block's own plan of each CTU under the same names, as ``rtl work ctu ADDR plan P steps K removed M``, and compares it with these fields.
 
@@ -389,7 +391,13 @@ The unit testbench of jr_rc gets its expected QPs from the same code through a f
    * - ``jr_model_rc_feedback(pass1, address, bits)``
      - For each coder report, in any order.
    * - ``jr_model_rc_allowance(p010)``
-     - The allowance that jr_rc passes on, H.265's per-CTU limit.
+     - H.265's per-CTU limit, the allowance that jr_rc passes on without a cap.
+   * - ``jr_model_rc_room_frame(width, height, sao_luma, sao_chroma, byte_limit, slice_ctus, cap_bits, parameter_bits)``
+     - At the start of each pass, after ``jr_model_rc_frame``: the picture and the counts of the frame room.
+   * - ``jr_model_rc_bound(address, bound)``
+     - For each CTU's final bound from stage 2, before the 3/2 factor.
+   * - ``jr_model_rc_room(pass1, address, allowance, minimal)``
+     - The allowance and minimal mark of a CTU, or -2 while a report or bound it needs has not been given.
 
 .. code-block:: systemverilog
 

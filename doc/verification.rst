@@ -379,7 +379,7 @@ A new top-level test is a task in one of the ``tb_jr_venc_*.svh`` files, which h
      - A ``stripes`` picture of ``MAX_PIC_WIDTH`` by 16 with the full decision and both SAO flags. While it runs, jobs of ``MAX_PIC_WIDTH`` + 2 and (in a 1920 build) 4096 samples are refused with SIZE alone, and P010 is refused with FORMAT alone in an 8-bit build, each leaving the queue empty. A noise 100x58 frame queued behind must then carry tag 1, and both frames pass every frame check.
      - ``MAX_PIC_WIDTH`` and the line buffers at full width, in every build (``test-top-limits-b10w4096c3`` is the default build's 4096 by 16 picture in P010)
    * - ``test-top-frame-sizes``
-     - Rate control in two passes (``TWO_PASS`` 64, job QP 32) on testsrc2, mandelbrot and noise at 64x64, 100x58, 200x120 and 416x240, in NV12 and P010, at two targets each: halfway between the model's fixed-QP sizes at QP 26 and 27, and at QP 36 and 37. The cap is 1/8 above the target. The six parts (``test-top-frame-sizes-testsrc2-nv12`` and so on) run ``JOBS`` at a time and take 6 to 11 minutes two at a time, then ``dv/tb/frame_sizes.py`` prints every frame's deviation and the worst one into ``build/tb/report-frame-sizes.txt``. It fails when a part fails or a frame passes its cap. ``make test`` runs the six parts as tests of their own, and each fails on a frame over its cap. The summary runs outside ``make test``.
+     - Rate control in two passes (``TWO_PASS`` 64, job QP 32) on testsrc2, mandelbrot and noise at 64x64, 100x58, 200x120 and 416x240, in NV12 and P010, at two targets each: halfway between the model's fixed-QP sizes at QP 26 and 27, and at QP 36 and 37. Noise also runs its own size at QP 51 as a target, with job QP 51, because the coder floor holds it at QP 51 and only that target lies where the floor and rate control agree. The cap is 1/8 above the target. The six parts (``test-top-frame-sizes-testsrc2-nv12`` and so on) run ``JOBS`` at a time, then ``dv/tb/frame_sizes.py`` prints every frame's deviation into ``build/tb/report-frame-sizes.txt``, with the CTUs whose QPs the coder floor raised (jr_rc's per-CTU report) and the residuals that the coder allowance dropped (the model's count, which the frame's records have matched). A frame outside 5% of its target is exempt only when one of these two is not zero, and it is listed with its size and reason. The summary fails on a frame over its cap, on a frame outside 5% that is not exempt, on a part without a frame within 5%, and when a part fails. ``make test`` runs the six parts as tests of their own, and each fails on a frame over its cap. The summary runs outside ``make test``.
      - Frame sizes against target and cap, two-pass frames (review case 9)
    * - ``test-top-rc-one-pass``, ``-slices``
      - Testsrc2 416x240 with ``TWO_PASS`` 0, and mandelbrot 200x120 in slices of three CTUs with QG depth 1 in two passes
@@ -564,4 +564,4 @@ Every stream of the top-level tests decodes in ffmpeg to the reconstruction the 
 
 The listed tests fail for these reasons. The stage-2 tests hold every CTU to 6,400 cycles, and a full decided CTU takes 10,561 to 13,064 with the levels interleaved, most of it with the datapath idle while the decision waits on the three-PU window or on TU results that return in issue order (the ``stage2 use`` lines of the report files split each CTU's cycles per quadrant). ``test-top-decision-budget`` and the four ``test-top-work-*`` tests run the work limit at the default budget, where the plans equal the model's but the stage does not finish within them. The coder and stage-3 tests hold every CTU to 6,400 cycles, and busy CTUs take more (7,932 coder cycles on ``test-top-frame-basic``, 27,377 on noise at QP 0), because the coder allowance that would bound them has no check yet. The rate-control tests with the allowances run the model with its allowances on, and the RTL drops no residual.
 
-In ``test-top-frame-sizes`` (allowances off) no frame passes its cap, and 26 of the 48 frames are within 5% of their target. Every noise frame misses, by 34% to 63% under its target, because the coder floor and the top of the QP window hold its CTUs at job QP + 12. With both allowances on, the model alone keeps every frame within its cap, but only 8 of the 48 within 5%.
+In ``test-top-frame-sizes`` (stage 2 dropping nothing, rate control's minimal mark on) no frame passes its cap, and 26 of the 56 frames are within 5% of their target. 18 frames are exempt because the coder floor set their QPs, among them every noise frame at the QP 26 and 36 targets (34% to 63% under), and every noise frame at its own QP 51 size is within 5%. 12 frames miss without an exemption, and the summary lists them (known issues, Frame sizes within 5% of target). Every part passed its own checks, with every stream, reconstruction and record equal to the model's.
