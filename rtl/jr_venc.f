@@ -51,6 +51,7 @@ rtl/pred/jr_pred_edge_store.sv
 rtl/pred/jr_pred_ref.sv
 rtl/rc/jr_rc_tab_pkg.sv
 rtl/rc/jr_rc_pkg.sv
+rtl/rc/jr_rc_room.sv
 rtl/rc/jr_rc.sv
 rtl/rdo/jr_rate.sv
 rtl/rdo/jr_rdo.sv

@@ -66,13 +66,6 @@ module jr_rc
   localparam int WINDOW_ABOVE = 12;
   localparam logic [31:0] CTU_LIMIT_8 = 32'd81920;
   localparam logic [31:0] CTU_LIMIT_10 = 32'd102400;
-  localparam int ROOM_W = 36;
-  localparam int RESERVE_W = 13;
-  localparam int RESERVE_SUM_W = 26;
-  localparam logic [ROOM_W-1:0] SEGMENT_HEADER_BITS = 36'd96;
-  // floor(x / 3) is (x * 349526) >> 20 for every x below 2^19
-  localparam int THIRD_W = 19;
-  localparam logic [20:0] THIRD_SCALE = 21'd349526;
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -186,28 +179,10 @@ module jr_rc
   // Frame room
   logic                                         room_on;
   logic                                         seq_on;
-  logic         [           3:0]                room_step_r;
   logic                                         room_done;
-  logic signed  [    ROOM_W-1:0]                room_acc_r;
-  logic signed  [    ROOM_W-1:0]                room_r;
+  logic                                         room_busy;
   logic         [     SUM_W-1:0]                allowance_r;
   logic                                         minimal_r;
-  logic         [   THIRD_W+20:0]               third_r;
-  logic                                         room_big_r;
-  logic                                         room_none_r;
-  logic                                         param_seen_r;
-  logic         [     SUM_W-1:0]                param_bits_r;
-  logic         [FB_COUNT_W-1:0]                bounds_r;
-  logic         [     SUM_W-1:0]                bound_last_r;
-  logic         [     SUM_W-1:0]                bound_prev_r;
-  logic         [RESERVE_SUM_W-1:0]             reserve_used_r;
-  logic         [RESERVE_SUM_W-1:0]             reserve_ahead_r;
-  logic         [ RESERVE_W-1:0]                reserve_r;
-  logic         [ RESERVE_W-1:0]                reserve_scaled_r;
-  logic                                         walk_busy_r;
-  logic         [           1:0]                walk_delay_r;
-  logic         [        CTU_ADDR_W+1:0]        walk_addr_r;
-  logic         [FB_COUNT_W-1:0]                slices_total_r;
   logic                                         floor_set_r;
   logic                                         out_floor_r;
 
@@ -765,250 +740,29 @@ module jr_rc
   // ------------------------------------------------------------------
   // Frame room
   // ------------------------------------------------------------------
-  // Reserve of a CTU: its minimal coding charged without states, which is the
-  // partition the picture edge forces, SAO coded as off and the terminating bin.
-  // cw and ch are the CTU's width and height inside the picture in 8x8 cells.
-  function automatic logic [RESERVE_W-1:0] reserve_bits(input logic [3:0] cw, input logic [3:0] ch,
-                                                         input logic sao_luma,
-                                                         input logic sao_chroma,
-                                                         input logic byte_limit);
-    logic [6:0] cus;
-    logic [RESERVE_W-1:0] bits;
-    cus = '0;
-    for (int y32 = 0; y32 < 8; y32 += 4) begin
-      for (int x32 = 0; x32 < 8; x32 += 4) begin
-        if (x32 < int'(cw) && y32 < int'(ch)) begin
-          if (x32 + 4 <= int'(cw) && y32 + 4 <= int'(ch)) begin
-            cus = cus + 1'b1;
-          end else begin
-            for (int y16 = y32; y16 < y32 + 4; y16 += 2) begin
-              for (int x16 = x32; x16 < x32 + 4; x16 += 2) begin
-                if (x16 < int'(cw) && y16 < int'(ch)) begin
-                  if (x16 + 2 <= int'(cw) && y16 + 2 <= int'(ch)) begin
-                    cus = cus + 1'b1;
-                  end else begin
-                    for (int y8 = y16; y8 < y16 + 2; y8++) begin
-                      for (int x8 = x16; x8 < x16 + 2; x8++) begin
-                        if (x8 < int'(cw) && y8 < int'(ch)) cus = cus + 1'b1;
-                      end
-                    end
-                  end
-                end
-              end
-            end
-          end
-        end
-      end
-    end
-    // Six regular bins and five bypass bins a CU, nine regular bins for 64x64
-    if (cw == 4'd8 && ch == 4'd8) begin
-      bits = RESERVE_W'(9 * 6 + 5);
-    end else begin
-      bits = RESERVE_W'(cus) * RESERVE_W'(6 * 6 + 5);
-    end
-    if (sao_luma || sao_chroma) begin
-      bits = bits + RESERVE_W'(6) * (RESERVE_W'(2) + RESERVE_W'(sao_luma) + RESERVE_W'(sao_chroma));
-    end
-    bits = bits + RESERVE_W'(26) + (byte_limit ? RESERVE_W'(96) : '0);
-    return bits;
-  endfunction
-
-  function automatic logic [RESERVE_W-1:0] scaled_reserve(input logic [RESERVE_W-1:0] bits);
-    return RESERVE_W'((3 * (RESERVE_W + 2)'(bits) + 1) >> 1);
-  endfunction
-
-  // Cells of the last CTU column and row
-  logic [3:0] last_cw;
-  logic [3:0] last_ch;
-  logic       byte_limit;
-
-  logic [2:0] cells_w;
-  logic [2:0] cells_h;
-
-  // Cells past the last whole CTU, from the picture size rounded up to 8
-  assign cells_w = 3'((i_cfg.pic_w + PIC_DIM_W'(7)) >> 3);
-  assign cells_h = 3'((i_cfg.pic_h + PIC_DIM_W'(7)) >> 3);
-  assign last_cw = (cells_w[2:0] == '0) ? 4'd8 : {1'b0, cells_w[2:0]};
-  assign last_ch = (cells_h[2:0] == '0) ? 4'd8 : {1'b0, cells_h[2:0]};
-  assign byte_limit = i_cfg.slice_bytes != '0;
-
-  // Scaled reserves of the whole frame, pipelined from the frame settings. The
-  // frame's first CTU comes thousands of cycles after these settle.
-  logic [RESERVE_W-1:0] sr_full_r;
-  logic [RESERVE_W-1:0] sr_right_r;
-  logic [RESERVE_W-1:0] sr_bottom_r;
-  logic [RESERVE_W-1:0] sr_corner_r;
-  logic [6:0] cols_less_r;
-  logic [6:0] rows_less_r;
-  logic [13:0] inner_ctus_r;
-  logic [RESERVE_SUM_W-1:0] edge_sum_r;
-  logic [RESERVE_SUM_W-1:0] inner_sum_r;
-  logic [RESERVE_SUM_W-1:0] reserve_total_r;
-
-  always_ff @(posedge i_clk) begin
-    sr_full_r <= scaled_reserve(reserve_bits(4'd8, 4'd8, i_cfg.sao_luma, i_cfg.sao_chroma,
-                                             byte_limit));
-    sr_right_r <= scaled_reserve(reserve_bits(last_cw, 4'd8, i_cfg.sao_luma, i_cfg.sao_chroma,
-                                              byte_limit));
-    sr_bottom_r <= scaled_reserve(reserve_bits(4'd8, last_ch, i_cfg.sao_luma, i_cfg.sao_chroma,
-                                               byte_limit));
-    sr_corner_r <= scaled_reserve(reserve_bits(last_cw, last_ch, i_cfg.sao_luma,
-                                               i_cfg.sao_chroma, byte_limit));
-    cols_less_r <= ctu_cols - 1'b1;
-    rows_less_r <= ctu_rows - 1'b1;
-    inner_ctus_r <= cols_less_r * rows_less_r;
-    edge_sum_r <= RESERVE_SUM_W'(rows_less_r) * RESERVE_SUM_W'(sr_right_r) +
-        RESERVE_SUM_W'(cols_less_r) * RESERVE_SUM_W'(sr_bottom_r) + RESERVE_SUM_W'(sr_corner_r);
-    inner_sum_r <= RESERVE_SUM_W'(inner_ctus_r) * RESERVE_SUM_W'(sr_full_r);
-    reserve_total_r <= inner_sum_r + edge_sum_r;
-  end
-
-  // Independent slices of the frame, counted by stepping from slice start to
-  // slice start after the settings have settled
-  logic [CTU_ADDR_W+1:0] walk_step;
-
-  assign walk_step = (i_cfg.slice_ctus == '0) ? (CTU_ADDR_W + 2)'(ctus_total_r) :
-      (CTU_ADDR_W + 2)'(i_cfg.slice_ctus);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      walk_busy_r    <= 1'b0;
-      walk_delay_r   <= '0;
-      walk_addr_r    <= '0;
-      slices_total_r <= '0;
-    end else if (i_frame_start) begin
-      walk_busy_r    <= 1'b1;
-      walk_delay_r   <= 2'd3;
-      walk_addr_r    <= '0;
-      slices_total_r <= '0;
-    end else if (walk_busy_r) begin
-      if (walk_delay_r != '0) begin
-        walk_delay_r <= walk_delay_r - 1'b1;
-      end else if (walk_addr_r < (CTU_ADDR_W + 2)'(ctus_total_r)) begin
-        walk_addr_r    <= walk_addr_r + walk_step;
-        slices_total_r <= slices_total_r + 1'b1;
-      end else begin
-        walk_busy_r <= 1'b0;
-      end
-    end
-  end
-
-  // Parameter sets and the bounds of the CTUs stage 2 has committed
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_frame_start || i_abort) begin
-      param_seen_r <= 1'b0;
-      bounds_r     <= '0;
-    end else begin
-      if (i_param_valid && !param_seen_r) begin
-        param_seen_r <= 1'b1;
-      end
-      if (i_bound_valid) begin
-        bounds_r <= bounds_r + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_param_valid && !param_seen_r) begin
-      param_bits_r <= {i_param_bytes[SUM_W-4:0], 3'b000};
-    end
-    if (i_bound_valid) begin
-      bound_prev_r <= bound_last_r;
-      bound_last_r <= i_bound;
-    end
-  end
-
-  // Room of CTU k, with n = max(0, k - 2):
-  //   cap - parameter sets - 96 per slice - reports of CTUs below n
-  //   - 96 per CTU below n under a byte limit - bounds of CTUs n to k - 1
-  //   - scaled reserves of the CTUs after k
-  // Every term but the bound of CTU k - 1 is taken while stage 2 still works on it.
-  logic [CTU_ADDR_W-1:0] room_addr;
-  logic [3:0] room_cw;
-  logic [3:0] room_ch;
-  logic room_go;
-  logic signed [ROOM_W-1:0] room_twice;
-  logic signed [ROOM_W-1:0] reserve_thrice;
-
-  assign room_addr = desc_r.addr;
-  assign room_cw = (7'(desc_r.x) == ctu_cols - 1'b1) ? last_cw : 4'd8;
-  assign room_ch = (7'(desc_r.y) == ctu_rows - 1'b1) ? last_ch : 4'd8;
-  assign room_go = (state_r == S_ROOM) && (room_step_r != 4'd0 || (param_seen_r && !walk_busy_r)) &&
-      (room_step_r != 4'd6 || bounds_r == FB_COUNT_W'(room_addr));
-  assign room_done = (state_r == S_ROOM) && room_step_r == 4'd8;
-  assign room_twice = room_r <<< 1;
-  assign reserve_thrice = $signed(ROOM_W'(3 * (RESERVE_W + 2)'(reserve_r)));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_frame_start || i_abort) begin
-      room_step_r <= '0;
-    end else if (room_done) begin
-      room_step_r <= '0;
-    end else if (room_go) begin
-      room_step_r <= room_step_r + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (room_go) begin
-      case (room_step_r)
-        4'd0: begin
-          room_acc_r <= $signed(ROOM_W'(i_cfg.cap_bits)) - $signed(ROOM_W'(param_bits_r));
-          reserve_r <= reserve_bits(room_cw, room_ch, i_cfg.sao_luma, i_cfg.sao_chroma,
-                                    byte_limit);
-        end
-        4'd1: begin
-          room_acc_r <= room_acc_r - $signed(ROOM_W'(slices_total_r) * SEGMENT_HEADER_BITS);
-          reserve_scaled_r <= scaled_reserve(reserve_r);
-        end
-        4'd2: begin
-          room_acc_r <= room_acc_r - $signed(ROOM_W'(spent_r));
-          reserve_ahead_r <= reserve_total_r - reserve_used_r;
-        end
-        4'd3: begin
-          if (byte_limit) begin
-            room_acc_r <= room_acc_r - $signed(ROOM_W'(seen_r) * SEGMENT_HEADER_BITS);
-          end
-          reserve_ahead_r <= reserve_ahead_r - RESERVE_SUM_W'(reserve_scaled_r);
-        end
-        4'd4: begin
-          if (room_addr >= CTU_ADDR_W'(2)) begin
-            room_acc_r <= room_acc_r - $signed(ROOM_W'(
-                (bounds_r == FB_COUNT_W'(room_addr)) ? bound_prev_r : bound_last_r));
-          end
-        end
-        4'd5: begin
-          room_acc_r <= room_acc_r - $signed(ROOM_W'(reserve_ahead_r));
-        end
-        4'd6: begin
-          room_r <= (room_addr != '0) ? room_acc_r - $signed(ROOM_W'(bound_last_r)) : room_acc_r;
-        end
-        4'd7: begin
-          room_big_r <= room_twice >= $signed(ROOM_W'(3 * ctu_limit));
-          room_none_r <= room_r <= 0;
-          third_r <= (THIRD_W + 21)'(room_twice[THIRD_W-1:0]) * (THIRD_W + 21)'(THIRD_SCALE);
-          minimal_r <= reserve_thrice > room_twice;
-        end
-        default: begin
-          if (room_big_r) begin
-            allowance_r <= ctu_limit;
-          end else if (room_none_r) begin
-            allowance_r <= '0;
-          end else begin
-            allowance_r <= SUM_W'(third_r >> 20);
-          end
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_frame_start || i_abort) begin
-      reserve_used_r <= '0;
-    end else if (room_done) begin
-      reserve_used_r <= reserve_used_r + RESERVE_SUM_W'(reserve_scaled_r);
-    end
-  end
+  jr_rc_room u_room (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (i_cfg),
+      .i_frame_start(i_frame_start),
+      .i_abort      (i_abort),
+      .i_ctus_total (ctus_total_r),
+      .i_ctu_cols   (ctu_cols),
+      .i_ctu_rows   (ctu_rows),
+      .i_ctu_limit  (ctu_limit),
+      .i_param_valid(i_param_valid),
+      .i_param_bytes(i_param_bytes),
+      .i_bound_valid(i_bound_valid),
+      .i_bound      (i_bound),
+      .i_active     (state_r == S_ROOM),
+      .i_desc       (desc_r),
+      .i_spent      (spent_r),
+      .i_seen       (seen_r),
+      .o_done       (room_done),
+      .o_allowance  (allowance_r),
+      .o_minimal    (minimal_r),
+      .o_busy       (room_busy)
+  );
 
   // ------------------------------------------------------------------
   // Helpers
@@ -1055,12 +809,11 @@ module jr_rc
   assign o_qp_set     = out_qp_r;
   assign o_qp_sum     = qp_sum_r;
   assign o_floor_set  = out_floor_r;
-  assign o_idle       = !out_valid_r && !walk_busy_r && (state_r == S_IDLE || report_wait);
+  assign o_idle       = !out_valid_r && !room_busy && (state_r == S_IDLE || report_wait);
 
   // Only the bit count of the feedback is used here
   logic unused_inputs;
-  assign unused_inputs = ^{i_fb.tag, i_fb.addr, i_fb.bin_count, i_fb.cycles, i_param_bytes[31:29],
-                           report_full,
+  assign unused_inputs = ^{i_fb.tag, i_fb.addr, i_fb.bin_count, i_fb.cycles, report_full,
                            report_count, offset_empty, offset_full, offset_count};
 
 `ifndef SYNTHESIS

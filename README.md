@@ -73,7 +73,7 @@ Each figure was measured by the make target named beside it. The targets are the
 | SAO decision after the loop filter takes a CTU | at most 1,157 cycles | 1,200 | `make test-top-sao-merge` |
 | Transform path latency, 4x4 / 8x8 / 16x16 / 32x32 | 11 / 30 / 82 / 274 cycles | 16 / 28 / 70 / 230 with prediction and reconstruction (missed from 8x8) | `make test-unit-xfm` |
 | BD-rate against the exhaustive 35-mode RDO, on the reference model without the work limit | 4.55% (YUV 6:1:1) | 3.0% (missed) | `make model-bdrate` |
-| Frame size against target, two passes | 26 of 56 frames within 5%, 18 exempt (coder floor), 12 missed, none over the cap. The misses are small frames whose room runs out under a cap 1/8 above target, so rate control codes their last CTUs minimally | within 5%, never over the cap (missed) | `make test-top-frame-sizes` |
+| Frame size against target, two passes | 26 of 56 frames within 5%, 18 exempt (coder floor), 12 missed, none over the cap. Nine of the misses are frames of two to eight CTUs whose room runs out under a cap 1/8 above target, so their last CTUs are coded minimally | within 5%, never over the cap (missed) | `make test-top-frame-sizes` |
 | Clock enables asserted, share of register-cycles | 33.2% | at most 40% | `make clock-enable` |
 | Synthesis of the default build at 400 MHz, slow corner | 2,042,965 cells, 385,992 um2, worst slack -67 ps (jr_rdo_score's stage C), on the design before the transform lanes, the first MPM candidate and the RAMs of the SAO walk and jr_recon | no negative slack (missed) | `make synth` |
 | Power at the slow corner, from the unit timings scaled by the clock-enable shares | 879 mW (674 mW of it macros, an upper bound), on the design before the gates inside the rough decision and the fetch | none stated | `make power` |
