@@ -29,10 +29,10 @@ module jr_rc_room
     input logic [31:0] i_bound,
 
     // CTU of the sequencer, with the reports it has taken in
-    input logic                 i_active,
-    input jr_ctu_desc_t         i_desc,
-    input logic         [ 31:0] i_spent,
-    input logic [CTU_ADDR_W:0]  i_seen,
+    input logic                        i_active,
+    input jr_ctu_desc_t                i_desc,
+    input logic         [        31:0] i_spent,
+    input logic         [CTU_ADDR_W:0] i_seen,
 
     output logic        o_done,
     output logic [31:0] o_allowance,
@@ -49,36 +49,35 @@ module jr_rc_room
   localparam int THIRD_W = 19;
   localparam logic [20:0] THIRD_SCALE = 21'd349526;
 
-  logic        [             3:0] room_step_r;
-  logic                           room_done;
-  logic signed [      ROOM_W-1:0] room_acc_r;
-  logic signed [      ROOM_W-1:0] room_r;
-  logic        [      SUM_W-1:0]  allowance_r;
-  logic                           minimal_r;
-  logic        [   THIRD_W+20:0]  third_r;
-  logic                           room_big_r;
-  logic                           room_none_r;
-  logic                           param_seen_r;
-  logic        [      SUM_W-1:0]  param_bits_r;
-  logic        [ FB_COUNT_W-1:0]  bounds_r;
-  logic        [      SUM_W-1:0]  bound_last_r;
-  logic        [      SUM_W-1:0]  bound_prev_r;
+  logic        [              3:0] room_step_r;
+  logic                            room_done;
+  logic signed [       ROOM_W-1:0] room_acc_r;
+  logic signed [       ROOM_W-1:0] room_r;
+  logic        [        SUM_W-1:0] allowance_r;
+  logic                            minimal_r;
+  logic        [     THIRD_W+20:0] third_r;
+  logic                            room_big_r;
+  logic                            room_none_r;
+  logic                            param_seen_r;
+  logic        [        SUM_W-1:0] param_bits_r;
+  logic        [   FB_COUNT_W-1:0] bounds_r;
+  logic        [        SUM_W-1:0] bound_last_r;
+  logic        [        SUM_W-1:0] bound_prev_r;
   logic        [RESERVE_SUM_W-1:0] reserve_used_r;
   logic        [RESERVE_SUM_W-1:0] reserve_ahead_r;
-  logic        [  RESERVE_W-1:0]  reserve_r;
-  logic        [  RESERVE_W-1:0]  reserve_scaled_r;
-  logic                           walk_busy_r;
-  logic        [             1:0] walk_delay_r;
-  logic        [  CTU_ADDR_W+1:0] walk_addr_r;
-  logic        [ FB_COUNT_W-1:0]  slices_total_r;
+  logic        [    RESERVE_W-1:0] reserve_r;
+  logic        [    RESERVE_W-1:0] reserve_scaled_r;
+  logic                            walk_busy_r;
+  logic        [              1:0] walk_delay_r;
+  logic        [   CTU_ADDR_W+1:0] walk_addr_r;
+  logic        [   FB_COUNT_W-1:0] slices_total_r;
 
   // Reserve of a CTU: its minimal coding charged without states, which is the
   // partition the picture edge forces, SAO coded as off and the terminating bin.
   // cw and ch are the CTU's width and height inside the picture in 8x8 cells.
-  function automatic logic [RESERVE_W-1:0] reserve_bits(input logic [3:0] cw, input logic [3:0] ch,
-                                                         input logic sao_luma,
-                                                         input logic sao_chroma,
-                                                         input logic byte_limit);
+  function automatic logic [RESERVE_W-1:0] reserve_bits(
+      input logic [3:0] cw, input logic [3:0] ch, input logic sao_luma, input logic sao_chroma,
+      input logic byte_limit);
     logic [6:0] cus;
     logic [RESERVE_W-1:0] bits;
     cus = '0;
@@ -153,14 +152,18 @@ module jr_rc_room
   logic [RESERVE_SUM_W-1:0] reserve_total_r;
 
   always_ff @(posedge i_clk) begin
-    sr_full_r <= scaled_reserve(reserve_bits(4'd8, 4'd8, i_cfg.sao_luma, i_cfg.sao_chroma,
-                                             byte_limit));
-    sr_right_r <= scaled_reserve(reserve_bits(last_cw, 4'd8, i_cfg.sao_luma, i_cfg.sao_chroma,
-                                              byte_limit));
-    sr_bottom_r <= scaled_reserve(reserve_bits(4'd8, last_ch, i_cfg.sao_luma, i_cfg.sao_chroma,
-                                               byte_limit));
-    sr_corner_r <= scaled_reserve(reserve_bits(last_cw, last_ch, i_cfg.sao_luma,
-                                               i_cfg.sao_chroma, byte_limit));
+    sr_full_r <= scaled_reserve(
+        reserve_bits(4'd8, 4'd8, i_cfg.sao_luma, i_cfg.sao_chroma, byte_limit)
+    );
+    sr_right_r <= scaled_reserve(
+        reserve_bits(last_cw, 4'd8, i_cfg.sao_luma, i_cfg.sao_chroma, byte_limit)
+    );
+    sr_bottom_r <= scaled_reserve(
+        reserve_bits(4'd8, last_ch, i_cfg.sao_luma, i_cfg.sao_chroma, byte_limit)
+    );
+    sr_corner_r <= scaled_reserve(
+        reserve_bits(last_cw, last_ch, i_cfg.sao_luma, i_cfg.sao_chroma, byte_limit)
+    );
     cols_less_r <= i_ctu_cols - 1'b1;
     rows_less_r <= i_ctu_rows - 1'b1;
     inner_ctus_r <= cols_less_r * rows_less_r;
@@ -261,8 +264,7 @@ module jr_rc_room
       case (room_step_r)
         4'd0: begin
           room_acc_r <= $signed(ROOM_W'(i_cfg.cap_bits)) - $signed(ROOM_W'(param_bits_r));
-          reserve_r <= reserve_bits(room_cw, room_ch, i_cfg.sao_luma, i_cfg.sao_chroma,
-                                    byte_limit);
+          reserve_r <= reserve_bits(room_cw, room_ch, i_cfg.sao_luma, i_cfg.sao_chroma, byte_limit);
         end
         4'd1: begin
           room_acc_r <= room_acc_r - $signed(ROOM_W'(slices_total_r) * SEGMENT_HEADER_BITS);
@@ -280,8 +282,8 @@ module jr_rc_room
         end
         4'd4: begin
           if (room_addr >= CTU_ADDR_W'(2)) begin
-            room_acc_r <= room_acc_r - $signed(ROOM_W'(
-                (bounds_r == FB_COUNT_W'(room_addr)) ? bound_prev_r : bound_last_r));
+            room_acc_r <= room_acc_r - $signed(
+                ROOM_W'((bounds_r == FB_COUNT_W'(room_addr)) ? bound_prev_r : bound_last_r));
           end
         end
         4'd5: begin

@@ -60,13 +60,13 @@ module jr_rdo
     input jr_blk_cmd_t        i_blk_done_cmd,
 
     // Reconstruction control to jr_recon
-    output logic       o_keep_valid,
-    output logic       o_keep,
-    output logic       o_cu_valid,
-    output jr_rec_cu_t o_cu,
-    output logic       o_commit,
-    output logic [31:0] o_commit_bound,
-    output logic       o_rollback,
+    output logic              o_keep_valid,
+    output logic              o_keep,
+    output logic              o_cu_valid,
+    output jr_rec_cu_t        o_cu,
+    output logic              o_commit,
+    output logic       [31:0] o_commit_bound,
+    output logic              o_rollback,
 
     // Best candidate of each decided PU, for the same-depth references in jr_recon
     output logic        o_sd_best_valid,
