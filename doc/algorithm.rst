@@ -1496,7 +1496,7 @@ jr_rc hands stage 2 the allowance ``A(k)``, the largest final bound that fits bo
 
 A bound ``B`` then fits when ``B <= A(k)``, which is ``B <= L`` and ``3 * B <= 2 * V(k)``. jr_rc takes the division as a multiply by 349,526 and a shift by 20, exact for ``2 * V`` below 2^19, and gives ``L`` outright when ``2 * V >= 3 * L``. It marks the CTU minimal when ``3 * R(k) > 2 * V(k)``, so that stage 2 codes it minimally from the start (Minimal coding).
 
-Every term but ``Bs(k - 1)`` is known while stage 2 still codes CTU ``k - 1``, so jr_rc sums them first and hands CTU ``k`` on three cycles after stage 2 has committed CTU ``k - 1``. The reserves of the CTUs to come are kept as the frame's total, formed from the four kinds of CTU (inside, last column, last row, corner), less the reserves of the CTUs already handed on. The slices of the frame are counted at frame start by stepping from slice start to slice start.
+Every term but ``Bs(k - 1)`` is known while stage 2 still codes CTU ``k - 1``, so jr_rc sums them first and hands CTU ``k`` on a few cycles after stage 2 has committed CTU ``k - 1``. The reserves of the CTUs to come are kept as the frame's total, formed from the four kinds of CTU (inside, last column, last row, corner), less the reserves of the CTUs already handed on. The slices of the frame are counted at frame start by stepping from slice start to slice start.
 
 The 3/2 factor is the most that emulation prevention can add, one byte for every two. It applies to the bounds of CTUs in flight, to the reserves and to the CTU's own bound, and never to the per-CTU limit, which H.265 sets on the coded CTU before emulation prevention. Each ceiling is taken on its own term. With a cap of 0 the frame room is not checked and only the per-CTU limit acts. Nor is it checked in the first pass of a two-pass frame, whose sizes rate control uses to set the second pass's QPs. A first pass cut down to the cap would make rate control lower the QPs and leave the second pass to drop residuals instead. The per-CTU limit and the coder budget act in both passes.
 

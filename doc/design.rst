@@ -73,7 +73,7 @@ jr_fetch reads NV12 or P010 with one INCR burst per CTU row segment, splitting a
 
 jr_rmd is the nine-lane rough-decision engine of "Parallel Pipeline Hardware Design of Intra Rate-Distortion Optimization Prediction Mode in HEVC" (sections 2.1 to 2.4). It predicts from source samples, walks the 256 4x4 blocks of the CTU in z-order for each PU size from 4x4 to 32x32, and runs the 35 modes as four batches of nine lanes. Each size takes 1,024 cycles and the CTU 4,096. Costs are SATD plus sqrt(lambda) times the MPM-based mode bits. The 64x64 cost of a mode is the sum of the four 32x32 SATDs of that mode, which is exact because a 64x64 intra CU is predicted as four 32x32 TUs. The best RDO_CAND modes of each of the 341 PUs go into a two-slot RAM, and the SATD sums go to jr_rc.
 
-jr_rc gives every quantization group a QP before the CTU enters stage 2, together with the CTU's bit allowance and, when the frame is nearly out of room, a mark that it must be coded minimally. Without a cap the allowance is H.265's per-CTU limit. Under a cap jr_rc also forms the CTU's room in the frame (algorithm document, Frame room). The room needs the parameter sets' size, which the NAL packer gives once it has written them, and stage 2's final bound of the CTU before, so a CTU leaves jr_rc three cycles after stage 2 commits the CTU ahead of it. It also works out the coder budget from ``JOB_CODER_BUDGET`` (or its default), but stage 2 does not take it yet. With rate control off and no cap every QG takes the job QP at once. Otherwise a small sequencer handles the CTU, and with rate control on it sets each CTU's QPs from the coded sizes of the CTUs up to three places back in the same pass, from the rough SATD, and from a floor that keeps busy CTUs within the coder's cycle budget. Every ratio is a difference of log2 values read from a 128-entry table, so there is no divider, and the two multiplies (the QP slope and the virtual bits of a single pass) each get a sequencer step of their own. The sequencer takes about 140 cycles per CTU. A small frame (up to ``TWO_PASS`` CTUs) runs through the pipeline twice: the first run measures every CTU's size with the stream and recon writes off, and the second corrects the QPs from it. The QP that the decoder derives for a CU is computed in stage 2.
+jr_rc gives every quantization group a QP before the CTU enters stage 2, together with the CTU's bit allowance and, when the frame is nearly out of room, a mark that it must be coded minimally. Without a cap the allowance is H.265's per-CTU limit. Under a cap jr_rc also forms the CTU's room in the frame (algorithm document, Frame room). The room needs the parameter sets' size, which the NAL packer gives once it has written them, and stage 2's final bound of the CTU before, so a CTU leaves jr_rc a few cycles after stage 2 commits the CTU ahead of it. It also works out the coder budget from ``JOB_CODER_BUDGET`` (or its default), but stage 2 does not take it yet. With rate control off and no cap every QG takes the job QP at once. Otherwise a small sequencer handles the CTU, and with rate control on it sets each CTU's QPs from the coded sizes of the CTUs up to three places back in the same pass, from the rough SATD, and from a floor that keeps busy CTUs within the coder's cycle budget. Every ratio is a difference of log2 values read from a 128-entry table, so there is no divider, and the two multiplies (the QP slope and the virtual bits of a single pass) each get a sequencer step of their own. The sequencer takes about 140 cycles per CTU. A small frame (up to ``TWO_PASS`` CTUs) runs through the pipeline twice: the first run measures every CTU's size with the stream and recon writes off, and the second corrects the QPs from it. The QP that the decoder derives for a CU is computed in stage 2.
 
 Stage 2
 -------
