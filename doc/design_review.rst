@@ -74,7 +74,7 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - An allowance between the reserve and the CTU's non-residual syntax overshoots the frame cap, because dropping residuals leaves 256 non-MPM modes, split and cbf flags and SAO.
      - serious
      - The worst-case non-residual syntax and SAO are charged before any residual, and a CTU whose allowance is below that is coded minimally with SAO off.
-     - ``test-top-rc-tight-nxn``, which fails until the hard bit allowance is built. In the model every CTU of that frame is minimal and the frame stays within its cap.
+     - ``test-top-rc-tight-nxn``, where rate control marks every CTU of the frame minimal, as the model does, and the frame stays within its cap.
    * - Early termination stops a 64x64 candidate's quadrant evaluation early, so the summed 64x64 cost is too low and the 64x64 CU wins wrongly. Discarding stopped candidates loses good ones instead.
      - serious
      - 64x64 candidates, and 32x32 candidates whose trial serves one, are exempt from the stop. The between-quadrant drop was measured and is not exact, so it is not built, and only the work limit removes 64x64 candidates, for the whole CTU (:doc:`algorithm`, Early termination).

@@ -18,9 +18,9 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - Stage-2 cycles of the bound's walk
      - target missed
      - A CTU closes only when jr_rdo_allow's walk has caught up with its last ring word, at about one regular bin a cycle, so a busy CTU now spends about its coder cycles in stage 2 even with the rough-only decision. ``make test-top-frame-basic`` takes 8,209 stage-2 cycles on its CTU of 10,359 bins (1,213 before the walk), and ``make test-top-frame-416x240`` up to 6,619 against 6,400. The coder allowance would bound the walk with the coder, and a bound counted per TU as the levels leave the quantizer would take the walk out of the CTU's close. jr_rdo_allow holds a 512-word copy of the ring words, 27,288 cells and 9,121 um2 when synthesized alone.
-   * - ``test-top-rc-tight-416x240``, ``-200x120``, ``-nxn``, ``test-top-rc-noise-qp22``, ``test-top-rc-coder-qp0``, ``-coder-qp22``, ``test-top-rc-qg1-allow`` and ``-qg2-allow``
+   * - ``test-top-rc-tight-416x240``, ``-200x120``, ``test-top-rc-noise-qp22``, ``test-top-rc-coder-qp0``, ``-coder-qp22``, ``test-top-rc-qg1-allow`` and ``-qg2-allow``
      - failing tests, listed in ``dv/known_failures.txt``
-     - They run the model with its allowances on, and stage 2 drops nothing. Rate control's minimal mark follows the model's: in ``-tight-200x120`` the first six CTUs are minimal in both, and the records differ from CTU 6, the first where the model drops residual. The tight-cap frames of ``-tight-200x120`` and ``-tight-416x240`` now end within their caps (1,968 of 4,168 bits and 9,624 of 11,008), against 10% to 17% over before rate control marked CTUs minimal. Once the records differ, the allowances that rate control hands on differ from the model's too, because the room takes stage 2's bounds, and each test reports them (``-tight-416x240`` from CTU 1, whose room takes CTU 0's bound). ``-tight-nxn``, ``-qg2-allow``, ``-noise-qp22`` and the coder-allowance tests were not run on the change. The coder-allowance tests took up to 33,041 coder cycles per CTU where the model keeps 5,191.
+     - They run the model with its allowances on, and stage 2 drops nothing. Rate control's minimal mark follows the model's: in ``-tight-200x120`` the first six CTUs are minimal in both, and the records differ from CTU 6, the first where the model drops residual. The tight-cap frames of ``-tight-200x120`` and ``-tight-416x240`` now end within their caps (1,968 of 4,168 bits and 9,624 of 11,008), against 10% to 17% over before rate control marked CTUs minimal. Once the records differ, the allowances that rate control hands on differ from the model's too, because the room takes stage 2's bounds, and each test reports them (``-tight-416x240`` from CTU 1, whose room takes CTU 0's bound). ``-qg2-allow``, ``-noise-qp22`` and the coder-allowance tests were not run on the change. ``test-top-rc-tight-nxn`` now passes and has left the list: rate control marks all 28 CTUs minimal, as the model does, and the frame takes 952 bits against its cap of 1,526. The coder-allowance tests took up to 33,041 coder cycles per CTU where the model keeps 5,191.
    * - Frame sizes within 5% of target
      - target missed
      - ``make test-top-frame-sizes`` (two passes, stage 2 dropping nothing, rate control's minimal mark on) puts 26 of 56 frames within 5% and none over its cap. 18 are exempt because the coder floor set their QPs: the 16 noise frames at the QP 26 and 36 targets, 34% to 63% under, and the two 64x64 testsrc2 frames at QP 26, 12% to 13% under. 12 miss. Nine of them are 100x58 and 200x120 frames whose room runs out before their last CTUs, which rate control then marks minimal (mandelbrot 13% to 35% under, testsrc2 at 200x120, P010, QP 26 9% under). The room charges the two CTUs in flight their final bounds with the 3/2 emulation factor, and in a frame of two to eight CTUs those two take more than the eighth of headroom that the cap leaves above the target. The other three (mandelbrot 64x64 at QP 36, 10% and 11% under, and testsrc2 100x58, P010, QP 26, 6% under) have one or two QGs, and the second pass moves them by ``SLOPE`` from a single measurement with nothing left to correct it. Before rate control marked CTUs minimal, the same target (48 frames, without the noise targets at QP 51) put 26 within 5%. Stage 2's drops, once built, act on the same room and will take more frames out. ``test-top-frame-sizes`` is listed in ``dv/known_failures.txt``.
@@ -29,7 +29,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The frame room charges coded CTUs their reported shifts, not their bytes after emulation prevention, because the coder has no count of those bytes that is independent of how far the stream has run. An emulation prevention byte that the packer inserts into slice data already coded is therefore not charged, and a frame that fills its cap to the last bits can pass it by those bytes.
    * - The cap with very tight caps
      - specification limit
-     - The cap is only guaranteed when it covers the frame's minimal coding with the 3/2 factor (7,126 bits for 416x240 in one slice). ``test-top-rc-tight-nxn`` sets 1,490 bits, and the model's frame fits only because its real minimal frame is 952 bits.
+     - The cap is only guaranteed when it covers the frame's minimal coding with the 3/2 factor (7,126 bits for 416x240 in one slice). ``test-top-rc-tight-nxn`` sets 1,526 bits, and the model's frame fits only because its real minimal frame is 952 bits.
    * - Rate-control ratios
      - differs from the architecture
      - The architecture names a reciprocal table for the ratios. jr_rc takes every ratio as a difference of log2 values from a table instead, which also needs no divider (algorithm document, Rate control).
