@@ -29,7 +29,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The frame room charges coded CTUs their reported shifts, not their bytes after emulation prevention, because the coder has no count of those bytes that is independent of how far the stream has run. An emulation prevention byte that the packer inserts into slice data already coded is therefore not charged, and a frame that fills its cap to the last bits can pass it by those bytes.
    * - Synthesis of the frame room
      - not measured
-     - jr_rc_room has not been through synthesis. It holds three small multipliers for the frame's reserve total, which settle over four cycles of registers after the frame settings change, and one 19-by-21-bit multiply for the division by 3, which has a sequencer step of its own. Its area and timing are not known, and the figures of jr_rc in the implementation document predate it.
+     - jr_rc_room has not been through synthesis. It holds four small multipliers for the frame's reserve total, which settle over four cycles of registers after the frame settings change, and one 19-by-21-bit multiply for the division by 3, which has a sequencer step of its own. Its area and timing are not known, and the figures of jr_rc in the implementation document predate it.
    * - The cap with very tight caps
      - specification limit
      - The cap is only guaranteed when it covers the frame's minimal coding with the 3/2 factor (7,126 bits for 416x240 in one slice). ``test-top-rc-tight-nxn`` sets 1,526 bits, and the model's frame fits only because its real minimal frame is 952 bits.
