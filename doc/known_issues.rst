@@ -11,22 +11,28 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - Reason
    * - The checks of the hard bit allowance and the coder allowance
      - partly built
-     - Stage 2 can refuse a TU's residual (cbf 0, reconstruction equal to the prediction, QpY and cu_qp_delta following), code a CTU minimally, count each CTU's coder cycles exactly from the coder's cost table, and now writes each CTU's final bound into the REC_CTU ``bound`` field (jr_rdo_allow, unit-tested against a C count of its own in ``make test-unit-rdo``). jr_rc works out the coder budget from ``JOB_CODER_BUDGET``, but jr_rdo has no input for it yet. Nothing decides a drop: the per-TU checks against the per-CTU limit, the frame room and the coder budget, the start and quadrant charges, and the frame room in jr_rc are not built, and jr_rc never marks a CTU minimal. The frame room also needs the coder's count of the frame's bits and the parameter sets' size, which the coder does not report yet.
+     - Stage 2 can refuse a TU's residual (cbf 0, reconstruction equal to the prediction, QpY and cu_qp_delta following), code a CTU minimally, count each CTU's coder cycles exactly from the coder's cost table, and now writes each CTU's final bound into the REC_CTU ``bound`` field (jr_rdo_allow, unit-tested against a C count of its own in ``make test-unit-rdo``). jr_rc works out the coder budget from ``JOB_CODER_BUDGET``, but jr_rdo has no input for it yet. jr_rc forms each CTU's frame room and hands stage 2 the allowance and the minimal mark (algorithm document, Frame room), equal to the model's in ``make test-unit-rc``. Nothing in stage 2 decides a drop against that allowance yet: the per-TU checks against the per-CTU limit, the frame room and the coder budget, and the start and quadrant charges, are not built.
    * - A per-TU drop before reconstruction
      - design gap
      - jr_recon takes a TU's keep verdict with its first CG, but the TU's bound needs all of its levels, last CG first. jr_recon must hold a reconstruction-pass TU until the verdict comes, which lengthens that pass's TU latency. The final bound is worked out by a walk over the CTU's ring words after they are written, which gives no verdict before reconstruction, so the per-TU charge has to be counted as the levels come out of the quantizer.
    * - Stage-2 cycles of the bound's walk
      - target missed
      - A CTU closes only when jr_rdo_allow's walk has caught up with its last ring word, at about one regular bin a cycle, so a busy CTU now spends about its coder cycles in stage 2 even with the rough-only decision. ``make test-top-frame-basic`` takes 8,209 stage-2 cycles on its CTU of 10,359 bins (1,213 before the walk), and ``make test-top-frame-416x240`` up to 6,619 against 6,400. The coder allowance would bound the walk with the coder, and a bound counted per TU as the levels leave the quantizer would take the walk out of the CTU's close. jr_rdo_allow holds a 512-word copy of the ring words, 27,288 cells and 9,121 um2 when synthesized alone.
-   * - ``test-top-rc-tight-416x240``, ``-200x120``, ``-nxn``, ``test-top-rc-noise-qp22``, ``test-top-rc-coder-qp0``, ``-coder-qp22``, ``test-top-rc-qg1-allow`` and ``-qg2-allow``
+   * - ``test-top-rc-tight-416x240``, ``-200x120``, ``test-top-rc-noise-qp22``, ``test-top-rc-coder-qp0``, ``-coder-qp22``, ``test-top-rc-qg1-allow`` and ``-qg2-allow``
      - failing tests, listed in ``dv/known_failures.txt``
-     - They run the model with its allowances on, and the RTL drops nothing. The tight-cap frames end 10% to 17% over their caps, and the coder-allowance tests take up to 33,041 coder cycles per CTU where the model keeps 5,191.
+     - They run the model with its allowances on, and stage 2 drops nothing. Rate control's minimal mark follows the model's: in ``-tight-200x120`` the first six CTUs are minimal in both, and the records differ from CTU 6, the first where the model drops residual. The tight-cap frames of ``-tight-200x120`` and ``-tight-416x240`` now end within their caps (1,968 of 4,168 bits and 9,624 of 11,008), against 10% to 17% over before rate control marked CTUs minimal. Once the records differ, the allowances that rate control hands on differ from the model's too, because the room takes stage 2's bounds, and each test reports them (``-tight-416x240`` from CTU 1, whose room takes CTU 0's bound). ``-qg2-allow``, ``-noise-qp22`` and the coder-allowance tests were not run on the change. ``test-top-rc-tight-nxn`` now passes and has left the list: rate control marks all 28 CTUs minimal, as the model does, and the frame takes 952 bits against its cap of 1,526. The coder-allowance tests took up to 33,041 coder cycles per CTU where the model keeps 5,191.
    * - Frame sizes within 5% of target
      - target missed
-     - ``make test-top-frame-sizes`` (two passes, allowances off) puts 26 of 48 frames within 5% and none over its cap. Noise frames end 34% to 63% under target, because the coder floor holds them at the job QP plus 12, and six of the 16 one- and two-CTU frames end 10% to 19% under. With both allowances on, the model keeps every frame within its cap but only 8 of 48 within 5%, because the 3/2 emulation factor on the CTU's whole bound and the all-NxN charge of undecided quadrants leave too little room under a cap one eighth above target.
+     - ``make test-top-frame-sizes`` (two passes, stage 2 dropping nothing, rate control's minimal mark on) puts 26 of 56 frames within 5% and none over its cap. 18 are exempt because the coder floor set their QPs: the 16 noise frames at the QP 26 and 36 targets, 34% to 63% under, and the two 64x64 testsrc2 frames at QP 26, 12% to 13% under. 12 miss. Nine of them are 100x58 and 200x120 frames whose room runs out before their last CTUs, which rate control then marks minimal (mandelbrot 13% to 35% under, testsrc2 at 200x120, P010, QP 26 9% under). The room charges the two CTUs in flight their final bounds with the 3/2 emulation factor, and in a frame of two to eight CTUs those two take more than the eighth of headroom that the cap leaves above the target. The other three (mandelbrot 64x64 at QP 36, 10% and 11% under, and testsrc2 100x58, P010, QP 26, 6% under) have one or two QGs, and the second pass moves them by ``SLOPE`` from a single measurement with nothing left to correct it. Before rate control marked CTUs minimal, the same target (48 frames, without the noise targets at QP 51) put 26 within 5%. Stage 2's drops, once built, act on the same room and will take more frames out. ``test-top-frame-sizes`` is listed in ``dv/known_failures.txt``.
+   * - Emulation prevention in the frame room
+     - weakness
+     - The frame room charges coded CTUs their reported shifts, not their bytes after emulation prevention, because the coder has no count of those bytes that is independent of how far the stream has run. An emulation prevention byte that the packer inserts into slice data already coded is therefore not charged, and a frame that fills its cap to the last bits can pass it by those bytes.
+   * - Synthesis of the frame room
+     - not measured
+     - jr_rc_room has not been through synthesis. It holds four small multipliers for the frame's reserve total, which settle over four cycles of registers after the frame settings change, and one 19-by-21-bit multiply for the division by 3, which has a sequencer step of its own. Its area and timing are not known, and the figures of jr_rc in the implementation document predate it.
    * - The cap with very tight caps
      - specification limit
-     - The cap is only guaranteed when it covers the frame's minimal coding with the 3/2 factor (7,126 bits for 416x240 in one slice). ``test-top-rc-tight-nxn`` sets 1,490 bits, and the model's frame fits only because its real minimal frame is 952 bits.
+     - The cap is only guaranteed when it covers the frame's minimal coding with the 3/2 factor (7,126 bits for 416x240 in one slice). ``test-top-rc-tight-nxn`` sets 1,526 bits, and the model's frame fits only because its real minimal frame is 952 bits.
    * - Rate-control ratios
      - differs from the architecture
      - The architecture names a reciprocal table for the ratios. jr_rc takes every ratio as a difference of log2 values from a table instead, which also needs no divider (algorithm document, Rate control).
@@ -122,7 +128,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - jr_recon takes 100,983 um2 and 191 macros when synthesized alone, down from 115,929 um2 and 381 macros (``make synth SYNTH_TOP=jr_recon SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"``, implementation document, Area of jr_recon). The inverse-transform matrix stages are the largest part at 47,921 um2. The top line still sits on five fakeram7_64x256, the single-port shape of most area per bit, because the least-area tiling takes 61 small macros. In the whole design, with the transform lanes, jr_recon takes 121,112 um2 and 232 macros (``make synth``).
    * - Line and branch coverage
      - target missed
-     - ``make coverage`` counts lines and branches in the unit tests only, because counting them in the top-level build takes that build about four times as long. It measures 98.6% of lines and 97.1% of branches there, but two of the 27 cover points are never hit: a CTU coded minimally (nothing marks one yet) and a transform-skip TU (the trial is not built). The 16-beat read burst of the earlier plan is now the fetch's longest burst of 8 beats, which the tests reach. ``coverage`` stands in ``dv/known_failures.txt``.
+     - ``make coverage`` counts lines and branches in the unit tests only, because counting them in the top-level build takes that build about four times as long. It measures 98.6% of lines and 97.1% of branches there, but two of the 27 cover points are never hit: a CTU coded minimally and a transform-skip TU (the trial is not built). Rate control now marks CTUs minimal, and ``test-top-rc-slices`` and ``test-top-frame-sizes`` code such CTUs, but ``make coverage`` has not run since. The 16-beat read burst of the earlier plan is now the fetch's longest burst of 8 beats, which the tests reach. ``coverage`` stands in ``dv/known_failures.txt``.
    * - Planted faults that survive their unit tests
      - test weakness
      - Fault 3 is now killed by a check in the jr_rdo unit testbench that no decision-pass chroma TU goes out twice in a CTU (the fault issues an extra chroma decision on edge CTUs, which costs about 130 stage-2 cycles but changes no record). Faults 26 and 29 are proved equivalent with Yosys's equivalence passes, five cycles deep, rather than with eqy, whose partitioned runs on faults 27 and 29 did not finish; both are also listed as survivors in case a proof runs out of its 30 minutes. The proof of 29 now also reads the clock-gate wrapper, because jr_rmd_decide holds clock gates of its own. Fault 27 is undecided: the equivalence passes proved about 3,200 of 17,587 points in 30 minutes. The list with reasons is ``dv/mutants/survivors.txt``.

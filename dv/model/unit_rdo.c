@@ -58,8 +58,6 @@ void unit_rdo_free(unit_rdo *rdo)
 void unit_rdo_ctu(unit_rdo *rdo, int address, int minimal)
 {
     encoder *enc = &rdo->enc;
-    byte_buffer no_header = {0};
-    int last = address + 1 == enc->ctb_count || enc->slice_start[address + 1] == address + 1;
 
     enc->ctu_address = address;
     enc->ctu_x = address % enc->ctb_columns;
@@ -83,7 +81,7 @@ void unit_rdo_ctu(unit_rdo *rdo, int address, int minimal)
     }
 
     /* No bits are coded here, so only the cycle counts of this call are used */
-    allowance_ctu_end(enc, &no_header, last, 0);
+    allowance_ctu_end(enc, 0);
 }
 
 int64_t unit_rdo_bound(const unit_rdo *rdo)

@@ -1,11 +1,13 @@
-// Rate control: CTU and QG QPs
+// Rate control: CTU and QG QPs, and each CTU's bit allowance
 //
 // Each CTU descriptor from the rough decision gets its QG QPs here and goes on
 // to stage 2 through a one-entry output register. With rate control off every
-// QG takes the job QP. With it on, a small sequencer takes in the coder reports
-// the CTU may use, then works through its log2 look-ups, offsets and QG QPs one
-// step at a time, which costs about 140 cycles against the rough decision's
-// 4,096 per CTU.
+// QG takes the job QP. With it on, or with a frame cap, a small sequencer takes
+// in the coder reports the CTU may use, then works through its log2 look-ups,
+// offsets and QG QPs one step at a time, about 140 cycles against the rough
+// decision's 4,096 per CTU. Under a cap it then forms the CTU's room in the
+// frame, which needs stage 2's final bound of the CTU before, so the CTU leaves
+// a few cycles after stage 2 commits that one.
 module jr_rc
   import jr_pkg::*;
   import jr_rc_tab_pkg::*;
@@ -31,8 +33,16 @@ module jr_rc
     input logic   i_fb_valid,
     input jr_fb_t i_fb,
 
+    // Parameter-set bytes of the frame, and stage 2's final bound of each CTU
+    // with the 3/2 factor, in CTU order
+    input logic        i_param_valid,
+    input logic [31:0] i_param_bytes,
+    input logic        i_bound_valid,
+    input logic [31:0] i_bound,
+
     output logic [        31:0] o_qp_sum,
     output logic [BUDGET_W-1:0] o_coder_budget,
+    output logic                o_floor_set,
     output logic                o_idle
 );
 
@@ -62,6 +72,7 @@ module jr_rc
     S_WAIT,
     S_REPORT,
     S_STEP,
+    S_ROOM,
     S_DONE
   } state_e;
 
@@ -165,6 +176,16 @@ module jr_rc
   logic         [ PRODUCT_W-1:0]                rpt_product_r;
   logic         [     SUM_W-1:0]                rpt_virtual_r;
 
+  // Frame room
+  logic                                         room_on;
+  logic                                         seq_on;
+  logic                                         room_done;
+  logic                                         room_busy;
+  logic         [     SUM_W-1:0]                allowance_r;
+  logic                                         minimal_r;
+  logic                                         floor_set_r;
+  logic                                         out_floor_r;
+
   logic                                         rc_on;
   logic                                         lag_met;
   logic         [FB_COUNT_W-1:0]                ctu_in_slice;
@@ -185,16 +206,20 @@ module jr_rc
 
   assign rc_on = i_cfg.rc_en;
 
+  // The first of two passes measures sizes for the second, so its cap is not checked
+  assign room_on = (i_cfg.cap_bits != '0) && !i_cfg.first_pass;
+  assign seq_on = rc_on || room_on;
+
   // Lag-3 check with rate control off. Feedback arrives in CTU order, so CTU a
   // needs a - 2 reports unless it is among the first three of its slice.
   assign ctu_in_slice = FB_COUNT_W'(i_desc.addr) - FB_COUNT_W'(i_desc.slice_addr);
   assign fb_needed = FB_COUNT_W'(i_desc.addr) - FB_COUNT_W'(FB_LAG - 1);
   assign lag_met = (ctu_in_slice < FB_COUNT_W'(FB_LAG)) || (fb_count_r >= fb_needed);
 
-  // With rate control on, the sequencer does its own frame-wide wait
+  // With the sequencer on, it does its own frame-wide wait
   assign out_fire = out_valid_r && i_desc_ready;
   always_comb begin
-    if (rc_on) begin
+    if (seq_on) begin
       o_desc_ready = frame_active_r && (state_r == S_IDLE);
     end else begin
       o_desc_ready = frame_active_r && lag_met && (!out_valid_r || i_desc_ready);
@@ -233,10 +258,15 @@ module jr_rc
   end
 
   always_comb begin
-    qp_rc.ctu_qp    = qg_qp_r[0];
-    qp_rc.qg_qp     = qg_qp_r;
-    qp_rc.allowance = ctu_limit;
-    qp_rc.minimal   = 1'b0;
+    qp_rc = qp_fixed;
+    if (rc_on) begin
+      qp_rc.ctu_qp = qg_qp_r[0];
+      qp_rc.qg_qp  = qg_qp_r;
+    end
+    if (room_on) begin
+      qp_rc.allowance = allowance_r;
+      qp_rc.minimal   = minimal_r;
+    end
   end
 
   always_comb begin
@@ -264,7 +294,7 @@ module jr_rc
       out_valid_r <= 1'b0;
     end else if (i_abort || i_frame_start) begin
       out_valid_r <= 1'b0;
-    end else if ((in_fire && !rc_on) || seq_load) begin
+    end else if ((in_fire && !seq_on) || seq_load) begin
       out_valid_r <= 1'b1;
     end else if (out_fire) begin
       out_valid_r <= 1'b0;
@@ -272,12 +302,14 @@ module jr_rc
   end
 
   always_ff @(posedge i_clk) begin
-    if (in_fire && !rc_on) begin
-      out_desc_r <= i_desc;
-      out_qp_r   <= qp_fixed;
+    if (in_fire && !seq_on) begin
+      out_desc_r  <= i_desc;
+      out_qp_r    <= qp_fixed;
+      out_floor_r <= 1'b0;
     end else if (seq_load) begin
-      out_desc_r <= desc_r;
-      out_qp_r   <= qp_rc;
+      out_desc_r  <= desc_r;
+      out_qp_r    <= qp_rc;
+      out_floor_r <= rc_on && floor_set_r;
     end
   end
 
@@ -310,7 +342,7 @@ module jr_rc
   // three places back, so at most three are ever queued.
   assign queue_rst_n = i_rst_n && !i_frame_start && !i_abort;
   assign report_in   = (|i_fb.bits[31:BITS_W]) ? BITS_MAX : i_fb.bits[BITS_W-1:0];
-  assign report_push = fb_take && rc_on;
+  assign report_push = fb_take && seq_on;
   assign report_pop  = (state_r == S_REPORT) && (phase_r == 2'd0);
   assign offset_push = seq_load && single_pass;
   assign offset_pop  = report_pop && single_pass;
@@ -367,7 +399,7 @@ module jr_rc
     end else begin
       case (state_r)
         S_IDLE: begin
-          if (in_fire && rc_on) begin
+          if (in_fire && seq_on) begin
             state_r <= S_WAIT;
           end
         end
@@ -395,10 +427,15 @@ module jr_rc
             phase_r <= '0;
             step_r  <= step_r + 1'b1;
             if (step_r == STEP_LAST) begin
-              state_r <= S_DONE;
+              state_r <= room_on ? S_ROOM : S_DONE;
             end
           end else begin
             phase_r <= phase_r + 1'b1;
+          end
+        end
+        S_ROOM: begin
+          if (room_done) begin
+            state_r <= S_DONE;
           end
         end
         S_DONE: begin
@@ -413,7 +450,7 @@ module jr_rc
 
   // CTU intake
   always_ff @(posedge i_clk) begin
-    if (in_fire && rc_on) begin
+    if (in_fire && seq_on) begin
       desc_r    <= i_desc;
       satd_r    <= i_satd_ctu;
       satd_qg_r <= i_satd_qg;
@@ -425,7 +462,7 @@ module jr_rc
   // of a first pass we wait for all of them, because the coded pass needs the
   // whole first-pass sum at its first CTU.
   always_ff @(posedge i_clk) begin
-    if (in_fire && rc_on) begin
+    if (in_fire && seq_on) begin
       need_r <= in_seen;
     end else if (seq_load && first_pass && desc_r.last_in_frame) begin
       need_r <= ctus_total_r;
@@ -463,7 +500,7 @@ module jr_rc
       satd_sum_r <= '0;
     end else if (i_frame_start) begin
       satd_sum_r <= '0;
-    end else if (in_fire && rc_on) begin
+    end else if (in_fire && seq_on) begin
       if (i_desc.first_in_slice && !second_r) begin
         slices_r <= slices_r + 1'b1;
       end
@@ -635,6 +672,15 @@ module jr_rc
   // ------------------------------------------------------------------
   assign qg_num = 4'(step_r - STEP_QG_FIRST);
 
+  // The first 2^m dither entries sit 16 / 2^m apart from 15 down, so a frame of fewer
+  // than eight QGs takes them down to centre them on the fraction
+  logic [FB_COUNT_W+3:0] frame_groups;
+  logic [           2:0] dither_centre;
+
+  assign frame_groups = (FB_COUNT_W + 4)'(ctus_total_r) << (2 * i_cfg.qg_depth);
+  assign dither_centre = (frame_groups >= 8) ? 3'd0 : (frame_groups >= 4) ? 3'd1 :
+      (frame_groups >= 2) ? 3'd3 : 3'd7;
+
   always_ff @(posedge i_clk) begin
     if (state_r == S_STEP && step_r >= STEP_QG_FIRST) begin
       case (phase_r)
@@ -654,7 +700,8 @@ module jr_rc
         end
         2'd1: begin
           qg_sum_r <= base_r + qg_adj_r +
-              Q4_W'(dither(dither_index(i_cfg.qg_depth, desc_r.addr[3:0], qg_num)));
+              Q4_W'(dither(dither_index(i_cfg.qg_depth, desc_r.addr[3:0], qg_num))) -
+              Q4_W'(dither_centre);
         end
         default: ;
       endcase
@@ -663,7 +710,19 @@ module jr_rc
 
   logic [QP_W-1:0] qg_final;
 
+
   assign qg_final = window_qp(qg_sum_r, floor_r, window_lo_r, window_hi_r);
+
+  // Whether the coder floor raised a QG above both its rate-control QP and the window's low end
+  always_ff @(posedge i_clk) begin
+    if (state_r == S_STEP && step_r == STEP_TARGET) begin
+      floor_set_r <= 1'b0;
+    end else if (state_r == S_STEP && step_r >= STEP_QG_FIRST && phase_r == 2'd2) begin
+      if ((qg_sum_r >>> 4) < $signed(Q4_W'(floor_r)) && floor_r > window_lo_r) begin
+        floor_set_r <= 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (state_r == S_STEP && step_r >= STEP_QG_FIRST && phase_r == 2'd2) begin
@@ -676,6 +735,34 @@ module jr_rc
       end
     end
   end
+
+
+  // ------------------------------------------------------------------
+  // Frame room
+  // ------------------------------------------------------------------
+  jr_rc_room u_room (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (i_cfg),
+      .i_frame_start(i_frame_start),
+      .i_abort      (i_abort),
+      .i_ctus_total (ctus_total_r),
+      .i_ctu_cols   (ctu_cols),
+      .i_ctu_rows   (ctu_rows),
+      .i_ctu_limit  (ctu_limit),
+      .i_param_valid(i_param_valid),
+      .i_param_bytes(i_param_bytes),
+      .i_bound_valid(i_bound_valid),
+      .i_bound      (i_bound),
+      .i_active     (state_r == S_ROOM),
+      .i_desc       (desc_r),
+      .i_spent      (spent_r),
+      .i_seen       (seen_r),
+      .o_done       (room_done),
+      .o_allowance  (allowance_r),
+      .o_minimal    (minimal_r),
+      .o_busy       (room_busy)
+  );
 
   // ------------------------------------------------------------------
   // Helpers
@@ -721,7 +808,8 @@ module jr_rc
   assign o_desc       = out_desc_r;
   assign o_qp_set     = out_qp_r;
   assign o_qp_sum     = qp_sum_r;
-  assign o_idle       = !out_valid_r && (state_r == S_IDLE || report_wait);
+  assign o_floor_set  = out_floor_r;
+  assign o_idle       = !out_valid_r && !room_busy && (state_r == S_IDLE || report_wait);
 
   // Only the bit count of the feedback is used here
   logic unused_inputs;
