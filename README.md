@@ -77,7 +77,7 @@ Each figure was measured by the make target named beside it. The targets are the
 | Clock enables asserted, share of register-cycles | 33.2% | at most 40% | `make clock-enable` |
 | Synthesis of the default build at 400 MHz, slow corner | 2,042,965 cells, 385,992 um2, worst slack -67 ps (jr_rdo_score's stage C), on the design before the transform lanes, the first MPM candidate and the RAMs of the SAO walk and jr_recon | no negative slack (missed) | `make synth` |
 | Power at the slow corner, from the unit timings scaled by the clock-enable shares | 879 mW (674 mW of it macros, an upper bound), on the design before the gates inside the rough decision and the fetch | none stated | `make power` |
-| Run time of `.ci/run` on 8 cores | 21.5 minutes, 163 CPU minutes | 30 minutes | `make ci` |
+| Run time of `.ci/run` on 8 cores | 25.1 minutes, 188 CPU minutes | 30 minutes | `make ci` |
 | Formal proofs (scoreboard, slot FIFO order, coder range) | 3 of 3 proved, unbounded | all | `make formal` |
 | Planted faults caught | 27 of 30 killed, 2 proved equivalent, 1 survivor (fault 27, with its reason in `dv/mutants/survivors.txt`) | 30, at most two waived, each with a reason | `make mutants` |
 | Line and branch coverage of the RTL in the unit tests, and the test plan's cover points in the top-level tests | lines 98.7%, branches 97.2%, 25 of 27 cover points hit (a minimally coded CTU and a transform-skip TU wait for their features) | 90% and every cover point (missed) | `make coverage` after `make test` |
