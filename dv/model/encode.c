@@ -560,7 +560,7 @@ static void load_plane(plane *target, const uint8_t *data, size_t stride, int wi
     }
 }
 
-static void plane_alloc(plane *target, int width, int height)
+void plane_alloc(plane *target, int width, int height)
 {
     target->width = width;
     target->height = height;
@@ -578,6 +578,20 @@ void encoder_geometry(encoder *enc, const jr_model_job *job)
     enc->ctb_columns = (job->width + 63) >> 6;
     enc->ctb_rows = (job->height + 63) >> 6;
     enc->ctb_count = enc->ctb_columns * enc->ctb_rows;
+}
+
+/* Geometry and source and recon planes padded to whole CTUs, for the unit entries */
+void unit_encoder_start(encoder *enc, const jr_model_job *job)
+{
+    encoder_geometry(enc, job);
+    enc->blocks_per_row = enc->ctb_columns * CTB_SIZE / 4;
+
+    int width = enc->ctb_columns * CTB_SIZE, height = enc->ctb_rows * CTB_SIZE;
+    for (int c = 0; c < 3; c++) {
+        int shift = c ? 1 : 0;
+        plane_alloc(&enc->source[c], width >> shift, height >> shift);
+        plane_alloc(&enc->recon[c], width >> shift, height >> shift);
+    }
 }
 
 static void encoder_init(encoder *enc, const jr_model_job *job, const jr_model_source *source)

@@ -555,6 +555,8 @@ size_t escaped_size(const byte_buffer *header, const uint8_t *data, size_t size)
 
 /* Job and picture geometry of an encoder */
 void encoder_geometry(encoder *enc, const jr_model_job *job);
+void plane_alloc(plane *target, int width, int height);
+void unit_encoder_start(encoder *enc, const jr_model_job *job);
 
 /* Slice segments */
 void write_slice_header(const encoder *enc, bit_writer *bits, int address, int dependent);

@@ -3,28 +3,12 @@
 #include <string.h>
 #include "unit_pred.h"
 
-static void plane_new(plane *target, int width, int height)
-{
-    target->width = width;
-    target->height = height;
-    target->stride = width;
-    target->samples = calloc((size_t)width * (size_t)height, sizeof(uint16_t));
-}
-
 void unit_pred_start(unit_pred *pred, const jr_model_job *job)
 {
     encoder *enc = &pred->enc;
 
     memset(pred, 0, sizeof(*pred));
-    encoder_geometry(enc, job);
-    enc->blocks_per_row = enc->ctb_columns * CTB_SIZE / 4;
-
-    int width = enc->ctb_columns * CTB_SIZE, height = enc->ctb_rows * CTB_SIZE;
-    for (int c = 0; c < 3; c++) {
-        int shift = c ? 1 : 0;
-        plane_new(&enc->source[c], width >> shift, height >> shift);
-        plane_new(&enc->recon[c], width >> shift, height >> shift);
-    }
+    unit_encoder_start(enc, job);
     enc->slice_start = calloc((size_t)enc->ctb_count, sizeof(int));
 }
 

@@ -3,28 +3,14 @@
 #include <string.h>
 #include "unit_rdo.h"
 
-static void plane_new(plane *target, int width, int height)
-{
-    target->width = width;
-    target->height = height;
-    target->stride = width;
-    target->samples = calloc((size_t)width * (size_t)height, sizeof(uint16_t));
-}
-
 void unit_rdo_start(unit_rdo *rdo, const jr_model_job *job)
 {
     encoder *enc = &rdo->enc;
 
     memset(rdo, 0, sizeof(*rdo));
-    encoder_geometry(enc, job);
-    enc->blocks_per_row = enc->ctb_columns * CTB_SIZE / 4;
+    unit_encoder_start(enc, job);
 
     int width = enc->ctb_columns * CTB_SIZE, height = enc->ctb_rows * CTB_SIZE;
-    for (int c = 0; c < 3; c++) {
-        int shift = c ? 1 : 0;
-        plane_new(&enc->source[c], width >> shift, height >> shift);
-        plane_new(&enc->recon[c], width >> shift, height >> shift);
-    }
 
     size_t blocks = (size_t)(width / 4) * (size_t)(height / 4);
     enc->mode_map = calloc(blocks, 1);
