@@ -51,7 +51,7 @@ Ports
    * - ``i_paddr``
      - in
      - 12
-     - APB4 byte address (bits 1:0 ignored)
+     - APB4 byte address. An access at an address that is not a multiple of 4 gets PSLVERR and has no effect.
    * - ``i_pwdata``, ``o_prdata``
      - in, out
      - 32
