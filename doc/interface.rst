@@ -108,7 +108,7 @@ Every access is an INCR burst of 16-byte beats with at most 16 beats, aligned to
 
 Writes of IDs 1 and 2 are interleaved at burst granularity, and the W beats of a burst follow its address in AW order with no interleaving. Reads and writes are independent, so the interconnect may reorder traffic of different IDs freely. The block never reads what it has written in the same frame, so no read-after-write order is needed.
 
-The first write data beat may be presented before its address is accepted. Byte strobes are partial only at the unaligned ends of a reconstruction row or at a stream ring position that is not a multiple of 16.
+The first write data beat may be presented before its address is accepted. Byte strobes are partial only at the ends of a CTU's reconstruction rows and at a stream ring position that is not a multiple of 16. Each CTU writes back the window that its loop-filter pass finalizes, which lies a few samples left of the CTU's own columns (x0-4 to x0+59 in luma, x0-5 to x0+58 with SAO, and likewise in chroma), so the ends of its rows fall inside a beat in mid-row as well as at an unaligned right edge of the picture.
 
 A response other than OKAY on a read sets the frame's read-error flag. The frame completes with the returned data and stays decodable. A response other than OKAY on a write sets the frame's write-error flag and the frame completes.
 
