@@ -73,7 +73,7 @@ Access types: RO read-only, RW read-write, WO write-only (reads 0), W1C write on
      - RESULT_BYTES
      - RO
      - 0
-     - Head result: bytes the frame wrote to the ring.
+     - Head result: bytes the frame wrote to the ring (for an aborted frame, see Abort).
    * - 0x024
      - RESULT_QP_SUM
      - RO
@@ -421,7 +421,7 @@ A job with ``RC_ENABLE`` set, ``TWO_PASS`` not 0 and at most ``TWO_PASS`` CTUs i
 Abort
 -----
 
-A write of ``CTRL.ABORT`` discards every queued job (QUEUE_SPACE is set if there were any) and pulses abort to the units in the next cycle. ``STATUS.ABORTING`` is set from then until the abort completes, which is the first cycle after the pulse in which every unit is idle. If a frame was running it ends in that cycle, and its result entry has ABORTED set. ``RESULT_OFFSET`` then gives the ring offset of the aborted frame's first byte (its VPS start code), so software drops everything from there to ``RING_WPTR``, because the bytes in between hold an incomplete picture. ABORT_DONE is set in the same cycle. An abort written while no frame runs still completes and sets ABORT_DONE, without a result entry. Jobs pushed while an abort is in progress are kept and start after it.
+A write of ``CTRL.ABORT`` discards every queued job (QUEUE_SPACE is set if there were any) and pulses abort to the units in the next cycle. ``STATUS.ABORTING`` is set from then until the abort completes, which is the first cycle after the pulse in which every unit is idle. If a frame was running it ends in that cycle, and its result entry has ABORTED set. ``RESULT_OFFSET`` then gives the ring offset of the aborted frame's first byte (its VPS start code), so software drops everything from there to ``RING_WPTR``, because the bytes in between hold an incomplete picture. ``RESULT_BYTES`` of that entry counts every stream byte that had passed emulation prevention before the abort, and can be more than reached the ring, because the abort drops the beats whose burst had not started. ABORT_DONE is set in the same cycle. An abort written while no frame runs still completes and sets ABORT_DONE, without a result entry. Jobs pushed while an abort is in progress are kept and start after it.
 
 Interrupts
 ----------
