@@ -443,7 +443,7 @@ Requests that meet
    * - A push in the cycle a frame starts
      - The full check uses the queue count before the start, so a push into a full queue is refused even if a job leaves it in the same cycle. A push into an empty queue cannot start a frame before the next cycle.
    * - A pop in the cycle a result entry is pushed
-     - Both take effect. The count is unchanged.
+     - Both take effect. The count is unchanged. With the FIFO empty, the pop is ignored and the entry stays.
    * - A pop of an empty result FIFO
      - Ignored, without an error.
    * - A push right after job register writes
