@@ -115,7 +115,7 @@ A response other than OKAY on a read sets the frame's read-error flag. The frame
 Frame sequencing
 ----------------
 
-Software stages a job in the JOB registers and pushes it into the four-deep queue. When the block is idle and a job is queued, the head job is copied into the block's shadow set and the frame starts. A frame ends only when every unit is idle and every write response has arrived. Its result entry then goes into the result FIFO, FRAME_DONE is raised, and the next queued job can start one cycle later. Frames never overlap, so the reconstruction writes of one job can never use the next job's addresses.
+Software stages a job in the JOB registers and pushes it into the four-deep queue. When the block is idle and a job is queued, the head job is copied into the block's shadow set and the frame starts. A frame ends only when every unit is idle and every write response has arrived. Its result entry then goes into the result FIFO and FRAME_DONE is raised. The next queued job can start, leaving the queue, in the following cycle, and the units see its frame-start pulse one cycle after that. Frames never overlap, so the reconstruction writes of one job can never use the next job's addresses.
 
 A frame is coded as one IDR picture with VPS, SPS and PPS in front of it, and its bytes follow the previous frame's last byte in the stream ring, with no padding.
 

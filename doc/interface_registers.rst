@@ -412,11 +412,11 @@ A nonzero value is taken as it is. A budget above the default can let stage 3 pa
 Frames
 ------
 
-A frame starts when no frame runs, the queue is not empty, the result FIFO has room and no abort is in progress. In the first cycle of the frame the shadow set holds the new job, and the units see a one-cycle frame-start pulse. The shadow set stays unchanged until the frame ends. Unit clock enables follow the running job and are all on between frames.
+A frame starts when no frame runs, the queue is not empty, the result FIFO has room and no abort is in progress. Its job leaves the queue in that cycle, and from the next cycle the shadow set holds the job and the units see a one-cycle frame-start pulse. The shadow set stays unchanged until the frame ends. Unit clock enables follow the running job and are all on between frames.
 
-The frame ends in the first cycle, at least four cycles after the start, in which every unit is idle and every write response has arrived. In that cycle the result entry is pushed and FRAME_DONE is set. The next frame can start at the earliest two cycles later. If the result FIFO is full, no frame starts until software pops an entry.
+The frame ends in the first cycle, at least four cycles after the frame-start pulse, in which every unit is idle and every write response has arrived. In that cycle the result entry is pushed and FRAME_DONE is set. The next frame can start at the earliest in the following cycle. If the result FIFO is full, no frame starts until software pops an entry.
 
-A job with ``RC_ENABLE`` set, ``TWO_PASS`` not 0 and at most ``TWO_PASS`` CTUs in its picture runs twice. The first run measures the frame for rate control: it writes no stream and no reconstruction, and its end pushes no result and sets no interrupt. The second run starts in the cycle after the first one ends, with the same shadow set and tag, and codes the frame. An abort during either run ends the job with one aborted result entry. We recommend ``TWO_PASS`` = 64 for every job with rate control on.
+A job with ``RC_ENABLE`` set, ``TWO_PASS`` not 0 and at most ``TWO_PASS`` CTUs in its picture runs twice. The first run measures the frame for rate control: it writes no stream and no reconstruction, and its end pushes no result and sets no interrupt. The second run's frame-start pulse comes in the cycle after the first run ends, and it codes the frame with the same shadow set and tag. An abort during either run ends the job with one aborted result entry. We recommend ``TWO_PASS`` = 64 for every job with rate control on.
 
 Abort
 -----
