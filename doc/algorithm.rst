@@ -1540,7 +1540,7 @@ When ``W`` passes the budget, candidates are dropped for the whole CTU in this o
 1. The added MPMs are dropped at every level.
 2. Candidates of rank 3 and above are dropped at every level, including the 64x64 list.
 3. Every 64x64 candidate that is not shared by all four quadrants is dropped. The 64x64 CU is then costed from the shared candidates only, and with none left the CTU is split.
-4. Candidates of rank 2 are dropped at every level.
+4. Candidates of rank 2 are dropped at every level, the 64x64 list included, so the 64x64 CU keeps at most the 64x64 list's rank-1 candidate, and only where it is the rank-1 candidate of all four quadrants at QG 0's QP.
 
 A step that removes nothing (step 2 at RDO_CAND 2) still counts as a step. The budget is ``JOB_WORK_BUDGET``, and 0 selects the default of 6,336 (the 6,400 target less 64 cycles for the CTU's fixed control steps). The plan, the steps taken and the blocks they removed are reported per CTU. Note that ``W`` bounds the stage-2 cycles only when it ends at or below the budget. With today's latencies a full CTU cannot get there. At RDO_CAND 3 it starts at 12,280 cycles with no 64x64 candidate shared, and after step 3 ``W`` is 9,464 (9,720 with transform skip), and after step 4 it is 8,440 (8,696). Even at the TU latency targets of prediction to reconstruction (16, 28, 70 and 230 cycles) a full CTU gets there only after step 4 (``W`` of 6,062, or 6,318 with transform skip), because the reconstruction pass's chain of 4x4 TUs stays in ``C``. Until the reconstruction pass also issues in dependency order, every CTU's measured stage-2 cycles are checked against 6,400 separately.
 
