@@ -334,7 +334,7 @@ A PU's candidates are its RDO_CAND rough candidates, followed by the first mode 
 
 When the job enables transform skip, a 4x4 PU can also try candidates with transform skip, in the same issue as its candidates and never after their comparison. The model option ``ts_trial`` selects the trials: 1 gives the rough rank-1 candidate a transform-skip trial, and 2 gives every candidate one. A candidate's transform-skip trial comes right after its own trial in candidate order, its rate includes transform_skip_flag with value 1, and it wins only when it is strictly cheaper than every trial before it. The winner's flag goes to the reconstruction pass with its mode, and that 4x4 luma TB is coded with transform skip. Chroma TBs and larger TBs never use it. With ``ts_trial`` 0, the model's default and what the RTL does today, the PPS enables transform skip but every transform_skip_flag is 0. The model option ``ts_choice`` gives the rank-1 trial another mode, for measurements only (see Changes without stage-2 cycles).
 
-Chroma is decided per CU on the decided partition. The five chroma modes are tried in the order DM, planar, vertical, horizontal, DC, and the cost is the Cb and Cr SSE plus the rate of both TUs and of intra_chroma_pred_mode. The lowest cost wins, the earlier mode on a tie.
+Chroma is decided per CU on the decided partition. The five chroma modes are tried in the order DM, planar, vertical, horizontal, DC, and the cost is the Cb and Cr SSE plus the rate of intra_chroma_pred_mode and of both TUs with their cbf_cb and cbf_cr (for a 64x64 CU, the depth-0 flags and the depth-1 flags under a set one). The lowest cost wins, the earlier mode on a tie.
 
 Decision schedule
 ~~~~~~~~~~~~~~~~~
