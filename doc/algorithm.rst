@@ -1581,7 +1581,7 @@ where ``r' = rangeTabLps[s][(range >> 6) & 3]`` for an LPS and ``range`` less th
    48-55: 1223, 1244, 1254, 1280, 1280, 1318, 1337, 1362
    56-62: 1386, 1411, 1411, 1429, 1468, 1479, 1492
 
-For example, a sig_coeff_flag of 1 in state 40 with valMps 1 costs 27, and the same flag of 0 costs 1,062. The charges of a TB's bins are added in 1/256 bit and the sum is rounded up to whole bits once per TB.
+For example, a sig_coeff_flag of 1 in state 40 with valMps 1 costs 27, and the same flag of 0 costs 1,062. The charges of a TB's bins are added in 1/256 bit and the sum is rounded up to whole bits once per TB, and those of a CU's other bins once per CU.
 
 Coded syntax is charged at its adapted states. The pass keeps every context state except the two of SAO in coding order, exactly as the coder will adapt them. They take the initial states of the slice QP at the start of every independent slice and run on across CTUs and dependent segment breaks. A dropped TB codes no bins, so it leaves the states as they were. These states are not the lag-3 snapshot of the rate estimates, which the allowance never reads.
 
@@ -1657,7 +1657,7 @@ The SAO charge depends on the slice's SAO flags and the bit depth. With ``omax``
 
 These charges are reservations. Once a CU is coded they give way to the CU's own bins at their adapted states (step 4 below). The non-residual reservation of a quadrant (32x32, z-order) uses its decided partition once it is known, and otherwise assumes that every 8x8 CU inside the picture is NxN. A full quadrant charged that way costs 16 x 94 + 5 x 6 = 1,534 bits, and a full CTU at QG depth 0 with both SAO flags at 8 bits starts at 137 + 26 + 6 + 4 x 1,534 + 40 = 6,345 bits.
 
-The reserve ``R(k)`` of CTU ``k`` is the bound of its minimal coding, also charged without states. It counts 6 regular bins for each CU of the minimal partition (9 for a 64x64 CU) and 5 bypass bins, the SAO flags coded as off (2 merge flags and one type bin per set flag, 6 bits each), the 26 bits of the terminating bin, and the 96 bits of a segment header when a byte limit is set. A CTU wholly inside the picture with both SAO flags set reserves 9 x 6 + 5 + 4 x 6 + 26 = 109 bits.
+The reserve ``R(k)`` of CTU ``k`` is the bound of its minimal coding, also charged without states. It counts 6 regular bins and 5 bypass bins for each CU of the minimal partition (9 regular bins for a 64x64 CU), the SAO flags coded as off (2 merge flags and one type bin per set flag, 6 bits each), the 26 bits of the terminating bin, and the 96 bits of a segment header when a byte limit is set. A CTU wholly inside the picture with both SAO flags set reserves 9 x 6 + 5 + 4 x 6 + 26 = 109 bits.
 
 Minimal coding
 ^^^^^^^^^^^^^^
