@@ -98,7 +98,7 @@ Access types: RO read-only, RW read-write, WO write-only (reads 0), W1C write on
      - RING_BASE
      - RW
      - 0
-     - Stream ring base address.
+     - Stream ring base address. It must be a multiple of 16.
    * - 0x044
      - RING_SIZE
      - RW
