@@ -416,7 +416,7 @@ A frame starts when no frame runs, the queue is not empty, the result FIFO has r
 
 The frame ends in the first cycle, at least four cycles after the frame-start pulse, in which every unit is idle and every write response has arrived. In that cycle the result entry is pushed and FRAME_DONE is set. The next frame can start at the earliest in the following cycle. If the result FIFO is full, no frame starts until software pops an entry.
 
-A job with ``RC_ENABLE`` set, ``TWO_PASS`` not 0 and at most ``TWO_PASS`` CTUs in its picture runs twice. The first run measures the frame for rate control: it writes no stream and no reconstruction, and its end pushes no result and sets no interrupt. The second run's frame-start pulse comes in the cycle after the first run ends, and it codes the frame with the same shadow set and tag. An abort during either run ends the job with one aborted result entry. We recommend ``TWO_PASS`` = 64 for every job with rate control on.
+A job with ``RC_ENABLE`` set, ``TWO_PASS`` not 0 and at most ``TWO_PASS`` CTUs in its picture runs twice. The first run measures the frame for rate control: it writes no stream and no reconstruction, its end pushes no result and sets no interrupt, and its error responses are reported only if the job is aborted in that run. The second run's frame-start pulse comes in the cycle after the first run ends, and it codes the frame with the same shadow set and tag. An abort during either run ends the job with one aborted result entry. We recommend ``TWO_PASS`` = 64 for every job with rate control on.
 
 Abort
 -----
