@@ -113,14 +113,21 @@ def main():
           f"branches {branch_share:.1f}% ({totals[3]} of {totals[2]}), "
           f"cover points {len(user) - len(missed_points)} of {len(user)} hit, "
           f"{len(waivers)} waivers; report {args.report}")
-    for name in missed_points:
-        print(f"coverage: cover point never hit: {name}")
+    # Each miss is named as its own check, so that the cover points can be excused alone
+    failures = []
+    if line_share < TARGET:
+        failures.append(("line-coverage", f"lines {line_share:.1f}%, target {TARGET:.0f}%"))
+    if branch_share < TARGET:
+        failures.append(("branch-coverage", f"branches {branch_share:.1f}%, target {TARGET:.0f}%"))
     for waiver in stale:
-        print(f"coverage: waiver matches no coverage point: {waiver[0]}:{waiver[1]}")
-    ok = line_share >= TARGET and branch_share >= TARGET and not missed_points and not stale
+        failures.append(("stale-waivers", f"waiver matches no coverage point: {waiver[0]}:{waiver[1]}"))
     if not user:
-        print("coverage: no cover point was recorded")
-        ok = False
+        failures.append(("cover-data", "no cover point was recorded"))
+    for name in missed_points:
+        failures.append(("cover-points", f"cover point never hit: {name}"))
+    for check, text in failures:
+        print(f"CHECK-FAIL {check}: {text}")
+    ok = not failures
     sys.exit(0 if ok else 1)
 
 

@@ -20,19 +20,20 @@ def last_line(path):
 def read_part(name, sizes_path, log_path, frames_expected, problems):
     summary = last_line(log_path)
     if summary is None or not summary.endswith(" 0 failed"):
-        problems.append("%s: the test did not pass (%s)" % (name, summary or "no log"))
+        problems.append(("frame-sizes-run", "%s: the test did not pass (%s)" % (name, summary or "no log")))
     frames = []
     if os.path.exists(sizes_path):
         with open(sizes_path) as sizes:
             for number, line in enumerate(sizes, 1):
                 fields = line.split()
                 if len(fields) != FIELDS:
-                    problems.append("%s: line %d of %s has %d fields, %d expected"
-                                    % (name, number, sizes_path, len(fields), FIELDS))
+                    problems.append(("frame-sizes-run", "%s: line %d of %s has %d fields, %d expected"
+                                     % (name, number, sizes_path, len(fields), FIELDS)))
                     continue
                 frames.append(fields)
     if len(frames) != frames_expected:
-        problems.append("%s: %d frames measured, %d expected" % (name, len(frames), frames_expected))
+        problems.append(("frame-sizes-run",
+                         "%s: %d frames measured, %d expected" % (name, len(frames), frames_expected)))
     return frames
 
 
@@ -97,7 +98,7 @@ def main():
 
     for part, count in sorted(held.items()):
         if count == 0:
-            problems.append("%s: no frame within %.0f%% of its target" % (part, TARGET_PERCENT))
+            problems.append(("frame-target", "%s: no frame within %.0f%% of its target" % (part, TARGET_PERCENT)))
 
     print("%d frames, %d within %.0f%% of target, %d exempt, %d missed, %d over the cap, "
           "worst deviation %+.2f%%" % (len(rows), within, TARGET_PERCENT, len(exempt),
@@ -105,11 +106,11 @@ def main():
     for name, bits, reason in exempt:
         print("exempt %s: %d bits, %s" % (name, bits, reason))
     for name in missed:
-        print("FAIL %s: outside %.0f%% of its target" % (name, TARGET_PERCENT))
+        print("CHECK-FAIL frame-target: %s outside %.0f%% of its target" % (name, TARGET_PERCENT))
     for name in over_cap:
-        print("FAIL %s: over its cap" % name)
-    for problem in problems:
-        print("FAIL " + problem)
+        print("CHECK-FAIL frame-cap: %s over its cap" % name)
+    for check, problem in problems:
+        print("CHECK-FAIL %s: %s" % (check, problem))
     failed = len(missed) + len(over_cap) + len(problems)
     print("%d passed, %d failed" % (len(rows) - len(missed) - len(over_cap), failed))
     return 1 if failed else 0

@@ -109,11 +109,12 @@ package jr_tb_pkg;
       void'($value$plusargs("coder_budget=%d", coder_budget));
     endfunction
 
-    function void check(bit ok, string what);
+    // A failure names its check, so that a known failure excuses only the checks it lists
+    function void check(bit ok, string what, string name = "unnamed");
       if (ok) passed++;
       else begin
         failed++;
-        $display("FAIL [%0t] %s", $time, what);
+        $display("CHECK-FAIL %s: [%0t] %s", name, $time, what);
       end
     endfunction
 
@@ -149,7 +150,7 @@ package jr_tb_pkg;
         rdata = vif.prdata;
         error = vif.pslverr;
       end else begin
-        check(1'b0, $sformatf("apb: transfer to %03h left its access phase before PREADY", addr));
+        check(1'b0, $sformatf("apb: transfer to %03h left its access phase before PREADY", addr), "apb");
         rdata = 'x;
         error = 1'bx;
       end
@@ -177,7 +178,7 @@ package jr_tb_pkg;
       write(12'(addr), data, error, strb);
       if (error !== expect_error)
         check(1'b0, $sformatf(
-              "write %h to %03h: PSLVERR %0d, expected %0d", data, addr, error, expect_error));
+              "write %h to %03h: PSLVERR %0d, expected %0d", data, addr, error, expect_error), "apb");
     endtask
 
     task rd(int unsigned addr, output logic [31:0] data, input bit expect_error = 1'b0);
@@ -185,14 +186,14 @@ package jr_tb_pkg;
       read(12'(addr), data, error);
       if (error !== expect_error)
         check(1'b0, $sformatf("read of %03h: PSLVERR %0d, expected %0d", addr, error, expect_error
-              ));
+              ), "apb");
     endtask
 
     task expect_reg(int unsigned addr, logic [31:0] expected, string what);
       logic [31:0] value;
       rd(addr, value);
       check(value === expected, $sformatf(
-            "%s (%03h) reads %h, expected %h", what, addr, value, expected));
+            "%s (%03h) reads %h, expected %h", what, addr, value, expected), "apb");
     endtask
 
     task program_job(job_t job);

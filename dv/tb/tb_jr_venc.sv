@@ -544,12 +544,11 @@ module tb_jr_venc;
   longint timeout_cycles = 600_000;
   always @(posedge clk) begin
     if (cycle > timeout_cycles) begin
-      $display("FAIL watchdog: %0d cycles passed", cycle);
+      host.check(1'b0, $sformatf("%0d cycles passed", cycle), "watchdog");
       $display("  %s", u_mon.progress());
       $display(
           "  AXI read bursts %0d, write bursts %0d; valid ar %0d aw %0d w %0d; stream bytes %0d",
           u_mem.read_bursts, u_mem.write_bursts, arvalid, awvalid, wvalid, jr_tb_stream_size());
-      host.failed++;
       tests.finish();
     end
   end

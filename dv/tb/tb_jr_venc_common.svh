@@ -47,17 +47,25 @@ function automatic void load_register_map();
   RESULT_ABORTED = jr_tb_reg("JR_RESULT_ABORTED");
 endfunction
 
-function automatic void check(bit ok, string what);
-  host.check(ok, what);
+function automatic void check(bit ok, string what, string name = "unnamed");
+  host.check(ok, what, name);
 endfunction
 
+// Each assertion error names itself in the simulator's own message, which the test runner
+// reads, so only its count is printed here.
 task automatic finish();
-  int assertion_errors = jr_tb_error_count() + u_mon.record_errors + u_sao_mon.orphans +
-      u_mem.bounds_errors;
+  int assertion_errors = jr_tb_error_count();
   if (assertion_errors > 0) begin
-    $display("FAIL %0d assertion or monitor errors", assertion_errors);
+    $display("FAIL %0d assertion errors counted by the simulator", assertion_errors);
     host.failed++;
   end
+  if (u_mon.record_errors > 0)
+    check(1'b0, $sformatf("%0d record monitor errors", u_mon.record_errors), "record-monitor");
+  if (u_sao_mon.orphans > 0)
+    check(1'b0, $sformatf("%0d SAO sets without a CTU", u_sao_mon.orphans), "sao-orphans");
+  if (u_mem.bounds_errors > 0)
+    check(1'b0, $sformatf("%0d AXI writes outside the ring and the planes", u_mem.bounds_errors),
+          "write-bounds");
   if (report) $fclose(report);
   if (sizes) $fclose(sizes);
   $display("%0d passed, %0d failed", host.passed, host.failed);
@@ -163,7 +171,7 @@ task automatic prepare_job(job_t job, output bit model_ok);
       job.src_chroma,
       job.src_stride
   );
-  check(status == 0, $sformatf("%s: source %s loaded", job.name, source_path(job)));
+  check(status == 0, $sformatf("%s: source %s loaded", job.name, source_path(job)), "source");
   jr_tb_model_job_extra(job.slice_bytes, int'(host.work_budget));
   status = jr_tb_model_run(
       job.slot,
@@ -188,7 +196,7 @@ task automatic prepare_job(job_t job, output bit model_ok);
       job.cap_bits
   );
   model_ok = (status == 0);
-  check(model_ok, $sformatf("%s: reference model ran", job.name));
+  check(model_ok, $sformatf("%s: reference model ran", job.name), "model-run");
 endtask
 
 task automatic push_job(job_t job, bit expect_refuse = 1'b0);
@@ -212,7 +220,7 @@ task automatic wait_result(output result_t result, input longint limit = 0);
       "JR_STATUS_RESULTS_MASK"
   )) == 0 && cycle - start < limit);
   check((status & jr_tb_reg("JR_STATUS_RESULTS_MASK")) != 0, $sformatf(
-        "a result entry within %0d cycles", limit));
+        "a result entry within %0d cycles", limit), "result-wait");
   if ((status & jr_tb_reg("JR_STATUS_RESULTS_MASK")) == 0)
     $display(
         "  STATUS %h; %s; AXI read bursts %0d, write bursts %0d",
@@ -223,7 +231,7 @@ task automatic wait_result(output result_t result, input longint limit = 0);
     );
   rd(REG_IRQ_STATUS, pending);
   check((pending & IRQ_FRAME_DONE) != 0 && irq, $sformatf(
-        "FRAME_DONE raised with its result (IRQ_STATUS %h, o_irq %0d)", pending, irq));
+        "FRAME_DONE raised with its result (IRQ_STATUS %h, o_irq %0d)", pending, irq), "frame-done-irq");
   rd(REG_RESULT_FLAGS, result.flags);
   rd(REG_RESULT_BYTES, result.bytes);
   rd(REG_RESULT_QP_SUM, result.qp_sum);
@@ -302,10 +310,10 @@ task automatic check_frame(job_t job, result_t result, bit model_ok,
   int rough_misses = 0;
   int fetch_short = 0;
 
-  check((result.flags & RESULT_VALID) != 0, $sformatf("%s: result entry valid", job.name));
+  check((result.flags & RESULT_VALID) != 0, $sformatf("%s: result entry valid", job.name), "result-flags");
   check((result.flags & (RESULT_ERR_READ | RESULT_ERR_WRITE | RESULT_ABORTED)) == error_flags,
         $sformatf(
-        "%s: result flags %h, error bits expected %h", job.name, result.flags, error_flags));
+        "%s: result flags %h, error bits expected %h", job.name, result.flags, error_flags), "result-flags");
   check(int'((result.flags & jr_tb_reg("JR_RESULT_CTUS_MASK")) >> jr_tb_reg("JR_RESULT_CTUS_SHIFT"
         )) == ctus, $sformatf(
         "%s: result CTU count %0d, expected %0d",
@@ -316,10 +324,10 @@ task automatic check_frame(job_t job, result_t result, bit model_ok,
             "JR_RESULT_CTUS_SHIFT"
         ),
         ctus
-        ));
+        ), "result-ctus");
   expected_qp_sum = model_ok ? jr_tb_model_qp_sum(job.slot) : ctus * job.qp;
   check(result.qp_sum == 32'(expected_qp_sum), $sformatf(
-        "%s: QP sum %0d, expected %0d", job.name, result.qp_sum, expected_qp_sum));
+        "%s: QP sum %0d, expected %0d", job.name, result.qp_sum, expected_qp_sum), "qp-sum");
 
   start = frame_start(result.offset);
   check(start == stream_search, $sformatf(
@@ -327,7 +335,7 @@ task automatic check_frame(job_t job, result_t result, bit model_ok,
         job.name,
         result.offset,
         (stream_search - ring_origin) % ring_size
-        ));
+        ), "ring-offset");
   while (jr_tb_stream_size() < start + result.bytes && cycle - wait_start < 100_000)
     wait_cycles(100);
   stream_search = start + result.bytes;
@@ -345,16 +353,16 @@ task automatic check_frame(job_t job, result_t result, bit model_ok,
       job.rec_stride
   );
   check(status == 0, $sformatf("%s: ffmpeg decodes the stream to the RTL reconstruction", job.name
-        ));
+        ), "ffmpeg");
   check(jr_tb_guard_check(job.rec_luma, job.rec_stride, row, job.height, 'hA5
         ) == 0 && jr_tb_guard_check(job.rec_chroma, job.rec_stride, row, job.height / 2, 'hA5
-        ) == 0, $sformatf("%s: no recon write outside the picture rows", job.name));
+        ) == 0, $sformatf("%s: no recon write outside the picture rows", job.name), "guard-bytes");
 
   if (!model_ok) begin
-    check(1'b0, $sformatf("%s: model comparisons not run, the model did not encode", job.name));
+    check(1'b0, $sformatf("%s: model comparisons not run, the model did not encode", job.name), "model-run");
   end else begin
     status = jr_tb_model_stream_check(job.slot, start, result.bytes, 1);
-    check(status == 0, $sformatf("%s: stream equals the model's byte for byte", job.name));
+    check(status == 0, $sformatf("%s: stream equals the model's byte for byte", job.name), "stream");
     status = jr_tb_model_recon_check(
         job.slot,
         job.width,
@@ -364,7 +372,7 @@ task automatic check_frame(job_t job, result_t result, bit model_ok,
         job.rec_chroma,
         job.rec_stride
     );
-    check(status == 0, $sformatf("%s: RTL recon equals the model's", job.name));
+    check(status == 0, $sformatf("%s: RTL recon equals the model's", job.name), "recon");
     model_lines = jr_tb_model_records(job.slot);
     check(u_mon.records.exists(tag) && u_mon.records[tag].size() == model_lines, $sformatf(
           "%s: %0d CTU records seen, model has %0d",
@@ -373,7 +381,7 @@ task automatic check_frame(job_t job, result_t result, bit model_ok,
               tag
           ) ? u_mon.records[tag].size() : 0,
           model_lines
-          ));
+          ), "records");
     for (int i = 0; i < model_lines; i++) begin
       string seen = (u_mon.records.exists(
           tag
@@ -391,7 +399,7 @@ task automatic check_frame(job_t job, result_t result, bit model_ok,
     check(
         record_mismatch == 0, $sformatf(
         "%s: %0d of %0d CTU records differ from the model", job.name, record_mismatch, model_lines
-        ));
+        ), "records");
     if (job.sao_luma || job.sao_chroma) check_sao(job, tag);
   end
 
@@ -486,7 +494,7 @@ task automatic check_frame(job_t job, result_t result, bit model_ok,
     if (cycles[4] < 0 || cycles[4] > 6400) miss = {miss, " lf"};
     if (stage2_target)
       check(cycles[3] >= 0 && cycles[3] <= 6400, $sformatf(
-            "%s: CTU %0d takes %0d stage-2 cycles, target 6400", job.name, addr, cycles[3]));
+            "%s: CTU %0d takes %0d stage-2 cycles, target 6400", job.name, addr, cycles[3]), "stage2-cycles");
     if (coder < 0 || coder > 6400) miss = {miss, " coder"};
     if (stage3 < 0 || stage3 > 6400) miss = {miss, " stage3"};
     if (bits < 0 || bits > limit_bits) miss = {miss, " size"};
@@ -501,30 +509,30 @@ task automatic check_frame(job_t job, result_t result, bit model_ok,
     if (model_ok)
       check(reuse == jr_tb_model_reuse(job.slot, addr), $sformatf(
             "%s: CTU %0d reuse saved %0d blocks, model %0d", job.name, addr, reuse,
-            jr_tb_model_reuse(job.slot, addr)));
+            jr_tb_model_reuse(job.slot, addr)), "reuse");
     if (model_ok) check_plan(job, addr, k, cycles[3]);
     if (cycles[0] < 0 || cycles[1] < 0 || cycles[2] < 0 || cycles[3] < 0 || cycles[4] < 0 ||
         coder < 0 || stage3 < 0)
       unmeasured++;
     check(bits >= 0 && bits <= limit_bits, $sformatf(
-          "%s: CTU %0d coded in %0d bits, limit %0d", job.name, addr, bits, limit_bits));
+          "%s: CTU %0d coded in %0d bits, limit %0d", job.name, addr, bits, limit_bits), "ctu-size");
   end
   check(unmeasured == 0, $sformatf(
-        "%s: %0d CTUs have a stage figure missing", job.name, unmeasured));
+        "%s: %0d CTUs have a stage figure missing", job.name, unmeasured), "stage-figures");
   report_coder_sum(job, coder_sum);
   check(fetch_short == 0, $sformatf(
-        "%s: %0d CTUs have a fetch figure below their read beats", job.name, fetch_short));
+        "%s: %0d CTUs have a fetch figure below their read beats", job.name, fetch_short), "fetch-figure");
   if ($test$plusargs("rough_target"))
     check(rough_misses == 0, $sformatf(
           "%s: %0d of %0d CTUs miss the rough decision's 4,096 cycles", job.name, rough_misses,
-          ctus));
+          ctus), "rough-cycles");
 
   // Under the model's work limit at a budget that bounds the stage, at least one CTU must
   // have a plan within the budget, or the stage-2 check above held nothing
   if (model_ok && model_work_limit && (host.work_budget == 0 || host.work_budget <= 6336))
     check(plans_held > 0, $sformatf(
           "%s: %0d CTUs plan within the work budget, so their stage-2 cycles were checked",
-          job.name, plans_held));
+          job.name, plans_held), "work-plan-held");
   if (job.rc_enable) check_frame_size(job, result, tag, model_ok);
   if (model_ok)
     for (int addr = 0; addr < ctus; addr++)
@@ -546,7 +554,7 @@ task automatic check_frame(job_t job, result_t result, bit model_ok,
   if ($test$plusargs("cycle_targets"))
     check(misses == 0, $sformatf(
           "%s: %0d CTUs miss a cycle or size target (see %s)", job.name, misses, "the report file"
-          ));
+          ), "cycle-targets");
   else if (misses != 0)
     $display("  %s: %0d CTUs miss a cycle target, reported in the report file", job.name, misses);
 endtask
@@ -565,22 +573,22 @@ task automatic check_plan(job_t job, int addr, int k, longint stage2_cycles);
   int budget = (host.work_budget == 0) ? 6336 : int'(host.work_budget);
   int seen[3] = plan_seen.exists(k) ? plan_seen[k] : '{-1, -1, -1};
   if (jr_tb_model_plan(job.slot, addr, plan, steps, removed) != 0) begin
-    check(1'b0, $sformatf("%s: CTU %0d has no work line in the model", job.name, addr));
+    check(1'b0, $sformatf("%s: CTU %0d has no work line in the model", job.name, addr), "work-plan");
     return;
   end
   if (model_work_limit)
     check(seen[0] == plan && seen[1] == steps && seen[2] == removed, $sformatf(
           "%s: CTU %0d plans %0d cycles in %0d steps removing %0d, model %0d in %0d removing %0d",
-          job.name, addr, seen[0], seen[1], seen[2], plan, steps, removed));
+          job.name, addr, seen[0], seen[1], seen[2], plan, steps, removed), "work-plan");
   else
     check(seen[0] + seen[2] == plan && seen[0] >= 0, $sformatf(
           "%s: CTU %0d plans %0d cycles before its steps, model %0d", job.name, addr,
-          seen[0] + seen[2], plan));
+          seen[0] + seen[2], plan), "work-plan");
   if (seen[0] >= 0 && seen[0] <= budget && budget <= 6336) plans_held++;
   if (seen[0] >= 0 && seen[0] <= budget && budget <= 6336)
     check(stage2_cycles >= 0 && stage2_cycles <= 6400, $sformatf(
           "%s: CTU %0d takes %0d stage-2 cycles with a plan of %0d, target 6400", job.name,
-          addr, stage2_cycles, seen[0]));
+          addr, stage2_cycles, seen[0]), "stage2-plan-cycles");
 endtask
 
 task automatic check_sao(job_t job, int tag);
@@ -596,7 +604,7 @@ task automatic check_sao(job_t job, int tag);
             tag
         ),
         model_count
-        ));
+        ), "sao");
   for (int i = 0; i < model_count; i++) begin
     string expected = jr_tb_model_sao(job.slot, i);
     string seen = u_sao_mon.line(tag, i, job.sao_luma, job.sao_chroma);
@@ -611,7 +619,7 @@ task automatic check_sao(job_t job, int tag);
   end
   check(mismatch == 0, $sformatf(
         "%s: %0d of %0d SAO parameter sets differ from the model", job.name, mismatch, model_count
-        ));
+        ), "sao");
 
   for (int i = 0; i < u_sao_mon.count(tag); i++) begin
     string error = u_sao_mon.field_error(
@@ -626,7 +634,7 @@ task automatic check_sao(job_t job, int tag);
         "%s: %0d SAO parameter sets break the field rules of the observation point",
         job.name,
         field_errors
-        ));
+        ), "sao-fields");
 
   for (int i = 0; i < u_sao_mon.count(tag); i++) begin
     longint delay = u_sao_mon.delays[tag][i];
@@ -641,7 +649,7 @@ task automatic check_sao(job_t job, int tag);
         late,
         SAO_DELAY_MAX,
         worst
-        ));
+        ), "sao-delay");
 endtask
 
 // +sao=N switches SAO on in the frame and decision tests: bit 0 luma, bit 1 chroma
@@ -688,7 +696,7 @@ task automatic check_frame_size(job_t job, result_t result, int tag = -1, bit mo
               job.height, job.p010 ? "p010" : "nv12", job.target_bits, job.cap_bits, bits,
               deviation, floor_ctus, coder_drops);
   check(!over_cap, $sformatf(
-        "%s: frame of %0d bits within its cap of %0d", job.name, bits, job.cap_bits));
+        "%s: frame of %0d bits within its cap of %0d", job.name, bits, job.cap_bits), "frame-cap");
 endtask
 
 // Runs one job from start to checks

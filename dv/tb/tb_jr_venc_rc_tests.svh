@@ -29,7 +29,7 @@ task automatic model_bits_at_qp(job_t job, int qp, output longint bits);
         job.cap_bits
     );
   bits = (status == 0) ? 8 * longint'(jr_tb_model_stream_bytes(job.slot)) : -1;
-  check(bits > 0, $sformatf("%s: model size at QP %0d for the target", job.name, qp));
+  check(bits > 0, $sformatf("%s: model size at QP %0d for the target", job.name, qp), "model-size");
 endtask
 
 // Target halfway between the model's sizes at two neighbouring QPs, so that no single frame
@@ -153,9 +153,9 @@ task automatic check_qg_coverage(job_t job);
     end
   end
   check(wide_hits > 0, $sformatf("coverage: %0d 64x64 CUs in CTUs with differing QG QPs",
-                                 wide_hits));
+                                 wide_hits), "case-reached");
   check(flat_hits > 0, $sformatf(
-        "coverage: %0d CUs without cu_qp_delta at a QG start, off their QG's QP", flat_hits));
+        "coverage: %0d CUs without cu_qp_delta at a QG start, off their QG's QP", flat_hits), "case-reached");
 endtask
 
 // Every coded CTU against the bound of its REC_CTU word. The coder reports its size before
@@ -177,8 +177,8 @@ task automatic check_ctu_bounds(string name);
       over++;
     end
   end
-  check(checked > 0, $sformatf("%s: %0d coded CTUs checked against their bound", name, checked));
-  check(over == 0, $sformatf("%s: %0d CTUs code more bits than their REC_CTU bound", name, over));
+  check(checked > 0, $sformatf("%s: %0d coded CTUs checked against their bound", name, checked), "ctu-bound");
+  check(over == 0, $sformatf("%s: %0d CTUs code more bits than their REC_CTU bound", name, over), "ctu-bound");
 endtask
 
 // The model's allowance bounds and drops, and the coder and loop-filter cycles of every CTU
@@ -262,25 +262,25 @@ task automatic check_allowances(job_t job, bit bits_kept, bit must_act);
     end
   end
   check(room_missing == 0, $sformatf("%s: %0d CTUs without a room report or a rate-control set",
-                                     job.name, room_missing));
+                                     job.name, room_missing), "allowance");
   check(room_wrong == 0, $sformatf("%s: %0d of %0d allowances differ from the model's", job.name,
-                                   room_wrong, room_checked));
+                                   room_wrong, room_checked), "allowance");
 
   $display("%s: model drops %0d by the CTU limit, %0d by the frame room, %0d by the coder budget, %0d minimal CTUs, at most %0d coder cycles",
            job.name, limit_total, room_total, coder_total, minimal_count, worst_cycles);
   check(missing == 0, $sformatf("%s: %0d CTUs without allowance fields in the model's report",
-                                job.name, missing));
+                                job.name, missing), "allowance");
   check(over_bound == 0, $sformatf("%s: %0d CTUs code more bits than their model bound",
-                                   job.name, over_bound));
+                                   job.name, over_bound), "model-bound");
   check_ctu_bounds(job.name);
   if (bits_kept)
     check(limit_total + room_total + minimal_count == 0, $sformatf(
-          "%s: the bit allowance keeps every residual", job.name));
+          "%s: the bit allowance keeps every residual", job.name), "allowance-keeps");
   if (must_act)
     check(limit_total + room_total + coder_total + minimal_count > 0, $sformatf(
-          "coverage: the allowances act in %s", job.name));
+          "coverage: the allowances act in %s", job.name), "case-reached");
   check(slow == 0, $sformatf("%s: %0d CTU figures over 6,400 coder or loop-filter cycles",
-                             job.name, slow));
+                             job.name, slow), "coder-cycles");
 endtask
 
 // Every CTU of the first pass must have handed its SAO set over and seen it dropped, so that
@@ -289,7 +289,7 @@ task automatic check_first_pass_sao(job_t job);
   int ctus = ((job.width + 63) / 64) * ((job.height + 63) / 64);
   check(u_sao_mon.first_pass_sets == ctus, $sformatf(
         "%s: %0d SAO sets of the first pass seen, %0d CTUs", job.name, u_sao_mon.first_pass_sets,
-        ctus));
+        ctus), "sao-first-pass");
 endtask
 
 // Rate-control cases, each against the decoder and the model

@@ -41,7 +41,7 @@ task automatic check_mixed_coverage(string name);
   foreach (u_mon.records[tag])
     foreach (u_mon.records[tag][i]) if (mixed_record(u_mon.records[tag][i])) hits++;
   check(hits > 0, $sformatf("%s: %0d CTUs in the RTL's records hold 16x16 and 8x8 CUs", name, hits
-        ));
+        ), "case-reached");
 endtask
 
 // The same job three times, with memory latency up to 0, 100 and 60 cycles and ready and
@@ -75,7 +75,7 @@ task automatic run_memory_seeds(job_t job, bit check_cap = 1'b0);
             run,
             latency[run],
             ready[run]
-            ));
+            ), "records-same");
   end
 endtask
 
@@ -119,7 +119,7 @@ task automatic test_lanes(string name);
         if ((name == "order-bits" ? room_drops : coder_drops) > 0 && mixed_record(line)) hits++;
       end
       check(hits > 0, $sformatf(
-            "%s: the model drops TBs in %0d CTUs that hold 16x16 and 8x8 CUs", job.name, hits));
+            "%s: the model drops TBs in %0d CTUs that hold 16x16 and 8x8 CUs", job.name, hits), "case-reached");
       check_mixed_coverage(job.name);
     end
     "spec64": begin
@@ -135,7 +135,7 @@ task automatic test_lanes(string name);
             "%s: %0d CTUs where the 64x64 CU wins over a quadrant 2 with TBs in both lanes",
             job.name,
             hits
-            ));
+            ), "case-reached");
       check_coverage("64");
     end
     // The model without early termination first, into a slot of its own, then the runs with it
@@ -151,13 +151,13 @@ task automatic test_lanes(string name);
       check(jr_tb_model_same(job.slot, reference.slot) == 0, $sformatf(
             "%s: the model's stream, reconstruction and records are the same with early termination off",
             job.name
-            ));
+            ), "model-same");
       for (int ctu = 0; ctu < ctus; ctu++) if (work_field(job.slot, ctu, "unexempt64") == 1) hits++;
       check(hits > 0, $sformatf(
             "%s: %0d CTUs whose 64x64 decision would change if the shared candidates stopped",
             job.name,
             hits
-            ));
+            ), "case-reached");
       jr_tb_model_early_stop(0);
     end
     "win64": begin
@@ -167,7 +167,7 @@ task automatic test_lanes(string name);
         if (work_spec64(job.slot, ctu, cus, nxn, small_tbs, large_tbs) && nxn == 64) hits++;
       end
       check(hits > 0, $sformatf(
-            "%s: %0d CTUs where the 64x64 CU wins over quadrants of 64 NxN CUs", job.name, hits));
+            "%s: %0d CTUs where the 64x64 CU wins over quadrants of 64 NxN CUs", job.name, hits), "case-reached");
       check_coverage("64");
     end
     "quads32": begin

@@ -271,10 +271,10 @@ endfunction
 task automatic test_work_limit(string name);
   job_t job = work_job(name);
   check(host.work_budget == 0, $sformatf(
-        "%s: run with the default work budget (JOB_WORK_BUDGET %0d)", job.name, host.work_budget));
+        "%s: run with the default work budget (JOB_WORK_BUDGET %0d)", job.name, host.work_budget), "setup");
   basic_setup();
   run_frame(job);
-  check(plan_acts(job.slot, 2), $sformatf("%s: the model's plan drops candidates", job.name));
+  check(plan_acts(job.slot, 2), $sformatf("%s: the model's plan drops candidates", job.name), "model-case");
 endtask
 
 // A work-limit picture under three memory latencies, ready rates and host delays must give
@@ -300,7 +300,7 @@ task automatic test_work_seeds(string name);
     job.name = $sformatf("%s-seeds-%0d", job.name, run);
     prepare_job(job, model_ok);
     if (run == 0)
-      check(plan_acts(job.slot, 2), $sformatf("%s: the model's plan drops candidates", job.name));
+      check(plan_acts(job.slot, 2), $sformatf("%s: the model's plan drops candidates", job.name), "model-case");
     push_job(job);
     wait_result(result);
     check_frame(job, result, model_ok);
@@ -316,14 +316,14 @@ task automatic test_work_seeds(string name);
             job.name,
             latency[run],
             ready[run]
-            ));
+            ), "records-same");
       check(result.bytes == first_bytes && jr_tb_stream_compare(
             first_start, stream_search - result.bytes, result.bytes) == 0, $sformatf(
             "%s: stream equals that of run 0 (%0d and %0d bytes)",
             job.name,
             result.bytes,
             first_bytes
-            ));
+            ), "stream-same");
     end
   end
 endtask
@@ -359,5 +359,5 @@ task automatic check_stage3(job_t job, int tag);
           STAGE3_TARGET,
           missing,
           worst
-          ));
+          ), "stage3-cycles");
 endtask

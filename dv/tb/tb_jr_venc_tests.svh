@@ -599,7 +599,7 @@ task automatic test_decision(string name);
   run_frame(job);
   if (wanted == "cutoff")
     check(contains(jr_tb_model_work(job.slot, 1), " truncated64 1"),
-          "cutoff: the model finds that a cut-off 64x64 sum would change CTU 1");
+          "cutoff: the model finds that a cut-off 64x64 sum would change CTU 1", "model-case");
   if (wanted != "") check_coverage(wanted);
 endtask
 
@@ -642,7 +642,7 @@ task automatic test_seeds();
             run,
             latency[run],
             ready[run]
-            ));
+            ), "records-same");
   end
 endtask
 
@@ -683,7 +683,7 @@ task automatic check_coverage(string wanted);
       endcase
     end
   end
-  check(hits > 0, $sformatf("coverage: %0d CTUs with the %s case", hits, wanted));
+  check(hits > 0, $sformatf("coverage: %0d CTUs with the %s case", hits, wanted), "case-reached");
 endtask
 
 // Directed SAO cases on pictures made for them, with SAO on in both components
