@@ -142,11 +142,9 @@ coverage:
 	python3 scripts/coverage.py --info $(COVERAGE_DIR)/merged.info --dat $(COVERAGE_DIR)/merged.dat \
 	  --waivers dv/coverage_waivers.txt --report $(COVERAGE_DIR)/report.txt
 
-# A coverage miss listed in dv/known_failures.txt is reported but does not fail the run
-ci-coverage:
-	@if $(MAKE) --no-print-directory coverage; then :; \
-	elif grep -qx coverage dv/known_failures.txt; then echo "known failure: coverage"; \
-	else exit 1; fi
+# Each miss prints its own check name, and the test runner excuses only the names that
+# dv/known_failures.txt lists for ci-coverage
+ci-coverage: coverage
 
 include tools/tools.mk
 -include dv/model/model.mk

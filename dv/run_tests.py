@@ -2,6 +2,7 @@
 """Runs make targets side by side on a fixed number of cores and prints one summary line."""
 import argparse
 import os
+import re
 import resource
 import subprocess
 import sys
@@ -46,6 +47,7 @@ class Job:
         self.start = None
         self.end = None
         self.cpu = 0.0
+        self.timed_out = False
 
 
 # Seconds assumed for a job that the times file does not list
@@ -91,11 +93,102 @@ def read_jobs(path, times):
     return jobs
 
 
+KNOWN_FAILURES = "dv/known_failures.txt"
+CHECK_NAME = re.compile(r"[a-z0-9][a-z0-9-]*")
+
+# Names the runner gives a job that ended without naming its failures. The list cannot
+# excuse them, because such a run checked nothing that can be trusted.
+UNLISTABLE = {"timeout", "crash", "not-run"}
+
+
 def known_failures():
-    path = "dv/known_failures.txt"
-    if not os.path.exists(path):
-        return set()
-    return {line.strip() for line in open(path) if line.strip() and not line.startswith("#")}
+    """One line a job: the target, then the names of the checks that it is known to fail."""
+    known = {}
+    if not os.path.exists(KNOWN_FAILURES):
+        return known
+    for number, line in enumerate(open(KNOWN_FAILURES), 1):
+        fields = line.split("#")[0].split()
+        if not fields:
+            continue
+        where = f"{KNOWN_FAILURES}:{number}"
+        if len(fields) < 2:
+            sys.exit(f"{where}: {fields[0]} names no check")
+        bad = [name for name in fields[1:] if not CHECK_NAME.fullmatch(name) or name in UNLISTABLE]
+        if bad:
+            sys.exit(f"{where}: {', '.join(bad)} cannot be listed")
+        if fields[0] in known:
+            sys.exit(f"{where}: {fields[0]} is listed twice")
+        known[fields[0]] = set(fields[1:])
+    return known
+
+
+CHECK_FAIL = re.compile(r"CHECK-FAIL ([a-z0-9][a-z0-9-]*):")
+ASSERTION = re.compile(r"%Error: (\S+?):\d+: Assertion failed")
+SIMULATOR_ERROR = re.compile(r"%(Error|Fatal)")
+ASSERTION_COUNT = re.compile(r"FAIL (\d+) assertion errors counted by the simulator")
+TESTBENCH_SUMMARY = re.compile(r"^\d+ passed, \d+ failed$")
+
+
+def failed_checks(job, log):
+    """The names of the checks that failed in a job's log. An assertion is named by the file
+    it stands in: the testbench's files start with jr_tb_ or tb_, every other one is RTL."""
+    try:
+        lines = open(log, errors="replace").read().splitlines()
+    except OSError:
+        lines = []
+    names = set()
+    counted = 0
+    summary = False
+    for line in lines:
+        named = CHECK_FAIL.search(line)
+        assertion = ASSERTION.search(line)
+        count = ASSERTION_COUNT.search(line)
+        if named:
+            names.add(named.group(1))
+        elif assertion:
+            source = os.path.basename(assertion.group(1))
+            names.add("tb-assertion" if source.startswith(("jr_tb_", "tb_")) else "rtl-assertion")
+        elif SIMULATOR_ERROR.search(line):
+            names.add("simulator-fatal")
+        elif count:
+            counted += int(count.group(1))
+        summary = summary or bool(TESTBENCH_SUMMARY.match(line.strip()))
+    if counted and not names & {"tb-assertion", "rtl-assertion"}:
+        names.add("unnamed")
+    if job.timed_out:
+        names.add("timeout")
+    if lines and lines[0].startswith("not run:"):
+        names.add("not-run")
+    elif job.name.startswith("test-top-") and job.status != "pass" and not summary:
+        names.add("crash")
+    if job.status != "pass" and not names:
+        names.add("unnamed")
+    return names
+
+
+def judge(job, log, known):
+    """Passes a job, accepts it as a known failure, or fails it with the reason. A listed job
+    is accepted only when it failed on exactly its listed checks."""
+    listed = known.get(job.name)
+    if job.status == "pass":
+        if listed is None:
+            return "pass", ""
+        return "fail", (f"listed in {KNOWN_FAILURES} for {' '.join(sorted(listed))}, but it "
+                        "passed; take its line off the list")
+    names = failed_checks(job, log)
+    if listed is None:
+        return "fail", "failed checks: " + " ".join(sorted(names))
+    reasons = []
+    others = names - listed
+    gone = listed - names
+    if others:
+        reasons.append("failed checks that are not listed: " + " ".join(sorted(others)))
+    if gone:
+        reasons.append("listed checks that no longer fail: " + " ".join(sorted(gone)) +
+                       f"; take them off its line in {KNOWN_FAILURES}")
+    if reasons:
+        return "fail", "; ".join(reasons)
+    return "known", "failed checks, all listed: " + " ".join(sorted(names))
 
 
 def tail(path, count):
@@ -158,6 +251,7 @@ def run(jobs, cores, results, began):
         job.end = time.time()
         job.cpu = usage.ru_utime + usage.ru_stime
         job.status = "pass" if process.returncode == 0 else "fail"
+        job.timed_out = process.returncode in (124, 137)
         finish(job, results, began)
 
 
@@ -174,24 +268,24 @@ def report(jobs, results, began, cpu):
     checks_failed = []
     for job in sorted(jobs.values(), key=lambda job: job.order):
         log = os.path.join(results, job.name + ".log")
-        if job.status == "pass":
+        verdict, reason = judge(job, log, known)
+        if verdict == "pass":
             if job.kind == "test":
                 passed += 1
-            continue
-        if job.name in known:
+        elif verdict == "known":
             if job.kind == "test":
                 listed += 1
-            print(f"known failure: {job.name}")
-            for line in tail(log, 5):
-                print("    " + line)
+            print(f"known failure: {job.name} ({reason})")
         else:
             if job.kind == "test":
                 failed += 1
             else:
                 checks_failed.append(job.name)
-            print(f"FAILED: {job.name}")
+            print(f"FAILED: {job.name} ({reason})")
             for line in tail(log, 30):
                 print("    " + line)
+    for name in sorted(set(known) - set(jobs)):
+        print(f"note: {name} is listed in {KNOWN_FAILURES} but is not a job of this run")
 
     print()
     print(f"{'stage':<18}{'jobs':>6}{'first start':>13}{'last end':>10}{'job time':>10}{'CPU':>9}")
