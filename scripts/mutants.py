@@ -4,7 +4,9 @@ import csv
 import multiprocessing
 import os
 import re
+import resource
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -173,14 +175,15 @@ def equivalence_proofs():
     return proofs
 
 
-# Wall-clock limit of one equivalence proof
-PROOF_SECONDS = 1800
+# CPU limit of one equivalence proof. A proof that needs longer fails the report rather than
+# holding up every CI run.
+PROOF_SECONDS = 600
 
 
 def prove_equivalent(row, work, top, needs):
     """Proves the faulty module equal to the design's own with Yosys's equivalence passes,
-    five cycles deep. Only a proof is a pass, so an error or a time-out leaves the fault a
-    survivor."""
+    five cycles deep. Only a finished proof is a pass: an error, a difference or the time
+    limit each fail the row."""
     here = os.getcwd()
     sources = " ".join(os.path.join(here, path) for path in needs)
     reads = {"gold": os.path.join(here, row["file"]), "gate": os.path.join(here, work, row["file"])}
@@ -200,14 +203,24 @@ def prove_equivalent(row, work, top, needs):
     os.makedirs(proof_dir)
     with open(os.path.join(proof_dir, "proof.ys"), "w") as handle:
         handle.write("\n".join(script) + "\n")
-    # Yosys's ABC hangs when TMPDIR is a long path
+
+    # Yosys's ABC hangs when TMPDIR is a long path. The CPU limit ends the proof with SIGXCPU.
     env = dict(os.environ, TMPDIR="/tmp")
+    before = resource.getrusage(resource.RUSAGE_CHILDREN)
+    limit = f"ulimit -S -t {PROOF_SECONDS}; exec yosys -q -l proof.log proof.ys"
     try:
-        result = subprocess.run(["yosys", "-q", "-l", "proof.log", "proof.ys"], cwd=proof_dir,
-                                capture_output=True, text=True, timeout=PROOF_SECONDS, env=env)
+        result = subprocess.run(["bash", "-c", limit], cwd=proof_dir, capture_output=True,
+                                text=True, timeout=2 * PROOF_SECONDS, env=env)
+        code = result.returncode
     except subprocess.TimeoutExpired:
-        return "survived"
-    return "equivalent" if result.returncode == 0 else "survived"
+        code = None
+    after = resource.getrusage(resource.RUSAGE_CHILDREN)
+    cpu = (after.ru_utime + after.ru_stime) - (before.ru_utime + before.ru_stime)
+    if code == 0:
+        return f"equivalent (proof {cpu:.0f} CPU s)"
+    if code is None or code in (-signal.SIGXCPU, -signal.SIGKILL):
+        return f"proof unfinished ({cpu:.0f} CPU s, limit {PROOF_SECONDS})"
+    return f"proof failed (yosys exit {code} after {cpu:.0f} CPU s, see {proof_dir}/proof.log)"
 
 
 def apply_and_test(row, work):
@@ -235,13 +248,29 @@ def apply_and_test(row, work):
     except subprocess.TimeoutExpired:
         return "timeout"
     if not os.path.exists(os.path.join(unit_build, "sim")):
-        return "no build"
+        return build_failure(row, number + 1, os.path.join(unit_build, "build.log"))
     try:
         result = subprocess.run(["./sim", "+seed=1", "+stop_on_fail"], cwd=unit_build,
                                 capture_output=True, text=True, timeout=RUN_SECONDS)
     except subprocess.TimeoutExpired:
         return "timeout"
     return "killed" if result.returncode != 0 else "survived"
+
+
+def build_failure(row, line, log_path):
+    """Names a failed build. Only a compiler error on the faulted line lets the row leave the
+    table. For any other cause the log is kept beside the outcomes."""
+    try:
+        log = open(log_path, errors="replace").read()
+    except OSError:
+        return "build failed (no build log)"
+    faulted = re.compile(r"%Error[^:]*: (\S*/)?" + re.escape(row["file"]) + ":" + str(line) + r"\b")
+    if faulted.search(log):
+        return "does not build"
+    kept = os.path.join("build", "mutants", row["id"] + "-build.log")
+    shutil.copyfile(log_path, kept)
+    first = next((text.strip() for text in log.splitlines() if "rror" in text), "no error line")
+    return f"build failed, not on the faulted line ({first[:160]}; log in {kept})"
 
 
 # Wall-clock limits of a fault's build and of its test run
@@ -294,7 +323,7 @@ def run_single(number):
 
 
 def report():
-    """Sums the outcomes that run_single left. A row without one counts as a survivor."""
+    """Sums the outcomes that run_single left. A row without one fails."""
     rows = read_table()
     outcomes = {}
     for row in rows:
@@ -303,31 +332,58 @@ def report():
     return summarize(rows, outcomes)
 
 
+# Most survivors that may be waived with a reason
+MAX_WAIVED = 2
+
+
 def summarize(rows, outcomes):
-    listed = known_survivors()
-    killed = 0
-    failed = 0
-    known = 0
-    equivalent = 0
+    """Counts each row as killed, proved equivalent, waived or failed, and fails on any failed
+    row or on more waivers than allowed. Rows whose build fails on the faulted line, or whose
+    line is gone, leave the count."""
+    waivers = known_survivors()
+    proofs = equivalence_proofs()
+    counts = {"killed": 0, "equivalent": 0, "waived": 0, "failed": 0, "left": 0}
+    problems = []
     for row in rows:
-        outcome = outcomes[row["id"]]
-        note = ""
-        if outcome == "killed":
-            killed += 1
-        elif outcome == "equivalent":
-            equivalent += 1
-            note = " (proved equivalent to the design)"
-        elif outcome in ("no build", "gone"):
-            note = " (the row leaves the table)"
-        elif row["id"] in listed:
-            known += 1
-            note = " (known survivor: " + listed[row["id"]] + ")"
+        number = row["id"]
+        outcome = outcomes[number]
+        if number in proofs and number in waivers:
+            verdict = "failed"
+            problems.append(f"mutant {number} is listed both for a proof and as a waived survivor")
+        elif outcome == "killed":
+            verdict = "killed"
+        elif outcome.startswith("equivalent"):
+            verdict = "equivalent"
+        elif outcome in ("does not build", "gone"):
+            verdict = "left"
+        elif outcome == "survived" and number in waivers:
+            verdict = "waived"
         else:
-            failed += 1
-        print(f"mutant {row['id']} ({row['unit']}, {row['test']}): {outcome}{note}")
-    print(f"mutants: {killed} killed, {equivalent} proved equivalent, {failed + known} survived, "
-          f"of which {known} are known survivors")
-    return 0 if failed == 0 else 1
+            verdict = "failed"
+        if verdict in ("killed", "left") and (number in waivers or number in proofs):
+            verdict = "failed"
+            problems.append(f"mutant {number} is listed as a survivor but was {outcome}; "
+                            "take it off the list")
+        counts[verdict] += 1
+        note = {"waived": f" (waived: {waivers.get(number)})",
+                "left": " (leaves the table)",
+                "failed": " (FAILED)"}.get(verdict, "")
+        print(f"mutant {number} ({row['unit']}, {row['test']}): {outcome}{note}")
+    for number, reason in waivers.items():
+        if not reason.strip():
+            problems.append(f"mutant {number} is waived without a reason")
+    for number in sorted(set(waivers) | set(proofs), key=int):
+        if number not in outcomes:
+            problems.append(f"mutant {number} is listed but not in the table")
+    if counts["killed"] + counts["equivalent"] + counts["waived"] == 0:
+        problems.append("no row was counted")
+    if counts["waived"] > MAX_WAIVED:
+        problems.append(f"{counts['waived']} waived survivors, at most {MAX_WAIVED} allowed")
+    for problem in problems:
+        print("FAIL " + problem)
+    print(f"mutants: {counts['killed']} killed, {counts['equivalent']} proved equivalent, "
+          f"{counts['waived']} waived, {counts['failed']} failed, {counts['left']} left the table")
+    return 0 if counts["failed"] == 0 and not problems else 1
 
 
 if __name__ == "__main__":
