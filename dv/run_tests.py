@@ -96,9 +96,9 @@ def read_jobs(path, times):
 KNOWN_FAILURES = "dv/known_failures.txt"
 CHECK_NAME = re.compile(r"[a-z0-9][a-z0-9-]*")
 
-# Names the runner gives a job that ended without naming its failures. The list cannot
-# excuse them, because such a run checked nothing that can be trusted.
-UNLISTABLE = {"timeout", "crash", "not-run"}
+# Names the runner gives a failure that names no check. The list cannot excuse them, because
+# they could stand for any check.
+UNLISTABLE = {"timeout", "crash", "not-run", "unnamed"}
 
 
 def known_failures():
