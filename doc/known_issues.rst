@@ -1,7 +1,7 @@
 Known issues
 ============
 
-Each line is a feature not built yet, a target not met, or a test that fails, with its reason. Tests listed in ``dv/known_failures.txt`` run in CI but do not fail it, and the test summary counts them as known failures.
+Each line is a feature not built yet, a target not met, or a test that fails, with its reason. A test listed in ``dv/known_failures.txt`` still runs in CI, and the runner counts it as a known failure only when its failing checks are exactly the ones its line names (verification document, Known failures). Any other failing check fails CI as in every other test.
 
 .. list-table::
    :header-rows: 1
@@ -20,10 +20,10 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - A CTU closes only when jr_rdo_allow's walk has caught up with its last ring word, at about one regular bin a cycle, so a busy CTU now spends about its coder cycles in stage 2 even with the rough-only decision. ``make test-top-frame-basic`` takes 8,209 stage-2 cycles on its CTU of 10,359 bins (1,213 before the walk), and ``make test-top-frame-416x240`` up to 6,619 against 6,400. The coder allowance would bound the walk with the coder, and a bound counted per TU as the levels leave the quantizer would take the walk out of the CTU's close. jr_rdo_allow holds a 512-word copy of the ring words, 27,288 cells and 9,121 um2 when synthesized alone.
    * - ``test-top-rc-tight-416x240``, ``-200x120``, ``test-top-rc-noise-qp22``, ``test-top-rc-coder-qp0``, ``-coder-qp22``, ``test-top-rc-qg1-allow`` and ``-qg2-allow``
      - failing tests, listed in ``dv/known_failures.txt``
-     - They run the model with its allowances on, and stage 2 drops nothing. Rate control's minimal mark follows the model's: in ``-tight-200x120`` the first six CTUs are minimal in both, and the records differ from CTU 6, the first where the model drops residual. The tight-cap frames of ``-tight-200x120`` and ``-tight-416x240`` now end within their caps (1,968 of 4,168 bits and 9,624 of 11,008), against 10% to 17% over before rate control marked CTUs minimal. Once the records differ, the allowances that rate control hands on differ from the model's too, because the room takes stage 2's bounds, and each test reports them (``-tight-416x240`` from CTU 1, whose room takes CTU 0's bound). ``-qg2-allow``, ``-noise-qp22`` and the coder-allowance tests were not run on the change. ``test-top-rc-tight-nxn`` now passes and has left the list: rate control marks all 28 CTUs minimal, as the model does, and the frame takes 952 bits against its cap of 1,526. The coder-allowance tests took up to 33,041 coder cycles per CTU where the model keeps 5,191.
+     - They run the model with its allowances on, and stage 2 drops nothing, so the comparisons with the model fail and are listed: the stream, the reconstruction, the CTU records, the SAO parameters (``stream``, ``recon``, ``records``, ``sao``) and, in most of them, the reuse figures (``reuse``). Rate control's minimal mark follows the model's: in ``-tight-200x120`` the first six CTUs are minimal in both, and the records differ from CTU 6, the first where the model drops residual. Once the records differ, the room takes stage 2's bounds, so the allowances that rate control hands on differ from the model's too (``allowance``, 27 of 28 in ``-tight-416x240`` and the QG tests, 1 of 8 in ``-tight-200x120``). In ``-tight-416x240``, ``-qg1-allow`` and ``-qg2-allow`` the QPs then follow (``qp-sum``, 1,147 against the model's 1,059 in ``-tight-416x240``), and in the QG tests the work plans as well (``work-plan``). The coder-allowance tests and ``-noise-qp22`` take more than 6,400 coder cycles in some CTUs (``coder-cycles``, 6 of the CTUs in ``-coder-qp0`` and all 28 in ``-coder-qp22``). ``-noise-qp22`` also misses its cap (``frame-cap``): its frame takes 309,736 bits against a cap of 293,157, where the model drops 6,943 residuals. The tight-cap frames of ``-tight-200x120`` and ``-tight-416x240`` end within their caps. The decode, the guard bytes and the result flags pass in every one of them.
    * - Frame sizes within 5% of target
      - target missed
-     - ``make test-top-frame-sizes`` (two passes, stage 2 dropping nothing, rate control's minimal mark on) puts 26 of 56 frames within 5% and none over its cap. 18 are exempt because the coder floor set their QPs: the 16 noise frames at the QP 26 and 36 targets, 34% to 63% under, and the two 64x64 testsrc2 frames at QP 26, 12% to 13% under. 12 miss. Nine of them are 100x58 and 200x120 frames whose room runs out before their last CTUs, which rate control then marks minimal (mandelbrot 13% to 35% under, testsrc2 at 200x120, P010, QP 26 9% under). The room charges the two CTUs in flight their final bounds with the 3/2 emulation factor, and in a frame of two to eight CTUs those two take more than the eighth of headroom that the cap leaves above the target. The other three (mandelbrot 64x64 at QP 36, 10% and 11% under, and testsrc2 100x58, P010, QP 26, 6% under) have one or two QGs, and the second pass moves them by ``SLOPE`` from a single measurement with nothing left to correct it. Before rate control marked CTUs minimal, the same target (48 frames, without the noise targets at QP 51) put 26 within 5%. Stage 2's drops, once built, act on the same room and will take more frames out. ``test-top-frame-sizes`` is listed in ``dv/known_failures.txt``.
+     - ``make test-top-frame-sizes`` (two passes, stage 2 dropping nothing, rate control's minimal mark on) puts 26 of 56 frames within 5% and none over its cap. 18 are exempt because the coder floor set their QPs: the 16 noise frames at the QP 26 and 36 targets, 34% to 63% under, and the two 64x64 testsrc2 frames at QP 26, 12% to 13% under. 12 miss. Nine of them are 100x58 and 200x120 frames whose room runs out before their last CTUs, which rate control then marks minimal (mandelbrot 13% to 35% under, testsrc2 at 200x120, P010, QP 26 9% under). The room charges the two CTUs in flight their final bounds with the 3/2 emulation factor, and in a frame of two to eight CTUs those two take more than the eighth of headroom that the cap leaves above the target. The other three (mandelbrot 64x64 at QP 36, 10% and 11% under, and testsrc2 100x58, P010, QP 26, 6% under) have one or two QGs, and the second pass moves them by ``SLOPE`` from a single measurement with nothing left to correct it. Before rate control marked CTUs minimal, the same target (48 frames, without the noise targets at QP 51) put 26 within 5%. Stage 2's drops, once built, act on the same room and will take more frames out. ``test-top-frame-sizes`` is listed in ``dv/known_failures.txt`` for the frames outside 5% (``frame-target``). CI runs its six parts, each a test of its own, and not the summary.
    * - Emulation prevention in the frame room
      - weakness
      - The frame room charges coded CTUs their reported shifts, not their bytes after emulation prevention, because the coder has no count of those bytes that is independent of how far the stream has run. An emulation prevention byte that the packer inserts into slice data already coded is therefore not charged, and a frame that fills its cap to the last bits can pass it by those bytes.
@@ -44,13 +44,13 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - jr_xfm and the inverse path of jr_recon run as a small lane (4x4 and 8x8 TBs) and a large lane (16x16 and 32x32 TBs), each built from one lane module (implementation document, Stage-2 lanes). jr_pred, the neighbour buffers' second read port, the per-lane edge capture of eight PUs, jr_rdo's per-lane issue and rate estimators and the lanes' independent retirement are not built. Until they are, a merge puts each lane's results back into issue order, so a 4x4 PU still waits for a 32x32 TB issued before it and stage-2 cycles do not come down. ``make test-top-decision-64`` takes 11,894 stage-2 cycles on its CTU behind the merge with the small lane's shorter passes, against 12,070 before them and 12,147 with one lane. The merge holds up to 256 small-lane and 128 large-lane blocks in jr_xfm and again in jr_recon, RAM that goes when the consumers take each lane's results in its own order. The small lane's direct 4x4 path in jr_recon is taken only while no large-lane TB is in flight, as before the split.
    * - ``test-top-decision-all4x4``, ``-all4x4-c4``, ``-all8x8``, ``-all8x8-c4``, ``-all4x4-ts``, ``-all4x4-ts-c4``, ``-cutoff``, ``-seeds``, ``test-top-decision-budget`` and ``test-top-cycle-targets-decision``
      - failing tests, listed in ``dv/known_failures.txt``
-     - They hold every CTU to 6,400 stage-2 cycles and fail on the miss above. Their comparisons with the model and the decoder pass. ``test-top-decision-budget`` runs at the default work budget, where no full CTU's plan fits, so it fails on the check that at least one CTU's stage-2 cycles were held to its plan.
+     - They hold every CTU to 6,400 stage-2 cycles and are listed for that check alone (``stage2-cycles``, ``cycle-targets`` in ``test-top-cycle-targets-decision``), so their comparisons with the model and the decoder can still fail CI. ``test-top-decision-budget`` runs at the default work budget, where no full CTU's plan fits, and is listed only for the check that at least one CTU's stage-2 cycles were held to its plan (``work-plan-held``).
    * - ``test-top-lanes-order-bits`` and ``-order-coder``
      - failing tests, listed in ``dv/known_failures.txt``
-     - Stage 2 decides no drop yet (see the allowance items above), so every run codes the ``interleave`` picture as the model does without the allowance (10,696 bits against the cap of 9,000 in ``-order-bits``), and all four CTU records differ from the model's. In the first CTU under a coder budget of 1,000 cycles, the model keeps the 16x16 CU at (0, 0) and drops the luma residual of the 8x8 CU after it at (16, 0), which the block codes with 17 levels. The three memory settings give equal records, and the model's drops and the mixed CTUs are there, so the tests will check the order of the drops once stage 2 makes them.
+     - Stage 2 decides no drop yet (see the allowance items above), so every run codes the ``interleave`` picture as the model does without the allowance (10,696 bits against the cap of 9,000 in ``-order-bits``), and all four CTU records differ from the model's, so both are listed for ``stream``, ``recon`` and ``records``, and ``-order-bits`` also for ``reuse``. In the first CTU under a coder budget of 1,000 cycles, the model keeps the 16x16 CU at (0, 0) and drops the luma residual of the 8x8 CU after it at (16, 0), which the block codes with 17 levels. The three memory settings give equal records, and the model's drops and the mixed CTUs are there, so the tests will check the order of the drops once stage 2 makes them.
    * - ``test-top-lanes-quads32``, ``-quads32-c4`` and ``-win64-c4``
      - failing tests, listed in ``dv/known_failures.txt``
-     - They hold every CTU to 6,400 stage-2 cycles and fail on the miss of the stage-2 item above. The two CTUs of four 32x32 CUs take 11,523 and 11,395 cycles (12,471 and 12,279 in RDO_CAND 4). In ``-win64-c4`` the CTU where the 64x64 CU wins over quadrants of 64 NxN CUs takes 13,301 cycles, the most of the picture's twelve CTUs (11,524 to 12,620 for the others). The comparisons with the model and the decoder pass.
+     - They hold every CTU to 6,400 stage-2 cycles and are listed for that check (``stage2-cycles``). The two CTUs of four 32x32 CUs take 11,523 and 11,395 cycles (12,471 and 12,279 in RDO_CAND 4). ``-win64-c4`` no longer reaches its case, and is listed for that too (``case-reached``): neither the model's work report nor the RTL's records show a CTU where the 64x64 CU wins over quadrants of 64 NxN CUs, and its twelve CTUs take 11,997 to 12,824 stage-2 cycles. The test needs a picture that reaches the case again. The comparisons with the model and the decoder pass.
    * - The work limit does not bound stage 2
      - target missed
      - jr_rdo_plan plans every CTU from data alone and the decision pass applies the plan, equal to the model's on every CTU. The chain constant of the plan is 6,392 cycles (algorithm document, Decision schedule), so a full CTU plans 8,440 cycles even with one candidate per PU, above the default budget of 6,336. At the register's default, every full CTU therefore keeps one candidate per PU, which costs picture quality (9.89% BD-rate in the model at the earlier constant of 4,111, ``make model-bdrate`` with ``--work-limit 1``; not measured at 6,392). The testbench writes the largest budget, so that the default tests run every candidate. The schedule model now gives up to 7,671 stall and tail cycles at one candidate per PU, so the constant no longer covers the worst case. It was left as it is, because changing it changes the plan of every CTU at the picture edge in the RTL and the model together.
@@ -86,7 +86,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The coder hands the arithmetic coder a step in every counted cycle but the one of the CTU start, so only the coder allowance can bound a busy CTU. Stage 3 of a CTU is the loop filter's SAO decision (about 1,180 cycles) followed by the coder's cycles, so a CTU meets 6,400 only with at most about 5,200 coder cycles. ``test-top-frame-basic`` takes 7,624 coder and 7,627 stage-3 cycles (10,359 bins), ``test-top-frame-qp0`` 25,089 coder cycles, ``test-top-frame-qp22`` 16,117, and ``test-top-sao-frame-416x240`` up to 7,361 stage-3 cycles. Before the bypass strings they took 7,932, 27,377, 17,615 and 7,553, and with the strings but a CTU start of three cycles 7,627, 25,092, 16,120 and 7,361.
    * - ``test-top-cycle-targets-rough``, ``test-top-stage3-qp0`` and ``test-top-stage3-decision-64``
      - failing tests, listed in ``dv/known_failures.txt``
-     - They hold every CTU to 6,400 coder or stage-3 cycles and fail on the miss above (26,281 and 7,251 stage-3 cycles in the two stage-3 tests, before and after the CTU-start change).
+     - They hold every CTU to 6,400 coder or stage-3 cycles and are listed for that check alone (``cycle-targets`` and ``stage3-cycles``). The two stage-3 tests took 26,281 and 7,251 stage-3 cycles, before and after the CTU-start change.
    * - Coder rate on bypass strings
      - weakness
      - The bypass bins of consecutive elements share steps, four bins a step, but a string rides only behind the regular bin before it. In ``test-top-frame-qp0`` 14,934 of the CTU's 25,088 steps carry bypass bins alone (70,896 bins, 2.82 bins a step, against 27,374 steps and 2.59 bins a step before the strings), where one regular bin and four bypass bins a step would take about 14,200 steps. Steps that code bypass bins ahead of their regular bin would close most of that gap (implementation document, Coder cycles per CTU). On pictures with less residual the regular bins fill over 90% of the steps, and only a shorter SAO decision or an overlap of the loop filter with the coder would shorten stage 3 there.
@@ -98,7 +98,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The coder ends a segment before a CTU from the segment's exact size and the CTU's REC_CTU bound, which stage 2 now writes, and the five segment tests (``make test-top-seg-mid-row``, ``-small``, ``-merge``, ``-noise`` and ``-slices``) equal the model and hold every coded CTU within its bound. The bound is the final bound of the hard bit allowance with the 3/2 factor, so segments end well short of the limit: mandelbrot at 416x240, QP 32 and a 1,400-byte limit splits into segments of 548 to 993 bytes in the model. The segment check costs 7 cycles per CTU under a byte limit, and the coder counts its drain wait in the stage-3 figure.
    * - ``test-top-work-qp0-c4``, ``-qp22-c4``, ``-seeds-qp0-c4`` and ``-seeds-qp22-c4``
      - failing tests, listed in ``dv/known_failures.txt``
-     - They hold every CTU whose plan fits the default budget to 6,400 stage-2 cycles, and the stage does not finish within its plan (see the stage-2 item).
+     - They hold every CTU to 6,400 stage-2 cycles, and the stage does not finish within its plan (see the stage-2 item), so they are listed for ``stage2-cycles``. No CTU of their noise pictures plans within the default budget of 6,336 cycles (see the work-limit item), so the check that some CTU's stage-2 cycles were held to its plan fails as well (``work-plan-held``). Their comparisons with the model, memory seeds included, pass.
    * - Register counts of the clock-enable figure
      - weakness
      - ``make clock-enable`` (33.2%) counts the register groups behind the gates inside the rough decision and the fetch at their declared widths, and synthesis keeps about 1,950 fewer registers in them, so the figure reads about half a point low. The gates' enables are new timing paths that only the whole-design synthesis times, and the design check now names them among its warnings of gated blocks that read registers of the same clock edge, the class that the unit gates already raise.
@@ -128,10 +128,10 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - jr_recon takes 100,983 um2 and 191 macros when synthesized alone, down from 115,929 um2 and 381 macros (``make synth SYNTH_TOP=jr_recon SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"``, implementation document, Area of jr_recon). The inverse-transform matrix stages are the largest part at 47,921 um2. The top line still sits on five fakeram7_64x256, the single-port shape of most area per bit, because the least-area tiling takes 61 small macros. In the whole design, with the transform lanes, jr_recon takes 121,112 um2 and 232 macros (``make synth``).
    * - Line and branch coverage
      - target missed
-     - ``make coverage`` counts lines and branches in the unit tests only, because counting them in the top-level build takes that build about four times as long. It measures 98.6% of lines and 97.1% of branches there, but two of the 27 cover points are never hit: a CTU coded minimally and a transform-skip TU (the trial is not built). Rate control now marks CTUs minimal, and ``test-top-rc-slices`` and ``test-top-frame-sizes`` code such CTUs, but ``make coverage`` has not run since. The 16-beat read burst of the earlier plan is now the fetch's longest burst of 8 beats, which the tests reach. ``coverage`` stands in ``dv/known_failures.txt``.
+     - ``make coverage`` counts lines and branches in the unit tests only, because counting them in the top-level build takes that build about four times as long. It measures 98.6% of lines and 97.1% of branches there, but two of the 27 cover points are never hit: a CTU coded minimally and a transform-skip TU (the trial is not built). Rate control now marks CTUs minimal, and ``test-top-rc-slices`` and ``test-top-frame-sizes`` code such CTUs, but ``make coverage`` has not run since. The 16-beat read burst of the earlier plan is now the fetch's longest burst of 8 beats, which the tests reach. ``ci-coverage`` stands in ``dv/known_failures.txt`` for ``cover-points`` alone, so the 90% line and branch thresholds and the stale-waiver check still fail CI.
    * - Planted faults that survive their unit tests
      - test weakness
-     - Fault 3 is now killed by a check in the jr_rdo unit testbench that no decision-pass chroma TU goes out twice in a CTU (the fault issues an extra chroma decision on edge CTUs, which costs about 130 stage-2 cycles but changes no record). Faults 26 and 29 are proved equivalent with Yosys's equivalence passes, five cycles deep, rather than with eqy, whose partitioned runs on faults 27 and 29 did not finish; both are also listed as survivors in case a proof runs out of its 30 minutes. The proof of 29 now also reads the clock-gate wrapper, because jr_rmd_decide holds clock gates of its own. Fault 27 is undecided: the equivalence passes proved about 3,200 of 17,587 points in 30 minutes. The list with reasons is ``dv/mutants/survivors.txt``.
+     - Fault 3 is now killed by a check in the jr_rdo unit testbench that no decision-pass chroma TU goes out twice in a CTU (the fault issues an extra chroma decision on edge CTUs, which costs about 130 stage-2 cycles but changes no record). Faults 26 and 29 are proved equivalent with Yosys's equivalence passes, five cycles deep, rather than with eqy, whose partitioned runs on faults 27 and 29 did not finish. Each proof has 10 CPU minutes, and one that fails or does not finish fails ``make mutants-report``. The proof of 29 reads the clock-gate wrapper, because jr_rmd_decide holds clock gates of its own. Fault 27 is the one waived survivor: the equivalence passes proved about 3,200 of 17,587 points in 30 minutes. Its reason is in ``dv/mutants/survivors.txt``.
    * - Chroma TUs issued again after a roll-back
      - weakness
      - After a roll-back the decision pass issues the chroma TUs of the top two 32x32 CUs again (16 repeated TUs in CTU 5 of the jr_rdo unit testbench's 256x128 frame), which costs stage-2 cycles. The new check of repeated chroma TUs lets repeats after a roll-back pass, so it does not catch this.
@@ -140,7 +140,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - Back to back, each CTU's rough figure is 4,096 cycles after the previous CTU's output. A CTU that finds the rough decision idle (the first CTU of a frame, or one handed over more than 32 cycles after the stage's previous output) now starts its slots while the row above is still being copied, and takes 4,119 cycles from its handover to its output instead of 4,135 (design document, Stage 1). ``make test-top-rough-416x240`` finds CTUs 0, 2, 3 and 20 at 4,119, 23 cycles over 4,096, and fails. The 20 cycles behind the last slot are the SATD stages, the decision and the output queue of the last 32x32 PU and the 64x64 PU. Removing them would mean handing the CTU to jr_rc once its SATD sums are complete and holding stage 2's candidate reads until the 64x64 list is written. ``make test-unit-rmd`` holds the interval, and holds the latency of every CTU that finds the stage idle to 4,096 cycles plus an allowance of 32 (11 such CTUs, 4,119 cycles at most), so that it keeps passing while the top-level test shows the miss.
    * - ``test-top-rough-416x240``
      - failing test, listed in ``dv/known_failures.txt``
-     - It holds every CTU to the rough decision's 4,096 cycles and fails on the miss above.
+     - It holds every CTU to the rough decision's 4,096 cycles and is listed for that check alone (``rough-cycles``).
    * - Unit idle check of jr_recon and the idle test
      - test weakness
      - jr_recon's idle check holds only between frames in fine-decision frames, because decision-pass blocks never complete a block count. ``test-top-unit-idle`` runs one rough-only CTU.

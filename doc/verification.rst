@@ -55,6 +55,34 @@ When a frame's result entry arrives, the testbench checks:
 * the frame size, when rate control is on: ``RESULT_BYTES`` times 8 must be at most ``JOB_CAP_BITS`` (a cap of 0 is no cap). Its deviation from ``JOB_TARGET_BITS`` goes into the report file and is marked ``MISS`` beyond 5%, without failing the test;
 * the stage cycles (below).
 
+A failing check prints its name (see Known failures). The names of the frame checks are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Check
+   * - ``result-flags``, ``result-ctus``, ``qp-sum``, ``ring-offset``
+     - The result entry
+   * - ``ffmpeg``, ``guard-bytes``
+     - The decode against the written-back picture, and the guard pattern
+   * - ``model-run``, ``stream``, ``recon``, ``records``
+     - The model ran, and its stream, reconstruction and CTU records
+   * - ``sao``, ``sao-fields``, ``sao-delay``
+     - The SAO parameters, their field rules and D_max
+   * - ``ctu-size``, ``frame-cap``
+     - The per-CTU size and the frame cap
+   * - ``reuse``, ``work-plan``, ``work-plan-held``
+     - Reference reuse and the work plan against the model, and the plan check that held some CTU
+   * - ``stage-figures``, ``fetch-figure``
+     - Every CTU has every stage figure, and no fetch figure is below its read beats
+   * - ``stage2-plan-cycles``
+     - A CTU whose plan fits the work budget (at most 6,336) within 6,400 stage-2 cycles
+   * - ``stage2-cycles``, ``stage3-cycles``, ``rough-cycles``, ``cycle-targets``
+     - The cycle targets of ``+stage2_target``, ``+stage3_target``, ``+rough_target`` and ``+cycle_targets``
+   * - ``record-monitor``, ``sao-orphans``, ``write-bounds``, ``watchdog``
+     - The monitors' own errors, AXI writes outside the ring and the planes, and the cycle watchdog
+
 Stage cycles
 ------------
 
@@ -180,6 +208,24 @@ Nearly all of a unit test's time goes into compiling the simulator's C++. We com
      - over 160, stopped
 
 A planted fault (``make mutant-<id>``) copies the tree to ``build/mutants/<id>``, changes its line in the copy and builds the unit there with the unit test's own flags and the main tree's cache. Only the C++ files that the changed line touches are compiled again (7 of 56 for fault 1), so each fault waits in the job list for its unit's build. The test then runs with ``+stop_on_fail``, which ends it at the first mismatch. A fault counts as killed only when its test fails, by a check or by the testbench's cycle watchdog. A build error or the 30-minute limit on the build or the run is never a kill.
+
+``make mutants-report`` sorts every row of ``dv/mutants/table.csv`` into one of four counts and fails unless the last is zero:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - Rule
+   * - killed
+     - Its unit test failed.
+   * - proved equivalent
+     - It survived, is listed in ``dv/mutants/equivalence.txt``, and its proof ran and proved in this run. A proof has 10 CPU minutes. The proofs of faults 26 and 29 took 58 and 165 CPU seconds (``make mutant-26``, ``make mutant-29``).
+   * - waived
+     - It survived and is listed with a reason in ``dv/mutants/survivors.txt``. At most two rows may be waived.
+   * - failed
+     - Everything else: an unlisted survivor, a listed proof that failed or did not finish, a build that failed for another reason than its fault, a time-out, a row with no outcome, and a row listed as a survivor that was killed or is listed in both files.
+
+A row leaves the count only when its line is gone from the design or when its build fails on the faulted line, that is, when the compiler's error names the faulted file and line. Any other build failure, such as a file missing from the copy or a crashed compiler, fails the row, and its build log is kept in ``build/mutants/<id>-build.log``.
 
 The table gives each unit test's CPU seconds with these builds, built and run alone with ``JOBS=2`` (``make unit-build-<unit>``, then ``make test-unit-<unit>-run``) on a loaded machine, next to the wall seconds of its whole test in the last ``make ci`` before the change, when every unit compiled at -O2 in one job.
 
@@ -450,10 +496,27 @@ A new top-level test is a task in one of the ``tb_jr_venc_*.svh`` files, which h
      - The ``quads`` picture (128x128, full decision, QP 32) with ``+stage2_target``, in the default build and in ``b10w1920c4``. The RTL's records must hold a CTU of four 32x32 CUs.
      - Stage-2 cycles of a CTU whose chroma decision and reconstruction all go to the large lane
 
+Known failures
+--------------
+
+Every failing check of the top-level testbench prints one line that starts with ``CHECK-FAIL`` and its check name, for example ``CHECK-FAIL stage2-cycles: [76664000] decision-all4x4: CTU 0 takes 11368 stage-2 cycles, target 6400`` (from ``make test-top-decision-all4x4``). A check written without a name reports as ``unnamed``. The runner reads every failing job's log and names three more kinds of failure itself: an assertion of the RTL (``rtl-assertion``) or of the testbench (``tb-assertion``), told apart by the file that the simulator's error message names (the testbench's files start with ``jr_tb_`` or ``tb_``), and any other error or fatal message of the simulator (``simulator-fatal``). The coverage step and the frame-size summary name their misses the same way.
+
+A test that fails on purpose stands in ``dv/known_failures.txt`` with one line: the make target, then the names of the checks it is known to fail, with nothing else on the line. The reason goes in the known-issues list. For example::
+
+    test-top-decision-all4x4 stage2-cycles
+
+The runner accepts such a job as a known failure only when it failed and the set of its failing check names equals its line. It fails the job when:
+
+* any other check failed;
+* a listed check no longer fails, or the test passed. The runner says which names to take off the line, and the line must then be changed, so that the list always describes the current design;
+* the job ended without a name it can judge: the runner's time limit (``timeout``), a top-level test whose log has no testbench summary line because the simulator crashed (``crash``), a test whose build failed (``not-run``), or a failure without a name (``unnamed``). These four names cannot be listed, so a new check that is to be listed must be given a name (the last argument of ``check``).
+
+A new test that passes needs no line. A new test that fails gets a line with the names that the runner prints for it (``FAILED: <target> (failed checks: ...)``) and an item in the known-issues list. The runner prints the checks of each known failure, and a line for each listed target that is not part of the run (``test-top-frame-sizes`` is run by hand, its parts by CI).
+
 Coverage
 --------
 
-Every unit testbench is built with Verilator's line and cover-point counting, and the default top-level build (``b10w4096c3``) with cover-point counting. Each run writes its counts next to its results (``build/unit/<unit>/coverage.dat``, or ``coverage-<bench>.dat`` for a single bench, and ``build/tb/<config>/<test>/coverage.dat``). ``make coverage`` merges what ``make test`` left, has the simulator's coverage tool write it as an lcov file, and reports per RTL file the lines and branches hit (``build/coverage/report.txt``). Lines and branches of the testbenches and the model are not counted. The check fails when lines or branches are under 90%, when a cover point was never hit, or when a waiver in ``dv/coverage_waivers.txt`` matches nothing. A waiver names a file and a line range and gives its reason.
+Every unit testbench is built with Verilator's line and cover-point counting, and the default top-level build (``b10w4096c3``) with cover-point counting. Each run writes its counts next to its results (``build/unit/<unit>/coverage.dat``, or ``coverage-<bench>.dat`` for a single bench, and ``build/tb/<config>/<test>/coverage.dat``). ``make coverage`` merges what ``make test`` left, has the simulator's coverage tool write it as an lcov file, and reports per RTL file the lines and branches hit (``build/coverage/report.txt``). Lines and branches of the testbenches and the model are not counted. The check fails when lines or branches are under 90% (``line-coverage``, ``branch-coverage``), when a waiver in ``dv/coverage_waivers.txt`` matches nothing (``stale-waivers``), or when a cover point was never hit (``cover-points``). A waiver names a file and a line range and gives its reason. The CI job ``ci-coverage`` is the same step, and its line in ``dv/known_failures.txt`` excuses only the cover points, so the thresholds and the waivers still fail the run.
 
 Line and branch counting in the top-level build takes its build about four times as long (51 against 13 CPU minutes for ``b10w4096c3``) and its runs about half as long again, so the CI run counts lines and branches in the unit tests only. ``make test TOP_COVERAGE_VFLAGS="--coverage-line --coverage-user"`` followed by ``make coverage`` adds the top-level tests.
 
@@ -560,9 +623,9 @@ Not written yet
 Status
 ------
 
-The figures below come from the runs made while this landing was integrated. A clean clone of the merged design passed ``make lint``, ``make elab`` and ``make formal``, ran ``make mutants`` (27 killed, 26 proved equivalent, 27 and 29 known survivors; the proof of 29 failed on the clock-gate latches and passed once the proof script turned them into flops, in a run of its own) and ``make test``, which gave 128 passes, no other failures and 25 known failures in 52 minutes. The five segment tests passed there while still listed, and were then taken off the list. The full run is ``make ci``.
+The figures below come from the runs made while this landing was integrated. A clean clone of the merged design passed ``make lint``, ``make elab`` and ``make formal``, ran ``make mutants`` and ``make test``, which gave 128 passes, no other failures and 25 known failures in 52 minutes. The five segment tests passed there while still listed, and were then taken off the list. The full run is ``make ci``. Every planted fault was then run again on its own (``make mutant-<id>``), and ``make mutants-report`` counted 27 killed, 2 proved equivalent (26 and 29) and 1 waived (27), with none failed.
 
-Every stream of the top-level tests decodes in ffmpeg to the reconstruction the block wrote back. Outside the tests listed in ``dv/known_failures.txt``, every stream, reconstruction and per-CTU record also equals the model's.
+Every stream of the top-level tests decodes in ffmpeg to the reconstruction the block wrote back. Outside the tests listed in ``dv/known_failures.txt``, every stream, reconstruction and per-CTU record also equals the model's. Every listed top-level test has been run with the named checks (``make test-top-<name>``, judged by the test runner), and each failed exactly the checks its line names. In none of them did the decode, the guard bytes, the result flags or an assertion fail. The tests listed for a cycle target alone compared their streams, reconstructions and records with the model and passed those comparisons.
 
 The listed tests fail for these reasons. The stage-2 tests hold every CTU to 6,400 cycles, and a full decided CTU takes 10,561 to 13,064 with the levels interleaved, most of it with the datapath idle while the decision waits on the three-PU window or on TU results that return in issue order (the ``stage2 use`` lines of the report files split each CTU's cycles per quadrant). ``test-top-decision-budget`` and the four ``test-top-work-*`` tests run the work limit at the default budget, where the plans equal the model's but the stage does not finish within them. The coder and stage-3 tests hold every CTU to 6,400 cycles, and busy CTUs take more (7,932 coder cycles on ``test-top-frame-basic``, 27,377 on noise at QP 0), because the coder allowance that would bound them has no check yet. The rate-control tests with the allowances run the model with its allowances on, and the RTL drops no residual.
 

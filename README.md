@@ -53,7 +53,7 @@ The test command, which CI runs through `.ci/run`, is:
 make ci
 ```
 
-It runs the checks of `make lint` (Verilator and slang on every shipped build), `make elab` (synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets), `make formal` (the proofs), `make mutants` (the planted faults, each against its unit test) and `make test` (every unit and top-level test) as one list of jobs on `JOBS` cores (every core by default), and then `make coverage` (line, branch and cover-point coverage of what the tests ran, against 90%). The jobs that head the longest chains of waiting jobs start first, and each unit testbench is built once for its test runs and its planted faults. The run ends with the time of each stage, the slowest jobs, the CPU total and a `N passed, M failed, K known failures` line, which `make test` also prints. The verification document describes the order and how a test is added. `make synth`, `make clock-enable` and `make power` run outside CI. Tests named in `dv/known_failures.txt` run but do not fail the check, and each stands in the known issues. ffmpeg comes from Debian's package and `.ci/run` installs it. The tools and their versions are listed in [tools/README.rst](tools/README.rst).
+It runs the checks of `make lint` (Verilator and slang on every shipped build), `make elab` (synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets), `make formal` (the proofs), `make mutants` (the planted faults, each against its unit test) and `make test` (every unit and top-level test) as one list of jobs on `JOBS` cores (every core by default), and then `make coverage` (line, branch and cover-point coverage of what the tests ran, against 90%). The jobs that head the longest chains of waiting jobs start first, and each unit testbench is built once for its test runs and its planted faults. The run ends with the time of each stage, the slowest jobs, the CPU total and a `N passed, M failed, K known failures` line, which `make test` also prints. The verification document describes the order and how a test is added. `make synth`, `make clock-enable` and `make power` run outside CI. A job named in `dv/known_failures.txt` fails the run unless its failing checks are exactly the ones its line names, and each stands in the known issues. ffmpeg comes from Debian's package and `.ci/run` installs it. The tools and their versions are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -79,7 +79,7 @@ Each figure was measured by the make target named beside it. The targets are the
 | Power at the slow corner, from the unit timings scaled by the clock-enable shares | 879 mW (674 mW of it macros, an upper bound), on the design before the gates inside the rough decision and the fetch | none stated | `make power` |
 | Run time of `.ci/run` on 8 cores | 25.1 minutes, 188 CPU minutes | 30 minutes | `make ci` |
 | Formal proofs (scoreboard, slot FIFO order, coder range) | 3 of 3 proved, unbounded | all | `make formal` |
-| Planted faults caught | 27 of 30 killed, 2 proved equivalent, 1 survivor (fault 27, with its reason in `dv/mutants/survivors.txt`) | 30, at most two waived, each with a reason | `make mutants` |
+| Planted faults caught | 27 of 30 killed, 2 proved equivalent, 1 waived (fault 27, with its reason in `dv/mutants/survivors.txt`) | 30, at most two waived, each with a reason | `make mutants-report` after `make mutant-<id>` for every row |
 | Line and branch coverage of the RTL in the unit tests, and the test plan's cover points in the top-level tests | lines 98.7%, branches 97.2%, 25 of 27 cover points hit (a minimally coded CTU and a transform-skip TU wait for their features) | 90% and every cover point (missed) | `make coverage` after `make test` |
 
 Not measured yet: line and branch coverage of the top-level tests, and layout. The power figure has no clock tree, and the macro libraries charge every clock edge whether or not a macro is selected. The misses and their reasons are in [doc/known_issues.rst](doc/known_issues.rst).
