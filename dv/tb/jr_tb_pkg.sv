@@ -6,11 +6,11 @@ package jr_tb_pkg;
   // Bins and steps of one CTU at the range stage of the arithmetic coder. A control step
   // is any op other than a bin step (terminate bin, segment start and end, context load).
   typedef struct packed {
-    logic [15:0] regular;
-    logic [15:0] bypass;
-    logic [15:0] bypass_steps;
-    logic [15:0] short_steps;
-    logic [15:0] control_steps;
+    logic [31:0] regular;
+    logic [31:0] bypass;
+    logic [31:0] bypass_steps;
+    logic [31:0] short_steps;
+    logic [31:0] control_steps;
   } jr_tb_bin_split_t;
 
   // Jobs

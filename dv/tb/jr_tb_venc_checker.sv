@@ -296,14 +296,14 @@ module jr_tb_venc_checker
   always_comb begin
     split_step = split_run_r;
     if (i_bin_op.op != OP_BINS) begin
-      split_step.control_steps = split_run_r.control_steps + 16'd1;
+      split_step.control_steps = split_run_r.control_steps + 32'd1;
     end else begin
-      split_step.regular = split_run_r.regular + 16'(i_bin_op.regular);
-      split_step.bypass = split_run_r.bypass + 16'(i_bin_op.byp_count);
+      split_step.regular = split_run_r.regular + 32'(i_bin_op.regular);
+      split_step.bypass = split_run_r.bypass + 32'(i_bin_op.byp_count);
       if (!i_bin_op.regular) begin
-        split_step.bypass_steps = split_run_r.bypass_steps + 16'd1;
+        split_step.bypass_steps = split_run_r.bypass_steps + 32'd1;
         if (int'(i_bin_op.byp_count) < BYPASS_MAX) begin
-          split_step.short_steps = split_run_r.short_steps + 16'd1;
+          split_step.short_steps = split_run_r.short_steps + 32'd1;
         end
       end
     end
