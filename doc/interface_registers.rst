@@ -421,7 +421,7 @@ A job with ``RC_ENABLE`` set, ``TWO_PASS`` not 0 and at most ``TWO_PASS`` CTUs i
 Abort
 -----
 
-A write of ``CTRL.ABORT`` discards every queued job (QUEUE_SPACE is set if there were any) and pulses abort to the units in the next cycle. ``STATUS.ABORTING`` is set from then until the abort completes, which is the first cycle after the pulse in which every unit is idle. If a frame was running it ends in that cycle, and its result entry has ABORTED set. ``RESULT_OFFSET`` then gives the ring offset of the aborted frame's first byte (its VPS start code), so software drops everything from there to ``RING_WPTR``, because the bytes in between hold an incomplete picture. ABORT_DONE is set in the same cycle. An abort written while no frame runs still completes and sets ABORT_DONE, without a result entry. Jobs pushed while an abort is in progress are kept and start after it.
+A write of ``CTRL.ABORT`` discards every queued job (QUEUE_SPACE is set if there were any) and pulses abort to the units in the next cycle. The units never see the abort pulse and a frame-start pulse in the same cycle. ``STATUS.ABORTING`` is set from then until the abort completes, which is the first cycle after the pulse in which every unit is idle. If a frame was running it ends in that cycle, and its result entry has ABORTED set. ``RESULT_OFFSET`` then gives the ring offset of the aborted frame's first byte (its VPS start code), so software drops everything from there to ``RING_WPTR``, because the bytes in between hold an incomplete picture. ABORT_DONE is set in the same cycle. An abort written while no frame runs still completes and sets ABORT_DONE, without a result entry. Jobs pushed while an abort is in progress are kept and start after it.
 
 Interrupts
 ----------
@@ -454,6 +454,8 @@ Requests that meet
      - The frame does not start, and its job is discarded.
    * - CTRL.ABORT in the cycle a frame ends
      - The frame ends normally. The abort completes one cycle or more later, without a result entry.
+   * - CTRL.ABORT in the cycle the first run of a two-pass job ends
+     - The first run does not end and the second run does not start. The job ends with the abort, two cycles after the write, with one aborted result entry.
 
 Reset
 -----

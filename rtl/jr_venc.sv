@@ -751,6 +751,10 @@ module jr_venc
   // Every read carries the fetch ID, so read data returns in request order
   a_read_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rvalid |-> i_rid == AXI_ID_FETCH);
+
+  // The regs never pulse a frame start and an abort together
+  a_start_apart_from_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(frame_start && abort));
 `endif
 
 endmodule

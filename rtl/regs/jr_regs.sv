@@ -491,9 +491,19 @@ module jr_regs
   // Frame start and end
   assign start_now = !frame_active_r && (queue_count_r != '0) && !result_full &&
                      !aborting_r && !wr_ctrl_abort;
-  assign frame_end = frame_active_r && i_frame_idle &&
-                     ((age_r == AGE_W'(MIN_FRAME_CYCLES)) || (aborting_r && !abort_r));
   assign abort_done = aborting_r && !abort_r && i_frame_idle;
+
+  // An aborted frame ends with the abort, after the pulse. A first pass is held back in
+  // the cycle CTRL.ABORT is written, because its coded pass would start together with the
+  // abort pulse. The job then ends with the abort as an aborted frame.
+  always_comb begin
+    if (aborting_r) begin
+      frame_end = frame_active_r && abort_done;
+    end else begin
+      frame_end = frame_active_r && i_frame_idle && (age_r == AGE_W'(MIN_FRAME_CYCLES)) &&
+                  !(cfg_r.first_pass && wr_ctrl_abort);
+    end
+  end
 
   // The first pass of a two-pass frame ends without a result, and the same job
   // starts again at once as the coded pass
@@ -667,6 +677,8 @@ module jr_regs
   ));
   a_abort_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abort |=> !o_abort);
+  a_start_apart_from_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_frame_start && o_abort));
   a_queue_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_count_r <= QUEUE_COUNT_W'(QUEUE_DEPTH));
   a_no_result_overflow :

@@ -374,6 +374,10 @@ module tb_regs;
   int results_model = 0;
   jr_cfg_t cfg_at_start;
   bit monitor_on = 1'b0;
+  bit aborting_now;
+  bit ends_now;
+  int aborted_results = 0;
+  int aborts_done = 0;
 
   always @(negedge clk) begin
     if (rst_n && monitor_on) begin
@@ -425,20 +429,28 @@ module tb_regs;
       end
       if (abort) begin
         check(cycle == abort_cycle + 1, "o_abort one cycle after the CTRL write");
+        check(!frame_start, "no frame start with the abort pulse");
       end
 
       // Inputs of this cycle
       if (busy_left > 0) busy_left--;
       frame_idle = (busy_left == 0) && !hold_busy;
 
-      // Predicted frame end in this cycle
-      if (model_active && frame_idle && model_first && !(model_aborting && cycle > abort_cycle) &&
-          (cycle - start_cycle >= 4)) begin
+      // Predicted frame end in this cycle. While STATUS.ABORTING is set the frame ends with
+      // the abort, in the first idle cycle after the pulse. A first pass does not end in the
+      // cycle CTRL.ABORT is written.
+      aborting_now = model_aborting && cycle > abort_cycle;
+      if (aborting_now) begin
+        ends_now = model_active && frame_idle && cycle > abort_cycle + 1;
+      end else begin
+        ends_now = model_active && frame_idle && (cycle - start_cycle >= 4) &&
+            !(model_first && model_aborting && cycle == abort_cycle);
+      end
+      if (ends_now && model_first && !aborting_now) begin
         model_active = 1'b0;
         end_cycle = cycle;
         model_second_due = 1'b1;
-      end else if (model_active && frame_idle &&
-          ((cycle - start_cycle >= 4) || (model_aborting && cycle > abort_cycle + 1))) begin
+      end else if (ends_now) begin
         model_active = 1'b0;
         end_cycle = cycle;
         frames_ended++;
@@ -452,7 +464,7 @@ module tb_regs;
                               ) | (
                               err_write ? h("JR_RESULT_ERR_WRITE") : 0
                               ) | (
-                              (model_aborting && cycle > abort_cycle) ? h("JR_RESULT_ABORTED") : 0
+                              aborting_now ? h("JR_RESULT_ABORTED") : 0
                               ) | (
                               oversize_seg ? h("JR_RESULT_OVERSIZE_SEG") : 0
                               ) | (
@@ -462,8 +474,12 @@ module tb_regs;
                               )
                               });
         results_model++;
+        if (aborting_now) aborted_results++;
       end
-      if (model_aborting && frame_idle && cycle > abort_cycle + 1) model_aborting = 1'b0;
+      if (model_aborting && frame_idle && cycle > abort_cycle + 1) begin
+        model_aborting = 1'b0;
+        aborts_done++;
+      end
     end
   end
 
@@ -1035,6 +1051,76 @@ module tb_regs;
     while (exp_results.size() > 0) pop_and_check();
   endtask
 
+  // Abort swept over the cycles around the end of a two-pass job's first run. Every case
+  // ends with ABORT_DONE, one result entry with ABORTED set and an idle block.
+  function automatic job_t two_pass_job();
+    job_t j = random_job();
+    j.pic_size = 128 | (128 << h("JR_PIC_HEIGHT_SHIFT"));
+    j.format = 0;
+    j.src_stride = 128;
+    j.rec_stride = 128 | h("JR_REC_ENABLE");
+    j.qp = 30 | h("JR_QP_RC_ENABLE") | (64 << h("JR_QP_TWO_PASS_SHIFT"));
+    return j;
+  endfunction
+
+  task automatic abort_in(input longint access_cycle);
+    while (cycle < access_cycle - 3) @(negedge clk);
+    check(cycle == access_cycle - 3, "abort scheduled in time");
+    do_abort();
+  endtask
+
+  task automatic test_abort_at_pass_end();
+    logic [31:0] d;
+    logic err;
+    longint first_start;
+    longint pass_cycles;
+    busy_min = 12;
+    busy_max = 12;
+    // Measure the first run once without an abort
+    wr_ok(h("JR_REG_IRQ_STATUS"), 32'h1F);
+    push_job(two_pass_job(), 1'b1);
+    wait (frame_start);
+    @(negedge clk);
+    #1;
+    first_start = start_cycle;
+    wait (model_second_due);
+    pass_cycles = end_cycle - first_start;
+    check(pass_cycles >= 4 && pass_cycles < 40, $sformatf("first run of %0d cycles", pass_cycles));
+    wait_idle(1000);
+    while (exp_results.size() > 0) pop_and_check();
+    for (int offset = -4; offset <= 4; offset++) begin
+      int aborted_before = aborted_results;
+      int done_before = aborts_done;
+      wr_ok(h("JR_REG_IRQ_STATUS"), 32'h1F);
+      push_job(two_pass_job(), 1'b1);
+      wait (frame_start);
+      @(negedge clk);
+      #1;
+      abort_in(start_cycle + pass_cycles + offset);
+      repeat (60) @(negedge clk);
+      check(!model_active && !model_aborting && !model_second_due, $sformatf(
+            "abort at first-run end %0d settles", offset));
+      check(exp_results.size() == 1 && aborted_results == aborted_before + 1 &&
+            aborts_done == done_before + 1, $sformatf(
+            "abort at first-run end %0d: %0d entries, %0d aborted, %0d aborts done", offset,
+            exp_results.size(), aborted_results - aborted_before, aborts_done - done_before));
+      rd(h("JR_REG_IRQ_STATUS"), d, err);
+      check((d & h("JR_IRQ_ABORT_DONE")) != 0, $sformatf(
+            "abort at first-run end %0d sets ABORT_DONE", offset));
+      rd(h("JR_REG_STATUS"), d, err);
+      check(d == (1 << h("JR_STATUS_RESULTS_SHIFT")), $sformatf(
+            "abort at first-run end %0d leaves the block idle with one entry", offset));
+      while (exp_results.size() > 0) pop_and_check();
+      // The next job runs both passes
+      push_job(two_pass_job(), 1'b1);
+      wait_idle(1000);
+      check(exp_results.size() == 1, $sformatf("job after abort at %0d ends", offset));
+      while (exp_results.size() > 0) pop_and_check();
+    end
+    busy_min = 2;
+    busy_max = 30;
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) begin
     end
@@ -1052,6 +1138,7 @@ module tb_regs;
     test_interrupts();
     test_random_traffic(40);
     test_abort();
+    test_abort_at_pass_end();
     test_reset_in_traffic();
     check(frames_started == frames_ended, "every started frame ended");
     check(coded_passes > 0, "two-pass jobs ran");
