@@ -426,7 +426,7 @@ A write of ``CTRL.ABORT`` discards every queued job (QUEUE_SPACE is set if there
 Interrupts
 ----------
 
-The interrupt output is level: it is high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. A bit that is set by an event and cleared by a write in the same cycle stays set. Ring free space is computed from the pointers as ``RING_SIZE - ((RING_WPTR - RING_RPTR) mod RING_SIZE)``, so equal pointers mean an empty ring. RING_SPACE is set when the free space goes from below ``RING_THRESH`` to at or above it, whichever of the two moved. A write to ``RING_THRESH`` alone therefore sets RING_SPACE when it lowers the threshold from above the free space to at or below it (with 600 bytes free, a write of 512 over a threshold of 1,024). A write that finds the free space already at or above the old threshold sets nothing, and neither does a raise. The comparison runs three cycles behind the pointers and the threshold.
+The interrupt output is level: it is high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. A bit that is set by an event and cleared by a write in the same cycle stays set. Ring free space is computed from the pointers as ``RING_SIZE - ((RING_WPTR - RING_RPTR) mod RING_SIZE)``, so equal pointers mean an empty ring. RING_SPACE is set when the free space goes from below ``RING_THRESH`` to at or above it, whichever of the two moved. A write to ``RING_THRESH`` alone therefore sets RING_SPACE when it lowers the threshold from above the free space to at or below it (with 600 bytes free, a write of 512 over a threshold of 1,024). A write that finds the free space already at or above the old threshold sets nothing, and neither does a raise. The comparison runs three cycles behind ``RING_WPTR``, ``RING_RPTR``, ``RING_SIZE`` and ``RING_THRESH``, all four taken from the same cycle. For example, a ``RING_RPTR`` write whose access phase is in cycle n holds from cycle n + 1, so the RING_SPACE it causes can be read in IRQ_STATUS from cycle n + 4.
 
 A driver that waits for space writes the threshold it needs, clears RING_SPACE and then reads the pointers once more. The read catches space that was freed before the clear, and the interrupt catches space freed after it.
 

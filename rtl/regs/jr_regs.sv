@@ -222,7 +222,10 @@ module jr_regs
 
   // Ring free space
   logic [AXI_ADDR_W:0] ring_diff_r;
+  logic [AXI_ADDR_W-1:0] ring_diff_size_r;
+  logic [AXI_ADDR_W-1:0] ring_diff_thresh_r;
   logic [AXI_ADDR_W-1:0] ring_free_r;
+  logic [AXI_ADDR_W-1:0] ring_free_thresh_r;
   logic ring_above_r;
   logic ring_above_valid_r;
   logic ring_free_valid_r;
@@ -613,22 +616,30 @@ module jr_regs
       .o_count(result_count)
   );
 
-  // Ring free space, three stages behind the pointers
+  // Ring free space. RING_SIZE and RING_THRESH travel with the pointer difference, so the
+  // free space and the threshold are compared as all four registers stood in one cycle.
   assign ring_free_nxt = ring_diff_r[AXI_ADDR_W] || (ring_diff_r == '0) ?
-                         ring_size_r + ring_diff_r[AXI_ADDR_W-1:0] : ring_diff_r[AXI_ADDR_W-1:0];
+                         ring_diff_size_r + ring_diff_r[AXI_ADDR_W-1:0] :
+                         ring_diff_r[AXI_ADDR_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ring_diff_r        <= '0;
+      ring_diff_size_r   <= '0;
+      ring_diff_thresh_r <= '0;
       ring_free_r        <= '0;
+      ring_free_thresh_r <= '0;
       ring_free_valid_r  <= 1'b0;
       ring_above_r       <= 1'b0;
       ring_above_valid_r <= 1'b0;
     end else begin
       ring_diff_r        <= {1'b0, ring_rptr_r} - {1'b0, i_ring_wptr};
+      ring_diff_size_r   <= ring_size_r;
+      ring_diff_thresh_r <= ring_thresh_r;
       ring_free_r        <= ring_free_nxt;
+      ring_free_thresh_r <= ring_diff_thresh_r;
       ring_free_valid_r  <= 1'b1;
-      ring_above_r       <= ring_free_valid_r && (ring_free_r >= ring_thresh_r);
+      ring_above_r       <= ring_free_valid_r && (ring_free_r >= ring_free_thresh_r);
       ring_above_valid_r <= ring_free_valid_r;
     end
   end
@@ -639,7 +650,7 @@ module jr_regs
     irq_set[IRQ_FRAME_DONE] = frame_end && !pass_end;
     irq_set[IRQ_QUEUE_SPACE] = start_now || (wr_ctrl_abort && queue_count_r != '0);
     irq_set[IRQ_RING_SPACE] = ring_free_valid_r && ring_above_valid_r && !ring_above_r &&
-                              (ring_free_r >= ring_thresh_r);
+                              (ring_free_r >= ring_free_thresh_r);
     irq_set[IRQ_ERROR] = frame_end && !pass_end && (i_err_read || i_err_write || i_oversize_seg);
     irq_set[IRQ_ABORT_DONE] = abort_done;
   end

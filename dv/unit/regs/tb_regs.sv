@@ -1121,6 +1121,147 @@ module tb_regs;
     busy_max = 30;
   endtask
 
+  // RING_SPACE against a reference that compares the free space and RING_THRESH as all of
+  // RING_SIZE, RING_WPTR, RING_RPTR and RING_THRESH stood in one cycle, and sets the bit
+  // three cycles later. A write takes effect at the end of its access phase.
+  int unsigned ref_size = 0;
+  int unsigned ref_rptr = 0;
+  int unsigned ref_thresh = 0;
+  bit ref_above = 1'b0;
+  bit ref_armed = 1'b0;
+  longint ref_event = -1;
+  longint irq_rise = -1;
+  bit irq_before = 1'b0;
+
+  function automatic int unsigned ref_free(input int unsigned size, input int unsigned wptr,
+                                           input int unsigned rptr);
+    longint used = (longint'(wptr) - longint'(rptr) + longint'(size)) % longint'(size);
+    return size - int'(used);
+  endfunction
+
+  always @(posedge clk) begin
+    bit above;
+    if (ref_size != 0) begin
+      above = ref_free(ref_size, ring_wptr, ref_rptr) >= ref_thresh;
+      if (ref_armed && above && !ref_above && ref_event < 0) ref_event = cycle;
+      ref_above = above;
+    end
+    if (ref_armed && irq && !irq_before && irq_rise < 0) irq_rise = cycle;
+    irq_before = irq;
+    if (rst_n && psel && penable && pwrite && pready && !pslverr) begin
+      if (paddr == APB_ADDR_W'(h("JR_REG_RING_SIZE"))) ref_size = pwdata;
+      if (paddr == APB_ADDR_W'(h("JR_REG_RING_RPTR"))) ref_rptr = pwdata;
+      if (paddr == APB_ADDR_W'(h("JR_REG_RING_THRESH"))) ref_thresh = pwdata;
+    end
+  end
+
+  typedef enum int {
+    RING_WRITE_RPTR,
+    RING_WRITE_THRESH,
+    RING_WRITE_SIZE,
+    RING_MOVE_WPTR
+  } ring_step_e;
+
+  typedef struct {
+    ring_step_e step;
+    int unsigned value;
+  } ring_write_t;
+
+  task automatic ring_case(input int unsigned size, input int unsigned wptr,
+                           input int unsigned rptr, input int unsigned thresh,
+                           input ring_write_t writes[$], input string name);
+    logic [31:0] d;
+    logic err;
+    ref_armed = 1'b0;
+    @(negedge clk);
+    ring_wptr = wptr;
+    wr_ok(h("JR_REG_RING_SIZE"), size);
+    wr_ok(h("JR_REG_RING_RPTR"), rptr);
+    wr_ok(h("JR_REG_RING_THRESH"), thresh);
+    repeat (8) @(negedge clk);
+    wr_ok(h("JR_REG_IRQ_STATUS"), 32'h1F);
+    repeat (2) @(negedge clk);
+    ref_event = -1;
+    irq_rise  = -1;
+    ref_armed = 1'b1;
+    foreach (writes[i]) begin
+      case (writes[i].step)
+        RING_WRITE_RPTR:   wr_ok(h("JR_REG_RING_RPTR"), writes[i].value);
+        RING_WRITE_THRESH: wr_ok(h("JR_REG_RING_THRESH"), writes[i].value);
+        RING_WRITE_SIZE:   wr_ok(h("JR_REG_RING_SIZE"), writes[i].value);
+        default: begin
+          // Same spacing as the writes, with the pointer moving in the access cycle
+          @(negedge clk);
+          @(negedge clk);
+          ring_wptr = writes[i].value;
+          @(posedge clk);
+          #1;
+        end
+      endcase
+    end
+    repeat (10) @(negedge clk);
+    ref_armed = 1'b0;
+    rd(h("JR_REG_IRQ_STATUS"), d, err);
+    check(((d & h("JR_IRQ_RING_SPACE")) != 0) == (ref_event >= 0), $sformatf(
+          "%s: RING_SPACE %0d, reference %0d", name, (d & h("JR_IRQ_RING_SPACE")) != 0,
+          ref_event >= 0));
+    if (ref_event >= 0) begin
+      check(irq_rise == ref_event + 3, $sformatf(
+            "%s: interrupt in cycle %0d, reference edge in cycle %0d", name, irq_rise, ref_event));
+    end
+  endtask
+
+  task automatic test_ring_lag();
+    ring_write_t writes[$];
+    ring_step_e order[3];
+    wr_ok(h("JR_REG_IRQ_ENABLE"), h("JR_IRQ_RING_SPACE"));
+    // Raise of the threshold behind a pointer write that frees space
+    writes = '{'{RING_WRITE_RPTR, 2000}, '{RING_WRITE_THRESH, 3000}};
+    ring_case(4096, 0, 500, 1000, writes, "pointer frees space, then a raise");
+    // Lowered threshold behind a pointer write that takes space
+    writes = '{'{RING_WRITE_RPTR, 500}, '{RING_WRITE_THRESH, 400}};
+    ring_case(4096, 0, 2000, 1000, writes, "pointer takes space, then a lower threshold");
+    // The block's own write pointer takes space before software lowers the threshold
+    writes = '{'{RING_MOVE_WPTR, 3596}, '{RING_WRITE_THRESH, 400}};
+    ring_case(4096, 0, 0, 1000, writes, "write pointer takes space, then a lower threshold");
+    // Every order of the three writes, and every pair, on random values
+    for (int trial = 0; trial < 240; trial++) begin
+      int unsigned sizes[2];
+      int unsigned low;
+      int count = 2 + (trial % 2);
+      sizes[0] = rnd(64, 4096);
+      sizes[1] = rnd(64, 4096);
+      low = (sizes[0] < sizes[1]) ? sizes[0] : sizes[1];
+      case ((trial / 2) % 6)
+        0: order = '{RING_WRITE_RPTR, RING_WRITE_THRESH, RING_WRITE_SIZE};
+        1: order = '{RING_WRITE_RPTR, RING_WRITE_SIZE, RING_WRITE_THRESH};
+        2: order = '{RING_WRITE_THRESH, RING_WRITE_RPTR, RING_WRITE_SIZE};
+        3: order = '{RING_WRITE_THRESH, RING_WRITE_SIZE, RING_WRITE_RPTR};
+        4: order = '{RING_WRITE_SIZE, RING_WRITE_RPTR, RING_WRITE_THRESH};
+        default: order = '{RING_WRITE_SIZE, RING_WRITE_THRESH, RING_WRITE_RPTR};
+      endcase
+      writes.delete();
+      for (int k = 0; k < count; k++) begin
+        case (order[k])
+          RING_WRITE_RPTR: writes.push_back('{RING_WRITE_RPTR, rnd(0, low - 1)});
+          RING_WRITE_THRESH: writes.push_back('{RING_WRITE_THRESH, rnd(1, 4096)});
+          default: writes.push_back('{RING_WRITE_SIZE, sizes[1]});
+        endcase
+      end
+      ring_case(sizes[0], rnd(0, low - 1), rnd(0, low - 1), rnd(1, 4096), writes,
+                $sformatf("ring trial %0d", trial));
+    end
+    @(negedge clk);
+    ring_wptr = 0;
+    wr_ok(h("JR_REG_RING_RPTR"), 0);
+    wr_ok(h("JR_REG_RING_THRESH"), 0);
+    wr_ok(h("JR_REG_RING_SIZE"), 0);
+    ref_size = 0;
+    repeat (6) @(negedge clk);
+    wr_ok(h("JR_REG_IRQ_STATUS"), 32'h1F);
+    wr_ok(h("JR_REG_IRQ_ENABLE"), 0);
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) begin
     end
@@ -1139,6 +1280,7 @@ module tb_regs;
     test_random_traffic(40);
     test_abort();
     test_abort_at_pass_end();
+    test_ring_lag();
     test_reset_in_traffic();
     check(frames_started == frames_ended, "every started frame ended");
     check(coded_passes > 0, "two-pass jobs ran");
