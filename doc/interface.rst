@@ -67,7 +67,7 @@ Ports
    * - ``o_pready``, ``o_pslverr``
      - out
      - 1
-     - APB4 response (no wait states)
+     - APB4 response (no wait states outside reset, see Reset)
    * - ``o_aw*``, ``o_w*``, ``i_b*``
      - 
      - 
@@ -132,7 +132,23 @@ Writing CTRL.ABORT stops the running job and discards the queued ones. The block
 Reset
 -----
 
-``i_rst_n`` resets the whole block at once, since there is one clock domain. During reset every unit clock runs, so the synchronous reset reaches every flop. After reset no AXI request is valid, every control register holds its reset value, and the APB slave answers correctly from the first cycle after ``i_rst_n`` rises.
+``i_rst_n`` resets the whole block at once, since there is one clock domain. The block registers ``i_rst_n`` once before it reaches the logic. Take cycle R as the first cycle in which ``i_rst_n`` is high again after a reset. The logic is then in reset from the cycle after ``i_rst_n`` falls up to cycle R, both included. During that time every unit clock runs, so the synchronous reset reaches every flop. A reset of one cycle is enough. From cycle R + 1 every control register holds its reset value and no AXI request is outstanding.
+
+The ports never take a transfer into logic that is in reset. An access while ``i_rst_n`` is low completes with PSLVERR and has no effect. The APB slave answers as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access phase
+     - Response
+   * - In a cycle with ``i_rst_n`` low
+     - PREADY high, PSLVERR high, read data 0.
+   * - In cycle R
+     - One wait state (PREADY low in R). The access completes in cycle R + 1 like any later access, also when its setup phase was in reset.
+   * - From cycle R + 1 on
+     - No wait states, as described in :doc:`interface_registers`.
+
+So an access whose setup phase is in cycle R completes in R + 1 without a wait state. On AXI, ``o_arvalid``, ``o_awvalid``, ``o_wvalid``, ``o_rready`` and ``o_bready`` are low in every cycle with ``i_rst_n`` low and in cycle R.
 
 The AXI4 master must be reset together with the interconnect and the slaves it talks to, as AXI4 requires of the two ends of an interface. A reset of the block alone while transactions are outstanding is not supported: read data of a request made before the reset would be taken as data of the next job, and a half-sent write burst would be left open. Software that must reset the block alone first writes CTRL.ABORT and waits for ABORT_DONE, after which nothing is outstanding.
 

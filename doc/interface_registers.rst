@@ -6,7 +6,7 @@ The block has one APB4 slave with 32-bit registers on a 12-bit address. Software
 APB behaviour
 -------------
 
-Every access completes without wait states (PREADY is high in every access phase). Read data is driven in the access phase from the register as it stands in that cycle, so a value that changes between setup and access is returned with its new value. A write takes effect at the end of its access phase.
+Outside reset every access completes without wait states (PREADY is high in every access phase). Accesses around reset are described in the interface specification, Reset. Read data is driven in the access phase from the register as it stands in that cycle, so a value that changes between setup and access is returned with its new value. A write takes effect at the end of its access phase.
 
 PSLVERR is raised in the access phase, and the write is then ignored, in these cases:
 
@@ -460,4 +460,4 @@ Requests that meet
 Reset
 -----
 
-Reset returns every register to the values above, empties the queue and the result FIFO, restarts tags at 0 and ends any frame without a result entry. The slave answers from the first cycle after reset ends.
+Reset returns every register to the values above, empties the queue and the result FIFO, restarts tags at 0 and ends any frame without a result entry. APB accesses in the cycles of a reset are described in the interface specification, Reset.

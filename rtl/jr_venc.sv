@@ -69,6 +69,15 @@ module jr_venc
   output logic                    o_irq
 );
 
+  // Reset
+  logic                                 rst_n_r;
+  logic                                 ports_open;
+  logic                                 fetch_ar_valid;
+  logic                                 fetch_r_ready;
+  logic                                 arb_aw_valid;
+  logic                                 arb_w_valid;
+  logic                                 arb_b_ready;
+
   // Frame control
   jr_cfg_t                              cfg;
   logic                                 frame_start;
@@ -234,6 +243,20 @@ module jr_venc
   logic [AXI_ADDR_W-1:0]                ring_rptr;
   logic [AXI_ADDR_W-1:0]                ring_wptr;
 
+  // The reset is registered once, so its tree starts at a flop with a whole cycle. The
+  // logic leaves reset one cycle after i_rst_n rises. jr_regs makes APB wait in that cycle,
+  // and the AXI valids and readies stay low until then.
+  always_ff @(posedge i_clk) begin
+    rst_n_r <= i_rst_n;
+  end
+
+  assign ports_open = i_rst_n && rst_n_r;
+  assign o_arvalid  = fetch_ar_valid && ports_open;
+  assign o_rready   = fetch_r_ready && ports_open;
+  assign o_awvalid  = arb_aw_valid && ports_open;
+  assign o_wvalid   = arb_w_valid && ports_open;
+  assign o_bready   = arb_b_ready && ports_open;
+
   // Unit clock gates
   assign unit_idle[UNIT_REGS] = 1'b1;
   assign frame_idle = &unit_idle & arb_idle;
@@ -248,7 +271,7 @@ module jr_venc
   logic host_write_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       host_write_r <= 1'b0;
     end else begin
       host_write_r <= i_psel && i_penable && i_pwrite && o_pready;
@@ -274,7 +297,7 @@ module jr_venc
   assign unit_wake[UNIT_NAL]   = tok_valid | nal_b_valid | host_write_r;
 
   for (genvar u = 1; u < NUM_UNITS; u++) begin : g_cg
-    assign unit_clk_en[u] = ~i_rst_n | abort | frame_start |
+    assign unit_clk_en[u] = ~rst_n_r | abort | frame_start |
         (unit_en[u] & (~unit_idle[u] | unit_wake[u]));
 
     jr_clk_gate u_cg (
@@ -302,7 +325,8 @@ module jr_venc
     .RDO_CAND      (RDO_CAND)
   ) u_regs (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n_r),
+    .i_apb_rst_n    (i_rst_n),
     .i_psel         (i_psel),
     .i_penable      (i_penable),
     .i_pwrite       (i_pwrite),
@@ -337,16 +361,16 @@ module jr_venc
     .MAX_PIC_WIDTH (MAX_PIC_WIDTH)
   ) u_fetch (
     .i_clk          (unit_clk[UNIT_FETCH]),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n_r),
     .i_cfg          (cfg),
     .i_frame_start  (frame_start),
     .i_abort        (abort),
-    .o_ar_valid     (o_arvalid),
+    .o_ar_valid     (fetch_ar_valid),
     .i_ar_ready     (i_arready),
     .o_ar_addr      (o_araddr),
     .o_ar_len       (o_arlen),
     .i_r_valid      (i_rvalid),
-    .o_r_ready      (o_rready),
+    .o_r_ready      (fetch_r_ready),
     .i_r_data       (i_rdata),
     .i_r_resp       (i_rresp),
     .i_r_last       (i_rlast),
@@ -376,7 +400,7 @@ module jr_venc
     .RDO_CAND      (RDO_CAND)
   ) u_rmd (
     .i_clk           (unit_clk[UNIT_RMD]),
-    .i_rst_n         (i_rst_n),
+    .i_rst_n         (rst_n_r),
     .i_cfg           (cfg),
     .i_frame_start   (frame_start),
     .i_abort         (abort),
@@ -402,7 +426,7 @@ module jr_venc
 
   jr_rc u_rc (
     .i_clk         (unit_clk[UNIT_RC]),
-    .i_rst_n       (i_rst_n),
+    .i_rst_n       (rst_n_r),
     .i_cfg         (cfg),
     .i_frame_start (frame_start),
     .i_abort       (abort),
@@ -433,7 +457,7 @@ module jr_venc
     .RDO_CAND      (RDO_CAND)
   ) u_rdo (
     .i_clk             (unit_clk[UNIT_RDO]),
-    .i_rst_n           (i_rst_n),
+    .i_rst_n           (rst_n_r),
     .i_cfg             (cfg),
     .i_frame_start     (frame_start),
     .i_abort           (abort),
@@ -488,7 +512,7 @@ module jr_venc
     .BIT_DEPTH (BIT_DEPTH)
   ) u_pred (
     .i_clk         (unit_clk[UNIT_PRED]),
-    .i_rst_n       (i_rst_n),
+    .i_rst_n       (rst_n_r),
     .i_cfg         (cfg),
     .i_frame_start (frame_start),
     .i_abort       (abort),
@@ -520,7 +544,7 @@ module jr_venc
     .BIT_DEPTH (BIT_DEPTH)
   ) u_xfm (
     .i_clk       (unit_clk[UNIT_XFM]),
-    .i_rst_n     (i_rst_n),
+    .i_rst_n     (rst_n_r),
     .i_cfg       (cfg),
     .i_abort     (abort),
     .i_blk_valid (blk_valid),
@@ -538,7 +562,7 @@ module jr_venc
     .MAX_PIC_WIDTH (MAX_PIC_WIDTH)
   ) u_recon (
     .i_clk            (unit_clk[UNIT_RECON]),
-    .i_rst_n          (i_rst_n),
+    .i_rst_n          (rst_n_r),
     .i_cfg            (cfg),
     .i_frame_start    (frame_start),
     .i_abort          (abort),
@@ -588,7 +612,7 @@ module jr_venc
     .MAX_PIC_WIDTH (MAX_PIC_WIDTH)
   ) u_lf (
     .i_clk           (unit_clk[UNIT_LF]),
-    .i_rst_n         (i_rst_n),
+    .i_rst_n         (rst_n_r),
     .i_cfg           (cfg),
     .i_frame_start   (frame_start),
     .i_abort         (abort),
@@ -628,7 +652,7 @@ module jr_venc
   // Stage 3 holds one CTU. The loop filter takes the next CTU only once the coder
   // has coded the last one, so the coder is free when the SAO parameters arrive.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || abort || frame_start) begin
+    if (!rst_n_r || abort || frame_start) begin
       s3_busy_r <= 1'b0;
     end else if (s2_desc_valid && s2_desc_ready) begin
       s3_busy_r <= 1'b1;
@@ -645,7 +669,7 @@ module jr_venc
     .MAX_PIC_WIDTH (MAX_PIC_WIDTH)
   ) u_cabac (
     .i_clk             (unit_clk[UNIT_CABAC]),
-    .i_rst_n           (i_rst_n),
+    .i_rst_n           (rst_n_r),
     .i_cfg             (cfg),
     .i_frame_start     (frame_start),
     .i_abort           (abort),
@@ -673,7 +697,7 @@ module jr_venc
     .BIT_DEPTH (BIT_DEPTH)
   ) u_nal (
     .i_clk          (unit_clk[UNIT_NAL]),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n_r),
     .i_cfg          (cfg),
     .i_frame_start  (frame_start),
     .i_abort        (abort),
@@ -705,7 +729,7 @@ module jr_venc
 
   jr_axi_wr_arb u_wr_arb (
     .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
+    .i_rst_n     (rst_n_r),
     .i_aw0_valid (lf_aw_valid),
     .o_aw0_ready (lf_aw_ready),
     .i_aw0       (lf_aw),
@@ -727,17 +751,17 @@ module jr_venc
     .o_awid      (o_awid),
     .o_awaddr    (o_awaddr),
     .o_awlen     (o_awlen),
-    .o_awvalid   (o_awvalid),
+    .o_awvalid   (arb_aw_valid),
     .i_awready   (i_awready),
     .o_wdata     (o_wdata),
     .o_wstrb     (o_wstrb),
     .o_wlast     (o_wlast),
-    .o_wvalid    (o_wvalid),
+    .o_wvalid    (arb_w_valid),
     .i_wready    (i_wready),
     .i_bid       (i_bid),
     .i_bresp     (i_bresp),
     .i_bvalid    (i_bvalid),
-    .o_bready    (o_bready),
+    .o_bready    (arb_b_ready),
     .o_idle      (arb_idle)
   );
 
@@ -745,16 +769,16 @@ module jr_venc
   // Frames never overlap. The coded pass of a two-pass job starts right after its first pass,
   // once every unit is idle.
   a_frame_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n_r)
     frame_start |-> $past(!frame_active || (cfg.first_pass && frame_idle)));
 
   // Every read carries the fetch ID, so read data returns in request order
   a_read_id :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rvalid |-> i_rid == AXI_ID_FETCH);
+  assert property (@(posedge i_clk) disable iff (!rst_n_r) i_rvalid |-> i_rid == AXI_ID_FETCH);
 
   // The regs never pulse a frame start and an abort together
   a_start_apart_from_abort :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(frame_start && abort));
+  assert property (@(posedge i_clk) disable iff (!rst_n_r) !(frame_start && abort));
 `endif
 
 endmodule

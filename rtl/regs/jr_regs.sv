@@ -13,6 +13,7 @@ module jr_regs
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_apb_rst_n,
 
     // APB4 slave
     input  logic                    i_psel,
@@ -155,6 +156,7 @@ module jr_regs
   // APB phases
   logic setup;
   logic access;
+  logic live;
   logic wr_access;
   logic rd_access;
 
@@ -233,10 +235,13 @@ module jr_regs
 
   logic [IRQ_W-1:0] irq_set;
 
+  // i_rst_n follows i_apb_rst_n one cycle later. An access gets PSLVERR while i_apb_rst_n
+  // is low and waits while only i_rst_n is low, so no access meets registers in reset.
   assign setup = i_psel && !i_penable;
   assign access = i_psel && i_penable;
-  assign wr_access = access && i_pwrite && mapped_r;
-  assign rd_access = access && !i_pwrite;
+  assign live = i_apb_rst_n && i_rst_n;
+  assign wr_access = access && live && i_pwrite && mapped_r;
+  assign rd_access = access && live && !i_pwrite;
 
   // Byte strobes to bit mask
   always_comb begin
@@ -309,11 +314,10 @@ module jr_regs
     endcase
   end
 
+  // The setup phase is taken in reset too, so an access whose setup phase falls in reset
+  // completes correctly after it. Every access phase follows a setup phase.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      word_r   <= '0;
-      mapped_r <= 1'b0;
-    end else if (setup) begin
+    if (setup) begin
       word_r   <= setup_word;
       mapped_r <= setup_mapped;
     end
@@ -334,9 +338,10 @@ module jr_regs
   end
   assign push_ok   = wr_push && (push_reasons == '0);
 
-  assign o_pready  = 1'b1;
+  assign o_pready  = !i_apb_rst_n || i_rst_n;
   assign o_prdata  = rd_access ? rd_data : '0;
-  assign o_pslverr = access && (!mapped_r || (wr_push && !push_ok) || wr_ring_locked);
+  assign o_pslverr = access && (!i_apb_rst_n ||
+                                (live && (!mapped_r || (wr_push && !push_ok) || wr_ring_locked)));
 
   // Staging and control registers
   always_ff @(posedge i_clk) begin

@@ -13,6 +13,10 @@ module tb_regs;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
+  // The block's reset register, as the top level has it
+  logic block_rst_n = 1'b0;
+  always @(posedge clk) block_rst_n <= rst_n;
+
   // APB
   logic psel = 1'b0;
   logic penable = 1'b0;
@@ -49,7 +53,8 @@ module tb_regs;
       .RDO_CAND     (RDO_CAND)
   ) dut (
       .i_clk         (clk),
-      .i_rst_n       (rst_n),
+      .i_rst_n       (block_rst_n),
+      .i_apb_rst_n   (rst_n),
       .i_psel        (psel),
       .i_penable     (penable),
       .i_pwrite      (pwrite),
@@ -107,7 +112,11 @@ module tb_regs;
     return jr_hdr(name);
   endfunction
 
-  // APB host model: drive on the falling edge, sample 1 ns later
+  // APB host model: drive on the falling edge, sample 1 ns later. The wait states of the
+  // last access are kept in apb_waits. Only the reset tests expect any.
+  int apb_waits = 0;
+  bit waits_allowed = 1'b0;
+
   task automatic apb(input bit write, input int unsigned addr, input logic [31:0] wdata,
                      input logic [3:0] strb, output logic [31:0] rdata, output logic err);
     @(negedge clk);
@@ -119,10 +128,16 @@ module tb_regs;
     pstrb = write ? strb : 4'b0000;
     @(negedge clk);
     penable = 1'b1;
+    apb_waits = 0;
     #1;
-    if (!pready) begin
+    while (!pready && apb_waits < 8) begin
+      apb_waits++;
+      @(negedge clk);
+      #1;
+    end
+    if (apb_waits != 0 && !waits_allowed) begin
       failed++;
-      $display("FAIL: PREADY low in access phase");
+      $display("FAIL @%0d: %0d wait states in an access phase", cycle, apb_waits);
     end
     rdata = prdata;
     err   = pslverr;
@@ -380,7 +395,7 @@ module tb_regs;
   int aborts_done = 0;
 
   always @(negedge clk) begin
-    if (rst_n && monitor_on) begin
+    if (block_rst_n && monitor_on) begin
       // Outputs of this cycle
       if (frame_start && model_second_due) begin
         // The coded pass of a two-pass job follows its first pass at once
@@ -1148,7 +1163,7 @@ module tb_regs;
     end
     if (ref_armed && irq && !irq_before && irq_rise < 0) irq_rise = cycle;
     irq_before = irq;
-    if (rst_n && psel && penable && pwrite && pready && !pslverr) begin
+    if (rst_n && block_rst_n && psel && penable && pwrite && pready && !pslverr) begin
       if (paddr == APB_ADDR_W'(h("JR_REG_RING_SIZE"))) ref_size = pwdata;
       if (paddr == APB_ADDR_W'(h("JR_REG_RING_RPTR"))) ref_rptr = pwdata;
       if (paddr == APB_ADDR_W'(h("JR_REG_RING_THRESH"))) ref_thresh = pwdata;
@@ -1262,6 +1277,94 @@ module tb_regs;
     wr_ok(h("JR_REG_IRQ_ENABLE"), 0);
   endtask
 
+  // APB around the end of reset: an access while i_rst_n is low completes with PSLVERR and
+  // has no effect; an access phase in the first cycle after i_rst_n rises waits one cycle and
+  // then completes normally; later accesses have no wait states.
+  task automatic test_apb_reset();
+    logic [31:0] d;
+    logic err;
+    wr_ok(h("JR_REG_IRQ_ENABLE"), 32'h3);
+    @(negedge clk);
+    rst_n = 1'b0;
+    monitor_on = 1'b0;
+    // In reset, first with the block's own reset not yet asserted
+    wr(h("JR_REG_IRQ_ENABLE"), 32'h1C, err);
+    check(err && apb_waits == 0, "write while i_rst_n is low gets PSLVERR");
+    rd(h("JR_REG_ID"), d, err);
+    check(err && apb_waits == 0, "read while i_rst_n is low gets PSLVERR");
+    wr(h("JR_REG_RING_THRESH"), 32'h1230, err);
+    check(err, "second write in reset gets PSLVERR");
+    reset_model();
+    // Setup phase in the last reset cycle, access phase in the first cycle after it
+    waits_allowed = 1'b1;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = APB_ADDR_W'(h("JR_REG_IRQ_ENABLE"));
+    pwdata = 32'h15;
+    pstrb = 4'hF;
+    @(negedge clk);
+    rst_n = 1'b1;
+    penable = 1'b1;
+    #1;
+    check(!pready, "access phase in the first cycle after reset waits");
+    @(negedge clk);
+    #1;
+    check(pready && !pslverr, "access completes in the second cycle after reset");
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    rd(h("JR_REG_IRQ_ENABLE"), d, err);
+    check(!err && apb_waits == 0 && d == 32'h15, $sformatf(
+          "write across the end of reset took effect: 0x%08x", d));
+    rd_expect(h("JR_REG_RING_THRESH"), 0, "write in reset had no effect");
+    // A read whose access phase is the first cycle after reset
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = APB_ADDR_W'(h("JR_REG_ID"));
+    pstrb = 4'h0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    penable = 1'b1;
+    #1;
+    check(!pready, "read in the first cycle after reset waits");
+    @(negedge clk);
+    #1;
+    check(pready && !pslverr && prdata == h("JR_ID_VALUE"),
+          "read completes with the ID after one wait state");
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    waits_allowed = 1'b0;
+    rd_expect(h("JR_REG_IRQ_ENABLE"), 0, "IRQ_ENABLE reset");
+    // A one-cycle reset, then a read set up in the first cycle after it
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = APB_ADDR_W'(h("JR_REG_STATUS"));
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    check(pready && !pslverr && prdata == 0, "STATUS read right after a one-cycle reset");
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    monitor_on = 1'b1;
+    check_reset_values("after the reset tests:");
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) begin
     end
@@ -1282,6 +1385,7 @@ module tb_regs;
     test_abort_at_pass_end();
     test_ring_lag();
     test_reset_in_traffic();
+    test_apb_reset();
     check(frames_started == frames_ended, "every started frame ended");
     check(coded_passes > 0, "two-pass jobs ran");
     $display("%0d passed, %0d failed", passed, failed);
