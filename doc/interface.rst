@@ -132,7 +132,7 @@ Writing CTRL.ABORT stops the running job and discards the queued ones. The block
 Reset
 -----
 
-``i_rst_n`` resets the whole block at once, since there is one clock domain. The block registers ``i_rst_n`` once before it reaches the logic. Take cycle R as the first cycle in which ``i_rst_n`` is high again after a reset. The logic is then in reset from the cycle after ``i_rst_n`` falls up to cycle R, both included. During that time every unit clock runs, so the synchronous reset reaches every flop. A reset of one cycle is enough. From cycle R + 1 every control register holds its reset value and no AXI request is outstanding.
+``i_rst_n`` resets the whole block at once, since there is one clock domain. The block registers ``i_rst_n`` once before it reaches the logic. Take cycle R as the first cycle in which ``i_rst_n`` is high again after a reset. The logic is then in reset from the cycle after ``i_rst_n`` falls up to cycle R, both included. Every unit clock runs while ``i_rst_n`` is low and in cycle R, so the synchronous reset reaches every flop. A reset of one cycle is enough. From cycle R + 1 every control register holds its reset value and no AXI request is outstanding.
 
 The ports never take a transfer into logic that is in reset. An access while ``i_rst_n`` is low completes with PSLVERR and has no effect. The APB slave answers as follows:
 
@@ -148,7 +148,7 @@ The ports never take a transfer into logic that is in reset. An access while ``i
    * - From cycle R + 1 on
      - No wait states, as described in :doc:`interface_registers`.
 
-So an access whose setup phase is in cycle R completes in R + 1 without a wait state. On AXI, ``o_arvalid``, ``o_awvalid``, ``o_wvalid``, ``o_rready`` and ``o_bready`` are low in every cycle with ``i_rst_n`` low and in cycle R.
+So an access whose setup phase is in cycle R completes in R + 1 without a wait state, and it sees every register at its reset value. ``o_irq``, ``o_arvalid``, ``o_awvalid``, ``o_wvalid``, ``o_rready`` and ``o_bready`` are low in every cycle with ``i_rst_n`` low and in cycle R.
 
 The AXI4 master must be reset together with the interconnect and the slaves it talks to, as AXI4 requires of the two ends of an interface. A reset of the block alone while transactions are outstanding is not supported: read data of a request made before the reset would be taken as data of the next job, and a half-sent write burst would be left open. Software that must reset the block alone first writes CTRL.ABORT and waits for ABORT_DONE, after which nothing is outstanding.
 

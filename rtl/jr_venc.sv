@@ -244,8 +244,8 @@ module jr_venc
   logic [AXI_ADDR_W-1:0]                ring_wptr;
 
   // The reset is registered once, so its tree starts at a flop with a whole cycle. The
-  // logic leaves reset one cycle after i_rst_n rises. jr_regs makes APB wait in that cycle,
-  // and the AXI valids and readies stay low until then.
+  // logic leaves reset one cycle after i_rst_n rises. jr_regs makes APB wait in that cycle
+  // and holds the interrupt low, and the AXI valids and readies stay low until then.
   always_ff @(posedge i_clk) begin
     rst_n_r <= i_rst_n;
   end
@@ -297,7 +297,7 @@ module jr_venc
   assign unit_wake[UNIT_NAL]   = tok_valid | nal_b_valid | host_write_r;
 
   for (genvar u = 1; u < NUM_UNITS; u++) begin : g_cg
-    assign unit_clk_en[u] = ~rst_n_r | abort | frame_start |
+    assign unit_clk_en[u] = ~i_rst_n | ~rst_n_r | abort | frame_start |
         (unit_en[u] & (~unit_idle[u] | unit_wake[u]));
 
     jr_clk_gate u_cg (

@@ -456,9 +456,11 @@ module jr_regs
                               (staged_cfg.cr_qp_offset > 5'sd12);
   end
 
+  // The check leaves reset with the verdict on the reset staging set, which is refused for
+  // its picture size alone, because a push can reach it in the first cycle after reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      check_r  <= '0;
+      check_r  <= REFUSE_W'(1) << REFUSE_SIZE;
       refuse_r <= '0;
     end else begin
       check_r <= check_nxt;
@@ -672,7 +674,7 @@ module jr_regs
     end
   end
 
-  assign o_irq = |(irq_status_r & irq_enable_r);
+  assign o_irq = live && |(irq_status_r & irq_enable_r);
 
   assign o_ring_base = ring_base_r;
   assign o_ring_size = ring_size_r;

@@ -1344,25 +1344,41 @@ module tb_regs;
     penable = 1'b0;
     waits_allowed = 1'b0;
     rd_expect(h("JR_REG_IRQ_ENABLE"), 0, "IRQ_ENABLE reset");
-    // A one-cycle reset, then a read set up in the first cycle after it
-    @(negedge clk);
+    check_reset_values("after a reset across a read:");
+    // A one-cycle reset with an interrupt up. The interrupt drops with i_rst_n and stays
+    // low in the first cycle after it.
+    monitor_on = 1'b1;
+    wr_ok(h("JR_REG_IRQ_ENABLE"), h("JR_IRQ_ABORT_DONE"));
+    do_abort();
+    repeat (4) @(negedge clk);
+    check(irq, "ABORT_DONE raises the interrupt");
+    monitor_on = 1'b0;
     rst_n = 1'b0;
+    #1;
+    check(!irq, "interrupt low while i_rst_n is low");
     @(negedge clk);
     rst_n = 1'b1;
+    reset_model();
+    #1;
+    check(!irq, "interrupt low in the first cycle after reset");
+    // A push set up in the first cycle after it is refused for the reset staging set's size
     psel = 1'b1;
     penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = APB_ADDR_W'(h("JR_REG_STATUS"));
+    pwrite = 1'b1;
+    paddr = APB_ADDR_W'(h("JR_REG_JOB_PUSH"));
+    pwdata = 32'h1;
+    pstrb = 4'hF;
     @(negedge clk);
     penable = 1'b1;
     #1;
-    check(pready && !pslverr && prdata == 0, "STATUS read right after a one-cycle reset");
+    check(pready && pslverr, "push of the reset staging set right after a one-cycle reset refused");
     @(posedge clk);
     #1;
     psel = 1'b0;
     penable = 1'b0;
+    rd_expect(h("JR_REG_JOB_REFUSE"), h("JR_REFUSE_SIZE"), "reset staging set refused for SIZE");
+    rd_expect(h("JR_REG_STATUS"), 0, "no job queued after the refused push");
     monitor_on = 1'b1;
-    check_reset_values("after the reset tests:");
   endtask
 
   initial begin
