@@ -22,12 +22,12 @@ The core, the AXI4 master and the APB4 slave share one clock, ``i_clk``, at 400 
    * - Output delay on every output
      - 750 ps maximum, 50 ps minimum
 
-Before placement, ``syn/jr_venc_synth.sdc`` adds one exception. The block registers ``i_rst_n`` once (``rst_n_r`` in ``jr_venc``), and that register reaches all 235,000 flops through one net that gets its buffer tree only at placement. Timing that net unbuffered says nothing about the layout, so the constraints take it as an ideal net (no wire or load delay) that does not propagate. Everything around it is timed: the ``i_rst_n`` input into the reset register and into the APB response and AXI valid gating, the reset register itself, and every gate behind the net. These gates include the clock-gate enables (reset ORed with abort, frame start and the wake terms), the RAM enables gated with reset in the fetch and the prediction edge store, the fetch's request flag and the unit resets combined with abort. After placement the net is timed with its tree like any other. A unit synthesized alone takes the same exception on its ``i_rst_n`` input.
+Before placement, ``syn/jr_venc_synth.sdc`` adds one exception. The block registers ``i_rst_n`` once (``rst_n_r`` in ``jr_venc``), and that register reaches all 235,000 flops through one net that gets its buffer tree only at placement. Timing that net unbuffered says nothing about the layout, so the constraints take it as an ideal net (no wire or load delay) that does not propagate. Everything around it is timed: the ``i_rst_n`` input into the reset register, the clock-gate enables, the APB response and the gating of the interrupt and the AXI valids, the reset register itself, and every gate behind the net. These gates include the clock-gate enables (reset ORed with abort, frame start and the wake terms), the RAM enables gated with reset in the fetch and the prediction edge store, the fetch's request flag and the unit resets combined with abort. After placement the net is timed with its tree like any other. A unit synthesized alone takes the same exception on its ``i_rst_n`` input.
 
 Results
 -------
 
-``make synth`` builds the netlist in ``build/synth/jr_venc.v`` and prints the table below (``build/synth/summary.txt``). It fails if synthesis fails, a report is missing or a line it needs cannot be parsed. Slack is the synthesis estimate of the layout (wires, clock tree and the buffers that placement will add), not a timing of the bare netlist, whose high-fanout nets are still unbuffered. It covers every path except the ideal reset net of the constraints. The whole-design figures on this page predate the registered reset. They were taken with every path from ``i_rst_n`` declared false, so they leave out the reset logic listed under Constraints. With the present constraints, ``make synth SYNTH_TOP=jr_regs SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096 RDO_CAND=3" SYNTH_EFFORT=0`` gives 11,655 cells, 3,232 registers and 1,726 um2 for jr_regs alone and meets the clock with 2 ps to spare, on a path from the ``i_ring_wptr`` input (750 ps of input delay) into the ring free-space difference.
+``make synth`` builds the netlist in ``build/synth/jr_venc.v`` and prints the table below (``build/synth/summary.txt``). It fails if synthesis fails, a report is missing or a line it needs cannot be parsed. Slack is the synthesis estimate of the layout (wires, clock tree and the buffers that placement will add), not a timing of the bare netlist, whose high-fanout nets are still unbuffered. It covers every path except the ideal reset net of the constraints. The whole-design figures on this page predate the registered reset. They were taken with every path from ``i_rst_n`` declared false, so they leave out the reset logic listed under Constraints. With the present constraints, ``make synth SYNTH_TOP=jr_regs SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096 RDO_CAND=3" SYNTH_EFFORT=0`` gives 11,661 cells, 3,232 registers and 1,727 um2 for jr_regs alone and meets the clock with 6 ps to spare, on a path from the ``i_ring_wptr`` input (750 ps of input delay) into the ring free-space difference.
 
 The loop filter now keeps no array over 4,096 bits in flops, so synthesis runs with the tool's default limit for a memory built from flops. A synthesis run of the whole default build to its word-level stage with that limit finds no array over it in any unit. Its left CTU's columns for SAO sit in a single-port RAM (``u_left`` in ``jr_lf_out``, 38 words of 80 bits in the default build, three fakeram7_64x28 macros), one word per block row and component. The SAO statistics walk keeps its three rotating block rows in twelve one-read one-write RAMs (``g_rot[r].g_bank[b].u_row`` in ``jr_lf_sao_walk``), four banks per row split by block column, each of five 160-bit words on four fakeregfile_32x46 macros. The whole-design table below includes both. Synthesized alone before the walk's RAMs and after them and its new order (``make synth SYNTH_TOP=jr_lf SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"``), jr_lf gives:
 
