@@ -9,4 +9,4 @@ set reset_net [get_nets -quiet rst_n_r]
 if {[llength $reset_net] == 0} {
   set reset_net [get_nets -quiet i_rst_n]
 }
-set_ideal_network -no_propagate $reset_net
+set_ideal_network -no_propagation $reset_net
