@@ -6,7 +6,7 @@ The block has one APB4 slave with 32-bit registers on a 12-bit address. Software
 APB behaviour
 -------------
 
-Every access completes without wait states (PREADY is high in every access phase). Read data is driven in the access phase from the register as it stands in that cycle, so a value that changes between setup and access is returned with its new value. A write takes effect at the end of its access phase.
+Outside reset every access completes without wait states (PREADY is high in every access phase). Accesses around reset are described in the interface specification, Reset. Read data is driven in the access phase from the register as it stands in that cycle, so a value that changes between setup and access is returned with its new value. A write takes effect at the end of its access phase.
 
 PSLVERR is raised in the access phase, and the write is then ignored, in these cases:
 
@@ -421,12 +421,12 @@ A job with ``RC_ENABLE`` set, ``TWO_PASS`` not 0 and at most ``TWO_PASS`` CTUs i
 Abort
 -----
 
-A write of ``CTRL.ABORT`` discards every queued job (QUEUE_SPACE is set if there were any) and pulses abort to the units in the next cycle. ``STATUS.ABORTING`` is set from then until the abort completes, which is the first cycle after the pulse in which every unit is idle. If a frame was running it ends in that cycle, and its result entry has ABORTED set. ``RESULT_OFFSET`` then gives the ring offset of the aborted frame's first byte (its VPS start code), so software drops everything from there to ``RING_WPTR``, because the bytes in between hold an incomplete picture. ``RESULT_BYTES`` of that entry counts every stream byte that had passed emulation prevention before the abort, and can be more than reached the ring, because the abort drops the beats whose burst had not started. ABORT_DONE is set in the same cycle. An abort written while no frame runs still completes and sets ABORT_DONE, without a result entry. Jobs pushed while an abort is in progress are kept and start after it.
+A write of ``CTRL.ABORT`` discards every queued job (QUEUE_SPACE is set if there were any) and pulses abort to the units in the next cycle. The units never see the abort pulse and a frame-start pulse in the same cycle. ``STATUS.ABORTING`` is set from then until the abort completes, which is the first cycle after the pulse in which every unit is idle. If a frame was running it ends in that cycle, and its result entry has ABORTED set. ``RESULT_OFFSET`` then gives the ring offset of the aborted frame's first byte (its VPS start code), so software drops everything from there to ``RING_WPTR``, because the bytes in between hold an incomplete picture. ``RESULT_BYTES`` of that entry counts every stream byte that had passed emulation prevention before the abort, and can be more than reached the ring, because the abort drops the beats whose burst had not started. ABORT_DONE is set in the same cycle. An abort written while no frame runs still completes and sets ABORT_DONE, without a result entry. Jobs pushed while an abort is in progress are kept and start after it.
 
 Interrupts
 ----------
 
-The interrupt output is level: it is high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. A bit that is set by an event and cleared by a write in the same cycle stays set. Ring free space is computed from the pointers as ``RING_SIZE - ((RING_WPTR - RING_RPTR) mod RING_SIZE)``, so equal pointers mean an empty ring. RING_SPACE is set when the free space goes from below ``RING_THRESH`` to at or above it, whichever of the two moved. A write to ``RING_THRESH`` alone therefore sets RING_SPACE when it lowers the threshold from above the free space to at or below it (with 600 bytes free, a write of 512 over a threshold of 1,024). A write that finds the free space already at or above the old threshold sets nothing, and neither does a raise. The comparison runs three cycles behind the pointers and the threshold.
+The interrupt output is level: it is high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. A bit that is set by an event and cleared by a write in the same cycle stays set. Ring free space is computed from the pointers as ``RING_SIZE - ((RING_WPTR - RING_RPTR) mod RING_SIZE)``, so equal pointers mean an empty ring. RING_SPACE is set when the free space goes from below ``RING_THRESH`` to at or above it, whichever of the two moved. A write to ``RING_THRESH`` alone therefore sets RING_SPACE when it lowers the threshold from above the free space to at or below it (with 600 bytes free, a write of 512 over a threshold of 1,024). A write that finds the free space already at or above the old threshold sets nothing, and neither does a raise. The comparison runs three cycles behind ``RING_WPTR``, ``RING_RPTR``, ``RING_SIZE`` and ``RING_THRESH``, all four taken from the same cycle. For example, a ``RING_RPTR`` write whose access phase is in cycle n holds from cycle n + 1, so the RING_SPACE it causes can be read in IRQ_STATUS from cycle n + 4.
 
 A driver that waits for space writes the threshold it needs, clears RING_SPACE and then reads the pointers once more. The read catches space that was freed before the clear, and the interrupt catches space freed after it.
 
@@ -454,8 +454,10 @@ Requests that meet
      - The frame does not start, and its job is discarded.
    * - CTRL.ABORT in the cycle a frame ends
      - The frame ends normally. The abort completes one cycle or more later, without a result entry.
+   * - CTRL.ABORT in the cycle the first run of a two-pass job ends
+     - The first run does not end and the second run does not start. The job ends with the abort, two cycles after the write, with one aborted result entry.
 
 Reset
 -----
 
-Reset returns every register to the values above, empties the queue and the result FIFO, restarts tags at 0 and ends any frame without a result entry. The slave answers from the first cycle after reset ends.
+Reset returns every register to the values above, empties the queue and the result FIFO, restarts tags at 0 and ends any frame without a result entry. APB accesses in the cycles of a reset are described in the interface specification, Reset.

@@ -13,6 +13,7 @@ module jr_regs
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_apb_rst_n,
 
     // APB4 slave
     input  logic                    i_psel,
@@ -155,6 +156,7 @@ module jr_regs
   // APB phases
   logic setup;
   logic access;
+  logic live;
   logic wr_access;
   logic rd_access;
 
@@ -222,7 +224,10 @@ module jr_regs
 
   // Ring free space
   logic [AXI_ADDR_W:0] ring_diff_r;
+  logic [AXI_ADDR_W-1:0] ring_diff_size_r;
+  logic [AXI_ADDR_W-1:0] ring_diff_thresh_r;
   logic [AXI_ADDR_W-1:0] ring_free_r;
+  logic [AXI_ADDR_W-1:0] ring_free_thresh_r;
   logic ring_above_r;
   logic ring_above_valid_r;
   logic ring_free_valid_r;
@@ -230,10 +235,13 @@ module jr_regs
 
   logic [IRQ_W-1:0] irq_set;
 
+  // i_rst_n follows i_apb_rst_n one cycle later. An access gets PSLVERR while i_apb_rst_n
+  // is low and waits while only i_rst_n is low, so no access meets registers in reset.
   assign setup = i_psel && !i_penable;
   assign access = i_psel && i_penable;
-  assign wr_access = access && i_pwrite && mapped_r;
-  assign rd_access = access && !i_pwrite;
+  assign live = i_apb_rst_n && i_rst_n;
+  assign wr_access = access && live && i_pwrite && mapped_r;
+  assign rd_access = access && live && !i_pwrite;
 
   // Byte strobes to bit mask
   always_comb begin
@@ -306,11 +314,10 @@ module jr_regs
     endcase
   end
 
+  // The setup phase is taken in reset too, so an access whose setup phase falls in reset
+  // completes correctly after it. Every access phase follows a setup phase.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      word_r   <= '0;
-      mapped_r <= 1'b0;
-    end else if (setup) begin
+    if (setup) begin
       word_r   <= setup_word;
       mapped_r <= setup_mapped;
     end
@@ -331,9 +338,10 @@ module jr_regs
   end
   assign push_ok   = wr_push && (push_reasons == '0);
 
-  assign o_pready  = 1'b1;
+  assign o_pready  = !i_apb_rst_n || i_rst_n;
   assign o_prdata  = rd_access ? rd_data : '0;
-  assign o_pslverr = access && (!mapped_r || (wr_push && !push_ok) || wr_ring_locked);
+  assign o_pslverr = access && (!i_apb_rst_n ||
+                                (live && (!mapped_r || (wr_push && !push_ok) || wr_ring_locked)));
 
   // Staging and control registers
   always_ff @(posedge i_clk) begin
@@ -448,9 +456,11 @@ module jr_regs
                               (staged_cfg.cr_qp_offset > 5'sd12);
   end
 
+  // The check leaves reset with the verdict on the reset staging set, which is refused for
+  // its picture size alone, because a push can reach it in the first cycle after reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      check_r  <= '0;
+      check_r  <= REFUSE_W'(1) << REFUSE_SIZE;
       refuse_r <= '0;
     end else begin
       check_r <= check_nxt;
@@ -491,9 +501,19 @@ module jr_regs
   // Frame start and end
   assign start_now = !frame_active_r && (queue_count_r != '0) && !result_full &&
                      !aborting_r && !wr_ctrl_abort;
-  assign frame_end = frame_active_r && i_frame_idle &&
-                     ((age_r == AGE_W'(MIN_FRAME_CYCLES)) || (aborting_r && !abort_r));
   assign abort_done = aborting_r && !abort_r && i_frame_idle;
+
+  // An aborted frame ends with the abort, after the pulse. A first pass is held back in
+  // the cycle CTRL.ABORT is written, because its coded pass would start together with the
+  // abort pulse. The job then ends with the abort as an aborted frame.
+  always_comb begin
+    if (aborting_r) begin
+      frame_end = frame_active_r && abort_done;
+    end else begin
+      frame_end = frame_active_r && i_frame_idle && (age_r == AGE_W'(MIN_FRAME_CYCLES)) &&
+                  !(cfg_r.first_pass && wr_ctrl_abort);
+    end
+  end
 
   // The first pass of a two-pass frame ends without a result, and the same job
   // starts again at once as the coded pass
@@ -603,22 +623,30 @@ module jr_regs
       .o_count(result_count)
   );
 
-  // Ring free space, three stages behind the pointers
+  // Ring free space. RING_SIZE and RING_THRESH travel with the pointer difference, so the
+  // free space and the threshold are compared as all four registers stood in one cycle.
   assign ring_free_nxt = ring_diff_r[AXI_ADDR_W] || (ring_diff_r == '0) ?
-                         ring_size_r + ring_diff_r[AXI_ADDR_W-1:0] : ring_diff_r[AXI_ADDR_W-1:0];
+                         ring_diff_size_r + ring_diff_r[AXI_ADDR_W-1:0] :
+                         ring_diff_r[AXI_ADDR_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ring_diff_r        <= '0;
+      ring_diff_size_r   <= '0;
+      ring_diff_thresh_r <= '0;
       ring_free_r        <= '0;
+      ring_free_thresh_r <= '0;
       ring_free_valid_r  <= 1'b0;
       ring_above_r       <= 1'b0;
       ring_above_valid_r <= 1'b0;
     end else begin
       ring_diff_r        <= {1'b0, ring_rptr_r} - {1'b0, i_ring_wptr};
+      ring_diff_size_r   <= ring_size_r;
+      ring_diff_thresh_r <= ring_thresh_r;
       ring_free_r        <= ring_free_nxt;
+      ring_free_thresh_r <= ring_diff_thresh_r;
       ring_free_valid_r  <= 1'b1;
-      ring_above_r       <= ring_free_valid_r && (ring_free_r >= ring_thresh_r);
+      ring_above_r       <= ring_free_valid_r && (ring_free_r >= ring_free_thresh_r);
       ring_above_valid_r <= ring_free_valid_r;
     end
   end
@@ -629,7 +657,7 @@ module jr_regs
     irq_set[IRQ_FRAME_DONE] = frame_end && !pass_end;
     irq_set[IRQ_QUEUE_SPACE] = start_now || (wr_ctrl_abort && queue_count_r != '0);
     irq_set[IRQ_RING_SPACE] = ring_free_valid_r && ring_above_valid_r && !ring_above_r &&
-                              (ring_free_r >= ring_thresh_r);
+                              (ring_free_r >= ring_free_thresh_r);
     irq_set[IRQ_ERROR] = frame_end && !pass_end && (i_err_read || i_err_write || i_oversize_seg);
     irq_set[IRQ_ABORT_DONE] = abort_done;
   end
@@ -646,7 +674,7 @@ module jr_regs
     end
   end
 
-  assign o_irq = |(irq_status_r & irq_enable_r);
+  assign o_irq = live && |(irq_status_r & irq_enable_r);
 
   assign o_ring_base = ring_base_r;
   assign o_ring_size = ring_size_r;
@@ -667,6 +695,8 @@ module jr_regs
   ));
   a_abort_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abort |=> !o_abort);
+  a_start_apart_from_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_frame_start && o_abort));
   a_queue_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_count_r <= QUEUE_COUNT_W'(QUEUE_DEPTH));
   a_no_result_overflow :

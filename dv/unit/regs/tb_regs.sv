@@ -13,6 +13,10 @@ module tb_regs;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
+  // The block's reset register, as the top level has it
+  logic block_rst_n = 1'b0;
+  always @(posedge clk) block_rst_n <= rst_n;
+
   // APB
   logic psel = 1'b0;
   logic penable = 1'b0;
@@ -49,7 +53,8 @@ module tb_regs;
       .RDO_CAND     (RDO_CAND)
   ) dut (
       .i_clk         (clk),
-      .i_rst_n       (rst_n),
+      .i_rst_n       (block_rst_n),
+      .i_apb_rst_n   (rst_n),
       .i_psel        (psel),
       .i_penable     (penable),
       .i_pwrite      (pwrite),
@@ -107,7 +112,11 @@ module tb_regs;
     return jr_hdr(name);
   endfunction
 
-  // APB host model: drive on the falling edge, sample 1 ns later
+  // APB host model: drive on the falling edge, sample 1 ns later. The wait states of the
+  // last access are kept in apb_waits. Only the reset tests expect any.
+  int apb_waits = 0;
+  bit waits_allowed = 1'b0;
+
   task automatic apb(input bit write, input int unsigned addr, input logic [31:0] wdata,
                      input logic [3:0] strb, output logic [31:0] rdata, output logic err);
     @(negedge clk);
@@ -119,10 +128,16 @@ module tb_regs;
     pstrb = write ? strb : 4'b0000;
     @(negedge clk);
     penable = 1'b1;
+    apb_waits = 0;
     #1;
-    if (!pready) begin
+    while (!pready && apb_waits < 8) begin
+      apb_waits++;
+      @(negedge clk);
+      #1;
+    end
+    if (apb_waits != 0 && !waits_allowed) begin
       failed++;
-      $display("FAIL: PREADY low in access phase");
+      $display("FAIL @%0d: %0d wait states in an access phase", cycle, apb_waits);
     end
     rdata = prdata;
     err   = pslverr;
@@ -374,9 +389,13 @@ module tb_regs;
   int results_model = 0;
   jr_cfg_t cfg_at_start;
   bit monitor_on = 1'b0;
+  bit aborting_now;
+  bit ends_now;
+  int aborted_results = 0;
+  int aborts_done = 0;
 
   always @(negedge clk) begin
-    if (rst_n && monitor_on) begin
+    if (block_rst_n && monitor_on) begin
       // Outputs of this cycle
       if (frame_start && model_second_due) begin
         // The coded pass of a two-pass job follows its first pass at once
@@ -425,20 +444,28 @@ module tb_regs;
       end
       if (abort) begin
         check(cycle == abort_cycle + 1, "o_abort one cycle after the CTRL write");
+        check(!frame_start, "no frame start with the abort pulse");
       end
 
       // Inputs of this cycle
       if (busy_left > 0) busy_left--;
       frame_idle = (busy_left == 0) && !hold_busy;
 
-      // Predicted frame end in this cycle
-      if (model_active && frame_idle && model_first && !(model_aborting && cycle > abort_cycle) &&
-          (cycle - start_cycle >= 4)) begin
+      // Predicted frame end in this cycle. While STATUS.ABORTING is set the frame ends with
+      // the abort, in the first idle cycle after the pulse. A first pass does not end in the
+      // cycle CTRL.ABORT is written.
+      aborting_now = model_aborting && cycle > abort_cycle;
+      if (aborting_now) begin
+        ends_now = model_active && frame_idle && cycle > abort_cycle + 1;
+      end else begin
+        ends_now = model_active && frame_idle && (cycle - start_cycle >= 4) &&
+            !(model_first && model_aborting && cycle == abort_cycle);
+      end
+      if (ends_now && model_first && !aborting_now) begin
         model_active = 1'b0;
         end_cycle = cycle;
         model_second_due = 1'b1;
-      end else if (model_active && frame_idle &&
-          ((cycle - start_cycle >= 4) || (model_aborting && cycle > abort_cycle + 1))) begin
+      end else if (ends_now) begin
         model_active = 1'b0;
         end_cycle = cycle;
         frames_ended++;
@@ -452,7 +479,7 @@ module tb_regs;
                               ) | (
                               err_write ? h("JR_RESULT_ERR_WRITE") : 0
                               ) | (
-                              (model_aborting && cycle > abort_cycle) ? h("JR_RESULT_ABORTED") : 0
+                              aborting_now ? h("JR_RESULT_ABORTED") : 0
                               ) | (
                               oversize_seg ? h("JR_RESULT_OVERSIZE_SEG") : 0
                               ) | (
@@ -462,8 +489,12 @@ module tb_regs;
                               )
                               });
         results_model++;
+        if (aborting_now) aborted_results++;
       end
-      if (model_aborting && frame_idle && cycle > abort_cycle + 1) model_aborting = 1'b0;
+      if (model_aborting && frame_idle && cycle > abort_cycle + 1) begin
+        model_aborting = 1'b0;
+        aborts_done++;
+      end
     end
   end
 
@@ -1035,6 +1066,321 @@ module tb_regs;
     while (exp_results.size() > 0) pop_and_check();
   endtask
 
+  // Abort swept over the cycles around the end of a two-pass job's first run. Every case
+  // ends with ABORT_DONE, one result entry with ABORTED set and an idle block.
+  function automatic job_t two_pass_job();
+    job_t j = random_job();
+    j.pic_size = 128 | (128 << h("JR_PIC_HEIGHT_SHIFT"));
+    j.format = 0;
+    j.src_stride = 128;
+    j.rec_stride = 128 | h("JR_REC_ENABLE");
+    j.qp = 30 | h("JR_QP_RC_ENABLE") | (64 << h("JR_QP_TWO_PASS_SHIFT"));
+    return j;
+  endfunction
+
+  task automatic abort_in(input longint access_cycle);
+    while (cycle < access_cycle - 3) @(negedge clk);
+    check(cycle == access_cycle - 3, "abort scheduled in time");
+    do_abort();
+  endtask
+
+  task automatic test_abort_at_pass_end();
+    logic [31:0] d;
+    logic err;
+    longint first_start;
+    longint pass_cycles;
+    busy_min = 12;
+    busy_max = 12;
+    // Measure the first run once without an abort
+    wr_ok(h("JR_REG_IRQ_STATUS"), 32'h1F);
+    push_job(two_pass_job(), 1'b1);
+    wait (frame_start);
+    @(negedge clk);
+    #1;
+    first_start = start_cycle;
+    wait (model_second_due);
+    pass_cycles = end_cycle - first_start;
+    check(pass_cycles >= 4 && pass_cycles < 40, $sformatf("first run of %0d cycles", pass_cycles));
+    wait_idle(1000);
+    while (exp_results.size() > 0) pop_and_check();
+    for (int offset = -4; offset <= 4; offset++) begin
+      int aborted_before = aborted_results;
+      int done_before = aborts_done;
+      wr_ok(h("JR_REG_IRQ_STATUS"), 32'h1F);
+      push_job(two_pass_job(), 1'b1);
+      wait (frame_start);
+      @(negedge clk);
+      #1;
+      abort_in(start_cycle + pass_cycles + offset);
+      repeat (60) @(negedge clk);
+      check(!model_active && !model_aborting && !model_second_due, $sformatf(
+            "abort at first-run end %0d settles", offset));
+      check(exp_results.size() == 1 && aborted_results == aborted_before + 1 &&
+            aborts_done == done_before + 1, $sformatf(
+            "abort at first-run end %0d: %0d entries, %0d aborted, %0d aborts done", offset,
+            exp_results.size(), aborted_results - aborted_before, aborts_done - done_before));
+      rd(h("JR_REG_IRQ_STATUS"), d, err);
+      check((d & h("JR_IRQ_ABORT_DONE")) != 0, $sformatf(
+            "abort at first-run end %0d sets ABORT_DONE", offset));
+      rd(h("JR_REG_STATUS"), d, err);
+      check(d == (1 << h("JR_STATUS_RESULTS_SHIFT")), $sformatf(
+            "abort at first-run end %0d leaves the block idle with one entry", offset));
+      while (exp_results.size() > 0) pop_and_check();
+      // The next job runs both passes
+      push_job(two_pass_job(), 1'b1);
+      wait_idle(1000);
+      check(exp_results.size() == 1, $sformatf("job after abort at %0d ends", offset));
+      while (exp_results.size() > 0) pop_and_check();
+    end
+    busy_min = 2;
+    busy_max = 30;
+  endtask
+
+  // RING_SPACE against a reference that compares the free space and RING_THRESH as all of
+  // RING_SIZE, RING_WPTR, RING_RPTR and RING_THRESH stood in one cycle, and sets the bit
+  // three cycles later. A write takes effect at the end of its access phase.
+  int unsigned ref_size = 0;
+  int unsigned ref_rptr = 0;
+  int unsigned ref_thresh = 0;
+  bit ref_above = 1'b0;
+  bit ref_armed = 1'b0;
+  longint ref_event = -1;
+  longint irq_rise = -1;
+  bit irq_before = 1'b0;
+
+  function automatic int unsigned ref_free(input int unsigned size, input int unsigned wptr,
+                                           input int unsigned rptr);
+    longint used = (longint'(wptr) - longint'(rptr) + longint'(size)) % longint'(size);
+    return size - int'(used);
+  endfunction
+
+  always @(posedge clk) begin
+    bit above;
+    if (ref_size != 0) begin
+      above = ref_free(ref_size, ring_wptr, ref_rptr) >= ref_thresh;
+      if (ref_armed && above && !ref_above && ref_event < 0) ref_event = cycle;
+      ref_above = above;
+    end
+    if (ref_armed && irq && !irq_before && irq_rise < 0) irq_rise = cycle;
+    irq_before = irq;
+    if (rst_n && block_rst_n && psel && penable && pwrite && pready && !pslverr) begin
+      if (paddr == APB_ADDR_W'(h("JR_REG_RING_SIZE"))) ref_size = pwdata;
+      if (paddr == APB_ADDR_W'(h("JR_REG_RING_RPTR"))) ref_rptr = pwdata;
+      if (paddr == APB_ADDR_W'(h("JR_REG_RING_THRESH"))) ref_thresh = pwdata;
+    end
+  end
+
+  typedef enum int {
+    RING_WRITE_RPTR,
+    RING_WRITE_THRESH,
+    RING_WRITE_SIZE,
+    RING_MOVE_WPTR
+  } ring_step_e;
+
+  typedef struct {
+    ring_step_e step;
+    int unsigned value;
+  } ring_write_t;
+
+  task automatic ring_case(input int unsigned size, input int unsigned wptr,
+                           input int unsigned rptr, input int unsigned thresh,
+                           input ring_write_t writes[$], input string name);
+    logic [31:0] d;
+    logic err;
+    ref_armed = 1'b0;
+    @(negedge clk);
+    ring_wptr = wptr;
+    wr_ok(h("JR_REG_RING_SIZE"), size);
+    wr_ok(h("JR_REG_RING_RPTR"), rptr);
+    wr_ok(h("JR_REG_RING_THRESH"), thresh);
+    repeat (8) @(negedge clk);
+    wr_ok(h("JR_REG_IRQ_STATUS"), 32'h1F);
+    repeat (2) @(negedge clk);
+    ref_event = -1;
+    irq_rise  = -1;
+    ref_armed = 1'b1;
+    foreach (writes[i]) begin
+      case (writes[i].step)
+        RING_WRITE_RPTR:   wr_ok(h("JR_REG_RING_RPTR"), writes[i].value);
+        RING_WRITE_THRESH: wr_ok(h("JR_REG_RING_THRESH"), writes[i].value);
+        RING_WRITE_SIZE:   wr_ok(h("JR_REG_RING_SIZE"), writes[i].value);
+        default: begin
+          // Same spacing as the writes, with the pointer moving in the access cycle
+          @(negedge clk);
+          @(negedge clk);
+          ring_wptr = writes[i].value;
+          @(posedge clk);
+          #1;
+        end
+      endcase
+    end
+    repeat (10) @(negedge clk);
+    ref_armed = 1'b0;
+    rd(h("JR_REG_IRQ_STATUS"), d, err);
+    check(((d & h("JR_IRQ_RING_SPACE")) != 0) == (ref_event >= 0), $sformatf(
+          "%s: RING_SPACE %0d, reference %0d", name, (d & h("JR_IRQ_RING_SPACE")) != 0,
+          ref_event >= 0));
+    if (ref_event >= 0) begin
+      check(irq_rise == ref_event + 3, $sformatf(
+            "%s: interrupt in cycle %0d, reference edge in cycle %0d", name, irq_rise, ref_event));
+    end
+  endtask
+
+  task automatic test_ring_lag();
+    ring_write_t writes[$];
+    ring_step_e order[3];
+    wr_ok(h("JR_REG_IRQ_ENABLE"), h("JR_IRQ_RING_SPACE"));
+    // Raise of the threshold behind a pointer write that frees space
+    writes = '{'{RING_WRITE_RPTR, 2000}, '{RING_WRITE_THRESH, 3000}};
+    ring_case(4096, 0, 500, 1000, writes, "pointer frees space, then a raise");
+    // Lowered threshold behind a pointer write that takes space
+    writes = '{'{RING_WRITE_RPTR, 500}, '{RING_WRITE_THRESH, 400}};
+    ring_case(4096, 0, 2000, 1000, writes, "pointer takes space, then a lower threshold");
+    // The block's own write pointer takes space before software lowers the threshold
+    writes = '{'{RING_MOVE_WPTR, 3596}, '{RING_WRITE_THRESH, 400}};
+    ring_case(4096, 0, 0, 1000, writes, "write pointer takes space, then a lower threshold");
+    // Every order of the three writes, and every pair, on random values
+    for (int trial = 0; trial < 240; trial++) begin
+      int unsigned sizes[2];
+      int unsigned low;
+      int count = 2 + (trial % 2);
+      sizes[0] = rnd(64, 4096);
+      sizes[1] = rnd(64, 4096);
+      low = (sizes[0] < sizes[1]) ? sizes[0] : sizes[1];
+      case ((trial / 2) % 6)
+        0: order = '{RING_WRITE_RPTR, RING_WRITE_THRESH, RING_WRITE_SIZE};
+        1: order = '{RING_WRITE_RPTR, RING_WRITE_SIZE, RING_WRITE_THRESH};
+        2: order = '{RING_WRITE_THRESH, RING_WRITE_RPTR, RING_WRITE_SIZE};
+        3: order = '{RING_WRITE_THRESH, RING_WRITE_SIZE, RING_WRITE_RPTR};
+        4: order = '{RING_WRITE_SIZE, RING_WRITE_RPTR, RING_WRITE_THRESH};
+        default: order = '{RING_WRITE_SIZE, RING_WRITE_THRESH, RING_WRITE_RPTR};
+      endcase
+      writes.delete();
+      for (int k = 0; k < count; k++) begin
+        case (order[k])
+          RING_WRITE_RPTR: writes.push_back('{RING_WRITE_RPTR, rnd(0, low - 1)});
+          RING_WRITE_THRESH: writes.push_back('{RING_WRITE_THRESH, rnd(1, 4096)});
+          default: writes.push_back('{RING_WRITE_SIZE, sizes[1]});
+        endcase
+      end
+      ring_case(sizes[0], rnd(0, low - 1), rnd(0, low - 1), rnd(1, 4096), writes,
+                $sformatf("ring trial %0d", trial));
+    end
+    @(negedge clk);
+    ring_wptr = 0;
+    wr_ok(h("JR_REG_RING_RPTR"), 0);
+    wr_ok(h("JR_REG_RING_THRESH"), 0);
+    wr_ok(h("JR_REG_RING_SIZE"), 0);
+    ref_size = 0;
+    repeat (6) @(negedge clk);
+    wr_ok(h("JR_REG_IRQ_STATUS"), 32'h1F);
+    wr_ok(h("JR_REG_IRQ_ENABLE"), 0);
+  endtask
+
+  // APB around the end of reset: an access while i_rst_n is low completes with PSLVERR and
+  // has no effect; an access phase in the first cycle after i_rst_n rises waits one cycle and
+  // then completes normally; later accesses have no wait states.
+  task automatic test_apb_reset();
+    logic [31:0] d;
+    logic err;
+    wr_ok(h("JR_REG_IRQ_ENABLE"), 32'h3);
+    @(negedge clk);
+    rst_n = 1'b0;
+    monitor_on = 1'b0;
+    // In reset, first with the block's own reset not yet asserted
+    wr(h("JR_REG_IRQ_ENABLE"), 32'h1C, err);
+    check(err && apb_waits == 0, "write while i_rst_n is low gets PSLVERR");
+    rd(h("JR_REG_ID"), d, err);
+    check(err && apb_waits == 0, "read while i_rst_n is low gets PSLVERR");
+    wr(h("JR_REG_RING_THRESH"), 32'h1230, err);
+    check(err, "second write in reset gets PSLVERR");
+    reset_model();
+    // Setup phase in the last reset cycle, access phase in the first cycle after it
+    waits_allowed = 1'b1;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = APB_ADDR_W'(h("JR_REG_IRQ_ENABLE"));
+    pwdata = 32'h15;
+    pstrb = 4'hF;
+    @(negedge clk);
+    rst_n = 1'b1;
+    penable = 1'b1;
+    #1;
+    check(!pready, "access phase in the first cycle after reset waits");
+    @(negedge clk);
+    #1;
+    check(pready && !pslverr, "access completes in the second cycle after reset");
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    rd(h("JR_REG_IRQ_ENABLE"), d, err);
+    check(!err && apb_waits == 0 && d == 32'h15, $sformatf(
+          "write across the end of reset took effect: 0x%08x", d));
+    rd_expect(h("JR_REG_RING_THRESH"), 0, "write in reset had no effect");
+    // A read whose access phase is the first cycle after reset
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = APB_ADDR_W'(h("JR_REG_ID"));
+    pstrb = 4'h0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    penable = 1'b1;
+    #1;
+    check(!pready, "read in the first cycle after reset waits");
+    @(negedge clk);
+    #1;
+    check(pready && !pslverr && prdata == h("JR_ID_VALUE"),
+          "read completes with the ID after one wait state");
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    waits_allowed = 1'b0;
+    rd_expect(h("JR_REG_IRQ_ENABLE"), 0, "IRQ_ENABLE reset");
+    check_reset_values("after a reset across a read:");
+    // A one-cycle reset with an interrupt up. The interrupt drops with i_rst_n and stays
+    // low in the first cycle after it.
+    monitor_on = 1'b1;
+    wr_ok(h("JR_REG_IRQ_ENABLE"), h("JR_IRQ_ABORT_DONE"));
+    do_abort();
+    repeat (4) @(negedge clk);
+    check(irq, "ABORT_DONE raises the interrupt");
+    monitor_on = 1'b0;
+    rst_n = 1'b0;
+    #1;
+    check(!irq, "interrupt low while i_rst_n is low");
+    @(negedge clk);
+    rst_n = 1'b1;
+    reset_model();
+    #1;
+    check(!irq, "interrupt low in the first cycle after reset");
+    // A push set up in the first cycle after it is refused for the reset staging set's size
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = APB_ADDR_W'(h("JR_REG_JOB_PUSH"));
+    pwdata = 32'h1;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    check(pready && pslverr, "push of the reset staging set right after a one-cycle reset refused");
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    rd_expect(h("JR_REG_JOB_REFUSE"), h("JR_REFUSE_SIZE"), "reset staging set refused for SIZE");
+    rd_expect(h("JR_REG_STATUS"), 0, "no job queued after the refused push");
+    monitor_on = 1'b1;
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) begin
     end
@@ -1052,7 +1398,10 @@ module tb_regs;
     test_interrupts();
     test_random_traffic(40);
     test_abort();
+    test_abort_at_pass_end();
+    test_ring_lag();
     test_reset_in_traffic();
+    test_apb_reset();
     check(frames_started == frames_ended, "every started frame ended");
     check(coded_passes > 0, "two-pass jobs ran");
     $display("%0d passed, %0d failed", passed, failed);
