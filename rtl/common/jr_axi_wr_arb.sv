@@ -1,9 +1,10 @@
 // Write arbiter: recon and stream writers onto one AXI4 write channel
 //
 // Write addresses are granted round robin, one burst at a time, into a register
-// slice that drives the AXI address channel. Each address the slave accepts
-// queues its writer in an order FIFO, and the head of that FIFO owns the write
-// data channel until its last beat. Responses go back to the writer named by BID.
+// slice that drives the AXI address channel. The grant also queues the writer in
+// an order FIFO, and the head of that FIFO owns the write data channel until its
+// last beat, so a burst's data can go out before the slave takes its address.
+// Responses go back to the writer named by BID.
 module jr_axi_wr_arb
   import jr_pkg::*;
 (
@@ -88,9 +89,8 @@ module jr_axi_wr_arb
   assign grant_valid = i_aw0_valid || i_aw1_valid;
   assign grant_writer = (i_aw0_valid && i_aw1_valid) ? !rr_last_r : i_aw1_valid;
 
-  // Every address in the slice has a place in the order FIFO and a response count
-  assign room = (32'(order_count) + 32'(aw_valid_r) < ORDER_DEPTH) &&
-                (outstanding_r + OUTSTANDING_W'(aw_valid_r) < MAX_OUTSTANDING);
+  // A granted burst takes a place in the order FIFO and a response count at once
+  assign room = !order_full && (outstanding_r < MAX_OUTSTANDING);
   assign slice_load = grant_valid && room && (!aw_valid_r || i_awready);
   assign aw_fire = aw_valid_r && i_awready;
 
@@ -124,15 +124,17 @@ module jr_axi_wr_arb
   assign o_awaddr  = aw_r.addr;
   assign o_awlen   = aw_r.len;
 
-  // Write data follows the accepted addresses in order
+  // Write data follows the granted addresses in order. The slave may wait for
+  // WVALID before it takes an address, so the order FIFO is pushed on the grant
+  // and not on the AW handshake.
   jr_fifo #(
       .DEPTH(ORDER_DEPTH),
       .WIDTH(1)
   ) u_order (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (aw_fire),
-      .i_data (aw_writer_r),
+      .i_push (slice_load),
+      .i_data (grant_writer),
       .o_full (order_full),
       .i_pop  (w_last_fire),
       .o_data (order_head),
@@ -164,14 +166,54 @@ module jr_axi_wr_arb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       outstanding_r <= '0;
-    end else if (aw_fire != b_fire) begin
-      outstanding_r <= aw_fire ? outstanding_r + 1'b1 : outstanding_r - 1'b1;
+    end else if (slice_load != b_fire) begin
+      outstanding_r <= slice_load ? outstanding_r + 1'b1 : outstanding_r - 1'b1;
     end
   end
 
   assign o_idle = !aw_valid_r && order_empty && (outstanding_r == '0);
 
 `ifndef SYNTHESIS
+  // Checker state: bursts granted, addresses taken by the slave, bursts whose
+  // data has gone out, and the length of every granted burst in grant order
+  localparam int CHECK_DEPTH = 32;
+  localparam int CHECK_PTR_W = $clog2(CHECK_DEPTH);
+
+  logic [AXI_LEN_W-1:0] check_len_r[CHECK_DEPTH];
+  logic check_writer_r[CHECK_DEPTH];
+  logic [CHECK_PTR_W-1:0] check_granted_r;
+  logic [CHECK_PTR_W-1:0] check_written_r;
+  logic [31:0] check_aw_count_r;
+  logic [31:0] check_w_count_r;
+  logic [31:0] check_b_count_r;
+  logic [AXI_LEN_W-1:0] check_beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_granted_r  <= '0;
+      check_written_r  <= '0;
+      check_aw_count_r <= '0;
+      check_w_count_r  <= '0;
+      check_b_count_r  <= '0;
+      check_beat_r     <= '0;
+    end else begin
+      if (slice_load) begin
+        check_len_r[check_granted_r] <= grant_writer ? i_aw1.len : i_aw0.len;
+        check_writer_r[check_granted_r] <= grant_writer;
+        check_granted_r <= check_granted_r + 1'b1;
+      end
+      if (aw_fire) check_aw_count_r <= check_aw_count_r + 1;
+      if (b_fire) check_b_count_r <= check_b_count_r + 1;
+      if (w_last_fire) begin
+        check_written_r <= check_written_r + 1'b1;
+        check_w_count_r <= check_w_count_r + 1;
+        check_beat_r    <= '0;
+      end else if (w_fire) begin
+        check_beat_r <= check_beat_r + 1'b1;
+      end
+    end
+  end
+
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_awvalid && !i_awready |=> o_awvalid && $stable(
@@ -182,12 +224,40 @@ module jr_axi_wr_arb
       o_awid
   ));
   a_order_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_fire |-> !order_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slice_load |-> !order_full);
+
+  // Data only for a burst whose address has entered the arbiter
+  a_w_after_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wvalid |-> check_granted_r != check_written_r);
+
+  // Addresses and data bursts leave in grant order
+  a_aw_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_awvalid |-> aw_writer_r == check_writer_r[CHECK_PTR_W'(check_aw_count_r)]);
+  a_w_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !order_empty |-> order_head == check_writer_r[check_written_r]);
+
+  // Every burst carries AWLEN + 1 beats, with WLAST on the last one only
+  a_w_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wvalid |-> o_wlast == (check_beat_r == check_len_r[check_written_r]));
+
+  // A response only for a burst whose address and data have both gone out
+  a_b_after_aw_and_w :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b_fire |-> check_b_count_r < check_aw_count_r && check_b_count_r < check_w_count_r);
+
+  // The order FIFO holds the granted bursts whose data has not gone out
+  a_order_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(order_count) == 32'(CHECK_PTR_W'(check_granted_r - check_written_r)));
   a_bid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_bvalid |-> i_bid == AXI_ID_RECON || i_bid == AXI_ID_STREAM);
   a_b_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> outstanding_r != '0 || aw_fire);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> outstanding_r != '0);
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_aw0_ready && o_aw1_ready));
 `endif

@@ -71,12 +71,6 @@ module jr_nal
     SQ_FINISH
   } seq_e;
 
-  typedef enum logic [1:0] {
-    AX_IDLE,
-    AX_AW,
-    AX_W
-  } axi_e;
-
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
@@ -538,7 +532,9 @@ module jr_nal
   // ------------------------------------------------------------------
   // Bursts: at most 16 beats, never across 4 KB or the ring end
   // ------------------------------------------------------------------
-  axi_e axi_r;
+  logic aw_valid_r;
+  logic burst_busy;
+  logic w_fire;
   logic [4:0] burst_len_r;
   logic [4:0] w_left_r;
   logic [AXI_ADDR_W-1:0] burst_addr;
@@ -572,33 +568,26 @@ module jr_nal
     end
     room = used + (OFF_W + 1)'({burst_len, 4'd0}) + (OFF_W + 1)'(BEAT_BYTES) <= {1'b0, i_ring_size};
 
-    burst_go = axi_r == AX_IDLE && !beat_empty && !b_full && room && !i_abort && !drop_r &&
+    burst_go = !burst_busy && !beat_empty && !b_full && room && !i_abort && !drop_r &&
                (5'(beat_count) >= burst_max || seq_r == SQ_FINISH);
   end
 
+  // A burst offers its first beat together with its address, because the slave
+  // may wait for WVALID before it takes the address
   assign w_last = w_left_r == 5'd1;
+  assign w_fire = o_w_valid && i_w_ready;
+  assign burst_busy = aw_valid_r || w_left_r != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      axi_r <= AX_IDLE;
-      w_left_r <= '0;
+      aw_valid_r <= 1'b0;
+      w_left_r   <= '0;
+    end else if (burst_go) begin
+      aw_valid_r <= 1'b1;
+      w_left_r   <= burst_len;
     end else begin
-      case (axi_r)
-        AX_IDLE: begin
-          if (burst_go) begin
-            axi_r <= AX_AW;
-            w_left_r <= burst_len;
-          end
-        end
-        AX_AW: begin
-          if (i_aw_ready) axi_r <= AX_W;
-        end
-        AX_W: begin
-          if (i_w_ready && w_last) axi_r <= AX_IDLE;
-          if (i_w_ready) w_left_r <= w_left_r - 5'd1;
-        end
-        default: axi_r <= AX_IDLE;
-      endcase
+      if (i_aw_ready) aw_valid_r <= 1'b0;
+      if (w_fire) w_left_r <= w_left_r - 5'd1;
     end
   end
 
@@ -609,9 +598,9 @@ module jr_nal
     end
   end
 
-  assign o_aw_valid = axi_r == AX_AW;
+  assign o_aw_valid = aw_valid_r;
   assign o_aw.len   = AXI_LEN_W'(burst_len_r - 5'd1);
-  assign o_w_valid  = axi_r == AX_W;
+  assign o_w_valid  = w_left_r != '0;
   assign o_w.data   = beat_head.data;
   assign o_w.strb   = beat_head.strb;
   assign o_w.last   = w_last;
@@ -625,18 +614,17 @@ module jr_nal
       drop_r <= 1'b0;
     end else if (i_abort) begin
       drop_r <= 1'b1;
-    end else if (drop_r && axi_r == AX_IDLE && beat_empty) begin
+    end else if (drop_r && !burst_busy && beat_empty) begin
       drop_r <= 1'b0;
     end
   end
 
-  assign beat_pop = (axi_r == AX_W && i_w_ready) ||
-      ((i_abort || drop_r) && axi_r == AX_IDLE && !beat_empty);
+  assign beat_pop = w_fire || ((i_abort || drop_r) && !burst_busy && !beat_empty);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       issue_r <= '0;
-    end else if (axi_r == AX_W && i_w_ready) begin
+    end else if (w_fire) begin
       issue_r <= beat_head.end_offset;
     end
   end
@@ -648,7 +636,7 @@ module jr_nal
   ) u_burst_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (axi_r == AX_W && i_w_ready && w_last),
+      .i_push (w_fire && w_last),
       .i_data (beat_head.end_offset),
       .o_full (b_full),
       .i_pop  (i_b_valid),
@@ -676,7 +664,7 @@ module jr_nal
     end
   end
 
-  assign axi_drained = beat_empty && b_empty && axi_r == AX_IDLE;
+  assign axi_drained = beat_empty && b_empty && !burst_busy;
   assign o_ring_wptr = wptr_r;
   assign o_err_write = err_r;
 
@@ -754,7 +742,7 @@ module jr_nal
   // it before the frame's first CTU, and no token comes before that CTU.
   assign o_idle = (seq_r == SQ_IDLE || (seq_r == SQ_WAIT_TOK && param_valid_r) ||
                    seq_r == SQ_DATA) &&
-      axi_r == AX_IDLE && b_empty && !burst_go && byte_path_empty && !drop_r;
+      !burst_busy && b_empty && !burst_go && byte_path_empty && !drop_r;
 
 `ifndef SYNTHESIS
   a_aw_held :

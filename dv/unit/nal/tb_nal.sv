@@ -1,5 +1,5 @@
 // NAL packer tests: headers decoded by ffmpeg, emulation prevention, ring wrap,
-// ring-full backpressure, 4 KB splits and abort
+// ring-full backpressure, 4 KB splits, a slave that waits for write data, and abort
 module tb_nal;
   import jr_pkg::*;
 
@@ -57,10 +57,10 @@ module tb_nal;
   jr_tok_t tok;
   logic [31:0] seg_bytes;
   logic aw_valid;
-  logic aw_ready = 1'b0;
+  logic aw_ready;
   jr_aw_t aw;
   logic w_valid;
-  logic w_ready = 1'b0;
+  logic w_ready;
   jr_w_t w;
   logic b_valid = 1'b0;
   logic b_ready;
@@ -107,50 +107,91 @@ module tb_nal;
       .o_idle        (nal_idle)
   );
 
-  // Memory model: one burst at a time, random ready, responses after a delay
+  // Memory model. Beats are matched to addresses in order, so data may come
+  // first. With slave_waits_w set, AWREADY waits for WVALID, or for the whole
+  // burst of the address it holds. Every strobed byte must fall inside the
+  // ring, and the host may read only bytes written since it last read them.
   byte unsigned mem[MEM_BYTES];
+  bit written[MEM_BYTES];
   int aw_q_addr[$];
   int aw_q_len[$];
+  jr_w_t w_q[$];
+  int w_q_bursts = 0;
   int b_pending[$];
-  int w_addr;
-  int w_beats;
   int bursts = 0;
   int split_4k_seen = 0;
   int wrap_seen = 0;
+  int odd_end_seen = 0;
+  int short_bursts = 0;
+  int early_beats = 0;
   int ready_percent = 70;
   int host_period = 1;
+  bit host_hold = 1'b0;
+  bit slave_waits_w = 1'b0;
   int err_inject = 0;
+  logic aw_gap_r = 1'b1;
+  logic w_gap_r = 1'b1;
+
+  assign aw_ready = rst_n && (slave_waits_w ? (w_valid || w_q_bursts > 0) : !aw_gap_r);
+  assign w_ready = rst_n && !w_gap_r;
+
+  task automatic write_burst();
+    int a;
+    int len;
+    a   = aw_q_addr.pop_front();
+    len = aw_q_len.pop_front();
+    for (int beat = 0; beat < len; beat++) begin
+      jr_w_t b;
+      b = w_q.pop_front();
+      check(b.last == (beat == len - 1), "last beat flag");
+      for (int i = 0; i < 16; i++) begin
+        if (b.strb[i]) begin
+          int byte_addr;
+          byte_addr = a + 16 * beat + i;
+          check(byte_addr >= int'(ring_base) && byte_addr < int'(ring_base + ring_size), $sformatf(
+                "stream byte at 0x%0h outside the ring at 0x%0h of %0d bytes", byte_addr,
+                ring_base, ring_size));
+          if (byte_addr >= 0 && byte_addr < MEM_BYTES) begin
+            check(!written[byte_addr], $sformatf("byte at 0x%0h written before it was read",
+                                                 byte_addr));
+            mem[byte_addr] = b.data[8*i+:8];
+            written[byte_addr] = 1'b1;
+          end
+        end
+      end
+    end
+    w_q_bursts--;
+    b_pending.push_back($urandom_range(12, 2));
+  endtask
 
   always @(posedge clk) begin
     if (rst_n) begin
-      aw_ready <= ($urandom_range(99) < ready_percent);
-      w_ready  <= ($urandom_range(99) < ready_percent);
+      aw_gap_r <= ($urandom_range(99) >= ready_percent);
+      w_gap_r  <= ($urandom_range(99) >= ready_percent);
+      if (w_valid && w_ready) begin
+        if (aw_q_addr.size() == 0 || (aw_valid && aw_ready)) early_beats++;
+        w_q.push_back(w);
+        if (w.last) w_q_bursts++;
+      end
       if (aw_valid && aw_ready) begin
         int a;
+        int len;
+        int ring_end;
         a = int'(aw.addr);
+        len = int'(aw.len) + 1;
+        ring_end = int'(ring_base + ring_size);
         aw_q_addr.push_back(a);
-        aw_q_len.push_back(int'(aw.len) + 1);
+        aw_q_len.push_back(len);
         bursts++;
-        check(((a & 4095) + (int'(aw.len) + 1) * 16) <= 4096, "burst within 4 KB");
-        check(a >= int'(ring_base) && a + (int'(aw.len) + 1) * 16 <= int'(ring_base + ring_size),
-              "burst inside the ring");
-        if (((a + (int'(aw.len) + 1) * 16) & 4095) == 0) split_4k_seen++;
-        if (a + (int'(aw.len) + 1) * 16 == int'(ring_base + ring_size)) wrap_seen++;
+        if (len < 16) short_bursts++;
+        check(((a & 4095) + len * 16) <= 4096, "burst within 4 KB");
+        check(a[3:0] == 0 && a >= int'(ring_base) && a + (len - 1) * 16 < ring_end,
+              "every beat of the burst starts inside the ring");
+        if (((a + len * 16) & 4095) == 0) split_4k_seen++;
+        if (a + len * 16 >= ring_end) wrap_seen++;
+        if (a + len * 16 > ring_end) odd_end_seen++;
       end
-      if (w_valid && w_ready) begin
-        if (w_beats == 0) begin
-          check(aw_q_addr.size() > 0, "write data after its address");
-          w_addr  = aw_q_addr.pop_front();
-          w_beats = aw_q_len.pop_front();
-        end
-        for (int i = 0; i < 16; i++) begin
-          if (w.strb[i]) mem[w_addr+i] = w.data[8*i+:8];
-        end
-        w_addr += 16;
-        w_beats--;
-        check(w.last == (w_beats == 0), "last beat flag");
-        if (w_beats == 0) b_pending.push_back($urandom_range(12, 2));
-      end
+      while (aw_q_addr.size() > 0 && w_q_bursts > 0) write_burst();
       b_valid <= 1'b0;
       if (b_pending.size() > 0) begin
         if (b_pending[0] == 0 && !b_valid) begin
@@ -171,6 +212,7 @@ module tb_nal;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      check(ring_wptr < ring_size, "write pointer inside the ring");
       if (ring_wptr != last_wptr) begin
         int adv;
         adv = (int'(ring_wptr) - int'(last_wptr) + int'(ring_size)) % int'(ring_size);
@@ -178,10 +220,15 @@ module tb_nal;
         last_wptr <= ring_wptr;
       end
       host_count++;
-      if (host_count >= host_period) begin
+      if (host_count >= host_period && !host_hold) begin
         host_count = 0;
         for (int i = 0; i < 4 && ring_rptr != ring_wptr; i++) begin
-          stream.push_back(mem[int'(ring_base)+int'(ring_rptr)]);
+          int byte_addr;
+          byte_addr = int'(ring_base) + int'(ring_rptr);
+          check(written[byte_addr], $sformatf("host reads offset %0d of the ring, never written",
+                                              ring_rptr));
+          written[byte_addr] = 1'b0;
+          stream.push_back(mem[byte_addr]);
           ring_rptr = (ring_rptr + 1 == ring_size) ? '0 : ring_rptr + 1;
         end
       end
@@ -286,11 +333,11 @@ module tb_nal;
     decodable_frame(2, 0);
     repeat (cut) @(posedge clk);
     cycles = 0;
-    while (wait_for_beats && !(u_nal.beat_count != 0 && u_nal.axi_r != 0) && cycles < 20_000) begin
+    while (wait_for_beats && !(u_nal.beat_count != 0 && u_nal.burst_busy) && cycles < 20_000) begin
       @(posedge clk);
       cycles++;
     end
-    if (u_nal.beat_count != 0 && u_nal.axi_r != 0) aborts_with_beats++;
+    if (u_nal.beat_count != 0 && u_nal.burst_busy) aborts_with_beats++;
     abort <= 1'b1;
     @(posedge clk);
     abort <= 1'b0;
@@ -352,8 +399,8 @@ module tb_nal;
       cycles++;
       if (cycles > WATCHDOG) begin
         $display(
-            "watchdog expired: seq %0d axi %0d stream %0d rptr %0h wptr %0h idle %0d acc %0d beats %0d",
-            u_nal.seq_r, u_nal.axi_r, stream.size(), ring_rptr, ring_wptr, nal_idle,
+            "watchdog expired: seq %0d burst %0d stream %0d rptr %0h wptr %0h idle %0d acc %0d beats %0d",
+            u_nal.seq_r, u_nal.burst_busy, stream.size(), ring_rptr, ring_wptr, nal_idle,
             u_nal.acc_cnt_r, u_nal.beat_count);
         $display("tok v %0d r %0d kind %0d ep %0d %0d full %0d", tok_valid, tok_ready, tok.kind,
                  u_nal.ep_valid_r, u_nal.ep_ready, u_nal.beat_full);
@@ -362,6 +409,7 @@ module tb_nal;
       end
     end
   end
+
 
   initial begin
     int from;
@@ -514,6 +562,20 @@ module tb_nal;
     send(TOK_FRAME_END, 0, 0, 0);
     wait_idle();
 
+    // A slave whose AWREADY waits for WVALID
+    cfg.pic_w = 13'd128;
+    cfg.pic_h = 13'd64;
+    cfg.slice_ctus = 12'd0;
+    slave_waits_w = 1'b1;
+    from = stream.size();
+    decodable_frame(2, 0);
+    wait_idle();
+    decodable_frame(2, 0);
+    wait_idle();
+    run_ffmpeg("aw_waits.hevc", from);
+    check(early_beats > 0, "beats taken ahead of or with their address");
+    slave_waits_w = 1'b0;
+
     // Aborts with a slow bus and a slow host, so beats wait in the FIFO
     cfg.pic_w = 13'd128;
     cfg.pic_h = 13'd64;
@@ -533,8 +595,8 @@ module tb_nal;
 
     check(split_4k_seen > 0, "a burst ended at a 4 KB boundary");
     check(wrap_seen > 0, "a burst ended at the ring end");
-    $display("bursts %0d, 4 KB ends %0d, ring ends %0d, stream %0d bytes, aborts with beats %0d",
-             bursts, split_4k_seen, wrap_seen, stream.size(), aborts_with_beats);
+    $display("bursts %0d, 4 KB ends %0d, ring ends %0d (%0d inside a beat), stream %0d bytes, aborts with beats %0d",
+             bursts, split_4k_seen, wrap_seen, odd_end_seen, stream.size(), aborts_with_beats);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "mismatches");
     $finish;

@@ -3,7 +3,7 @@ module tb_wr_arb;
   import jr_pkg::*;
 
   localparam int BURSTS = 400;
-  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int WATCHDOG_CYCLES = 1000000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -188,7 +188,17 @@ module tb_wr_arb;
     end
   end
 
-  // AXI write slave with random ready gaps and random response latency
+  // AXI write slave. Beats are matched to addresses in AW order, so data may
+  // arrive before its address. The slave modes are the ones AXI4 allows:
+  // random READY, AWREADY only with WVALID, one burst at a time (also waiting
+  // for WVALID), and WREADY only after the burst's address.
+  typedef enum int {
+    SLAVE_RANDOM,
+    SLAVE_AW_WAITS_W,
+    SLAVE_ONE_BURST,
+    SLAVE_W_AFTER_AW
+  } slave_mode_e;
+
   typedef struct {
     logic [AXI_ID_W-1:0] id;
     logic [AXI_ADDR_W-1:0] addr;
@@ -196,26 +206,107 @@ module tb_wr_arb;
   } slave_aw_t;
 
   typedef struct {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic last;
+  } slave_w_t;
+
+  typedef struct {
     logic [AXI_ID_W-1:0] id;
     logic [1:0] resp;
     longint due;
   } slave_b_t;
 
+  slave_mode_e slave_mode = SLAVE_RANDOM;
   slave_aw_t slave_aws[$];
+  slave_w_t slave_ws[$];
   slave_b_t slave_bs[$];
-  int slave_beat;
   int slave_count[2];
   int beats_total;
+  int w_before_aw;
+  int w_offered_early;
+  int aw_taken;
+  int w_bursts_in;
+  int unanswered;
+  int matched[2];
+
+  // Index of a burst within its writer, from the beat's data
+  function automatic void match_burst();
+    slave_aw_t a;
+    int wr;
+    int k;
+    a  = slave_aws.pop_front();
+    wr = (a.id == AXI_ID_STREAM) ? 1 : 0;
+    k  = -1;
+    for (int beat = 0; beat <= a.len; beat++) begin
+      slave_w_t b;
+      b = slave_ws.pop_front();
+      if (beat == 0) k = int'(b.data[95:64]);
+      check(b.data == beat_data(wr, k, beat), $sformatf(
+            "writer %0d burst %0d beat %0d: data in address order", wr, k, beat));
+      check(b.strb == AXI_STRB_W'(k * 3 + beat), "strobes");
+      check(b.last == (beat == a.len), "WLAST");
+    end
+    check(k == matched[wr], $sformatf("writer %0d: burst %0d in order, expected %0d", wr, k,
+                                      matched[wr]));
+    matched[wr]++;
+    check(k >= 0 && k < BURSTS && a.addr == bursts[wr][k].addr && a.len == int'(bursts[wr][k].len),
+          $sformatf("writer %0d burst %0d: beats match its address", wr, k));
+    slave_bs.push_back('{a.id, resp_of(a.addr), cycle + ($urandom() % 40)});
+  endfunction
+
+  // Whole bursts among the beats that wait for their address
+  function automatic int whole_bursts_waiting();
+    int n = 0;
+    foreach (slave_ws[i]) if (slave_ws[i].last) n++;
+    return n;
+  endfunction
+
+  // READY is combinational on VALID in the modes that wait for it, so the
+  // slave never holds a READY that the master could be waiting for. The random
+  // gaps are drawn a cycle ahead.
+  logic gap_aw_r;
+  logic gap_w_r;
+
+  always_comb begin
+    case (slave_mode)
+      SLAVE_AW_WAITS_W: begin
+        awready = wvalid || (w_bursts_in > aw_taken);
+        wready  = !gap_w_r;
+      end
+      SLAVE_ONE_BURST: begin
+        awready = (unanswered == 0) && (wvalid || (w_bursts_in > aw_taken));
+        wready  = !gap_w_r;
+      end
+      SLAVE_W_AFTER_AW: begin
+        awready = !gap_aw_r;
+        wready  = (aw_taken > w_bursts_in) && !gap_w_r;
+      end
+      default: begin
+        awready = !gap_aw_r;
+        wready  = !gap_w_r;
+      end
+    endcase
+    if (!rst_n) begin
+      awready = 1'b0;
+      wready  = 1'b0;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      awready <= 1'b0;
-      wready  <= 1'b0;
-      bvalid  <= 1'b0;
-      slave_beat  = 0;
+      gap_aw_r <= 1'b1;
+      gap_w_r <= 1'b1;
+      bvalid <= 1'b0;
+      matched = '{0, 0};
       slave_count = '{0, 0};
       beats_total = 0;
+      aw_taken = 0;
+      w_bursts_in = 0;
+      unanswered = 0;
     end else begin
+      if (wvalid && aw_taken <= w_bursts_in) w_offered_early++;
+      if (wvalid && wready && aw_taken <= w_bursts_in) w_before_aw++;
       if (awvalid && awready) begin
         int wr;
         wr = (awid == AXI_ID_STREAM) ? 1 : 0;
@@ -228,33 +319,18 @@ module tb_wr_arb;
         end
         slave_aws.push_back('{awid, awaddr, int'(awlen)});
         slave_count[wr]++;
+        aw_taken++;
+        unanswered++;
       end
       if (wvalid && wready) begin
-        check(slave_aws.size() > 0, "write data before any address");
-        if (slave_aws.size() > 0) begin
-          int wr;
-          int k;
-          wr = (slave_aws[0].id == AXI_ID_STREAM) ? 1 : 0;
-          k  = slave_count[wr] - 1;
-          // Index of this burst within its writer: count the writer's later entries in the queue
-          foreach (slave_aws[i]) if (i > 0 && slave_aws[i].id == slave_aws[0].id) k--;
-          check(wdata == beat_data(wr, k, slave_beat), $sformatf(
-                "writer %0d burst %0d beat %0d: data", wr, k, slave_beat));
-          check(wstrb == AXI_STRB_W'(k * 3 + slave_beat), "strobes");
-          check(wlast == (slave_beat == slave_aws[0].len), "WLAST");
-          beats_total++;
-          if (slave_beat == slave_aws[0].len) begin
-            slave_bs.push_back('{slave_aws[0].id, resp_of(slave_aws[0].addr),
-                               cycle + ($urandom() % 40)});
-            void'(slave_aws.pop_front());
-            slave_beat = 0;
-          end else begin
-            slave_beat++;
-          end
-        end
+        slave_ws.push_back('{wdata, wstrb, wlast});
+        beats_total++;
+        if (wlast) w_bursts_in++;
       end
+      while (slave_aws.size() > 0 && whole_bursts_waiting() > 0) match_burst();
       if (bvalid && bready) begin
         bvalid <= 1'b0;
+        unanswered--;
       end
       if (!bvalid || bready) begin
         bvalid <= 1'b0;
@@ -265,8 +341,8 @@ module tb_wr_arb;
           void'(slave_bs.pop_front());
         end
       end
-      awready <= !chance(gap_pct);
-      wready  <= !chance(gap_pct);
+      gap_aw_r <= chance(gap_pct);
+      gap_w_r  <= chance(gap_pct);
     end
   end
 
@@ -281,34 +357,54 @@ module tb_wr_arb;
     check(n < limit, "every burst answered");
   endtask
 
-  int idle_seen_busy;
+  task automatic restart(input slave_mode_e mode, input int gaps);
+    #1 rst_n = 1'b0;
+    slave_mode = mode;
+    gap_pct = gaps;
+    repeat (3) @(posedge clk);
+    slave_aws.delete();
+    slave_ws.delete();
+    slave_bs.delete();
+    w_before_aw = 0;
+    w_offered_early = 0;
+    #1 rst_n = 1'b1;
+  endtask
+
+  task automatic full_run(input slave_mode_e mode, input int gaps, input string name);
+    restart(mode, gaps);
+    check(idle && !awvalid && !wvalid, {name, ": idle in the first cycle after reset"});
+    run_until_done(100000);
+    repeat (50) @(posedge clk);
+    check(idle, {name, ": idle when every response is in"});
+    check(matched[0] == BURSTS && matched[1] == BURSTS, {name, ": every burst matched"});
+    check(slave_ws.size() == 0 && slave_aws.size() == 0, {name, ": nothing left over"});
+    $display("%s: %0d beats, %0d taken before or with their address, %0d cycles of data offered ahead of its address",
+             name, beats_total, w_before_aw, w_offered_early);
+  endtask
 
   initial begin
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
+
     // Quiet check, then a reset in mid-traffic
     repeat (2) @(posedge clk);
     check(idle && !awvalid && !wvalid, "idle after reset");
     repeat (300) @(posedge clk);
     check(!idle || (b_seen[0] + b_seen[1]) > 0, "busy under traffic");
-    #1 rst_n = 1'b0;
-    repeat (3) @(posedge clk);
-    #1 rst_n = 1'b1;
-    check(idle && !awvalid && !wvalid, "idle in the first cycle after reset");
-    slave_aws.delete();
-    slave_bs.delete();
-    // Full runs: heavy gaps, then none
-    run_until_done(100000);
-    repeat (50) @(posedge clk);
-    check(idle, "idle when every response is in");
+
+    // Full runs: heavy gaps, then none, then the slaves that wait
+    full_run(SLAVE_RANDOM, 30, "random ready");
     check(beats_total > 0, "beats seen");
-    #1 rst_n = 1'b0;
-    gap_pct = 0;
-    repeat (3) @(posedge clk);
-    #1 rst_n = 1'b1;
-    run_until_done(100000);
-    repeat (50) @(posedge clk);
-    check(idle, "idle after the back-to-back run");
+    full_run(SLAVE_RANDOM, 0, "back to back");
+    full_run(SLAVE_AW_WAITS_W, 30, "AWREADY waits for WVALID");
+    check(w_before_aw > 0 && w_offered_early > 0, "data offered and taken ahead of its address");
+    full_run(SLAVE_AW_WAITS_W, 0, "AWREADY waits for WVALID, no gaps");
+    full_run(SLAVE_ONE_BURST, 30, "one burst at a time");
+    check(w_before_aw > 0 && w_offered_early > 0,
+          "data offered and taken ahead of its address, one burst at a time");
+    full_run(SLAVE_W_AFTER_AW, 30, "WREADY after the address");
+    check(w_before_aw == 0, "no data taken before its address when the slave waits");
+
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_wr_arb failed");
     $finish;
