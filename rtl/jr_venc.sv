@@ -232,6 +232,7 @@ module jr_venc
   logic [AXI_ADDR_W-1:0]                ring_base;
   logic [AXI_ADDR_W-1:0]                ring_size;
   logic [AXI_ADDR_W-1:0]                ring_rptr;
+  logic                                 ring_set;
   logic [AXI_ADDR_W-1:0]                ring_wptr;
 
   // Unit clock gates
@@ -329,6 +330,7 @@ module jr_venc
     .o_ring_base    (ring_base),
     .o_ring_size    (ring_size),
     .o_ring_rptr    (ring_rptr),
+    .o_ring_set     (ring_set),
     .i_ring_wptr    (ring_wptr)
   );
 
@@ -693,6 +695,7 @@ module jr_venc
     .i_ring_base    (ring_base),
     .i_ring_size    (ring_size),
     .i_ring_rptr    (ring_rptr),
+    .i_ring_set     (ring_set),
     .o_ring_wptr    (ring_wptr),
     .o_frame_bytes  (frame_bytes),
     .o_param_valid  (param_valid),

@@ -39,6 +39,7 @@ module jr_nal
     input  logic [AXI_ADDR_W-1:0] i_ring_base,
     input  logic [AXI_ADDR_W-1:0] i_ring_size,
     input  logic [AXI_ADDR_W-1:0] i_ring_rptr,
+    input  logic                  i_ring_set,
     output logic [AXI_ADDR_W-1:0] o_ring_wptr,
 
     // Frame result
@@ -478,6 +479,9 @@ module jr_nal
     if (!i_rst_n) begin
       pos_r <= '0;
       beat_strb_r <= '0;
+    end else if (i_ring_set) begin
+      pos_r <= '0;
+      beat_strb_r <= '0;
     end else if (i_abort || drop_r) begin
       pos_r <= issue_r;
       beat_strb_r <= '0;
@@ -622,7 +626,7 @@ module jr_nal
   assign beat_pop = w_fire || ((i_abort || drop_r) && !burst_busy && !beat_empty);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_ring_set) begin
       issue_r <= '0;
     end else if (w_fire) begin
       issue_r <= beat_head.end_offset;
@@ -654,6 +658,8 @@ module jr_nal
     if (!i_rst_n) begin
       wptr_r <= '0;
       err_r  <= 1'b0;
+    end else if (i_ring_set) begin
+      wptr_r <= '0;
     end else begin
       if (i_b_valid && !b_empty) begin
         wptr_r <= b_end;
@@ -782,6 +788,10 @@ module jr_nal
 
   a_beat_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_push |-> !beat_full);
+
+  a_ring_set_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ring_set |-> seq_r == SQ_IDLE && axi_drained && !drop_r);
 `endif
 
 endmodule

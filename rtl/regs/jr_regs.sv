@@ -47,6 +47,7 @@ module jr_regs
     output logic [AXI_ADDR_W-1:0] o_ring_base,
     output logic [AXI_ADDR_W-1:0] o_ring_size,
     output logic [AXI_ADDR_W-1:0] o_ring_rptr,
+    output logic                  o_ring_set,
     input  logic [AXI_ADDR_W-1:0] i_ring_wptr
 );
 
@@ -651,6 +652,20 @@ module jr_regs
   assign o_ring_base = ring_base_r;
   assign o_ring_size = ring_size_r;
   assign o_ring_rptr = ring_rptr_r;
+
+  // A new ring geometry restarts the stream writer at offset 0, a cycle after the write
+  logic ring_set_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_set_r <= 1'b0;
+    end else begin
+      ring_set_r <= wr_access && ((word_r == W_RING_BASE) || (word_r == W_RING_SIZE)) &&
+                    !wr_ring_locked;
+    end
+  end
+
+  assign o_ring_set = ring_set_r;
 
   logic unused_ok;
   assign unused_ok = ^{i_pprot, staged_cfg.tag};

@@ -1,5 +1,5 @@
 // NAL packer tests: headers decoded by ffmpeg, emulation prevention, ring wrap,
-// ring-full backpressure, 4 KB splits, a slave that waits for write data, and abort
+// ring-full backpressure, small and odd-sized rings, ring moves, 4 KB splits and abort
 module tb_nal;
   import jr_pkg::*;
 
@@ -68,6 +68,7 @@ module tb_nal;
   logic [AXI_ADDR_W-1:0] ring_base;
   logic [AXI_ADDR_W-1:0] ring_size;
   logic [AXI_ADDR_W-1:0] ring_rptr = '0;
+  logic ring_set = 1'b0;
   logic [AXI_ADDR_W-1:0] ring_wptr;
   logic [31:0] frame_bytes;
   logic [31:0] frame_offset;
@@ -99,6 +100,7 @@ module tb_nal;
       .i_ring_base   (ring_base),
       .i_ring_size   (ring_size),
       .i_ring_rptr   (ring_rptr),
+      .i_ring_set    (ring_set),
       .o_ring_wptr   (ring_wptr),
       .o_frame_bytes (frame_bytes),
       .o_frame_offset(frame_offset),
@@ -211,7 +213,7 @@ module tb_nal;
   logic [31:0] last_wptr = '0;
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && !ring_set) begin
       check(ring_wptr < ring_size, "write pointer inside the ring");
       if (ring_wptr != last_wptr) begin
         int adv;
@@ -234,6 +236,25 @@ module tb_nal;
       end
     end
   end
+
+  // A new ring geometry between frames: the write pointer restarts at 0 and
+  // the host sets its read pointer to match
+  task automatic set_ring(input int base, input int size);
+    bit hold;
+    hold = host_hold;
+    host_hold = 1'b1;
+    @(negedge clk);
+    ring_base = AXI_ADDR_W'(base);
+    ring_size = AXI_ADDR_W'(size);
+    ring_set  = 1'b1;
+    @(negedge clk);
+    ring_set  = 1'b0;
+    ring_rptr = '0;
+    last_wptr = '0;
+    check(ring_wptr == 0, $sformatf("write pointer %0d after a ring of %0d bytes is set",
+                                    ring_wptr, size));
+    host_hold = hold;
+  endtask
 
   // Token source
   jr_tok_t tok_q[$];
@@ -592,6 +613,25 @@ module tb_nal;
       abort_frame(0, 1'b1);
       check(aborts_with_beats > random_hits, "an abort with a burst open and beats queued");
     end
+
+    // The ring moved and made smaller than the write pointer between frames
+    cfg.pic_w = 13'd512;
+    cfg.pic_h = 13'd128;
+    cfg.slice_ctus = 12'd1;
+    host_period = 1;
+    ready_percent = 70;
+    set_ring(32'h8000, 8192);
+    for (int f = 0; f < 3; f++) begin
+      decodable_frame(16, 1);
+      wait_idle();
+    end
+    check(ring_wptr > 512, $sformatf("write pointer %0d before the ring shrinks", ring_wptr));
+    from = stream.size();
+    set_ring(32'h2000, 512);
+    decodable_frame(16, 1);
+    wait_idle();
+    check(frame_offset == 0, $sformatf("first frame in the moved ring at offset %0d", frame_offset));
+    run_ffmpeg("moved_ring.hevc", from);
 
     check(split_4k_seen > 0, "a burst ended at a 4 KB boundary");
     check(wrap_seen > 0, "a burst ended at the ring end");

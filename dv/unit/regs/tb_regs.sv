@@ -42,6 +42,8 @@ module tb_regs;
   logic [AXI_ADDR_W-1:0] ring_size;
   logic [AXI_ADDR_W-1:0] ring_rptr;
   logic [AXI_ADDR_W-1:0] ring_wptr = '0;
+  logic ring_set;
+  int ring_sets = 0;
 
   jr_regs #(
       .BIT_DEPTH    (BIT_DEPTH),
@@ -76,6 +78,7 @@ module tb_regs;
       .o_ring_base   (ring_base),
       .o_ring_size   (ring_size),
       .o_ring_rptr   (ring_rptr),
+      .o_ring_set    (ring_set),
       .i_ring_wptr   (ring_wptr)
   );
 
@@ -86,6 +89,7 @@ module tb_regs;
   longint cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
+  always @(posedge clk) if (rst_n && ring_set) ring_sets++;
 
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
@@ -800,10 +804,13 @@ module tb_regs;
     wr(h("JR_REG_JOB_PUSH"), 1, err);
     check(err, "push into a full queue refused");
     rd_expect(h("JR_REG_JOB_REFUSE"), h("JR_REFUSE_FULL"), "full reason");
+    ring_sets = 0;
     wr(h("JR_REG_RING_BASE"), 32'h1000, err);
     check(err, "RING_BASE write refused while a frame runs");
     wr(h("JR_REG_RING_SIZE"), 32'h1000, err);
     check(err, "RING_SIZE write refused while a frame runs");
+    repeat (2) @(negedge clk);
+    check(ring_sets == 0, "no ring restart on a refused ring write");
     rd_expect(h("JR_REG_RING_BASE"), 0, "refused RING_BASE write ignored");
     // Empty result FIFO
     rd_expect(h("JR_REG_RESULT_BYTES"), 0, "empty head bytes");
@@ -825,6 +832,10 @@ module tb_regs;
     rd_expect(h("JR_REG_STATUS"), 0, "idle after the results are read");
     wr_ok(h("JR_REG_RING_BASE"), 32'h0010_0000);
     rd_expect(h("JR_REG_RING_BASE"), 32'h0010_0000, "RING_BASE write accepted while idle");
+    check(ring_sets == 1, "one ring restart on a RING_BASE write");
+    wr_ok(h("JR_REG_RING_SIZE"), 32'h1_0000);
+    repeat (2) @(negedge clk);
+    check(ring_sets == 2, "one ring restart on a RING_SIZE write");
   endtask
 
   task automatic test_random_traffic(input int jobs);
