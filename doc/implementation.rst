@@ -213,7 +213,7 @@ The other paths inside stage-2 units are these. In jr_xfm the large lane's colum
 
 The misses of jr_lf and the coder are at ports. Each is a register and one inverter against a share of the cycle of about 117 ps, which the reading side leaves: jr_lf's ``o_sao`` into the coder (-14.8 ps) and the coder's ``o_tok`` into the NAL packer (-4.6 ps), as for jr_rdo's ``o_ctu`` (-1.3 ps). Adding the two sides of the same estimate, ``o_sao`` passes by about 99 ps, because the coder's path from ``i_sao`` to the SAO layout register ``cr_r`` has 133.5 ps to spare, and ``o_tok`` by at least 59 ps, because no path from ``i_tok`` is among the four worst of jr_nal (the fourth has 63.4 ps). We have not changed these.
 
-The path from the NAL packer's idle output into the frame end of jr_regs still shows a miss. Its top-level part, the port buffer and the AND of the unit idles, has -9.0 ps against its share, while the packer's side passes by 25.8 ps and the side of jr_regs, which pushes the frame result, by 8.2 ps. Adding up the delays of the three parts (the packer's idle at 2,043 ps, 72 ps at the top level and 306 ps inside jr_regs), the frame end reaches the result FIFO with under 1 ps to spare. That sum is our own reading of the estimate. The path was named from the packer's ``i_ring_rptr``, so in a second run we compared the ring room against a copy of the host's read pointer registered in the packer. The idle output then left at 2,047 ps instead of 2,043 ps, named from ``issue_r``, the top-level part showed -15.4 ps, and the sum came to 2.5 ps late. The length lies in the packer's own ring-room arithmetic (the bytes in use, the burst cut at 4 KB and at the ring end, and the room compare, all built as ripple adders), not in where the pointer comes from, so we took the change out again. A fix would register the bytes in use and the burst limit a cycle ahead. That is safe after a burst, because the next one cannot start for two cycles, but the check must wait a cycle after the head offset loads into an empty FIFO, which moves the packer's AXI timing by a cycle there.
+The path from the NAL packer's idle output into the frame end of jr_regs still shows a miss. Its top-level part, the port buffer and the AND of the unit idles, has -9.0 ps against its share, while the packer's side passes by 25.8 ps and the side of jr_regs, which pushes the frame result, by 8.2 ps. Adding up the delays of the three parts (the packer's idle at 2,043 ps, 72 ps at the top level and 306 ps inside jr_regs), the frame end reaches the result FIFO with under 1 ps to spare. That sum is our own reading of the estimate. The path was named from the packer's ``i_ring_rptr``, so in a second run we compared the ring room against a copy of the host's read pointer registered in the packer. The idle output then left at 2,047 ps instead of 2,043 ps, named from ``issue_r``, the top-level part showed -15.4 ps, and the sum came to 2.5 ps late. The length lies in the packer's own ring-room arithmetic (the bytes in use, the burst cut at 4 KB and at the ring end, and the room compare, all built as ripple adders), not in where the pointer comes from, so we took the change out again. A fix would register the bytes in use and the burst limit a cycle ahead. That is safe after a burst, because the next one cannot start for two cycles, but the check must wait a cycle after the head offset loads into an empty FIFO, which moves the packer's AXI timing by a cycle there. The packer now keeps the ring room in a register (``room_r``) that holds the byte path back, so the burst checks hold only the cut at 4 KB and at the ring end. That change has not been through synthesis yet.
 
 The second run also held the rough decision's early start (design document, Stage 1) and gave 2,157,791 cells, 406,705 um2 and -126 ps on the same latest path. jr_rmd showed -1.8 ps there, on the input path from stage 2's read enable ``i_cand_rd_en`` to the candidate RAM's row register (3.0 ps in the first run). The early start does not touch that path, and only the share that synthesis gave the port moved.
 

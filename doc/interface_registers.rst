@@ -103,7 +103,7 @@ Access types: RO read-only, RW read-write, WO write-only (reads 0), W1C write on
      - RING_SIZE
      - RW
      - 0
-     - Stream ring size in bytes.
+     - Stream ring size in bytes. A job is refused while it is below 32.
    * - 0x048
      - RING_WPTR
      - RO
@@ -216,8 +216,8 @@ Fields
      - 0
      - An abort completed.
    * - JOB_REFUSE
-     - FULL, ALIGN, SIZE, FORMAT, QP, UNIT_EN, RANGE
-     - 6:0
+     - FULL, ALIGN, SIZE, FORMAT, QP, UNIT_EN, RANGE, RING
+     - 7:0
      - RO
      - 0
      - Reason bits, see job checks.
@@ -380,6 +380,9 @@ A push is refused, with PSLVERR and the reason bits in ``JOB_REFUSE``, when any 
    * - 6
      - RANGE
      - BETA or TC outside -6 to 6, or CB_OFFSET or CR_OFFSET outside -12 to 12.
+   * - 7
+     - RING
+     - ``RING_SIZE`` below 32 bytes, or ``RING_BASE`` not a multiple of 16. A ring below 32 bytes has no room for a whole beat beside the 16 bytes the block keeps free.
 
 Width and height must be even because the chroma planes are subsampled by two. Other fields (target, cap, slice limits, work budget, coder budget) take any value.
 

@@ -4,9 +4,10 @@
 // start (VPS, SPS, PPS) and at each segment start token (slice segment
 // header), then passes the coder's slice-data bytes through. Every byte goes
 // through emulation prevention into a beat assembler that places it at its
-// ring offset, and full beats are written with INCR bursts of up to 16 beats,
-// split at the ring end and at 4 KB. The write pointer follows the write
-// responses, and the coder is held off while the ring has no room.
+// ring offset, and beats are written with INCR bursts of up to 16 beats, split
+// at the ring end and at 4 KB and cut short while the ring is nearly full. The
+// write pointer follows the write responses, and the coder is held off while
+// the ring has no room.
 module jr_nal
   import jr_pkg::*;
   import jr_nal_pkg::*;
@@ -452,8 +453,10 @@ module jr_nal
   logic flush_partial;
   logic [OFF_W-1:0] issue_r;
   logic drop_r;
+  logic [OFF_W:0] fill;
+  logic room_r;
 
-  assign out_ready = !beat_full;
+  assign out_ready = !beat_full && room_r;
   assign byte_in = out_valid && out_ready;
   assign pos_next = (pos_r + OFF_W'(1) == i_ring_size) ? '0 : pos_r + OFF_W'(1);
   assign flush_partial = seq_r == SQ_FLUSH && byte_path_empty && beat_strb_r != '0 && !beat_full;
@@ -503,6 +506,28 @@ module jr_nal
     end
   end
 
+  // Ring room
+  // A byte enters a beat only if the ring keeps 16 bytes free after it, counting
+  // every byte from the read pointer up to the byte position, so every beat
+  // in the FIFO can be written without a check. The flag is registered for
+  // timing. It is worked out for the position after this cycle's byte, and the
+  // read pointer only ever frees space, so the flag is never late to fall.
+  always_comb begin
+    if (pos_r >= i_ring_rptr) begin
+      fill = {1'b0, pos_r - i_ring_rptr};
+    end else begin
+      fill = {1'b0, pos_r} + {1'b0, i_ring_size} - {1'b0, i_ring_rptr};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_ring_set) begin
+      room_r <= 1'b0;
+    end else begin
+      room_r <= fill + (OFF_W + 1)'(byte_in) + (OFF_W + 1)'(BEAT_BYTES + 1) <= {1'b0, i_ring_size};
+    end
+  end
+
   jr_fifo #(
       .DEPTH(BEAT_FIFO_DEPTH),
       .WIDTH($bits(beat_t))
@@ -546,8 +571,6 @@ module jr_nal
   logic [OFF_W-1:0] to_end;
   logic [4:0] burst_max;
   logic [4:0] burst_len;
-  logic [OFF_W:0] used;
-  logic room;
   logic burst_go;
   logic b_full;
   logic b_empty;
@@ -564,16 +587,9 @@ module jr_nal
     if (to_end < OFF_W'(burst_max)) burst_max = 5'(to_end);
     burst_len = (5'(beat_count) < burst_max) ? 5'(beat_count) : burst_max;
 
-    // Bytes in the ring that the host has not read, after this burst
-    if (issue_r >= i_ring_rptr) begin
-      used = {1'b0, issue_r - i_ring_rptr};
-    end else begin
-      used = {1'b0, issue_r} + {1'b0, i_ring_size} - {1'b0, i_ring_rptr};
-    end
-    room = used + (OFF_W + 1)'({burst_len, 4'd0}) + (OFF_W + 1)'(BEAT_BYTES) <= {1'b0, i_ring_size};
-
-    burst_go = !burst_busy && !beat_empty && !b_full && room && !i_abort && !drop_r &&
-               (5'(beat_count) >= burst_max || seq_r == SQ_FINISH);
+    // A short ring cannot fill a whole burst, so the beats go as soon as bytes wait for room
+    burst_go = !burst_busy && !beat_empty && !b_full && !i_abort && !drop_r &&
+               (5'(beat_count) >= burst_max || seq_r == SQ_FINISH || !room_r);
   end
 
   // A burst offers its first beat together with its address, because the slave
@@ -789,9 +805,19 @@ module jr_nal
   a_beat_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_push |-> !beat_full);
 
+  // The register block refuses a job whose ring is smaller than two beats or
+  // whose base is not a multiple of 16 bytes
+  a_ring_geometry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    seq_r != SQ_IDLE |-> i_ring_size >= 32 && i_ring_base[3:0] == '0);
+
   a_ring_set_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ring_set |-> seq_r == SQ_IDLE && axi_drained && !drop_r);
+
+  a_room_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    byte_in |-> fill + (OFF_W + 1)'(BEAT_BYTES + 1) <= {1'b0, i_ring_size});
 `endif
 
 endmodule

@@ -131,7 +131,7 @@ module jr_regs
   localparam int IRQ_ABORT_DONE = 4;
 
   // Refuse reasons
-  localparam int REFUSE_W = 7;
+  localparam int REFUSE_W = 8;
   localparam int REFUSE_FULL = 0;
   localparam int REFUSE_ALIGN = 1;
   localparam int REFUSE_SIZE = 2;
@@ -139,6 +139,7 @@ module jr_regs
   localparam int REFUSE_QP = 4;
   localparam int REFUSE_UNIT_EN = 5;
   localparam int REFUSE_RANGE = 6;
+  localparam int REFUSE_RING = 7;
 
   localparam int QUEUE_DEPTH = 4;
   localparam int QUEUE_PTR_W = 2;
@@ -439,6 +440,7 @@ module jr_regs
     check_nxt[REFUSE_FORMAT] = staged_cfg.fmt_p010 && (BIT_DEPTH != 10);
     check_nxt[REFUSE_QP] = (staged_cfg.qp > QP_W'(51)) || (staged_cfg.qg_depth > 2'd2);
     check_nxt[REFUSE_UNIT_EN] = !(&staged_cfg.unit_en);
+    check_nxt[REFUSE_RING] = (ring_size_r < AXI_ADDR_W'(32)) || (ring_base_r[3:0] != '0);
     check_nxt[REFUSE_RANGE] = (staged_cfg.beta_offset_div2 < -4'sd6) ||
                               (staged_cfg.beta_offset_div2 > 4'sd6) ||
                               (staged_cfg.tc_offset_div2 < -4'sd6) ||

@@ -81,6 +81,7 @@
 #define JR_REFUSE_QP                0x00000010u
 #define JR_REFUSE_UNIT_EN           0x00000020u
 #define JR_REFUSE_RANGE             0x00000040u
+#define JR_REFUSE_RING              0x00000080u
 
 /* RESULT_FLAGS fields */
 #define JR_RESULT_VALID             0x00000001u

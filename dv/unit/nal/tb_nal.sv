@@ -412,6 +412,29 @@ module tb_nal;
     check(rc == 0, $sformatf("ffmpeg decodes %s", name));
   endtask
 
+  // Frames of 16 one-CTU slices into a ring, until the ring has wrapped a few
+  // times. Each frame starts at the offset where the last one ended.
+  task automatic ring_run(input int base, input int size, input string name);
+    int from;
+    int frames;
+    set_ring(base, size);
+    from = stream.size();
+    frames = 0;
+    while (frames < 2 || stream.size() - from < 3 * size) begin
+      logic [31:0] first_offset;
+      first_offset = ring_rptr;
+      decodable_frame(16, 1);
+      wait_idle();
+      check(frame_offset == first_offset, $sformatf(
+            "%s ring of %0d bytes: frame %0d at offset %0d, expected %0d", name, size, frames,
+            frame_offset, first_offset));
+      frames++;
+    end
+    check(forbidden_patterns(from) == 0, $sformatf("%s ring of %0d bytes: no start-code emulation",
+                                                   name, size));
+    run_ffmpeg($sformatf("%s_ring_%0d.hevc", name, size), from);
+  endtask
+
   initial begin
     int cycles;
     cycles = 0;
@@ -431,6 +454,7 @@ module tb_nal;
     end
   end
 
+  int small_rings[] = '{32, 48, 64, 128, 240, 256};
 
   initial begin
     int from;
@@ -633,7 +657,16 @@ module tb_nal;
     check(frame_offset == 0, $sformatf("first frame in the moved ring at offset %0d", frame_offset));
     run_ffmpeg("moved_ring.hevc", from);
 
+    // Rings from 32 to 256 bytes, with a fast host and with a slave whose
+    // AWREADY waits for WVALID
+    foreach (small_rings[i]) ring_run(32'h3000, small_rings[i], "small");
+    slave_waits_w = 1'b1;
+    ring_run(32'h3000, 32, "aw_waits");
+    ring_run(32'h3000, 4096, "aw_waits");
+    slave_waits_w = 1'b0;
+
     check(split_4k_seen > 0, "a burst ended at a 4 KB boundary");
+    check(short_bursts > 0, "short bursts");
     check(wrap_seen > 0, "a burst ended at the ring end");
     $display("bursts %0d, 4 KB ends %0d, ring ends %0d (%0d inside a beat), stream %0d bytes, aborts with beats %0d",
              bursts, split_4k_seen, wrap_seen, odd_end_seen, stream.size(), aborts_with_beats);
