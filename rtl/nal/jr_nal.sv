@@ -453,12 +453,14 @@ module jr_nal
   logic flush_partial;
   logic [OFF_W-1:0] issue_r;
   logic drop_r;
+  logic ring_end;
   logic [OFF_W:0] fill;
   logic room_r;
 
   assign out_ready = !beat_full && room_r;
   assign byte_in = out_valid && out_ready;
-  assign pos_next = (pos_r + OFF_W'(1) == i_ring_size) ? '0 : pos_r + OFF_W'(1);
+  assign ring_end = pos_r + OFF_W'(1) == i_ring_size;
+  assign pos_next = ring_end ? '0 : pos_r + OFF_W'(1);
   assign flush_partial = seq_r == SQ_FLUSH && byte_path_empty && beat_strb_r != '0 && !beat_full;
   assign partial_flushed = beat_strb_r == '0;
 
@@ -468,10 +470,10 @@ module jr_nal
     beat_in.strb = beat_strb_r;
     beat_in.offset = {pos_r[OFF_W-1:4], 4'd0};
     beat_in.end_offset = pos_r;
-    if (byte_in && pos_r[3:0] == 4'hf) begin
+    if (byte_in && (pos_r[3:0] == 4'hf || ring_end)) begin
       beat_push = 1'b1;
-      beat_in.data[8*15+:8] = out_byte;
-      beat_in.strb[15] = 1'b1;
+      beat_in.data[8*pos_r[3:0]+:8] = out_byte;
+      beat_in.strb[pos_r[3:0]] = 1'b1;
       beat_in.end_offset = pos_next;
     end else if (flush_partial) begin
       beat_push = 1'b1;
@@ -490,7 +492,7 @@ module jr_nal
       beat_strb_r <= '0;
     end else if (byte_in) begin
       pos_r <= pos_next;
-      if (pos_r[3:0] == 4'hf) begin
+      if (pos_r[3:0] == 4'hf || ring_end) begin
         beat_strb_r <= '0;
       end else begin
         beat_strb_r[pos_r[3:0]] <= 1'b1;
@@ -581,7 +583,7 @@ module jr_nal
   always_comb begin
     burst_addr = i_ring_base + head_offset_r;
     to_4k = 9'((13'd4096 - {1'b0, burst_addr[11:0]}) >> 4);
-    to_end = (i_ring_size - head_offset_r) >> 4;
+    to_end = (i_ring_size - head_offset_r + OFF_W'(BEAT_BYTES - 1)) >> 4;
     burst_max = 5'(BURST_MAX);
     if (to_4k < 9'(burst_max)) burst_max = 5'(to_4k);
     if (to_end < OFF_W'(burst_max)) burst_max = 5'(to_end);
@@ -814,6 +816,14 @@ module jr_nal
   a_ring_set_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ring_set |-> seq_r == SQ_IDLE && axi_drained && !drop_r);
+
+  a_pos_in_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    seq_r != SQ_IDLE |-> pos_r < i_ring_size);
+
+  a_burst_in_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_aw_valid |-> 33'(o_aw.addr - i_ring_base) + 33'({o_aw.len, 4'd0}) < 33'(i_ring_size));
 
   a_room_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -435,6 +435,34 @@ module tb_nal;
     run_ffmpeg($sformatf("%s_ring_%0d.hevc", name, size), from);
   endtask
 
+  // A host that reads a frame only once it has ended. The frame must end with
+  // spare bytes free beyond its own, for any spare of 16 or more.
+  task automatic whole_frame_run(input int base, input int frame_size, input int spare);
+    int size;
+    int from;
+    size = frame_size + spare;
+    set_ring(base, size);
+    from = stream.size();
+    for (int f = 0; f < 2; f++) begin
+      int cycles;
+      host_hold = 1'b1;
+      decodable_frame(16, 1);
+      cycles = 0;
+      @(posedge clk);
+      while ((tok_q.size() > 0 || tok_valid || !nal_idle || ring_wptr != 32'(((f + 1) * frame_size) % size))
+             && cycles < 100_000) begin
+        @(posedge clk);
+        cycles++;
+      end
+      check(cycles < 100_000, $sformatf(
+            "frame %0d of %0d bytes ends in a ring of %0d bytes with the host waiting, write pointer %0d",
+            f, frame_size, size, ring_wptr));
+      host_hold = 1'b0;
+      wait_idle();
+    end
+    run_ffmpeg($sformatf("whole_frame_%0d.hevc", size), from);
+  endtask
+
   initial begin
     int cycles;
     cycles = 0;
@@ -455,6 +483,9 @@ module tb_nal;
   end
 
   int small_rings[] = '{32, 48, 64, 128, 240, 256};
+  int odd_rings[] = '{33, 40, 100, 408, 1311};
+  int odd_bases[] = '{32'h3000, 32'h3000, 32'h3000, 32'h4f80, 32'h4f00};
+  int spares[] = '{16, 17, 24, 31, 32};
 
   initial begin
     int from;
@@ -665,7 +696,24 @@ module tb_nal;
     ring_run(32'h3000, 4096, "aw_waits");
     slave_waits_w = 1'b0;
 
+    // Sizes off a multiple of 16, one of them across a 4 KB boundary
+    foreach (odd_rings[i]) ring_run(odd_bases[i], odd_rings[i], "odd");
+    slave_waits_w = 1'b1;
+    ring_run(32'h4f80, 408, "aw_waits");
+    slave_waits_w = 1'b0;
+
+    // Whole frames with 16 to 32 bytes to spare
+    begin
+      int frame_size;
+      set_ring(32'h3000, 8192);
+      decodable_frame(16, 1);
+      wait_idle();
+      frame_size = int'(frame_bytes);
+      foreach (spares[i]) whole_frame_run(32'h5000, frame_size, spares[i]);
+    end
+
     check(split_4k_seen > 0, "a burst ended at a 4 KB boundary");
+    check(odd_end_seen > 0, "a burst ended inside a beat at the ring end");
     check(short_bursts > 0, "short bursts");
     check(wrap_seen > 0, "a burst ended at the ring end");
     $display("bursts %0d, 4 KB ends %0d, ring ends %0d (%0d inside a beat), stream %0d bytes, aborts with beats %0d",
