@@ -135,7 +135,7 @@ module tb_nal;
   logic w_gap_r = 1'b1;
 
   assign aw_ready = rst_n && (slave_waits_w ? (w_valid || w_q_bursts > 0) : !aw_gap_r);
-  assign w_ready = rst_n && !w_gap_r;
+  assign w_ready  = rst_n && !w_gap_r;
 
   task automatic write_burst();
     int a;
@@ -151,11 +151,14 @@ module tb_nal;
           int byte_addr;
           byte_addr = a + 16 * beat + i;
           check(byte_addr >= int'(ring_base) && byte_addr < int'(ring_base + ring_size), $sformatf(
-                "stream byte at 0x%0h outside the ring at 0x%0h of %0d bytes", byte_addr,
-                ring_base, ring_size));
+                "stream byte at 0x%0h outside the ring at 0x%0h of %0d bytes",
+                byte_addr,
+                ring_base,
+                ring_size
+                ));
           if (byte_addr >= 0 && byte_addr < MEM_BYTES) begin
-            check(!written[byte_addr], $sformatf("byte at 0x%0h written before it was read",
-                                                 byte_addr));
+            check(!written[byte_addr], $sformatf(
+                  "byte at 0x%0h written before it was read", byte_addr));
             mem[byte_addr] = b.data[8*i+:8];
             written[byte_addr] = 1'b1;
           end
@@ -227,8 +230,8 @@ module tb_nal;
         for (int i = 0; i < 4 && ring_rptr != ring_wptr; i++) begin
           int byte_addr;
           byte_addr = int'(ring_base) + int'(ring_rptr);
-          check(written[byte_addr], $sformatf("host reads offset %0d of the ring, never written",
-                                              ring_rptr));
+          check(written[byte_addr], $sformatf(
+                "host reads offset %0d of the ring, never written", ring_rptr));
           written[byte_addr] = 1'b0;
           stream.push_back(mem[byte_addr]);
           ring_rptr = (ring_rptr + 1 == ring_size) ? '0 : ring_rptr + 1;
@@ -251,8 +254,8 @@ module tb_nal;
     ring_set  = 1'b0;
     ring_rptr = '0;
     last_wptr = '0;
-    check(ring_wptr == 0, $sformatf("write pointer %0d after a ring of %0d bytes is set",
-                                    ring_wptr, size));
+    check(ring_wptr == 0, $sformatf(
+          "write pointer %0d after a ring of %0d bytes is set", ring_wptr, size));
     host_hold = hold;
   endtask
 
@@ -418,7 +421,7 @@ module tb_nal;
     int from;
     int frames;
     set_ring(base, size);
-    from = stream.size();
+    from   = stream.size();
     frames = 0;
     while (frames < 2 || stream.size() - from < 3 * size) begin
       logic [31:0] first_offset;
@@ -426,12 +429,17 @@ module tb_nal;
       decodable_frame(16, 1);
       wait_idle();
       check(frame_offset == first_offset, $sformatf(
-            "%s ring of %0d bytes: frame %0d at offset %0d, expected %0d", name, size, frames,
-            frame_offset, first_offset));
+            "%s ring of %0d bytes: frame %0d at offset %0d, expected %0d",
+            name,
+            size,
+            frames,
+            frame_offset,
+            first_offset
+            ));
       frames++;
     end
-    check(forbidden_patterns(from) == 0, $sformatf("%s ring of %0d bytes: no start-code emulation",
-                                                   name, size));
+    check(forbidden_patterns(from) == 0, $sformatf(
+          "%s ring of %0d bytes: no start-code emulation", name, size));
     run_ffmpeg($sformatf("%s_ring_%0d.hevc", name, size), from);
   endtask
 
@@ -456,7 +464,11 @@ module tb_nal;
       end
       check(cycles < 100_000, $sformatf(
             "frame %0d of %0d bytes ends in a ring of %0d bytes with the host waiting, write pointer %0d",
-            f, frame_size, size, ring_wptr));
+            f,
+            frame_size,
+            size,
+            ring_wptr
+            ));
       host_hold = 1'b0;
       wait_idle();
     end
@@ -685,7 +697,8 @@ module tb_nal;
     set_ring(32'h2000, 512);
     decodable_frame(16, 1);
     wait_idle();
-    check(frame_offset == 0, $sformatf("first frame in the moved ring at offset %0d", frame_offset));
+    check(frame_offset == 0, $sformatf("first frame in the moved ring at offset %0d", frame_offset
+          ));
     run_ffmpeg("moved_ring.hevc", from);
 
     // Rings from 32 to 256 bytes, with a fast host and with a slave whose
@@ -716,8 +729,9 @@ module tb_nal;
     check(odd_end_seen > 0, "a burst ended inside a beat at the ring end");
     check(short_bursts > 0, "short bursts");
     check(wrap_seen > 0, "a burst ended at the ring end");
-    $display("bursts %0d, 4 KB ends %0d, ring ends %0d (%0d inside a beat), stream %0d bytes, aborts with beats %0d",
-             bursts, split_4k_seen, wrap_seen, odd_end_seen, stream.size(), aborts_with_beats);
+    $display(
+        "bursts %0d, 4 KB ends %0d, ring ends %0d (%0d inside a beat), stream %0d bytes, aborts with beats %0d",
+        bursts, split_4k_seen, wrap_seen, odd_end_seen, stream.size(), aborts_with_beats);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "mismatches");
     $finish;

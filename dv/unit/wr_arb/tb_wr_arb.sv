@@ -247,8 +247,8 @@ module tb_wr_arb;
       check(b.strb == AXI_STRB_W'(k * 3 + beat), "strobes");
       check(b.last == (beat == a.len), "WLAST");
     end
-    check(k == matched[wr], $sformatf("writer %0d: burst %0d in order, expected %0d", wr, k,
-                                      matched[wr]));
+    check(k == matched[wr], $sformatf(
+          "writer %0d: burst %0d in order, expected %0d", wr, k, matched[wr]));
     matched[wr]++;
     check(k >= 0 && k < BURSTS && a.addr == bursts[wr][k].addr && a.len == int'(bursts[wr][k].len),
           $sformatf("writer %0d burst %0d: beats match its address", wr, k));
@@ -296,8 +296,8 @@ module tb_wr_arb;
   always @(posedge clk) begin
     if (!rst_n) begin
       gap_aw_r <= 1'b1;
-      gap_w_r <= 1'b1;
-      bvalid <= 1'b0;
+      gap_w_r  <= 1'b1;
+      bvalid   <= 1'b0;
       matched = '{0, 0};
       slave_count = '{0, 0};
       beats_total = 0;
@@ -378,8 +378,9 @@ module tb_wr_arb;
     check(idle, {name, ": idle when every response is in"});
     check(matched[0] == BURSTS && matched[1] == BURSTS, {name, ": every burst matched"});
     check(slave_ws.size() == 0 && slave_aws.size() == 0, {name, ": nothing left over"});
-    $display("%s: %0d beats, %0d taken before or with their address, %0d cycles of data offered ahead of its address",
-             name, beats_total, w_before_aw, w_offered_early);
+    $display(
+        "%s: %0d beats, %0d taken before or with their address, %0d cycles of data offered ahead of its address",
+        name, beats_total, w_before_aw, w_offered_early);
   endtask
 
   initial begin
