@@ -628,9 +628,10 @@ module jr_nal
   assign o_w.last   = w_last;
 
   // Abort drop
-  // A burst whose address has gone out is finished with its own beats. Every
-  // beat behind it is dropped, one per cycle, and the next frame starts at the
-  // end of the last beat written, so no stale beat can reach the ring.
+  // A burst that has started is finished with its own beats, because the slave
+  // may already hold its address or some of its data. Every beat behind it is
+  // dropped, one per cycle, and the next frame starts at the end of the last
+  // beat written, so no stale beat can reach the ring.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drop_r <= 1'b0;
