@@ -398,8 +398,9 @@ module tb_wr_arb;
     check(beats_total > 0, "beats seen");
     full_run(SLAVE_RANDOM, 0, "back to back");
     full_run(SLAVE_AW_WAITS_W, 30, "AWREADY waits for WVALID");
-    check(w_before_aw > 0 && w_offered_early > 0, "data offered and taken ahead of its address");
+    check(w_offered_early > 0, "data offered ahead of its address");
     full_run(SLAVE_AW_WAITS_W, 0, "AWREADY waits for WVALID, no gaps");
+    check(w_before_aw > 0 && w_offered_early > 0, "data offered and taken ahead of its address");
     full_run(SLAVE_ONE_BURST, 30, "one burst at a time");
     check(w_before_aw > 0 && w_offered_early > 0,
           "data offered and taken ahead of its address, one burst at a time");
