@@ -357,7 +357,7 @@ A new top-level test is a task in one of the ``tb_jr_venc_*.svh`` files, which h
      - ``test-top-abort-states`` with ``+clock_force_checks``, under which the checker requires every unit clock enable in each abort pulse
      - Abort forcing every unit clock on, abort with units gated
    * - ``test-top-reset-traffic``
-     - From random initial state. A one-cycle reset of the block and the memory model with one result waiting, one frame running and three jobs queued, and a STATUS read in the first cycle after it. A three-cycle reset while a stream write burst has beats left, with a push of the reset staging set as the first transfer, which must be refused with PSLVERR and SIZE alone. A two-cycle reset of the block alone, idle with two results waiting, with an IRQ_ENABLE write as the first transfer. In each reset cycle every unit clock enable must be on, and in the first cycle after it no AXI request and no interrupt may be up. After the first reset every register must hold its reset value, after the second STATUS and RING_WPTR must read 0, and after the third the result FIFO must be empty. The frame after each reset must carry tag 0 and pass every frame check.
+     - From random initial state. A one-cycle reset of the block and the memory model with one result waiting, one frame running and three jobs queued, and a STATUS read in the first cycle after it. A three-cycle reset while a stream write burst has beats left, with a push of the reset staging set as the first transfer, which must be refused with PSLVERR and with SIZE and RING alone, since RING_SIZE is back at 0. A two-cycle reset of the block alone, idle with two results waiting, with an IRQ_ENABLE write as the first transfer. In each reset cycle every unit clock enable must be on, and in the first cycle after it no AXI request and no interrupt may be up. After the first reset every register must hold its reset value, after the second STATUS and RING_WPTR must read 0, and after the third the result FIFO must be empty. The frame after each reset must carry tag 0 and pass every frame check.
      - Each reset alone and in mid-traffic, the shortest reset, the access in the first cycle after reset
    * - ``test-top-rough-416x240``
      - ``test-top-frame-416x240`` with ``+rough_target``, which holds each of the 28 CTUs to the rough decision's 4,096 cycles

@@ -321,7 +321,8 @@ task automatic test_reset_traffic();
   frame_after_reset(short_job, "after-one-cycle-reset");
 
   // Reset while a stream write burst has beats left, with a push as the first transfer. The
-  // staging set is back at its reset values, so the push is refused for SIZE alone.
+  // staging set and RING_SIZE are back at their reset values, so the push is refused for SIZE
+  // and RING.
   prepare_job(long_job, long_ok);
   push_job(long_job);
   u_mem.ready_percent = 10;
@@ -333,7 +334,7 @@ task automatic test_reset_traffic();
   reset_and_access(3, 1'b0, 1'b1, REG_JOB_PUSH, 1, value, error);
   u_mem.ready_percent = 70;
   check(error === 1'b1, $sformatf("push in the first cycle after reset: PSLVERR %0d", error));
-  expect_reg(REG_JOB_REFUSE, jr_tb_reg("JR_REFUSE_SIZE"),
+  expect_reg(REG_JOB_REFUSE, jr_tb_reg("JR_REFUSE_SIZE") | jr_tb_reg("JR_REFUSE_RING"),
              "JOB_REFUSE of the reset staging set pushed in the first cycle after reset");
   expect_reg(REG_STATUS, 0, "STATUS after the refused push");
   expect_reg(REG_RING_WPTR, 0, "RING_WPTR after a reset in a stream burst");
