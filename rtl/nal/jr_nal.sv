@@ -4,9 +4,10 @@
 // start (VPS, SPS, PPS) and at each segment start token (slice segment
 // header), then passes the coder's slice-data bytes through. Every byte goes
 // through emulation prevention into a beat assembler that places it at its
-// ring offset, and full beats are written with INCR bursts of up to 16 beats,
-// split at the ring end and at 4 KB. The write pointer follows the write
-// responses, and the coder is held off while the ring has no room.
+// ring offset, and beats are written with INCR bursts of up to 16 beats, split
+// at the ring end and at 4 KB and cut short while the ring is nearly full. The
+// write pointer follows the write responses, and the coder is held off while
+// the ring has no room.
 module jr_nal
   import jr_pkg::*;
   import jr_nal_pkg::*;
@@ -39,6 +40,7 @@ module jr_nal
     input  logic [AXI_ADDR_W-1:0] i_ring_base,
     input  logic [AXI_ADDR_W-1:0] i_ring_size,
     input  logic [AXI_ADDR_W-1:0] i_ring_rptr,
+    input  logic                  i_ring_set,
     output logic [AXI_ADDR_W-1:0] o_ring_wptr,
 
     // Frame result
@@ -70,12 +72,6 @@ module jr_nal
     SQ_FLUSH,
     SQ_FINISH
   } seq_e;
-
-  typedef enum logic [1:0] {
-    AX_IDLE,
-    AX_AW,
-    AX_W
-  } axi_e;
 
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
@@ -457,10 +453,14 @@ module jr_nal
   logic flush_partial;
   logic [OFF_W-1:0] issue_r;
   logic drop_r;
+  logic ring_end;
+  logic [OFF_W:0] fill;
+  logic room_r;
 
-  assign out_ready = !beat_full;
+  assign out_ready = !beat_full && room_r;
   assign byte_in = out_valid && out_ready;
-  assign pos_next = (pos_r + OFF_W'(1) == i_ring_size) ? '0 : pos_r + OFF_W'(1);
+  assign ring_end = pos_r + OFF_W'(1) == i_ring_size;
+  assign pos_next = ring_end ? '0 : pos_r + OFF_W'(1);
   assign flush_partial = seq_r == SQ_FLUSH && byte_path_empty && beat_strb_r != '0 && !beat_full;
   assign partial_flushed = beat_strb_r == '0;
 
@@ -470,10 +470,10 @@ module jr_nal
     beat_in.strb = beat_strb_r;
     beat_in.offset = {pos_r[OFF_W-1:4], 4'd0};
     beat_in.end_offset = pos_r;
-    if (byte_in && pos_r[3:0] == 4'hf) begin
+    if (byte_in && (pos_r[3:0] == 4'hf || ring_end)) begin
       beat_push = 1'b1;
-      beat_in.data[8*15+:8] = out_byte;
-      beat_in.strb[15] = 1'b1;
+      beat_in.data[8*pos_r[3:0]+:8] = out_byte;
+      beat_in.strb[pos_r[3:0]] = 1'b1;
       beat_in.end_offset = pos_next;
     end else if (flush_partial) begin
       beat_push = 1'b1;
@@ -484,12 +484,15 @@ module jr_nal
     if (!i_rst_n) begin
       pos_r <= '0;
       beat_strb_r <= '0;
+    end else if (i_ring_set) begin
+      pos_r <= '0;
+      beat_strb_r <= '0;
     end else if (i_abort || drop_r) begin
       pos_r <= issue_r;
       beat_strb_r <= '0;
     end else if (byte_in) begin
       pos_r <= pos_next;
-      if (pos_r[3:0] == 4'hf) begin
+      if (pos_r[3:0] == 4'hf || ring_end) begin
         beat_strb_r <= '0;
       end else begin
         beat_strb_r[pos_r[3:0]] <= 1'b1;
@@ -502,6 +505,28 @@ module jr_nal
   always_ff @(posedge i_clk) begin
     if (byte_in) begin
       beat_data_r[8*pos_r[3:0]+:8] <= out_byte;
+    end
+  end
+
+  // Ring room
+  // A byte enters a beat only if the ring keeps 16 bytes free after it, counting
+  // every byte from the read pointer up to the byte position, so every beat
+  // in the FIFO can be written without a check. The flag is registered for
+  // timing. It is worked out for the position after this cycle's byte, and the
+  // read pointer only ever frees space, so the flag is never late to fall.
+  always_comb begin
+    if (pos_r >= i_ring_rptr) begin
+      fill = {1'b0, pos_r - i_ring_rptr};
+    end else begin
+      fill = {1'b0, pos_r} + {1'b0, i_ring_size} - {1'b0, i_ring_rptr};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_ring_set) begin
+      room_r <= 1'b0;
+    end else begin
+      room_r <= fill + (OFF_W + 1)'(byte_in) + (OFF_W + 1)'(BEAT_BYTES + 1) <= {1'b0, i_ring_size};
     end
   end
 
@@ -538,7 +563,9 @@ module jr_nal
   // ------------------------------------------------------------------
   // Bursts: at most 16 beats, never across 4 KB or the ring end
   // ------------------------------------------------------------------
-  axi_e axi_r;
+  logic aw_valid_r;
+  logic burst_busy;
+  logic w_fire;
   logic [4:0] burst_len_r;
   logic [4:0] w_left_r;
   logic [AXI_ADDR_W-1:0] burst_addr;
@@ -546,8 +573,6 @@ module jr_nal
   logic [OFF_W-1:0] to_end;
   logic [4:0] burst_max;
   logic [4:0] burst_len;
-  logic [OFF_W:0] used;
-  logic room;
   logic burst_go;
   logic b_full;
   logic b_empty;
@@ -558,47 +583,33 @@ module jr_nal
   always_comb begin
     burst_addr = i_ring_base + head_offset_r;
     to_4k = 9'((13'd4096 - {1'b0, burst_addr[11:0]}) >> 4);
-    to_end = (i_ring_size - head_offset_r) >> 4;
+    to_end = (i_ring_size - head_offset_r + OFF_W'(BEAT_BYTES - 1)) >> 4;
     burst_max = 5'(BURST_MAX);
     if (to_4k < 9'(burst_max)) burst_max = 5'(to_4k);
     if (to_end < OFF_W'(burst_max)) burst_max = 5'(to_end);
     burst_len = (5'(beat_count) < burst_max) ? 5'(beat_count) : burst_max;
 
-    // Bytes in the ring that the host has not read, after this burst
-    if (issue_r >= i_ring_rptr) begin
-      used = {1'b0, issue_r - i_ring_rptr};
-    end else begin
-      used = {1'b0, issue_r} + {1'b0, i_ring_size} - {1'b0, i_ring_rptr};
-    end
-    room = used + (OFF_W + 1)'({burst_len, 4'd0}) + (OFF_W + 1)'(BEAT_BYTES) <= {1'b0, i_ring_size};
-
-    burst_go = axi_r == AX_IDLE && !beat_empty && !b_full && room && !i_abort && !drop_r &&
-               (5'(beat_count) >= burst_max || seq_r == SQ_FINISH);
+    // A short ring cannot fill a whole burst, so the beats go as soon as bytes wait for room
+    burst_go = !burst_busy && !beat_empty && !b_full && !i_abort && !drop_r &&
+               (5'(beat_count) >= burst_max || seq_r == SQ_FINISH || !room_r);
   end
 
+  // A burst offers its first beat together with its address, because the slave
+  // may wait for WVALID before it takes the address
   assign w_last = w_left_r == 5'd1;
+  assign w_fire = o_w_valid && i_w_ready;
+  assign burst_busy = aw_valid_r || w_left_r != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      axi_r <= AX_IDLE;
-      w_left_r <= '0;
+      aw_valid_r <= 1'b0;
+      w_left_r   <= '0;
+    end else if (burst_go) begin
+      aw_valid_r <= 1'b1;
+      w_left_r   <= burst_len;
     end else begin
-      case (axi_r)
-        AX_IDLE: begin
-          if (burst_go) begin
-            axi_r <= AX_AW;
-            w_left_r <= burst_len;
-          end
-        end
-        AX_AW: begin
-          if (i_aw_ready) axi_r <= AX_W;
-        end
-        AX_W: begin
-          if (i_w_ready && w_last) axi_r <= AX_IDLE;
-          if (i_w_ready) w_left_r <= w_left_r - 5'd1;
-        end
-        default: axi_r <= AX_IDLE;
-      endcase
+      if (i_aw_ready) aw_valid_r <= 1'b0;
+      if (w_fire) w_left_r <= w_left_r - 5'd1;
     end
   end
 
@@ -609,34 +620,34 @@ module jr_nal
     end
   end
 
-  assign o_aw_valid = axi_r == AX_AW;
+  assign o_aw_valid = aw_valid_r;
   assign o_aw.len   = AXI_LEN_W'(burst_len_r - 5'd1);
-  assign o_w_valid  = axi_r == AX_W;
+  assign o_w_valid  = w_left_r != '0;
   assign o_w.data   = beat_head.data;
   assign o_w.strb   = beat_head.strb;
   assign o_w.last   = w_last;
 
   // Abort drop
-  // A burst whose address has gone out is finished with its own beats. Every
-  // beat behind it is dropped, one per cycle, and the next frame starts at the
-  // end of the last beat written, so no stale beat can reach the ring.
+  // A burst that has started is finished with its own beats, because the slave
+  // may already hold its address or some of its data. Every beat behind it is
+  // dropped, one per cycle, and the next frame starts at the end of the last
+  // beat written, so no stale beat can reach the ring.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drop_r <= 1'b0;
     end else if (i_abort) begin
       drop_r <= 1'b1;
-    end else if (drop_r && axi_r == AX_IDLE && beat_empty) begin
+    end else if (drop_r && !burst_busy && beat_empty) begin
       drop_r <= 1'b0;
     end
   end
 
-  assign beat_pop = (axi_r == AX_W && i_w_ready) ||
-      ((i_abort || drop_r) && axi_r == AX_IDLE && !beat_empty);
+  assign beat_pop = w_fire || ((i_abort || drop_r) && !burst_busy && !beat_empty);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_ring_set) begin
       issue_r <= '0;
-    end else if (axi_r == AX_W && i_w_ready) begin
+    end else if (w_fire) begin
       issue_r <= beat_head.end_offset;
     end
   end
@@ -648,7 +659,7 @@ module jr_nal
   ) u_burst_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (axi_r == AX_W && i_w_ready && w_last),
+      .i_push (w_fire && w_last),
       .i_data (beat_head.end_offset),
       .o_full (b_full),
       .i_pop  (i_b_valid),
@@ -666,6 +677,8 @@ module jr_nal
     if (!i_rst_n) begin
       wptr_r <= '0;
       err_r  <= 1'b0;
+    end else if (i_ring_set) begin
+      wptr_r <= '0;
     end else begin
       if (i_b_valid && !b_empty) begin
         wptr_r <= b_end;
@@ -676,7 +689,7 @@ module jr_nal
     end
   end
 
-  assign axi_drained = beat_empty && b_empty && axi_r == AX_IDLE;
+  assign axi_drained = beat_empty && b_empty && !burst_busy;
   assign o_ring_wptr = wptr_r;
   assign o_err_write = err_r;
 
@@ -754,7 +767,7 @@ module jr_nal
   // it before the frame's first CTU, and no token comes before that CTU.
   assign o_idle = (seq_r == SQ_IDLE || (seq_r == SQ_WAIT_TOK && param_valid_r) ||
                    seq_r == SQ_DATA) &&
-      axi_r == AX_IDLE && b_empty && !burst_go && byte_path_empty && !drop_r;
+      !burst_busy && b_empty && !burst_go && byte_path_empty && !drop_r;
 
 `ifndef SYNTHESIS
   a_aw_held :
@@ -794,6 +807,28 @@ module jr_nal
 
   a_beat_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_push |-> !beat_full);
+
+  // The register block refuses a job whose ring is smaller than two beats or
+  // whose base is not a multiple of 16 bytes
+  a_ring_geometry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    seq_r != SQ_IDLE |-> i_ring_size >= 32 && i_ring_base[3:0] == '0);
+
+  a_ring_set_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ring_set |-> seq_r == SQ_IDLE && axi_drained && !drop_r);
+
+  a_pos_in_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    seq_r != SQ_IDLE |-> pos_r < i_ring_size);
+
+  a_burst_in_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_aw_valid |-> 33'(o_aw.addr - i_ring_base) + 33'({o_aw.len, 4'd0}) < 33'(i_ring_size));
+
+  a_room_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    byte_in |-> fill + (OFF_W + 1)'(BEAT_BYTES + 1) <= {1'b0, i_ring_size});
 `endif
 
 endmodule

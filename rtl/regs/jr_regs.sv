@@ -48,6 +48,7 @@ module jr_regs
     output logic [AXI_ADDR_W-1:0] o_ring_base,
     output logic [AXI_ADDR_W-1:0] o_ring_size,
     output logic [AXI_ADDR_W-1:0] o_ring_rptr,
+    output logic                  o_ring_set,
     input  logic [AXI_ADDR_W-1:0] i_ring_wptr
 );
 
@@ -131,7 +132,7 @@ module jr_regs
   localparam int IRQ_ABORT_DONE = 4;
 
   // Refuse reasons
-  localparam int REFUSE_W = 7;
+  localparam int REFUSE_W = 8;
   localparam int REFUSE_FULL = 0;
   localparam int REFUSE_ALIGN = 1;
   localparam int REFUSE_SIZE = 2;
@@ -139,6 +140,7 @@ module jr_regs
   localparam int REFUSE_QP = 4;
   localparam int REFUSE_UNIT_EN = 5;
   localparam int REFUSE_RANGE = 6;
+  localparam int REFUSE_RING = 7;
 
   localparam int QUEUE_DEPTH = 4;
   localparam int QUEUE_PTR_W = 2;
@@ -446,6 +448,7 @@ module jr_regs
     check_nxt[REFUSE_FORMAT] = staged_cfg.fmt_p010 && (BIT_DEPTH != 10);
     check_nxt[REFUSE_QP] = (staged_cfg.qp > QP_W'(51)) || (staged_cfg.qg_depth > 2'd2);
     check_nxt[REFUSE_UNIT_EN] = !(&staged_cfg.unit_en);
+    check_nxt[REFUSE_RING] = (ring_size_r < AXI_ADDR_W'(32)) || (ring_base_r[3:0] != '0);
     check_nxt[REFUSE_RANGE] = (staged_cfg.beta_offset_div2 < -4'sd6) ||
                               (staged_cfg.beta_offset_div2 > 4'sd6) ||
                               (staged_cfg.tc_offset_div2 < -4'sd6) ||
@@ -679,6 +682,20 @@ module jr_regs
   assign o_ring_base = ring_base_r;
   assign o_ring_size = ring_size_r;
   assign o_ring_rptr = ring_rptr_r;
+
+  // A new ring geometry restarts the stream writer at offset 0, a cycle after the write
+  logic ring_set_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_set_r <= 1'b0;
+    end else begin
+      ring_set_r <= wr_access && ((word_r == W_RING_BASE) || (word_r == W_RING_SIZE)) &&
+                    !wr_ring_locked;
+    end
+  end
+
+  assign o_ring_set = ring_set_r;
 
   logic unused_ok;
   assign unused_ok = ^{i_pprot, staged_cfg.tag};

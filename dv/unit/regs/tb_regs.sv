@@ -46,6 +46,8 @@ module tb_regs;
   logic [AXI_ADDR_W-1:0] ring_size;
   logic [AXI_ADDR_W-1:0] ring_rptr;
   logic [AXI_ADDR_W-1:0] ring_wptr = '0;
+  logic ring_set;
+  int ring_sets = 0;
 
   jr_regs #(
       .BIT_DEPTH    (BIT_DEPTH),
@@ -81,6 +83,7 @@ module tb_regs;
       .o_ring_base   (ring_base),
       .o_ring_size   (ring_size),
       .o_ring_rptr   (ring_rptr),
+      .o_ring_set    (ring_set),
       .i_ring_wptr   (ring_wptr)
   );
 
@@ -91,6 +94,7 @@ module tb_regs;
   longint cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
+  always @(posedge clk) if (rst_n && ring_set) ring_sets++;
 
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
@@ -814,6 +818,25 @@ module tb_regs;
       check(err, "P010 refused in an 8-bit build");
       rd_expect(h("JR_REG_JOB_REFUSE"), h("JR_REFUSE_FORMAT"), "format reason");
     end
+    // Ring geometry: at least 32 bytes at a base that is a multiple of 16
+    stage_job(j);
+    wr_ok(h("JR_REG_RING_SIZE"), 32'd31);
+    wr(h("JR_REG_JOB_PUSH"), 1, err);
+    check(err, "ring of 31 bytes refused");
+    rd_expect(h("JR_REG_JOB_REFUSE"), h("JR_REFUSE_RING"), "ring size reason");
+    wr_ok(h("JR_REG_RING_SIZE"), 32'd0);
+    wr(h("JR_REG_JOB_PUSH"), 1, err);
+    check(err, "ring of 0 bytes refused");
+    wr_ok(h("JR_REG_RING_SIZE"), 32'd32);
+    wr_ok(h("JR_REG_RING_BASE"), 32'h0010_0008);
+    wr(h("JR_REG_JOB_PUSH"), 1, err);
+    check(err, "ring base off 16 bytes refused");
+    rd_expect(h("JR_REG_JOB_REFUSE"), h("JR_REFUSE_RING"), "ring base reason");
+    wr_ok(h("JR_REG_RING_BASE"), 32'h0);
+    wr_ok(h("JR_REG_JOB_QP"), 52);
+    wr(h("JR_REG_JOB_PUSH"), 1, err);
+    rd_expect(h("JR_REG_JOB_REFUSE"), h("JR_REFUSE_QP"), "a ring of 32 bytes is not refused");
+    wr_ok(h("JR_REG_RING_SIZE"), 32'h1_0000);
     rd_expect(h("JR_REG_STATUS"), 0, "nothing queued after refusals");
   endtask
 
@@ -831,10 +854,13 @@ module tb_regs;
     wr(h("JR_REG_JOB_PUSH"), 1, err);
     check(err, "push into a full queue refused");
     rd_expect(h("JR_REG_JOB_REFUSE"), h("JR_REFUSE_FULL"), "full reason");
+    ring_sets = 0;
     wr(h("JR_REG_RING_BASE"), 32'h1000, err);
     check(err, "RING_BASE write refused while a frame runs");
     wr(h("JR_REG_RING_SIZE"), 32'h1000, err);
     check(err, "RING_SIZE write refused while a frame runs");
+    repeat (2) @(negedge clk);
+    check(ring_sets == 0, "no ring restart on a refused ring write");
     rd_expect(h("JR_REG_RING_BASE"), 0, "refused RING_BASE write ignored");
     // Empty result FIFO
     rd_expect(h("JR_REG_RESULT_BYTES"), 0, "empty head bytes");
@@ -856,6 +882,10 @@ module tb_regs;
     rd_expect(h("JR_REG_STATUS"), 0, "idle after the results are read");
     wr_ok(h("JR_REG_RING_BASE"), 32'h0010_0000);
     rd_expect(h("JR_REG_RING_BASE"), 32'h0010_0000, "RING_BASE write accepted while idle");
+    check(ring_sets == 1, "one ring restart on a RING_BASE write");
+    wr_ok(h("JR_REG_RING_SIZE"), 32'h1_0000);
+    repeat (2) @(negedge clk);
+    check(ring_sets == 2, "one ring restart on a RING_SIZE write");
   endtask
 
   task automatic test_random_traffic(input int jobs);
@@ -954,7 +984,7 @@ module tb_regs;
     @(negedge clk);
     ring_wptr = 32'h0;
     wr_ok(h("JR_REG_RING_RPTR"), 32'h0);
-    wr_ok(h("JR_REG_RING_SIZE"), 32'h0);
+    wr_ok(h("JR_REG_RING_SIZE"), 32'h1_0000);
     wr_ok(h("JR_REG_RING_THRESH"), 32'h0);
     repeat (6) @(negedge clk);
     wr_ok(h("JR_REG_IRQ_STATUS"), 32'h1F);
@@ -1060,6 +1090,7 @@ module tb_regs;
     release_reset_with_read();
     monitor_on = 1'b1;
     check_reset_values("after reset in traffic:");
+    wr_ok(h("JR_REG_RING_SIZE"), 32'h1_0000);
     push_job(random_job(), 1'b1);
     wait_idle(1000);
     check(cfg.tag == 0, "tags restart at 0");
@@ -1391,6 +1422,7 @@ module tb_regs;
     monitor_on = 1'b1;
     check_reset_values("after power-on reset:");
     test_access_types();
+    wr_ok(h("JR_REG_RING_SIZE"), 32'h1_0000);
     test_unmapped();
     test_read_in_access();
     test_refusals();
