@@ -460,10 +460,11 @@ module jr_regs
   end
 
   // The check leaves reset with the verdict on the reset staging set, which is refused for
-  // its picture size alone, because a push can reach it in the first cycle after reset.
+  // its picture size and its ring size, because a push can reach it in the first cycle after
+  // reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      check_r  <= REFUSE_W'(1) << REFUSE_SIZE;
+      check_r  <= (REFUSE_W'(1) << REFUSE_SIZE) | (REFUSE_W'(1) << REFUSE_RING);
       refuse_r <= '0;
     end else begin
       check_r <= check_nxt;

@@ -1301,8 +1301,8 @@ module tb_regs;
     ring_wptr = 0;
     wr_ok(h("JR_REG_RING_RPTR"), 0);
     wr_ok(h("JR_REG_RING_THRESH"), 0);
-    wr_ok(h("JR_REG_RING_SIZE"), 0);
-    ref_size = 0;
+    wr_ok(h("JR_REG_RING_SIZE"), 32'h1_0000);
+    ref_size = 32'h1_0000;
     repeat (6) @(negedge clk);
     wr_ok(h("JR_REG_IRQ_STATUS"), 32'h1F);
     wr_ok(h("JR_REG_IRQ_ENABLE"), 0);
@@ -1407,7 +1407,8 @@ module tb_regs;
     #1;
     psel = 1'b0;
     penable = 1'b0;
-    rd_expect(h("JR_REG_JOB_REFUSE"), h("JR_REFUSE_SIZE"), "reset staging set refused for SIZE");
+    rd_expect(h("JR_REG_JOB_REFUSE"), h("JR_REFUSE_SIZE") | h("JR_REFUSE_RING"),
+              "reset staging set refused for SIZE and RING");
     rd_expect(h("JR_REG_STATUS"), 0, "no job queued after the refused push");
     monitor_on = 1'b1;
   endtask
