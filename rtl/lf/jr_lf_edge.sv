@@ -53,6 +53,7 @@ module jr_lf_edge
   // Stage 2: QP average and gradients
   logic [QP_W-1:0] qpl_nxt;
   logic [QP_W-1:0] qpl_r;
+  logic signed [7:0] qpi_sum;
   logic signed [7:0] qpi_nxt;
   logic signed [7:0] qpi_r;
   logic [1:0][BIT_DEPTH+1:0] dp_nxt;
@@ -205,7 +206,19 @@ module jr_lf_edge
 
   // Stage 1 to 2: QP average, second differences, side and step terms
   assign qpl_nxt = QP_W'((7'(qp_p_r) + 7'(qp_q_r) + 7'd1) >> 1);
-  assign qpi_nxt = 8'($signed({2'b00, qpl_nxt})) + 8'(qp_offset_r);
+  assign qpi_sum = 8'($signed({2'b00, qpl_nxt})) + 8'(qp_offset_r);
+
+  // qPi is limited to 0..57 before table 8-10, as the reference decoder does. QP 51 with a
+  // chroma offset above 6 would otherwise map to a QpC above 51.
+  always_comb begin
+    if (qpi_sum < 8'sd0) begin
+      qpi_nxt = 8'sd0;
+    end else if (qpi_sum > 8'sd57) begin
+      qpi_nxt = 8'sd57;
+    end else begin
+      qpi_nxt = qpi_sum;
+    end
+  end
 
   // Decisions look at lines 0 and 3 only
   always_comb begin

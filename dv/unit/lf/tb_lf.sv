@@ -856,6 +856,16 @@ module tb_lf;
                 0, 0);
       run_frame("norec", 200, 120, 0, 0, 0, 0, 0, 0, 20, 51, 32'ha00000, 32'ha20000, 256, 0, 1, 0,
                 0);
+
+      // QP 51 with chroma offsets above 6 takes qPi past 57, and a negative tc offset keeps
+      // the tc index below its own limit, so a missing qPi limit shows in the chroma
+      for (int tc = -6; tc <= -1; tc++) begin
+        for (int k = 0; k < 3; k++) begin
+          run_frame($sformatf("qpi_limit_%0d_%0d", tc, 7 + k), 64, 64, ten && k[0], 0, 0, tc, 7 + k,
+                    10 + k, 51, 51, 32'hb00000, 32'hb10000, 128, 1, 0, 0, 0);
+        end
+      end
+
       run_interrupted("abort", 0, 5, "");
       run_frame("post_abort", 200, 120, ten, 0, 1, 1, 0, 0, 20, 51, 32'h3000000, 32'h3100000, 512,
                 1, 1, 0, 0);
