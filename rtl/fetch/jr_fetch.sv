@@ -496,8 +496,8 @@ module jr_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_slot_release && !aborting_r |-> used_r > rx_count_r + full_count_r);
   a_desc_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-    o_desc_valid && !i_desc_ready |=> o_desc_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_desc_valid && !i_desc_ready && !i_abort |=> o_desc_valid && $stable(
       o_desc
   ));
 `endif

@@ -662,6 +662,7 @@ module jr_lf
       .o_store_data (sao_line_wdata),
       .i_setup      (state_r == ST_LOAD && step_r == '0),
       .i_run        (wb_run),
+      .i_aborting   (state_r == ST_ABORT),
       .o_done       (wb_done),
       .o_rows_ready (wb_rows_ready),
       .o_rd_en      (wb_rd_en),

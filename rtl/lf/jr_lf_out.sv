@@ -51,6 +51,7 @@ module jr_lf_out
     // Control
     input  logic i_setup,
     input  logic i_run,
+    input  logic i_aborting,
     output logic o_done,
     output logic o_rows_ready,
 
@@ -655,9 +656,11 @@ module jr_lf_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_setup |-> !i_run);
   a_line_load_outside_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_line_valid |-> !fill_valid_r);
+  // A read issued in the last write cycle before an abort returns in the first abort cycle,
+  // where the block valid is already off
   a_real_block_with_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   fill_valid_r && fill_real_r |-> i_blk_valid);
+                   fill_valid_r && fill_real_r && !i_aborting |-> i_blk_valid);
   a_left_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(left_rd_en && left_wr_en));
 `endif

@@ -302,8 +302,8 @@ module jr_lf_sao
   a_one_set_per_ctu :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) decide_done |-> !sao_valid_r);
   a_sao_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-                   o_sao_valid && !i_sao_ready |=> o_sao_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_sao_valid && !i_sao_ready && !i_abort |=> o_sao_valid && $stable(
       o_sao
   ));
 `endif

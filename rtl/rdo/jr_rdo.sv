@@ -797,9 +797,10 @@ module jr_rdo
   end
 
 `ifndef SYNTHESIS
+  // The abort pulse clears the descriptor valid, so a descriptor waiting in that cycle is dropped
   a_desc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_desc_valid && !i_desc_ready) |=> (o_desc_valid && $stable(
+      (o_desc_valid && !i_desc_ready && !i_abort) |=> (o_desc_valid && $stable(
       o_desc
   )))
   else $error("jr_rdo: descriptor to the loop filter changed before it was taken");
