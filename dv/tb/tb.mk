@@ -178,6 +178,7 @@ $(eval $(call top_test,sao-offsets8-b8w1920c2,b8w1920c2,+test=sao +case=offsets8
 # Job queue, abort in each state, interrupts and unit enables
 $(eval $(call top_test,jobs,b10w4096c3,+test=jobs +timeout=2000000))
 $(eval $(call top_test,abort-states,b10w4096c3,+test=abort-states +timeout=4000000))
+$(eval $(call top_test,abort-sweep,b10w4096c3,+test=abort-sweep +timeout=4000000))
 $(eval $(call top_test,irq,b10w4096c3,+test=irq +timeout=1000000))
 $(eval $(call top_test,unit-en,b10w4096c3,+test=unit-en +timeout=1500000))
 $(eval $(call top_test,ring-thresh,b10w4096c3,+test=ring-thresh +timeout=1000000))

@@ -657,6 +657,7 @@ module tb_jr_venc;
         "rc": test_rc(case_name);
         "jobs": test_job_queue();
         "abort-states": test_abort_states();
+        "abort-sweep": test_abort_sweep();
         "irq": test_interrupts();
         "ring-thresh": test_ring_threshold();
         "unit-en": test_unit_enables();

@@ -522,3 +522,170 @@ task automatic test_unit_enables();
   check_frame(queued, result, queued_ok);
   run_frame(later);
 endtask
+
+// Aborts of one small frame at the moments where the control between units changes: a unit
+// state, a descriptor handshake or a slot release. Each moment is aimed at twice, so that the
+// pulse lands in the cycle before it and in its own cycle. Every abort is followed by a frame
+// that must equal the model's, and every assertion must stay quiet. +abort_stride=N takes
+// every Nth moment (4 by default, 1 for all of them), and +abort_at=N aims at cycle N after
+// the frame start alone.
+task automatic test_abort_sweep();
+  job_t job = placed_job("sweep", "mandelbrot", 76, 52, 1'b1, 1);
+  job_t follow = placed_job("next", "testsrc2", 64, 64, 1'b0, 3);
+  bit model_ok;
+  result_t result;
+  longint start;
+  longint moments[$];
+  longint aimed;
+  longint landed;
+  int stride = 4;
+  longint filter_in[$];
+  longint filter_out[$];
+  longint entry;
+  int lf_state = 0;
+  int abort_at = 0;
+  int lag = 0;
+  int hits = 0;
+  int errors;
+  logic [31:0] watched;
+  logic [31:0] last;
+  bit reachable;
+  longint done_at;
+  bit waiting;
+  bit writing;
+  int waiting_hits = 0;
+  int writing_hits = 0;
+
+  job.qp = 41;
+  job.sao_luma = 1'b1;
+  void'($value$plusargs("abort_stride=%d", stride));
+  void'($value$plusargs("abort_at=%d", abort_at));
+  wr(REG_IRQ_ENABLE, IRQ_FRAME_DONE | IRQ_ABORT_DONE | IRQ_ERROR);
+  ring_setup(32'h4000_0000, 65536);
+  reader_on = 1'b1;
+  u_mem.ready_percent = 100;
+  u_mem.max_latency = 0;
+
+  // The whole frame once, recording the moments from its start
+  prepare_job(job, model_ok);
+  push_job(job);
+  do @(posedge clk); while (!u_dut.frame_start);
+  start = cycle;
+  last  = '0;
+  while (!irq && cycle - start < 1_000_000) begin
+    @(posedge clk);
+    watched = {
+      16'(u_dut.u_lf.state_r),
+      u_dut.u_rdo.state_r,
+      u_dut.s2_desc_valid,
+      u_dut.s2_desc_ready,
+      u_dut.rmd_desc_valid,
+      u_dut.rmd_desc_ready,
+      u_dut.fetch_desc_valid,
+      u_dut.fetch_desc_ready,
+      u_dut.recon_release,
+      u_dut.src_slot_release,
+      u_dut.cand_release
+    };
+    if (watched != last) moments.push_back(cycle - start);
+    if (u_dut.u_lf.state_r == 2 && lf_state != 2) filter_in.push_back(cycle - start);
+    if (u_dut.u_lf.state_r != 2 && lf_state == 2) filter_out.push_back(cycle - start);
+    lf_state = int'(u_dut.u_lf.state_r);
+    last = watched;
+  end
+  done_at = cycle - start;
+  wait_result(result);
+  check_frame(job, result, model_ok);
+
+  // A moment in the last cycles may pass before the abort, and the frame then ends normally
+  while (moments.size() > 0 && moments[$] > done_at - 50) void'(moments.pop_back());
+  if (abort_at > 0) moments = '{abort_at};
+  $display("abort-sweep: the frame takes %0d cycles and has %0d moments before its end", done_at,
+           moments.size());
+
+  for (int k = 0; k < 2 * moments.size(); k += 2 * stride) begin
+    aimed = moments[k/2] - 1 + longint'(k % 2);
+    errors = jr_tb_error_count();
+
+    // The ring reader pauses until the abort, so that the host's accesses take a fixed time
+    reader_on = 1'b0;
+    push_job(job);
+    do @(posedge clk); while (!u_dut.frame_start);
+    start = cycle;
+    wr(REG_IRQ_STATUS, IRQ_QUEUE_SPACE);
+    reachable = cycle - start <= aimed - lag;
+    while (cycle - start < aimed - lag) @(posedge clk);
+    landed = -1;
+    fork
+      begin
+        do @(posedge clk); while (!u_dut.abort);
+        landed  = cycle - start;
+        waiting = u_dut.s2_desc_valid && !u_dut.s2_desc_ready;
+        writing = u_dut.u_lf.wb_run;
+      end
+    join_none
+    wr(REG_CTRL, jr_tb_reg("JR_CTRL_ABORT"));
+    while (landed < 0) @(posedge clk);
+    reader_on = 1'b1;
+    if (landed == aimed) hits++;
+    else if (reachable) lag += int'(landed - aimed);
+    $display("abort-sweep: aimed at %0d, landed at %0d", aimed, landed);
+    waiting_hits += int'(waiting);
+    writing_hits += int'(writing);
+    finish_abort($sformatf("abort-sweep-%0d", landed), job, 1'b1, 1'b0, follow);
+    check(jr_tb_error_count() == errors, $sformatf(
+          "abort-sweep-%0d: no assertion fired (descriptor waiting %0d, write-back %0d)",
+          landed,
+          waiting,
+          writing
+          ));
+  end
+  $display(
+      "abort-sweep: %0d of %0d aborts landed where aimed, %0d with a descriptor waiting, %0d during write-back",
+      hits, (2 * moments.size() + 2 * stride - 1) / (2 * stride), waiting_hits, writing_hits);
+  if (stride == 1)
+    check(waiting_hits > 0 && writing_hits > 0,
+          "abort-sweep: aborts landed with a descriptor waiting and during write-back");
+
+  // The cycles around the end of each CTU's filter pass, timed from the pass's own start,
+  // because the start moves by a few cycles from run to run. State 2 is ST_FILTER.
+  for (int c = 0; c < filter_out.size() && c < filter_in.size(); c++) begin
+    for (int shift = -2; shift <= 1; shift++) begin
+      int entries = 0;
+      int state_after;
+      bit release_after;
+      aimed = filter_out[c] - filter_in[c] + shift;
+      errors = jr_tb_error_count();
+      reader_on = 1'b0;
+      push_job(job);
+      wr(REG_IRQ_STATUS, IRQ_QUEUE_SPACE);
+      do begin
+        @(posedge clk);
+        if (u_dut.u_lf.state_r == 2 && lf_state != 2) entries++;
+        lf_state = int'(u_dut.u_lf.state_r);
+      end while (entries <= c);
+      entry  = cycle;
+      landed = -1;
+      while (cycle - entry < aimed - lag) @(posedge clk);
+      fork
+        begin
+          do @(posedge clk); while (!u_dut.abort);
+          landed = cycle - entry;
+          @(posedge clk);
+          state_after   = int'(u_dut.u_lf.state_r);
+          release_after = u_dut.recon_release;
+        end
+      join_none
+      wr(REG_CTRL, jr_tb_reg("JR_CTRL_ABORT"));
+      while (landed < 0) @(posedge clk);
+      @(posedge clk);
+      reader_on = 1'b1;
+      $display(
+          "abort-sweep: CTU %0d filter pass of %0d cycles, abort at %0d, then state %0d, recon release %0d",
+          c, filter_out[c] - filter_in[c], landed, state_after, release_after);
+      finish_abort($sformatf("abort-filter-end-%0d-%0d", c, landed), job, 1'b1, 1'b0, follow);
+      check(jr_tb_error_count() == errors, $sformatf(
+            "abort-filter-end-%0d-%0d: no assertion fired", c, landed));
+    end
+  end
+endtask
