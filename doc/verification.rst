@@ -335,6 +335,9 @@ A new top-level test is a task in one of the ``tb_jr_venc_*.svh`` files, which h
    * - ``test-top-abort-states``
      - A 4 KB ring read by a slow host. Aborts while idle, at the first source read, mid-frame with four jobs queued, with the staged unit enables cleared while only fetch and the rough decision have work, and while a stream write burst of ID 2 has beats left. For the last case the memory model takes only one beat in ten, so that the burst is still open at the access phase, and the test fails unless one of four tries lands inside a burst. After each abort there must be no AXI transaction outstanding and no new request, the block must be idle, a running frame must leave exactly one ABORTED entry whose ``RESULT_OFFSET`` is the frame's first byte, QUEUE_SPACE must be set only when queued jobs were dropped, ``RING_WPTR`` must stay put, and the next job must pass every frame check.
      - Abort in every state, abort with units gated (review case 8)
+   * - ``test-top-abort-sweep``
+     - A 76x52 mandelbrot job (P010 in a 10-bit build, rough-only, QP 41, SAO luma on) is coded once with the memory always ready, and every cycle in which the loop filter or stage 2 changes state, a descriptor handshake between units changes or a slot is released is noted. The job is then aborted in the cycle before every fourth of those moments and in its own cycle (``+abort_stride=1`` takes all of them), and in the four cycles around the end of each CTU's filter pass, timed from the start of that pass. Every abort must follow the result rules of ``test-top-abort-states``, fire no assertion, and be followed by a 64x64 job that passes every frame check.
+     - Assertions under an abort at any cycle
    * - ``test-top-irq``
      - Each of FRAME_DONE, QUEUE_SPACE, RING_SPACE, ERROR and ABORT_DONE is made pending and then checked against ``o_irq`` with no enable, with every other enable, and with its own enable, and cleared by write-one-to-clear (a W1C of other bits or without byte 0 must leave it). QUEUE_SPACE must rise when a job starts and not while one waits in the queue. RING_SPACE, with the threshold at the ring size, must stay clear while the ring fills and with half the bytes read, and rise once the ring is empty.
      - Every interrupt source
