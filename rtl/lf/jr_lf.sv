@@ -323,8 +323,10 @@ module jr_lf
       default: state_nxt = ST_IDLE;
     endcase
     // An abort also waits out the edge pipeline and the load writes still in
-    // flight, so that the next frame's load cannot meet them
-    if (abort_r && state_r != ST_IDLE && state_r != ST_ABORT) begin
+    // flight, so that the next frame's load cannot meet them. The pulse itself
+    // already counts, because a step taken in that cycle would release a recon
+    // slot that stage 2 has just freed.
+    if ((i_abort || abort_r) && state_r != ST_IDLE && state_r != ST_ABORT) begin
       state_nxt  = ST_ABORT;
       step_clear = 1'b1;
     end
