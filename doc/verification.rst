@@ -323,6 +323,9 @@ A new top-level test is a task in one of the ``tb_jr_venc_*.svh`` files, which h
    * - ``test-top-axi-errors``
      - SLVERR on one source read burst and one recon write burst. The result must carry ERR_READ and ERR_WRITE, IRQ_STATUS.ERROR must be set, and the frame must still decode to its recon and match the model (the memory model returns the real data with the error). The next frame must be clean.
      - Error responses
+   * - ``test-top-axi-random``, ``-wait-w``, ``-one-burst``, ``-addr-first``, and each with ``-b8w1920c2``
+     - One 64x64 rough-only job at QP 30 with reconstruction writes, under the memory model's write slave chosen with ``+axi_write=``. The ``random`` slave sets every READY at random. The ``wait-w`` slave raises AWREADY only in a cycle in which WVALID is high, or while the whole burst of data for the next address has already arrived. The ``one-burst`` slave takes a new address only once every address it took has been answered, and takes data at any time. The ``addr-first`` slave takes a W beat only for an address it holds. The stream writes must follow each other byte by byte in AW order, and after the frame no beat may be left without its address. A hang ends at the cycle watchdog, which prints the write channel's state.
+     - Write data that does not wait for the address handshake, write order per ID
    * - ``test-top-reset``
      - Random initial state of every flop (``+verilator+rand+reset+2``, built with ``--x-initial unique``). A 200x120 frame is reset, with the memory model, once stage 2 has passed CTU 2, followed by a read in the first cycle after reset and a check of all reset values. The same job then runs cleanly. A 64x64 job is aborted, and after ABORT_DONE the block alone is reset. The next job must run cleanly.
      - Reset in mid-frame with the memory model, reset after abort-done, no reliance on initial values
@@ -338,6 +341,18 @@ A new top-level test is a task in one of the ``tb_jr_venc_*.svh`` files, which h
    * - ``test-top-irq``
      - Each of FRAME_DONE, QUEUE_SPACE, RING_SPACE, ERROR and ABORT_DONE is made pending and then checked against ``o_irq`` with no enable, with every other enable, and with its own enable, and cleared by write-one-to-clear (a W1C of other bits or without byte 0 must leave it). QUEUE_SPACE must rise when a job starts and not while one waits in the queue. RING_SPACE, with the threshold at the ring size, must stay clear while the ring fills and with half the bytes read, and rise once the ring is empty.
      - Every interrupt source
+   * - ``test-top-ring-32``, ``-128``, ``-240``, ``-256``, ``-240-b8w1920c2``
+     - A 64x64 and a 72x40 job into a ring of that many bytes at 0x5000_0000, with the host taking every byte as soon as ``RING_WPTR`` moves. Every stream byte must land inside the ring and follow the previous one, wrapping at ``RING_SIZE``, and 256 bytes on either side of the ring must keep their fill. The frames pass every frame check on the stream that the host took out of the ring.
+     - Rings too small for a whole burst
+   * - ``test-top-ring-408``, ``-1000``, ``-1311``
+     - The same two jobs into rings whose size is not a multiple of 16, read by the host at random intervals, so the ring wraps several times.
+     - Ring ends inside a beat
+   * - ``test-top-ring-frames-16``, ``-24``, ``-31``
+     - Three frames of one 64x64 job into a ring that holds one frame with 16, 24 or 31 bytes to spare (one more when that makes a multiple of 16). The host takes a frame only after its result entry, and the bytes in the ring must then equal ``RESULT_BYTES``.
+     - A full ring with a whole frame waiting
+   * - ``test-top-ring-resize``
+     - A 64x64 frame into an 8 KB ring, then, idle with nothing queued, the ring is moved to 0x6000_0000 and shrunk to 512 bytes, below ``RING_WPTR``. ``RING_WPTR`` must then read 0, the host writes ``RING_RPTR`` to match, and a second frame must stay inside the new ring and pass every frame check.
+     - A ring changed between frames
    * - ``test-top-ring-thresh``
      - A 64x64 frame fills the ring with the host reader off and the threshold at the ring size. With the pointers still, a threshold one byte above the free space must leave RING_SPACE clear, and a write of exactly the free space must set it and raise ``o_irq``. Lowering the threshold further and clearing it to 0 must set nothing. A raise to the ring size followed by a write of 1 must set it again, and with the threshold back at the ring size, emptying the ring must set it once more.
      - RING_SPACE from a write of RING_THRESH alone

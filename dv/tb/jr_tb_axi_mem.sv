@@ -50,6 +50,14 @@ module jr_tb_axi_mem (
 
   localparam int NUM_IDS = 16;
 
+  // Write slave behaviour, from +axi_write=NAME. Every one is a legal AXI4 slave.
+  typedef enum {
+    WRITE_RANDOM,
+    WRITE_WAIT_W,
+    WRITE_ONE_BURST,
+    WRITE_ADDR_FIRST
+  } write_mode_t;
+
   typedef struct {
     logic [31:0] addr;
     int          len;
@@ -74,12 +82,19 @@ module jr_tb_axi_mem (
   logic   [31:0] write_error_lo = '1;
   logic   [31:0] write_error_hi = '0;
 
+  write_mode_t   write_mode = WRITE_RANDOM;
+  string         write_mode_name = "random";
+
   // Statistics
   int            read_bursts = 0;
   int            write_bursts = 0;
   int            read_errors = 0;
   int            write_errors = 0;
   int            max_fetch_outstanding = 0;
+  int            aw_waits_for_w = 0;
+  int            aw_waits_for_open = 0;
+  int            w_beats_ahead = 0;
+  int            w_waits_for_aw = 0;
 
   // Write bounds, set by the testbench: stream writes land in the ring, recon writes in the
   // planes of the running frame
@@ -92,6 +107,15 @@ module jr_tb_axi_mem (
   int unsigned   plane_stride = 1;
   int            bounds_errors = 0;
 
+  // Any write that lands this close to the ring, whatever its ID, must land inside it
+  int unsigned   ring_window = 65536;
+
+  // With stream_order on, the strobed bytes of ID 2 must follow each other from burst to
+  // burst in AW order and wrap at the ring end
+  bit            stream_order = 1'b0;
+  longint        stream_next = -1;
+  int            order_errors = 0;
+
   longint        now = 0;
   burst_t        read_queue                [NUM_IDS] [$];
   burst_t        aw_queue                  [      $];
@@ -101,6 +125,30 @@ module jr_tb_axi_mem (
   int            r_id;
   logic          r_busy;
   int            w_beat;
+  int            writes_open = 0;
+  logic          aw_ready_r;
+  logic          data_ahead_r;
+
+  // Write channel stall, printed by the watchdog
+  longint        aw_wait_start = -1;
+  longint        w_idle_start = 0;
+
+  initial begin
+    if ($value$plusargs("axi_write=%s", write_mode_name)) begin
+      case (write_mode_name)
+        "random": write_mode = WRITE_RANDOM;
+        "wait-w": write_mode = WRITE_WAIT_W;
+        "one-burst": write_mode = WRITE_ONE_BURST;
+        "addr-first": write_mode = WRITE_ADDR_FIRST;
+        default: $error("axi: unknown write slave %s", write_mode_name);
+      endcase
+    end
+  end
+
+  // AWREADY waits for WVALID in the wait-w slave. It stops waiting once the whole burst of the
+  // next address has arrived, because a master may send a burst's data before its address and
+  // then have nothing more to send.
+  assign o_awready = aw_ready_r && (write_mode != WRITE_WAIT_W || i_wvalid || data_ahead_r);
 
   // Bursts that touch [lo, hi] get SLVERR
   function automatic logic in_range(logic [31:0] addr, int len, logic [31:0] lo, logic [31:0] hi);
@@ -112,6 +160,38 @@ module jr_tb_axi_mem (
   function automatic void set_ring_bounds(logic [31:0] base, int unsigned size);
     ring_lo = base;
     ring_bytes = size;
+    stream_next = -1;
+  endfunction
+
+  function automatic void check_stream_order(burst_t aw, int beat, logic [15:0] strb);
+    logic [31:0] addr = aw.addr + 32'(beat * 16);
+    for (int lane = 0; lane < 16; lane++) begin
+      if (strb[lane]) begin
+        if (stream_next >= 0 && longint'(addr + 32'(lane)) != stream_next) begin
+          order_errors++;
+          if (order_errors <= 8)
+            $display(
+                "axi: stream byte at %h (burst %h, beat %0d of %0d, strobes %h), expected %h next",
+                addr + 32'(lane),
+                aw.addr,
+                beat,
+                aw.len + 1,
+                strb,
+                stream_next
+            );
+        end
+        stream_next = longint'(addr + 32'(lane)) + 1;
+        if (ring_bytes != 0 && stream_next == longint'(ring_lo) + longint'(ring_bytes))
+          stream_next = longint'(ring_lo);
+      end
+    end
+  endfunction
+
+  // Write data left over with no address, or addresses still owed data
+  function automatic string write_leftovers();
+    if (w_queue.size() == 0 && aw_queue.size() == 0 && writes_open == 0) return "";
+    return $sformatf("%0d beats without an address, %0d addresses owed data, %0d not answered",
+                     w_queue.size(), aw_queue.size(), writes_open);
   endfunction
 
   function automatic void set_plane_bounds(logic on, logic [31:0] luma, logic [31:0] chroma,
@@ -133,8 +213,19 @@ module jr_tb_axi_mem (
     return offset / plane_stride < plane_rows[plane] && offset % plane_stride < plane_row_bytes;
   endfunction
 
+  function automatic bit in_ring(logic [31:0] addr);
+    return ring_bytes != 0 && addr >= ring_lo && addr - ring_lo < ring_bytes;
+  endfunction
+
+  function automatic bit near_ring(logic [31:0] addr);
+    longint low = longint'(ring_lo) - longint'(ring_window);
+    longint high = longint'(ring_lo) + longint'(ring_bytes) + longint'(ring_window);
+    return ring_bytes != 0 && longint'(addr) >= low && longint'(addr) < high;
+  endfunction
+
   function automatic bit in_bounds(int id, logic [31:0] addr);
-    if (id == 2) return ring_bytes != 0 && addr >= ring_lo && addr - ring_lo < ring_bytes;
+    if (id == 2) return in_ring(addr);
+    if (near_ring(addr) && !in_ring(addr)) return 1'b0;
     return planes_on && (in_plane(addr, 0) || in_plane(addr, 1));
   endfunction
 
@@ -162,6 +253,34 @@ module jr_tb_axi_mem (
 
   function automatic int latency();
     return (max_latency > 0) ? int'($urandom_range(max_latency, 0)) : 0;
+  endfunction
+
+  // Beats still owed to the addresses taken, once the beats held are matched
+  function automatic int w_beats_owed();
+    int count = -w_beat - w_queue.size();
+    foreach (aw_queue[i]) count += aw_queue[i].len + 1;
+    return count;
+  endfunction
+
+  function automatic bit data_ahead();
+    foreach (w_queue[i]) if (w_queue[i].last) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic string write_state();
+    return $sformatf(
+        "axi write slave %s: AWVALID %0d AWREADY %0d (ID %0d, %h, AWLEN %0d) waiting %0d cycles, WVALID %0d low for %0d cycles, %0d addresses open",
+        write_mode_name,
+        i_awvalid,
+        o_awready,
+        i_awid,
+        i_awaddr,
+        i_awlen,
+        aw_wait_start < 0 ? 0 : now - aw_wait_start,
+        i_wvalid,
+        i_wvalid ? 0 : now - w_idle_start,
+        writes_open
+    );
   endfunction
 
   function automatic int reads_outstanding();
@@ -194,7 +313,12 @@ module jr_tb_axi_mem (
       end
       aw_queue.delete();
       w_queue.delete();
-      o_awready <= 1'b0;
+      aw_ready_r <= 1'b0;
+      data_ahead_r <= 1'b0;
+      writes_open = 0;
+      stream_next = -1;
+      aw_wait_start = -1;
+      w_idle_start = now;
       o_wready  <= 1'b0;
       o_arready <= 1'b0;
       o_rvalid  <= 1'b0;
@@ -204,6 +328,14 @@ module jr_tb_axi_mem (
       w_beat = 0;
 
     end else begin
+      // write slave statistics
+      if (write_mode == WRITE_WAIT_W && i_awvalid && aw_ready_r && !o_awready) aw_waits_for_w++;
+      if (write_mode == WRITE_ONE_BURST && i_awvalid && writes_open > 0) aw_waits_for_open++;
+      if (i_wvalid && o_wready && w_beats_owed() <= 0 && !(i_awvalid && o_awready))
+        w_beats_ahead++;
+      if (write_mode == WRITE_ADDR_FIRST && i_wvalid && !o_wready && w_beats_owed() <= 0)
+        w_waits_for_aw++;
+
       // read address
       if (i_arvalid && o_arready) begin
         burst_t burst;
@@ -268,10 +400,15 @@ module jr_tb_axi_mem (
         burst.error = in_range(i_awaddr, int'(i_awlen), write_error_lo, write_error_hi);
         aw_queue.push_back(burst);
         write_bursts++;
+        writes_open++;
       end
       if (i_wvalid && o_wready) w_queue.push_back('{i_wdata, i_wstrb, i_wlast});
-      o_awready <= ($urandom_range(99) < ready_percent);
-      o_wready  <= ($urandom_range(99) < ready_percent);
+      if (i_awvalid && !o_awready) begin
+        if (aw_wait_start < 0) aw_wait_start = now;
+      end else begin
+        aw_wait_start = -1;
+      end
+      if (i_wvalid) w_idle_start = now + 1;
 
       // Beats are matched to addresses in AW order, so data ahead of its address waits here
       while (aw_queue.size() > 0 && w_queue.size() > 0) begin
@@ -281,6 +418,7 @@ module jr_tb_axi_mem (
         beat = w_queue.pop_front();
         jr_tb_mem_write_beat(aw.addr + 32'(w_beat * 16), beat.data, 32'(beat.strb));
         check_bounds(aw, w_beat, beat.strb);
+        if (stream_order && aw.id == 2) check_stream_order(aw, w_beat, beat.strb);
         assert (beat.last == (w_beat == aw.len))
         else
           $error(
@@ -307,7 +445,27 @@ module jr_tb_axi_mem (
       if (o_bvalid && i_bready) begin
         void'(b_queue[o_bid].pop_front());
         o_bvalid <= 1'b0;
+        writes_open--;
       end
+
+      // The one-burst slave counts only addresses it took and has not answered, because data
+      // that comes before its address is no burst yet. The addr-first slave takes a beat only
+      // for an address it holds.
+      case (write_mode)
+        WRITE_ONE_BURST: begin
+          aw_ready_r <= ($urandom_range(99) < ready_percent) && writes_open == 0;
+          o_wready   <= ($urandom_range(99) < ready_percent);
+        end
+        WRITE_ADDR_FIRST: begin
+          aw_ready_r <= ($urandom_range(99) < ready_percent);
+          o_wready   <= ($urandom_range(99) < ready_percent) && w_beats_owed() > 0;
+        end
+        default: begin
+          aw_ready_r <= ($urandom_range(99) < ready_percent);
+          o_wready   <= ($urandom_range(99) < ready_percent);
+        end
+      endcase
+      data_ahead_r <= data_ahead();
       if (!o_bvalid || i_bready) begin
         pick = 1'b0;
         for (int id = 0; id < NUM_IDS && !pick; id++) begin

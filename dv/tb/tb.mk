@@ -13,6 +13,7 @@ TB_CSRC := $(TB_DIR)/jr_tb_dpi.c $(TB_DIR)/jr_tb_errors.cpp
 TB_DEPS := $(TB_SV) $(TB_CSRC) $(TB_DIR)/tb_jr_venc_common.svh $(TB_DIR)/tb_jr_venc_tests.svh $(TB_DIR)/tb_jr_venc_rc_tests.svh \
            $(TB_DIR)/tb_jr_venc_jobs.svh $(TB_DIR)/tb_jr_venc_seg_tests.svh \
            $(TB_DIR)/tb_jr_venc_review_tests.svh $(TB_DIR)/tb_jr_venc_ctrl_tests.svh \
+           $(TB_DIR)/tb_jr_venc_ring_tests.svh \
            sw/include/jr_venc_regs.h \
            $(shell cat rtl/jr_venc.f 2>/dev/null) rtl/jr_venc.f
 TB_VFLAGS := --binary --timing --assert -O2 -j $(JOBS) --x-initial unique \
@@ -252,3 +253,18 @@ $(eval $(call top_test,lanes-stop64,b10w4096c3,+test=lanes +case=stop64 +timeout
 $(eval $(call top_test,lanes-win64-c4,b10w1920c4,+test=lanes +case=win64 +stage2_target +timeout=3000000))
 $(eval $(call top_test,lanes-quads32,b10w4096c3,+test=lanes +case=quads32 +stage2_target +timeout=1500000))
 $(eval $(call top_test,lanes-quads32-c4,b10w1920c4,+test=lanes +case=quads32 +stage2_target +timeout=1500000))
+
+# One job under each write slave of the memory model: random READY, AWREADY only beside
+# WVALID, one write burst at a time, and W taken only after its address
+AXI_SLAVES := random wait-w one-burst addr-first
+$(foreach slave,$(AXI_SLAVES),$(eval $(call top_test,axi-$(slave),b10w4096c3,+test=axi-slave +axi_write=$(slave) +timeout=300000)))
+$(foreach slave,$(AXI_SLAVES),$(eval $(call top_test,axi-$(slave)-b8w1920c2,b8w1920c2,+test=axi-slave +axi_write=$(slave) +timeout=300000)))
+
+# Stream rings of 32 to 256 bytes read as soon as RING_WPTR moves, sizes that are not a
+# multiple of 16 over several wraps, rings holding one frame and a few bytes to spare, and a
+# ring moved and shrunk below RING_WPTR between frames
+$(foreach size,32 128 240 256,$(eval $(call top_test,ring-$(size),b10w4096c3,+test=ring +case=stream +ring_size=$(size) +reader_delay=0 +timeout=200000)))
+$(eval $(call top_test,ring-240-b8w1920c2,b8w1920c2,+test=ring +case=stream +ring_size=240 +reader_delay=0 +timeout=200000))
+$(foreach size,408 1000 1311,$(eval $(call top_test,ring-$(size),b10w4096c3,+test=ring +case=stream +ring_size=$(size) +timeout=200000)))
+$(foreach spare,16 24 31,$(eval $(call top_test,ring-frames-$(spare),b10w4096c3,+test=ring +case=frames +ring_spare=$(spare) +timeout=200000)))
+$(eval $(call top_test,ring-resize,b10w4096c3,+test=ring +case=resize +ring_size=512 +timeout=200000))

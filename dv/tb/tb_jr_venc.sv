@@ -549,6 +549,7 @@ module tb_jr_venc;
       $display(
           "  AXI read bursts %0d, write bursts %0d; valid ar %0d aw %0d w %0d; stream bytes %0d",
           u_mem.read_bursts, u_mem.write_bursts, arvalid, awvalid, wvalid, jr_tb_stream_size());
+      $display("  %s", u_mem.write_state());
       host.failed++;
       tests.finish();
     end
@@ -638,6 +639,7 @@ module tb_jr_venc;
     `include "tb_jr_venc_builds.svh"
     `include "tb_jr_venc_review_tests.svh"
     `include "tb_jr_venc_ctrl_tests.svh"
+    `include "tb_jr_venc_ring_tests.svh"
 
     // One test by its +test name, with +case for those that take one. A new test is a task
     // in one of the files above and a line here.
@@ -670,6 +672,8 @@ module tb_jr_venc;
         "work-seeds": test_work_seeds(case_name);
         "builds": test_builds(case_name);
         "lanes": test_lanes(case_name);
+        "axi-slave": test_axi_slave();
+        "ring": test_ring(case_name);
         "idle": wait_cycles(50_000);
         default: check(1'b0, $sformatf("unknown test %s", name));
       endcase
@@ -717,7 +721,8 @@ module tb_jr_venc;
     stage2_target = $test$plusargs("stage2_target");
     test_name = (name == "frame" || name == "decision" || name == "config" || name == "rc" ||
                  name == "sao" || name == "seg" || name == "slices" || name == "work" ||
-                 name == "work-seeds" || name == "lanes") ? {name, "-", case_name} : name;
+                 name == "work-seeds" || name == "lanes" || name == "ring") ?
+        {name, "-", case_name} : name;
     void'(jr_tb_mkdir(out_dir));
     report = $fopen(report_path, "w");
     if ($value$plusargs("sizes=%s", sizes_path)) sizes = $fopen(sizes_path, "w");

@@ -53,7 +53,7 @@ endfunction
 
 task automatic finish();
   int assertion_errors = jr_tb_error_count() + u_mon.record_errors + u_sao_mon.orphans +
-      u_mem.bounds_errors;
+      u_mem.bounds_errors + u_mem.order_errors;
   if (assertion_errors > 0) begin
     $display("FAIL %0d assertion or monitor errors", assertion_errors);
     host.failed++;
