@@ -353,6 +353,9 @@ A new top-level test is a task in one of the ``tb_jr_venc_*.svh`` files, which h
    * - ``test-top-ring-resize``
      - A 64x64 frame into an 8 KB ring, then, idle with nothing queued, the ring is moved to 0x6000_0000 and shrunk to 512 bytes, below ``RING_WPTR``. ``RING_WPTR`` must then read 0, the host writes ``RING_RPTR`` to match, and a second frame must stay inside the new ring and pass every frame check.
      - A ring changed between frames
+   * - ``test-top-ring-refuse``
+     - With RING_SIZE at 0, 16 and 31, and with RING_BASE 8 bytes off a 16-byte boundary, a push of a valid job must be refused with PSLVERR and RING alone in ``JOB_REFUSE``, nothing may be queued or started, and no memory access may follow. The same job then runs in a ring of 32 bytes read as soon as ``RING_WPTR`` moves and passes every frame check.
+     - The smallest ring
    * - ``test-top-ring-thresh``
      - A 64x64 frame fills the ring with the host reader off and the threshold at the ring size. With the pointers still, a threshold one byte above the free space must leave RING_SPACE clear, and a write of exactly the free space must set it and raise ``o_irq``. Lowering the threshold further and clearing it to 0 must set nothing. A raise to the ring size followed by a write of 1 must set it again, and with the threshold back at the ring size, emptying the ring must set it once more.
      - RING_SPACE from a write of RING_THRESH alone

@@ -262,9 +262,10 @@ $(foreach slave,$(AXI_SLAVES),$(eval $(call top_test,axi-$(slave)-b8w1920c2,b8w1
 
 # Stream rings of 32 to 256 bytes read as soon as RING_WPTR moves, sizes that are not a
 # multiple of 16 over several wraps, rings holding one frame and a few bytes to spare, and a
-# ring moved and shrunk below RING_WPTR between frames
+# ring moved and shrunk below RING_WPTR between frames, then rings that a push must refuse
 $(foreach size,32 128 240 256,$(eval $(call top_test,ring-$(size),b10w4096c3,+test=ring +case=stream +ring_size=$(size) +reader_delay=0 +timeout=200000)))
 $(eval $(call top_test,ring-240-b8w1920c2,b8w1920c2,+test=ring +case=stream +ring_size=240 +reader_delay=0 +timeout=200000))
 $(foreach size,408 1000 1311,$(eval $(call top_test,ring-$(size),b10w4096c3,+test=ring +case=stream +ring_size=$(size) +timeout=200000)))
 $(foreach spare,16 24 31,$(eval $(call top_test,ring-frames-$(spare),b10w4096c3,+test=ring +case=frames +ring_spare=$(spare) +timeout=200000)))
 $(eval $(call top_test,ring-resize,b10w4096c3,+test=ring +case=resize +ring_size=512 +timeout=200000))
+$(eval $(call top_test,ring-refuse,b10w4096c3,+test=ring +case=refuse +timeout=200000))

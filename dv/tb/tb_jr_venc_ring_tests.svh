@@ -98,6 +98,7 @@ endtask
 //   frames  software takes a whole frame only after its result entry, in a ring that holds
 //           one frame and +ring_spare bytes
 //   resize  the ring is moved and made smaller than RING_WPTR between two frames
+//   refuse  rings below 32 bytes or off 16 bytes refuse the push, and a 32-byte ring works
 task automatic test_ring(string name);
   int unsigned size = 0;
   int spare = 24;
@@ -127,6 +128,7 @@ task automatic test_ring(string name);
       jobs[1].rec_luma = 32'h2100_0000;
       jobs[1].rec_chroma = 32'h2108_0000;
       ring_setup(base, size);
+      u_mem.stream_next = longint'(ring_base);
       fill_ring_guards();
       reader_on = 1'b1;
       foreach (jobs[i]) if (done) run_ring_frame(jobs[i], done);
@@ -144,6 +146,7 @@ task automatic test_ring(string name);
       if (size % 16 == 0) size++;
       $display("  frame of %0d bytes in a ring of %0d", bytes, size);
       ring_setup(base, size);
+      u_mem.stream_next = longint'(ring_base);
       fill_ring_guards();
       reader_on = 1'b0;
       for (int frame = 0; frame < 3 && done; frame++) begin
@@ -174,6 +177,7 @@ task automatic test_ring(string name);
       ring_base = 32'h6000_0000;
       ring_size = size;
       u_mem.set_ring_bounds(ring_base, ring_size);
+      u_mem.stream_next = longint'(ring_base);
       fill_ring_guards();
       wr(REG_RING_BASE, ring_base);
       wr(REG_RING_SIZE, ring_size);
@@ -186,6 +190,43 @@ task automatic test_ring(string name);
       stream_search = jr_tb_stream_size();
       reader_on = 1'b1;
       run_ring_frame(second, done);
+      check_ring_guards(name);
+    end
+
+    // The reader stays off while the ring is refused, since it wraps at RING_SIZE
+    "refuse": begin
+      job_t job = ring_job("ring-refuse", "testsrc2", 64, 64);
+      bit model_ok;
+      int unsigned sizes[3] = '{0, 16, 31};
+      logic [31:0] status_mask = jr_tb_reg("JR_STATUS_BUSY") | jr_tb_reg("JR_STATUS_QUEUE_MASK");
+      prepare_job(job, model_ok);
+      reader_on = 1'b0;
+      foreach (sizes[i]) begin
+        wr(REG_RING_BASE, base);
+        wr(REG_RING_SIZE, sizes[i]);
+        push_job(job, 1'b1);
+        expect_reg(REG_JOB_REFUSE, jr_tb_reg("JR_REFUSE_RING"), $sformatf(
+                   "JOB_REFUSE with RING_SIZE %0d", sizes[i]));
+        expect_status(status_mask, 0, $sformatf("push refused with RING_SIZE %0d", sizes[i]));
+      end
+      wr(REG_RING_BASE, base + 8);
+      wr(REG_RING_SIZE, 256);
+      push_job(job, 1'b1);
+      expect_reg(REG_JOB_REFUSE, jr_tb_reg("JR_REFUSE_RING"), "JOB_REFUSE with RING_BASE off 16 bytes"
+                 );
+      expect_status(status_mask, 0, "push refused with RING_BASE off 16 bytes");
+      wait_cycles(2000);
+      check(u_mem.read_bursts == 0 && u_mem.write_bursts == 0, $sformatf(
+            "no memory traffic from refused jobs (%0d reads, %0d writes)", u_mem.read_bursts,
+            u_mem.write_bursts));
+
+      ring_setup(base, 32);
+      u_mem.stream_next = longint'(ring_base);
+      fill_ring_guards();
+      reader_max_delay = 0;
+      reader_on = 1'b1;
+      push_job(job);
+      finish_ring_frame(job, model_ok, 1'b0, done);
       check_ring_guards(name);
     end
 
