@@ -323,8 +323,8 @@ A new top-level test is a task in one of the ``tb_jr_venc_*.svh`` files, which h
    * - ``test-top-axi-errors``
      - SLVERR on one source read burst and one recon write burst. The result must carry ERR_READ and ERR_WRITE, IRQ_STATUS.ERROR must be set, and the frame must still decode to its recon and match the model (the memory model returns the real data with the error). The next frame must be clean.
      - Error responses
-   * - ``test-top-axi-random``, ``-wait-w``, ``-one-burst``, ``-addr-first``, and each with ``-b8w1920c2``
-     - One 64x64 rough-only job at QP 30 with reconstruction writes, under the memory model's write slave chosen with ``+axi_write=``. The ``random`` slave sets every READY at random. The ``wait-w`` slave raises AWREADY only in a cycle in which WVALID is high, or while the whole burst of data for the next address has already arrived. The ``one-burst`` slave takes a new address only once every address it took has been answered, and takes data at any time. The ``addr-first`` slave takes a W beat only for an address it holds. The stream writes must follow each other byte by byte in AW order, and after the frame no beat may be left without its address. A hang ends at the cycle watchdog, which prints the write channel's state.
+   * - ``test-top-axi-random``, ``-wait-w``, ``-wait-w-gaps``, ``-one-burst``, ``-addr-first``, and each with ``-b8w1920c2``
+     - One 64x64 rough-only job at QP 30 with reconstruction writes, under the memory model's write slave chosen with ``+axi_write=``. The ``random`` slave sets every READY at random. The ``wait-w`` slave raises AWREADY only in a cycle in which WVALID is high, or while the whole burst of data for the next address has already arrived, and every other READY is high. In ``-wait-w-gaps`` AWREADY is also dropped in 70% of the cycles, so that whole bursts of data can arrive ahead of their address. The ``one-burst`` slave takes a new address only once every address it took has been answered, and takes data at any time. The ``addr-first`` slave takes a W beat only for an address it holds. The stream writes must follow each other byte by byte in AW order, and after the frame no beat may be left without its address. A hang ends at the cycle watchdog, which prints the write channel's state.
      - Write data that does not wait for the address handshake, write order per ID
    * - ``test-top-reset``
      - Random initial state of every flop (``+verilator+rand+reset+2``, built with ``--x-initial unique``). A 200x120 frame is reset, with the memory model, once stage 2 has passed CTU 2, followed by a read in the first cycle after reset and a check of all reset values. The same job then runs cleanly. A 64x64 job is aborted, and after ABORT_DONE the block alone is reset. The next job must run cleanly.

@@ -75,6 +75,7 @@ module jr_tb_axi_mem (
   // Settings, changed by the test between phases
   int            max_latency = 100;
   int            ready_percent = 70;
+  int            aw_ready_percent = -1;
   int            valid_percent = 70;
   int            max_reads = 16;
   logic   [31:0] read_error_lo = '1;
@@ -95,6 +96,7 @@ module jr_tb_axi_mem (
   int            aw_waits_for_open = 0;
   int            w_beats_ahead = 0;
   int            w_waits_for_aw = 0;
+  int            aw_released = 0;
 
   // Write bounds, set by the testbench: stream writes land in the ring, recon writes in the
   // planes of the running frame
@@ -283,6 +285,10 @@ module jr_tb_axi_mem (
     );
   endfunction
 
+  function automatic int aw_percent();
+    return (aw_ready_percent < 0) ? ready_percent : aw_ready_percent;
+  endfunction
+
   function automatic int reads_outstanding();
     int count = 0;
     for (int id = 0; id < NUM_IDS; id++) count += read_queue[id].size();
@@ -330,6 +336,7 @@ module jr_tb_axi_mem (
     end else begin
       // write slave statistics
       if (write_mode == WRITE_WAIT_W && i_awvalid && aw_ready_r && !o_awready) aw_waits_for_w++;
+      if (write_mode == WRITE_WAIT_W && i_awvalid && o_awready && !i_wvalid) aw_released++;
       if (write_mode == WRITE_ONE_BURST && i_awvalid && writes_open > 0) aw_waits_for_open++;
       if (i_wvalid && o_wready && w_beats_owed() <= 0 && !(i_awvalid && o_awready))
         w_beats_ahead++;
@@ -461,7 +468,7 @@ module jr_tb_axi_mem (
           o_wready   <= ($urandom_range(99) < ready_percent) && w_beats_owed() > 0;
         end
         default: begin
-          aw_ready_r <= ($urandom_range(99) < ready_percent);
+          aw_ready_r <= ($urandom_range(99) < aw_percent());
           o_wready   <= ($urandom_range(99) < ready_percent);
         end
       endcase

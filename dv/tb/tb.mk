@@ -255,10 +255,13 @@ $(eval $(call top_test,lanes-quads32,b10w4096c3,+test=lanes +case=quads32 +stage
 $(eval $(call top_test,lanes-quads32-c4,b10w1920c4,+test=lanes +case=quads32 +stage2_target +timeout=1500000))
 
 # One job under each write slave of the memory model: random READY, AWREADY only beside
-# WVALID, one write burst at a time, and W taken only after its address
+# WVALID (and with gaps of its own), one write burst at a time, and W taken only after its
+# address
 AXI_SLAVES := random wait-w one-burst addr-first
 $(foreach slave,$(AXI_SLAVES),$(eval $(call top_test,axi-$(slave),b10w4096c3,+test=axi-slave +axi_write=$(slave) +timeout=300000)))
 $(foreach slave,$(AXI_SLAVES),$(eval $(call top_test,axi-$(slave)-b8w1920c2,b8w1920c2,+test=axi-slave +axi_write=$(slave) +timeout=300000)))
+$(eval $(call top_test,axi-wait-w-gaps,b10w4096c3,+test=axi-slave +axi_write=wait-w +aw_ready=30 +timeout=300000))
+$(eval $(call top_test,axi-wait-w-gaps-b8w1920c2,b8w1920c2,+test=axi-slave +axi_write=wait-w +aw_ready=30 +timeout=300000))
 
 # Stream rings of 32 to 256 bytes read as soon as RING_WPTR moves, sizes that are not a
 # multiple of 16 over several wraps, rings holding one frame and a few bytes to spare, and a

@@ -61,9 +61,10 @@ task automatic run_ring_frame(job_t job, output bit done);
   finish_ring_frame(job, model_ok, 1'b0, done);
 endtask
 
-// One job with reconstruction writes under the write slave of +axi_write. With the wait-w
-// slave the result is awaited past the watchdog, so that a hang ends there with the write
-// channel's state.
+// One job with reconstruction writes under the write slave of +axi_write. The wait-w slave
+// has every other READY high, and +aw_ready=N gives its AWREADY gaps so that whole bursts of
+// data can arrive ahead of their address. The result is awaited past the watchdog, so that a
+// hang ends there with the write channel's state.
 task automatic test_axi_slave();
   job_t job = ring_job("axi", "testsrc2", 64, 64);
   bit model_ok;
@@ -74,6 +75,7 @@ task automatic test_axi_slave();
   if (u_mem.write_mode_name == "wait-w") begin
     u_mem.ready_percent = 100;
     u_mem.max_latency = 10;
+    void'($value$plusargs("aw_ready=%d", u_mem.aw_ready_percent));
   end
   u_mem.stream_order = 1'b1;
   wr(REG_IRQ_ENABLE, IRQ_FRAME_DONE | IRQ_ABORT_DONE | IRQ_ERROR);
@@ -88,9 +90,9 @@ task automatic test_axi_slave();
   wait_cycles(200);
   leftovers = u_mem.write_leftovers();
   check(leftovers == "", {"write channel empty after the frame ", leftovers});
-  $display("  write slave %s: AWVALID waited %0d cycles for WVALID, %0d for an open burst; %0d W beats came before their address, %0d waited for it",
+  $display("  write slave %s: AWVALID waited %0d cycles for WVALID, %0d for an open burst; %0d W beats came before their address, %0d waited for it; %0d addresses taken with WVALID low",
            u_mem.write_mode_name, u_mem.aw_waits_for_w, u_mem.aw_waits_for_open,
-           u_mem.w_beats_ahead, u_mem.w_waits_for_aw);
+           u_mem.w_beats_ahead, u_mem.w_waits_for_aw, u_mem.aw_released);
 endtask
 
 // Stream ring cases, each with the ring geometry from +ring_size or +ring_spare:
