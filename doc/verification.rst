@@ -16,13 +16,13 @@ The testbench instantiates ``jr_venc`` with the parameters of the build and surr
      - What it does
    * - AXI4 memory
      - ``jr_tb_axi_mem.sv``, ``jr_tb_dpi.c``
-     - Sparse byte memory on the C side, 4 KB pages allocated on first write. Each burst gets a latency of 0 to 100 cycles, AWREADY, WREADY and ARREADY drop at random, and so do RVALID and BVALID between beats. Several bursts can be outstanding per ID, and responses come back in order per ID. Write data may arrive before its address. Chosen address ranges answer with SLVERR (the data is still read or written).
+     - Sparse byte memory on the C side, 4 KB pages allocated on first write. Each burst gets a latency of 0 to 100 cycles, AWREADY, WREADY and ARREADY drop at random, and so do RVALID and BVALID between beats. Several bursts can be outstanding per ID, and responses come back in order per ID. Write data may arrive before its address. ``+axi_write=`` chooses a stricter write slave for the tests of the write channel (``wait-w``, ``one-burst`` or ``addr-first``, see ``test-top-axi-*``). Chosen address ranges answer with SLVERR (the data is still read or written).
    * - AXI4 checks
      - ``jr_tb_axi_mem.sv``
      - Assertions on every request: no 4 KB crossing, ``len`` at most 15, size 4 (16 bytes), INCR, 16-byte alignment, WLAST on the last beat only, payload stable while valid and not ready, read ID 0 and write IDs 1 and 2, at most eight source reads outstanding, and no request valid from the second cycle of a reset.
    * - Write bounds
      - ``jr_tb_axi_mem.sv``, ``tb_jr_venc.sv``
-     - Every strobed byte of every write beat is checked as the memory takes it. A stream write (ID 2) must land inside the ring that the test set up, and a reconstruction write (ID 1) inside the picture rows of the running frame's two planes, taken from the frame's configuration at frame start. A beat with a byte outside counts as a test failure, and the first eight are printed with their burst address, length and strobes.
+     - Every strobed byte of every write beat is checked as the memory takes it. A stream write (ID 2) must land inside the ring that the test set up, and a reconstruction write (ID 1) inside the picture rows of the running frame's two planes, taken from the frame's configuration at frame start. A write of either ID that lands within 64 KB of the ring but outside it also counts. The ``test-top-ring-*`` and ``test-top-axi-*`` tests also require the stream bytes to follow each other in AW order, wrapping at the ring's end. A beat with a byte outside counts as a test failure, and the first eight are printed with their burst address, length and strobes.
    * - APB4 host
      - ``jr_tb_pkg.sv``, ``jr_tb_apb_if.sv``
      - Register reads and writes with random PPROT and read PWDATA. Register offsets and field masks come only from ``sw/include/jr_venc_regs.h``, which the C helper includes and hands to SystemVerilog by name, so the two cannot drift. Read data and PSLVERR are taken only at the edge that ends an access phase with PREADY high. Assertions check that PREADY is high and the response is known in every access phase, and every read of IRQ_STATUS must agree with ``o_irq`` in its access phase (some enabled bit set exactly when ``o_irq`` is high, with the enables taken from the writes seen on the bus). A slave that returned the value of the setup phase fails this check on a read during which an interrupt rises.
