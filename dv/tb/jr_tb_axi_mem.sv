@@ -310,6 +310,8 @@ module jr_tb_axi_mem (
     logic [127:0] data;
     logic         take_r;
     logic         pick;
+    int           aw_roll;
+    int           w_roll;
 
     now <= now + 1;
     if (!i_rst_n) begin
@@ -417,6 +419,11 @@ module jr_tb_axi_mem (
       end
       if (i_wvalid) w_idle_start = now + 1;
 
+      // Draw the write READYs here, ahead of the response latencies, so that the random slave
+      // sees the same sequence for a seed as before the other slaves were added
+      aw_roll = int'($urandom_range(99));
+      w_roll  = int'($urandom_range(99));
+
       // Beats are matched to addresses in AW order, so data ahead of its address waits here
       while (aw_queue.size() > 0 && w_queue.size() > 0) begin
         burst_t aw;
@@ -460,16 +467,16 @@ module jr_tb_axi_mem (
       // for an address it holds.
       case (write_mode)
         WRITE_ONE_BURST: begin
-          aw_ready_r <= ($urandom_range(99) < ready_percent) && writes_open == 0;
-          o_wready   <= ($urandom_range(99) < ready_percent);
+          aw_ready_r <= (aw_roll < ready_percent) && writes_open == 0;
+          o_wready   <= (w_roll < ready_percent);
         end
         WRITE_ADDR_FIRST: begin
-          aw_ready_r <= ($urandom_range(99) < ready_percent);
-          o_wready   <= ($urandom_range(99) < ready_percent) && w_beats_owed() > 0;
+          aw_ready_r <= (aw_roll < ready_percent);
+          o_wready   <= (w_roll < ready_percent) && w_beats_owed() > 0;
         end
         default: begin
-          aw_ready_r <= ($urandom_range(99) < aw_percent());
-          o_wready   <= ($urandom_range(99) < ready_percent);
+          aw_ready_r <= (aw_roll < aw_percent());
+          o_wready   <= (w_roll < ready_percent);
         end
       endcase
       data_ahead_r <= data_ahead();
