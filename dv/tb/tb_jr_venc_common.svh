@@ -66,6 +66,9 @@ task automatic finish();
   if (u_mem.bounds_errors > 0)
     check(1'b0, $sformatf("%0d AXI writes outside the ring and the planes", u_mem.bounds_errors),
           "write-bounds");
+  if (u_mem.order_errors > 0)
+    check(1'b0, $sformatf("%0d stream writes out of byte order", u_mem.order_errors),
+          "write-order");
   if (report) $fclose(report);
   if (sizes) $fclose(sizes);
   $display("%0d passed, %0d failed", host.passed, host.failed);
