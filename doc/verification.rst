@@ -290,6 +290,9 @@ A new top-level test is a task in one of the ``tb_jr_venc_*.svh`` files, which h
    * - ``test-top-frame-extreme``
      - 72x40 full-swing picture (0 and 1023 alternating) at QP 0 with sign hiding, 10 bits
      - The largest levels, escape codes and level clipping
+   * - ``test-top-deblock-chroma-fixed``, ``-rc``, and both in ``b8w1920c2``
+     - Testsrc2 136x72 in the build's format (P010 in the default build, NV12 in ``b8w1920c2``), rough-only decision, beta offset 6, both SAO flags, every CTU at QP 51. The first job has both chroma QP offsets at 12 and tc offset -6, and 18 more give each tc offset from -6 to -1 three jobs in which Cb takes the three chroma offsets from 7 to 12 of one parity and Cr the other three, so that every pair of a chroma offset and a tc offset is met by one component. The fixed case codes at job QP 51. In the rate-control case the job QP is 39 and the target half the frame's size at QP 51, so rate control must lift every QG by 12, and the QP sum in the result must be 51 for every CTU. Jobs run four to a queue, and each passes every frame check, so ffmpeg's picture must equal the written-back reconstruction and the model's.
+     - The limit of the chroma deblocking index qPi to 57, which changes tC only when qPi passes 57 and the tc offset is negative
    * - ``test-top-b2b``
      - A 64x64 P010 job and a 200x120 NV12 job pushed back to back, with different recon addresses. After both, the first job's recon, its last CTUs included, must still equal the model's and its guard bytes must be untouched.
      - Review case 6

@@ -35,6 +35,7 @@ for size in 64x64 72x40 100x58 200x120 64x200 416x56 416x240; do
     done
 done
 for format in nv12 p010; do
+    make_picture testsrc2 136x72 $format 1
     make_picture testsrc2 4096x128 $format 1
     make_picture noise 4096x128 $format 1
 done
