@@ -344,6 +344,9 @@ A new top-level test is a task in one of the ``tb_jr_venc_*.svh`` files, which h
    * - ``test-top-ring-thresh``
      - A 64x64 frame fills the ring with the host reader off and the threshold at the ring size. With the pointers still, a threshold one byte above the free space must leave RING_SPACE clear, and a write of exactly the free space must set it and raise ``o_irq``. Lowering the threshold further and clearing it to 0 must set nothing. A raise to the ring size followed by a write of 1 must set it again, and with the threshold back at the ring size, emptying the ring must set it once more.
      - RING_SPACE from a write of RING_THRESH alone
+   * - ``test-top-ring-space-idle``, ``-moving``
+     - RING_RPTR, RING_THRESH and RING_SIZE are written in every order on consecutive APB transfers (two cycles apart), each sequence from settled values with RING_SPACE clear and only RING_SPACE enabled. A reference in the testbench logs every register write, RING_WPTR read and stream write response, computes the free space of each cycle and compares it with the threshold three cycles late, as the block must. ``o_irq`` must follow the predicted RING_SPACE bit in every cycle, and IRQ_STATUS must hold it after the sequence. The idle case runs on a 4,096-byte ring with both pointers at 0, including a raise of the threshold two cycles after a read-pointer write that lifts the free space over it (500 to 2,000 bytes free, threshold 1,000 to 3,000) and a lowered threshold two cycles after a read-pointer write that takes the free space under it (2,000 to 500 free, threshold 1,000 to 400), both of which must set RING_SPACE. It then repeats the size sequences on a ring in use after a 200x120 frame. The moving case queues four 200x120 frames with the host reader off, measures how many cycles after a stream write response RING_WPTR moves, and then starts each sequence 0 to 3 cycles after a response: a lowered threshold behind the space that the response took, and a read-pointer write and a raise of the threshold in both orders. RING_SIZE is not written while a frame runs, because such a write is refused.
+     - RING_SPACE when the pointers, the threshold and the size move together
    * - ``test-top-unit-en``
      - While a 200x120 frame codes and a second job waits in the queue, each unit enable in turn is cleared in the staging set and the push refused with UNIT_EN. Both frames and a later job must pass every frame check.
      - Software clock enables under traffic (review case 8)

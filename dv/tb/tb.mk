@@ -13,7 +13,7 @@ TB_CSRC := $(TB_DIR)/jr_tb_dpi.c $(TB_DIR)/jr_tb_errors.cpp
 TB_DEPS := $(TB_SV) $(TB_CSRC) $(TB_DIR)/tb_jr_venc_common.svh $(TB_DIR)/tb_jr_venc_tests.svh $(TB_DIR)/tb_jr_venc_rc_tests.svh \
            $(TB_DIR)/tb_jr_venc_jobs.svh $(TB_DIR)/tb_jr_venc_seg_tests.svh \
            $(TB_DIR)/tb_jr_venc_review_tests.svh $(TB_DIR)/tb_jr_venc_ctrl_tests.svh \
-           $(TB_DIR)/tb_jr_venc_deblock_tests.svh \
+           $(TB_DIR)/tb_jr_venc_deblock_tests.svh $(TB_DIR)/tb_jr_venc_ring_tests.svh \
            sw/include/jr_venc_regs.h \
            $(shell cat rtl/jr_venc.f 2>/dev/null) rtl/jr_venc.f
 TB_VFLAGS := --binary --timing --assert -O2 -j $(JOBS) --x-initial unique \
@@ -188,6 +188,11 @@ $(eval $(call top_test,abort-slow,b10w4096c3,+test=abort-push +case=slow +clock_
 $(eval $(call top_test,abort-push,b10w4096c3,+test=abort-push +case=push +clock_force_checks +timeout=2000000))
 $(eval $(call top_test,reset-traffic,b10w4096c3,+test=reset-traffic +verilator+rand+reset+2 +verilator+seed+11 +timeout=3000000))
 $(eval $(call top_test,abort-clocks,b10w4096c3,+test=abort-states +clock_force_checks +timeout=4000000))
+
+# RING_SPACE against the reference of the free space and the threshold, on the idle block
+# and while the block moves RING_WPTR
+$(eval $(call top_test,ring-space-idle,b10w4096c3,+test=ring-space +case=idle +timeout=1000000))
+$(eval $(call top_test,ring-space-moving,b10w4096c3,+test=ring-space +case=moving +timeout=1500000))
 
 # Chroma deblocking at QP 51 with chroma QP offsets from 7 to 12 and negative tc offsets, at
 # a fixed QP and with rate control, in P010 and NV12

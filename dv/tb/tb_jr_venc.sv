@@ -639,6 +639,7 @@ module tb_jr_venc;
     `include "tb_jr_venc_review_tests.svh"
     `include "tb_jr_venc_ctrl_tests.svh"
     `include "tb_jr_venc_deblock_tests.svh"
+    `include "tb_jr_venc_ring_tests.svh"
 
     // One test by its +test name, with +case for those that take one. A new test is a task
     // in one of the files above and a line here.
@@ -672,6 +673,7 @@ module tb_jr_venc;
         "builds": test_builds(case_name);
         "lanes": test_lanes(case_name);
         "deblock": test_deblock_chroma(case_name);
+        "ring-space": test_ring_space(case_name);
         "idle": wait_cycles(50_000);
         default: check(1'b0, $sformatf("unknown test %s", name));
       endcase
@@ -719,7 +721,8 @@ module tb_jr_venc;
     stage2_target = $test$plusargs("stage2_target");
     test_name = (name == "frame" || name == "decision" || name == "config" || name == "rc" ||
                  name == "sao" || name == "seg" || name == "slices" || name == "work" ||
-                 name == "work-seeds" || name == "lanes" || name == "deblock") ?
+                 name == "work-seeds" || name == "lanes" || name == "deblock" ||
+                 name == "ring-space") ?
         {name, "-", case_name} : name;
     void'(jr_tb_mkdir(out_dir));
     report = $fopen(report_path, "w");
