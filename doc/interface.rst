@@ -122,7 +122,7 @@ A frame is coded as one IDR picture with VPS, SPS and PPS in front of it, and it
 Stream ring
 -----------
 
-The ring is RING_SIZE bytes at RING_BASE. The block writes at RING_WPTR and software reads at RING_RPTR, both byte offsets from RING_BASE that wrap at RING_SIZE. The ring is empty when the two are equal. The block keeps at least 16 bytes free, so a full ring never looks empty, and stalls the coder while there is no room. While the free space is short it writes shorter bursts. When RING_SIZE is not a multiple of 16, the beat that holds the ring's last byte has its strobes off past it, and the next byte goes to offset 0. RING_WPTR moves only when a write response has arrived and never moves backward between ring setups. A write to RING_BASE or RING_SIZE sets RING_WPTR to 0, and software sets RING_RPTR to match. The next frame's first byte then goes to offset 0. Software may write RING_RPTR at any time. A value written in the same cycle as a hardware update of RING_WPTR is seen by the block in the next cycle, which only delays the point at which it sees the new space.
+The ring is RING_SIZE bytes at RING_BASE. The block writes at RING_WPTR and software reads at RING_RPTR, both byte offsets from RING_BASE that wrap at RING_SIZE. The ring is empty when the two are equal. The block keeps at least 16 bytes free, so a full ring never looks empty, and stalls the coder while there is no room. While the free space is short it writes shorter bursts. When RING_SIZE is not a multiple of 16, the beat that holds the ring's last byte has its strobes off past it, and the next byte goes to offset 0. RING_WPTR moves only when a write response has arrived and never moves backward between ring setups. A write to RING_BASE or RING_SIZE sets RING_WPTR to 0 from the second cycle after its access phase, and software sets RING_RPTR to match. The next frame's first byte then goes to offset 0. Software may write RING_RPTR at any time. A value written in the same cycle as a hardware update of RING_WPTR is seen by the block in the next cycle, which only delays the point at which it sees the new space.
 
 Abort
 -----

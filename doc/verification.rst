@@ -25,7 +25,7 @@ The testbench instantiates ``jr_venc`` with the parameters of the build and surr
      - Every strobed byte of every write beat is checked as the memory takes it. A stream write (ID 2) must land inside the ring that the test set up, and a reconstruction write (ID 1) inside the picture rows of the running frame's two planes, taken from the frame's configuration at frame start. A write of either ID that lands within 64 KB of the ring but outside it also counts. The ``test-top-ring-*`` and ``test-top-axi-*`` tests also require the stream bytes to follow each other in AW order, wrapping at the ring's end. A beat with a byte outside counts as a test failure, and the first eight are printed with their burst address, length and strobes.
    * - APB4 host
      - ``jr_tb_pkg.sv``, ``jr_tb_apb_if.sv``
-     - Register reads and writes with random PPROT and read PWDATA. Register offsets and field masks come only from ``sw/include/jr_venc_regs.h``, which the C helper includes and hands to SystemVerilog by name, so the two cannot drift. Read data and PSLVERR are taken only at the edge that ends an access phase with PREADY high. Assertions check that PREADY is high and the response is known in every access phase, and every read of IRQ_STATUS must agree with ``o_irq`` in its access phase (some enabled bit set exactly when ``o_irq`` is high, with the enables taken from the writes seen on the bus). A slave that returned the value of the setup phase fails this check on a read during which an interrupt rises.
+     - Register reads and writes with random PPROT and read PWDATA. Register offsets and field masks come only from ``sw/include/jr_venc_regs.h``, which the C helper includes and hands to SystemVerilog by name, so the two cannot drift. Read data and PSLVERR are taken only at the edge that ends an access phase with PREADY high. Assertions check that PREADY is high in every access phase but one in the first cycle after reset, and that the response is known in every access phase, and every read of IRQ_STATUS must agree with ``o_irq`` in its access phase (some enabled bit set exactly when ``o_irq`` is high, with the enables taken from the writes seen on the bus). A slave that returned the value of the setup phase fails this check on a read during which an interrupt rises.
    * - Stream host
      - ``tb_jr_venc.sv``
      - A thread that polls ``RING_WPTR`` at random intervals, copies the new ring bytes out of memory in order, and writes ``RING_RPTR``. The delay and the bytes taken per poll can be raised to act as a slow host.

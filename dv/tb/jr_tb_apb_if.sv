@@ -74,8 +74,12 @@ interface jr_tb_apb_if (
     end
   end
 
+  // The one wait state allowed is in the first cycle after reset, while the block's own
+  // registered reset still holds
   a_no_wait_states :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) psel && penable |-> pready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) psel && penable && $past(
+      i_rst_n
+  ) |-> pready)
   else $error("apb: PREADY low in an access phase");
 
   a_response_known :

@@ -26,6 +26,8 @@ logic [31:0] stream_ends[$];
 int write_ids[$];
 int write_bytes[$];
 int stream_bursts[$];
+// Cycles of the accepted RING_BASE and RING_SIZE writes, each of which restarts RING_WPTR at 0
+longint ring_sets[$];
 
 // Cycles from a stream write response to the RING_WPTR that covers it. Only sequences near a
 // response depend on it, and the moving case measures it.
@@ -62,6 +64,10 @@ task automatic space_recorder();
         if (paddr == 12'(REG_RING_RPTR)) rptr = byte_merge(rptr, pwdata, pstrb);
         if (paddr == 12'(REG_RING_THRESH)) thresh = byte_merge(thresh, pwdata, pstrb);
         if (paddr == 12'(REG_RING_SIZE)) size = byte_merge(size, pwdata, pstrb);
+        if (paddr == 12'(REG_RING_SIZE) || paddr == 12'(REG_RING_BASE)) begin
+          ring_sets.push_back(cycle);
+          stream_end = '0;
+        end
         if (paddr == 12'(REG_IRQ_STATUS) && pstrb[0] && (pwdata & IRQ_RING_SPACE) != 0)
           clear_next = 1'b1;
       end else if (paddr == 12'(REG_RING_WPTR)) begin
@@ -90,12 +96,15 @@ task automatic space_recorder();
   end
 endtask
 
-// RING_WPTR in a cycle, from the last stream write response that it covers by then
+// RING_WPTR in a cycle, from the last stream write response that it covers by then. A ring
+// write restarts it at 0 from the second cycle after its access phase.
 function automatic logic [31:0] wptr_at(longint at, int delay);
   logic [31:0] value = '0;
+  longint since = -1;
+  foreach (ring_sets[i]) if (ring_sets[i] + 2 <= at) since = ring_sets[i];
   foreach (stream_responses[i]) begin
     if (stream_responses[i] + delay > at) break;
-    value = stream_ends[i];
+    if (stream_responses[i] > since) value = stream_ends[i];
   end
   return value;
 endfunction
