@@ -38,3 +38,7 @@ for format in nv12 p010; do
     make_picture testsrc2 4096x128 $format 1
     make_picture noise 4096x128 $format 1
 done
+# Two partial CTUs side by side
+for format in nv12 p010; do
+    make_picture mandelbrot 76x52 $format 1
+done
