@@ -13,6 +13,7 @@ TB_CSRC := $(TB_DIR)/jr_tb_dpi.c $(TB_DIR)/jr_tb_errors.cpp
 TB_DEPS := $(TB_SV) $(TB_CSRC) $(TB_DIR)/tb_jr_venc_common.svh $(TB_DIR)/tb_jr_venc_tests.svh $(TB_DIR)/tb_jr_venc_rc_tests.svh \
            $(TB_DIR)/tb_jr_venc_jobs.svh $(TB_DIR)/tb_jr_venc_seg_tests.svh \
            $(TB_DIR)/tb_jr_venc_review_tests.svh $(TB_DIR)/tb_jr_venc_ctrl_tests.svh \
+           $(TB_DIR)/tb_jr_venc_abort_tests.svh \
            sw/include/jr_venc_regs.h \
            $(shell cat rtl/jr_venc.f 2>/dev/null) rtl/jr_venc.f
 TB_VFLAGS := --binary --timing --assert -O2 -j $(JOBS) --x-initial unique \
@@ -187,6 +188,15 @@ $(eval $(call top_test,abort-slow,b10w4096c3,+test=abort-push +case=slow +clock_
 $(eval $(call top_test,abort-push,b10w4096c3,+test=abort-push +case=push +clock_force_checks +timeout=2000000))
 $(eval $(call top_test,reset-traffic,b10w4096c3,+test=reset-traffic +verilator+rand+reset+2 +verilator+seed+11 +timeout=3000000))
 $(eval $(call top_test,abort-clocks,b10w4096c3,+test=abort-states +clock_force_checks +timeout=4000000))
+
+# Aborts on every edge around a two-pass job's run boundary, and where stage 2 waits on the
+# loop filter or the loop filter writes a CTU back
+$(eval $(call top_test,abort-run-end,b10w4096c3,+test=abort-run-end +timeout=3000000))
+$(eval $(call top_test,abort-run-end-b8w1920c2,b8w1920c2,+test=abort-run-end +timeout=3000000))
+$(eval $(call top_test,abort-lf-wait,b10w4096c3,+test=abort-lf +case=wait +timeout=1000000))
+$(eval $(call top_test,abort-lf-wait-b8w1920c2,b8w1920c2,+test=abort-lf +case=wait +timeout=1000000))
+$(eval $(call top_test,abort-lf-write,b10w4096c3,+test=abort-lf +case=write +timeout=2000000))
+$(eval $(call top_test,abort-lf-write-b8w1920c2,b8w1920c2,+test=abort-lf +case=write +timeout=2000000))
 
 
 # Byte-limited dependent segments and slices that start in mid-row

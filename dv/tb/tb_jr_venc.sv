@@ -638,6 +638,7 @@ module tb_jr_venc;
     `include "tb_jr_venc_builds.svh"
     `include "tb_jr_venc_review_tests.svh"
     `include "tb_jr_venc_ctrl_tests.svh"
+    `include "tb_jr_venc_abort_tests.svh"
 
     // One test by its +test name, with +case for those that take one. A new test is a task
     // in one of the files above and a line here.
@@ -664,6 +665,8 @@ module tb_jr_venc;
         "apb-phase": test_apb_phase();
         "abort-push": test_abort_push(case_name);
         "reset-traffic": test_reset_traffic();
+        "abort-run-end": test_abort_run_end();
+        "abort-lf": test_abort_loop_filter(case_name);
         "seg": test_segments(case_name);
         "slices": test_slices(case_name);
         "work": test_work_limit(case_name);
@@ -717,7 +720,7 @@ module tb_jr_venc;
     stage2_target = $test$plusargs("stage2_target");
     test_name = (name == "frame" || name == "decision" || name == "config" || name == "rc" ||
                  name == "sao" || name == "seg" || name == "slices" || name == "work" ||
-                 name == "work-seeds" || name == "lanes") ? {name, "-", case_name} : name;
+                 name == "work-seeds" || name == "lanes" || name == "abort-lf") ? {name, "-", case_name} : name;
     void'(jr_tb_mkdir(out_dir));
     report = $fopen(report_path, "w");
     if ($value$plusargs("sizes=%s", sizes_path)) sizes = $fopen(sizes_path, "w");
