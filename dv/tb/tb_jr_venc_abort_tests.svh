@@ -320,13 +320,14 @@ task automatic test_abort_loop_filter(string name);
     clear_abort_events();
     push_watched(job);
 
-    // The pulse is the cycle after the access phase
+    // The pulse is the cycle after the access phase. A beat may already be held back in the
+    // pulse cycle, so the beats are compared up to the access phase.
     abort_at_edge(push_edge + pulses[p] - 1, what);
     if (name == "wait") begin
       hit = wait_at_access;
     end else begin
       reached = 0;
-      foreach (recon_beats[i]) if (recon_beats[i] - push_edge <= pulses[p]) reached++;
+      foreach (recon_beats[i]) if (recon_beats[i] - push_edge < pulses[p]) reached++;
       hit = reached > 0 && reached < calibration.size();
       for (int i = 0; i < reached && i < calibration.size(); i++)
       if (recon_beats[i] - push_edge != calibration[i]) hit = 1'b0;
