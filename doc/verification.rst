@@ -360,7 +360,7 @@ A new top-level test is a task in one of the ``tb_jr_venc_*.svh`` files, which h
      - A 64x64 testsrc2 job in NV12, rough-only, with RC_ENABLE, TWO_PASS 64 and a target of 6,000 bits, so that it runs twice, on a memory that is always ready with no added latency. A clean run of the job gives the edge of the second run's first source read, counted from the push, and that run must pass every frame check. The job is then pushed 21 times, and each time CTRL.ABORT is written with its access phase one edge later, from 16 edges before that read to 4 after it. The window reaches further before the read, because the first run ends a few cycles before the second run reads its source. Every abort must raise ABORT_DONE within 30,000 cycles and leave nothing outstanding on AXI, an idle block and exactly one result entry, which has ABORTED set and the frame's first byte in ``RESULT_OFFSET``. A second run that started must have read its source at the same edge as in the clean run, and at least one abort must land on each side of that read. A one-pass 64x64 job follows every abort and must pass every frame check. An abort that never completes is reported, and the block and the memory are reset so that the sweep goes on.
      - Abort at a two-pass job's run boundary
    * - ``test-top-abort-lf-wait``, ``test-top-abort-lf-write``, each also with ``-b8w1920c2``
-     - A 76x52 mandelbrot job (P010 in a 10-bit build, NV12 in an 8-bit one), rough-only, at QP 41 with SAO on luma, on a memory that is always ready with no added latency. A clean run of the job finds its windows: the cycles in which stage 2 offers a CTU descriptor that the loop filter does not take (``-wait``), or the reconstruction write beats of each CTU's write-back (``-write``, one window per group of beats less than 256 cycles apart). Each case then runs the job again and aborts inside a window, on each of its first 8 cycles, then every 97 cycles and on its last cycle (``+lf_run`` and ``+lf_step`` change the two numbers). For ``-wait`` the descriptor must wait in the case's own access phase, and for ``-write`` the case's reconstruction beats up to its access phase must match the clean run's, with more of them due. The abort must complete as in ``test-top-abort-run-end``, no assertion may fire, and the same job must then pass every frame check.
+     - A 76x52 mandelbrot job (P010 in a 10-bit build, NV12 in an 8-bit one), rough-only, at QP 41 with SAO on luma, on a memory that is always ready with no added latency. A clean run of the job finds its windows: the cycles in which stage 2 offers a CTU descriptor that the loop filter does not take (``-wait``), or the reconstruction write beats of each CTU's write-back (``-write``, one window per group of beats less than 256 cycles apart). Each case then runs the job again and aborts inside a window, on each of its first 8 cycles, then every 97 cycles and on its last cycle (``+lf_run`` and ``+lf_step`` change the two numbers). For ``-wait`` the descriptor must wait in the case's own access phase, and for ``-write`` the case must have sent a reconstruction beat less than 256 cycles before the pulse and fewer beats than the clean run. The abort must complete as in ``test-top-abort-run-end``, no assertion may fire, and the same job must then pass every frame check.
      - Abort while a descriptor waits for the loop filter and while the loop filter writes a CTU back
    * - ``test-top-reset-traffic``
      - From random initial state. A one-cycle reset of the block and the memory model with one result waiting, one frame running and three jobs queued, and a STATUS read in the first cycle after it. A three-cycle reset while a stream write burst has beats left, with a push of the reset staging set as the first transfer, which must be refused with PSLVERR and SIZE alone. A two-cycle reset of the block alone, idle with two results waiting, with an IRQ_ENABLE write as the first transfer. In each reset cycle every unit clock enable must be on, and in the first cycle after it no AXI request and no interrupt may be up. After the first reset every register must hold its reset value, after the second STATUS and RING_WPTR must read 0, and after the third the result FIFO must be empty. The frame after each reset must carry tag 0 and pass every frame check.

@@ -328,9 +328,14 @@ task automatic test_abort_loop_filter(string name);
     end else begin
       reached = 0;
       foreach (recon_beats[i]) if (recon_beats[i] - push_edge < pulses[p]) reached++;
-      hit = reached > 0 && reached < calibration.size();
-      for (int i = 0; i < reached && i < calibration.size(); i++)
-      if (recon_beats[i] - push_edge != calibration[i]) hit = 1'b0;
+
+      // The job's timing can drift by a few cycles from the clean run, so the case's own
+      // beats must show the write-back under way
+      hit = reached > 0 && reached < calibration.size() &&
+          push_edge + pulses[p] - recon_beats[int'(reached)-1] <= RECON_GAP;
+      if (!hit)
+        $display("  %s: %0d of the clean run's %0d reconstruction beats before the pulse", what,
+                 reached, calibration.size());
     end
     if (hit) hits++;
     $display("  %s: abort pulse at push + %0d, %0s", what, pulses[p], hit ? "hit" : "missed");
