@@ -15,6 +15,7 @@ TB_DEPS := $(TB_SV) $(TB_CSRC) $(TB_DIR)/tb_jr_venc_common.svh $(TB_DIR)/tb_jr_v
            $(TB_DIR)/tb_jr_venc_review_tests.svh $(TB_DIR)/tb_jr_venc_ctrl_tests.svh \
            $(TB_DIR)/tb_jr_venc_ring_tests.svh $(TB_DIR)/tb_jr_venc_deblock_tests.svh \
            $(TB_DIR)/tb_jr_venc_ring_space_tests.svh \
+           $(TB_DIR)/tb_jr_venc_abort_tests.svh \
            sw/include/jr_venc_regs.h \
            $(shell cat rtl/jr_venc.f 2>/dev/null) rtl/jr_venc.f
 TB_VFLAGS := --binary --timing --assert -O2 -j $(JOBS) --x-initial unique \
@@ -202,6 +203,16 @@ $(eval $(call top_test,deblock-chroma-fixed,b10w4096c3,+test=deblock +case=fixed
 $(eval $(call top_test,deblock-chroma-rc,b10w4096c3,+test=deblock +case=rc +timeout=4000000))
 $(eval $(call top_test,deblock-chroma-fixed-b8w1920c2,b8w1920c2,+test=deblock +case=fixed +timeout=4000000))
 $(eval $(call top_test,deblock-chroma-rc-b8w1920c2,b8w1920c2,+test=deblock +case=rc +timeout=4000000))
+
+# Aborts on every edge around a two-pass job's run boundary, and where stage 2 waits on the
+# loop filter or the loop filter writes a CTU back
+$(eval $(call top_test,abort-run-end,b10w4096c3,+test=abort-run-end +timeout=3000000))
+$(eval $(call top_test,abort-run-end-b8w1920c2,b8w1920c2,+test=abort-run-end +timeout=3000000))
+$(eval $(call top_test,abort-lf-wait,b10w4096c3,+test=abort-lf +case=wait +timeout=1000000))
+$(eval $(call top_test,abort-lf-wait-b8w1920c2,b8w1920c2,+test=abort-lf +case=wait +timeout=1000000))
+$(eval $(call top_test,abort-lf-write,b10w4096c3,+test=abort-lf +case=write +timeout=2000000))
+$(eval $(call top_test,abort-lf-write-b8w1920c2,b8w1920c2,+test=abort-lf +case=write +timeout=2000000))
+
 
 # Byte-limited dependent segments and slices that start in mid-row
 $(eval $(call top_test,seg-mid-row,b10w4096c3,+test=seg +case=mid-row +timeout=3000000))

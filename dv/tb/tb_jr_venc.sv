@@ -642,6 +642,8 @@ module tb_jr_venc;
     `include "tb_jr_venc_ring_space_tests.svh"
     `include "tb_jr_venc_ring_tests.svh"
 
+    `include "tb_jr_venc_abort_tests.svh"
+
     // One test by its +test name, with +case for those that take one. A new test is a task
     // in one of the files above and a line here.
     task automatic run(string name, string case_name);
@@ -668,6 +670,8 @@ module tb_jr_venc;
         "apb-phase": test_apb_phase();
         "abort-push": test_abort_push(case_name);
         "reset-traffic": test_reset_traffic();
+        "abort-run-end": test_abort_run_end();
+        "abort-lf": test_abort_loop_filter(case_name);
         "seg": test_segments(case_name);
         "slices": test_slices(case_name);
         "work": test_work_limit(case_name);
@@ -726,7 +730,7 @@ module tb_jr_venc;
     test_name = (name == "frame" || name == "decision" || name == "config" || name == "rc" ||
                  name == "sao" || name == "seg" || name == "slices" || name == "work" ||
                  name == "work-seeds" || name == "lanes" || name == "ring" ||
-                 name == "deblock" || name == "ring-space") ?
+                 name == "deblock" || name == "ring-space" || name == "abort-lf") ?
         {name, "-", case_name} : name;
     void'(jr_tb_mkdir(out_dir));
     report = $fopen(report_path, "w");
