@@ -168,3 +168,15 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - New control tests in the other builds
      - not run
      - ``test-top-job-mix``, ``-apb-phase``, ``-abort-slow``, ``-abort-push``, ``-abort-clocks``, ``-reset-traffic`` and ``-rough-416x240`` run in the default build only.
+   * - Stream-ring, RING_SPACE and abort tests in the other builds
+     - not run
+     - ``test-top-ring-32`` to ``-1311``, ``-ring-frames-*``, ``-ring-resize``, ``-ring-refuse``, ``-ring-space-*``, ``-abort-sweep`` and ``-abort-lf-*`` run in the default build only, and ``test-top-ring-240-b8w1920c2``, ``-axi-*-b8w1920c2``, ``-abort-run-end-b8w1920c2`` and ``-deblock-chroma-*-b8w1920c2`` in the BIT_DEPTH 8, 1920, RDO_CAND 2 build. Every case runs with seed 1 only. The NAL packer's unit test aborts only on its 256-byte ring, not on short or odd-sized rings.
+   * - The first reset cycle
+     - weakness
+     - The block registers ``i_rst_n`` once, so in the first cycle with ``i_rst_n`` low the units still run while the AXI valids and readies are held low. A handshake that a unit counts in that cycle never took place on the bus. The reset that follows clears it, and a reset of the block alone with transactions outstanding is not supported (interface document, Reset).
+   * - Timing of the registered reset and the ring room
+     - not measured
+     - ``make synth`` has not run on the whole design since the reset was registered and the blanket false path on ``i_rst_n`` was replaced by an ideal net on the registered reset. The constraint form was checked on jr_regs synthesized alone (11,661 cells, 6 ps of slack), not on the whole design. The NAL packer's ring-room flag (a subtract, an add and a compare before a register) and the rounded ring-end count in front of its burst checks are new, and the packer's idle output, which feeds the frame-end path with under 1 ps to spare in the last whole-design run, is behind them.
+   * - Abort timing in the loop-filter abort tests
+     - test weakness
+     - ``make test-top-abort-lf-wait`` and ``-abort-lf-write`` place their aborts in windows found in a clean run of the same job. The job's timing can move by some cycles between runs (13 cycles were seen before a write-back), so ``-write`` counts a case as landed when its own last reconstruction beat is less than 256 cycles before the pulse with beats still due, and does not check that it cut a burst at a given beat.

@@ -6,7 +6,10 @@ longint push_edge = -1;
 logic [31:0] watched_source;
 longint source_reads[$];
 longint recon_beats[$];
-int write_ids[$];
+int abort_write_ids[$];
+longint ahead_cycles[$];
+int ahead_bursts[$];
+int w_bursts_done;
 longint run_starts[$];
 longint wait_begins[$];
 longint wait_ends[$];
@@ -25,12 +28,30 @@ task automatic record_abort_events();
     if (arvalid && arready && arid == 4'd0 && araddr == watched_source)
       source_reads.push_back(cycle);
 
-    // W beats follow their addresses in order, so the oldest open address names a beat
-    if (!mem_rst_n) write_ids.delete();
-    if (awvalid && awready) write_ids.push_back(int'(awid));
-    if (wvalid && wready && write_ids.size() > 0) begin
-      if (write_ids[0] == 1) recon_beats.push_back(cycle);
-      if (wlast) void'(write_ids.pop_front());
+    // W bursts follow their addresses in order, but a burst's data may come before its
+    // address, so such beats wait here until the address names them
+    if (!mem_rst_n) begin
+      abort_write_ids.delete();
+      ahead_cycles.delete();
+      ahead_bursts.delete();
+      w_bursts_done = 0;
+    end
+    if (awvalid && awready) begin
+      abort_write_ids.push_back(int'(awid));
+      while (ahead_bursts.size() > 0 && ahead_bursts[0] < abort_write_ids.size()) begin
+        if (abort_write_ids[ahead_bursts[0]] == 1) recon_beats.push_back(ahead_cycles[0]);
+        void'(ahead_bursts.pop_front());
+        void'(ahead_cycles.pop_front());
+      end
+    end
+    if (wvalid && wready) begin
+      if (w_bursts_done < abort_write_ids.size()) begin
+        if (abort_write_ids[w_bursts_done] == 1) recon_beats.push_back(cycle);
+      end else begin
+        ahead_cycles.push_back(cycle);
+        ahead_bursts.push_back(w_bursts_done);
+      end
+      if (wlast) w_bursts_done++;
     end
     if (rst_n && u_dut.frame_start) run_starts.push_back(cycle);
 
@@ -331,8 +352,11 @@ task automatic test_abort_loop_filter(string name);
 
       // The job's timing can drift by a few cycles from the clean run, so the case's own
       // beats must show the write-back under way
-      hit = reached > 0 && reached < calibration.size() &&
-          push_edge + pulses[p] - recon_beats[int'(reached)-1] <= RECON_GAP;
+      hit = reached > 0 && reached < calibration.size();
+      if (hit) begin
+        longint last_beat = recon_beats[reached-1];
+        hit = push_edge + pulses[p] - last_beat <= RECON_GAP;
+      end
       if (!hit)
         $display("  %s: %0d of the clean run's %0d reconstruction beats before the pulse", what,
                  reached, calibration.size());

@@ -75,7 +75,7 @@ Each figure was measured by the make target named beside it. The targets are the
 | BD-rate against the exhaustive 35-mode RDO, on the reference model without the work limit | 4.55% (YUV 6:1:1) | 3.0% (missed) | `make model-bdrate` |
 | Frame size against target, two passes | 26 of 56 frames within 5%, 18 exempt (coder floor), 12 missed, none over the cap. Nine of the misses are frames of two to eight CTUs whose room runs out under a cap 1/8 above target, so their last CTUs are coded minimally | within 5%, never over the cap (missed) | `make test-top-frame-sizes` |
 | Clock enables asserted, share of register-cycles | 33.2% | at most 40% | `make clock-enable` |
-| Synthesis of the default build at 400 MHz, slow corner | 2,042,965 cells, 385,992 um2, worst slack -67 ps (jr_rdo_score's stage C), on the design before the transform lanes, the first MPM candidate and the RAMs of the SAO walk and jr_recon. These figures predate the registered reset and were taken with every path from `i_rst_n` false. The present constraints leave only the registered reset's own net untimed, as an ideal net until placement | no negative slack (missed) | `make synth` |
+| Synthesis of the default build at 400 MHz, slow corner | 2,157,637 cells, 406,732 um2, worst slack -119 ps (jr_xfm's lane merge into jr_recon's direct 4x4 path), on the design with the transform lanes and the first MPM candidate. These figures predate the registered reset and were taken with every path from `i_rst_n` false. The present constraints leave only the registered reset's own net untimed, as an ideal net until placement | no negative slack (missed) | `make synth` |
 | Power at the slow corner, from the unit timings scaled by the clock-enable shares | 879 mW (674 mW of it macros, an upper bound), on the design before the gates inside the rough decision and the fetch | none stated | `make power` |
 | Run time of `.ci/run` on 8 cores | 25.1 minutes, 188 CPU minutes | 30 minutes | `make ci` |
 | Formal proofs (scoreboard, slot FIFO order, coder range) | 3 of 3 proved, unbounded | all | `make formal` |
