@@ -184,6 +184,7 @@ module tb_cabac_top;
       .i_ring_base   (ring_base),
       .i_ring_size   (ring_size),
       .i_ring_rptr   (ring_rptr),
+      .i_ring_set    (1'b0),
       .o_ring_wptr   (ring_wptr),
       .o_frame_bytes (frame_bytes),
       .o_frame_offset(frame_offset),
@@ -198,6 +199,8 @@ module tb_cabac_top;
   int b_pending[$];
   int w_addr;
   int w_beats = 0;
+  logic [AXI_DATA_W-1:0] w_q_data[$];
+  logic [AXI_STRB_W-1:0] w_q_strb[$];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -207,13 +210,22 @@ module tb_cabac_top;
         aw_q_addr.push_back(int'(aw.addr));
         aw_q_len.push_back(int'(aw.len) + 1);
       end
+      // A beat may come before its address, so beats wait until an address takes them
       if (w_valid && w_ready) begin
+        w_q_data.push_back(w.data);
+        w_q_strb.push_back(w.strb);
+      end
+      while (w_q_data.size() > 0 && (w_beats > 0 || aw_q_addr.size() > 0)) begin
+        logic [AXI_DATA_W-1:0] data;
+        logic [AXI_STRB_W-1:0] strb;
+        data = w_q_data.pop_front();
+        strb = w_q_strb.pop_front();
         if (w_beats == 0) begin
           w_addr  = aw_q_addr.pop_front();
           w_beats = aw_q_len.pop_front();
         end
         for (int i = 0; i < 16; i++) begin
-          if (w.strb[i]) mem[w_addr+i] = w.data[8*i+:8];
+          if (strb[i]) mem[w_addr+i] = data[8*i+:8];
         end
         w_addr += 16;
         w_beats--;
