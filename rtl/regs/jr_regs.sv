@@ -186,6 +186,7 @@ module jr_regs
   logic wr_ctrl_abort;
   logic wr_push;
   logic wr_pop;
+  logic wr_ring_geometry;
   logic wr_ring_locked;
   logic push_ok;
   logic [REFUSE_W-1:0] push_reasons;
@@ -329,8 +330,8 @@ module jr_regs
   assign wr_ctrl_abort = wr_access && (word_r == W_CTRL) && i_pstrb[0] && i_pwdata[0];
   assign wr_push = wr_access && (word_r == W_JOB_PUSH);
   assign wr_pop = wr_access && (word_r == W_RESULT_POP);
-  assign wr_ring_locked = wr_access && ((word_r == W_RING_BASE) || (word_r == W_RING_SIZE)) &&
-                          (frame_active_r || (queue_count_r != '0));
+  assign wr_ring_geometry = wr_access && ((word_r == W_RING_BASE) || (word_r == W_RING_SIZE));
+  assign wr_ring_locked = wr_ring_geometry && (frame_active_r || (queue_count_r != '0));
 
   // The check of the staged job lags the staging registers by one cycle, which
   // APB always leaves between a write and the next access phase.
@@ -691,8 +692,7 @@ module jr_regs
     if (!i_rst_n) begin
       ring_set_r <= 1'b0;
     end else begin
-      ring_set_r <= wr_access && ((word_r == W_RING_BASE) || (word_r == W_RING_SIZE)) &&
-                    !wr_ring_locked;
+      ring_set_r <= wr_ring_geometry && !wr_ring_locked;
     end
   end
 
