@@ -128,7 +128,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - jr_recon takes 100,983 um2 and 191 macros when synthesized alone, down from 115,929 um2 and 381 macros (``make synth SYNTH_TOP=jr_recon SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"``, implementation document, Area of jr_recon). The inverse-transform matrix stages are the largest part at 47,921 um2. The top line still sits on five fakeram7_64x256, the single-port shape of most area per bit, because the least-area tiling takes 61 small macros. In the whole design, with the transform lanes, jr_recon takes 121,112 um2 and 232 macros (``make synth``).
    * - Line and branch coverage
      - target missed
-     - ``make coverage`` counts lines and branches in the unit tests only, because counting them in the top-level build takes that build about four times as long. It measures 99.0% of lines and 97.6% of branches there, and 26 of the 27 cover points are hit. The transform-skip TU is never hit, because the trial is not built. The 16-beat read burst of the earlier plan is now the fetch's longest burst of 8 beats, which the tests reach. ``ci-coverage`` stands in ``dv/known_failures.txt`` for ``cover-points`` alone, so the 90% line and branch thresholds and the stale-waiver check still fail CI.
+     - ``make coverage`` counts lines and branches in the unit tests only, because counting them in the top-level build takes that build about four times as long. It measures 98.8% of lines and 97.2% of branches there, and 26 of the 27 cover points are hit. The transform-skip TU is never hit, because the trial is not built. The 16-beat read burst of the earlier plan is now the fetch's longest burst of 8 beats, which the tests reach. ``ci-coverage`` stands in ``dv/known_failures.txt`` for ``cover-points`` alone, so the 90% line and branch thresholds and the stale-waiver check still fail CI.
    * - Planted faults that survive their unit tests
      - test weakness
      - Fault 3 is now killed by a check in the jr_rdo unit testbench that no decision-pass chroma TU goes out twice in a CTU (the fault issues an extra chroma decision on edge CTUs, which costs about 130 stage-2 cycles but changes no record). Faults 26 and 29 are proved equivalent with Yosys's equivalence passes, five cycles deep, rather than with eqy, whose partitioned runs on faults 27 and 29 did not finish. Each proof has 10 CPU minutes, and one that fails or does not finish fails ``make mutants-report``. The proof of 29 reads the clock-gate wrapper, because jr_rmd_decide holds clock gates of its own. Fault 27 is the one waived survivor: the equivalence passes proved about 3,200 of 17,587 points in 30 minutes. Its reason is in ``dv/mutants/survivors.txt``.

@@ -80,6 +80,6 @@ Each figure was measured by the make target named beside it. The targets are the
 | Run time of `.ci/run` on 8 cores | 24.5 minutes, 186 CPU minutes | 30 minutes | `make ci` |
 | Formal proofs (scoreboard, slot FIFO order, coder range) | 3 of 3 proved, unbounded | all | `make formal` |
 | Planted faults caught | 27 of 30 killed, 2 proved equivalent, 1 waived (fault 27, with its reason in `dv/mutants/survivors.txt`) | 30, at most two waived, each with a reason | `make mutants-report` after `make mutant-<id>` for every row |
-| Line and branch coverage of the RTL in the unit tests, and the test plan's cover points in the top-level tests | lines 99.0%, branches 97.6%, 26 of 27 cover points hit (a transform-skip TU waits for the trial) | 90% and every cover point (missed) | `make coverage` after `make test` |
+| Line and branch coverage of the RTL in the unit tests, and the test plan's cover points in the top-level tests | lines 98.8%, branches 97.2%, 26 of 27 cover points hit (a transform-skip TU waits for the trial) | 90% and every cover point (missed) | `make coverage` after `make test` |
 
 Not measured yet: line and branch coverage of the top-level tests, and layout. The power figure has no clock tree, and the macro libraries charge every clock edge whether or not a macro is selected. The misses and their reasons are in [doc/known_issues.rst](doc/known_issues.rst).
