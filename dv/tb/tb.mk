@@ -113,6 +113,7 @@ test-top-frame-sizes-$(1): tb-prepare-b10w4096c3
 	  +format=$(word 2,$(subst -, ,$(1))) +out=$(TB_OUT)/b10w4096c3/frame-sizes-$(1) \
 	  +cases=$(TB_CASES) +report=$(TB_OUT)/report-frame-sizes-$(1).txt \
 	  +sizes=$(TB_OUT)/sizes-$(1).txt +timeout=40000000 +verilator+error+limit+100000 \
+	  +verilator+coverage+file+$(TB_OUT)/b10w4096c3/frame-sizes-$(1)/coverage.dat \
 	  2>&1 | tee $(TB_OUT)/b10w4096c3/frame-sizes-$(1).log; exit $$$${PIPESTATUS[0]}
 endef
 $(foreach part,$(FRAME_SIZE_PARTS),$(eval $(call frame_size_part,$(part))))
