@@ -105,23 +105,11 @@ FRAME_SIZE_PARTS := $(foreach source,testsrc2 mandelbrot noise,$(foreach format,
 FRAME_SIZE_JOBS ?= $(JOBS)
 comma := ,
 
-define frame_size_part
-.PHONY: test-top-frame-sizes-$(1)
-test-top-frame-sizes-$(1): tb-prepare-b10w4096c3
-	@mkdir -p $(TB_OUT)/b10w4096c3/frame-sizes-$(1)
-	$(TB_OUT)/b10w4096c3/sim +seed=$(or $(SEED),1) +test=sizes +source=$(word 1,$(subst -, ,$(1))) \
-	  +format=$(word 2,$(subst -, ,$(1))) +out=$(TB_OUT)/b10w4096c3/frame-sizes-$(1) \
-	  +cases=$(TB_CASES) +report=$(TB_OUT)/report-frame-sizes-$(1).txt \
-	  +sizes=$(TB_OUT)/sizes-$(1).txt +timeout=40000000 +verilator+error+limit+100000 \
-	  +verilator+coverage+file+$(TB_OUT)/b10w4096c3/frame-sizes-$(1)/coverage.dat \
-	  2>&1 | tee $(TB_OUT)/b10w4096c3/frame-sizes-$(1).log; exit $$$${PIPESTATUS[0]}
-endef
-$(foreach part,$(FRAME_SIZE_PARTS),$(eval $(call frame_size_part,$(part))))
-
 # The parts run as tests of their own, so each gets the test runner's time limit. The
 # summary runs them again and prints the deviations.
-TOP_TESTS += $(addprefix test-top-frame-sizes-,$(FRAME_SIZE_PARTS))
-$(foreach part,$(FRAME_SIZE_PARTS),$(eval TOP_TEST_BUILD_test-top-frame-sizes-$(part) := b10w4096c3))
+$(foreach part,$(FRAME_SIZE_PARTS),$(eval $(call top_test,frame-sizes-$(part),b10w4096c3,+test=sizes \
+  +source=$(word 1,$(subst -, ,$(part))) +format=$(word 2,$(subst -, ,$(part))) \
+  +sizes=$(TB_OUT)/sizes-$(part).txt +timeout=40000000)))
 .PHONY: test-top-frame-sizes
 test-top-frame-sizes: tb-prepare-b10w4096c3
 	@rm -f $(addprefix $(TB_OUT)/sizes-,$(addsuffix .txt,$(FRAME_SIZE_PARTS))) \
