@@ -257,8 +257,8 @@ $(foreach build,$(OTHER_BUILDS),$(eval $(call top_test,reset-$(build),$(build),+
 $(foreach build,$(BUILDS),$(eval $(call top_test,limits-$(build),$(build),+test=builds +case=limits +timeout=3000000)))
 
 # The two-lane review cases: allowance drops in coding order, speculation before a 64x64 win,
-# early termination beside the 64x64 sums, and stage-2 cycles of a winning 64x64 CU and of
-# 32x32 CUs
+# early termination beside the 64x64 sums, stage-2 cycles of a winning 64x64 CU and of
+# 32x32 CUs, and CTUs whose bins all sit in the last quadrant
 $(eval $(call top_test,lanes-order-bits,b10w4096c3,+test=lanes +case=order-bits +bit_allowance=1 +timeout=3000000))
 $(eval $(call top_test,lanes-order-coder,b10w4096c3,+test=lanes +case=order-coder +coder_allowance=1 +coder_budget=1000 +timeout=3000000))
 $(eval $(call top_test,lanes-spec64,b10w4096c3,+test=lanes +case=spec64 +timeout=3000000))
@@ -266,6 +266,7 @@ $(eval $(call top_test,lanes-stop64,b10w4096c3,+test=lanes +case=stop64 +timeout
 $(eval $(call top_test,lanes-win64-c4,b10w1920c4,+test=lanes +case=win64 +stage2_target +timeout=3000000))
 $(eval $(call top_test,lanes-quads32,b10w4096c3,+test=lanes +case=quads32 +stage2_target +timeout=1500000))
 $(eval $(call top_test,lanes-quads32-c4,b10w1920c4,+test=lanes +case=quads32 +stage2_target +timeout=1500000))
+$(eval $(call top_test,lanes-late-bins,b10w4096c3,+test=lanes +case=late-bins +timeout=1500000))
 
 # One job under each write slave of the memory model: random READY, AWREADY only beside
 # WVALID (and with gaps of its own), one write burst at a time, and W taken only after its

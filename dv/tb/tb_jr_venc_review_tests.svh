@@ -92,6 +92,10 @@ task automatic test_lanes(string name);
       job.qp = 30;
     end
     "quads32": job = default_job("lanes-quads32", "quads", 128, 128, 1'b0);
+    "late-bins": begin
+      job = default_job("lanes-late-bins", "cornernoise", 256, 64, 1'b0);
+      job.qp = 22;
+    end
     default: begin
       check(1'b0, {"unknown lanes case ", name});
       return;
@@ -173,6 +177,36 @@ task automatic test_lanes(string name);
     "quads32": begin
       run_frame(job);
       check_coverage("cutoff");
+    end
+    // Every CTU in the stage-2 profile belongs to this job, as it is the only frame run. The
+    // noise quadrant holds most of the bins, and stage 2 then closes most of a coder run after
+    // that quadrant's last reconstruction.
+    "late-bins": begin
+      int rollbacks = 0;
+      string figures = "";
+      run_frame(job);
+      for (int ctu = 0; ctu < ctus; ctu++) if (work_text(job.slot, ctu, "spec64") != "-") rollbacks++;
+      check(rollbacks == 0, $sformatf(
+            "%s: %0d of %0d CTUs roll a 64x64 CU back in the model", job.name, rollbacks, ctus),
+            "case-reached");
+      foreach (u_s2_profile.profiles[k]) begin
+        int last_rec = -1;
+        int stage2 = (u_mon.stages[3].exists(k) && u_mon.stages[3][k].seen) ?
+            int'(u_mon.stages[3][k].cycles) : -1;
+        int coder = (u_mon.feedback.exists(k) && u_mon.feedback[k].seen) ?
+            u_mon.feedback[k].cycles : -1;
+        for (int q = 0; q < 4; q++)
+          if (u_s2_profile.profiles[k].rec_last[q] > last_rec)
+            last_rec = u_s2_profile.profiles[k].rec_last[q];
+        if (last_rec >= 0 && last_rec == u_s2_profile.profiles[k].rec_last[3] && coder > 0 &&
+            stage2 - last_rec >= coder / 2)
+          hits++;
+        figures = {figures, $sformatf(", CTU %0d stage 2 %0d last reconstruction %0d coder %0d",
+                                      k % 8192, stage2, last_rec, coder)};
+      end
+      check(hits > 0, $sformatf(
+            "%s: %0d CTUs close at least half their coder cycles after quadrant 3's last reconstruction%s",
+            job.name, hits, figures), "case-reached");
     end
     default: ;
   endcase

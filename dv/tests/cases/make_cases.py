@@ -134,6 +134,23 @@ def checker_noise(x, y):
     return 512 + amplitude * (1 if (x + y) % 2 else -1) + 20 * noise
 
 
+def corner_noise(width, height):
+    # A smooth gradient, with noise over the full range in the last quadrant of every CTU
+    # (the bottom-right 32x32 luma and 16x16 chroma samples), so that a CTU's bins come last
+    def luma(x, y):
+        if x % 64 >= 32 and y % 64 >= 32:
+            return block_hash(x, y, 41) % 1024
+        return 1023 * (0.1 + 0.8 * (0.6 * x / width + 0.4 * y / height))
+
+    def chroma(x, y, component):
+        if x % 32 >= 16 and y % 32 >= 16:
+            return block_hash(x, y, 41 + component) % 1024
+        position = 2 * x / width if component == 1 else 2 * y / height
+        return 1023 * (0.3 + 0.3 * position)
+
+    return luma, chroma
+
+
 def chroma_plain(x, y, component):
     return 512
 
@@ -217,6 +234,7 @@ CASES = [
     ("quadswide", 128, 128, quadrant_stripes(24, 250), chroma_plain),
     ("stop64", 128, 128, stop64, chroma_plain),
     ("checknoise", 256, 192, checker_noise, chroma_plain),
+    ("cornernoise", 256, 64, *corner_noise(256, 64)),
     ("stripes", 1920, 16, stripes, chroma_ramp),
     ("stripes", 4096, 16, stripes, chroma_ramp),
 ]
