@@ -529,8 +529,8 @@ A new top-level test is a task in one of the ``tb_jr_venc_*.svh`` files, which h
      - The ``quads`` picture (128x128, full decision, QP 32) with ``+stage2_target``, in the default build and in ``b10w1920c4``. The RTL's records must hold a CTU of four 32x32 CUs.
      - Stage-2 cycles of a CTU whose chroma decision and reconstruction all go to the large lane
    * - ``test-top-lanes-late-bins``
-     - The ``cornernoise`` picture (256x64, full decision, QP 22), a gradient with full-range noise in the bottom-right quadrant of every CTU. No CTU may roll a 64x64 CU back in the model (``spec64 -``), and in at least one CTU stage 2 must end at least half its coder cycles after quadrant 3's last reconstruction.
-     - A CTU whose bins all come after its last reconstruction
+     - The ``cornernoise`` picture (256x64, full decision, QP 22), a gradient with full-range noise in the bottom-right quadrant of every CTU. No CTU may roll a 64x64 CU back in the model (``spec64 -``), and at least one CTU whose coder cycles are a quarter of its stage-2 cycles or more must close at least half its coder cycles after quadrant 3's last reconstruction.
+     - Stage-2 cycles of a CTU whose bins lie in its last quadrant
 
 Known failures
 --------------

@@ -180,7 +180,8 @@ task automatic test_lanes(string name);
     end
     // Every CTU in the stage-2 profile belongs to this job, as it is the only frame run. The
     // noise quadrant holds most of the bins, and stage 2 then closes most of a coder run after
-    // that quadrant's last reconstruction.
+    // that quadrant's last reconstruction. The coder share keeps out CTUs of a few hundred
+    // coder cycles, which any CTU's close after its last reconstruction would cover.
     "late-bins": begin
       int rollbacks = 0;
       string figures = "";
@@ -199,13 +200,13 @@ task automatic test_lanes(string name);
           if (u_s2_profile.profiles[k].rec_last[q] > last_rec)
             last_rec = u_s2_profile.profiles[k].rec_last[q];
         if (last_rec >= 0 && last_rec == u_s2_profile.profiles[k].rec_last[3] && coder > 0 &&
-            stage2 - last_rec >= coder / 2)
+            coder >= stage2 / 4 && stage2 - last_rec >= coder / 2)
           hits++;
         figures = {figures, $sformatf(", CTU %0d stage 2 %0d last reconstruction %0d coder %0d",
                                       k % 8192, stage2, last_rec, coder)};
       end
       check(hits > 0, $sformatf(
-            "%s: %0d CTUs close at least half their coder cycles after quadrant 3's last reconstruction%s",
+            "%s: %0d CTUs with coder cycles of a quarter of their stage-2 cycles or more close at least half their coder cycles after quadrant 3's last reconstruction%s",
             job.name, hits, figures), "case-reached");
     end
     default: ;
