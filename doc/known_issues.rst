@@ -38,7 +38,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The architecture names a reciprocal table for the ratios. jr_rc takes every ratio as a difference of log2 values from a table instead, which also needs no divider (algorithm document, Rate control).
    * - Stage-2 cycles with the full decision
      - target missed
-     - The four levels issue interleaved in dependency order, each level with one cursor per quadrant, and a full decided CTU takes 10,789 to 13,327 stage-2 cycles against 6,400 in the directed decision tests (12,485 in ``make test-top-decision-64`` with the transform lanes and the first MPM candidate, 12,147 before both). A busy CTU takes longer, because it closes only when the allowance bound's walk (see the item on the walk) has caught up, and the walk starts with the CTU's first reconstruction, about 3,100 cycles in, and runs at about the coder's pace. A roll-back to a 64x64 CU waits for the walk to finish the quadrants' words, and the walk then runs again from the CTU's first word over the 64x64 CU's words. ``make test-top-rc-coder-qp0`` (noise at QP 0, 200x120) measures up to 34,106 stage-2 cycles on a CTU of 83,730 bins (12,310 regular) whose coder took 29,839 cycles, and each of its six busy CTUs took its coder cycles plus 3,900 to 4,300. In ``make test-top-frame-sizes-noise-nv12`` every CTU whose 64x64 CU won after its quadrants were coded took its coder cycles plus 11,468 to 12,018, up to 21,764 stage-2 cycles on a CTU of 10,023 coder cycles. In the decision-pass unit testbench, decided CTUs take 8,547 to 13,055 cycles at RDO_CAND 3 (``make test-unit-rdo`` with ``+verbose``, which prints the idle cycles by cause). The largest idle cause is now the window of three PUs in flight, which jr_recon_sd's three capture contexts set: about 4,600 cycles a CTU with the window full, 3,208 of them holding back a ready PU. A copy of the picker with a window of 4 brought the unit testbench's mean from 11,228 to 10,160 cycles, and one of 6 to 9,684. The datapath also returns TU results in issue order, which ties every short link to the long TUs ahead of it. The schedule model of one lane (``scripts/stage2_schedule.py --lanes 1 --in-flight 3 --links measured --recon-link 23``) gives 11,704 cycles at RDO_CAND 3, 9,592 if results could return in any order, and still 7,755 with the TU latency targets as well, so no change to the issue side alone reaches 6,400. In all-4x4 CTUs the reconstruction of a quadrant takes 1,400 to 2,500 cycles and quadrant 3 leaves a tail of about 940 cycles after it is decided.
+     - The four levels issue interleaved in dependency order, each level with one cursor per quadrant, and a full decided CTU takes 10,789 to 13,327 stage-2 cycles against 6,400 in the directed decision tests (12,485 in ``make test-top-decision-64`` with the transform lanes and the first MPM candidate, 12,147 before both). A busy CTU takes longer, because it closes only when the allowance bound's walk (see the item on the walk) has caught up, and the walk starts with the CTU's first reconstruction, about 3,100 cycles in, and runs at about the coder's pace over the words already reconstructed, waiting where it has caught up with them. A roll-back to a 64x64 CU waits for the walk to finish the quadrants' words, and the walk then runs again from the CTU's first word over the 64x64 CU's words. ``make test-top-rc-coder-qp0`` (noise at QP 0, 200x120) measures up to 34,106 stage-2 cycles on a CTU of 83,730 bins (12,310 regular) whose coder took 29,839 cycles, and each of its six busy CTUs took its coder cycles plus 3,900 to 4,300. In ``make test-top-lanes-late-bins``, whose bins lie in each CTU's last quadrant, every CTU closes 4,290 to 4,317 cycles after its last reconstruction and takes its coder cycles plus 11,198 to 11,573. In ``make test-top-frame-sizes-noise-nv12`` every CTU whose 64x64 CU won after its quadrants were coded took its coder cycles plus 11,468 to 12,018, up to 21,764 stage-2 cycles on a CTU of 10,023 coder cycles. In the decision-pass unit testbench, decided CTUs take 8,547 to 13,055 cycles at RDO_CAND 3 (``make test-unit-rdo`` with ``+verbose``, which prints the idle cycles by cause). The largest idle cause is now the window of three PUs in flight, which jr_recon_sd's three capture contexts set: about 4,600 cycles a CTU with the window full, 3,208 of them holding back a ready PU. A copy of the picker with a window of 4 brought the unit testbench's mean from 11,228 to 10,160 cycles, and one of 6 to 9,684. The datapath also returns TU results in issue order, which ties every short link to the long TUs ahead of it. The schedule model of one lane (``scripts/stage2_schedule.py --lanes 1 --in-flight 3 --links measured --recon-link 23``) gives 11,704 cycles at RDO_CAND 3, 9,592 if results could return in any order, and still 7,755 with the TU latency targets as well, so no change to the issue side alone reaches 6,400. In all-4x4 CTUs the reconstruction of a quadrant takes 1,400 to 2,500 cycles and quadrant 3 leaves a tail of about 940 cycles after it is decided.
    * - The two stage-2 lanes
      - partly built
      - jr_xfm and the inverse path of jr_recon run as a small lane (4x4 and 8x8 TBs) and a large lane (16x16 and 32x32 TBs), each built from one lane module (implementation document, Stage-2 lanes). jr_pred, the neighbour buffers' second read port, the per-lane edge capture of eight PUs, jr_rdo's per-lane issue and rate estimators and the lanes' independent retirement are not built. Until they are, a merge puts each lane's results back into issue order, so a 4x4 PU still waits for a 32x32 TB issued before it and stage-2 cycles do not come down. ``make test-top-decision-64`` takes 11,894 stage-2 cycles on its CTU behind the merge with the small lane's shorter passes, against 12,070 before them and 12,147 with one lane. The merge holds up to 256 small-lane and 128 large-lane blocks in jr_xfm and again in jr_recon, RAM that goes when the consumers take each lane's results in its own order. The small lane's direct 4x4 path in jr_recon is taken only while no large-lane TB is in flight, as before the split.

@@ -66,7 +66,7 @@ Each figure was measured by the make target named beside it. The targets are the
 | Rough decision per CTU | 4,096 cycles initiation interval | 4,096 | `make test-unit-rmd` |
 | Prefetch per CTU at 100-cycle read latency | at most 1,334 (NV12) and 1,394 (P010) cycles | 1,600 | `make test-unit-fetch` |
 | Stage 2 per CTU, rough-only decision | up to 6,435 cycles in a 416x240 picture, 7,904 on a CTU of 10,359 bins, because the allowance bound is walked after the CTU | 6,400 (missed) | `make test-top-frame-416x240`, `make test-top-frame-basic` |
-| Stage 2 per CTU, full decision | 12,485 cycles on the 64x64 test, 10,789 to 13,327 on full CTUs of the directed tests and up to 34,106 on a CTU of 83,730 bins. A busy CTU waits for the allowance bound's walk, and each busy CTU of that test took its coder cycles plus 3,900 to 4,300. A CTU whose 64x64 CU wins after its quadrants were coded is walked twice, over the quadrants' words before the roll-back and over the 64x64 CU's words after it. In the NV12 noise pictures of the frame-size test each such CTU took its coder cycles plus 11,468 to 12,018, up to 21,764 on a CTU of 10,023 coder cycles | 6,400 (missed) | `make test-top-decision-64`, the directed decision tests, `make test-top-rc-coder-qp0`, `make test-top-frame-sizes-noise-nv12` |
+| Stage 2 per CTU, full decision | 12,485 cycles on the 64x64 test, 10,789 to 13,327 on full CTUs of the directed tests and up to 34,106 on a CTU of 83,730 bins. A busy CTU closes when the allowance bound's walk has charged its last word. The walk charges at about the coder's pace, but only words already reconstructed, so a CTU takes up to its coder cycles after its last reconstruction. Where its bins are spread evenly that is its coder cycles plus 3,900 to 4,300 (the busy CTUs of the 83,730-bin test), and where they lie in its last quadrant its coder cycles plus 11,198 to 11,573 (the late-bins test, 4,290 to 4,317 cycles after its last reconstruction). A CTU whose 64x64 CU wins after its quadrants were coded rolls back once the walk has charged the quadrants' words, and the walk then charges the 64x64 CU's words, so it takes its coder cycles plus the cycles to its roll-back. In the noise pictures of the frame-size test and of the 416x240 noise test that is its coder cycles plus 11,468 to 14,016, up to 27,826 cycles on a CTU of 13,828 coder cycles | 6,400 (missed) | `make test-top-decision-64`, the directed decision tests, `make test-top-rc-coder-qp0`, `make test-top-lanes-late-bins`, `make test-top-frame-sizes-noise-nv12`, `make test-top-noise-416x240-b8w4096c3` |
 | Coder per CTU | 7,624 cycles for 10,359 bins, 25,089 on noise at QP 0 | 6,400 (missed) | `make test-top-cycle-targets-rough`, `make test-top-frame-qp0` |
 | Stage 3 per CTU, loop filter start to the coder's last bin | 7,627 cycles for 10,359 bins, up to 7,361 in a 416x240 picture with SAO | 6,400 (missed) | `make test-top-frame-basic`, `make test-top-sao-frame-416x240` |
 | Loop filter per CTU, SAO included | 1,600 to 2,600 cycles, write-back stalls included | 3,500 | `make test` (test-top-* report files) |
