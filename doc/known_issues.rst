@@ -158,7 +158,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - ``make elab`` names 35 to 40 reads per build whose index is wider than its array (the RAM wrappers and the FIFO at depths that are not a power of two, the rough decision's lanes and decide, jr_ctx_init, jr_rdo, jr_rdo_count, jr_rdo_allow, jr_regs, the coder and the loop filter's SAO and output modules). Most indexes cannot reach past the end, but none is yet bounded at its cause or checked by an assertion.
    * - Run time of ``make ci`` on two cores
      - not measured
-     - ``.ci/run`` on a clean clone took 28.2 minutes on 8 cores and 211 CPU minutes (``make ci``). Two earlier runs of the same jobs on the same machine took 181 and 197 CPU minutes, so the figure varies by about 15% from run to run. A run with the 36 top-level tests of the write slaves, the stream ring, RING_SPACE, chroma deblocking and the aborts took 24.5 minutes and 186 CPU minutes, against 25.1 minutes and 188 CPU minutes before them, 21.5 minutes and 163 CPU minutes before the rate-control and model tests of this version, and 60.3 minutes and 300 CPU minutes before each unit testbench was built once. Each unit testbench is now built once, at -O1 with its start-up code at -O0 and through ccache, its benches run as separate jobs on that build, and the planted faults take their objects from the same cache and stop at the first mismatch. On a 2-core machine the same work would take about 105 minutes if the jobs packed well, close to the 120-minute limit of a CI run, which has not been measured. The testbench builds (31 CPU minutes), the top-level tests (53) and ``test-model`` (15) are now most of the run.
+     - ``.ci/run`` on a clean clone took 24.1 minutes on 8 cores and 182 CPU minutes (``make ci``). Three earlier runs of nearly the same jobs took 181, 197 and 211 CPU minutes, so the figure varies by about 15% from run to run. A run with the 36 top-level tests of the write slaves, the stream ring, RING_SPACE, chroma deblocking and the aborts took 24.5 minutes and 186 CPU minutes, against 25.1 minutes and 188 CPU minutes before them, 21.5 minutes and 163 CPU minutes before the rate-control and model tests of this version, and 60.3 minutes and 300 CPU minutes before each unit testbench was built once. Each unit testbench is now built once, at -O1 with its start-up code at -O0 and through ccache, its benches run as separate jobs on that build, and the planted faults take their objects from the same cache and stop at the first mismatch. On a 2-core machine the same work would take about 90 to 105 minutes if the jobs packed well, close to the 120-minute limit of a CI run, which has not been measured. The top-level tests (66 CPU minutes), the unit tests with ``test-model`` (49) and the testbench builds (32) are now most of the run.
    * - APB read phase check
      - test weakness
      - The check that read data belongs to the access phase compares IRQ_STATUS with ``o_irq``, so it sees the phase only on a read during which an interrupt rises. ``make test-top-apb-phase`` makes such reads on purpose, and found one in the 96 reads around the four idle aborts and one more in the 10,328 reads through the frame. Other tests meet them only by chance. No planted fault in the register block has shown that the check fails, because the test is written without the RTL.

@@ -77,7 +77,7 @@ Each figure was measured by the make target named beside it. The targets are the
 | Clock enables asserted, share of register-cycles | 33.2% | at most 40% | `make clock-enable` |
 | Synthesis of the default build at 400 MHz, slow corner | 2,157,637 cells, 406,732 um2, worst slack -119 ps (jr_xfm's lane merge into jr_recon's direct 4x4 path), on the design with the transform lanes and the first MPM candidate. These figures predate the registered reset and were taken with every path from `i_rst_n` false. The present constraints leave only the registered reset's own net untimed, as an ideal net until placement | no negative slack (missed) | `make synth` |
 | Power at the slow corner, from the unit timings scaled by the clock-enable shares | 879 mW (674 mW of it macros, an upper bound), on the design before the gates inside the rough decision and the fetch | none stated | `make power` |
-| Run time of `.ci/run` on 8 cores | 28.2 minutes, 211 CPU minutes | 30 minutes | `make ci` |
+| Run time of `.ci/run` on 8 cores | 24.1 minutes, 182 CPU minutes | 30 minutes | `make ci` |
 | Formal proofs (scoreboard, slot FIFO order, coder range) | 3 of 3 proved, unbounded | all | `make formal` |
 | Planted faults caught | 27 of 30 killed, 2 proved equivalent, 1 waived (fault 27, with its reason in `dv/mutants/survivors.txt`) | 30, at most two waived, each with a reason | `make mutants-report` after `make mutant-<id>` for every row |
 | Line and branch coverage of the RTL in the unit tests, and the test plan's cover points in the top-level tests | lines 98.8%, branches 97.2%, 26 of 27 cover points hit (a transform-skip TU waits for the trial) | 90% and every cover point (missed) | `make coverage` after `make test` |
