@@ -2,8 +2,8 @@
 //
 // Simulation uses the behavioural array. With JR_MACROS defined, the array is
 // tiled onto the ASAP7 fakeregfile macros (write mask tied to all ones), with
-// only the macro row that holds each address enabled. We take the shape that
-// gives the least macro area, and the fewest macros where two shapes tie.
+// only the macro row that holds each address enabled. We take the shape with
+// the fewest macros among those within a tenth of the least macro area.
 module jr_ram_1r1w #(
     parameter  int DEPTH  = 256,
     parameter  int WIDTH  = 64,
@@ -43,30 +43,37 @@ module jr_ram_1r1w #(
     end
   end
 `else
-  // Macro shapes, depth x width, and library area in units of 0.001 um2
-  localparam int NUM_SHAPES = 3;
-  localparam int SHAPE_DEPTH[NUM_SHAPES] = '{128, 64, 32};
-  localparam int SHAPE_WIDTH[NUM_SHAPES] = '{64, 64, 46};
-  localparam int SHAPE_AREA[NUM_SHAPES] = '{275188, 229324, 82413};
+  // Macro shapes, depth x width, and library area in units of 0.001 um2. We
+  // leave out the 128x64 register file, whose lowest pin lies on the macro's
+  // bottom edge, and keep to the two shapes whose pins all sit inside it.
+  localparam int NUM_SHAPES = 2;
+  localparam int SHAPE_DEPTH[NUM_SHAPES] = '{64, 32};
+  localparam int SHAPE_WIDTH[NUM_SHAPES] = '{64, 46};
+  localparam int SHAPE_AREA[NUM_SHAPES] = '{229324, 82413};
 
-  // The 32x46 shape costs two thirds more area a bit than the 128x64 one, so the
-  // smallest shape that fits is often the largest area
+  function automatic int shape_macros(int s);
+    return ((DEPTH + SHAPE_DEPTH[s] - 1) / SHAPE_DEPTH[s]) *
+           ((WIDTH + SHAPE_WIDTH[s] - 1) / SHAPE_WIDTH[s]);
+  endfunction
+
+  // Each macro has its own pins to route and its own halo, so a shape that
+  // takes far fewer macros wins over a slightly smaller area
   function automatic int pick_shape();
-    longint best_area;
-    int best_macros;
+    longint least_area;
     int best;
-    best = 0;
-    best_area = -1;
-    best_macros = 0;
+    least_area = -1;
     for (int s = 0; s < NUM_SHAPES; s++) begin
-      int macros;
       longint area;
-      macros = ((DEPTH + SHAPE_DEPTH[s] - 1) / SHAPE_DEPTH[s]) *
-               ((WIDTH + SHAPE_WIDTH[s] - 1) / SHAPE_WIDTH[s]);
-      area = longint'(macros) * longint'(SHAPE_AREA[s]);
-      if (best_area < 0 || area < best_area || (area == best_area && macros < best_macros)) begin
-        best_area = area;
-        best_macros = macros;
+      area = longint'(shape_macros(s)) * longint'(SHAPE_AREA[s]);
+      if (least_area < 0 || area < least_area) begin
+        least_area = area;
+      end
+    end
+    best = -1;
+    for (int s = 0; s < NUM_SHAPES; s++) begin
+      longint area;
+      area = longint'(shape_macros(s)) * longint'(SHAPE_AREA[s]);
+      if (area * 10 <= least_area * 11 && (best < 0 || shape_macros(s) < shape_macros(best))) begin
         best = s;
       end
     end
@@ -104,18 +111,6 @@ module jr_ram_1r1w #(
 
     for (genvar c = 0; c < COLS; c++) begin : g_col
       if (SHAPE == 0) begin : g_m
-        fakeregfile_128x64 u_macro (
-            .rclk     (i_clk),
-            .wclk     (i_clk),
-            .wen_in   (row_wen),
-            .ren_in   (row_ren),
-            .waddr_in (wr_addr[M_ADDR_W-1:0]),
-            .raddr_in (rd_addr[M_ADDR_W-1:0]),
-            .wdata_in (wdata[c*M_WIDTH+:M_WIDTH]),
-            .wmask_in ({M_WIDTH{1'b1}}),
-            .rdata_out(rdata[r][c*M_WIDTH+:M_WIDTH])
-        );
-      end else if (SHAPE == 1) begin : g_m
         fakeregfile_64x64 u_macro (
             .rclk     (i_clk),
             .wclk     (i_clk),
