@@ -36,6 +36,12 @@ foreach line [split [read $handle] "\n"] {
 }
 close $handle
 
+# The routed netlist's equivalence check names stored values, so a flattened
+# unit keeps every register in the polarity of its source
+if {[info exists ::env(SYNTH_FLAT)] && $::env(SYNTH_FLAT) eq "1"} {
+  set_design_rules -same_polarity
+}
+
 set read_args [list -top $top -define JR_MACROS=1]
 foreach param $params {
   lappend read_args -parameter $param
@@ -44,8 +50,13 @@ read_rtl {*}$read_args {*}$files
 
 # Each unit stays a module, so its cells, area and slack can be told apart. A unit
 # synthesized alone keeps every module below it instead, for its area breakdown.
+# SYNTH_FLAT=1 flattens the unit for layout and writes the stages that the
+# equivalence check of the routed netlist reads.
+set flat [expr {[info exists ::env(SYNTH_FLAT)] && $::env(SYNTH_FLAT) eq "1"}]
 set units {jr_regs jr_fetch jr_rmd jr_rc jr_rdo jr_pred jr_xfm jr_recon jr_lf jr_cabac jr_nal jr_axi_wr_arb}
-if {$top eq "jr_venc"} {
+if {$flat} {
+  set_keep_hierarchy -none
+} elseif {$top eq "jr_venc"} {
   set_keep_hierarchy -ports $units
 } else {
   set_keep_hierarchy -all
@@ -56,7 +67,12 @@ set_build_cache $out_dir/cache
 
 read_sdc $sdc_file
 
-synthesize -effort $effort
+if {$flat} {
+  file delete -force $out_dir/stages
+  synthesize -effort $effort -stages $out_dir/stages
+} else {
+  synthesize -effort $effort
+}
 
 report_results > $out_dir/results.txt
 report_cell_usage > $out_dir/cells.txt
