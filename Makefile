@@ -147,6 +147,7 @@ coverage:
 ci-coverage: coverage
 
 include tools/tools.mk
+include tools/pnr.mk
 -include dv/model/model.mk
 -include dv/tb/tb.mk
 include formal/formal.mk
