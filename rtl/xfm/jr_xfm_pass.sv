@@ -38,16 +38,18 @@ module jr_xfm_pass
   localparam int AW = $clog2(DEPTH);
   localparam int CMD_W = $bits(jr_blk_cmd_t);
   localparam int SIDE_W = CMD_W + 16 * IN_W;
-  localparam int MAT_W = INVERSE ? IN_W : IN_W + 5;
+  // The forward butterfly goes two stages deep, so its sums gain two bits
+  localparam int MAT_W = INVERSE ? IN_W : IN_W + 2;
   localparam int PART_W = MAT_W + XFM_COEF_W + 3;
   localparam int PARTS = XFM_TAPS / 8;
   localparam int VALUE_W = XFM_ACC_W + 9;
   localparam int MAX_N = 1 << lane_max_log2(LANE);
   localparam int READS = MAX_N / 4;
-  // Forward slots: odd parts of the first and second butterfly stages, and
-  // four taps for the DST in a lane that takes 4x4 TBs
+  // Forward slots: the even part of the second butterfly stage, the odd parts
+  // of the first and second stages, and four taps for the DST in a lane that
+  // takes 4x4 TBs
   localparam int FWD_ODD1 = (MAX_N / 2 > 4) ? MAX_N / 2 : 4;
-  localparam int FWD_ODD2 = (MAX_N / 4 > 4 || lane_min_log2(LANE) > 2) ? MAX_N / 4 : 4;
+  localparam int FWD_EVEN2 = (MAX_N / 4 > 4 || lane_min_log2(LANE) > 2) ? MAX_N / 4 : 4;
 
   // Ring of queued blocks
   logic        [ DEPTH-1:0][         2:0]                             ring_log2n_r;
@@ -88,8 +90,6 @@ module jr_xfm_pass
   logic        [       2:0]                                           op_log2n;
   logic signed [      15:0][    IN_W-1:0]                             op_raw;
   logic signed [       3:0][         3:0][  XFM_TAPS-1:0][ MAT_W-1:0] mat_data;
-  logic        [       2:0]                                           zeros;
-  logic        [       5:0]                                           size0;
   logic        [       5:0]                                           size;
   logic signed [       3:0][XFM_TAPS-1:0][XFM_COEF_W-1:0]             mat_coef;
   logic        [SIDE_W-1:0]                                           mat_side;
@@ -331,101 +331,41 @@ module jr_xfm_pass
     end else begin
       // Butterfly split of each lane for the forward transform. Slots 1 and 3
       // (odd frequencies) take the odd part of the first stage, slot 2 that of
-      // the second stage, and slot 0 the part that frequency 4g needs. The DST
-      // takes the samples as they are.
+      // the second stage, and slot 0 the even part of the second stage, which
+      // every frequency 4g needs. The DST takes the samples as they are.
       for (int lane = 0; lane < 4; lane++) begin
-        logic signed [     31:0][MAT_W-1:0] x;
-        logic signed [     31:0][MAT_W-1:0] even;
-        logic signed [     15:0][MAT_W-1:0] odd1;
-        logic signed [      7:0][MAT_W-1:0] odd2;
-        logic signed [      3:0][MAT_W-1:0] odd3;
-        logic signed [      1:0][MAT_W-1:0] odd4;
-        logic signed [MAT_W-1:0]            odd5;
-        logic signed [MAT_W-1:0]            dc;
+        logic signed [31:0][MAT_W-1:0] x;
+        logic signed [15:0][MAT_W-1:0] even1;
+        logic signed [15:0][MAT_W-1:0] odd1;
+        logic signed [ 7:0][MAT_W-1:0] even2;
+        logic signed [ 7:0][MAT_W-1:0] odd2;
         for (int tap = 0; tap < XFM_TAPS; tap++) begin
           x[tap] = MAT_W'($signed(op_data[lane][tap]));
         end
-        even = x;
-        odd1 = '0;
-        odd2 = '0;
-        odd3 = '0;
-        odd4 = '0;
-        odd5 = '0;
-        case (op_log2n)
-          3'd5: begin
-            for (int n = 0; n < 16; n++) begin
-              odd1[n] = x[n] - x[31-n];
-              even[n] = x[n] + x[31-n];
+        even1 = '0;
+        odd1  = '0;
+        even2 = '0;
+        odd2  = '0;
+        for (int log2n = 2; log2n <= 5; log2n++) begin
+          if (op_log2n == 3'(log2n)) begin
+            for (int n = 0; n < (1 << (log2n - 1)); n++) begin
+              odd1[n]  = x[n] - x[(1 << log2n) - 1 - n];
+              even1[n] = x[n] + x[(1 << log2n) - 1 - n];
             end
-            for (int n = 0; n < 8; n++) begin
-              odd2[n] = even[n] - even[15-n];
-              even[n] = even[n] + even[15-n];
+            for (int n = 0; n < (1 << (log2n - 2)); n++) begin
+              odd2[n]  = even1[n] - even1[(1 << (log2n - 1)) - 1 - n];
+              even2[n] = even1[n] + even1[(1 << (log2n - 1)) - 1 - n];
             end
-            for (int n = 0; n < 4; n++) begin
-              odd3[n] = even[n] - even[7-n];
-              even[n] = even[n] + even[7-n];
-            end
-            for (int n = 0; n < 2; n++) begin
-              odd4[n] = even[n] - even[3-n];
-              even[n] = even[n] + even[3-n];
-            end
-            odd5 = even[0] - even[1];
           end
-          3'd4: begin
-            for (int n = 0; n < 8; n++) begin
-              odd1[n] = x[n] - x[15-n];
-              even[n] = x[n] + x[15-n];
-            end
-            for (int n = 0; n < 4; n++) begin
-              odd2[n] = even[n] - even[7-n];
-              even[n] = even[n] + even[7-n];
-            end
-            for (int n = 0; n < 2; n++) begin
-              odd3[n] = even[n] - even[3-n];
-              even[n] = even[n] + even[3-n];
-            end
-            odd4[0] = even[0] - even[1];
-          end
-          3'd3: begin
-            for (int n = 0; n < 4; n++) begin
-              odd1[n] = x[n] - x[7-n];
-              even[n] = x[n] + x[7-n];
-            end
-            for (int n = 0; n < 2; n++) begin
-              odd2[n] = even[n] - even[3-n];
-              even[n] = even[n] + even[3-n];
-            end
-            odd3[0] = even[0] - even[1];
-          end
-          default: begin
-            for (int n = 0; n < 2; n++) begin
-              odd1[n] = x[n] - x[3-n];
-              even[n] = x[n] + x[3-n];
-            end
-            odd2[0] = even[0] - even[1];
-          end
-        endcase
-        dc = even[0] + even[1];
+        end
 
-        // Slot 0 carries frequency 4g
-        zeros = op_group[0] ? 3'd0 : (op_group[1] ? 3'd1 : 3'd2);
         for (int tap = 0; tap < 16; tap++) begin
           mat_data[lane][1][tap] = odd1[tap];
           mat_data[lane][3][tap] = odd1[tap];
         end
         for (int tap = 0; tap < 8; tap++) begin
+          mat_data[lane][0][tap] = even2[tap];
           mat_data[lane][2][tap] = odd2[tap];
-        end
-        if (op_group == 3'd0) begin
-          mat_data[lane][0][0] = dc;
-        end else begin
-          for (int tap = 0; tap < 4; tap++) begin
-            case (zeros)
-              3'd0: mat_data[lane][0][tap] = odd3[tap];
-              3'd1: mat_data[lane][0][tap] = (tap < 2) ? odd4[tap%2] : '0;
-              default: mat_data[lane][0][tap] = (tap == 0) ? odd5 : '0;
-            endcase
-          end
         end
         if (dst) begin
           for (int out = 0; out < 4; out++) begin
@@ -436,12 +376,11 @@ module jr_xfm_pass
         end
       end
 
-      // Coefficients of the first half of each basis row
-      size0 = (op_group == 3'd0) ? 6'd1 : 6'((6'd32 >> (5'd5 - 5'(op_log2n))) >> (3 + zeros));
+      // Coefficients of the first half of each basis row, or of its first
+      // quarter for frequency 4g, whose rows repeat within each half
       for (int out = 0; out < 4; out++) begin
         case (out)
-          0: size = size0;
-          2: size = 6'(6'd32 >> (5'd5 - 5'(op_log2n))) >> 2;
+          0, 2: size = 6'(6'd32 >> (5'd5 - 5'(op_log2n))) >> 2;
           default: size = 6'(6'd32 >> (5'd5 - 5'(op_log2n))) >> 1;
         endcase
         if (dst) begin
@@ -463,9 +402,9 @@ module jr_xfm_pass
       .SHARED(INVERSE),
       .OPERAND_REG(!(INVERSE && COLUMN)),
       .PART_REG(MAX_N > 8),
-      .TAPS0(INVERSE ? MAX_N : 4),
+      .TAPS0(INVERSE ? MAX_N : FWD_EVEN2),
       .TAPS1(INVERSE ? MAX_N : FWD_ODD1),
-      .TAPS2(INVERSE ? MAX_N : FWD_ODD2),
+      .TAPS2(INVERSE ? MAX_N : FWD_EVEN2),
       .TAPS3(INVERSE ? MAX_N : FWD_ODD1)
   ) u_mat (
       .i_clk  (i_clk),
