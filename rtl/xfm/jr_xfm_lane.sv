@@ -147,7 +147,8 @@ module jr_xfm_lane
         .o_idle (fast_idle)
     );
 
-    // Quantizer step of the direct path, kept in step with it
+    // Quantizer step of the direct path, kept in step with it and zero
+    // outside its block's cycle like the column pass's step
     always_comb begin
       logic [3:0] bd;
       bd = bit_depth(i_cfg.fmt_p010, BIT_DEPTH);
@@ -167,9 +168,7 @@ module jr_xfm_lane
       if (fast_in) begin
         fast_step_mid_r <= fast_step;
       end
-      if (fast_mid_r) begin
-        fast_step_r <= fast_step_mid_r;
-      end
+      fast_step_r <= fast_mid_r ? fast_step_mid_r : '0;
     end
   end else begin : g_no_direct
     assign fast_in     = 1'b0;

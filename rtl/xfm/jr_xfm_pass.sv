@@ -515,8 +515,13 @@ module jr_xfm_pass
       if (part_valid) begin
         out_cmd_r  <= fin_cmd;
         out_data_r <= out_nxt;
-        out_step_r <= fin_step;
       end
+    end
+
+    // The step is zero outside its block's cycle, so that the quantizer can
+    // OR it with the direct path's step instead of selecting
+    always_ff @(posedge i_clk) begin
+      out_step_r <= part_valid ? fin_step : '0;
     end
 
     assign o_valid = out_valid_r;

@@ -1,8 +1,8 @@
 // Scalar quantization of one coefficient group per cycle in two stages. The
-// signed coefficient is scaled first, and the magnitude, rounding and shift
-// follow in one add each for the magnitude and the rounded level. Each
-// coefficient leaves as its clipped magnitude, its sign and the rounding
-// remainder (delta) that sign hiding needs.
+// magnitude of the coefficient is scaled first, next to the rounding terms
+// of its step, and the rounding and shift follow. Each coefficient leaves as
+// its clipped magnitude, its sign and the rounding remainder (delta) that
+// sign hiding needs.
 module jr_xfm_quant
   import jr_pkg::*;
   import jr_xfm_pkg::*;
@@ -39,8 +39,11 @@ module jr_xfm_quant
   logic                                prod_valid_r;
   jr_blk_cmd_t                         prod_cmd_r;
   logic        [15:0]                  prod_sign_r;
-  logic signed [15:0][     PROD_W-1:0] prod_r;
+  logic        [15:0][     PROD_W-1:0] prod_r;
   logic        [ 4:0]                  prod_qbits_r;
+  logic        [ 4:0]                  prod_delta_shift_r;
+  logic        [     PROD_W-1:0]       prod_mask_r;
+  logic        [     PROD_W-1:0]       prod_room_r;
 
   logic                                out_valid_r;
   jr_blk_cmd_t                         out_cmd_r;
@@ -50,17 +53,17 @@ module jr_xfm_quant
   logic        [15:0][XFM_DELTA_W-1:0] delta_nxt;
   logic        [15:0][XFM_DELTA_W-1:0] delta_r;
 
-  // Scaled coefficients. Blocks of the direct 4x4 path join here.
+  // Scaled coefficients. Blocks of the direct 4x4 path join here. Each step
+  // is zero outside its block's cycle, so the two are ORed.
   always_comb begin
     if (i_pre_valid) begin
       mul_cmd  = i_pre_cmd;
       mul_coef = i_pre_coef;
-      mul_step = i_pre_step;
     end else begin
       mul_cmd  = i_cmd;
       mul_coef = i_coef;
-      mul_step = i_step;
     end
+    mul_step = jr_qstep_t'(i_step | i_pre_step);
   end
 
   always_ff @(posedge i_clk) begin
@@ -71,42 +74,39 @@ module jr_xfm_quant
     end
   end
 
+  // The magnitude of the product is formed from the one's complement of a
+  // negative coefficient, with one more scale added, so that no negation
+  // follows the multiply
   always_ff @(posedge i_clk) begin
     if (i_valid || i_pre_valid) begin
       prod_cmd_r   <= mul_cmd;
       prod_qbits_r <= mul_step.qbits;
+      prod_delta_shift_r <= mul_step.qbits - 5'd8;
+      prod_mask_r  <= (PROD_W'(1) << mul_step.qbits) - PROD_W'(1);
+      prod_room_r  <= (PROD_W'(1) << mul_step.qbits) -
+          (PROD_W'(i_cfg.quant_offset) << (mul_step.qbits - 5'd9));
       for (int e = 0; e < 16; e++) begin
-        prod_sign_r[e] <= mul_coef[e][XFM_FULL_W-1];
-        prod_r[e]      <= PROD_W'($signed(mul_coef[e])) * $signed({1'b0, mul_step.scale});
+        logic sign;
+        sign = mul_coef[e][XFM_FULL_W-1];
+        prod_sign_r[e] <= sign;
+        prod_r[e] <= PROD_W'(XFM_FULL_W'(mul_coef[e] ^ {XFM_FULL_W{sign}})) * PROD_W'(mul_step.scale) +
+            (sign ? PROD_W'(mul_step.scale) : '0);
       end
     end
   end
 
   // Levels, clipped magnitudes and remainders. With t = |c| * scale, the
-  // rounded sum t + offset of a negative coefficient is offset - c * scale,
-  // so it takes one add beside the one that forms t. The remainder
-  // t - (level << qbits) is the low part of t, less one step when the
-  // rounding carried into the level.
+  // level is (t + offset) >> qbits. The offset is below one step, so the
+  // rounding carries into the level exactly when the low part of t reaches
+  // the step less the offset (prod_room_r). The remainder is the low part
+  // of t, less one step when the rounding carried.
   always_comb begin
-    logic [PROD_W-1:0] offset;
-    logic [PROD_W-1:0] magnitude;
-    logic [PROD_W-1:0] rounded;
     logic [LEVEL_W-1:0] level;
-    logic [LEVEL_W-1:0] floor_level;
     logic carry;
-    offset = PROD_W'(i_cfg.quant_offset) << (prod_qbits_r - 5'd9);
     for (int e = 0; e < 16; e++) begin
-      if (prod_sign_r[e]) begin
-        magnitude = PROD_W'(-prod_r[e]);
-        rounded   = offset - PROD_W'(prod_r[e]);
-      end else begin
-        magnitude = PROD_W'(prod_r[e]);
-        rounded   = offset + PROD_W'(prod_r[e]);
-      end
-      level        = LEVEL_W'(rounded >> prod_qbits_r);
-      floor_level  = LEVEL_W'(magnitude >> prod_qbits_r);
-      carry        = level != floor_level;
-      delta_nxt[e] = {carry ? 2'b11 : 2'b00, 8'(magnitude >> (prod_qbits_r - 5'd8))};
+      carry        = (prod_r[e] & prod_mask_r) >= prod_room_r;
+      level        = LEVEL_W'(prod_r[e] >> prod_qbits_r) + LEVEL_W'(carry);
+      delta_nxt[e] = {carry ? 2'b11 : 2'b00, 8'(prod_r[e] >> prod_delta_shift_r)};
       if (prod_sign_r[e]) begin
         mag_nxt[e] = (level > LEVEL_W'(32768)) ? 16'd32768 : XFM_MAG_W'(level);
       end else begin
