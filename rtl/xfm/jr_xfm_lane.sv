@@ -2,7 +2,8 @@
 // and sign data hiding for the TB sizes of the lane. The small lane (4x4 and
 // 8x8) also has the direct 4x4 path, which a 4x4 TB takes when both of its
 // passes are empty; the large lane (16x16 and 32x32) has the 32x32 transpose
-// store. A lane returns its TBs in the order it got them.
+// store. A lane returns its TBs in the order it got them, and its levels
+// leave unregistered, into the merge and the register behind it.
 module jr_xfm_lane
   import jr_pkg::*;
   import jr_xfm_pkg::*;

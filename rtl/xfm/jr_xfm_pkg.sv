@@ -7,10 +7,10 @@ package jr_xfm_pkg;
   // was itself on time; for a 4x4 TU it needs the unit to hold no larger TU
   // at all, since only then does it take the direct path. Otherwise the TU
   // leaves right behind the one ahead of it, so order is always kept.
-  localparam int XFM_LAT_4 = 7;
-  localparam int XFM_LAT_8 = 17;
-  localparam int XFM_LAT_16 = 43;
-  localparam int XFM_LAT_32 = 139;
+  localparam int XFM_LAT_4 = 8;
+  localparam int XFM_LAT_8 = 18;
+  localparam int XFM_LAT_16 = 44;
+  localparam int XFM_LAT_32 = 140;
 
   localparam int ITX_LAT_4 = 4;
   localparam int ITX_LAT_8 = 10;

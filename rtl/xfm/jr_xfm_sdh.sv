@@ -124,9 +124,6 @@ module jr_xfm_sdh
 
   logic         [      15:0][   COEF_W-1:0] lvl_nxt;
   logic         [      15:0][   COEF_W-1:0] skip_lvl;
-  logic                                     out_valid_r;
-  jr_blk_cmd_t                              out_cmd_r;
-  logic         [      15:0][   COEF_W-1:0] out_lvl_r;
 
   // Lowest cost, the higher scan position on a tie
   function automatic logic [3:0] lowest_cost(input logic signed [15:0][COST_W-1:0] cost);
@@ -433,29 +430,20 @@ module jr_xfm_sdh
       rd_last_cg ? wr_word.last_up : wr_word.full_up
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-    end else begin
-      out_valid_r <= rd_valid_r || skip;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
+  // The levels leave unregistered, for the register behind the lane merge
+  always_comb begin
+    o_valid = rd_valid_r || skip;
     if (skip) begin
-      out_cmd_r <= wr_word.cmd;
-      out_lvl_r <= skip_lvl;
-    end else if (rd_valid_r) begin
-      out_cmd_r <= rd_data.cmd;
-      out_lvl_r <= lvl_nxt;
+      o_cmd = wr_word.cmd;
+      o_lvl = skip_lvl;
+    end else begin
+      o_cmd = rd_data.cmd;
+      o_lvl = lvl_nxt;
     end
   end
 
-  assign o_valid = out_valid_r;
-  assign o_cmd = out_cmd_r;
-  assign o_lvl = out_lvl_r;
   assign o_idle = info_count_r == '0 && !active_r && !cost_valid_r && !rd_valid_r &&
-      !out_valid_r && wr_ptr_r == tu_head_r;
+      wr_ptr_r == tu_head_r;
 
   // Only a few job fields are used here
   logic unused_cfg;
