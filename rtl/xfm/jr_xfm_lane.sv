@@ -129,11 +129,13 @@ module jr_xfm_lane
       end
     end
 
+    // A row of four residuals of up to 10 bits, weighted by at most 256 and
+    // shifted by bd - 7, fits in 16 bits, which keeps the column sums short
     jr_xfm_fast4 #(
         .INVERSE  (1'b0),
         .BIT_DEPTH(BIT_DEPTH),
         .IN_W     (RES_W),
-        .MID_W    (XFM_MID_W),
+        .MID_W    (16),
         .OUT_W    (XFM_FULL_W)
     ) u_fast (
         .i_clk  (i_clk),
@@ -201,7 +203,8 @@ module jr_xfm_lane
   );
 
   jr_xfm_sdh #(
-      .DEPTH(lane_sdh_depth(LANE))
+      .DEPTH(lane_sdh_depth(LANE)),
+      .SKIP (DIRECT)
   ) u_sdh (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

@@ -8,7 +8,9 @@ module jr_xfm_sdh
   import jr_pkg::*;
   import jr_xfm_pkg::*;
 #(
-    parameter int DEPTH = 128
+    parameter int DEPTH = 128,
+    // The lane takes 4x4 TUs, which may skip the read stage
+    parameter bit SKIP = 1'b1
 ) (
     input logic    i_clk,
     input logic    i_rst_n,
@@ -337,7 +339,7 @@ module jr_xfm_sdh
 
   // A lone 4x4 TU taken from the write port while the read stage is empty
   // skips that stage, so its search and its change share one cycle
-  assign skip = immediate && rd_bypass && head_len == 7'd1 && !rd_valid_r;
+  assign skip = SKIP && immediate && rd_bypass && head_len == 7'd1 && !rd_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -392,25 +394,30 @@ module jr_xfm_sdh
 
   assign rd_data = rd_bypass_r ? bypass_word_r : jr_sdh_word_t'(rd_word);
 
-  // Apply the change, away from the clip limit
+  // Apply the change, away from the clip limit. The three outcomes of each
+  // level are formed before the search's choice arrives.
   function automatic logic [15:0][COEF_W-1:0] hidden_levels(
       input logic [15:0] sign, input logic [15:0][XFM_MAG_W-1:0] magnitude, input logic hide,
       input logic [3:0] pos, input logic up);
     logic [         15:0][COEF_W-1:0] lvl;
     logic [XFM_MAG_W-1:0]             mag;
+    logic [   COEF_W-1:0]             keep;
+    logic [   COEF_W-1:0]             plus;
+    logic [   COEF_W-1:0]             minus;
     logic                             at_limit;
     for (int e = 0; e < 16; e++) begin
       mag      = magnitude[e];
-      at_limit = 1'b0;
-      if (hide && 4'(e) == pos) begin
-        at_limit = sign[e] ? (mag == 16'd32768) : (mag == 16'd32767);
-        if (up && !at_limit) begin
-          mag = mag + 16'd1;
-        end else begin
-          mag = mag - 16'd1;
-        end
+      at_limit = sign[e] ? (mag == 16'd32768) : (mag == 16'd32767);
+      keep     = sign[e] ? COEF_W'(-mag) : COEF_W'(mag);
+      plus     = sign[e] ? COEF_W'(-(mag + 16'd1)) : COEF_W'(mag + 16'd1);
+      minus    = sign[e] ? COEF_W'(-(mag - 16'd1)) : COEF_W'(mag - 16'd1);
+      if (!hide || 4'(e) != pos) begin
+        lvl[e] = keep;
+      end else if (up && !at_limit) begin
+        lvl[e] = plus;
+      end else begin
+        lvl[e] = minus;
       end
-      lvl[e] = sign[e] ? COEF_W'(-mag) : COEF_W'(mag);
     end
     return lvl;
   endfunction
