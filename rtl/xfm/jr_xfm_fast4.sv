@@ -32,6 +32,7 @@ module jr_xfm_fast4
   logic signed [15:0][MID_W-1:0] mid_nxt;
   logic                          mid_valid_r;
   jr_blk_cmd_t                   mid_cmd_r;
+  logic                          mid_dst_r;
   logic signed [15:0][MID_W-1:0] mid_r;
   logic signed [15:0][OUT_W-1:0] out_nxt;
   logic                          out_valid_r;
@@ -91,33 +92,40 @@ module jr_xfm_fast4
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       mid_cmd_r <= i_cmd;
+      mid_dst_r <= use_dst(i_cmd.comp, i_cmd.log2_size, i_cmd.ts);
       mid_r     <= mid_nxt;
     end
   end
 
-  // Second stage: columns forward, rows inverse
+  // Second stage: columns forward, rows inverse. Both the DCT and the DST
+  // sums are formed with fixed coefficients, and the registered DST choice
+  // picks one of them at the end.
   always_comb begin
-    logic dst;
+    logic signed [1:0][SUM_W-1:0] kind_sum;
     logic signed [SUM_W-1:0] sum;
     logic signed [SUM_W-1:0] round;
     logic [4:0] shift;
     logic signed [MID_W-1:0] sample;
-    dst   = use_dst(mid_cmd_r.comp, mid_cmd_r.log2_size, mid_cmd_r.ts);
     shift = INVERSE ? 5'd20 - 5'(bd) : 5'd8;
     round = 1;
     round = round <<< (shift - 5'd1);
     for (int r = 0; r < 4; r++) begin
       for (int c = 0; c < 4; c++) begin
-        sum = round;
-        for (int t = 0; t < 4; t++) begin
-          if (INVERSE) begin
-            sample = mid_r[r*4+t];
-            sum = sum + SUM_W'(sample) * SUM_W'(xfm_coef(3'd2, dst, 5'(t), 5'(c)));
-          end else begin
-            sample = mid_r[t*4+c];
-            sum = sum + SUM_W'(sample) * SUM_W'(xfm_coef(3'd2, dst, 5'(r), 5'(t)));
+        for (int kind = 0; kind < 2; kind++) begin
+          kind_sum[kind] = round;
+          for (int t = 0; t < 4; t++) begin
+            if (INVERSE) begin
+              sample = mid_r[r*4+t];
+              kind_sum[kind] = kind_sum[kind] +
+                  SUM_W'(sample) * SUM_W'(xfm_coef(3'd2, 1'(kind), 5'(t), 5'(c)));
+            end else begin
+              sample = mid_r[t*4+c];
+              kind_sum[kind] = kind_sum[kind] +
+                  SUM_W'(sample) * SUM_W'(xfm_coef(3'd2, 1'(kind), 5'(r), 5'(t)));
+            end
           end
         end
+        sum = mid_dst_r ? kind_sum[1] : kind_sum[0];
         sample = mid_r[r*4+c];
         if (mid_cmd_r.ts) begin
           if (INVERSE) begin
@@ -144,7 +152,20 @@ module jr_xfm_fast4
   always_ff @(posedge i_clk) begin
     if (mid_valid_r) begin
       out_cmd_r <= mid_cmd_r;
-      out_r     <= out_nxt;
+    end
+  end
+
+  // The forward flavour clears its coefficients between blocks, for the
+  // quantizer's OR with the column pass
+  if (INVERSE) begin : g_hold
+    always_ff @(posedge i_clk) begin
+      if (mid_valid_r) begin
+        out_r <= out_nxt;
+      end
+    end
+  end else begin : g_clear
+    always_ff @(posedge i_clk) begin
+      out_r <= mid_valid_r ? out_nxt : '0;
     end
   end
 

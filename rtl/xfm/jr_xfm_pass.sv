@@ -513,13 +513,25 @@ module jr_xfm_pass
 
     always_ff @(posedge i_clk) begin
       if (part_valid) begin
-        out_cmd_r  <= fin_cmd;
-        out_data_r <= out_nxt;
+        out_cmd_r <= fin_cmd;
       end
     end
 
-    // The step is zero outside its block's cycle, so that the quantizer can
-    // OR it with the direct path's step instead of selecting
+    // The forward column pass clears its coefficients and step outside its
+    // block's cycle, so that the quantizer can OR them with those of the
+    // direct path instead of selecting
+    if (PASS == PASS_FWD_COL) begin : g_clear
+      always_ff @(posedge i_clk) begin
+        out_data_r <= part_valid ? out_nxt : '0;
+      end
+    end else begin : g_hold
+      always_ff @(posedge i_clk) begin
+        if (part_valid) begin
+          out_data_r <= out_nxt;
+        end
+      end
+    end
+
     always_ff @(posedge i_clk) begin
       out_step_r <= part_valid ? fin_step : '0;
     end

@@ -1,6 +1,6 @@
 // Scalar quantization of one coefficient group per cycle in two stages. The
-// magnitude of the coefficient is scaled first, next to the rounding terms
-// of its step, and the rounding and shift follow. Each coefficient leaves as
+// signed coefficient is scaled first, next to the rounding terms of its
+// step, and the rounding and shift follow. Each coefficient leaves as
 // its clipped magnitude, its sign and the rounding remainder (delta) that
 // sign hiding needs.
 module jr_xfm_quant
@@ -39,10 +39,12 @@ module jr_xfm_quant
   logic                                prod_valid_r;
   jr_blk_cmd_t                         prod_cmd_r;
   logic        [15:0]                  prod_sign_r;
-  logic        [15:0][     PROD_W-1:0] prod_r;
+  logic signed [15:0][     PROD_W-1:0] prod_r;
   logic        [ 4:0]                  prod_qbits_r;
   logic        [ 4:0]                  prod_delta_shift_r;
   logic        [     PROD_W-1:0]       prod_mask_r;
+  logic        [     PROD_W-1:0]       prod_delta_mask_r;
+  logic        [     PROD_W-1:0]       prod_offset_r;
   logic        [     PROD_W-1:0]       prod_room_r;
 
   logic                                out_valid_r;
@@ -53,16 +55,12 @@ module jr_xfm_quant
   logic        [15:0][XFM_DELTA_W-1:0] delta_nxt;
   logic        [15:0][XFM_DELTA_W-1:0] delta_r;
 
-  // Scaled coefficients. Blocks of the direct 4x4 path join here. Each step
-  // is zero outside its block's cycle, so the two are ORed.
+  // Scaled coefficients. Blocks of the direct 4x4 path join here. Both
+  // sources clear their coefficients and step outside their block's cycle,
+  // so the two are ORed.
   always_comb begin
-    if (i_pre_valid) begin
-      mul_cmd  = i_pre_cmd;
-      mul_coef = i_pre_coef;
-    end else begin
-      mul_cmd  = i_cmd;
-      mul_coef = i_coef;
-    end
+    mul_cmd  = i_pre_valid ? i_pre_cmd : i_cmd;
+    mul_coef = i_coef | i_pre_coef;
     mul_step = jr_qstep_t'(i_step | i_pre_step);
   end
 
@@ -74,39 +72,55 @@ module jr_xfm_quant
     end
   end
 
-  // The magnitude of the product is formed from the one's complement of a
-  // negative coefficient, with one more scale added, so that no negation
-  // follows the multiply
   always_ff @(posedge i_clk) begin
     if (i_valid || i_pre_valid) begin
-      prod_cmd_r   <= mul_cmd;
-      prod_qbits_r <= mul_step.qbits;
+      prod_cmd_r         <= mul_cmd;
+      prod_qbits_r       <= mul_step.qbits;
       prod_delta_shift_r <= mul_step.qbits - 5'd8;
-      prod_mask_r  <= (PROD_W'(1) << mul_step.qbits) - PROD_W'(1);
-      prod_room_r  <= (PROD_W'(1) << mul_step.qbits) -
+      prod_mask_r        <= (PROD_W'(1) << mul_step.qbits) - PROD_W'(1);
+      prod_delta_mask_r  <= (PROD_W'(1) << (mul_step.qbits - 5'd8)) - PROD_W'(1);
+      prod_offset_r      <= PROD_W'(i_cfg.quant_offset) << (mul_step.qbits - 5'd9);
+      prod_room_r        <= (PROD_W'(1) << mul_step.qbits) -
           (PROD_W'(i_cfg.quant_offset) << (mul_step.qbits - 5'd9));
       for (int e = 0; e < 16; e++) begin
-        logic sign;
-        sign = mul_coef[e][XFM_FULL_W-1];
-        prod_sign_r[e] <= sign;
-        prod_r[e] <= PROD_W'(XFM_FULL_W'(mul_coef[e] ^ {XFM_FULL_W{sign}})) * PROD_W'(mul_step.scale) +
-            (sign ? PROD_W'(mul_step.scale) : '0);
+        prod_sign_r[e] <= mul_coef[e][XFM_FULL_W-1];
+        prod_r[e]      <= PROD_W'($signed(mul_coef[e])) * $signed({1'b0, mul_step.scale});
       end
     end
   end
 
-  // Levels, clipped magnitudes and remainders. With t = |c| * scale, the
-  // level is (t + offset) >> qbits. The offset is below one step, so the
-  // rounding carries into the level exactly when the low part of t reaches
-  // the step less the offset (prod_room_r). The remainder is the low part
-  // of t, less one step when the rounding carried.
+  // Levels, clipped magnitudes and remainders, without negating the product
+  // c * scale. The level of t = |c| * scale is (t + offset) >> qbits, and the
+  // offset is below one step, so the rounding carries into the level exactly
+  // when the low part of t reaches the step less the offset (prod_room_r).
+  // For a negative c the low part of t is the step less that of the product,
+  // or zero, so the compares turn around, and the level and the remainder's
+  // bits come from the complemented product plus one where its low part is
+  // zero. The remainder is the low part of t, less one step when the
+  // rounding carried.
   always_comb begin
+    logic [PROD_W-1:0] low;
+    logic [LEVEL_W-1:0] base;
     logic [LEVEL_W-1:0] level;
+    logic [7:0] rest;
     logic carry;
+    logic carry_in;
     for (int e = 0; e < 16; e++) begin
-      carry        = (prod_r[e] & prod_mask_r) >= prod_room_r;
-      level        = LEVEL_W'(prod_r[e] >> prod_qbits_r) + LEVEL_W'(carry);
-      delta_nxt[e] = {carry ? 2'b11 : 2'b00, 8'(prod_r[e] >> prod_delta_shift_r)};
+      low = prod_r[e] & prod_mask_r;
+      if (prod_sign_r[e]) begin
+        carry    = low != '0 && low <= prod_offset_r;
+        carry_in = low <= prod_offset_r;
+        base     = ~LEVEL_W'($signed(prod_r[e]) >>> prod_qbits_r);
+        rest     = 8'(~prod_r[e] >> prod_delta_shift_r) +
+            8'((prod_r[e] & prod_delta_mask_r) == '0);
+      end else begin
+        carry    = low >= prod_room_r;
+        carry_in = carry;
+        base     = LEVEL_W'(prod_r[e] >> prod_qbits_r);
+        rest     = 8'(prod_r[e] >> prod_delta_shift_r);
+      end
+      level        = base + LEVEL_W'(carry_in);
+      delta_nxt[e] = {carry ? 2'b11 : 2'b00, rest};
       if (prod_sign_r[e]) begin
         mag_nxt[e] = (level > LEVEL_W'(32768)) ? 16'd32768 : XFM_MAG_W'(level);
       end else begin
