@@ -2,7 +2,8 @@
 // and sign data hiding for the TB sizes of the lane. The small lane (4x4 and
 // 8x8) also has the direct 4x4 path, which a 4x4 TB takes when both of its
 // passes are empty; the large lane (16x16 and 32x32) has the 32x32 transpose
-// store. A lane returns its TBs in the order it got them.
+// store. A lane returns its TBs in the order it got them, and its levels
+// leave unregistered, into the merge and the register behind it.
 module jr_xfm_lane
   import jr_pkg::*;
   import jr_xfm_pkg::*;
@@ -128,11 +129,13 @@ module jr_xfm_lane
       end
     end
 
+    // A row of four residuals of up to 10 bits, weighted by at most 256 and
+    // shifted by bd - 7, fits in 16 bits, which keeps the column sums short
     jr_xfm_fast4 #(
         .INVERSE  (1'b0),
         .BIT_DEPTH(BIT_DEPTH),
         .IN_W     (RES_W),
-        .MID_W    (XFM_MID_W),
+        .MID_W    (16),
         .OUT_W    (XFM_FULL_W)
     ) u_fast (
         .i_clk  (i_clk),
@@ -147,7 +150,8 @@ module jr_xfm_lane
         .o_idle (fast_idle)
     );
 
-    // Quantizer step of the direct path, kept in step with it
+    // Quantizer step of the direct path, kept in step with it and zero
+    // outside its block's cycle like the column pass's step
     always_comb begin
       logic [3:0] bd;
       bd = bit_depth(i_cfg.fmt_p010, BIT_DEPTH);
@@ -167,9 +171,7 @@ module jr_xfm_lane
       if (fast_in) begin
         fast_step_mid_r <= fast_step;
       end
-      if (fast_mid_r) begin
-        fast_step_r <= fast_step_mid_r;
-      end
+      fast_step_r <= fast_mid_r ? fast_step_mid_r : '0;
     end
   end else begin : g_no_direct
     assign fast_in     = 1'b0;
@@ -201,7 +203,8 @@ module jr_xfm_lane
   );
 
   jr_xfm_sdh #(
-      .DEPTH(lane_sdh_depth(LANE))
+      .DEPTH(lane_sdh_depth(LANE)),
+      .SKIP (DIRECT)
   ) u_sdh (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
