@@ -147,15 +147,18 @@ module jr_axi_wr_arb
   assign o_wvalid = !order_empty && w_valid_sel;
   assign o_wdata = w_sel.data;
   assign o_wstrb = w_sel.strb;
-  assign o_wlast = w_sel.last;
+  // WLAST is a control output, so it is held low with WVALID rather than passing on the
+  // idle writer's unknown last bit
+  assign o_wlast = o_wvalid && w_sel.last;
   assign w_fire = o_wvalid && i_wready;
-  assign w_last_fire = w_fire && w_sel.last;
+  assign w_last_fire = w_fire && o_wlast;
 
   assign o_w0_ready = !order_empty && !order_head && i_wready;
   assign o_w1_ready = !order_empty && order_head && i_wready;
 
-  // Responses by ID
-  assign b_to_stream = (i_bid == AXI_ID_STREAM);
+  // Responses by ID. BID counts only with BVALID, since a slave may leave it unknown
+  // between responses, and BREADY must not follow it then.
+  assign b_to_stream = i_bvalid && (i_bid == AXI_ID_STREAM);
   assign o_b0_valid = i_bvalid && !b_to_stream;
   assign o_b1_valid = i_bvalid && b_to_stream;
   assign o_b0_resp = i_bresp;
