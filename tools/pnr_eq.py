@@ -32,6 +32,7 @@ EXIT_MEANING = {
     4: "the job, a library or the reference was refused",
     5: "the checker could not run",
 }
+FREE_VALUE_KINDS = ("x", "undriven", "full_case", "parallel_case")
 POLL_S = 2.0
 KILL_GRACE_S = 120
 MEMORY_GRACE_GB = 1.0
@@ -99,12 +100,16 @@ def write_reference(args, libs, folder):
     for name in ("ref.v", "ref.v.boxes", "ref.findings"):
         if not (folder / name).is_file():
             raise Failure(f"the reference run left no {name}")
+    kinds = {}
     for line in (folder / "ref.findings").read_text().splitlines():
-        if line.startswith("stop"):
+        kind = line.split(" ", 1)[0]
+        if kind == "stop":
             raise Failure(f"the reference run stopped: {line}")
+        kinds[kind] = kinds.get(kind, 0) + 1
+    return {kind: kinds[kind] for kind in FREE_VALUE_KINDS if kind in kinds}
 
 
-def write_job(args, libs, path):
+def write_job(args, libs, path, golden_x):
     quoted = ", ".join(f"'{lib}'" for lib in libs)
     lines = [
         "input_paths:",
@@ -114,7 +119,7 @@ def write_job(args, libs, path):
         f"verilog_design2_top: '{args.unit}'",
         f"liberty_files: [{quoted}]",
         "mode: replace",
-        "golden_x: free",
+        f"golden_x: {golden_x}",
         "coarse_cells: true",
         f"clock: ['{args.clock}']",
         "hints: ['in/stages']",
@@ -257,8 +262,14 @@ def prove(args, facts):
     cells = count_cells(inputs / "net.v")
     facts["cells"] = str(cells)
 
-    write_reference(args, libs, inputs)
-    write_job(args, libs, args.out / "job.yaml")
+    # Where the RTL leaves a value open, synthesis may have picked any, so such an x
+    # of the reference may take whatever value the netlist needs
+    free_values = write_reference(args, libs, inputs)
+    golden_x = "dont_care" if free_values else "free"
+    facts["golden_x"] = golden_x
+    if free_values:
+        facts["golden_x"] += " for " + ", ".join(f"{kind} ({count})" for kind, count in free_values.items())
+    write_job(args, libs, args.out / "job.yaml", golden_x)
 
     lock = None
     if cells >= args.large_cells:
