@@ -33,7 +33,7 @@ pnr_params_jr_axi_wr_arb :=
 PNR_CTS_ARGS := -sink_clustering_enable -repair_clock_nets -max_skew 60
 
 pnr_results = $(PNR_ABS)/$(1)/flow/results/asap7/$(1)/base
-pnr_flow = cd $(PNR_ABS)/$(1)/flow && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+pnr_flow = cd $(PNR_ABS)/$(1)/flow && $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/layout/config.mk WORK_HOME=$(PNR_ABS)/$(1)/flow \
   PNR_UNIT=$(1) PNR_NETLIST=$(PNR_ABS)/$(1)/synth/$(1).v PNR_SDC=$(CURDIR)/syn/jr_venc.sdc \
   PNR_LAYOUT_DIR=$(CURDIR)/syn/layout OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
@@ -63,8 +63,10 @@ pnr-synth-jr_%:
 	  >$(PNR_DIR)/jr_$*/synth/log.txt 2>&1 || (tail -20 $(PNR_DIR)/jr_$*/synth/log.txt; exit 1)
 
 # The flow's steps run as separate calls, each told that the netlist it copied
-# is up to date, so that none of them starts the flow's own synthesis again. The
-# large intermediate databases go once the final one is written.
+# is up to date, so that none of them starts the flow's own synthesis again. Each
+# call runs its targets one at a time, because some of the flow's files are made
+# as side effects that a parallel make asks for too early. The large intermediate
+# databases go once the final one is written.
 pnr-flow-jr_%:
 	rm -rf $(PNR_DIR)/jr_$*/flow
 	mkdir -p $(PNR_DIR)/jr_$*/flow
@@ -85,3 +87,5 @@ pnr-run-%:
 	@rm -f $(PNR_DIR)/$*/status.txt
 	@if $(MAKE) --no-print-directory $* >$(PNR_DIR)/$*/log.txt 2>&1; then echo PASS >$(PNR_DIR)/$*/status.txt; \
 	else echo FAIL >$(PNR_DIR)/$*/status.txt; tail -20 $(PNR_DIR)/$*/log.txt; exit 1; fi
+
+include tools/pnr_eq.mk
