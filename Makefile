@@ -147,8 +147,10 @@ coverage:
 ci-coverage: coverage
 
 include tools/tools.mk
+include tools/gate.mk
 -include dv/model/model.mk
 -include dv/tb/tb.mk
+include dv/gate/gate.mk
 include formal/formal.mk
 
 # One-line RTL faults: the table is drawn once, then each unit's share runs against its test
