@@ -148,8 +148,10 @@ ci-coverage: coverage
 
 include tools/tools.mk
 include tools/pnr.mk
+include tools/gate.mk
 -include dv/model/model.mk
 -include dv/tb/tb.mk
+include dv/gate/gate.mk
 include formal/formal.mk
 
 # One-line RTL faults: the table is drawn once, then each unit's share runs against its test
