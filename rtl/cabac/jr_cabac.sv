@@ -61,6 +61,37 @@ module jr_cabac
 
   assign core_rst_n = i_rst_n && !abort_r;
 
+  // Job fields and SAO set, registered at our ports
+  // Every reader of the job fields acts at least two cycles after the fields change
+  // (the frame start opens our clock for that), so a copy keeps the settings' deep
+  // logic off the register block's output. The SAO set is held the same way, and the
+  // walker sees it one cycle after it arrives. The loop filter holds the set until we
+  // take it, so the copy is complete whenever sao_full_r is set.
+  jr_cfg_t cfg_r;
+  jr_sao_t sao_r;
+  logic    sao_full_r;
+  logic    sao_take;
+
+  always_ff @(posedge i_clk) begin
+    cfg_r <= i_cfg;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sao_full_r <= 1'b0;
+    end else begin
+      sao_full_r <= i_sao_valid && !sao_take && !i_abort;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_sao_valid) begin
+      sao_r <= i_sao;
+    end
+  end
+
+  assign o_sao_ready = sao_take;
+
   // Ring
   logic [RING_AW:0] commit_ptr_r;
   logic ring_rd_en;
@@ -120,7 +151,7 @@ module jr_cabac
       .i_clk  (i_clk),
       .i_rst_n(core_rst_n),
       .i_start(init_start),
-      .i_qp   (i_cfg.qp),
+      .i_qp   (cfg_r.qp),
       .o_busy (init_busy),
       .o_ctx  (init_ctx)
   );
@@ -161,15 +192,15 @@ module jr_cabac
   ) u_walk (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_cfg         (i_cfg),
+      .i_cfg         (cfg_r),
       .i_abort       (abort_r),
       .i_commit_ptr  (commit_ptr_r),
       .o_rd_ptr      (o_ring_rd_ptr),
       .o_ring_rd_en  (walk_rd_en),
       .o_ring_rd_addr(walk_rd_addr),
       .i_ring_rd_data(ring_rd_data),
-      .i_sao_valid   (i_sao_valid),
-      .o_sao_ready   (o_sao_ready),
+      .i_sao_valid   (sao_full_r),
+      .o_sao_ready   (sao_take),
       .o_sao_start   (sao_start),
       .o_left_ok     (left_ok),
       .o_up_ok       (up_ok),
@@ -200,8 +231,8 @@ module jr_cabac
   jr_cabac_resid u_resid (
       .i_clk      (i_clk),
       .i_rst_n    (core_rst_n),
-      .i_sdh_en   (i_cfg.sdh_en),
-      .i_ts_en    (i_cfg.ts_en),
+      .i_sdh_en   (cfg_r.sdh_en),
+      .i_ts_en    (cfg_r.ts_en),
       .i_start    (tb_start),
       .i_hdr      (tb_hdr),
       .i_base     (tb_base),
@@ -221,11 +252,11 @@ module jr_cabac
   ) u_sao (
       .i_clk       (i_clk),
       .i_rst_n     (core_rst_n),
-      .i_sao_luma  (i_cfg.sao_luma),
-      .i_sao_chroma(i_cfg.sao_chroma),
-      .i_p010      (i_cfg.fmt_p010),
+      .i_sao_luma  (cfg_r.sao_luma),
+      .i_sao_chroma(cfg_r.sao_chroma),
+      .i_p010      (cfg_r.fmt_p010),
       .i_start     (sao_start),
-      .i_sao       (i_sao),
+      .i_sao       (sao_r),
       .i_left_ok   (left_ok),
       .i_up_ok     (up_ok),
       .o_done      (sao_done),
@@ -292,7 +323,7 @@ module jr_cabac
   jr_cabac_seg u_seg (
       .i_clk          (i_clk),
       .i_rst_n        (core_rst_n),
-      .i_cfg          (i_cfg),
+      .i_cfg          (cfg_r),
       .i_seg_start    (op_take && walk_op_valid && walk_op.op == OP_SEG_START),
       .i_seg_dependent(walk_op.dependent),
       .i_seg_addr     (walk_op.addr),
