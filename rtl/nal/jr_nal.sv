@@ -88,6 +88,52 @@ module jr_nal
   logic [CTU_ADDR_W-1:0] seg_addr_r;
   logic [4:0] addr_bits_r;
 
+  // Job fields and ring geometry, registered at our ports
+  // The header fields, the slice address width and the ring arithmetic read these
+  // copies, so their deep logic does not start at the register block's outputs. The
+  // job fields change a cycle before the frame start, and our first header field is
+  // looked up four cycles after it. The ring geometry only changes while we are idle
+  // and is followed by i_ring_set. The read pointer copy lags the host by a cycle, and
+  // as the pointer only ever frees space, the room flag stays safe.
+  jr_nal_cfg_t header_cfg_r;
+  logic [15:0] slice_bytes_r;
+  logic frame_start_r;
+  logic [AXI_ADDR_W-1:0] ring_base_r;
+  logic [AXI_ADDR_W-1:0] ring_size_r;
+  logic [AXI_ADDR_W-1:0] ring_rptr_r;
+
+  always_ff @(posedge i_clk) begin
+    header_cfg_r <= '{
+        fmt_p010: i_cfg.fmt_p010,
+        pic_w: i_cfg.pic_w,
+        pic_h: i_cfg.pic_h,
+        qp: i_cfg.qp,
+        qg_depth: i_cfg.qg_depth,
+        slice_bytes_set: i_cfg.slice_bytes != '0,
+        deblock_dis: i_cfg.deblock_dis,
+        beta_offset_div2: i_cfg.beta_offset_div2,
+        tc_offset_div2: i_cfg.tc_offset_div2,
+        sao_luma: i_cfg.sao_luma,
+        sao_chroma: i_cfg.sao_chroma,
+        cb_qp_offset: i_cfg.cb_qp_offset,
+        cr_qp_offset: i_cfg.cr_qp_offset,
+        sdh_en: i_cfg.sdh_en,
+        ts_en: i_cfg.ts_en
+    };
+    slice_bytes_r <= i_cfg.slice_bytes;
+    ring_base_r <= i_ring_base;
+    ring_size_r <= i_ring_size;
+    ring_rptr_r <= i_ring_rptr;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_start_r <= 1'b0;
+    end else begin
+      frame_start_r <= i_frame_start;
+    end
+  end
+
   // ------------------------------------------------------------------
   // Slice address width, Ceil(Log2(PicSizeInCtbsY))
   // ------------------------------------------------------------------
@@ -97,8 +143,8 @@ module jr_nal
   always_comb begin
     logic [CTU_COORD_W:0] w_ctb;
     logic [CTU_COORD_W:0] h_ctb;
-    w_ctb = (CTU_COORD_W + 1)'((i_cfg.pic_w + PIC_DIM_W'(CTB_SIZE - 1)) >> CTB_LOG2);
-    h_ctb = (CTU_COORD_W + 1)'((i_cfg.pic_h + PIC_DIM_W'(CTB_SIZE - 1)) >> CTB_LOG2);
+    w_ctb = (CTU_COORD_W + 1)'((header_cfg_r.pic_w + PIC_DIM_W'(CTB_SIZE - 1)) >> CTB_LOG2);
+    h_ctb = (CTU_COORD_W + 1)'((header_cfg_r.pic_h + PIC_DIM_W'(CTB_SIZE - 1)) >> CTB_LOG2);
     ctbs = (CTU_ADDR_W + 1)'(w_ctb * h_ctb);
     addr_bits = '0;
     for (int b = 0; b <= CTU_ADDR_W; b++) begin
@@ -111,31 +157,12 @@ module jr_nal
   // ------------------------------------------------------------------
   // Header fields and bit writer
   // ------------------------------------------------------------------
-  jr_field_t   field;
-  jr_nal_cfg_t header_cfg;
-
-  assign header_cfg = '{
-          fmt_p010: i_cfg.fmt_p010,
-          pic_w: i_cfg.pic_w,
-          pic_h: i_cfg.pic_h,
-          qp: i_cfg.qp,
-          qg_depth: i_cfg.qg_depth,
-          slice_bytes_set: i_cfg.slice_bytes != '0,
-          deblock_dis: i_cfg.deblock_dis,
-          beta_offset_div2: i_cfg.beta_offset_div2,
-          tc_offset_div2: i_cfg.tc_offset_div2,
-          sao_luma: i_cfg.sao_luma,
-          sao_chroma: i_cfg.sao_chroma,
-          cb_qp_offset: i_cfg.cb_qp_offset,
-          cr_qp_offset: i_cfg.cr_qp_offset,
-          sdh_en: i_cfg.sdh_en,
-          ts_en: i_cfg.ts_en
-      };
+  jr_field_t field;
 
   jr_nal_fields #(
       .BIT_DEPTH(BIT_DEPTH)
   ) u_fields (
-      .i_cfg      (header_cfg),
+      .i_cfg      (header_cfg_r),
       .i_addr_bits(addr_bits_r),
       .i_kind     (kind_r),
       .i_step     (step_r),
@@ -250,7 +277,6 @@ module jr_nal
   logic [7:0] src_byte;
   logic src_raw;
   logic src_seg_first;
-  logic tok_take;
 
   always_comb begin
     src_valid = 1'b0;
@@ -258,7 +284,6 @@ module jr_nal
     src_raw = 1'b0;
     src_seg_first = 1'b0;
     acc_pop = 1'b0;
-    tok_take = 1'b0;
     if (seq_r == SQ_START_CODE) begin
       src_valid = 1'b1;
       src_byte = (start_byte_r == 2'd3) ? 8'h01 : 8'h00;
@@ -271,7 +296,6 @@ module jr_nal
     end else if (seq_r == SQ_DATA && i_tok_valid && i_tok.kind == TOK_BYTE) begin
       src_valid = 1'b1;
       src_byte  = i_tok.data;
-      tok_take  = ep_ready;
     end
   end
 
@@ -396,7 +420,7 @@ module jr_nal
           end
         end
         SQ_DATA: begin
-          if (i_tok_valid && i_tok.kind == TOK_SEG_END) begin
+          if (i_tok_valid && ep_ready && i_tok.kind == TOK_SEG_END) begin
             seq_r <= SQ_WAIT_TOK;
           end
         end
@@ -426,14 +450,16 @@ module jr_nal
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       addr_bits_r <= '0;
-    end else if (i_frame_start) begin
+    end else if (frame_start_r) begin
       addr_bits_r <= addr_bits;
     end
   end
 
-  // The first pass of a two-pass frame writes nothing, so its tokens are dropped here
+  // The first pass of a two-pass frame writes nothing, so its tokens are dropped here.
+  // In slice data every token waits for the emulation stage, so the ready does not
+  // depend on the token's kind and the coder's token register sees only our registers.
   assign o_tok_ready = i_cfg.first_pass || (seq_r == SQ_WAIT_TOK) ||
-                       (seq_r == SQ_DATA && (i_tok.kind != TOK_BYTE || tok_take));
+                       (seq_r == SQ_DATA && ep_ready);
 
   // ------------------------------------------------------------------
   // Beat assembly at the ring offset
@@ -459,7 +485,7 @@ module jr_nal
 
   assign out_ready = !beat_full && room_r;
   assign byte_in = out_valid && out_ready;
-  assign ring_end = pos_r + OFF_W'(1) == i_ring_size;
+  assign ring_end = pos_r + OFF_W'(1) == ring_size_r;
   assign pos_next = ring_end ? '0 : pos_r + OFF_W'(1);
   assign flush_partial = seq_r == SQ_FLUSH && byte_path_empty && beat_strb_r != '0 && !beat_full;
   assign partial_flushed = beat_strb_r == '0;
@@ -515,10 +541,10 @@ module jr_nal
   // timing. It is worked out for the position after this cycle's byte, and the
   // read pointer only ever frees space, so the flag is never late to fall.
   always_comb begin
-    if (pos_r >= i_ring_rptr) begin
-      fill = {1'b0, pos_r - i_ring_rptr};
+    if (pos_r >= ring_rptr_r) begin
+      fill = {1'b0, pos_r - ring_rptr_r};
     end else begin
-      fill = {1'b0, pos_r} + {1'b0, i_ring_size} - {1'b0, i_ring_rptr};
+      fill = {1'b0, pos_r} + {1'b0, ring_size_r} - {1'b0, ring_rptr_r};
     end
   end
 
@@ -526,7 +552,7 @@ module jr_nal
     if (!i_rst_n || i_ring_set) begin
       room_r <= 1'b0;
     end else begin
-      room_r <= fill + (OFF_W + 1)'(byte_in) + (OFF_W + 1)'(BEAT_BYTES + 1) <= {1'b0, i_ring_size};
+      room_r <= fill + (OFF_W + 1)'(byte_in) + (OFF_W + 1)'(BEAT_BYTES + 1) <= {1'b0, ring_size_r};
     end
   end
 
@@ -551,12 +577,26 @@ module jr_nal
   // back to back, so the beat behind the head starts at the head's end offset
   // rounded down to a beat. Only the abort drop breaks that, and it empties the FIFO.
   logic [OFF_W-1:0] head_offset_r;
+  logic head_load;
+  logic head_new_r;
+
+  assign head_load = beat_push && (beat_empty || (beat_pop && beat_count == $bits(beat_count)'(1)));
 
   always_ff @(posedge i_clk) begin
-    if (beat_push && (beat_empty || (beat_pop && beat_count == $bits(beat_count)'(1)))) begin
+    if (head_load) begin
       head_offset_r <= beat_in.offset;
     end else if (beat_pop) begin
       head_offset_r <= {beat_head.end_offset[OFF_W-1:4], 4'd0};
+    end
+  end
+
+  // The burst limit below is registered, so it trails a new head offset by a cycle.
+  // No burst starts and we do not report idle in that cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_new_r <= 1'b0;
+    end else begin
+      head_new_r <= head_load || beat_pop;
     end
   end
 
@@ -572,6 +612,7 @@ module jr_nal
   logic [8:0] to_4k;
   logic [OFF_W-1:0] to_end;
   logic [4:0] burst_max;
+  logic [4:0] burst_max_r;
   logic [4:0] burst_len;
   logic burst_go;
   logic b_full;
@@ -581,17 +622,23 @@ module jr_nal
   logic [$clog2(BURST_FIFO_DEPTH+1)-1:0] b_count;
 
   always_comb begin
-    burst_addr = i_ring_base + head_offset_r;
+    burst_addr = ring_base_r + head_offset_r;
     to_4k = 9'((13'd4096 - {1'b0, burst_addr[11:0]}) >> 4);
-    to_end = (i_ring_size - head_offset_r + OFF_W'(BEAT_BYTES - 1)) >> 4;
+    to_end = (ring_size_r - head_offset_r + OFF_W'(BEAT_BYTES - 1)) >> 4;
     burst_max = 5'(BURST_MAX);
     if (to_4k < 9'(burst_max)) burst_max = 5'(to_4k);
     if (to_end < OFF_W'(burst_max)) burst_max = 5'(to_end);
-    burst_len = (5'(beat_count) < burst_max) ? 5'(beat_count) : burst_max;
+  end
 
-    // A short ring cannot fill a whole burst, so the beats go as soon as bytes wait for room
-    burst_go = !burst_busy && !beat_empty && !b_full && !i_abort && !drop_r &&
-               (5'(beat_count) >= burst_max || seq_r == SQ_FINISH || !room_r);
+  always_ff @(posedge i_clk) begin
+    burst_max_r <= burst_max;
+  end
+
+  // A short ring cannot fill a whole burst, so the beats go as soon as bytes wait for room
+  always_comb begin
+    burst_len = (5'(beat_count) < burst_max_r) ? 5'(beat_count) : burst_max_r;
+    burst_go = !burst_busy && !beat_empty && !b_full && !i_abort && !drop_r && !head_new_r &&
+               (5'(beat_count) >= burst_max_r || seq_r == SQ_FINISH || !room_r);
   end
 
   // A burst offers its first beat together with its address, because the slave
@@ -734,7 +781,7 @@ module jr_nal
       end else if (byte_in && !ep_raw_r) begin
         seg_bytes_r <= seg_bytes_r + 32'd1;
       end
-      if (in_slice_r && i_cfg.slice_bytes != '0 && seg_bytes_r > 32'(i_cfg.slice_bytes)) begin
+      if (in_slice_r && slice_bytes_r != '0 && seg_bytes_r > 32'(slice_bytes_r)) begin
         oversize_r <= 1'b1;
       end
     end
@@ -767,7 +814,7 @@ module jr_nal
   // it before the frame's first CTU, and no token comes before that CTU.
   assign o_idle = (seq_r == SQ_IDLE || (seq_r == SQ_WAIT_TOK && param_valid_r) ||
                    seq_r == SQ_DATA) &&
-      !burst_busy && b_empty && !burst_go && byte_path_empty && !drop_r;
+      !burst_busy && b_empty && !burst_go && byte_path_empty && !drop_r && !head_new_r;
 
 `ifndef SYNTHESIS
   a_aw_held :
@@ -828,7 +875,7 @@ module jr_nal
 
   a_room_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    byte_in |-> fill + (OFF_W + 1)'(BEAT_BYTES + 1) <= {1'b0, i_ring_size});
+    byte_in |-> fill + (OFF_W + 1)'(BEAT_BYTES + 1) <= {1'b0, ring_size_r});
 `endif
 
 endmodule
