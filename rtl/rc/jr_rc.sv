@@ -491,6 +491,26 @@ module jr_rc
   end
 
   // Frame-wide sums of the pass. The coded pass keeps the first pass's slice count.
+  // The SATD sum adds the registered CTU figure a cycle after the intake, so the sum
+  // does not start at the rough decision's output. The sequencer reads it two cycles
+  // after the intake at the earliest.
+  logic sum_add_r;
+  logic sum_first_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_add_r <= 1'b0;
+    end else begin
+      sum_add_r <= in_fire && seq_on && !i_abort && !i_frame_start;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (in_fire && seq_on) begin
+      sum_first_r <= i_desc.addr == '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slices_r   <= '0;
@@ -500,14 +520,12 @@ module jr_rc
       satd_sum_r <= '0;
     end else if (i_frame_start) begin
       satd_sum_r <= '0;
-    end else if (in_fire && seq_on) begin
-      if (i_desc.first_in_slice && !second_r) begin
+    end else begin
+      if (in_fire && seq_on && i_desc.first_in_slice && !second_r) begin
         slices_r <= slices_r + 1'b1;
       end
-      if (i_desc.addr == '0) begin
-        satd_sum_r <= i_satd_ctu;
-      end else begin
-        satd_sum_r <= add_sat(satd_sum_r, i_satd_ctu);
+      if (sum_add_r) begin
+        satd_sum_r <= sum_first_r ? satd_r : add_sat(satd_sum_r, satd_r);
       end
     end
   end

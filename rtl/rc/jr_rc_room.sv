@@ -124,19 +124,28 @@ module jr_rc_room
   endfunction
 
   // Cells of the last CTU column and row
-  logic [3:0] last_cw;
-  logic [3:0] last_ch;
-  logic       byte_limit;
+  logic [3:0] last_cw_r;
+  logic [3:0] last_ch_r;
+  logic       byte_limit_r;
+  logic       sao_luma_r;
+  logic       sao_chroma_r;
 
   logic [2:0] cells_w;
   logic [2:0] cells_h;
 
-  // Cells past the last whole CTU, from the picture size rounded up to 8
+  // Cells past the last whole CTU, from the picture size rounded up to 8. The frame
+  // settings behind the reserves are registered first, so the reserve logic does not
+  // start at the register block's output.
   assign cells_w = 3'((i_cfg.pic_w + PIC_DIM_W'(7)) >> 3);
   assign cells_h = 3'((i_cfg.pic_h + PIC_DIM_W'(7)) >> 3);
-  assign last_cw = (cells_w[2:0] == '0) ? 4'd8 : {1'b0, cells_w[2:0]};
-  assign last_ch = (cells_h[2:0] == '0) ? 4'd8 : {1'b0, cells_h[2:0]};
-  assign byte_limit = i_cfg.slice_bytes != '0;
+
+  always_ff @(posedge i_clk) begin
+    last_cw_r    <= (cells_w[2:0] == '0) ? 4'd8 : {1'b0, cells_w[2:0]};
+    last_ch_r    <= (cells_h[2:0] == '0) ? 4'd8 : {1'b0, cells_h[2:0]};
+    byte_limit_r <= i_cfg.slice_bytes != '0;
+    sao_luma_r   <= i_cfg.sao_luma;
+    sao_chroma_r <= i_cfg.sao_chroma;
+  end
 
   // Scaled reserves of the whole frame, pipelined from the frame settings. The
   // frame's first CTU comes thousands of cycles after these settle.
@@ -153,16 +162,16 @@ module jr_rc_room
 
   always_ff @(posedge i_clk) begin
     sr_full_r <= scaled_reserve(
-        reserve_bits(4'd8, 4'd8, i_cfg.sao_luma, i_cfg.sao_chroma, byte_limit)
+        reserve_bits(4'd8, 4'd8, sao_luma_r, sao_chroma_r, byte_limit_r)
     );
     sr_right_r <= scaled_reserve(
-        reserve_bits(last_cw, 4'd8, i_cfg.sao_luma, i_cfg.sao_chroma, byte_limit)
+        reserve_bits(last_cw_r, 4'd8, sao_luma_r, sao_chroma_r, byte_limit_r)
     );
     sr_bottom_r <= scaled_reserve(
-        reserve_bits(4'd8, last_ch, i_cfg.sao_luma, i_cfg.sao_chroma, byte_limit)
+        reserve_bits(4'd8, last_ch_r, sao_luma_r, sao_chroma_r, byte_limit_r)
     );
     sr_corner_r <= scaled_reserve(
-        reserve_bits(last_cw, last_ch, i_cfg.sao_luma, i_cfg.sao_chroma, byte_limit)
+        reserve_bits(last_cw_r, last_ch_r, sao_luma_r, sao_chroma_r, byte_limit_r)
     );
     cols_less_r <= i_ctu_cols - 1'b1;
     rows_less_r <= i_ctu_rows - 1'b1;
@@ -241,8 +250,8 @@ module jr_rc_room
   logic signed [ROOM_W-1:0] reserve_thrice;
 
   assign room_addr = i_desc.addr;
-  assign room_cw = (7'(i_desc.x) == i_ctu_cols - 1'b1) ? last_cw : 4'd8;
-  assign room_ch = (7'(i_desc.y) == i_ctu_rows - 1'b1) ? last_ch : 4'd8;
+  assign room_cw = (7'(i_desc.x) == cols_less_r) ? last_cw_r : 4'd8;
+  assign room_ch = (7'(i_desc.y) == rows_less_r) ? last_ch_r : 4'd8;
   assign room_go = i_active && (room_step_r != 4'd0 || (param_seen_r && !walk_busy_r)) &&
       (room_step_r != 4'd6 || bounds_r == FB_COUNT_W'(room_addr));
   assign room_done = i_active && room_step_r == 4'd8;
@@ -264,7 +273,7 @@ module jr_rc_room
       case (room_step_r)
         4'd0: begin
           room_acc_r <= $signed(ROOM_W'(i_cfg.cap_bits)) - $signed(ROOM_W'(param_bits_r));
-          reserve_r <= reserve_bits(room_cw, room_ch, i_cfg.sao_luma, i_cfg.sao_chroma, byte_limit);
+          reserve_r <= reserve_bits(room_cw, room_ch, sao_luma_r, sao_chroma_r, byte_limit_r);
         end
         4'd1: begin
           room_acc_r <= room_acc_r - $signed(ROOM_W'(slices_total_r) * SEGMENT_HEADER_BITS);
@@ -275,7 +284,7 @@ module jr_rc_room
           reserve_ahead_r <= reserve_total_r - reserve_used_r;
         end
         4'd3: begin
-          if (byte_limit) begin
+          if (byte_limit_r) begin
             room_acc_r <= room_acc_r - $signed(ROOM_W'(i_seen) * SEGMENT_HEADER_BITS);
           end
           reserve_ahead_r <= reserve_ahead_r - RESERVE_SUM_W'(reserve_scaled_r);
