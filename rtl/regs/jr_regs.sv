@@ -226,9 +226,11 @@ module jr_regs
   logic result_pop;
 
   // Ring free space
-  logic [AXI_ADDR_W:0] ring_diff_r;
-  logic [AXI_ADDR_W-1:0] ring_diff_size_r;
-  logic [AXI_ADDR_W-1:0] ring_diff_thresh_r;
+  logic [AXI_ADDR_W-1:0] ring_wptr_in_r;
+  logic [AXI_ADDR_W-1:0] ring_rptr_in_r;
+  logic [AXI_ADDR_W-1:0] ring_size_in_r;
+  logic [AXI_ADDR_W-1:0] ring_thresh_in_r;
+  logic [AXI_ADDR_W:0] ring_diff;
   logic [AXI_ADDR_W-1:0] ring_free_r;
   logic [AXI_ADDR_W-1:0] ring_free_thresh_r;
   logic ring_above_r;
@@ -575,6 +577,20 @@ module jr_regs
     end
   end
 
+  // Unit enables of the active frame, all set between frames. They feed the clock
+  // gates at the top level, so they come straight from a register.
+  logic [NUM_UNITS-1:0] unit_en_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unit_en_r <= '1;
+    end else if (start_now) begin
+      unit_en_r <= queue_r[queue_rd_r].unit_en;
+    end else if (frame_end && !pass_end) begin
+      unit_en_r <= '1;
+    end
+  end
+
   // CTU count, one cycle after the shadow set loads
   logic [PIC_DIM_W-CTB_LOG2-1:0] ctus_w;
   logic [PIC_DIM_W-CTB_LOG2-1:0] ctus_h;
@@ -594,7 +610,7 @@ module jr_regs
   assign o_frame_start  = frame_start_r;
   assign o_frame_active = frame_active_r;
   assign o_abort        = abort_r;
-  assign o_unit_en      = frame_active_r ? cfg_r.unit_en : '1;
+  assign o_unit_en      = unit_en_r;
 
   // Result FIFO
   always_comb begin
@@ -628,28 +644,32 @@ module jr_regs
       .o_count(result_count)
   );
 
-  // Ring free space. RING_SIZE and RING_THRESH travel with the pointer difference, so the
-  // free space and the threshold are compared as all four registers stood in one cycle.
-  assign ring_free_nxt = ring_diff_r[AXI_ADDR_W] || (ring_diff_r == '0) ?
-                         ring_diff_size_r + ring_diff_r[AXI_ADDR_W-1:0] :
-                         ring_diff_r[AXI_ADDR_W-1:0];
+  // Ring free space. The write pointer is taken into a register at our port, and
+  // RING_RPTR, RING_SIZE and RING_THRESH are copied beside it, so the free space and the
+  // threshold are compared as all four registers stood in one cycle.
+  assign ring_diff = {1'b0, ring_rptr_in_r} - {1'b0, ring_wptr_in_r};
+  assign ring_free_nxt = ring_diff[AXI_ADDR_W] || (ring_diff == '0) ?
+                         ring_size_in_r + ring_diff[AXI_ADDR_W-1:0] :
+                         ring_diff[AXI_ADDR_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ring_diff_r        <= '0;
-      ring_diff_size_r   <= '0;
-      ring_diff_thresh_r <= '0;
+      ring_wptr_in_r     <= '0;
+      ring_rptr_in_r     <= '0;
+      ring_size_in_r     <= '0;
+      ring_thresh_in_r   <= '0;
       ring_free_r        <= '0;
       ring_free_thresh_r <= '0;
       ring_free_valid_r  <= 1'b0;
       ring_above_r       <= 1'b0;
       ring_above_valid_r <= 1'b0;
     end else begin
-      ring_diff_r        <= {1'b0, ring_rptr_r} - {1'b0, i_ring_wptr};
-      ring_diff_size_r   <= ring_size_r;
-      ring_diff_thresh_r <= ring_thresh_r;
+      ring_wptr_in_r     <= i_ring_wptr;
+      ring_rptr_in_r     <= ring_rptr_r;
+      ring_size_in_r     <= ring_size_r;
+      ring_thresh_in_r   <= ring_thresh_r;
       ring_free_r        <= ring_free_nxt;
-      ring_free_thresh_r <= ring_diff_thresh_r;
+      ring_free_thresh_r <= ring_thresh_in_r;
       ring_free_valid_r  <= 1'b1;
       ring_above_r       <= ring_free_valid_r && (ring_free_r >= ring_free_thresh_r);
       ring_above_valid_r <= ring_free_valid_r;
