@@ -147,8 +147,13 @@ module jr_rc_room
     sao_chroma_r <= i_cfg.sao_chroma;
   end
 
-  // Scaled reserves of the whole frame, pipelined from the frame settings. The
-  // frame's first CTU comes thousands of cycles after these settle.
+  // Reserves of the four CTU shapes, and the scaled reserves of the whole frame,
+  // pipelined from the frame settings. The frame's first CTU comes thousands of cycles
+  // after these settle.
+  logic [RESERVE_W-1:0] r_full_r;
+  logic [RESERVE_W-1:0] r_right_r;
+  logic [RESERVE_W-1:0] r_bottom_r;
+  logic [RESERVE_W-1:0] r_corner_r;
   logic [RESERVE_W-1:0] sr_full_r;
   logic [RESERVE_W-1:0] sr_right_r;
   logic [RESERVE_W-1:0] sr_bottom_r;
@@ -161,6 +166,10 @@ module jr_rc_room
   logic [RESERVE_SUM_W-1:0] reserve_total_r;
 
   always_ff @(posedge i_clk) begin
+    r_full_r   <= reserve_bits(4'd8, 4'd8, sao_luma_r, sao_chroma_r, byte_limit_r);
+    r_right_r  <= reserve_bits(last_cw_r, 4'd8, sao_luma_r, sao_chroma_r, byte_limit_r);
+    r_bottom_r <= reserve_bits(4'd8, last_ch_r, sao_luma_r, sao_chroma_r, byte_limit_r);
+    r_corner_r <= reserve_bits(last_cw_r, last_ch_r, sao_luma_r, sao_chroma_r, byte_limit_r);
     sr_full_r <= scaled_reserve(
         reserve_bits(4'd8, 4'd8, sao_luma_r, sao_chroma_r, byte_limit_r)
     );
@@ -243,15 +252,25 @@ module jr_rc_room
   //   - scaled reserves of the CTUs after k
   // Every term but the bound of CTU k - 1 is taken while stage 2 still works on it.
   logic [CTU_ADDR_W-1:0] room_addr;
-  logic [3:0] room_cw;
-  logic [3:0] room_ch;
+  logic room_last_col;
+  logic room_last_row;
+  logic [RESERVE_W-1:0] room_reserve;
   logic room_go;
   logic signed [ROOM_W-1:0] room_twice;
   logic signed [ROOM_W-1:0] reserve_thrice;
 
   assign room_addr = i_desc.addr;
-  assign room_cw = (7'(i_desc.x) == cols_less_r) ? last_cw_r : 4'd8;
-  assign room_ch = (7'(i_desc.y) == rows_less_r) ? last_ch_r : 4'd8;
+  assign room_last_col = 7'(i_desc.x) == cols_less_r;
+  assign room_last_row = 7'(i_desc.y) == rows_less_r;
+
+  always_comb begin
+    case ({room_last_row, room_last_col})
+      2'b00:   room_reserve = r_full_r;
+      2'b01:   room_reserve = r_right_r;
+      2'b10:   room_reserve = r_bottom_r;
+      default: room_reserve = r_corner_r;
+    endcase
+  end
   assign room_go = i_active && (room_step_r != 4'd0 || (param_seen_r && !walk_busy_r)) &&
       (room_step_r != 4'd6 || bounds_r == FB_COUNT_W'(room_addr));
   assign room_done = i_active && room_step_r == 4'd8;
@@ -273,7 +292,7 @@ module jr_rc_room
       case (room_step_r)
         4'd0: begin
           room_acc_r <= $signed(ROOM_W'(i_cfg.cap_bits)) - $signed(ROOM_W'(param_bits_r));
-          reserve_r <= reserve_bits(room_cw, room_ch, sao_luma_r, sao_chroma_r, byte_limit_r);
+          reserve_r <= room_reserve;
         end
         4'd1: begin
           room_acc_r <= room_acc_r - $signed(ROOM_W'(slices_total_r) * SEGMENT_HEADER_BITS);
