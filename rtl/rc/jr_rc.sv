@@ -624,15 +624,25 @@ module jr_rc
   // ------------------------------------------------------------------
   // Target, offsets and floor
   // ------------------------------------------------------------------
+  // The frame's target and cap are registered at our port. The target step comes at
+  // least two cycles after a CTU's intake, long after the frame settings change.
+  logic [31:0] target_bits_r;
+  logic [31:0] cap_bits_r;
+
+  always_ff @(posedge i_clk) begin
+    target_bits_r <= i_cfg.target_bits;
+    cap_bits_r    <= i_cfg.cap_bits;
+  end
+
   always_ff @(posedge i_clk) begin
     if (state_r == S_STEP && step_r == STEP_TARGET) begin
       case (phase_r)
         2'd0: begin
           hdr_r <= HDR_FRAME_BITS + SUM_W'(slices_r) * HDR_SLICE_BITS;
-          if (i_cfg.cap_bits == '0) begin
-            capped_r <= i_cfg.target_bits;
+          if (cap_bits_r == '0) begin
+            capped_r <= target_bits_r;
           end else begin
-            capped_r <= min_u32(i_cfg.target_bits, i_cfg.cap_bits - (i_cfg.cap_bits >> 4));
+            capped_r <= min_u32(target_bits_r, cap_bits_r - (cap_bits_r >> 4));
           end
         end
         2'd1: begin

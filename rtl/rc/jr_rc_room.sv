@@ -129,6 +129,7 @@ module jr_rc_room
   logic       byte_limit_r;
   logic       sao_luma_r;
   logic       sao_chroma_r;
+  logic [31:0] cap_bits_r;
 
   logic [2:0] cells_w;
   logic [2:0] cells_h;
@@ -145,6 +146,7 @@ module jr_rc_room
     byte_limit_r <= i_cfg.slice_bytes != '0;
     sao_luma_r   <= i_cfg.sao_luma;
     sao_chroma_r <= i_cfg.sao_chroma;
+    cap_bits_r   <= i_cfg.cap_bits;
   end
 
   // Reserves of the four CTU shapes, and the scaled reserves of the whole frame,
@@ -291,7 +293,7 @@ module jr_rc_room
     if (room_go) begin
       case (room_step_r)
         4'd0: begin
-          room_acc_r <= $signed(ROOM_W'(i_cfg.cap_bits)) - $signed(ROOM_W'(param_bits_r));
+          room_acc_r <= $signed(ROOM_W'(cap_bits_r)) - $signed(ROOM_W'(param_bits_r));
           reserve_r <= room_reserve;
         end
         4'd1: begin
