@@ -189,7 +189,7 @@ module jr_rc
   logic                                         rc_on;
   logic                                         lag_met;
   logic         [FB_COUNT_W-1:0]                ctu_in_slice;
-  logic         [FB_COUNT_W-1:0]                fb_needed;
+  logic         [  FB_COUNT_W:0]                fb_reach;
   logic                                         in_fire;
   logic                                         out_fire;
   logic                                         fb_take;
@@ -212,9 +212,13 @@ module jr_rc
 
   // Lag-3 check with rate control off. Feedback arrives in CTU order, so CTU a
   // needs a - 2 reports unless it is among the first three of its slice.
+  // The report count is moved up by the lag rather than the address down, so the
+  // descriptor meets only a compare on its way to our ready. The first two CTUs of the
+  // frame, where the subtract would wrap, are among the first three of their slice.
   assign ctu_in_slice = FB_COUNT_W'(i_desc.addr) - FB_COUNT_W'(i_desc.slice_addr);
-  assign fb_needed = FB_COUNT_W'(i_desc.addr) - FB_COUNT_W'(FB_LAG - 1);
-  assign lag_met = (ctu_in_slice < FB_COUNT_W'(FB_LAG)) || (fb_count_r >= fb_needed);
+  assign fb_reach = {1'b0, fb_count_r} + (FB_COUNT_W + 1)'(FB_LAG - 1);
+  assign lag_met = (ctu_in_slice < FB_COUNT_W'(FB_LAG)) ||
+                   (fb_reach >= (FB_COUNT_W + 1)'(i_desc.addr));
 
   // With the sequencer on, it does its own frame-wide wait
   assign out_fire = out_valid_r && i_desc_ready;

@@ -254,6 +254,8 @@ module jr_rc_room
   //   - scaled reserves of the CTUs after k
   // Every term but the bound of CTU k - 1 is taken while stage 2 still works on it.
   logic [CTU_ADDR_W-1:0] room_addr;
+  logic [ROOM_W-1:0] slice_headers_r;
+  logic [ROOM_W-1:0] seen_headers_r;
   logic room_last_col;
   logic room_last_row;
   logic [RESERVE_W-1:0] room_reserve;
@@ -262,6 +264,13 @@ module jr_rc_room
   logic signed [ROOM_W-1:0] reserve_thrice;
 
   assign room_addr = i_desc.addr;
+  // Header charges, registered ahead of the steps that subtract them. The slice count
+  // is final when the walk ends and the count of CTUs seen when the CTU is taken.
+  always_ff @(posedge i_clk) begin
+    slice_headers_r <= ROOM_W'(slices_total_r) * SEGMENT_HEADER_BITS;
+    seen_headers_r  <= ROOM_W'(i_seen) * SEGMENT_HEADER_BITS;
+  end
+
   assign room_last_col = 7'(i_desc.x) == cols_less_r;
   assign room_last_row = 7'(i_desc.y) == rows_less_r;
 
@@ -297,7 +306,7 @@ module jr_rc_room
           reserve_r <= room_reserve;
         end
         4'd1: begin
-          room_acc_r <= room_acc_r - $signed(ROOM_W'(slices_total_r) * SEGMENT_HEADER_BITS);
+          room_acc_r <= room_acc_r - $signed(slice_headers_r);
           reserve_scaled_r <= scaled_reserve(reserve_r);
         end
         4'd2: begin
@@ -306,7 +315,7 @@ module jr_rc_room
         end
         4'd3: begin
           if (byte_limit_r) begin
-            room_acc_r <= room_acc_r - $signed(ROOM_W'(i_seen) * SEGMENT_HEADER_BITS);
+            room_acc_r <= room_acc_r - $signed(seen_headers_r);
           end
           reserve_ahead_r <= reserve_ahead_r - RESERVE_SUM_W'(reserve_scaled_r);
         end
