@@ -231,6 +231,54 @@ Before those changes, the same design missed the clock by 199 ps in the rate est
 
 The rough decision's candidate rank missed by 180 ps at the lowest synthesis effort. We moved the sum of SATD and mode cost one stage earlier (``best_list_cost_r``), so the rank stage holds only the pairwise compares, and the unit now meets the clock.
 
+Ports between units
+~~~~~~~~~~~~~~~~~~~
+
+A path from one unit into another is timed with a share of the cycle on each side, and the reading side's logic sets how much the driving side gets. A port driven by one register could therefore miss when the unit behind it ran the input into deep logic. In the control and stage-3 units, inputs from other units now go into registers through a few gates, and the outputs to other units come from registers:
+
+- The coder copies the job fields and the SAO set into registers at its ports, and the SAO layout starts from the copy. The walker sees the set a cycle after it arrives, so a CTU whose SAO set comes after the coder has started waiting for it waits one cycle more. That wait is not part of the CTU's coder cycles, which ``test-unit-cabac_top`` still finds equal to the model's.
+- The NAL packer copies the job fields behind its header fields and the ring base, size and read pointer. The burst limit is registered, and in the cycle after a new head offset no burst starts and the packer does not report idle, so its idle output comes from registers through a few gates. The token ready no longer depends on the token, and a segment end now waits for the emulation stage as a byte does.
+- Rate control registers the frame settings behind the room's reserves, the target, the cap and the header charges. It keeps the reserves of the four CTU shapes in registers, so a CTU's reserve is picked by its place, adds a CTU's SATD to the frame sum from its intake register, and checks the lag by moving the report count up rather than the descriptor's address down.
+- jr_regs takes the ring write pointer into a register and copies RING_RPTR, RING_SIZE and RING_THRESH beside it. The free space is worked out from the four copies in the next stage, so RING_SPACE still rises three cycles after the four registers stood together. The unit enables for the clock gates come straight from a register.
+
+The table compares ``make synth`` on the design before these changes with the run after them. The design's worst slack went from -165 ps to -88 ps, and in both runs the latest path lies in jr_xfm's lane merge and jr_recon's inverse transform. The frame-idle input of jr_regs now arrives at 1,731 ps instead of 1,881 ps and has 70.2 ps to spare inside the unit (33.8 ps before).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst path after
+     - Slack after (ps)
+     - Slack before (ps)
+   * - jr_regs
+     - ``cfg_r[56]`` to ``o_cfg[56]``
+     - -0.9
+     - -4.8
+   * - jr_rc
+     - ``u_room.room_step_r[2]`` to ``u_room.room_acc_r[32]``
+     - 8.2
+     - 4.8
+   * - jr_lf
+     - ``u_out.u_wb.b_ready_r`` to ``o_b_ready``
+     - -6.7
+     - -17.9
+   * - jr_cabac
+     - ``u_walk.rd_ptr_r[10]`` to ``o_ring_rd_ptr[10]``
+     - 1.8
+     - -10.0
+   * - jr_nal
+     - ``err_r`` to ``o_err_write``
+     - 3.7
+     - 1.0
+   * - jr_venc
+     - ``u_fetch/o_r_ready`` to ``o_rready``
+     - -7.5
+     - -7.8
+
+Three ports still miss against their share. Bits 56 and 59 of ``o_cfg`` are the Cr QP offset, which a unit outside stage 3 reads into deep logic. The loop filter's ``o_b_ready`` and ``o_w`` are registers that the write arbiter passes straight to the top-level ports. The top level's ``o_rready`` is the fetch's ready, which is not registered, behind the AND that holds it low in reset.
+
+Synthesized alone, each unit meets the clock with this margin (before and after): jr_regs 11 and 312 ps, jr_rc 83 and 33 ps, jr_cabac 26 and 28 ps, jr_nal 39 and 34 ps. In jr_regs the input path from ``i_ring_wptr`` was the latest path and is gone. The latest path of jr_rc is now the room's step multiplexer in front of its accumulator, and its worst input path is from ``i_desc`` to ``o_desc_ready`` (47 ps).
+
 Stage-2 lanes
 -------------
 
