@@ -189,7 +189,7 @@ module jr_rc
   logic                                         rc_on;
   logic                                         lag_met;
   logic         [FB_COUNT_W-1:0]                ctu_in_slice;
-  logic         [FB_COUNT_W-1:0]                fb_needed;
+  logic         [  FB_COUNT_W:0]                fb_reach;
   logic                                         in_fire;
   logic                                         out_fire;
   logic                                         fb_take;
@@ -212,9 +212,13 @@ module jr_rc
 
   // Lag-3 check with rate control off. Feedback arrives in CTU order, so CTU a
   // needs a - 2 reports unless it is among the first three of its slice.
+  // The report count is moved up by the lag rather than the address down, so the
+  // descriptor meets only a compare on its way to our ready. The first two CTUs of the
+  // frame, where the subtract would wrap, are among the first three of their slice.
   assign ctu_in_slice = FB_COUNT_W'(i_desc.addr) - FB_COUNT_W'(i_desc.slice_addr);
-  assign fb_needed = FB_COUNT_W'(i_desc.addr) - FB_COUNT_W'(FB_LAG - 1);
-  assign lag_met = (ctu_in_slice < FB_COUNT_W'(FB_LAG)) || (fb_count_r >= fb_needed);
+  assign fb_reach = {1'b0, fb_count_r} + (FB_COUNT_W + 1)'(FB_LAG - 1);
+  assign lag_met = (ctu_in_slice < FB_COUNT_W'(FB_LAG)) ||
+                   (fb_reach >= (FB_COUNT_W + 1)'(i_desc.addr));
 
   // With the sequencer on, it does its own frame-wide wait
   assign out_fire = out_valid_r && i_desc_ready;
@@ -491,6 +495,26 @@ module jr_rc
   end
 
   // Frame-wide sums of the pass. The coded pass keeps the first pass's slice count.
+  // The SATD sum adds the registered CTU figure a cycle after the intake, so the sum
+  // does not start at the rough decision's output. The sequencer reads it two cycles
+  // after the intake at the earliest.
+  logic sum_add_r;
+  logic sum_first_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_add_r <= 1'b0;
+    end else begin
+      sum_add_r <= in_fire && seq_on && !i_abort && !i_frame_start;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (in_fire && seq_on) begin
+      sum_first_r <= i_desc.addr == '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slices_r   <= '0;
@@ -500,14 +524,12 @@ module jr_rc
       satd_sum_r <= '0;
     end else if (i_frame_start) begin
       satd_sum_r <= '0;
-    end else if (in_fire && seq_on) begin
-      if (i_desc.first_in_slice && !second_r) begin
+    end else begin
+      if (in_fire && seq_on && i_desc.first_in_slice && !second_r) begin
         slices_r <= slices_r + 1'b1;
       end
-      if (i_desc.addr == '0) begin
-        satd_sum_r <= i_satd_ctu;
-      end else begin
-        satd_sum_r <= add_sat(satd_sum_r, i_satd_ctu);
+      if (sum_add_r) begin
+        satd_sum_r <= sum_first_r ? satd_r : add_sat(satd_sum_r, satd_r);
       end
     end
   end
@@ -606,15 +628,25 @@ module jr_rc
   // ------------------------------------------------------------------
   // Target, offsets and floor
   // ------------------------------------------------------------------
+  // The frame's target and cap are registered at our port. The target step comes at
+  // least two cycles after a CTU's intake, long after the frame settings change.
+  logic [31:0] target_bits_r;
+  logic [31:0] cap_bits_r;
+
+  always_ff @(posedge i_clk) begin
+    target_bits_r <= i_cfg.target_bits;
+    cap_bits_r    <= i_cfg.cap_bits;
+  end
+
   always_ff @(posedge i_clk) begin
     if (state_r == S_STEP && step_r == STEP_TARGET) begin
       case (phase_r)
         2'd0: begin
           hdr_r <= HDR_FRAME_BITS + SUM_W'(slices_r) * HDR_SLICE_BITS;
-          if (i_cfg.cap_bits == '0) begin
-            capped_r <= i_cfg.target_bits;
+          if (cap_bits_r == '0) begin
+            capped_r <= target_bits_r;
           end else begin
-            capped_r <= min_u32(i_cfg.target_bits, i_cfg.cap_bits - (i_cfg.cap_bits >> 4));
+            capped_r <= min_u32(target_bits_r, cap_bits_r - (cap_bits_r >> 4));
           end
         end
         2'd1: begin
