@@ -10,8 +10,8 @@ package jr_pred_pkg;
   localparam int NB_LAT = 2;
 
   // Residual block in from jr_itx to o_blk_done_valid out, for a block off
-  // the direct 4x4 path. A direct block is reported with its levels.
-  localparam int RECON_LAT = 0;
+  // the direct 4x4 path. A direct block is reported a cycle after its levels.
+  localparam int RECON_LAT = 1;
 
   // Residual block in to o_tu_done_valid, for the TU's last block
   localparam int RECON_SSE_LAT = 4;

@@ -3,6 +3,8 @@
 // the sum is clipped, compared with the source for the TU's SSE and, in the
 // reconstruction pass, written to the recon CTU buffer and the neighbour
 // buffers. The unit also keeps the QpY and TU-edge maps that jr_lf reads.
+// Levels, keep verdicts and the configuration are registered at the ports,
+// and every result leaves from a register.
 module jr_recon
   import jr_pkg::*;
   import jr_pred_pkg::*;
@@ -84,12 +86,20 @@ module jr_recon
 
   typedef logic [BIT_DEPTH-1:0] sample_t;
 
+  // Port registers
+  jr_cfg_t cfg_r;
+  logic cg_valid_r;
+  jr_blk_cmd_t cg_cmd_r;
+  logic [15:0][COEF_W-1:0] cg_lvl_r;
+  logic keep_valid_r;
+  logic keep_r;
+
   // CTU state
   logic recon_slot_r;
   logic last_in_frame_r;
   logic frame_busy_r;
   logic drop_r;
-  logic work_rst_n;
+  logic work_rst_n_r;
   logic blk_in;
   logic cg_in;
   logic bd10_r;
@@ -113,9 +123,12 @@ module jr_recon
   logic signed [15:0][15:0] itx_resid;
   logic itx_direct;
   logic itx_idle;
+  logic itx_direct_next;
   logic [ITX_DIRECT_LAT:1] direct_r;
   logic done_early;
   logic done_late;
+  logic blk_done_r;
+  jr_blk_cmd_t blk_done_cmd_r;
 
   // Block queue
   logic queue_valid;
@@ -156,7 +169,13 @@ module jr_recon
   logic [3:0] edge_y4_r;
   logic [4:0] edge_size_r;
 
+  logic [63:0][QP_W-1:0] lf_qpy_map_r;
+  logic [255:0][1:0] lf_edge_map_r;
+
   logic nb_busy;
+  logic busy;
+  logic wake;
+  logic idle_r;
 
   // CTU and frame state
   always_ff @(posedge i_clk) begin
@@ -167,7 +186,7 @@ module jr_recon
     end else if (i_ctu_start) begin
       recon_slot_r <= i_ctu.recon_slot;
       last_in_frame_r <= i_ctu.last_in_frame;
-      bd10_r <= (BIT_DEPTH > 8) && i_cfg.fmt_p010;
+      bd10_r <= (BIT_DEPTH > 8) && cfg_r.fmt_p010;
     end
   end
 
@@ -188,7 +207,12 @@ module jr_recon
   // abort. Levels of blocks that jr_xfm still holds keep arriving after it, and
   // a part of a TU would stall the inverse transform, so every block and level
   // is ignored until the next frame starts.
-  assign work_rst_n = i_rst_n && !i_abort;
+  // The clear comes from a register, a cycle after the abort, because it
+  // reaches a few thousand flops. In that cycle drop_r is already set and
+  // holds back every result and write that the pipeline still makes.
+  always_ff @(posedge i_clk) begin
+    work_rst_n_r <= i_rst_n && !i_abort;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -201,22 +225,47 @@ module jr_recon
   end
 
   assign blk_in = i_blk_valid && !drop_r;
-  assign cg_in = i_cg_valid && !drop_r;
+
+  // Levels and keep verdicts a cycle late. The frame settings only change at
+  // frame start, long before the first block, so one register covers them.
+  // The data registers load in every cycle, because a load enable would put
+  // the valid inputs on a few hundred flops.
+  always_ff @(posedge i_clk) begin
+    cfg_r <= i_cfg;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!work_rst_n_r) begin
+      cg_valid_r   <= 1'b0;
+      keep_valid_r <= 1'b0;
+    end else begin
+      cg_valid_r   <= i_cg_valid && !drop_r;
+      keep_valid_r <= i_keep_valid && !drop_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cg_cmd_r <= i_cg_cmd;
+    cg_lvl_r <= i_cg_lvl;
+    keep_r   <= i_keep;
+  end
+
+  assign cg_in = cg_valid_r;
 
   // Keep verdicts, taken by the first CG of each reconstruction-pass TU
-  assign tu_start_cg = cg_in && i_cg_cmd.recon && (i_cg_cmd.blk == '0);
+  assign tu_start_cg = cg_in && cg_cmd_r.recon && (cg_cmd_r.blk == '0);
   assign keep_pop = tu_start_cg && !keep_empty;
-  assign keep_push = i_keep_valid && !drop_r && !(tu_start_cg && keep_empty);
-  assign keep_now = keep_empty ? i_keep : keep_head;
+  assign keep_push = keep_valid_r && !(tu_start_cg && keep_empty);
+  assign keep_now = keep_empty ? keep_r : keep_head;
 
   jr_fifo #(
       .DEPTH(KEEP_DEPTH),
       .WIDTH(1)
   ) u_keep (
       .i_clk  (i_clk),
-      .i_rst_n(work_rst_n),
+      .i_rst_n(work_rst_n_r),
       .i_push (keep_push),
-      .i_data (i_keep),
+      .i_data (keep_r),
       .o_full (keep_full),
       .i_pop  (keep_pop),
       .o_data (keep_head),
@@ -233,28 +282,31 @@ module jr_recon
   end
 
   always_comb begin
-    if (!i_cg_cmd.recon) begin
+    if (!cg_cmd_r.recon) begin
       keep_cg = 1'b1;
-    end else if (i_cg_cmd.blk == '0) begin
+    end else if (cg_cmd_r.blk == '0) begin
       keep_cg = keep_now;
     end else begin
       keep_cg = keep_tu_r;
     end
-    itx_lvl = keep_cg ? i_cg_lvl : '0;
+    itx_lvl = keep_cg ? cg_lvl_r : '0;
   end
 
   jr_itx_lanes u_itx (
-      .i_clk   (i_clk),
-      .i_rst_n (work_rst_n),
-      .i_cfg   (i_cfg),
-      .i_valid (cg_in),
-      .i_cmd   (i_cg_cmd),
-      .i_lvl   (itx_lvl),
-      .o_valid (itx_valid),
-      .o_cmd   (itx_cmd),
-      .o_resid (itx_resid),
-      .o_direct(itx_direct),
-      .o_idle  (itx_idle)
+      .i_clk           (i_clk),
+      .i_rst_n         (work_rst_n_r),
+      .i_cfg           (cfg_r),
+      .i_valid         (cg_in),
+      .i_cmd           (cg_cmd_r),
+      .i_lvl           (itx_lvl),
+      .i_next_valid    (i_cg_valid && !drop_r),
+      .i_next_log2_size(i_cg_cmd.log2_size),
+      .o_direct_next   (itx_direct_next),
+      .o_valid         (itx_valid),
+      .o_cmd           (itx_cmd),
+      .o_resid         (itx_resid),
+      .o_direct        (itx_direct),
+      .o_idle          (itx_idle)
   );
 
   // Prediction waits here for its residual
@@ -263,7 +315,7 @@ module jr_recon
       .WIDTH(QUEUE_W)
   ) u_queue (
       .i_clk  (i_clk),
-      .i_rst_n(work_rst_n),
+      .i_rst_n(work_rst_n_r),
       .i_push (blk_in),
       .i_data ({i_blk_cmd, i_blk_pred, i_blk_src}),
       .i_pop  (itx_valid),
@@ -291,7 +343,7 @@ module jr_recon
   end
 
   always_ff @(posedge i_clk) begin
-    if (!work_rst_n) begin
+    if (!work_rst_n_r) begin
       valid1_r  <= 1'b0;
       valid2_r  <= 1'b0;
       valid3_r  <= 1'b0;
@@ -327,23 +379,36 @@ module jr_recon
     endcase
   end
 
-  // Block done. A block on the direct path of jr_itx is reported with its
-  // levels, four cycles before its recon write, and any other block as its
-  // residual leaves jr_itx. The next TU's reference read comes at least three
-  // cycles after the report, and the edge store forwards writes that late.
+  // Block done, from a register. A block on the direct path of jr_itx is
+  // reported in the cycle after its levels arrive, four cycles before its
+  // recon write, and any other block in the cycle after its residual leaves
+  // jr_itx. The next TU's reference read comes at least three cycles after
+  // the report, and the edge store forwards writes that late.
   always_ff @(posedge i_clk) begin
-    if (!work_rst_n) begin
+    if (!work_rst_n_r) begin
       direct_r <= '0;
     end else begin
       direct_r <= {direct_r[ITX_DIRECT_LAT-1:1], itx_direct};
     end
   end
 
-  assign done_early = itx_direct && i_cg_cmd.recon;
+  assign done_early = itx_direct_next && i_cg_cmd.recon;
   assign done_late = itx_valid && !direct_r[ITX_DIRECT_LAT] && head_cmd.recon;
 
-  assign o_blk_done_valid = (done_early || done_late) && !drop_r;
-  assign o_blk_done_cmd = done_early ? i_cg_cmd : head_cmd;
+  always_ff @(posedge i_clk) begin
+    if (!work_rst_n_r) begin
+      blk_done_r <= 1'b0;
+    end else begin
+      blk_done_r <= done_early || done_late;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    blk_done_cmd_r <= done_early ? i_cg_cmd : head_cmd;
+  end
+
+  assign o_blk_done_valid = blk_done_r && !drop_r;
+  assign o_blk_done_cmd = blk_done_cmd_r;
 
   // Slot 1 starts at word REC_WORDS
   assign buffer_wr_addr = (BUFFER_ADDR_W)'(word1) + (recon_slot_r ? BUFFER_ADDR_W'(REC_WORDS) : '0);
@@ -365,6 +430,8 @@ module jr_recon
 
   // Same-depth edges of the decision pass
   logic                       sd_wr_en;
+  logic                       sd_wr_kept;
+  logic                       sd_done;
   logic [ 1:0]                sd_wr_level;
   logic [ 3:0]                sd_wr_bx;
   logic [ 3:0]                sd_wr_by;
@@ -376,7 +443,7 @@ module jr_recon
       .BIT_DEPTH(BIT_DEPTH)
   ) u_sd (
       .i_clk       (i_clk),
-      .i_rst_n     (work_rst_n),
+      .i_rst_n     (work_rst_n_r),
       .i_blk_valid (valid1_r && !cmd1_r.recon && (cmd1_r.comp == COMP_Y) && !drop_r),
       .i_blk_cmd   (cmd1_r),
       .i_blk_bx    (bx1),
@@ -384,7 +451,7 @@ module jr_recon
       .i_blk       (rec1_r),
       .i_best_valid(i_sd_best_valid && !drop_r),
       .i_best      (i_sd_best),
-      .o_done      (o_sd_done),
+      .o_done      (sd_done),
       .o_busy      (sd_busy),
       .o_wr_en     (sd_wr_en),
       .o_wr_level  (sd_wr_level),
@@ -392,6 +459,9 @@ module jr_recon
       .o_wr_by     (sd_wr_by),
       .o_wr_blk    (sd_wr_blk)
   );
+
+  assign o_sd_done  = sd_done && !drop_r;
+  assign sd_wr_kept = sd_wr_en && !drop_r;
 
   jr_recon_nb #(
       .BIT_DEPTH    (BIT_DEPTH),
@@ -407,7 +477,7 @@ module jr_recon
       .i_wr_bx      (bx1),
       .i_wr_by      (by1),
       .i_wr_blk     (rec1_r),
-      .i_sd_wr_en   (sd_wr_en),
+      .i_sd_wr_en   (sd_wr_kept),
       .i_sd_wr_level(sd_wr_level),
       .i_sd_wr_bx   (sd_wr_bx),
       .i_sd_wr_by   (sd_wr_by),
@@ -528,15 +598,40 @@ module jr_recon
     end
   end
 
-  assign o_lf_qpy_map = qpy_map_r[i_lf_rd_slot];
-  assign o_lf_edge_map = edge_map_r[i_lf_rd_slot];
+  // Maps of the slot that jr_lf reads, a cycle late. jr_lf holds its slot
+  // from the CTU's descriptor on and reads the maps only after its recon
+  // buffer reads, which run this unit's clock.
+  always_ff @(posedge i_clk) begin
+    lf_qpy_map_r  <= qpy_map_r[i_lf_rd_slot];
+    lf_edge_map_r <= edge_map_r[i_lf_rd_slot];
+  end
+
+  assign o_lf_qpy_map = lf_qpy_map_r;
+  assign o_lf_edge_map = lf_edge_map_r;
 
   assign o_nb_busy = frame_busy_r;
-  assign o_idle = queue_empty && itx_idle && !nb_busy && !valid1_r && !valid2_r && !valid3_r &&
-      !tu_done_r && !sd_busy && !edge_tu_r && (discard_count_r == '0);
+
+  // Idle, registered. The register is only set after a cycle that was idle
+  // and took no work at the ports, so the unit is idle whenever it is set,
+  // and it falls in the cycle after the work arrives.
+  assign busy = !queue_empty || !itx_idle || nb_busy || valid1_r || valid2_r || valid3_r ||
+      tu_done_r || sd_busy || edge_tu_r || (discard_count_r != '0) || cg_valid_r ||
+      keep_valid_r || blk_done_r;
+  assign wake = i_blk_valid || i_cg_valid || i_keep_valid || i_cu_valid || i_commit ||
+      i_rollback || i_ctu_start || i_nb_rd_en || i_lf_rd_en || i_sd_best_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r <= 1'b1;
+    end else begin
+      idle_r <= !busy && !wake;
+    end
+  end
+
+  assign o_idle = idle_r;
 
   logic unused_fields;
-  assign unused_fields = ^{i_cfg, i_ctu, i_cu, keep_full, keep_count, itx_cmd};
+  assign unused_fields = ^{cfg_r, i_ctu, i_cu, keep_full, keep_count, itx_cmd};
 
 `ifndef SYNTHESIS
   a_residual_matches_block :
@@ -550,11 +645,11 @@ module jr_recon
     drop_r |-> !o_tu_done_valid && !o_blk_done_valid);
 
   a_keep_not_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_keep_valid |-> !keep_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) keep_valid_r |-> !keep_full);
 
   a_keep_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tu_start_cg |-> !keep_empty || i_keep_valid);
+    tu_start_cg |-> !keep_empty || keep_valid_r);
 
   a_one_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(done_early && done_late));
@@ -564,7 +659,7 @@ module jr_recon
 
   // The published latencies must match the pipeline above
   initial begin
-    assert (NB_LAT == 2 && RECON_LAT == 0 && RECON_SSE_LAT == 4 && TOP_LINE_LOAD_CYCLES == 3);
+    assert (NB_LAT == 2 && RECON_LAT == 1 && RECON_SSE_LAT == 4 && TOP_LINE_LOAD_CYCLES == 3);
   end
 `endif
 
