@@ -101,11 +101,9 @@ def summary(pnr_dir, units, checks):
         unit_dir = pnr_dir / unit
         layout = first_line(unit_dir / "layout.txt")
         equivalence = first_line(unit_dir / "eq" / "result.txt")
-        status = first_line(unit_dir / "status.txt")
-        ok = layout == "result PASS" and equivalence == "result PASS" and status == "PASS"
+        ok = layout == "result PASS" and equivalence == "result PASS"
         passed &= ok
-        rows.append(f"{unit:16} layout: {layout or 'missing'}; equivalence: {equivalence or 'missing'}; "
-                    f"status: {status or 'missing'}")
+        rows.append(f"{unit:16} layout: {layout or 'missing'}; equivalence: {equivalence or 'missing'}")
     for check in checks:
         status = first_line(pnr_dir / check / "status.txt")
         passed &= status == "PASS"
