@@ -58,6 +58,7 @@ pnr-jr_%:
 
 pnr-synth-jr_%:
 	@mkdir -p $(PNR_DIR)/jr_$*/synth
+	@rm -f $(PNR_DIR)/jr_$*/layout.txt $(PNR_DIR)/jr_$*/eq/result.txt
 	SYNTH_FLAT=1 SYNTH_THREADS=$(PNR_CORES) $(GATESYN) tools/synth.tcl $(PNR_DIR)/jr_$*/synth jr_$* \
 	  $(SYNTH_EFFORT) rtl/jr_venc.f syn/jr_venc_synth.sdc $(pnr_params_jr_$*) \
 	  >$(PNR_DIR)/jr_$*/synth/log.txt 2>&1 || (tail -20 $(PNR_DIR)/jr_$*/synth/log.txt; exit 1)
