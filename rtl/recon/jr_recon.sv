@@ -99,7 +99,7 @@ module jr_recon
   logic last_in_frame_r;
   logic frame_busy_r;
   logic drop_r;
-  logic work_rst_n_r;
+  logic work_rst_n;
   logic blk_in;
   logic cg_in;
   logic bd10_r;
@@ -207,12 +207,22 @@ module jr_recon
   // abort. Levels of blocks that jr_xfm still holds keep arriving after it, and
   // a part of a TU would stall the inverse transform, so every block and level
   // is ignored until the next frame starts.
-  // The clear comes from a register, a cycle after the abort, because it
-  // reaches a few thousand flops. In that cycle drop_r is already set and
-  // holds back every result and write that the pipeline still makes.
+  // The abort's clear comes from a register, a cycle after the abort, because
+  // it reaches a few thousand flops. In that cycle drop_r is already set and
+  // holds back every result and write that the pipeline still makes. The
+  // reset is not delayed, so the registers hold their reset values from the
+  // cycle after a one-cycle reset.
+  logic abort_clear_n_r;
+
   always_ff @(posedge i_clk) begin
-    work_rst_n_r <= i_rst_n && !i_abort;
+    if (!i_rst_n) begin
+      abort_clear_n_r <= 1'b1;
+    end else begin
+      abort_clear_n_r <= !i_abort;
+    end
   end
+
+  assign work_rst_n = i_rst_n && abort_clear_n_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -235,7 +245,7 @@ module jr_recon
   end
 
   always_ff @(posedge i_clk) begin
-    if (!work_rst_n_r) begin
+    if (!work_rst_n) begin
       cg_valid_r   <= 1'b0;
       keep_valid_r <= 1'b0;
     end else begin
@@ -263,7 +273,7 @@ module jr_recon
       .WIDTH(1)
   ) u_keep (
       .i_clk  (i_clk),
-      .i_rst_n(work_rst_n_r),
+      .i_rst_n(work_rst_n),
       .i_push (keep_push),
       .i_data (keep_r),
       .o_full (keep_full),
@@ -294,7 +304,7 @@ module jr_recon
 
   jr_itx_lanes u_itx (
       .i_clk           (i_clk),
-      .i_rst_n         (work_rst_n_r),
+      .i_rst_n         (work_rst_n),
       .i_cfg           (cfg_r),
       .i_valid         (cg_in),
       .i_cmd           (cg_cmd_r),
@@ -315,7 +325,7 @@ module jr_recon
       .WIDTH(QUEUE_W)
   ) u_queue (
       .i_clk  (i_clk),
-      .i_rst_n(work_rst_n_r),
+      .i_rst_n(work_rst_n),
       .i_push (blk_in),
       .i_data ({i_blk_cmd, i_blk_pred, i_blk_src}),
       .i_pop  (itx_valid),
@@ -343,7 +353,7 @@ module jr_recon
   end
 
   always_ff @(posedge i_clk) begin
-    if (!work_rst_n_r) begin
+    if (!work_rst_n) begin
       valid1_r  <= 1'b0;
       valid2_r  <= 1'b0;
       valid3_r  <= 1'b0;
@@ -385,7 +395,7 @@ module jr_recon
   // jr_itx. The next TU's reference read comes at least three cycles after
   // the report, and the edge store forwards writes that late.
   always_ff @(posedge i_clk) begin
-    if (!work_rst_n_r) begin
+    if (!work_rst_n) begin
       direct_r <= '0;
     end else begin
       direct_r <= {direct_r[ITX_DIRECT_LAT-1:1], itx_direct};
@@ -396,7 +406,7 @@ module jr_recon
   assign done_late = itx_valid && !direct_r[ITX_DIRECT_LAT] && head_cmd.recon;
 
   always_ff @(posedge i_clk) begin
-    if (!work_rst_n_r) begin
+    if (!work_rst_n) begin
       blk_done_r <= 1'b0;
     end else begin
       blk_done_r <= done_early || done_late;
@@ -443,7 +453,7 @@ module jr_recon
       .BIT_DEPTH(BIT_DEPTH)
   ) u_sd (
       .i_clk       (i_clk),
-      .i_rst_n     (work_rst_n_r),
+      .i_rst_n     (work_rst_n),
       .i_blk_valid (valid1_r && !cmd1_r.recon && (cmd1_r.comp == COMP_Y) && !drop_r),
       .i_blk_cmd   (cmd1_r),
       .i_blk_bx    (bx1),

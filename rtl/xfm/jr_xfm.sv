@@ -48,15 +48,25 @@ module jr_xfm
   jr_blk_cmd_t                                    cg_cmd_r;
   logic        [15:0][COEF_W-1:0]                 cg_lvl_r;
 
-  // The unit's reset is registered with the abort, so that neither input
-  // fans out to every register, and it clears the unit a cycle after the
-  // abort. The prediction drops its blocks from the abort cycle on, so a TU
-  // can be cut short, and a column pass would otherwise wait for the rest of
-  // that TU and never go idle. The input and output stages drop their
-  // blocks in the abort cycle already, so no level leaves after it.
+  // The abort is registered before it joins the reset, so that it does not
+  // fan out to every register, and it clears the unit a cycle after the
+  // abort. The reset itself is not delayed, because the unit's registers must
+  // hold their reset values from the cycle after a one-cycle reset. The
+  // prediction drops its blocks from the abort cycle on, so a TU can be cut
+  // short, and a column pass would otherwise wait for the rest of that TU and
+  // never go idle. The input and output stages drop their blocks in the abort
+  // cycle already, so no level leaves after it.
+  logic abort_clear_n_r;
+
   always_ff @(posedge i_clk) begin
-    unit_rst_n <= i_rst_n && !i_abort;
+    if (!i_rst_n) begin
+      abort_clear_n_r <= 1'b1;
+    end else begin
+      abort_clear_n_r <= !i_abort;
+    end
   end
+
+  assign unit_rst_n = i_rst_n && abort_clear_n_r;
 
   // Input stage
   always_ff @(posedge i_clk) begin
