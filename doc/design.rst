@@ -117,7 +117,7 @@ A column pass reads a whole block column per step, up to eight blocks in the lar
 
 Sign data hiding decides each group's change on the way into its ring, once for a search over the whole group and once for a search that stops at the group's last significant coefficient. Which one applies is known only when every group of the TU is quantized, because only then is the group with the TU's last significant coefficient known. The first group of a TU therefore leaves jr_xfm only after its last group is quantized, and it does so in the same cycle, since the earlier groups are already in the ring.
 
-For a TU of G = (N/4)^2 blocks, the waits alone add up to 4G - 4 cycles from the first block into jr_xfm to the last residual block out of jr_itx (12 for 8x8, 252 for 32x32). The forward column pass cannot finish before the whole TU is in, and it then takes G cycles. Sign hiding holds the TU until its last group, jr_itx needs every group before its first residual block, and jr_itx then emits G blocks. The pipeline adds 22 cycles in the large lane and 18 in the small lane, whose passes add their dot products of at most eight taps straight into the final sum, without a partial-sum register. A 4x4 TU that finds both passes of a direction empty takes a direct two-stage path instead. ``make test-unit-xfm`` measures the latency of TUs sent to an empty path:
+For a TU of G = (N/4)^2 blocks, the waits alone add up to 4G - 4 cycles from the first block into jr_xfm to the last residual block out of jr_itx (12 for 8x8, 252 for 32x32). The forward column pass cannot finish before the whole TU is in, and it then takes G cycles. Sign hiding holds the TU until its last group, jr_itx needs every group before its first residual block, and jr_itx then emits G blocks. The pipeline adds 23 cycles in the large lane and 19 in the small lane, whose passes add their dot products of at most eight taps straight into the final sum, without a partial-sum register. One cycle of each is the register stage at jr_xfm's inputs. A 4x4 TU that finds both passes of a direction empty takes a direct two-stage path instead. ``make test-unit-xfm`` measures the latency of TUs sent to an empty path:
 
 .. list-table::
    :header-rows: 1
@@ -126,16 +126,16 @@ For a TU of G = (N/4)^2 blocks, the waits alone add up to 4G - 4 cycles from the
      - Latency (cycles)
      - Budget with prediction and reconstruction (cycles)
    * - 4x4
-     - 11
+     - 12
      - 16
    * - 8x8
-     - 30
+     - 31
      - 28
    * - 16x16
-     - 82
+     - 83
      - 70
    * - 32x32
-     - 274
+     - 275
      - 230
 
 Reconstruction link

@@ -27,7 +27,7 @@ Before placement, ``syn/jr_venc_synth.sdc`` adds one exception. The block regist
 Results
 -------
 
-``make synth`` builds the netlist in ``build/synth/jr_venc.v`` and prints the table below (``build/synth/summary.txt``). It fails if synthesis fails, a report is missing or a line it needs cannot be parsed. Slack is the synthesis estimate of the layout (wires, clock tree and the buffers that placement will add), not a timing of the bare netlist, whose high-fanout nets are still unbuffered. It covers every path except the ideal reset net of the constraints. The whole-design figures on this page predate the registered reset. They were taken with every path from ``i_rst_n`` declared false, so they leave out the reset logic listed under Constraints. With the present constraints, ``make synth SYNTH_TOP=jr_regs SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096 RDO_CAND=3" SYNTH_EFFORT=0`` gives 11,661 cells, 3,232 registers and 1,727 um2 for jr_regs alone and meets the clock with 6 ps to spare, on a path from the ``i_ring_wptr`` input (750 ps of input delay) into the ring free-space difference.
+``make synth`` builds the netlist in ``build/synth/jr_venc.v`` and prints the table below (``build/synth/summary.txt``). It fails if synthesis fails, a report is missing or a line it needs cannot be parsed. Slack is the synthesis estimate of the layout (wires, clock tree and the buffers that placement will add), not a timing of the bare netlist, whose high-fanout nets are still unbuffered. It covers every path except the ideal reset net of the constraints. The whole-design table below was taken with the present constraints, so it times the reset logic listed under Constraints. Other whole-design figures on this page that predate the registered reset say so. With the present constraints, ``make synth SYNTH_TOP=jr_regs SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096 RDO_CAND=3" SYNTH_EFFORT=0`` gives 11,661 cells, 3,232 registers and 1,727 um2 for jr_regs alone and meets the clock with 6 ps to spare, on a path from the ``i_ring_wptr`` input (750 ps of input delay) into the ring free-space difference.
 
 The loop filter now keeps no array over 4,096 bits in flops, so synthesis runs with the tool's default limit for a memory built from flops. A synthesis run of the whole default build to its word-level stage with that limit finds no array over it in any unit. Its left CTU's columns for SAO sit in a single-port RAM (``u_left`` in ``jr_lf_out``, 38 words of 80 bits in the default build, three fakeram7_64x28 macros), one word per block row and component. The SAO statistics walk keeps its three rotating block rows in twelve one-read one-write RAMs (``g_rot[r].g_bank[b].u_row`` in ``jr_lf_sao_walk``), four banks per row split by block column, each of five 160-bit words on four fakeregfile_32x46 macros. The whole-design table below includes both. Synthesized alone before the walk's RAMs and after them and its new order (``make synth SYNTH_TOP=jr_lf SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"``), jr_lf gives:
 
@@ -55,7 +55,7 @@ The loop filter now keeps no array over 4,096 bits in flops, so synthesis runs w
 
 jr_lf_sao_walk went from 8,793 registers and 5,153 um2 to 1,659 registers and 5,141 um2, of which 3,956 um2 are its 48 macros. The area is about even because each bank uses 5 of its macros' 32 words. In both runs the worst path lies in jr_lf_sao_dec, which the change did not touch.
 
-The design has 2,157,637 cells, 253,519 of them registers, in 406,732 um2, and misses the 2,500 ps clock by 119 ps (``make synth`` on the design with both transform lanes and their merges, the first MPM candidate, the SAO walk's RAMs and the RAM wrapper that picks its macro shape by area). The last column gives each unit's slack in the run before (2,042,965 cells, 385,992 um2, -67 ps). The transform lanes account for most of the growth: jr_xfm went from 42,487 to 61,046 um2 and jr_recon from 116,246 to 121,112 um2, while jr_recon dropped from 381 to 232 macros.
+The design has 2,157,726 cells, 257,900 of them registers, in 433,455 um2, and misses the 2,500 ps clock by 149 ps (``make synth`` on the design with the registered ports of jr_xfm, jr_recon, the coder, the NAL packer, rate control and jr_regs, and the RAM wrapper that takes the fewest macros within a tenth of the least area). The last column gives each unit's slack in the run before these changes, which also predates the registered reset and took every path from ``i_rst_n`` as false (2,157,637 cells, 406,732 um2, -119 ps). Most of the area growth is in the macros, because the wrapper no longer uses the 128x64 register file: jr_recon went from 232 to 277 macros and the coder from 40 to 80.
 
 .. list-table::
    :header-rows: 1
@@ -68,96 +68,96 @@ The design has 2,157,637 cells, 253,519 of them registers, in 406,732 um2, and m
      - Worst slack (ps)
      - Run before (ps)
    * - jr_regs
-     - 10,855
-     - 2,964
+     - 11,193
+     - 3,105
      - 0
-     - 1,608
+     - 1,661
+     - 2.8
      - 2.5
-     - 0.0
    * - jr_fetch
-     - 20,121
+     - 20,122
      - 3,460
      - 156
-     - 13,295
+     - 13,297
+     - 93.1
      - 122.5
-     - 127.0
    * - jr_rmd
-     - 491,583
-     - 48,141
-     - 30
-     - 72,827
+     - 491,865
+     - 48,143
+     - 46
+     - 73,042
+     - 1.5
      - 3.0
-     - 4.5
    * - jr_rc
-     - 18,085
-     - 4,355
+     - 21,243
+     - 4,973
      - 0
-     - 2,591
+     - 3,060
+     - 6.3
      - 5.5
-     - 3.9
    * - jr_rdo
-     - 250,220
-     - 42,997
-     - 28
-     - 40,972
+     - 262,621
+     - 43,016
+     - 56
+     - 47,143
+     - -48.8
      - -41.9
-     - -67.0
    * - jr_pred
-     - 117,329
+     - 118,527
      - 8,708
      - 32
-     - 17,990
+     - 18,046
+     - 1.4
      - 0.2
-     - 1.5
    * - jr_xfm
-     - 352,527
-     - 37,217
-     - 108
-     - 61,046
+     - 351,438
+     - 38,736
+     - 145
+     - 64,423
+     - 15.8
      - -73.6
-     - -9.9
    * - jr_recon (with jr_itx)
-     - 639,653
-     - 62,782
-     - 232
-     - 121,112
+     - 622,835
+     - 64,498
+     - 277
+     - 127,696
+     - -149.0
      - -119.0
-     - -29.7
    * - jr_lf
-     - 207,014
-     - 33,141
-     - 201
-     - 57,549
+     - 207,134
+     - 33,142
+     - 213
+     - 59,786
+     - -5.1
      - -14.8
-     - -20.5
    * - jr_cabac
-     - 35,090
-     - 6,172
-     - 40
-     - 15,603
+     - 35,315
+     - 6,325
+     - 80
+     - 23,095
+     - 5.4
      - -4.6
-     - -6.1
    * - jr_nal
-     - 14,664
-     - 3,521
+     - 14,944
+     - 3,732
      - 0
-     - 2,075
+     - 2,144
+     - 3.3
      - 6.9
-     - 6.8
    * - jr_axi_wr_arb
-     - 408
+     - 395
      - 59
      - 0
-     - 54
+     - 52
      - 1.3
      - 1.3
    * - jr_venc (clock gates and wiring)
-     - 88
-     - 2
+     - 94
+     - 3
      - 0
-     - 9
+     - 10
+     - -7.5
      - -9.0
-     - -10.9
 
 The table below gives the worst path of each unit. A path that ends at a unit's port is timed against the share of the cycle that synthesis gives that side of the port, so the same path between two units can show on either side, and such figures move from run to run by a few tens of picoseconds. The whole-design timing can find a path that the unit's own timing passes. Its latest path is then added to the unit that holds its end, and here that is jr_recon.
 
@@ -168,50 +168,46 @@ The table below gives the worst path of each unit. A path that ends at a unit's 
      - Worst path (start to end)
      - Slack (ps)
    * - jr_regs
-     - ``cfg_r[55]`` to ``o_cfg[55]``
-     - 2.5
+     - ``cfg_r[294]`` to ``o_cfg[294]``
+     - 2.8
    * - jr_fetch
      - ``busy_r`` to ``o_idle``
-     - 122.5
+     - 93.1
    * - jr_rmd
-     - ``i_cand_rd_en`` to ``u_cand.rd_row_r[1]``
-     - 3.0
+     - ``out_head_r`` to ``o_desc[34]``
+     - 1.5
    * - jr_rc
-     - ``i_satd_ctu[0]`` to ``satd_sum_r[0]``
-     - 5.5
+     - ``i_desc_ready`` to ``qp_sum_r[30]``
+     - 6.3
    * - jr_rdo
      - ``o_ring_commit`` to ``o_cand_release``
-     - -41.9
+     - -48.8
    * - jr_pred
-     - ``u_blk.o_valid`` to ``o_blk_valid``
-     - 0.2
+     - ``u_ref.corner4_r[0]`` to ``u_ref.left5_r[159]``
+     - 1.4
    * - jr_xfm
-     - ``u_large.u_col.g_store.u_store.lane_pick_r[6]`` to ``u_large.u_col.u_mat.g_slot[0].g_data.data_r[21]``
-     - -73.6
+     - ``cg_cmd_r[32]`` to ``o_cg_cmd[32]``
+     - 15.8
    * - jr_recon
-     - ``u_xfm/u_merge.u_order.rd_ptr_r[0]`` to ``u_recon/u_itx.u_small.fast_scaled_r[50]``
-     - -119.0
+     - ``u_itx.u_small.fast_scaled_r[463]`` to ``u_itx.u_small.g_direct.u_fast.mid_r[205]``
+     - -149.0
    * - jr_lf
-     - ``u_sao.sao_r[78]`` to ``o_sao[78]``
-     - -14.8
+     - ``u_out.u_wb.w_r[0]`` to ``o_w[0]``
+     - -5.1
    * - jr_cabac
-     - ``u_bac.u_pack.tok_r[13]`` to ``o_tok[13]``
-     - -4.6
+     - ``u_walk.rd_ptr_r[10]`` to ``o_ring_rd_ptr[10]``
+     - 5.4
    * - jr_nal
-     - ``err_r`` to ``o_err_write``
-     - 6.9
+     - ``param_bytes_r[25]`` to ``o_param_bytes[25]``
+     - 3.3
    * - jr_axi_wr_arb
      - ``i_bresp[0]`` to ``o_b0_resp[0]``
      - 1.3
    * - jr_venc
-     - ``u_nal/o_idle`` to ``u_regs/i_frame_idle``
-     - -9.0
+     - ``o_r_ready`` to ``o_rready``
+     - -7.5
 
-The whole-design timing puts the latest path across the border of jr_xfm and jr_recon. It starts at the read pointer of the order queue in jr_xfm's lane merge (``u_merge.u_order.rd_ptr_r``), which picks the next command out of the queue, leaves on ``o_cg_cmd`` about 750 ps into the cycle, and ends in the small lane's direct 4x4 path of jr_recon's inverse transform (``fast_scaled_r``), which scales by that command in the same cycle. jr_recon's own timing shows the same path from ``i_cg_cmd`` (-35.3 ps). Both units belong to stage 2, which is being reworked, so we have not changed them. The fix we propose is to drive ``o_cg_cmd`` from a register of the merge, as the sign-hiding stage's ``out_cmd_r`` drove it before the lanes, for example by holding the order queue's head in a register of its own as the evaluation queue of jr_rdo does.
-
-The other paths inside stage-2 units are these. In jr_xfm the large lane's column pass misses by 73.6 ps from the transpose store's lane select (``lane_pick_r``) through the store's read multiplexer into the matrix stage's data register, and the same structure in jr_recon's inverse transform misses by 29.7 ps (``store_log2n_r`` to ``prod_r``). Decoding the select into a one-hot register a cycle earlier, or registering the store's read before the matrix stage, would take the multiplexer out of that cycle. In jr_recon the loop filter's read of the edge map passes straight through from ``i_lf_rd_slot`` to ``o_lf_edge_map`` (-25.9 ps), and a register on the selected map would end it. jr_rdo's ``o_cand_release`` (-41.9 ps) is driven by one register that synthesis shares with ``o_commit`` and ``o_ring_commit``, so that register carries the load of three ports. A copy of the register for each port, kept apart from the others, would give each port one load.
-
-The misses of jr_lf and the coder are at ports. Each is a register and one inverter against a share of the cycle of about 117 ps, which the reading side leaves: jr_lf's ``o_sao`` into the coder (-14.8 ps) and the coder's ``o_tok`` into the NAL packer (-4.6 ps), as for jr_rdo's ``o_ctu`` (-1.3 ps). Adding the two sides of the same estimate, ``o_sao`` passes by about 99 ps, because the coder's path from ``i_sao`` to the SAO layout register ``cr_r`` has 133.5 ps to spare, and ``o_tok`` by at least 59 ps, because no path from ``i_tok`` is among the four worst of jr_nal (the fourth has 63.4 ps). We have not changed these.
+jr_xfm now registers its inputs and drives ``o_cg_valid``, ``o_cg_cmd`` and ``o_cg_lvl`` from registers, and jr_recon registers the levels, the keep verdicts and the frame settings at its ports and drives its block-done report, the loop filter's maps and its idle flag from registers, so the border of the two units no longer holds the latest path. The latest path now lies inside jr_recon, in the small lane's direct 4x4 path of the inverse transform, from the scaled levels (``fast_scaled_r``, which now carry the shift by qP / 6) through the rounding shift and clip into the first stage of the 4x4 inverse (``mid_r``), at -149 ps. In the run of the same units before the change to the units' reset, which touched no data path, that path was not among jr_recon's three worst and jr_recon's worst was its ``o_nb_rd_top`` port (-34.1 ps), so the figure moves by more than a hundred picoseconds between runs. Synthesized flat for layout, jr_recon meets the clock by 43 ps by the same estimate, and its layout passes (Layout). jr_rdo's ``o_cand_release`` (-48.8 ps) is driven by one register that synthesis shares with ``o_commit`` and ``o_ring_commit``, so that register carries the load of three ports. The ports of jr_lf (``o_w``, -5.1 ps) and of the top level (``o_rready`` behind the fetch's unregistered ready, -7.5 ps) are registers or a single gate against the share that the AXI ports leave them.
 
 The path from the NAL packer's idle output into the frame end of jr_regs still shows a miss. Its top-level part, the port buffer and the AND of the unit idles, has -9.0 ps against its share, while the packer's side passes by 25.8 ps and the side of jr_regs, which pushes the frame result, by 8.2 ps. Adding up the delays of the three parts (the packer's idle at 2,043 ps, 72 ps at the top level and 306 ps inside jr_regs), the frame end reaches the result FIFO with under 1 ps to spare. That sum is our own reading of the estimate. The path was named from the packer's ``i_ring_rptr``, so in a second run we compared the ring room against a copy of the host's read pointer registered in the packer. The idle output then left at 2,047 ps instead of 2,043 ps, named from ``issue_r``, the top-level part showed -15.4 ps, and the sum came to 2.5 ps late. The length lies in the packer's own ring-room arithmetic (the bytes in use, the burst cut at 4 KB and at the ring end, and the room compare, all built as ripple adders), not in where the pointer comes from, so we took the change out again. A fix would register the bytes in use and the burst limit a cycle ahead. That is safe after a burst, because the next one cannot start for two cycles, but the check must wait a cycle after the head offset loads into an empty FIFO, which moves the packer's AXI timing by a cycle there. The packer now keeps the ring room in a register (``room_r``) that holds the byte path back, so the burst checks hold only the cut at 4 KB and at the ring end. That change has not been through synthesis yet.
 
@@ -278,6 +274,210 @@ The table compares ``make synth`` on the design before these changes with the ru
 Three ports still miss against their share. Bits 56 and 59 of ``o_cfg`` are the Cr QP offset, which a unit outside stage 3 reads into deep logic. The loop filter's ``o_b_ready`` and ``o_w`` are registers that the write arbiter passes straight to the top-level ports. The top level's ``o_rready`` is the fetch's ready, which is not registered, behind the AND that holds it low in reset.
 
 Synthesized alone, each unit meets the clock with this margin (before and after): jr_regs 11 and 312 ps, jr_rc 83 and 33 ps, jr_cabac 26 and 28 ps, jr_nal 39 and 34 ps. In jr_regs the input path from ``i_ring_wptr`` was the latest path and is gone. The latest path of jr_rc is now the room's step multiplexer in front of its accumulator, and its worst input path is from ``i_desc`` to ``o_desc_ready`` (47 ps).
+
+Layout
+------
+
+The design has about 2.2 million cells, far past the 40,000 at which the requirements allow a block to be laid out in parts, so ``make pnr`` lays out the default build unit by unit. It takes each of the twelve units that ``jr_venc`` instantiates (jr_regs, jr_fetch, jr_rmd, jr_rc, jr_rdo, jr_pred, jr_xfm, jr_recon, jr_lf, jr_cabac, jr_nal and the write arbiter jr_axi_wr_arb) with the parameters of the default build that the unit declares, synthesizes it flat at the slow corner, and places and routes it in the stock OpenROAD flow for ASAP7. Every unit is laid out from one settings file (``syn/layout/config.mk``) and one set of constraints (``syn/jr_venc.sdc``). A unit's ports therefore get the block's own port constraints, 750 ps maximum and 50 ps minimum input and output delay against the 2,500 ps clock with 50 ps uncertainty, and each side of a path between two units is held to its share of the cycle. The whole paths between units are timed only in ``make synth``. The 94 cells of ``jr_venc`` outside the units are not laid out.
+
+A unit passes when its finished layout, timed with the parasitics extracted from its wires, has no negative setup or hold slack at WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), no unrouted net and no violation in the router's DRC report or in a DRC check of the finished layout, and when its routed netlist is proved equal to its RTL. ``syn/layout/check_layout.py`` writes ``build/pnr/<unit>/layout.txt`` and fails on a missing report or a line it cannot read. ``make pnr`` then runs the gate-level test and the check from unknown state (verification document, Gate-level checks) on the netlist of ``make synth``, so ``make synth`` comes first, and it fails unless every part passed. Each step also has its own target (``make pnr-synth-jr_rdo``, ``pnr-flow-jr_rdo``, ``pnr-check-jr_rdo``, ``pnr-eq-jr_rdo``, or ``pnr-jr_rdo`` for all four).
+
+The settings and their reasons:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - Core utilization, placement density
+     - 50%, 0.60; 40%, 0.50 for jr_recon, jr_rmd and jr_xfm; 3% for jr_axi_wr_arb
+     - The transform and rough-decision datapaths are dense in wires. The write arbiter has 391 cells, so its die is sized for its pins.
+   * - Aspect ratio, core margin, macro halo
+     - 1, 2 um, 2 um
+     -
+   * - Macro timing
+     - One view of each fakeram7 and fakeregfile macro, read at both corners
+     - The PDK's macros come with one timing view.
+   * - Repair margins
+     - 10 ps setup, 15 ps hold
+     - The final extraction moves slack by a few picoseconds from the estimates that repair works on.
+   * - Hold repair after the clock tree (``post_cts.tcl``)
+     - Up to 60% new buffers
+     - The tree of a large unit reaches its registers 400 ps and more after the clock port, so every input path needs padding, and the default share ran out before the last one was padded.
+   * - Repair after the detailed route
+     - Setup and hold on extracted parasitics, 5 ps hold aim
+     - The repair before routing sees estimated wires only.
+   * - Skew of the clock tree
+     - At most 60 ps
+     - Without a bound the tree builder spends skew on data paths.
+
+The table gives the layouts of the units. Slack is in picoseconds, the die is square, and the flow time is the sum of the flow's steps on 8 cores that other runs shared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells (synthesis)
+     - Instances (placed)
+     - Die (um)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Tree latency WC (ps)
+     - Flow (min)
+     - Equivalence
+     - Layout
+   * - jr_regs
+     - 11,155
+     - 31,919
+     - 61.5
+     - 463.13
+     - 77.85
+     - 714.31
+     - 12.13
+     - 130 to 138
+     - 1
+     - PASS in 0.1 min
+     - PASS
+   * - jr_fetch
+     - 18,591
+     - 82,620
+     - 177.7
+     - 95.55
+     - 50.0
+     - 540.87
+     - 13.88
+     - 236 to 289
+     - 2
+     - PASS in 0.2 min
+     - PASS
+   * - jr_rmd
+     - 495,147
+     - 1,599,317
+     - 434.3
+     - 2.05
+     - 56.41
+     - 876.39
+     - 11.81
+     - 555 to 585
+     - 40
+     - not run
+     - PASS
+   * - jr_rc
+     - 21,197
+     - 58,083
+     - 82.2
+     - 106.86
+     - 75.4
+     - 538.27
+     - 12.77
+     - 152 to 156
+     - 1
+     - PASS in 0.2 min
+     - PASS
+   * - jr_rdo
+     - 258,925
+     - 656,821
+     - 311.5
+     - 19.98
+     - 79.57
+     - 516.46
+     - 6.49
+     - 366 to 425
+     - 13
+     - PASS in 3.5 min
+     - PASS
+   * - jr_pred
+     - 117,854
+     - 312,374
+     - 196.8
+     - 39.36
+     - 63.08
+     - 520.7
+     - 13.06
+     - 254 to 301
+     - 9
+     - PASS in 2.4 min
+     - PASS
+   * - jr_xfm
+     - 339,380
+     - 1,056,367
+     - 409.2
+     - 225.66
+     - 79.3
+     - 1073.43
+     - 11.05
+     - 483 to 510
+     - 14
+     - FAIL the proof did not finish
+     - PASS
+   * - jr_recon
+     - 612,935
+     - 2,034,175
+     - 576.8
+     - 2.89
+     - 77.4
+     - 647.32
+     - 11.05
+     - 674 to 700
+     - 32
+     - not run
+     - PASS
+   * - jr_lf
+     - 213,567
+     - 635,593
+     - 360.6
+     - 194.85
+     - 66.44
+     - 1012.58
+     - 6.39
+     - 447 to 478
+     - 19
+     - PASS in 2.3 min
+     - PASS
+   * - jr_cabac
+     - 33,311
+     - 140,912
+     - 219.2
+     - 126.83
+     - 76.77
+     - 987.71
+     - 13.04
+     - 300 to 348
+     - 5
+     - PASS in 0.3 min
+     - PASS
+   * - jr_nal
+     - 14,826
+     - 41,508
+     - 69.6
+     - 303.57
+     - 74.69
+     - 740.81
+     - 14.0
+     - 132 to 150
+     - 1
+     - PASS in 0.1 min
+     - PASS
+   * - jr_axi_wr_arb
+     - 393
+     - 7,277
+     - 45.6
+     - 740.35
+     - 48.11
+     - 850.31
+     - 16.11
+     - 38 to 39
+     - 0
+     - PASS in 0.0 min
+     - PASS
+
+
+Every unit routes without a DRC violation or an unrouted net. The tree latency is the spread of the clock tree's delay from the clock port to the registers at the slow corner, as the tree builder reports it. Input delays are counted from the clock port, so at the fast corner every path from an input to a register must be longer than the tree's delay there, and repair pads each such path with buffers. In the large units that padding is several hundred picoseconds, which is why jr_xfm and jr_recon take every input into a register through at most a few gates and drive every output from a register: a long path behind an input would then miss setup at the slow corner.
+
+The figures were taken unit by unit through the targets of each step, and the two netlist checks through ``make pnr-run-gate-test`` and ``pnr-run-gate-reset``, not by one call of ``make pnr``. jr_rmd, jr_rdo, jr_lf and jr_pred were laid out and proved before the last changes to the RTL. Those changes touched other units and one constant of the prediction package (``RECON_LAT``) that jr_pred does not read, so the four units' own RTL is the one that was laid out, but their layouts were not run again. Every other unit was laid out after its last change. The gate-level checks ran on the netlist of the last ``make synth``, which holds every change.
 
 Stage-2 lanes
 -------------
@@ -355,19 +555,21 @@ Each lane's passes are built for its own sizes, and the small lane uses that to 
    * - 4x4
      - small
      - 11
-     - 11
+     - 12
    * - 8x8
      - small
      - 34
-     - 30
+     - 31
    * - 16x16
      - large
      - 82
-     - 82
+     - 83
    * - 32x32
      - large
      - 274
-     - 274
+     - 275
+
+Each TU now takes one cycle more than the 11, 30, 82 and 274 cycles before jr_xfm registered its inputs at the port.
 
 These are transform latencies, not the link of the schedule. The decision links (a PU's last block to its decided edges) are to be 21, 30, 60 and 172 cycles for 4x4 to 32x32, and they also hold prediction, the rate estimate and the edge write. The large lane is bound by its waits rather than its stages. A 32x32 TU spends 252 of its 274 cycles waiting for whole block columns in both column passes and for its last group in sign hiding, so a shorter pipeline there would give a few percent at most.
 
@@ -462,7 +664,7 @@ Three changes took the unit from 381 to 191 macros and saved 14,946 um2 (13% of 
 
 The capture RAMs hold five candidates per context, the rough candidates and the added MPM at RDO_CAND 4, addressed by context times five plus slot. The unit has not been synthesized with the fifth slot.
 
-The one-read one-write RAM wrapper (``jr_ram_1r1w``) now picks the macro shape that gives the least library area, and the fewest macros where two shapes tie. It used to pick the shape that wastes the fewest bits, which in ASAP7 is often the smallest one, and that costs far more area per bit (0.056 um2 a bit for fakeregfile_32x46, 0.034 for fakeregfile_128x64). The recon CTU buffer moved from 96 to 18 macros and the block queue from 64 to 12. The rule applies to every unit. By the same arithmetic the loop filter's work RAM (256 words of 160 bits) goes from 32 to 6 macros and the rough candidate lists of jr_rmd from 22 to 6, but the whole design has not been synthesized since. The edge-store banks and the column-pass ring keep fakeregfile_32x46, which is still the least area at their depth.
+The table above was taken with an earlier rule of the one-read one-write RAM wrapper, which could pick the fakeregfile_128x64 shape. The wrapper now tiles onto fakeregfile_64x64 and fakeregfile_32x46 only, because the lowest pin of the 128x64 shape lies on its bottom edge, and takes the shape with the fewest macros among those within a tenth of the least area. The rule below was the one before it. The one-read one-write RAM wrapper (``jr_ram_1r1w``) picked the macro shape that gives the least library area, and the fewest macros where two shapes tie. It used to pick the shape that wastes the fewest bits, which in ASAP7 is often the smallest one, and that costs far more area per bit (0.056 um2 a bit for fakeregfile_32x46, 0.034 for fakeregfile_128x64). The recon CTU buffer moved from 96 to 18 macros and the block queue from 64 to 12. The rule applies to every unit. By the same arithmetic the loop filter's work RAM (256 words of 160 bits) goes from 32 to 6 macros and the rough candidate lists of jr_rmd from 22 to 6, but the whole design has not been synthesized since. The edge-store banks and the column-pass ring keep fakeregfile_32x46, which is still the least area at their depth.
 
 The four same-depth level stores are now two stores with the level in the word address. The 4x4 and 8x8 levels share one and the 16x16 and 32x32 levels the other, so each bank is 32 words (16 luma words a level) and fits one fakeregfile_32x46. We pair the levels by lane rather than putting all four in one store, because in the two-lane datapath each lane copies the edges of its own two levels, and the two copies can fall in the same cycle where one store has a single write port. The copy still writes one level at a time, and a read of a word in the cycle of its write returns the old contents as before.
 

@@ -27,9 +27,6 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - Emulation prevention in the frame room
      - weakness
      - The frame room charges coded CTUs their reported shifts, not their bytes after emulation prevention, because the coder has no count of those bytes that is independent of how far the stream has run. An emulation prevention byte that the packer inserts into slice data already coded is therefore not charged, and a frame that fills its cap to the last bits can pass it by those bytes.
-   * - Synthesis of the frame room
-     - not measured
-     - jr_rc_room has not been through synthesis. It holds four small multipliers for the frame's reserve total, which settle over four cycles of registers after the frame settings change, and one 19-by-21-bit multiply for the division by 3, which has a sequencer step of its own. Its area and timing are not known, and the figures of jr_rc in the implementation document predate it.
    * - The cap with very tight caps
      - specification limit
      - The cap is only guaranteed when it covers the frame's minimal coding with the 3/2 factor (7,126 bits for 416x240 in one slice). ``test-top-rc-tight-nxn`` sets 1,526 bits, and the model's frame fits only because its real minimal frame is 952 bits.
@@ -77,7 +74,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The mean over the four pictures of ``make model-bdrate`` moves by 0.2% to 0.4% (standard error of a change) between options that change little, and single pictures by up to 1.2%, so changes below about 0.5% are not results. ``make model-bdrate-wide`` runs eight pictures for such comparisons, and its figure is not the target's.
    * - TU latency of the transform path
      - target missed
-     - ``make test-unit-xfm`` measures 11, 30, 82 and 274 cycles for 4x4 to 32x32 against whole-TU budgets of 16, 28, 70 and 230 with prediction and reconstruction. The small lane's passes dropped their partial-sum register, which took the 8x8 TU from 34 cycles. The large lane's figures are set by its waits, 252 of the 32x32 TU's 274 cycles. Exact sign hiding holds a TU until its last group is quantized, and the inverse transform needs every group before its first block. The 4x4 link of the reconstruction pass (one TU's command to the command of the TU that reads it) is 16 cycles, down from 23: jr_pred skips a stage for a 4x4 TU after an idle cycle, the direct forward path lost two registers, and jr_recon reports a direct-path 4x4 block done with its levels, four cycles before its write, while its edge store forwards the late write. The links of 8x8 to 32x32 TUs were 43, 91 and 283 cycles before the small lane's passes lost their partial-sum register, and the 8x8 link has not been measured since.
+     - ``make test-unit-xfm`` measures 12, 31, 83 and 275 cycles for 4x4 to 32x32 against whole-TU budgets of 16, 28, 70 and 230 with prediction and reconstruction. The small lane's passes dropped their partial-sum register, which took the 8x8 TU from 34 cycles. The large lane's figures are set by its waits, 252 of the 32x32 TU's 274 cycles before jr_xfm registered its inputs. Exact sign hiding holds a TU until its last group is quantized, and the inverse transform needs every group before its first block. The 4x4 link of the reconstruction pass (one TU's command to the command of the TU that reads it) is 16 cycles, down from 23: jr_pred skips a stage for a 4x4 TU after an idle cycle, the direct forward path lost two registers, and jr_recon reports a direct-path 4x4 block done in the cycle after its levels, four cycles before its write, while its edge store forwards the late write. The links of 8x8 to 32x32 TUs were 43, 91 and 283 cycles before the small lane's passes lost their partial-sum register, and the 8x8 link has not been measured since.
    * - Early block report of jr_recon
      - weakness
      - The early report is safe only while the next TU's reference read comes at least three cycles after the block done. Today jr_rdo's two registers and jr_pred's first stage give that, but no assertion checks it across the units. jr_pred's short 4x4 path applies only after a cycle without a command, so a Cr TB right behind its Cb TB takes 9 cycles.
@@ -104,16 +101,19 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - ``make clock-enable`` (33.2%) counts the register groups behind the gates inside the rough decision and the fetch at their declared widths, and synthesis keeps about 1,950 fewer registers in them, so the figure reads about half a point low. The gates' enables are new timing paths that only the whole-design synthesis times, and the design check now names them among its warnings of gated blocks that read registers of the same clock edge, the class that the unit gates already raise.
    * - Synthesis timing at 400 MHz
      - target missed
-     - ``make synth`` misses the 2,500 ps clock by 119 ps in the whole-design timing (implementation document, Results), against 67 ps before the transform lanes. The latest path runs from the order queue of jr_xfm's lane merge through ``o_cg_cmd`` into the small lane's direct 4x4 path of jr_recon's inverse transform (``fast_scaled_r``). Inside the units, jr_xfm's large-lane column pass misses by 73.6 ps and jr_recon's inverse column pass by 29.7 ps, both from the transpose store's lane select into the matrix stage, jr_recon's edge-map read for the loop filter by 25.9 ps, and jr_recon takes ``i_cg_cmd`` 35.3 ps late. The ports that miss are each a register and one inverter, short of the share of the cycle that the reading unit leaves them: jr_rdo's ``o_cand_release`` (-41.9 ps, one register with ``o_commit`` and ``o_ring_commit``), jr_recon's ``o_nb_rd_top`` into jr_pred (-31.8 ps), jr_lf's ``o_sao`` into the coder (-14.8 ps), the coder's ``o_tok`` into the NAL packer (-4.6 ps) and jr_rdo's ``o_ctu`` (-1.3 ps). The whole paths of ``o_sao`` and ``o_tok`` pass by the sum of both sides. The top-level part of the NAL packer's idle into the frame-idle term of jr_regs, one buffer and one AND gate, shows -9.0 ps against its share, and by the sum of its three parts the frame end reaches the result FIFO with under 1 ps to spare, behind the packer's ring-room arithmetic in front of its idle output. A second run gave -126 ps on the same latest path, and jr_rmd showed -1.8 ps on its input from ``i_cand_rd_en`` (3.0 ps in the first run). The whole-design figure moves by tens of picoseconds from run to run.
+     - ``make synth`` misses the 2,500 ps clock by 149 ps in the whole-design timing (implementation document, Results). The latest path lies inside jr_recon, in the small lane's direct 4x4 path of the inverse transform (``fast_scaled_r`` to ``mid_r``). The run before the last change, which touched only the reset of jr_xfm and jr_recon, gave -55 ps with that path not among jr_recon's worst, so the figure moves by about a hundred picoseconds from run to run. The other paths that miss are jr_rdo's internal rate path (-55.0 ps in the earlier run), jr_rdo's ``o_cand_release`` (-48.8 ps, one register shared with ``o_commit`` and ``o_ring_commit``), jr_recon's ``o_nb_rd_top`` into jr_pred (-28.5 ps), the top level's ``o_rready`` behind the fetch's unregistered ready (-7.5 ps) and jr_lf's ``o_w`` and ``o_b_ready`` through the write arbiter to the AXI ports (-5.1 ps). Every unit meets its clock when laid out alone (implementation document, Layout), so the misses of the whole design are paths between units and the estimate of a hierarchical run.
    * - Power figure
      - not current
      - ``make power`` (879 mW) was run on the design before the gates inside the rough decision and the fetch, the allowance bound and the transform lanes, with that design's clock enables. Its last full run took about 96 minutes. A run on the current netlist was stopped after 41 minutes, before the timer had finished jr_recon and jr_rmd, so there is no figure for the current design. ``make clock-enable`` was run on the current design (32.1%, implementation document, Clock enables). The power script scales each unit by its own gate only, so the gates inside the units would not show in it even on a new run.
-   * - Layout and timing sign-off
-     - not run
-     - The router has not been run, and no equivalence check or gate-level test has been made.
+   * - Equivalence proofs of the largest routed units
+     - not proved
+     - Every unit's layout passes (implementation document, Layout), and the gate-level checks pass, but ``make pnr`` also needs every routed netlist proved equal to its RTL. jr_xfm, jr_rmd and jr_recon have no finished proof yet. An earlier proof of jr_xfm was stopped after 22 minutes to free memory for the layout of jr_recon. The proofs have a budget of 60 minutes and 12 GB each and run one at a time.
+   * - Layout figures of four units
+     - not run again
+     - jr_rmd, jr_rdo, jr_lf and jr_pred were laid out before the last changes to the RTL, which touched other units and one constant of the prediction package that jr_pred does not read. Their layouts were not run again after those changes. ``make pnr`` has not been run as one call, and its parts were run through their own targets.
    * - The macro configuration of the RAM wrappers
-     - not tested
-     - The wrappers map arrays onto the PDK's macros only for synthesis. Simulation and the CI checks use their behavioural arrays.
+     - partly tested
+     - The wrappers map arrays onto the PDK's macros only for synthesis, and simulation and the CI checks use their behavioural arrays. The macro configuration runs only in the gate-level checks, on the netlist of ``make synth`` with our own models of the macros (``dv/gate/jr_gate_macros.sv``), in one full-decision job and one rough-only job (verification document, Gate-level checks). Both pass. The models are written from the macros' pins and our reading of their behaviour, since the PDK has no simulation model of them.
    * - Writes by an index wider than its array
      - weakness
      - ``make elab`` reports no read that can pass the end of an array in any of the four builds. Its list of where simulators and synthesis may differ still names writes whose index has more bits than the array needs: the context sets of jr_ctx_init, jr_rdo_allow and jr_cabac_bac, the first three band windows of jr_lf_sao_dec, and the candidate lists of jr_rdo_plan in the 1920 builds. Each of these writes stands under a bound check or is only made by indexes that fit, but the check cannot see it. A behavioural RAM read past the last word now gives zero and fails an assertion, where the macros would give another word.
@@ -125,7 +125,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - The left-column RAM and the SAO walk's row-buffer RAMs pass ``make test-unit-lf`` (45 passed, with every case's changed samples the same as before and cycles the same or fewer) and, on the default build, ``test-top-frame-basic``, ``-decision-64``, ``-rc-sao-two-pass`` and every ``test-top-sao-*`` test of that build. ``test-top-sao-b8w1920c2``, ``-sao-b10w1920c4``, ``-sao-b8w4096c3`` and ``-sao-offsets8-b8w1920c2`` run in the other builds and have not run on these changes.
    * - Area of jr_recon
      - weakness
-     - jr_recon takes 100,983 um2 and 191 macros when synthesized alone, down from 115,929 um2 and 381 macros (``make synth SYNTH_TOP=jr_recon SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"``, implementation document, Area of jr_recon). The inverse-transform matrix stages are the largest part at 47,921 um2. The top line still sits on five fakeram7_64x256, the single-port shape of most area per bit, because the least-area tiling takes 61 small macros. In the whole design, with the transform lanes, jr_recon takes 121,112 um2 and 232 macros (``make synth``).
+     - jr_recon takes 100,983 um2 and 191 macros when synthesized alone, down from 115,929 um2 and 381 macros (``make synth SYNTH_TOP=jr_recon SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"``, implementation document, Area of jr_recon). The inverse-transform matrix stages are the largest part at 47,921 um2. The top line still sits on five fakeram7_64x256, the single-port shape of most area per bit, because the least-area tiling takes 61 small macros. In the whole design jr_recon takes 127,696 um2 and 277 macros (``make synth``), more macros than before because the RAM wrapper no longer uses the 128x64 register file.
    * - Line and branch coverage
      - target missed
      - ``make coverage`` counts lines and branches in the unit tests only, because counting them in the top-level build takes that build about four times as long. It measures 98.8% of lines and 97.2% of branches there, and 26 of the 27 cover points are hit. The transform-skip TU is never hit, because the trial is not built. The 16-beat read burst of the earlier plan is now the fetch's longest burst of 8 beats, which the tests reach. ``ci-coverage`` stands in ``dv/known_failures.txt`` for ``cover-points`` alone, so the 90% line and branch thresholds and the stale-waiver check still fail CI.
@@ -174,9 +174,6 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
    * - The first reset cycle
      - weakness
      - The block registers ``i_rst_n`` once, so in the first cycle with ``i_rst_n`` low the units still run while the AXI valids and readies are held low. A handshake that a unit counts in that cycle never took place on the bus. The reset that follows clears it, and a reset of the block alone with transactions outstanding is not supported (interface document, Reset).
-   * - Timing of the registered reset and the ring room
-     - not measured
-     - ``make synth`` has not run on the whole design since the reset was registered and the blanket false path on ``i_rst_n`` was replaced by an ideal net on the registered reset. The constraint form was checked on jr_regs synthesized alone (11,661 cells, 6 ps of slack), not on the whole design. The NAL packer's ring-room flag (a subtract, an add and a compare before a register) and the rounded ring-end count in front of its burst checks are new, and the packer's idle output, which feeds the frame-end path with under 1 ps to spare in the last whole-design run, is behind them.
    * - Abort timing in the loop-filter abort tests
      - test weakness
      - ``make test-top-abort-lf-wait`` and ``-abort-lf-write`` place their aborts in windows found in a clean run of the same job. The job's timing can move by some cycles between runs (13 cycles were seen before a write-back), so ``-write`` counts a case as landed when its own last reconstruction beat is less than 256 cycles before the pulse with beats still due, and does not check that it cut a burst at a given beat.

@@ -532,6 +532,29 @@ A new top-level test is a task in one of the ``tb_jr_venc_*.svh`` files, which h
      - The ``cornernoise`` picture (256x64, full decision, QP 22), a gradient with full-range noise in the bottom-right quadrant of every CTU. No CTU may roll a 64x64 CU back in the model (``spec64 -``), and at least one CTU whose coder cycles are a quarter of its stage-2 cycles or more must close at least half its coder cycles after quadrant 3's last reconstruction.
      - Stage-2 cycles of a CTU whose bins lie in its last quadrant
 
+Gate-level checks
+-----------------
+
+Two checks run the netlist of ``make synth`` (``build/synth/jr_venc.v``, the default build) in the four-state simulator, with the PDK's cell models and our own models of the RAM macros (``dv/gate/jr_gate_macros.sv``), and without timing. Every register and macro word starts unknown. The testbench ``tb_jr_venc_gate`` (``dv/gate/``) drives the ports, applies a reset of one cycle, reads ID and STATUS, sets up the ring and runs one job. From cycle R on it checks in every cycle that every control output is known (the valids, readies, WLAST, BREADY, RREADY, the interrupt and the APB response), and that the payload of each output is known while its valid is high (write data only in its strobed byte lanes).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Job
+     - Checks
+   * - ``make gate-test``
+     - the full decision on the 64x64 picture of ``test-top-decision-64``
+     - the known outputs, and the result entry, QP sum, stream and reconstruction against the model and ffmpeg's decode, as in the top-level test
+   * - ``make gate-reset``
+     - the rough-only frame of ``test-top-frame-basic``
+     - the known outputs over at least 20,000 cycles from R, and the same job checks
+   * - ``make gate-reset-rtl``
+     - as ``gate-reset``, on the RTL
+     - as ``gate-reset``
+
+``dv/gate/check_log.py`` fails a run that ends without its ``N passed, M failed`` line, with a failed check, a non-zero exit or a time-out, or with fewer checked cycles than asked. ``make pnr`` runs ``gate-test`` and ``gate-reset``. ``gate-reset-rtl`` is a tool for finding a register without reset, and it is not part of any sign-off.
+
 Known failures
 --------------
 

@@ -53,7 +53,11 @@ The test command, which CI runs through `.ci/run`, is:
 make ci
 ```
 
-It runs the checks of `make lint` (Verilator and slang on every shipped build), `make elab` (synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets), `make formal` (the proofs), `make mutants` (the planted faults, each against its unit test) and `make test` (every unit and top-level test) as one list of jobs on `JOBS` cores (every core by default), and then `make coverage` (line, branch and cover-point coverage of what the tests ran, against 90%). The jobs that head the longest chains of waiting jobs start first, and each unit testbench is built once for its test runs and its planted faults. The run ends with the time of each stage, the slowest jobs, the CPU total and a `N passed, M failed, K known failures` line, which `make test` also prints. The verification document describes the order and how a test is added. `make synth`, `make clock-enable` and `make power` run outside CI. A job named in `dv/known_failures.txt` fails the run unless its failing checks are exactly the ones its line names, and each stands in the known issues. ffmpeg comes from Debian's package and `.ci/run` installs it. The tools and their versions are listed in [tools/README.rst](tools/README.rst).
+It runs the checks of `make lint` (Verilator and slang on every shipped build), `make elab` (synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets), `make formal` (the proofs), `make mutants` (the planted faults, each against its unit test) and `make test` (every unit and top-level test) as one list of jobs on `JOBS` cores (every core by default), and then `make coverage` (line, branch and cover-point coverage of what the tests ran, against 90%). The jobs that head the longest chains of waiting jobs start first, and each unit testbench is built once for its test runs and its planted faults. The run ends with the time of each stage, the slowest jobs, the CPU total and a `N passed, M failed, K known failures` line, which `make test` also prints. The verification document describes the order and how a test is added. `make synth`, `make pnr`, `make clock-enable` and `make power` run outside CI. A job named in `dv/known_failures.txt` fails the run unless its failing checks are exactly the ones its line names, and each stands in the known issues. ffmpeg comes from Debian's package and `.ci/run` installs it. The tools and their versions are listed in [tools/README.rst](tools/README.rst).
+
+## Synthesis and layout
+
+`make synth` synthesizes the whole default build and times it at the slow corner. `make pnr`, run after it, lays the block out unit by unit, because the design is far over the 40,000 cells at which the requirements allow that. Each of the twelve units that `jr_venc` instantiates is synthesized flat with its own parameters of the default build and placed and routed in the stock OpenROAD flow for ASAP7, every one from the settings in `syn/layout/config.mk` and the constraints in `syn/jr_venc.sdc`. So the ports of a unit carry the block's own input and output delays. `make pnr` passes only when every unit routes with no DRC violation and no negative setup or hold slack at the WC and BC corners, every routed netlist is proved equal to its RTL, and the netlist of `make synth` passes the gate-level test and leaves reset with every control output known. The 94 cells of the top level outside the units are not laid out, and the paths between units are timed only by `make synth`. The method, the settings and the figures are in the implementation document (Layout).
 
 ## Measured results
 
@@ -71,15 +75,18 @@ Each figure was measured by the make target named beside it. The targets are the
 | Stage 3 per CTU, loop filter start to the coder's last bin | 7,627 cycles for 10,359 bins, up to 7,361 in a 416x240 picture with SAO | 6,400 (missed) | `make test-top-frame-basic`, `make test-top-sao-frame-416x240` |
 | Loop filter per CTU, SAO included | 1,600 to 2,600 cycles, write-back stalls included | 3,500 | `make test` (test-top-* report files) |
 | SAO decision after the loop filter takes a CTU | at most 1,157 cycles | 1,200 | `make test-top-sao-merge` |
-| Transform path latency, 4x4 / 8x8 / 16x16 / 32x32 | 11 / 30 / 82 / 274 cycles | 16 / 28 / 70 / 230 with prediction and reconstruction (missed from 8x8) | `make test-unit-xfm` |
+| Transform path latency, 4x4 / 8x8 / 16x16 / 32x32 | 12 / 31 / 83 / 275 cycles | 16 / 28 / 70 / 230 with prediction and reconstruction (missed from 8x8) | `make test-unit-xfm` |
 | BD-rate against the exhaustive 35-mode RDO, on the reference model without the work limit | 4.55% (YUV 6:1:1) | 3.0% (missed) | `make model-bdrate` |
 | Frame size against target, two passes | 26 of 56 frames within 5%, 18 exempt (coder floor), 12 missed, none over the cap. Nine of the misses are frames of two to eight CTUs whose room runs out under a cap 1/8 above target, so their last CTUs are coded minimally | within 5%, never over the cap (missed) | `make test-top-frame-sizes` |
 | Clock enables asserted, share of register-cycles | 33.2% | at most 40% | `make clock-enable` |
-| Synthesis of the default build at 400 MHz, slow corner | 2,157,637 cells, 406,732 um2, worst slack -119 ps (jr_xfm's lane merge into jr_recon's direct 4x4 path), on the design with the transform lanes and the first MPM candidate. These figures predate the registered reset and were taken with every path from `i_rst_n` false. The present constraints leave only the registered reset's own net untimed, as an ideal net until placement | no negative slack (missed) | `make synth` |
+| Synthesis of the default build at 400 MHz, slow corner | 2,157,726 cells, 433,455 um2, worst slack -149 ps (inside jr_recon's direct 4x4 inverse path; -55 ps in the run before the last reset change, so the figure moves by about 100 ps from run to run) | no negative slack (missed) | `make synth` |
+| Layout of the twelve units at WC and BC, from the synthesized netlist to the router's DRC | every unit routed, no DRC violation, no negative setup or hold slack (worst setup 2.1 ps in jr_rmd and 2.9 ps in jr_recon at WC, worst hold 6.4 ps in jr_lf at BC) | every unit | `make pnr` (`pnr-jr_<unit>`) |
+| Routed netlists proved equal to their RTL | 9 of 12 units; the proofs of jr_xfm, jr_rmd and jr_recon have not finished | every unit | `make pnr` (`pnr-eq-jr_<unit>`) |
+| Netlist of `make synth` in one top-level job, and out of reset from unknown state | both pass: the full decision on a 64x64 picture (19 checks) and a rough-only frame, every control output known from the cycle after reset over 24,286 and 21,153 cycles | pass | `make gate-test`, `make gate-reset` |
 | Power at the slow corner, from the unit timings scaled by the clock-enable shares | 879 mW (674 mW of it macros, an upper bound), on the design before the gates inside the rough decision and the fetch | none stated | `make power` |
 | Run time of `.ci/run` on 8 cores | 24.1 minutes, 182 CPU minutes | 30 minutes | `make ci` |
 | Formal proofs (scoreboard, slot FIFO order, coder range) | 3 of 3 proved, unbounded | all | `make formal` |
 | Planted faults caught | 27 of 30 killed, 2 proved equivalent, 1 waived (fault 27, with its reason in `dv/mutants/survivors.txt`) | 30, at most two waived, each with a reason | `make mutants-report` after `make mutant-<id>` for every row |
 | Line and branch coverage of the RTL in the unit tests, and the test plan's cover points in the top-level tests | lines 98.8%, branches 97.2%, 26 of 27 cover points hit (a transform-skip TU waits for the trial) | 90% and every cover point (missed) | `make coverage` after `make test` |
 
-Not measured yet: line and branch coverage of the top-level tests, and layout. The power figure has no clock tree, and the macro libraries charge every clock edge whether or not a macro is selected. The misses and their reasons are in [doc/known_issues.rst](doc/known_issues.rst).
+Not measured yet: line and branch coverage of the top-level tests. The power figure has no clock tree, and the macro libraries charge every clock edge whether or not a macro is selected. The misses and their reasons are in [doc/known_issues.rst](doc/known_issues.rst).
