@@ -128,7 +128,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - jr_recon takes 100,983 um2 and 191 macros when synthesized alone, down from 115,929 um2 and 381 macros (``make synth SYNTH_TOP=jr_recon SYNTH_PARAMS="BIT_DEPTH=10 MAX_PIC_WIDTH=4096"``, implementation document, Area of jr_recon). The inverse-transform matrix stages are the largest part at 47,921 um2. The top line still sits on five fakeram7_64x256, the single-port shape of most area per bit, because the least-area tiling takes 61 small macros. In the whole design jr_recon takes 127,696 um2 and 277 macros (``make synth``), more macros than before because the RAM wrapper no longer uses the 128x64 register file.
    * - Line and branch coverage
      - target missed
-     - ``make coverage`` counts lines and branches in the unit tests only, because counting them in the top-level build takes that build about four times as long. It measures 98.8% of lines and 97.2% of branches there, and 26 of the 27 cover points are hit. The transform-skip TU is never hit, because the trial is not built. The 16-beat read burst of the earlier plan is now the fetch's longest burst of 8 beats, which the tests reach. ``ci-coverage`` stands in ``dv/known_failures.txt`` for ``cover-points`` alone, so the 90% line and branch thresholds and the stale-waiver check still fail CI.
+     - ``make coverage`` counts lines and branches in the unit tests only, because counting them in the top-level build takes that build about four times as long. It measures 98.7% of lines and 97.2% of branches there, and 26 of the 27 cover points are hit. The transform-skip TU is never hit, because the trial is not built. The 16-beat read burst of the earlier plan is now the fetch's longest burst of 8 beats, which the tests reach. ``ci-coverage`` stands in ``dv/known_failures.txt`` for ``cover-points`` alone, so the 90% line and branch thresholds and the stale-waiver check still fail CI.
    * - Planted faults that survive their unit tests
      - test weakness
      - Fault 3 is now killed by a check in the jr_rdo unit testbench that no decision-pass chroma TU goes out twice in a CTU (the fault issues an extra chroma decision on edge CTUs, which costs about 130 stage-2 cycles but changes no record). Faults 26 and 29 are proved equivalent with Yosys's equivalence passes, five cycles deep, rather than with eqy, whose partitioned runs on faults 27 and 29 did not finish. Each proof has 10 CPU minutes, and one that fails or does not finish fails ``make mutants-report``. The proof of 29 reads the clock-gate wrapper, because jr_rmd_decide holds clock gates of its own. Fault 27 is the one waived survivor: the equivalence passes proved about 3,200 of 17,587 points in 30 minutes. Its reason is in ``dv/mutants/survivors.txt``.
@@ -158,7 +158,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - ``make elab`` names 35 to 40 reads per build whose index is wider than its array (the RAM wrappers and the FIFO at depths that are not a power of two, the rough decision's lanes and decide, jr_ctx_init, jr_rdo, jr_rdo_count, jr_rdo_allow, jr_regs, the coder and the loop filter's SAO and output modules). Most indexes cannot reach past the end, but none is yet bounded at its cause or checked by an assertion.
    * - Run time of ``make ci`` on two cores
      - not measured
-     - ``.ci/run`` on a clean clone took 24.1 minutes on 8 cores and 182 CPU minutes (``make ci``). Three earlier runs of nearly the same jobs took 181, 197 and 211 CPU minutes, so the figure varies by about 15% from run to run. A run with the 36 top-level tests of the write slaves, the stream ring, RING_SPACE, chroma deblocking and the aborts took 24.5 minutes and 186 CPU minutes, against 25.1 minutes and 188 CPU minutes before them, 21.5 minutes and 163 CPU minutes before the rate-control and model tests of this version, and 60.3 minutes and 300 CPU minutes before each unit testbench was built once. Each unit testbench is now built once, at -O1 with its start-up code at -O0 and through ccache, its benches run as separate jobs on that build, and the planted faults take their objects from the same cache and stop at the first mismatch. On a 2-core machine the same work would take about 90 to 105 minutes if the jobs packed well, close to the 120-minute limit of a CI run, which has not been measured. The top-level tests (66 CPU minutes), the unit tests with ``test-model`` (49) and the testbench builds (32) are now most of the run.
+     - ``.ci/run`` on a clean clone took 20.3 minutes on 8 cores and 126.7 CPU minutes (``make ci``), with one equivalence proof of a routed unit running beside it. The run before took 24.1 minutes and 182 CPU minutes. Three earlier runs of nearly the same jobs took 181, 197 and 211 CPU minutes, so the figure varies by about 15% from run to run. A run with the 36 top-level tests of the write slaves, the stream ring, RING_SPACE, chroma deblocking and the aborts took 24.5 minutes and 186 CPU minutes, against 25.1 minutes and 188 CPU minutes before them, 21.5 minutes and 163 CPU minutes before the rate-control and model tests of this version, and 60.3 minutes and 300 CPU minutes before each unit testbench was built once. Each unit testbench is now built once, at -O1 with its start-up code at -O0 and through ccache, its benches run as separate jobs on that build, and the planted faults take their objects from the same cache and stop at the first mismatch. On a 2-core machine the same work would take about 90 to 105 minutes if the jobs packed well, close to the 120-minute limit of a CI run, which has not been measured. The top-level tests (66 CPU minutes), the unit tests with ``test-model`` (49) and the testbench builds (32) are now most of the run.
    * - APB read phase check
      - test weakness
      - The check that read data belongs to the access phase compares IRQ_STATUS with ``o_irq``, so it sees the phase only on a read during which an interrupt rises. ``make test-top-apb-phase`` makes such reads on purpose, and found one in the 96 reads around the four idle aborts and one more in the 10,328 reads through the frame. Other tests meet them only by chance. No planted fault in the register block has shown that the check fails, because the test is written without the RTL.

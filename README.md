@@ -84,9 +84,9 @@ Each figure was measured by the make target named beside it. The targets are the
 | Routed netlists proved equal to their RTL | 9 of 12 units; the proofs of jr_xfm, jr_rmd and jr_recon have not finished | every unit | `make pnr` (`pnr-eq-jr_<unit>`) |
 | Netlist of `make synth` in one top-level job, and out of reset from unknown state | both pass: the full decision on a 64x64 picture (19 checks) and a rough-only frame, every control output known from the cycle after reset over 24,286 and 21,153 cycles | pass | `make gate-test`, `make gate-reset` |
 | Power at the slow corner, from the unit timings scaled by the clock-enable shares | 879 mW (674 mW of it macros, an upper bound), on the design before the gates inside the rough decision and the fetch | none stated | `make power` |
-| Run time of `.ci/run` on 8 cores | 24.1 minutes, 182 CPU minutes | 30 minutes | `make ci` |
+| Run time of `.ci/run` on 8 cores | 20.3 minutes, 126.7 CPU minutes, with one equivalence proof running beside it | 30 minutes | `make ci` |
 | Formal proofs (scoreboard, slot FIFO order, coder range) | 3 of 3 proved, unbounded | all | `make formal` |
 | Planted faults caught | 27 of 30 killed, 2 proved equivalent, 1 waived (fault 27, with its reason in `dv/mutants/survivors.txt`) | 30, at most two waived, each with a reason | `make mutants-report` after `make mutant-<id>` for every row |
-| Line and branch coverage of the RTL in the unit tests, and the test plan's cover points in the top-level tests | lines 98.8%, branches 97.2%, 26 of 27 cover points hit (a transform-skip TU waits for the trial) | 90% and every cover point (missed) | `make coverage` after `make test` |
+| Line and branch coverage of the RTL in the unit tests, and the test plan's cover points in the top-level tests | lines 98.7%, branches 97.2%, 26 of 27 cover points hit (a transform-skip TU waits for the trial) | 90% and every cover point (missed) | `make coverage` after `make test` |
 
 Not measured yet: line and branch coverage of the top-level tests. The power figure has no clock tree, and the macro libraries charge every clock edge whether or not a macro is selected. The misses and their reasons are in [doc/known_issues.rst](doc/known_issues.rst).
