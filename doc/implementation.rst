@@ -363,7 +363,7 @@ The table gives the layouts of the units. Slack is in picoseconds, the die is sq
      - 11.81
      - 555 to 585
      - 40
-     - not run
+     - no answer after 25.9 min
      - PASS
    * - jr_rc
      - 21,197
@@ -411,7 +411,7 @@ The table gives the layouts of the units. Slack is in picoseconds, the die is sq
      - 11.05
      - 483 to 510
      - 14
-     - FAIL the proof did not finish
+     - no answer at the memory budget after 56.5 min
      - PASS
    * - jr_recon
      - 612,935
@@ -423,7 +423,7 @@ The table gives the layouts of the units. Slack is in picoseconds, the die is sq
      - 11.05
      - 674 to 700
      - 32
-     - not run
+     - boxes do not pair
      - PASS
    * - jr_lf
      - 213,567
@@ -471,11 +471,10 @@ The table gives the layouts of the units. Slack is in picoseconds, the die is sq
      - 16.11
      - 38 to 39
      - 0
-     - PASS in 0.0 min
+     - PASS in under 0.1 min
      - PASS
 
-
-Every unit routes without a DRC violation or an unrouted net. The tree latency is the spread of the clock tree's delay from the clock port to the registers at the slow corner, as the tree builder reports it. Input delays are counted from the clock port, so at the fast corner every path from an input to a register must be longer than the tree's delay there, and repair pads each such path with buffers. In the large units that padding is several hundred picoseconds, which is why jr_xfm and jr_recon take every input into a register through at most a few gates and drive every output from a register: a long path behind an input would then miss setup at the slow corner.
+Every unit routes without a DRC violation or an unrouted net, and nine of the twelve routed netlists are proved equal to their RTL. The proofs of jr_xfm and jr_rmd ended without an answer, jr_xfm at its 12 GB memory budget after 56 minutes and jr_rmd after 26 minutes, both with no relation found between the registers of the two designs, and the checker proposes to name the reset (``i_rst_n`` low) in the job, which the job does not do yet. The proof of jr_recon stops at once, because the reference holds macros of jr_recon_sd's capture RAMs (from ``u_sd.u_bottom.g_row[8]``) that synthesis removed as never addressed: the RAMs are sized for eight capture contexts, and the unit uses three. The tree latency is the spread of the clock tree's delay from the clock port to the registers at the slow corner, as the tree builder reports it. Input delays are counted from the clock port, so at the fast corner every path from an input to a register must be longer than the tree's delay there, and repair pads each such path with buffers. In the large units that padding is several hundred picoseconds, which is why jr_xfm and jr_recon take every input into a register through at most a few gates and drive every output from a register: a long path behind an input would then miss setup at the slow corner.
 
 The figures were taken unit by unit through the targets of each step, and the two netlist checks through ``make pnr-run-gate-test`` and ``pnr-run-gate-reset``, not by one call of ``make pnr``. jr_rmd, jr_rdo, jr_lf and jr_pred were laid out and proved before the last changes to the RTL. Those changes touched other units and one constant of the prediction package (``RECON_LAT``) that jr_pred does not read, so the four units' own RTL is the one that was laid out, but their layouts were not run again. Every other unit was laid out after its last change. The gate-level checks ran on the netlist of the last ``make synth``, which holds every change.
 

@@ -81,7 +81,7 @@ Each figure was measured by the make target named beside it. The targets are the
 | Clock enables asserted, share of register-cycles | 33.2% | at most 40% | `make clock-enable` |
 | Synthesis of the default build at 400 MHz, slow corner | 2,157,726 cells, 433,455 um2, worst slack -149 ps (inside jr_recon's direct 4x4 inverse path; -55 ps in the run before the last reset change, so the figure moves by about 100 ps from run to run) | no negative slack (missed) | `make synth` |
 | Layout of the twelve units at WC and BC, from the synthesized netlist to the router's DRC | every unit routed, no DRC violation, no negative setup or hold slack (worst setup 2.1 ps in jr_rmd and 2.9 ps in jr_recon at WC, worst hold 6.4 ps in jr_lf at BC) | every unit | `make pnr` (`pnr-jr_<unit>`) |
-| Routed netlists proved equal to their RTL | 9 of 12 units; the proofs of jr_xfm, jr_rmd and jr_recon have not finished | every unit | `make pnr` (`pnr-eq-jr_<unit>`) |
+| Routed netlists proved equal to their RTL | 9 of 12 units. jr_xfm and jr_rmd ended with no answer, and jr_recon's reference keeps RAM macros that synthesis removed, so `make pnr` fails (missed) | every unit | `make pnr` (`pnr-eq-jr_<unit>`) |
 | Netlist of `make synth` in one top-level job, and out of reset from unknown state | both pass: the full decision on a 64x64 picture (19 checks) and a rough-only frame, every control output known from the cycle after reset over 24,286 and 21,153 cycles | pass | `make gate-test`, `make gate-reset` |
 | Power at the slow corner, from the unit timings scaled by the clock-enable shares | 879 mW (674 mW of it macros, an upper bound), on the design before the gates inside the rough decision and the fetch | none stated | `make power` |
 | Run time of `.ci/run` on 8 cores | 20.3 minutes, 126.7 CPU minutes, with one equivalence proof running beside it | 30 minutes | `make ci` |
