@@ -107,7 +107,7 @@ Each line is a feature not built yet, a target not met, or a test that fails, wi
      - ``make power`` (879 mW) was run on the design before the gates inside the rough decision and the fetch, the allowance bound and the transform lanes, with that design's clock enables. Its last full run took about 96 minutes. A run on the current netlist was stopped after 41 minutes, before the timer had finished jr_recon and jr_rmd, so there is no figure for the current design. ``make clock-enable`` was run on the current design (32.1%, implementation document, Clock enables). The power script scales each unit by its own gate only, so the gates inside the units would not show in it even on a new run.
    * - Equivalence proofs of the largest routed units
      - not proved
-     - Every unit's layout passes and the gate-level checks pass (implementation document, Layout), but ``make pnr`` also needs every routed netlist proved equal to its RTL, so it fails. Nine units are proved. The proofs of jr_xfm and jr_rmd ended with no answer (exit 2): jr_xfm reached its 12 GB memory budget after 56 minutes and jr_rmd gave up after 26 minutes, both finding no relation between the registers, and the checker proposes to name the reset (``i_rst_n`` low) in the job. The proof of jr_recon stops at once because the boxes do not pair: synthesis removed the macros of jr_recon_sd's capture RAMs from ``u_sd.u_bottom.g_row[8]`` on, which no address reaches, while the reference keeps them. The capture RAMs are sized for eight contexts and the unit uses three, so sizing them for the contexts in use would remove those macros from the RTL as well.
+     - Every unit's layout passes and the gate-level checks pass (implementation document, Layout), but ``make pnr`` also needs every routed netlist proved equal to its RTL, so it fails. Nine units are proved. The proofs of jr_xfm and jr_rmd ended with no answer (exit 2): jr_xfm reached its 12 GB memory budget after 56 minutes and jr_rmd gave up after 26 minutes, both finding no relation between the registers, and the checker proposes to name the reset (``i_rst_n`` low) in the job. A trial of jr_rmd's proof with the reset named (held low for one cycle) and a 25-minute budget ended the same way, so naming the reset alone does not close it. The proof of jr_recon stops at once because the boxes do not pair: synthesis removed the macros of jr_recon_sd's capture RAMs from ``u_sd.u_bottom.g_row[8]`` on, which no address reaches, while the reference keeps them. The capture RAMs are sized for eight contexts and the unit uses three, so sizing them for the contexts in use would remove those macros from the RTL as well.
    * - Layout figures of four units
      - not run again
      - jr_rmd, jr_rdo, jr_lf and jr_pred were laid out before the last changes to the RTL, which touched other units and one constant of the prediction package that jr_pred does not read. Their layouts were not run again after those changes. ``make pnr`` has not been run as one call, and its parts were run through their own targets.
