@@ -7,7 +7,7 @@ from pathlib import Path
 
 NUMBER = r"(-?\d+(?:\.\d+)?(?:e[-+]?\d+)?)"
 SLACK = re.compile(rf"^(setup|hold) (\S+) .*?{NUMBER}$")
-COUNT = re.compile(r"^(unrouted|instances|max_slew|max_capacitance|max_fanout) (\d+)$")
+COUNT = re.compile(r"^(unrouted|instances) (\d+)$")
 DIE = re.compile(rf"^die {NUMBER} {NUMBER}$")
 VIOLATION = re.compile(r"^\s*violation type:", re.IGNORECASE)
 
