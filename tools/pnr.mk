@@ -46,15 +46,11 @@ pnr:
 
 pnr-units: $(addprefix pnr-,$(PNR_UNITS))
 
-# One unit from its RTL to its equivalence proof; status.txt says how far it came
+# One unit from its RTL to its equivalence proof, step by step, stopping at the first failure
 pnr-jr_%:
-	@mkdir -p $(PNR_DIR)/jr_$*
-	@rm -f $(PNR_DIR)/jr_$*/status.txt
-	@step=; for target in synth flow check eq; do \
-	  step=$$target; $(MAKE) --no-print-directory pnr-$$target-jr_$* || break; step=; \
-	done; \
-	if [ -z "$$step" ]; then echo PASS >$(PNR_DIR)/jr_$*/status.txt; \
-	else echo "FAIL at $$step" >$(PNR_DIR)/jr_$*/status.txt; exit 1; fi
+	@for target in synth flow check eq; do \
+	  $(MAKE) --no-print-directory pnr-$$target-jr_$* || { echo "jr_$*: FAIL at $$target"; exit 1; }; \
+	done
 
 pnr-synth-jr_%:
 	@mkdir -p $(PNR_DIR)/jr_$*/synth
